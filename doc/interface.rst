@@ -1,0 +1,563 @@
+.. ----------------------------------------------------------------------------
+.. interface.rst : ports, registers and memory layout of Harar-RSP
+.. ----------------------------------------------------------------------------
+
+==============================
+Harar-RSP Interface Datasheet
+==============================
+
+1 Overview
+==========
+
+Harar-RSP takes receive samples from up to four transceivers, corrects every
+chirp for the synthesizer's phase error and writes windowed range spectra to
+memory. It runs on one clock, ``clk``, at 320 MHz, with one active-low
+asynchronous reset, ``rst_n``. The arithmetic of the data path is given in
+the numeric format document (Harar-RSP Numeric Format), which is part of this
+specification.
+
+1.1 Builds
+----------
+
+The block is built in two sizes, selected by the parameters of ``hrs_top``
+listed below. N_CHANNELS must equal four times N_STREAMS.
+
+==============  ===========  ===========  ====================================
+parameter       large        small        meaning
+==============  ===========  ===========  ====================================
+N_CHANNELS      16           4            receive channels C
+N_STREAMS       4            1            transceiver streams X
+N_LANES         2            1            back-end samples per clock P
+LOG2_NMAX       11           10           largest FFT size, log2
+==============  ===========  ===========  ====================================
+
+1.2 Ports
+---------
+
+The ports of ``hrs_top`` are listed below. Every input is sampled on the
+rising edge of ``clk``. Array ports are indexed by stream.
+
+=====================  =====  ==============  ================================
+port                   dir    width           description
+=====================  =====  ==============  ================================
+clk                    in     1               clock
+rst_n                  in     1               asynchronous reset, active low
+s_axis_tvalid          in     X               stream beat valid
+s_axis_tready          out    X               stream ready
+s_axis_tdata           in     X x 160         five 32-bit lanes per beat
+s_axis_tlast           in     X               last beat of a chirp
+seq_frame_pulse        in     1               frame start, one cycle
+seq_chirp_pulse        in     1               chirp start, one cycle
+seq_profile            in     2               profile index, with the pulse
+apb_psel               in     1               APB4 select
+apb_penable            in     1               APB4 enable
+apb_pwrite             in     1               APB4 write
+apb_paddr              in     12              APB4 byte address
+apb_pwdata             in     32              APB4 write data
+apb_pstrb              in     4               APB4 write strobes
+apb_pprot              in     3               APB4 protection, ignored
+apb_prdata             out    32              APB4 read data
+apb_pready             out    1               APB4 ready
+apb_pslverr            out    1               APB4 error
+m_axi_awid             out    4               always zero
+m_axi_awaddr           out    32              burst address
+m_axi_awlen            out    8               beats minus one, at most 15
+m_axi_awsize           out    3               always 5 (32 bytes)
+m_axi_awburst          out    2               always INCR
+m_axi_awcache          out    4               always 0011
+m_axi_awprot           out    3               always 000
+m_axi_awvalid          out    1
+m_axi_awready          in     1
+m_axi_wdata            out    256
+m_axi_wstrb            out    32              always all ones
+m_axi_wlast            out    1
+m_axi_wvalid           out    1
+m_axi_wready           in     1
+m_axi_bid              in     4               ignored
+m_axi_bresp            in     2
+m_axi_bvalid           in     1
+m_axi_bready           out    1
+irq                    out    1               interrupt, level high
+=====================  =====  ==============  ================================
+
+The block is a write-only AXI4 manager and has no read channels.
+
+2 Input Streams
+===============
+
+2.1 Beat format
+---------------
+
+Each stream carries one beat per sample instant. A beat holds five 32-bit
+lanes, lane l in bits 32l+31 to 32l. A lane holds a complex sample with I in
+its low 16 bits and Q in its high 16 bits, both signed. Lanes 0 to 3 of
+stream x are receive channels 4x to 4x+3. Lane 4 of stream 0 is the
+reference delay-line input. Lane 4 of the other streams is ignored.
+
+``s_axis_tready`` is high whenever the block is out of reset, so a stream can
+deliver one beat per clock for any length of burst. ``s_axis_tlast`` is
+checked against the chirp length and is never used to end a chirp.
+
+2.2 Sequencer pulses
+--------------------
+
+``seq_frame_pulse`` and ``seq_chirp_pulse`` are single-cycle pulses.
+``seq_profile`` is sampled in the cycle of ``seq_chirp_pulse``. The events
+are handled in the order below, and all of them may fall in one cycle.
+
+1. The open chirp, if any, closes (section 3.2).
+2. A frame pulse starts a new frame. The frame number is incremented (the
+   first frame after reset is frame 0), every shadow register is copied to
+   its active copy, and the output DMA takes the next descriptor from its
+   queue.
+3. A chirp pulse opens a chirp in the current frame, with the active
+   registers after step 2.
+
+A chirp pulse before the first frame pulse after reset opens a chirp of frame
+0, which has no descriptor. A chirp pulse while CTRL.ENABLE is clear is
+ignored.
+
+3 Chirps
+========
+
+3.1 Opening
+-----------
+
+At open the block captures the chirp record from the active registers and
+the profile named by ``seq_profile``: S (SAMPLES), N = 2^LOG2N, fit order,
+basis and window banks, bin span, reference phase step, deskew curvature and
+mitigation settings. The chirp number counts chirp pulses within the frame
+from 0. Register writes after the open never reach that chirp.
+
+A chirp is dropped whole at open, and nothing of it is written to memory,
+when its frame has no descriptor (code NO_DESC), when its chirp number is at
+or above the descriptor's chirp count (OVER_COUNT), or when no chirp-buffer
+bank is free (DROPPED). A dropped chirp is still timed and flagged, and its
+reference lane still reaches the estimator. It is counted in CNT_DROPPED and
+logged.
+
+3.2 Closing
+-----------
+
+Each stream's beats while a chirp is open are numbered from 0. Beats 0 to
+S-1 are stored. A chirp closes at the first of these events:
+
+- every stream has delivered S beats and CLOSE_GUARD further cycles have
+  passed,
+- the next chirp pulse or frame pulse,
+- CLOSE_TIMEOUT cycles after the open (flag TIMEOUT).
+
+A beat that arrives while no chirp is open is discarded. The flags of a
+chirp are listed below. They are final at close, travel with the chirp and
+appear in its header.
+
+==============  ==============================================================
+flag            condition
+==============  ==============================================================
+SHORT[x]        stream x delivered fewer than S beats. The missing samples
+                read as zero.
+LONG[x]         stream x delivered a beat numbered S or more before close,
+                including the guard. Such beats are discarded and counted
+                in CNT_LONG.
+MISALIGNED      the first beats of two streams arrived more than SKEW_WINDOW
+                cycles apart, or some stream's ``tlast`` was not on exactly
+                beat S-1.
+LATE            some stream delivered no beat within LATE_WINDOW cycles
+                after the open. Its beats are stored when they come.
+TIMEOUT         the chirp closed on CLOSE_TIMEOUT.
+CLIP[c]         a stored sample of channel c was clipped (Harar-RSP Numeric
+                Format, clip flag).
+REF_CLIP        a stored reference sample was clipped.
+==============  ==============================================================
+
+A discarded beat while no chirp is open and CTRL.ENABLE is set is a STRAY
+beat, counted in CNT_STRAY. A chirp whose streams all deliver more than S
+beats is flagged LONG by the guard, because CLOSE_GUARD (32 cycles after
+reset) is longer than one sample period (12.8 cycles at 25 Msps).
+
+4 Back End
+==========
+
+4.1 Order of processing
+-----------------------
+
+Chirps are read from the chirp buffer in the order they closed. Channel
+group g holds channels gP to gP+P-1, and lane l carries channel gP+l. A chirp
+is read as C/P blocks, groups in increasing order, each block N samples per
+lane, with samples S to N-1 and missing samples read as zero. Groups follow
+each other with no idle cycle. Every stored sample of a chirp therefore
+appears exactly once, at its own sample index, in the FFT input order.
+
+A chirp whose N differs from the previous chirp's is read only when the
+previous chirp has left the range FFT. A chirp waits for a free back-end
+slot (four slots, each holding a chirp's record, flags, fit and phase
+coefficients from read start until its header is written). A chirp-buffer
+bank is freed when the chirp's last group has been read.
+
+4.2 Phase coefficients
+----------------------
+
+The coefficients E (nine signed 48-bit values, Harar-RSP Numeric Format,
+phase synthesizer) of a chirp are fixed when it closes. They are the
+profile's seed coefficients (registers PROF_SEED), which reset to zero, the
+identity correction. Steps 1 and 3 of every block of a chirp use the same E.
+
+4.3 Deskew sign
+---------------
+
+The block assumes that a target at delay T appears at beat frequency
+f = -kT for an up-chirp of slope k. For that convention DESKEW_CURVATURE is
+D = fs^2 / (2k) in turns, positive. A receiver whose beat frequency is
+f = +kT programs D negative. The register is signed for this reason.
+
+5 Output Memory
+===============
+
+5.1 Descriptors and layout
+--------------------------
+
+The host pushes frame descriptors into a four-entry queue. Each frame pulse
+takes one. A descriptor holds the fields below.
+
+==============  ==============================================================
+field           meaning
+==============  ==============================================================
+BASE            byte address of chirp 0, bits 5 to 0 ignored (64-byte
+                aligned)
+CHIRP_STRIDE    bytes from one chirp to the next, bits 5 to 0 ignored
+CHANNEL_STRIDE  bytes from one channel to the next, bits 4 to 0 ignored
+COUNT           chirps in the frame, 1 to 65535
+IRQ             raise FRAME_DONE when the frame completes
+==============  ==============================================================
+
+Chirp k of the frame is written at A = BASE + k x CHIRP_STRIDE: a 64-byte
+header at A, and channel c's kept bins at A + 64 + c x CHANNEL_STRIDE. Kept
+bin BIN_FIRST + i of a channel is at byte offset 8i, with I in the low 32
+bits and Q in the high 32 bits, both signed and little-endian. Four bins
+fill one 256-bit beat. Addresses wrap at 2^32. The host sizes the strides so
+that chirps and channels do not overlap.
+
+5.2 Write rules
+---------------
+
+Bursts are INCR, at most 16 beats, with every strobe set, and never cross a
+4 KB boundary. Up to eight bursts are outstanding. The order of bursts within
+a chirp is free, except that the header is written after every bin burst of
+the chirp has been issued. The two lanes carry different channels, so their
+writes never meet on one address.
+
+A write response other than OKAY is counted in CNT_BRESP, logged with the
+burst address and raises BRESP. The data of that burst is lost, and the
+chirp and frame still complete.
+
+5.3 Header
+----------
+
+The header is sixteen 32-bit words, word w at byte 4w, listed below.
+Reserved bits are zero.
+
+====  ===========  ===========================================================
+word  bits         field
+====  ===========  ===========================================================
+0     31:0         frame number
+1     15:0         chirp number within the frame
+1     17:16        profile
+1     19:18        fit decision (0 seed, 1 accepted, 2 held, 3 stale)
+1     23:20        LOG2N
+1     31:24        output exponent e_out, signed
+2     11:0         S
+2     27:16        effective bin count
+3     10:0         BIN_FIRST
+3     18:16        fit order
+3     19           basis bank
+3     20           window bank
+4     3:0          SHORT per stream
+4     7:4          LONG per stream
+4     8            MISALIGNED
+4     9            LATE
+4     10           TIMEOUT
+4     11           REF_CLIP
+4     31:16        CLIP per channel
+5     31:0         fit residual
+6     15:0         hold count
+6     31:16        implausible reference samples
+7     7:0          fit rejection causes
+8-11  8 per chan.  interference bursts of channel c at word 8 + c/4, byte
+                   c mod 4, saturating at 255
+12-15              reserved
+====  ===========  ===========================================================
+
+A written bin w stands for w x 2^e_out (Harar-RSP Numeric Format, bin
+selection and output). The effective bin count is BIN_COUNT, truncated so
+that no bin past N-1 is kept.
+
+5.4 Frames and completion
+-------------------------
+
+A frame ends at the first of these events: COUNT chirps have opened in it,
+the next frame pulse, or CTRL.ENABLE cleared. Chirps after the end of a
+frame that has reached COUNT are dropped with code OVER_COUNT. When every
+write of an ended frame has its response, the frame completes: its
+completion record is pushed into a four-entry queue and FRAME_DONE is raised
+if the descriptor asked for it. Frames complete in frame order.
+
+The completion record holds the frame number, the chirps written, the chirps
+dropped (opened below COUNT but not written), the chirps missing (COUNT less
+the chirps opened below COUNT) and the write errors. A completion that finds
+the queue full is lost, logged with code CPL_OVF and counted. A frame whose
+pulse finds the descriptor queue empty has no descriptor, writes nothing,
+raises DESC_EMPTY and produces no completion record.
+
+6 Registers
+===========
+
+6.1 Access
+----------
+
+Registers are 32 bits wide on a 12-bit APB4 byte address. Accesses with
+``apb_pstrb`` other than all ones on a write are refused. An access to an
+unmapped address, a write to a read-only register and a refused write
+complete with ``apb_pslverr`` high and change nothing. A read of a
+write-only register returns zero. Register accesses complete in the access
+phase without wait states, except table reads, which take one wait state.
+
+The access types used below are RW (read and write), RO (read only), W1C
+(write one to clear), WO (write only, reads zero) and SH (read and write
+shadow, copied to the active copy at each frame pulse; a read returns the
+shadow). A write to a shadow that completes in the cycle of a frame pulse
+reaches the active copy at the following frame pulse.
+
+6.2 Map
+-------
+
+The registers are listed below with their reset values.
+
+=======  ===============  ====  ==========  ===================================
+offset   name             type  reset       fields
+=======  ===============  ====  ==========  ===================================
+0x000    ID               RO    0x48525350  block identifier
+0x004    BUILD            RO    build       4:0 N_CHANNELS, 10:8 N_STREAMS,
+                                            13:12 N_LANES, 19:16 LOG2_NMAX
+0x008    CTRL             RW    0x0         0 ENABLE
+0x00C    STATUS           RO    0x200       0 chirp open, 1 back end busy,
+                                            3:2 chirp-buffer banks in use,
+                                            5:4 basis banks in use,
+                                            7:6 window banks in use,
+                                            8 descriptor queue full,
+                                            9 descriptor queue empty,
+                                            10 completion available,
+                                            11 error log not empty,
+                                            18:16 descriptors queued,
+                                            22:20 completions queued
+0x010    IRQ_STATUS       W1C   0x0         one bit per interrupt, 6.5
+0x014    IRQ_ENABLE       RW    0x0         one bit per interrupt
+0x018    FRAME_NUMBER     RO    0x0         current frame number
+0x020    TIMING0          SH    0x00101000  15:0 LATE_WINDOW (cycles),
+                                            31:16 SKEW_WINDOW (cycles)
+0x024    TIMING1          SH    0x00010000  23:0 CLOSE_TIMEOUT (cycles)
+0x028    TIMING2          SH    0x7FFF0020  7:0 CLOSE_GUARD (cycles),
+                                            30:16 CLIP_LEVEL
+0x040    DESC_BASE        RW    0x0         BASE, staged
+0x044    DESC_CSTRIDE     RW    0x0         CHIRP_STRIDE, staged
+0x048    DESC_HSTRIDE     RW    0x0         CHANNEL_STRIDE, staged
+0x04C    DESC_PUSH        WO    0x0         15:0 COUNT, 16 IRQ; pushes
+0x050    CPL_FRAME        RO    0x0         head completion: frame
+0x054    CPL_COUNTS       RO    0x0         15:0 written, 31:16 dropped
+0x058    CPL_ERRORS       RO    0x0         15:0 missing, 31:16 errors
+0x05C    CPL_POP          WO    0x0         pops the head completion
+0x060    ERR_HEAD         RO    0x0         3:0 code, 15:4 frame, 27:16
+                                            chirp, 31:28 source
+0x064    ERR_DETAIL       RO    0x0         head record detail
+0x068    ERR_POP          WO    0x0         pops the head record
+0x06C    ERR_STATUS       RW    0x0         4:0 records held (RO), 8
+                                            overflow (W1C)
+0x070    WIN_ADDR         RW    0x0         10:0 index, 12 bank
+0x074    WIN_DATA         RW    0x0         17:0 window value, 1.0 = 2^17
+0x078    BASIS_ADDR       RW    0x0         reserved for the basis window
+0x07C    BASIS_DATA       RW    0x0         reserved for the basis window
+0x080    CNT_CHIRPS       RO    0x0         chirps opened
+0x084    CNT_WRITTEN      RO    0x0         chirps written
+0x088    CNT_DROPPED      RO    0x0         chirps dropped
+0x08C    CNT_STRAY        RO    0x0         stray beats
+0x090    CNT_LONG         RO    0x0         beats past S
+0x094    CNT_SHORT        RO    0x0         chirps with SHORT
+0x098    CNT_MISALIGNED   RO    0x0         chirps with MISALIGNED
+0x09C    CNT_LATE         RO    0x0         chirps with LATE
+0x0A0    CNT_CLIP         RO    0x0         clipped samples stored
+0x0A4    CNT_INPUT_WAIT   RO    0x0         cycles of tvalid with tready low
+0x0A8    CNT_BRESP        RO    0x0         error responses
+0x0AC    CNT_FIT_REJECT   RO    0x0         rejected fits
+0x0B0    CNT_TIMEOUT      RO    0x0         chirps closed on timeout
+0x0B4    CNT_STALL        RO    0x0         cycles the back end stalled
+0x0B8    CNT_CPL_LOST     RO    0x0         completions lost
+0x0BC    CNT_CLEAR        WO    0x0         any write clears 0x080-0x0B8
+0x100    PROFILE p        SH                profile p at 0x100 + 0x40p, 6.3
+0x200    SEED p           SH    0x0         profile p's E at 0x200 + 0x80p,
+                                            6.4
+0x400    COND c           SH                channel c at 0x400 + 0x20c, 6.6
+0x600    COND_REF         SH                reference lane, 6.6
+=======  ===============  ====  ==========  ===================================
+
+Counters are 32 bits and wrap. BASIS_ADDR and BASIS_DATA read zero and
+refuse writes in this release, because the estimator is not built yet.
+
+6.3 Profiles
+------------
+
+Each of the four profiles is a set of shadow registers at 0x100 + 0x40p,
+listed below.
+
+======  ==============  ==========  ==========================================
+offset  name            reset       fields
+======  ==============  ==========  ==========================================
+0x00    PROF_SIZE       0x0003A400  11:0 SAMPLES (S), 15:12 LOG2N,
+                                    18:16 ORDER, 20 BASIS_BANK,
+                                    21 WINDOW_BANK
+0x04    PROF_BINS       0x04000000  10:0 BIN_FIRST, 27:16 BIN_COUNT
+0x08    PROF_REF_STEP   0x0         REF_PHASE_STEP, signed, 2^-32 turns
+0x0C    PROF_CURVATURE  0x0         DESKEW_CURVATURE, signed, 2^-16 turns
+0x10    PROF_MIT        0x00004000  0 enable, 1 mode (0 taper,
+                                    1 interpolate), 15:8 threshold factor
+                                    (4 fractional bits)
+0x14    PROF_MIT_SEED   0x00000040  15:0 level seed
+0x18    PROF_FIT0       0x00100040  15:0 jump limit, 31:16 hold limit
+0x1C    PROF_FIT1       0xFFFFFFFF  residual limit
+0x20    PROF_FIT2       0xFFFFFFFF  gate limit
+0x24    PROF_FIT3       0x00000402  3:0 tracking shift, 15:8 plausibility
+                                    limit
+0x28    PROF_SCALE      0x0         PHASE_SCALE
+======  ==============  ==========  ==========================================
+
+A write of PROF_SIZE is refused when LOG2N is outside 8 to LOG2_NMAX, S is
+outside 1 to 2^LOG2N, or ORDER is 0. The reset value gives S = 1,024,
+LOG2N = 10 and ORDER = 3. BIN_COUNT bits 17 and 16 read zero, so the count
+is a multiple of four.
+
+6.4 Seed coefficients
+---------------------
+
+Profile p's seed coefficient E_j (j = 0 to 8) is at 0x200 + 0x80p + 8j: the
+low 32 bits at the first word and bits 47 to 32, sign-extended, at the
+second. They are shadow registers and reset to zero.
+
+6.5 Interrupts
+--------------
+
+``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. The status
+bits are listed below.
+
+===  ===========  ============================================================
+bit  name         set when
+===  ===========  ============================================================
+0    FRAME_DONE   a frame completes whose descriptor has IRQ set
+1    ERROR        any record is written to the error log
+2    LOG_OVF      a record is lost because the error log is full
+3    BRESP        a write response other than OKAY
+4    STALE        a profile's coefficients become stale
+5    DROPPED      a chirp is dropped (any code)
+6    DESC_EMPTY   a frame pulse finds the descriptor queue empty
+===  ===========  ============================================================
+
+An event in the same cycle as a write of one to its bit leaves the bit set.
+
+6.6 Conditioner
+---------------
+
+Channel c's conditioner registers are at 0x400 + 0x20c and the reference
+lane's at 0x600, as listed below. All are shadow registers. The reference
+lane has no gain registers. Coefficients are signed 18-bit with 1.0 = 2^16.
+
+======  ========  ==========  ================================================
+offset  name      reset       fields
+======  ========  ==========  ================================================
+0x00    IQ_A      0x00010000  17:0 A
+0x04    IQ_B      0x0         17:0 B
+0x08    IQ_C      0x0         17:0 C
+0x0C    IQ_D      0x00010000  17:0 D
+0x10    GAIN_RE   0x00010000  17:0 GR
+0x14    GAIN_IM   0x0         17:0 GI
+0x18    DC        0x0         3:0 DC_SHIFT
+======  ========  ==========  ================================================
+
+Coefficients change at the frame pulse and apply to beats accepted after it.
+
+6.7 Tables
+----------
+
+The window table has two banks of 2^LOG2_NMAX entries. WIN_ADDR selects the
+bank and the first index. Each access of WIN_DATA reads or writes that entry
+and then increments the index. A bank is in use while a chirp that names it
+is open, waits in the chirp buffer or is in the back end (STATUS bits 7:6).
+A write of WIN_DATA to a bank in use is refused, and the index does not
+advance.
+
+6.8 Descriptor and completion queues
+------------------------------------
+
+A write of DESC_PUSH pushes a descriptor made of the staged DESC_BASE,
+DESC_CSTRIDE and DESC_HSTRIDE and the written COUNT and IRQ. It is refused
+when the queue holds four descriptors or COUNT is zero. CPL_FRAME to
+CPL_ERRORS show the oldest completion record (zero when none). A write of
+CPL_POP removes it and is refused when the queue is empty.
+
+7 Error Log
+===========
+
+Every error sets a status bit, a counter where one is listed, and a record in
+a 16-entry log. A record holds a code, the low 12 bits of the frame and chirp
+numbers, a source (stream or channel) and a 32-bit detail. ERR_HEAD and
+ERR_DETAIL show the oldest record. A write of ERR_POP removes it and is
+refused when the log is empty. A record that finds the log full is lost, and
+ERR_STATUS bit 8 and LOG_OVF are set. The codes are listed below.
+
+====  ============  ==========  ==================================================
+code  name          source      detail
+====  ============  ==========  ==================================================
+1     SHORT         stream      beats delivered
+2     LONG          stream      beats discarded
+3     MISALIGNED    stream      0 for skew, 1 for ``tlast``
+4     LATE          stream      0
+5     STRAY         stream      0; one record per run of stray beats
+6     CLIP          0           bit 16 REF_CLIP, 15:0 CLIP per channel
+7     DROPPED       0           0 (no free chirp-buffer bank)
+8     NO_DESC       0           0
+9     OVER_COUNT    0           the frame's COUNT
+10    TIMEOUT       0           0
+11    BRESP         0           burst address
+12    FIT_REJECT    profile     rejection causes
+13    STALE         profile     hold count
+14    INPUT_WAIT    stream      0
+15    CPL_OVF       0           frame number
+====  ============  ==========  ==================================================
+
+The records of one chirp are written at its close in code order, one per
+stream where the source is a stream. Records from different units that meet
+in one cycle are written in the order chirp timing, output DMA, estimator.
+
+8 Flow Control
+==============
+
+The front end never waits. The back end advances as a whole on one enable,
+which the output DMA clears when its output buffer passes its high-water
+mark. Memory backpressure therefore stalls the back end without loss, and a
+chirp can be lost at one point only: a chirp dropped at open (section 3.1).
+
+9 Reset
+=======
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. The block has one clock domain, so this is the reset
+of the whole block. While in reset:
+
+- ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``
+  and ``apb_pready`` are low, and ``irq`` is low,
+- every register, queue, counter, state machine and error log returns to its
+  reset value, and no chirp is open,
+- writes in flight are abandoned, so the AXI subordinate must share this
+  reset.
+
+RAM contents are not reset, and nothing reads them before writing them. An
+APB access started in the first cycle after ``rst_n`` rises is held with
+wait states until the block leaves reset and then completes normally. After
+reset the block is disabled (CTRL.ENABLE clear).
