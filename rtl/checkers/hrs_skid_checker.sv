@@ -1,0 +1,60 @@
+// ----------------------------------------------------------------------------
+// hrs_skid_checker.sv : skid buffer handshake assertions
+// ----------------------------------------------------------------------------
+
+module hrs_skid_checker #(
+    parameter int WIDTH = 32
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [WIDTH-1:0] in_data,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data
+);
+
+  // Reset
+  ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !in_ready)
+  else $error("%m: in_ready high in reset");
+
+  valid_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> !out_valid)
+  else $error("%m: out_valid high in reset");
+
+  // Producer side, checked on the caller
+  in_valid_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid)
+  else $error("%m: in_valid dropped before in_ready");
+
+  in_data_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> $stable(in_data))
+  else $error("%m: in_data changed while stalled");
+
+  // Consumer side
+  out_valid_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid)
+  else $error("%m: out_valid dropped before out_ready");
+
+  out_data_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
+      out_data
+  ))
+  else $error("%m: out_data changed while stalled");
+
+endmodule
+
+bind hrs_skid hrs_skid_checker #(
+    .WIDTH(WIDTH)
+) skid_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data)
+);
