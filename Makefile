@@ -1,0 +1,128 @@
+# ----------------------------------------------------------------------------
+# Makefile : lint, tests and synthesis checks of the range processor
+# ----------------------------------------------------------------------------
+
+SHELL        := bash
+.SHELLFLAGS  := -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD        ?= $(CURDIR)/build
+JOBS         ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+DEFAULT_SEED ?= 1
+UNITS        ?=
+
+include tools/tools.mk
+
+# ============================================================================
+# Design
+# ============================================================================
+
+TOP          := hrs_top
+DESIGN_F     := rtl/hrs.f
+CHECKERS_F   := rtl/hrs_checkers.f
+MACROS       := $(sort $(basename $(notdir $(wildcard rtl/macros/fake*.sv))))
+
+BUILDS       := large small
+large_PARAMS := N_CHANNELS=16 N_STREAMS=4 N_LANES=2 LOG2_NMAX=11
+small_PARAMS := N_CHANNELS=4 N_STREAMS=1 N_LANES=1 LOG2_NMAX=10
+
+# ============================================================================
+# Test declarations
+# ============================================================================
+
+TESTS :=
+include $(sort $(shell find dv -name '*.mk' 2>/dev/null))
+
+KNOWN_FAILING := dv/known_failing.txt
+
+test_sims = $(filter $(or $(ONLY_SIMS),$(SIM_NAMES)),$(or $($(1)_SIMS),$(SIM_NAMES)))
+test_seed = $(or $(patsubst +seed=%,%,$(filter +seed=%,$($(1)_ARGS))),$(DEFAULT_SEED))
+
+RUNS    := $(foreach t,$(TESTS),$(addprefix $(t)/,$(call test_sims,$(t))))
+RESULTS := $(addprefix $(BUILD)/tests/,$(addsuffix /result,$(RUNS)))
+
+.PHONY: FORCE
+FORCE:
+
+# Pre-step, once for each test, before any of its runs
+define pre_rule
+$(BUILD)/tests/$(1)/pre.done: FORCE
+	@rm -rf $(BUILD)/tests/$(1) && mkdir -p $(BUILD)/tests/$(1)
+	@$(if $($(1)_PRE),( $(subst @TEST@,$(BUILD)/tests/$(1),$($(1)_PRE)) ) > $(BUILD)/tests/$(1)/pre.log 2>&1 && ,)touch $$@ \
+	  || echo "pre-step of $(1) failed, see $(BUILD)/tests/$(1)/pre.log"
+endef
+
+# One run of a test on one simulator
+define run_rule
+$(BUILD)/tests/$(1)/$(2)/result: $(BUILD)/tests/$(1)/pre.done
+	@echo "run   $(1)/$(2)"
+	@tools/run_test.sh $(BUILD)/tests/$(1)/$(2) $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) $$< \
+	  '$(SIM_FAIL_PATTERN)' \
+	  "$(call sim_build_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/tests/$(1)/$(2))" \
+	  "$(call sim_run_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/tests/$(1)/$(2))" \
+	  "$($(1)_POST)"
+endef
+
+$(foreach t,$(TESTS),$(eval $(call pre_rule,$(t))))
+$(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$(t),$(s)))))
+
+# ============================================================================
+# Targets
+# ============================================================================
+
+.PHONY: help lint test test-runs elab mutants coverage formal synth pnr model
+
+help:
+	@echo "targets: lint test elab mutants"
+	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
+
+# Lint of both builds with the checkers
+lint:
+	@$(foreach b,$(BUILDS),echo "lint  verilator $(b)" && \
+	  $(call lint_verilator,-f $(DESIGN_F) -f $(CHECKERS_F),$(TOP),$($(b)_PARAMS)) && \
+	  echo "lint  slang $(b)" && \
+	  $(call lint_slang,-f $(DESIGN_F) -f $(CHECKERS_F),$(TOP),$($(b)_PARAMS)) && ) true
+	@echo "lint passed"
+
+# Tests, in parallel, then one summary
+test:
+	@test -n "$(strip $(RUNS))" || { echo "no test is declared"; exit 1; }
+	@$(MAKE) --no-print-directory -j$(JOBS) test-runs
+	@passed=0; failed=0; known=0; \
+	for run in $(RUNS); do \
+	  name=$${run%/*}; \
+	  result=$$(cat $(BUILD)/tests/$$run/result 2>/dev/null || echo "FAIL no result"); \
+	  reason=$$(grep -E "^$$name([[:space:]]|$$)" $(KNOWN_FAILING) 2>/dev/null | head -1 | sed -E "s/^$$name[[:space:]]*//"); \
+	  listed=$$(grep -cE "^$$name([[:space:]]|$$)" $(KNOWN_FAILING) 2>/dev/null || true); \
+	  if [[ $$result == PASS ]]; then \
+	    passed=$$((passed + 1)); \
+	    if [[ $${listed:-0} != 0 ]]; then echo "PASS  $$run (listed as known failing)"; else echo "PASS  $$run"; fi; \
+	  elif [[ $${listed:-0} != 0 ]]; then \
+	    known=$$((known + 1)); echo "KNOWN $$run: $${result#FAIL } (known failing: $$reason)"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL  $$run: $${result#FAIL }"; \
+	  fi; \
+	done; \
+	echo "$$known known failing"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+test-runs: $(RESULTS)
+
+# Synthesis lint of both builds, macros as black boxes
+elab:
+	@mkdir -p $(BUILD)/elab
+	@$(foreach b,$(BUILDS),echo "elab  $(b)" && \
+	  tools/elab.sh $(BUILD)/elab/$(b).log \
+	    $(call elab_check,$(TOP),$($(b)_PARAMS),$(MACROS),$(DESIGN_F)) && ) true
+	@echo "elab passed"
+
+# Mutants of the named units, from dv/mutants.tsv
+mutants:
+	@test -n "$(strip $(UNITS))" || { echo "name the units: make mutants UNITS=\"fft deskew\""; exit 1; }
+	python3 scripts/run_mutants.py --units $(UNITS)
+
+# Targets without a flow yet fail loudly
+coverage formal synth pnr model:
+	@echo "make $@: not set up in this project yet" >&2; exit 1
