@@ -1,0 +1,78 @@
+# ----------------------------------------------------------------------------
+# tools.mk : tool commands for lint, simulation and synthesis checks
+# ----------------------------------------------------------------------------
+
+# ============================================================================
+# Executables
+# ============================================================================
+
+POPPY         ?= poppy
+GATESYN       ?= gatesyn
+LAYPNR        ?= laypnr
+EQCHECK       ?= eqcheck
+VERILATOR     ?= verilator
+SLANG         ?= slang
+
+TOOLS_DIR     := $(CURDIR)/tools
+VERILATOR_JOBS ?= 2
+
+# Simulator names that test fragments use in name_SIMS
+SIM_NAMES     := sim verilator
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+# $(1) file arguments, $(2) top, $(3) parameters as NAME=VALUE
+lint_verilator = $(VERILATOR) --lint-only -Wall --top-module $(2) \
+    $(addprefix -G,$(3)) rtl/lint_waivers.vlt $(1)
+
+lint_slang = $(SLANG) --quiet --top $(2) $(addprefix -G ,$(3)) $(1)
+
+# ============================================================================
+# Simulation
+# ============================================================================
+
+# Every simulator has a build and a run command, both started from the
+# repository root. Arguments: $(1) file arguments, $(2) top, $(3) seed,
+# $(4) plusargs, $(5) modules that start from random two-state values (the
+# whole testbench when empty), $(6) run folder.
+
+# Team simulator. The build step only elaborates, so that a design that does
+# not compile is told apart from a failing run.
+sim_build_sim = $(POPPY) sim --lint-only $(1) --top $(2)
+
+sim_run_sim = $(POPPY) sim $(1) --top $(2) --seed $(3) \
+    --two-state=random:$(3) \
+    $(if $(strip $(5)),$(addprefix --two-state-module ,$(5)),--two-state-scope $(2)) \
+    $(4)
+
+# Verilator, built into the run folder
+sim_build_verilator = $(VERILATOR) --binary --assert --timing \
+    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+    -j $(VERILATOR_JOBS) --top-module $(2) -Mdir $(6)/obj -o sim \
+    rtl/lint_waivers.vlt $(1)
+
+sim_run_verilator = $(6)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(3) $(4)
+
+# Markers of a failed run in a simulation log, as an extended regular expression
+SIM_FAIL_PATTERN := ^(ERROR|FATAL):|%(Error|Fatal)|Assertion failed|TEST FAILED
+
+# ============================================================================
+# Synthesis lint
+# ============================================================================
+
+# $(1) top, $(2) parameters as NAME=VALUE, $(3) black-box modules,
+# $(4) file list
+elab_check = $(GATESYN) lint --top $(1) --rules chip --no-latches \
+    $(addprefix -G,$(2)) $(addprefix --blackbox ,$(3)) -f $(4)
+
+# ============================================================================
+# Not yet wired
+# ============================================================================
+
+# Synthesis, place and route and equivalence have no flow in the project yet.
+# Their targets stop with an error until one is written.
+synth_cmd =
+pnr_cmd =
+equiv_cmd =
