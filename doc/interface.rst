@@ -94,8 +94,9 @@ its low 16 bits and Q in its high 16 bits, both signed. Lanes 0 to 3 of
 stream x are receive channels 4x to 4x+3. Lane 4 of stream 0 is the
 reference delay-line input. Lane 4 of the other streams is ignored.
 
-``s_axis_tready`` is high whenever the block is out of reset, so a stream can
-deliver one beat per clock for any length of burst. ``s_axis_tlast`` is
+``s_axis_tready`` rises on the first clock edge after the block leaves reset
+(section 9) and stays high until the next reset, so a stream can deliver one
+beat per clock for any length of burst. ``s_axis_tlast`` is
 checked against the chirp length and is never used to end a chirp.
 
 2.2 Sequencer pulses
@@ -106,16 +107,18 @@ checked against the chirp length and is never used to end a chirp.
 are handled in the order below, and all of them may fall in one cycle.
 
 1. The open chirp, if any, closes (section 3.2).
-2. A frame pulse starts a new frame. The frame number is incremented (the
-   first frame after reset is frame 0), every shadow register is copied to
-   its active copy, and the output DMA takes the next descriptor from its
-   queue.
+2. A frame pulse starts a new frame. The first frame pulse after reset
+   starts frame 0 and each later one increments the number. Every shadow
+   register is copied to its active copy, and the output DMA takes the next
+   descriptor from its queue.
 3. A chirp pulse opens a chirp in the current frame, with the active
    registers after step 2.
 
 A chirp pulse before the first frame pulse after reset opens a chirp of frame
-0, which has no descriptor. A chirp pulse while CTRL.ENABLE is clear is
-ignored.
+0, which has no descriptor. Frame and chirp pulses while CTRL.ENABLE is
+clear are ignored. A chirp that opens after its frame was ended by clearing
+CTRL.ENABLE is dropped with code NO_DESC, because that frame's descriptor
+has been closed.
 
 3 Chirps
 ========
@@ -515,7 +518,8 @@ code  name          source      detail
 ====  ============  ==========  ==================================================
 1     SHORT         stream      beats delivered
 2     LONG          stream      beats discarded
-3     MISALIGNED    stream      0 for skew, 1 for ``tlast``
+3     MISALIGNED    stream      0 for skew, else 1 for ``tlast``; one record
+                                per stream
 4     LATE          stream      0
 5     STRAY         stream      0; one record per run of stray beats
 6     CLIP          0           bit 16 REF_CLIP, 15:0 CLIP per channel
@@ -531,8 +535,10 @@ code  name          source      detail
 ====  ============  ==========  ==================================================
 
 The records of one chirp are written at its close in code order, one per
-stream where the source is a stream. Records from different units that meet
-in one cycle are written in the order chirp timing, output DMA, estimator.
+stream where the source is a stream. STRAY and INPUT_WAIT records carry the
+number of the next chirp of the current frame in their chirp field.
+Records from different units that meet in one cycle are written in the
+order chirp timing, output DMA, estimator.
 
 8 Flow Control
 ==============

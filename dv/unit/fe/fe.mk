@@ -1,0 +1,22 @@
+# ----------------------------------------------------------------------------
+# fe.mk : tests of the ingest, conditioner, chirp timing and chirp buffer
+# ----------------------------------------------------------------------------
+
+FE_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f
+
+# Conditioner against the Python reference, both reference-lane builds
+TESTS += fe_condition
+fe_condition_TOP     := tb_fe_condition
+fe_condition_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_condition.sv
+fe_condition_PRE     := python3 dv/unit/fe/cond_ref.py --seed 21 --cycles 20000 --out @TEST@
+fe_condition_ARGS    := +seed=21 +vectors=@TEST@
+fe_condition_DUT     := hrs_condition
+fe_condition_TIMEOUT := 300
+
+# Ingest, chirp timing, conditioner and chirp buffer, flag scenarios
+TESTS += fe_frontend
+fe_frontend_TOP     := tb_fe_frontend
+fe_frontend_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_frontend.sv
+fe_frontend_ARGS    := +seed=31
+fe_frontend_DUT     := hrs_ingest hrs_condition hrs_chirp_timing hrs_chirp_records hrs_chirp_buffer
+fe_frontend_TIMEOUT := 600

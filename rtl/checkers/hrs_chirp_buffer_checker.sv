@@ -1,0 +1,156 @@
+// ----------------------------------------------------------------------------
+// hrs_chirp_buffer_checker.sv : bank, slot and read-order assertions
+// ----------------------------------------------------------------------------
+
+module hrs_chirp_buffer_checker
+  import hrs_pkg::*;
+#(
+    parameter int N_CHANNELS = 16,
+    parameter int N_STREAMS = 4,
+    parameter int N_LANES = 2
+) (
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic             [          1:0][           1:0]               bank_state_q,
+    input logic             [          1:0][N_CHANNELS-1:0]               write_en,
+    input logic             [          1:0][N_CHANNELS-1:0]               ram_read,
+    input logic             [N_STREAMS-1:0]                               write_stream,
+    input hrs_beat_tag_t    [N_STREAMS-1:0]                               cond_cbuf_tag,
+    input logic             [          1:0][ N_STREAMS-1:0][SAMPLE_W-1:0] bank_received_q,
+    input logic                                                           timing_cbuf_open,
+    input logic                                                           timing_cbuf_open_bank,
+    input logic                                                           close_arrive,
+    input logic                                                           close_arrive_bank,
+    input logic                                                           read_start,
+    input logic                                                           read_head,
+    input logic             [          1:0]                               order_count_q,
+    input logic             [  N_SLOTS-1:0]                               slot_valid_q,
+    input logic                                                           dma_cbuf_release,
+    input logic             [   SLOT_W-1:0]                               dma_cbuf_release_slot,
+    input logic                                                           be_en,
+    input logic                                                           cbuf_be_valid,
+    input hrs_cond_sample_t [  N_LANES-1:0]                               cbuf_be_data,
+    input logic             [  N_LANES-1:0]                               cbuf_be_clip,
+    input hrs_block_sb_t                                                  cbuf_be_sb
+);
+
+  // Bank states, as encoded in the buffer
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] OPEN = 2'd1;
+  localparam logic [1:0] CLOSED = 2'd2;
+  localparam logic [1:0] READING = 2'd3;
+
+  logic last_closed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_closed_q <= 1'b0;
+    end else if (close_arrive) begin
+      last_closed_q <= close_arrive_bank;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    // Ownership
+    write_open_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |write_en[bank] |-> bank_state_q[bank] == OPEN)
+    else $error("%m: bank %0d written while not open", bank);
+
+    read_closed_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |ram_read[bank] |-> bank_state_q[bank] == READING)
+    else $error("%m: bank %0d read while not being read out", bank);
+
+    open_free_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timing_cbuf_open && timing_cbuf_open_bank == bank[0] |-> bank_state_q[bank] == FREE)
+    else $error("%m: bank %0d opened while in use", bank);
+
+    close_open_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        close_arrive && close_arrive_bank == bank[0] |-> bank_state_q[bank] == OPEN)
+    else $error("%m: bank %0d closed while not open", bank);
+
+    // Samples arrive in order, so no index is written twice
+    for (genvar stream = 0; stream < N_STREAMS; stream++) begin : g_stream
+      write_once_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write_stream[stream] && cond_cbuf_tag[stream].bank == bank[0]
+          |-> SAMPLE_W'(cond_cbuf_tag[stream].index) == bank_received_q[bank][stream])
+      else
+        $error(
+            "%m: bank %0d stream %0d sample %0d out of order",
+            bank,
+            stream,
+            cond_cbuf_tag[stream].index
+        );
+    end
+  end
+
+  // Read order
+  read_oldest_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_start && order_count_q == 2'd2 |-> read_head != last_closed_q)
+  else $error("%m: newer chirp read first");
+
+  read_closed_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_start |-> bank_state_q[read_head] == CLOSED)
+  else $error("%m: read started on a bank that is not closed");
+
+  // Slots
+  release_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cbuf_release |-> slot_valid_q[dma_cbuf_release_slot])
+  else $error("%m: slot %0d released while free", dma_cbuf_release_slot);
+
+  // Back-end protocol
+  stall_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !be_en |=> $stable(
+      cbuf_be_valid
+  ) && $stable(
+      cbuf_be_sb
+  ) && (!cbuf_be_valid || ($stable(
+      cbuf_be_data
+  ) && $stable(
+      cbuf_be_clip
+  ))))
+  else $error("%m: read side moved without the enable");
+
+  block_contiguous_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && cbuf_be_valid && !cbuf_be_sb.last |=> cbuf_be_valid)
+  else $error("%m: gap inside a block");
+
+endmodule
+
+bind hrs_chirp_buffer hrs_chirp_buffer_checker #(
+    .N_CHANNELS(N_CHANNELS),
+    .N_STREAMS (N_STREAMS),
+    .N_LANES   (N_LANES)
+) u_cbuf_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .bank_state_q         (bank_state_q),
+    .write_en             (write_en),
+    .ram_read             (ram_read),
+    .write_stream         (write_stream),
+    .cond_cbuf_tag        (cond_cbuf_tag),
+    .bank_received_q      (bank_received_q),
+    .timing_cbuf_open     (timing_cbuf_open),
+    .timing_cbuf_open_bank(timing_cbuf_open_bank),
+    .close_arrive         (close_arrive),
+    .close_arrive_bank    (close_arrive_bank),
+    .read_start           (read_start),
+    .read_head            (read_head),
+    .order_count_q        (order_count_q),
+    .slot_valid_q         (slot_valid_q),
+    .dma_cbuf_release     (dma_cbuf_release),
+    .dma_cbuf_release_slot(dma_cbuf_release_slot),
+    .be_en                (be_en),
+    .cbuf_be_valid        (cbuf_be_valid),
+    .cbuf_be_data         (cbuf_be_data),
+    .cbuf_be_clip         (cbuf_be_clip),
+    .cbuf_be_sb           (cbuf_be_sb)
+);
