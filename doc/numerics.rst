@@ -134,7 +134,7 @@ X0         rnd_away(2^19 / K)
 The steps are::
 
     q = P >> 18                      (quadrant, 2 bits)
-    x = X0, y = 0, z = (P mod 2^18) * 2^6
+    x = X0, y = 0, z = (P mod 2^18) * 2^4      (2^-24 turns, as ATAN)
     for i in 0..17:
         if z >= 0: x, y, z = x - (y >>> i), y + (x >>> i), z - ATAN[i]
         else:      x, y, z = x + (y >>> i), y - (x >>> i), z + ATAN[i]
@@ -255,7 +255,8 @@ or overflow. A twiddle product keeps the width of its stage.
 -----------------------------------------------
 
 Engines A and B take W_BE = 22-bit input. At the output, with v the
-full-width result and pk = peak(v) over the block::
+full-width result and pk = peak(v) over every sample of every lane of the
+block (the P lanes of a channel group share one block exponent)::
 
     r     = bitlen(pk) - 20     if pk > 0, else 0      (r may be negative)
     out   = rnd(v, r)                                   (22 bits)
