@@ -2,14 +2,7 @@
 # ----------------------------------------------------------------------------
 # gen_fft_twiddle.py : writes the FFT twiddle ROM (hrs_fft_twiddle_rom.sv)
 # ----------------------------------------------------------------------------
-"""Generate the FFT twiddle ROM.
-
-The table follows the Harar-RSP Numeric Format, section 5.2 (Twiddles):
-TC[m] = rnd_away(cos(2 pi m / N_MAX) * 2^16) and the same for TS with sin.
-The ROM keeps one octant of the largest table and folds the rest by symmetry.
-Before writing, the script rebuilds every entry of every supported N_MAX from
-the folded octant and stops if any value differs from the direct formula.
-"""
+"""Generate the FFT twiddle ROM from the Numeric Format, section 5.2."""
 
 import argparse
 import math
@@ -53,6 +46,8 @@ def folded(octant, m, log2_nmax):
 
 
 def check(octant):
+    # Every entry of every table size, rebuilt from the folded octant, must
+    # equal the direct formula before anything is written
     for log2_nmax in range(MIN_LOG2N_TABLE, MAX_LOG2N + 1):
         table = direct_table(log2_nmax)
         for m, want in enumerate(table):
@@ -77,11 +72,11 @@ def emit(octant, script_name):
     add("module hrs_fft_twiddle_rom #(")
     add("    parameter int LOG2_NMAX = 11")
     add(") (")
-    add("    input  logic                     clk,")
-    add("    input  logic                     be_en,")
-    add("    input  logic [LOG2_NMAX-1:0]     rom_index,")
-    add(f"    output logic signed [{W_TRIG - 1}:0]      rom_cos,")
-    add(f"    output logic signed [{W_TRIG - 1}:0]      rom_sin")
+    add("    input  logic                        clk,")
+    add("    input  logic                        be_en,")
+    add("    input  logic        [LOG2_NMAX-1:0] rom_index,")
+    add(f"    output logic signed [         {W_TRIG - 1}:0] rom_cos,")
+    add(f"    output logic signed [         {W_TRIG - 1}:0] rom_sin")
     add(");")
     add("")
     add(f"  localparam int TABLE_LOG2 = {MAX_LOG2N};")
@@ -89,19 +84,19 @@ def emit(octant, script_name):
     add(f"  localparam int OCTANT_W = {index_w};")
     add("  localparam int QUARTER = 1 << QUARTER_W;")
     add("")
-    add("  logic        [ TABLE_LOG2-1:0] full_index;")
-    add("  logic        [          1:0] quadrant;")
-    add("  logic        [  QUARTER_W-1:0] rest;")
-    add("  logic                        fold;")
-    add("  logic        [   OCTANT_W-1:0] octant_index;")
-    add(f"  logic signed [{W_TRIG - 1}:0]            base_cos;")
-    add(f"  logic signed [{W_TRIG - 1}:0]            base_sin;")
-    add("  logic        [          1:0] quadrant_s1;")
-    add("  logic                        fold_s1;")
-    add(f"  logic signed [{W_TRIG - 1}:0]            cos_s1;")
-    add(f"  logic signed [{W_TRIG - 1}:0]            sin_s1;")
-    add(f"  logic signed [{W_TRIG - 1}:0]            unfold_cos;")
-    add(f"  logic signed [{W_TRIG - 1}:0]            unfold_sin;")
+    add("  logic        [TABLE_LOG2-1:0] full_index;")
+    add("  logic        [           1:0] quadrant;")
+    add("  logic        [ QUARTER_W-1:0] rest;")
+    add("  logic                         fold;")
+    add("  logic        [  OCTANT_W-1:0] octant_index;")
+    add(f"  logic signed [          {W_TRIG - 1}:0] base_cos;")
+    add(f"  logic signed [          {W_TRIG - 1}:0] base_sin;")
+    add("  logic        [           1:0] quadrant_s1;")
+    add("  logic                         fold_s1;")
+    add(f"  logic signed [          {W_TRIG - 1}:0] cos_s1;")
+    add(f"  logic signed [          {W_TRIG - 1}:0] sin_s1;")
+    add(f"  logic signed [          {W_TRIG - 1}:0] unfold_cos;")
+    add(f"  logic signed [          {W_TRIG - 1}:0] unfold_sin;")
     add("")
     add("  // " + "=" * 74)
     add("  // Octant fold")
@@ -120,9 +115,10 @@ def emit(octant, script_name):
     add("  always_comb begin")
     add("    case (octant_index)")
     for index, (cos_value, sin_value) in enumerate(octant):
-        add(f"      {index_w}'d{index:<4d}: {{base_cos, base_sin}} = "
-            f"{{18'sd{cos_value:<6d}, 18'sd{sin_value:<6d}}};")
-    add("      default:   {base_cos, base_sin} = '0;")
+        label = f"{index_w}'d{index}:"
+        add(f"      {label:<9s}{{base_cos, base_sin}} = "
+            f"{{{W_TRIG}'sd{cos_value}, {W_TRIG}'sd{sin_value}}};")
+    add("      default: {base_cos, base_sin} = '0;")
     add("    endcase")
     add("  end")
     add("")

@@ -1,0 +1,56 @@
+# ----------------------------------------------------------------------------
+# fft.mk : FFT engine unit tests, three engines in two builds
+# ----------------------------------------------------------------------------
+
+# ============================================================================
+# Files
+# ============================================================================
+
+FFT_RTL := rtl/hrs_fft_twiddle_rom.sv rtl/hrs_fft_tag_delay.sv rtl/hrs_fft_delay.sv \
+           rtl/hrs_fft_bf_stage.sv rtl/hrs_fft_twiddle_mult.sv rtl/hrs_fft_reorder.sv \
+           rtl/hrs_fft_peak.sv rtl/hrs_fft_normalize.sv rtl/hrs_fft_round.sv rtl/hrs_fft.sv
+
+# The engine's files are added here only while the shared lists lack them
+FFT_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f \
+             $(if $(shell grep -s hrs_fft.sv rtl/hrs.f),,$(FFT_RTL)) \
+             $(if $(shell grep -s hrs_fft_checker.sv rtl/hrs_checkers.f),,rtl/checkers/hrs_fft_checker.sv) \
+             dv/unit/fft/tb_fft.sv
+
+FFT_GEN   := python3 dv/unit/fft/gen_vectors.py
+FFT_CHECK := python3 dv/unit/fft/check.py --cases @TEST@/cases.json --dump @RUN@/dump.txt
+FFT_IO    = +stim=@TEST@/stim.txt +expect=@TEST@/expect.txt +dump=@RUN@/dump.txt
+
+FFT_LARGE := --lanes 2 --log2-nmax 11
+FFT_SMALL := --lanes 1 --log2-nmax 10
+FFT_BFP   := --w-in 22 --w-out 22 --fixed 0
+FFT_FIXED := --w-in 29 --w-out 32 --fixed 1
+
+# ============================================================================
+# Every size, every stimulus kind, one engine each
+# ============================================================================
+
+# $(1) test, $(2) top, $(3) generator options, $(4) seed, $(5) stall percent
+define fft_test
+TESTS += $(1)
+$(1)_TOP     := $(2)
+$(1)_FILES   := $(FFT_FILES) dv/unit/fft/$(2).sv
+$(1)_ARGS    := +seed=$(4) +stall=$(5) $(FFT_IO)
+$(1)_PRE     := $(FFT_GEN) $(3) --seed $(4) --out @TEST@
+$(1)_POST    := $(FFT_CHECK)
+$(1)_DUT     := hrs_fft
+$(1)_TIMEOUT := 600
+endef
+
+$(eval $(call fft_test,fft_fwd_large,tb_fft_fwd_large,$(FFT_LARGE) $(FFT_BFP) --inverse 0,41,20))
+$(eval $(call fft_test,fft_inv_large,tb_fft_inv_large,$(FFT_LARGE) $(FFT_BFP) --inverse 1,42,20))
+$(eval $(call fft_test,fft_fixed_large,tb_fft_fixed_large,$(FFT_LARGE) $(FFT_FIXED) --inverse 0,43,20))
+$(eval $(call fft_test,fft_fwd_small,tb_fft_fwd_small,$(FFT_SMALL) $(FFT_BFP) --inverse 0,44,20))
+$(eval $(call fft_test,fft_inv_small,tb_fft_inv_small,$(FFT_SMALL) $(FFT_BFP) --inverse 1,45,20))
+$(eval $(call fft_test,fft_fixed_small,tb_fft_fixed_small,$(FFT_SMALL) $(FFT_FIXED) --inverse 0,46,20))
+
+# ============================================================================
+# Size changes after drain, heavy stalls, repeated blocks
+# ============================================================================
+
+$(eval $(call fft_test,fft_sizes_large,tb_fft_fwd_large,$(FFT_LARGE) $(FFT_BFP) --inverse 0 --sizes 11:8:10:9:11:8 --kinds random_full:rotation_tone:impulse:zero --repeat 2,47,60))
+$(eval $(call fft_test,fft_sizes_small,tb_fft_inv_small,$(FFT_SMALL) $(FFT_BFP) --inverse 1 --sizes 10:8:9:10:8 --kinds random_full:rotation_tone:small_random --repeat 2,48,0))

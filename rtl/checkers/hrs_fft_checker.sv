@@ -1,0 +1,280 @@
+// ----------------------------------------------------------------------------
+// hrs_fft_checker.sv : FFT engine growth, framing and size assertions
+// ----------------------------------------------------------------------------
+
+module hrs_fft_checker #(
+    parameter int N_LANES   = 2,
+    parameter int LOG2_NMAX = 11,
+    parameter int W_IN      = 22,
+    parameter int W_OUT     = 22,
+    parameter bit FIXED     = 1'b0,
+    parameter int N_STAGES  = LOG2_NMAX,
+    parameter int W_ZERO    = W_IN,
+    parameter int W_FULL    = W_IN + LOG2_NMAX
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic be_en,
+    input logic fft_in_valid,
+    input hrs_pkg::hrs_block_sb_t fft_in_sb,
+    input logic fft_out_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Data bounds are checked for block floating point only
+    input logic [N_LANES-1:0][2*W_OUT-1:0] fft_out_data,
+    // verilator lint_on UNUSEDSIGNAL
+    input hrs_pkg::hrs_block_sb_t fft_out_sb,
+    input logic fft_empty,
+    input logic [hrs_pkg::LOG2N_W-1:0] log2n_q,
+    input logic [hrs_pkg::LOG2N_W-1:0] entry_stage,
+    input logic bf_out_valid[N_STAGES],
+    input logic [N_LANES-1:0][1:0][W_FULL-1:0] bf_out_data[N_STAGES],
+    input logic chain_out_valid[N_STAGES],
+    input logic [N_LANES-1:0][1:0][W_FULL-1:0] chain_out_data[N_STAGES],
+    input logic twiddle_overflow[N_STAGES],
+    // verilator lint_off UNUSEDSIGNAL
+    // Data bounds are checked for block floating point only
+    input logic [N_LANES-1:0][2*W_IN-1:0] fft_in_data,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic sb_push,
+    input logic sb_full,
+    input logic reorder_bank_clash
+);
+
+  import hrs_pkg::*;
+
+  localparam int MANT_LIMIT = 1 << 20;
+
+  // ==========================================================================
+  // Growth, every component fits its stage width
+  // ==========================================================================
+
+  // Stage s of a block that entered at entry_stage has applied
+  // s - entry_stage + 1 butterflies, each adding one bit.
+  function automatic bit fits(input logic [W_FULL-1:0] value, input int width);
+    logic signed [W_FULL-1:0] top;
+    top = signed'(value) >>> (width - 1);
+    return top == '0 || top == '1;
+  endfunction
+
+  for (genvar s = 0; s < N_STAGES; s++) begin : g_stage
+    for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+      for (genvar c = 0; c < 2; c++) begin : g_comp
+        butterfly_growth_a :
+        assert property (@(posedge clk) disable iff (!rst_n) bf_out_valid[s] |-> fits(
+            bf_out_data[s][lane][c], W_ZERO + s - int'(entry_stage) + 1
+        ))
+        else
+          $error(
+              "%m: stage %0d lane %0d component %0d overflows (%0d stages applied)",
+              s,
+              lane,
+              c,
+              s - int'(entry_stage) + 1
+          );
+
+        twiddle_growth_a :
+        assert property (@(posedge clk) disable iff (!rst_n) chain_out_valid[s] |-> fits(
+            chain_out_data[s][lane][c], W_ZERO + s - int'(entry_stage) + 1
+        ))
+        else $error("%m: stage %0d twiddle lane %0d component %0d overflows", s, lane, c);
+      end
+    end
+  end
+
+  // The product is cut to the stage width, so its own flag tells an overflow
+  for (genvar s = 0; s < N_STAGES; s++) begin : g_twiddle
+    twiddle_width_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chain_out_valid[s] |-> !twiddle_overflow[s])
+    else $error("%m: twiddle product after stage %0d exceeds the stage width", s);
+  end
+
+  // Engines A and B rely on an input magnitude of at most sqrt(2) * 2^20
+  if (!FIXED) begin : g_input_bound
+    for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+      longint in_i;
+      longint in_q;
+      assign in_i = longint'(signed'(fft_in_data[lane][W_IN-1:0]));
+      assign in_q = longint'(signed'(fft_in_data[lane][2*W_IN-1:W_IN]));
+
+      input_magnitude_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          be_en && fft_in_valid |-> in_i * in_i + in_q * in_q <= 64'sd2 << (2 * 20))
+      else $error("%m: lane %0d input (%0d, %0d) beyond sqrt(2) * 2^20", lane, in_i, in_q);
+    end
+  end
+
+  // ==========================================================================
+  // Size
+  // ==========================================================================
+
+  size_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && fft_in_valid && fft_in_sb.first |->
+      fft_in_sb.log2n >= LOG2N_W'(MIN_LOG2N) && fft_in_sb.log2n <= LOG2N_W'(LOG2_NMAX))
+  else $error("%m: block size 2^%0d outside 2^%0d..2^%0d", fft_in_sb.log2n, MIN_LOG2N, LOG2_NMAX);
+
+  size_change_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && fft_in_valid && fft_in_sb.first && fft_in_sb.log2n != log2n_q |-> fft_empty)
+  else
+    $error(
+        "%m: size changed from 2^%0d to 2^%0d while the engine holds a block",
+        log2n_q,
+        fft_in_sb.log2n
+    );
+
+  // ==========================================================================
+  // Framing on both sides
+  // ==========================================================================
+
+  logic                                 in_open_q;
+  logic                                 out_open_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // First and last are compared per sample, not against the block start
+  hrs_pkg::hrs_block_sb_t               in_block_sb_q;
+  hrs_pkg::hrs_block_sb_t               out_block_sb_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   [LOG2_NMAX:0] in_count_q;
+  logic                   [LOG2_NMAX:0] out_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open_q   <= 1'b0;
+      out_open_q  <= 1'b0;
+      in_count_q  <= '0;
+      out_count_q <= '0;
+    end else if (be_en) begin
+      if (fft_in_valid) begin
+        in_open_q  <= !fft_in_sb.last;
+        in_count_q <= fft_in_sb.first ? (LOG2_NMAX + 1)'(1) : in_count_q + 1'b1;
+      end
+      if (fft_out_valid) begin
+        out_open_q  <= !fft_out_sb.last;
+        out_count_q <= fft_out_sb.first ? (LOG2_NMAX + 1)'(1) : out_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_en && fft_in_valid && fft_in_sb.first) begin
+      in_block_sb_q <= fft_in_sb;
+    end
+    if (be_en && fft_out_valid && fft_out_sb.first) begin
+      out_block_sb_q <= fft_out_sb;
+    end
+  end
+
+  in_contiguous_a :
+  assert property (@(posedge clk) disable iff (!rst_n) be_en && in_open_q |-> fft_in_valid)
+  else $error("%m: input bubble inside a block");
+
+  in_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && fft_in_valid |-> fft_in_sb.first == !in_open_q)
+  else $error("%m: input first flag out of place");
+
+  in_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && fft_in_valid |->
+      fft_in_sb.last == ((fft_in_sb.first ? 1 : int'(in_count_q) + 1) == (1 << fft_in_sb.log2n)))
+  else $error("%m: input last flag not on sample N-1");
+
+  in_sideband_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && fft_in_valid && in_open_q |->
+      fft_in_sb.chirp_last == in_block_sb_q.chirp_last && fft_in_sb.slot == in_block_sb_q.slot &&
+      fft_in_sb.group == in_block_sb_q.group && fft_in_sb.log2n == in_block_sb_q.log2n &&
+      fft_in_sb.exponent == in_block_sb_q.exponent)
+  else $error("%m: input sideband changed inside a block");
+
+  out_contiguous_a :
+  assert property (@(posedge clk) disable iff (!rst_n) be_en && out_open_q |-> fft_out_valid)
+  else $error("%m: output bubble inside a block");
+
+  out_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_out_valid |-> fft_out_sb.first == !out_open_q)
+  else $error("%m: output first flag out of place");
+
+  out_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_out_valid |->
+      fft_out_sb.last == ((fft_out_sb.first ? 1 : int'(out_count_q) + 1) == (1 << fft_out_sb.log2n)))
+  else $error("%m: output last flag not on bin N-1");
+
+  out_flags_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fft_out_valid |-> !fft_out_sb.first && !fft_out_sb.last)
+  else $error("%m: output first or last without valid");
+
+  out_sideband_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_out_valid && out_open_q |->
+      fft_out_sb.chirp_last == out_block_sb_q.chirp_last &&
+      fft_out_sb.slot == out_block_sb_q.slot && fft_out_sb.group == out_block_sb_q.group &&
+      fft_out_sb.log2n == out_block_sb_q.log2n && fft_out_sb.exponent == out_block_sb_q.exponent)
+  else $error("%m: output sideband changed inside a block");
+
+  // ==========================================================================
+  // Normalized output
+  // ==========================================================================
+
+  if (!FIXED) begin : g_bfp
+    for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+      for (genvar c = 0; c < 2; c++) begin : g_comp
+        normalized_a :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fft_out_valid |->
+            int'(signed'(fft_out_data[lane][c*W_OUT+:W_OUT])) <= MANT_LIMIT &&
+            int'(signed'(fft_out_data[lane][c*W_OUT+:W_OUT])) >= -MANT_LIMIT)
+        else $error("%m: lane %0d component %0d beyond 2^20 after normalization", lane, c);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Internal resources
+  // ==========================================================================
+
+  sideband_fifo_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_push |-> !sb_full)
+  else $error("%m: sideband FIFO full at a block start");
+
+  reorder_bank_a :
+  assert property (@(posedge clk) disable iff (!rst_n) be_en |-> !reorder_bank_clash)
+  else $error("%m: reorder bank written and read in one advance");
+
+endmodule
+
+bind hrs_fft hrs_fft_checker #(
+    .N_LANES  (N_LANES),
+    .LOG2_NMAX(LOG2_NMAX),
+    .W_IN     (W_IN),
+    .W_OUT    (W_OUT),
+    .FIXED    (FIXED),
+    .N_STAGES (N_STAGES),
+    .W_ZERO   (W_ZERO),
+    .W_FULL   (W_FULL)
+) fft_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .be_en             (be_en),
+    .fft_in_valid      (fft_in_valid),
+    .fft_in_sb         (fft_in_sb),
+    .fft_out_valid     (fft_out_valid),
+    .fft_out_data      (fft_out_data),
+    .fft_out_sb        (fft_out_sb),
+    .fft_empty         (fft_empty),
+    .log2n_q           (log2n_q),
+    .entry_stage       (entry_stage),
+    .bf_out_valid      (bf_out_valid),
+    .bf_out_data       (bf_out_data),
+    .chain_out_valid   (chain_out_valid),
+    .chain_out_data    (chain_out_data),
+    .twiddle_overflow  (twiddle_overflow),
+    .fft_in_data       (fft_in_data),
+    .sb_push           (sb_push),
+    .sb_full           (sb_full),
+    .reorder_bank_clash(reorder_bank_clash)
+);

@@ -1,0 +1,129 @@
+// ----------------------------------------------------------------------------
+// hrs_fft_bf_stage.sv : delay-feedback butterfly stage, all lanes
+// ----------------------------------------------------------------------------
+
+module hrs_fft_bf_stage #(
+    parameter int N_LANES = 2,
+    parameter int LOG2_NMAX = 11,
+    parameter int SPAN_LOG2 = 0,
+    parameter int WIDTH = 22,
+    parameter bit ROTATE_J = 1'b0,
+    parameter bit INVERSE = 1'b0
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               be_en,
+    input  logic                               stage_in_valid,
+    input  logic                               stage_in_first,
+    input  logic                               stage_in_last,
+    input  logic [N_LANES-1:0][1:0][WIDTH-1:0] stage_in_data,
+    output logic                               stage_out_valid,
+    output logic                               stage_out_first,
+    output logic                               stage_out_last,
+    output logic [N_LANES-1:0][1:0][  WIDTH:0] stage_out_data
+);
+
+  localparam int SPAN = 1 << SPAN_LOG2;
+  localparam int POS_W = LOG2_NMAX + 1;
+  localparam int W_SUM = WIDTH + 1;
+  localparam int IDX_I = 0;
+  localparam int IDX_Q = 1;
+
+  logic [  POS_W-1:0]                 pos_count_q;
+  logic [  POS_W-1:0]                 pos_now;
+  logic                               phase;
+  logic                               rotate;
+  logic [N_LANES-1:0][1:0][W_SUM-1:0] feedback_out;
+  logic [N_LANES-1:0][1:0][W_SUM-1:0] feedback_in;
+  logic [N_LANES-1:0][1:0][W_SUM-1:0] sum;
+
+  // ==========================================================================
+  // Position in the block
+  // ==========================================================================
+
+  assign pos_now = stage_in_first ? '0 : pos_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_count_q <= '0;
+    end else if (be_en) begin
+      pos_count_q <= pos_now + POS_W'(1);
+    end
+  end
+
+  // Second half of each 2*SPAN group runs the butterfly
+  assign phase  = pos_now[SPAN_LOG2];
+  assign rotate = ROTATE_J && pos_now[SPAN_LOG2+1];
+
+  // ==========================================================================
+  // Butterfly
+  // ==========================================================================
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+    logic signed [W_SUM-1:0] a_i;
+    logic signed [W_SUM-1:0] a_q;
+    logic signed [W_SUM-1:0] b_i;
+    logic signed [W_SUM-1:0] b_q;
+    logic signed [W_SUM-1:0] pick_i;
+    logic signed [W_SUM-1:0] pick_q;
+    logic                    negate_i;
+    logic                    negate_q;
+
+    assign a_i = feedback_out[lane][IDX_I];
+    assign a_q = feedback_out[lane][IDX_Q];
+    assign b_i = W_SUM'(signed'(stage_in_data[lane][IDX_I]));
+    assign b_q = W_SUM'(signed'(stage_in_data[lane][IDX_Q]));
+
+    // Multiply by -j (forward) or +j (inverse) as swap and sign choice
+    assign pick_i = rotate ? b_q : b_i;
+    assign pick_q = rotate ? b_i : b_q;
+    assign negate_i = rotate && INVERSE;
+    assign negate_q = rotate && !INVERSE;
+
+    assign sum[lane][IDX_I] = negate_i ? a_i - pick_i : a_i + pick_i;
+    assign sum[lane][IDX_Q] = negate_q ? a_q - pick_q : a_q + pick_q;
+
+    assign feedback_in[lane][IDX_I] = !phase ? b_i : negate_i ? a_i + pick_i : a_i - pick_i;
+    assign feedback_in[lane][IDX_Q] = !phase ? b_q : negate_q ? a_q + pick_q : a_q - pick_q;
+  end
+
+  // ==========================================================================
+  // Feedback delay
+  // ==========================================================================
+
+  hrs_fft_delay #(
+      .DEPTH(SPAN),
+      .WIDTH(N_LANES * 2 * W_SUM)
+  ) u_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .be_en         (be_en),
+      .delay_in_data (feedback_in),
+      .delay_out_data(feedback_out)
+  );
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      stage_out_data <= phase ? sum : feedback_out;
+    end
+  end
+
+  hrs_fft_tag_delay #(
+      .DELAY(SPAN + 1)
+  ) u_tag (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .be_en        (be_en),
+      .tag_in_valid (stage_in_valid),
+      .tag_in_first (stage_in_first),
+      .tag_in_last  (stage_in_last),
+      .tag_out_valid(stage_out_valid),
+      .tag_out_first(stage_out_first),
+      .tag_out_last (stage_out_last)
+  );
+
+endmodule

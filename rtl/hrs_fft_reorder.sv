@@ -1,0 +1,157 @@
+// ----------------------------------------------------------------------------
+// hrs_fft_reorder.sv : bit-reversed to natural order, two banks
+// ----------------------------------------------------------------------------
+
+module hrs_fft_reorder #(
+    parameter int N_LANES = 2,
+    parameter int LOG2_NMAX = 11,
+    parameter int WIDTH = 33
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               be_en,
+    input  logic [        3:0]                 log2n,
+    input  logic                               reorder_in_valid,
+    input  logic                               reorder_in_first,
+    input  logic                               reorder_in_last,
+    input  logic [N_LANES-1:0][1:0][WIDTH-1:0] reorder_in_data,
+    output logic                               reorder_in_bank,
+    output logic                               reorder_out_valid,
+    output logic                               reorder_out_first,
+    output logic                               reorder_out_last,
+    output logic                               reorder_out_bank,
+    output logic [N_LANES-1:0][1:0][WIDTH-1:0] reorder_out_data,
+    output logic                               reorder_bank_clash
+);
+
+  localparam int ADDR_W = LOG2_NMAX;
+  localparam int DEPTH = 1 << LOG2_NMAX;
+  localparam int WORD_W = N_LANES * 2 * WIDTH;
+  localparam int N_BANKS = 2;
+
+  logic [ ADDR_W-1:0]             write_count_q;
+  logic [ ADDR_W-1:0]             write_pos;
+  logic [ ADDR_W-1:0]             write_reversed;
+  logic [ ADDR_W-1:0]             write_addr;
+  logic                           write_bank_q;
+  logic [ ADDR_W-1:0]             last_addr;
+  logic                           read_active_q;
+  logic [ ADDR_W-1:0]             read_addr_q;
+  logic                           read_bank_q;
+  logic                           read_valid_s1;
+  logic                           read_first_s1;
+  logic                           read_last_s1;
+  logic                           read_bank_s1;
+
+  logic [N_BANKS-1:0]             bank_write;
+  logic [N_BANKS-1:0]             bank_read;
+  logic [N_BANKS-1:0][WORD_W-1:0] bank_rdata;
+
+  assign last_addr = ADDR_W'((1 << log2n) - 1);
+
+  // ==========================================================================
+  // Write side, bit-reversed address
+  // ==========================================================================
+
+  assign write_pos = reorder_in_first ? '0 : write_count_q;
+
+  always_comb begin
+    for (int b = 0; b < ADDR_W; b++) begin
+      write_reversed[b] = write_pos[ADDR_W-1-b];
+    end
+  end
+
+  assign write_addr = write_reversed >> (4'(LOG2_NMAX) - log2n);
+
+  // Each block takes the other bank
+  assign reorder_in_bank = reorder_in_first ? ~write_bank_q : write_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_count_q <= '0;
+      write_bank_q  <= 1'b1;
+    end else if (be_en) begin
+      write_count_q <= write_pos + ADDR_W'(1);
+      write_bank_q  <= reorder_in_bank;
+    end
+  end
+
+  // ==========================================================================
+  // Read side, natural order
+  // ==========================================================================
+
+  // Reading starts on the advance after the last write, so a bank is free
+  // again exactly one block later and back-to-back blocks never share one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_active_q <= 1'b0;
+      read_addr_q   <= '0;
+      read_bank_q   <= 1'b0;
+    end else if (be_en) begin
+      if (reorder_in_valid && reorder_in_last) begin
+        read_active_q <= 1'b1;
+        read_addr_q   <= '0;
+        read_bank_q   <= reorder_in_bank;
+      end else if (read_active_q) begin
+        read_active_q <= read_addr_q != last_addr;
+        read_addr_q   <= read_addr_q + ADDR_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_bank
+    assign bank_write[bank] = reorder_in_valid && reorder_in_bank == 1'(bank);
+    assign bank_read[bank]  = read_active_q && read_bank_q == 1'(bank);
+
+    hrs_ram_sp #(
+        .DEPTH(DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk      (clk),
+        .ram_en   (be_en && (bank_write[bank] || bank_read[bank])),
+        .ram_we   (bank_write[bank]),
+        .ram_addr (bank_write[bank] ? write_addr : read_addr_q),
+        .ram_wdata(reorder_in_data),
+        .ram_rdata(bank_rdata[bank])
+    );
+  end
+
+  assign reorder_bank_clash = |(bank_write & bank_read);
+
+  // ==========================================================================
+  // Read pipeline
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1     <= 1'b0;
+      read_first_s1     <= 1'b0;
+      read_last_s1      <= 1'b0;
+      read_bank_s1      <= 1'b0;
+      reorder_out_valid <= 1'b0;
+      reorder_out_first <= 1'b0;
+      reorder_out_last  <= 1'b0;
+      reorder_out_bank  <= 1'b0;
+    end else if (be_en) begin
+      read_valid_s1     <= read_active_q;
+      read_first_s1     <= read_active_q && read_addr_q == '0;
+      read_last_s1      <= read_active_q && read_addr_q == last_addr;
+      read_bank_s1      <= read_bank_q;
+      reorder_out_valid <= read_valid_s1;
+      reorder_out_first <= read_first_s1;
+      reorder_out_last  <= read_last_s1;
+      reorder_out_bank  <= read_bank_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      reorder_out_data <= bank_rdata[read_bank_s1];
+    end
+  end
+
+endmodule
