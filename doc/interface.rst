@@ -292,7 +292,9 @@ word  bits         field
 
 A written bin w stands for w x 2^e_out (Harar-RSP Numeric Format, bin
 selection and output). The effective bin count is BIN_COUNT, truncated so
-that no bin past N-1 is kept.
+that no bin past N-1 is kept. When the effective count is not a multiple of
+four, the last beat of each channel is padded with zero bins, so a channel
+occupies ceil(count / 4) beats.
 
 5.4 Frames and completion
 -------------------------
@@ -306,10 +308,14 @@ if the descriptor asked for it. Frames complete in frame order.
 
 The completion record holds the frame number, the chirps written, the chirps
 dropped (opened below COUNT but not written), the chirps missing (COUNT less
-the chirps opened below COUNT) and the write errors. A completion that finds
+the chirps opened below COUNT) and the write errors. A chirp counts as
+written when its header's write response arrives, whatever the response.
+At most eight frames with descriptors may await completion at once. A completion that finds
 the queue full is lost, logged with code CPL_OVF and counted. A frame whose
 pulse finds the descriptor queue empty has no descriptor, writes nothing,
-raises DESC_EMPTY and produces no completion record.
+raises DESC_EMPTY and produces no completion record. FRAME_DONE is raised
+for a completed frame whose descriptor asks for it even when its completion
+record is lost.
 
 6 Registers
 ===========
@@ -432,7 +438,9 @@ offset  name            reset       fields
 ======  ==============  ==========  ==========================================
 
 A write of PROF_SIZE is refused when LOG2N is outside 8 to LOG2_NMAX, S is
-outside 1 to 2^LOG2N, or ORDER is 0. The reset value gives S = 1,024,
+outside 1 to 2^LOG2N, or ORDER is 0. A write of PROF_SIZE or PROF_BINS is
+also refused when it would leave BIN_COUNT at zero or BIN_FIRST at or above
+2^LOG2N, so every chirp keeps at least four bins. The reset value gives S = 1,024,
 LOG2N = 10 and ORDER = 3. BIN_COUNT bits 17 and 16 read zero, so the count
 is a multiple of four.
 
@@ -491,8 +499,9 @@ The window table has two banks of 2^LOG2_NMAX entries. WIN_ADDR selects the
 bank and the first index. Each access of WIN_DATA reads or writes that entry
 and then increments the index. A bank is in use while a chirp that names it
 is open, waits in the chirp buffer or is in the back end (STATUS bits 7:6).
-A write of WIN_DATA to a bank in use is refused, and the index does not
-advance.
+A read or write of WIN_DATA to a bank in use is refused, and the index does
+not advance, because the bank's one port belongs to the window unit while a
+chirp uses it.
 
 6.8 Descriptor and completion queues
 ------------------------------------

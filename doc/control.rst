@@ -1,0 +1,282 @@
+.. ----------------------------------------------------------------------------
+.. control.rst : registers and output DMA of Harar-RSP
+.. ----------------------------------------------------------------------------
+
+==============================
+Harar-RSP Control and Output
+==============================
+
+1 Registers
+===========
+
+1.1 Structure
+-------------
+
+``hrs_regs`` is an APB4 subordinate holding the register map of the
+interface specification (Harar-RSP Interface Datasheet, registers). It is
+built from three files, listed below.
+
+================  ===========================================================
+module            contents
+================  ===========================================================
+hrs_regs          APB access phase, decode, refusals, read mux, control,
+                  interrupts, counters, window table port
+hrs_regs_cfg      timing, profile, seed and conditioner shadows and their
+                  active copies
+hrs_regs_log      descriptor queue, completion queue, error log and the
+                  arbitration of error records
+================  ===========================================================
+
+A register access completes in its access phase with ``apb_pready`` high,
+except a read of WIN_DATA, which issues the table read in the first access
+cycle and completes one cycle later with the table data. ``apb_pready`` is
+driven from a flop that is cleared by reset and set on the first clock after
+reset, so an access started during reset or in the first cycle after it
+waits and then completes normally. ``apb_prdata`` is zero outside a
+completing read and on every refused access.
+
+1.2 Refusals
+------------
+
+An access that is refused completes with ``apb_pslverr`` high and changes
+nothing. The refusals are listed below.
+
+=========================  ==================================================
+access                     refused when
+=========================  ==================================================
+any write                  ``apb_pstrb`` is not all ones
+any access                 the address is unmapped or not word aligned
+write of an RO register    always (including BASIS_ADDR and BASIS_DATA)
+DESC_PUSH                  four descriptors are queued, or COUNT is zero
+CPL_POP, ERR_POP           the queue is empty
+PROF_SIZE                  LOG2N outside 8 to LOG2_NMAX, S outside 1 to
+                           2^LOG2N, or ORDER zero
+WIN_DATA, read or write    the bank selected by WIN_ADDR is in use
+=========================  ==================================================
+
+A refused WIN_DATA access leaves the index unchanged. The refusal of a
+WIN_DATA read goes beyond the interface specification, which refuses only
+writes. The window table is a one-port RAM that the window unit reads while
+a bank is in use, so a host read would take the port from the data path.
+
+In the small build the conditioner registers of channels 4 to 15 are
+unmapped, and their active sets hold the reset values.
+
+1.3 Shadows
+-----------
+
+Every SH register has a shadow, which is read and written over APB, and an
+active copy, which the data path uses. All active copies load at
+``timing_frame_start``. A write that completes in the cycle of the pulse
+lands in the shadow after the copy, so it reaches the active copy at the
+following pulse. The conditioner has two active sets selected by frame
+parity. At the pulse the shadow loads into the set that ``regs_cond_parity``
+does not select, and the parity then flips, so beats of the running frame
+keep their set until the pulse.
+
+1.4 Queues and error log
+------------------------
+
+The queues are ``hrs_fifo`` instances held in flops. Their sizes are given
+below.
+
+===================  =====  ==============  =================================
+queue                depth  entry           overflow
+===================  =====  ==============  =================================
+descriptors          4      hrs_desc_t      push refused
+completions          4      completion      record lost, CNT_CPL_LOST,
+                                            CPL_OVF logged
+error log            16     hrs_err_rec_t   record lost, ERR_STATUS bit 8,
+                                            LOG_OVF
+===================  =====  ==============  =================================
+
+A descriptor is popped at ``timing_frame_start`` when the queue is not
+empty. The head descriptor is on ``regs_desc_head`` in the same cycle, so
+the output DMA latches it at the pulse.
+
+One record enters the error log per cycle. A lost completion is logged one
+cycle after it arrives and takes priority over the units, because the
+record must not wait in a register that the next completion could
+overwrite. The units follow in the order chirp timing, output DMA,
+estimator. A unit whose ready is low keeps its record. A record that finds
+the log full is accepted and lost. ERROR is set for every record written and
+LOG_OVF for every record lost.
+
+1.5 Interrupts and counters
+---------------------------
+
+IRQ_STATUS bits are set by their events and cleared by writing one. An
+event in the cycle of a clearing write leaves its bit set. ``irq`` is the
+OR of IRQ_STATUS and IRQ_ENABLE. FRAME_DONE is set by every completion whose
+descriptor asked for it, whether or not the completion queue had room.
+
+Each counter adds the matching fields of ``timing_regs_count`` and
+``dma_regs_count`` in one cycle and wraps at 2^32. CNT_STALL counts cycles
+with ``be_en`` low while ``cbuf_regs_be_busy`` is high. A write of
+CNT_CLEAR clears every counter, and the events of that cycle are not
+counted.
+
+2 Output DMA
+============
+
+2.1 Structure
+-------------
+
+``hrs_dma`` writes the kept bins of every chirp and then its header to
+memory as a 256-bit AXI4 manager. It is built from the modules listed below.
+
+================  ===========================================================
+module            contents
+================  ===========================================================
+hrs_dma           input pipeline, block address arithmetic, error queue,
+                  counters and the back-end enable
+hrs_dma_lane      beat packing, burst cutting, staging and burst queue of
+                  one lane (one instance per lane)
+hrs_dma_burst     header queue, burst arbitration, AW, W and B channels,
+                  slot release
+hrs_dma_header    header beats from a slot
+hrs_dma_frames    frames in flight, response counts and completion records
+================  ===========================================================
+
+2.2 Input pipeline and addresses
+--------------------------------
+
+A bin is taken when ``be_en`` and ``bs_dma_valid`` are both high. It then
+passes five register stages (s1 to s5) that run on every clock, so the DMA
+never stalls its own pipeline. The address of a block is computed beside
+the data, once per block, from the sample that carries ``sb.first``. The
+stages are listed below.
+
+=====  =======================================================================
+stage  work
+=====  =======================================================================
+s1     slot record read (frame and chirp number), group captured
+s2     frame table lookup by frame number
+s3     chirp x CHIRP_STRIDE as two 8 x 32 products, channel x CHANNEL_STRIDE,
+       BASE + 64
+s4     chirp offset summed, channel base summed
+s5     chirp address A and channel addresses, bins reach the lanes
+=====  =======================================================================
+
+The beat position of a bin is its index less BIN_FIRST, modulo four, so bin
+i of a run lands at byte 8(i mod 4) of its beat. A beat is staged when its
+fourth bin arrives or when the run ends. A final beat of fewer than four
+bins, which happens when the kept bins are truncated at N - 1, is padded
+with zero bins and written with full strobes.
+
+2.3 Bursts
+----------
+
+Each lane cuts its beats into bursts as they are staged. A burst closes on
+its sixteenth beat, on the last beat below a 4 KB boundary, or on the last
+beat of the run, and its address, length, frame and chirp enter the lane's
+burst queue. A burst is therefore queued only when all its beats are
+staged, and its W beats leave the staging buffer back to back.
+
+The arbiter gives the header queue priority once the header is eligible,
+and serves the lanes in turn otherwise. A header is eligible when every lane
+has issued all bursts it had closed up to the chirp's last beat. No lane
+burst of a later chirp is issued ahead of a waiting header. A burst is
+issued when the AW register is free, fewer than eight bursts are
+outstanding and the W job queue has room. Issue loads the AW register and
+pushes one entry into the W job queue and one into the response queue.
+
+The W channel follows the job queue. A job is a lane burst, whose beats
+come from that lane's staging buffer, or a header, whose two beats are
+formed from ``cbuf_be_slots`` of its slot. W beats may precede the AW
+handshake of their burst. ``dma_cbuf_release`` pulses one cycle after the
+last header beat is accepted.
+
+The response queue holds the address, frame, chirp and kind of each
+outstanding burst. With one ID, responses return in issue order. A header
+response counts the chirp as written (``dma_regs_count.written``), whatever
+the response code. A response other than OKAY is counted, raises
+``dma_regs_irq_bresp`` and queues an error record (BRESP, detail = burst
+address) in a four-entry queue towards the register file. ``m_axi_bready``
+is low while that queue is full.
+
+2.4 Staging and flow control
+----------------------------
+
+The storage of each lane is listed below.
+
+==============  =====  =====================================================
+queue           depth  storage
+==============  =====  =====================================================
+staging         64     64 x 256-bit hrs_fifo in hrs_ram_1r1w (register file
+                       macros)
+burst queue     16     flops
+header queue    4      flops, one entry per back-end slot
+W jobs          8      flops
+responses       8      flops
+errors          4      flops
+frame table     8      flops
+==============  =====  =====================================================
+
+``dma_be_en`` is registered. It is low in the cycle after any lane holds 56
+or more staged beats or 8 or more queued bursts. Up to eight bins per lane
+can still arrive after the enable falls: five in the pipeline and up to
+three more before the enable reaches the units. Eight bins make at most
+four beats and four bursts, so the margin of eight beats and eight bursts
+always holds them. The open burst of a lane is at most 15 beats, so the
+staging buffer always drains below the mark and the enable cannot lock.
+
+2.5 Frames
+----------
+
+At ``timing_frame_start`` with ``regs_desc_empty`` low, the frame number and
+the head descriptor are written into the next of eight frame table entries.
+A frame without a descriptor gets no entry, writes nothing and produces no
+completion. ``timing_dma_frame_end`` marks its frame ended and records
+``opened`` and ``dropped``. The oldest entry completes when it has ended and
+``opened - dropped`` chirps have their header response, and it pushes the
+record below, with ``dma_regs_cpl_irq`` taken from the descriptor.
+
+=========  ==================================================================
+field      value
+=========  ==================================================================
+frame      frame number
+written    chirps whose header had a response
+dropped    ``dropped`` of the frame end
+missing    COUNT less ``opened``
+errors     responses other than OKAY for bursts of the frame's chirps
+=========  ==================================================================
+
+2.6 Reset
+---------
+
+Every valid, queue pointer, counter and the frame table are reset. Writes in
+flight are abandoned. The staging RAM and the packing registers hold data
+only and are not reset.
+
+3 Verification
+==============
+
+The unit tests are declared in the make fragment of the control unit tests
+and run in the simulator and in Verilator from random initial state, with
+the bound checkers ``hrs_regs_checker`` and ``hrs_dma_checker``. The tests
+are listed below.
+
+===============  ============================================================
+test             content
+===============  ============================================================
+ctrl_regs        reset value and access type of every register, unmapped
+                 and unaligned addresses, partial strobes, PROF_SIZE limits,
+                 shadows at the frame pulse (also a write in the pulse
+                 cycle), conditioner parity sets, descriptor queue full and
+                 empty, completion overflow with CPL_OVF, error log order,
+                 overflow and clear, interrupts, counters and CNT_CLEAR,
+                 window index wrap, busy bank refusal, one wait state on
+                 table reads, an access held over reset
+ctrl_regs_small  the same on the small build
+ctrl_dma_large   eight frames of one to four chirps with random N, bin span
+                 and descriptors (one frame without a descriptor, one
+                 wrapping at 2^32, one meeting an error address range),
+                 random AWREADY, WREADY and B stalls, every beat compared
+                 with the layout computed by the testbench
+ctrl_dma_small   the same on the small build
+===============  ============================================================
+
+The DMA testbench also checks that the header is issued after the chirp's
+bins, that no write falls outside a chirp, that completion records and
+error records match, and that ``dma_be_en`` fell at least once.

@@ -1,0 +1,523 @@
+// ----------------------------------------------------------------------------
+// hrs_regs.sv : APB4 register file, counters and interrupts
+// ----------------------------------------------------------------------------
+
+module hrs_regs
+  import hrs_pkg::*;
+#(
+    parameter int N_CHANNELS = 16,
+    parameter int N_STREAMS  = 4,
+    parameter int N_LANES    = 2,
+    parameter int LOG2_NMAX  = 11
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    // APB4
+    input  logic                                             apb_psel,
+    input  logic                                             apb_penable,
+    input  logic                                             apb_pwrite,
+    input  logic            [APB_ADDR_W-1:0]                 apb_paddr,
+    input  logic            [APB_DATA_W-1:0]                 apb_pwdata,
+    input  logic            [           3:0]                 apb_pstrb,
+    input  logic            [           2:0]                 apb_pprot,
+    output logic            [APB_DATA_W-1:0]                 apb_prdata,
+    output logic                                             apb_pready,
+    output logic                                             apb_pslverr,
+    output logic                                             irq,
+    // Frame timing
+    input  logic                                             timing_frame_start,
+    input  logic            [          31:0]                 timing_frame_number,
+    // Configuration
+    output logic                                             regs_enable,
+    output hrs_timing_cfg_t                                  regs_timing_cfg,
+    output hrs_profile_t    [N_PROFILES-1:0]                 regs_profiles,
+    output hrs_coef_t       [N_PROFILES-1:0]                 regs_seeds,
+    output hrs_cond_cfg_t   [           1:0][N_COND_CFG-1:0] regs_cond_cfg,
+    output logic                                             regs_cond_parity,
+    // Descriptors and completions
+    output logic                                             regs_desc_empty,
+    output hrs_desc_t                                        regs_desc_head,
+    input  logic                                             dma_regs_cpl_valid,
+    input  hrs_completion_t                                  dma_regs_cpl,
+    input  logic                                             dma_regs_cpl_irq,
+    // Error records
+    input  logic                                             timing_regs_err_valid,
+    input  hrs_err_rec_t                                     timing_regs_err,
+    output logic                                             regs_timing_err_ready,
+    input  logic                                             dma_regs_err_valid,
+    input  hrs_err_rec_t                                     dma_regs_err,
+    output logic                                             regs_dma_err_ready,
+    input  logic                                             est_regs_err_valid,
+    input  hrs_err_rec_t                                     est_regs_err,
+    output logic                                             regs_est_err_ready,
+    // Counter events
+    input  hrs_count_evt_t                                   timing_regs_count,
+    input  hrs_count_evt_t                                   dma_regs_count,
+    input  logic                                             be_en,
+    // Interrupt events
+    input  logic                                             timing_regs_irq_dropped,
+    input  logic                                             timing_regs_irq_desc_empty,
+    input  logic                                             dma_regs_irq_bresp,
+    input  logic                                             est_regs_irq_stale,
+    // Status
+    input  logic                                             timing_regs_chirp_open,
+    input  logic            [           1:0]                 cbuf_regs_banks_busy,
+    input  logic            [           1:0]                 cbuf_regs_window_busy,
+    input  logic            [           1:0]                 cbuf_regs_basis_busy,
+    input  logic                                             cbuf_regs_be_busy,
+    // Window table host port
+    output logic                                             regs_win_en,
+    output logic                                             regs_win_we,
+    output logic                                             regs_win_bank,
+    output logic            [ LOG2_NMAX-1:0]                 regs_win_addr,
+    output logic            [   W_WCOEF-1:0]                 regs_win_wdata,
+    input  logic            [   W_WCOEF-1:0]                 win_regs_rdata
+);
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] ID = 'h000;
+  localparam logic [APB_ADDR_W-1:0] BUILD = 'h004;
+  localparam logic [APB_ADDR_W-1:0] CTRL = 'h008;
+  localparam logic [APB_ADDR_W-1:0] STATUS = 'h00C;
+  localparam logic [APB_ADDR_W-1:0] IRQ_STATUS = 'h010;
+  localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE = 'h014;
+  localparam logic [APB_ADDR_W-1:0] FRAME_NUMBER = 'h018;
+  localparam logic [APB_ADDR_W-1:0] DESC_BASE = 'h040;
+  localparam logic [APB_ADDR_W-1:0] DESC_CSTRIDE = 'h044;
+  localparam logic [APB_ADDR_W-1:0] DESC_HSTRIDE = 'h048;
+  localparam logic [APB_ADDR_W-1:0] DESC_PUSH = 'h04C;
+  localparam logic [APB_ADDR_W-1:0] CPL_FRAME = 'h050;
+  localparam logic [APB_ADDR_W-1:0] CPL_COUNTS = 'h054;
+  localparam logic [APB_ADDR_W-1:0] CPL_ERRORS = 'h058;
+  localparam logic [APB_ADDR_W-1:0] CPL_POP = 'h05C;
+  localparam logic [APB_ADDR_W-1:0] ERR_HEAD = 'h060;
+  localparam logic [APB_ADDR_W-1:0] ERR_DETAIL = 'h064;
+  localparam logic [APB_ADDR_W-1:0] ERR_POP = 'h068;
+  localparam logic [APB_ADDR_W-1:0] ERR_STATUS = 'h06C;
+  localparam logic [APB_ADDR_W-1:0] WIN_ADDR = 'h070;
+  localparam logic [APB_ADDR_W-1:0] WIN_DATA = 'h074;
+  localparam logic [APB_ADDR_W-1:0] BASIS_ADDR = 'h078;
+  localparam logic [APB_ADDR_W-1:0] BASIS_DATA = 'h07C;
+  localparam logic [APB_ADDR_W-1:0] CNT_FIRST = 'h080;
+  localparam logic [APB_ADDR_W-1:0] CNT_CLEAR = 'h0BC;
+
+  localparam logic [31:0] ID_VALUE = 32'h4852_5350;
+  localparam logic [31:0] BUILD_VALUE = {
+    12'h000, 4'(LOG2_NMAX), 2'b00, 2'(N_LANES), 1'b0, 3'(N_STREAMS), 3'b000, 5'(N_CHANNELS)
+  };
+
+  // Counter order follows the map from 0x080
+  typedef enum int unsigned {
+    CNT_CHIRPS     = 0,
+    CNT_WRITTEN    = 1,
+    CNT_DROPPED    = 2,
+    CNT_STRAY      = 3,
+    CNT_LONG       = 4,
+    CNT_SHORT      = 5,
+    CNT_MISALIGNED = 6,
+    CNT_LATE       = 7,
+    CNT_CLIP       = 8,
+    CNT_INPUT_WAIT = 9,
+    CNT_BRESP      = 10,
+    CNT_FIT_REJECT = 11,
+    CNT_TIMEOUT    = 12,
+    CNT_STALL      = 13,
+    CNT_CPL_LOST   = 14
+  } counter_e;
+
+  localparam int N_COUNTERS = 15;
+
+  // ==========================================================================
+  // Access phase
+  // ==========================================================================
+
+  logic                  access;
+  logic                  out_of_reset_q;
+  logic                  win_wait_q;
+  logic                  win_read_start;
+  logic                  commit;
+  logic                  write_commit;
+  logic                  refuse;
+  logic                  mapped;
+  logic                  read_only;
+  logic [APB_DATA_W-1:0] read_data;
+  logic [APB_ADDR_W-1:0] addr;
+  logic                  counter_sel;
+  logic [           3:0] counter_index;
+
+  assign access = apb_psel && apb_penable;
+  assign addr = apb_paddr;
+  assign counter_sel = addr >= CNT_FIRST && addr < CNT_CLEAR && addr[1:0] == 2'b00;
+  assign counter_index = addr[5:2];
+
+  // Held low through reset, so an access started then waits it out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Window table port
+  // ==========================================================================
+
+  logic [LOG2_NMAX-1:0] win_index_q;
+  logic                 win_bank_q;
+  logic                 win_data_sel;
+  logic                 win_bank_busy;
+  logic                 win_advance;
+
+  assign win_data_sel = addr == WIN_DATA;
+  assign win_bank_busy = cbuf_regs_window_busy[win_bank_q];
+
+  // A read of a busy bank is refused like a write, because the table RAM has
+  // one port and the window unit reads that bank.
+  assign win_read_start = access && out_of_reset_q && win_data_sel && !apb_pwrite &&
+      !win_bank_busy && !win_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_wait_q <= 1'b0;
+    end else begin
+      win_wait_q <= win_read_start;
+    end
+  end
+
+  assign apb_pready = out_of_reset_q && !win_read_start;
+  assign commit = access && apb_pready;
+  assign write_commit = commit && apb_pwrite && !refuse;
+  assign win_advance = commit && win_data_sel && !refuse;
+
+  assign regs_win_en = win_read_start || (write_commit && win_data_sel);
+  assign regs_win_we = apb_pwrite;
+  assign regs_win_bank = win_bank_q;
+  assign regs_win_addr = win_index_q;
+  assign regs_win_wdata = apb_pwdata[W_WCOEF-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_index_q <= '0;
+      win_bank_q  <= 1'b0;
+    end else if (write_commit && addr == WIN_ADDR) begin
+      win_index_q <= apb_pwdata[LOG2_NMAX-1:0];
+      win_bank_q  <= apb_pwdata[12];
+    end else if (win_advance) begin
+      win_index_q <= win_index_q + LOG2_NMAX'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+
+  logic                  cfg_hit;
+  logic                  cfg_refuse;
+  logic [APB_DATA_W-1:0] cfg_rdata;
+
+  hrs_regs_cfg #(
+      .N_CHANNELS(N_CHANNELS),
+      .LOG2_NMAX (LOG2_NMAX)
+  ) cfg (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_write         (write_commit),
+      .cfg_addr          (addr),
+      .cfg_wdata         (apb_pwdata),
+      .cfg_hit           (cfg_hit),
+      .cfg_refuse        (cfg_refuse),
+      .cfg_rdata         (cfg_rdata),
+      .timing_frame_start(timing_frame_start),
+      .regs_timing_cfg   (regs_timing_cfg),
+      .regs_profiles     (regs_profiles),
+      .regs_seeds        (regs_seeds),
+      .regs_cond_cfg     (regs_cond_cfg),
+      .regs_cond_parity  (regs_cond_parity)
+  );
+
+  // ==========================================================================
+  // Queues and error log
+  // ==========================================================================
+
+  hrs_desc_t             desc_staged_q;
+  hrs_desc_t             desc_push_data;
+  logic                  desc_full;
+  logic            [2:0] desc_count;
+  hrs_completion_t       cpl_head;
+  logic                  cpl_empty;
+  logic            [2:0] cpl_count;
+  logic                  cpl_lost;
+  hrs_err_rec_t          err_head;
+  logic                  err_empty;
+  logic            [4:0] err_count;
+  logic                  err_overflow;
+  logic                  err_written;
+  logic                  err_lost;
+
+  always_comb begin
+    desc_push_data             = desc_staged_q;
+    desc_push_data.chirp_count = apb_pwdata[15:0];
+    desc_push_data.irq_enable  = apb_pwdata[16];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_staged_q <= '0;
+    end else if (write_commit) begin
+      if (addr == DESC_BASE) begin
+        desc_staged_q.base <= apb_pwdata;
+      end
+      if (addr == DESC_CSTRIDE) begin
+        desc_staged_q.chirp_stride <= apb_pwdata;
+      end
+      if (addr == DESC_HSTRIDE) begin
+        desc_staged_q.channel_stride <= apb_pwdata;
+      end
+    end
+  end
+
+  hrs_regs_log log (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .log_desc_push        (write_commit && addr == DESC_PUSH),
+      .log_desc_data        (desc_push_data),
+      .timing_frame_start   (timing_frame_start),
+      .regs_desc_empty      (regs_desc_empty),
+      .regs_desc_head       (regs_desc_head),
+      .log_desc_full        (desc_full),
+      .log_desc_count       (desc_count),
+      .dma_regs_cpl_valid   (dma_regs_cpl_valid),
+      .dma_regs_cpl         (dma_regs_cpl),
+      .log_cpl_pop          (write_commit && addr == CPL_POP),
+      .log_cpl_head         (cpl_head),
+      .log_cpl_empty        (cpl_empty),
+      .log_cpl_count        (cpl_count),
+      .log_cpl_lost         (cpl_lost),
+      .timing_regs_err_valid(timing_regs_err_valid),
+      .timing_regs_err      (timing_regs_err),
+      .regs_timing_err_ready(regs_timing_err_ready),
+      .dma_regs_err_valid   (dma_regs_err_valid),
+      .dma_regs_err         (dma_regs_err),
+      .regs_dma_err_ready   (regs_dma_err_ready),
+      .est_regs_err_valid   (est_regs_err_valid),
+      .est_regs_err         (est_regs_err),
+      .regs_est_err_ready   (regs_est_err_ready),
+      .log_err_pop          (write_commit && addr == ERR_POP),
+      .log_ovf_clear        (write_commit && addr == ERR_STATUS && apb_pwdata[8]),
+      .log_err_head         (err_head),
+      .log_err_empty        (err_empty),
+      .log_err_count        (err_count),
+      .log_err_overflow     (err_overflow),
+      .log_err_written      (err_written),
+      .log_err_lost         (err_lost)
+  );
+
+  // ==========================================================================
+  // Control and interrupts
+  // ==========================================================================
+
+  logic [N_IRQ-1:0] irq_status_q;
+  logic [N_IRQ-1:0] irq_enable_q;
+  logic [N_IRQ-1:0] irq_event;
+  logic [N_IRQ-1:0] irq_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_enable <= 1'b0;
+    end else if (write_commit && addr == CTRL) begin
+      regs_enable <= apb_pwdata[0];
+    end
+  end
+
+  always_comb begin
+    irq_event                 = '0;
+    irq_event[IRQ_FRAME_DONE] = dma_regs_cpl_valid && dma_regs_cpl_irq;
+    irq_event[IRQ_ERROR]      = err_written;
+    irq_event[IRQ_LOG_OVF]    = err_lost;
+    irq_event[IRQ_BRESP]      = dma_regs_irq_bresp;
+    irq_event[IRQ_STALE]      = est_regs_irq_stale;
+    irq_event[IRQ_DROPPED]    = timing_regs_irq_dropped;
+    irq_event[IRQ_DESC_EMPTY] = timing_regs_irq_desc_empty;
+  end
+
+  assign irq_clear = write_commit && addr == IRQ_STATUS ? apb_pwdata[N_IRQ-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if (|irq_event || |irq_clear) begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (write_commit && addr == IRQ_ENABLE) begin
+      irq_enable_q <= apb_pwdata[N_IRQ-1:0];
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  logic [N_COUNTERS-1:0][31:0] counter_q;
+  logic [N_COUNTERS-1:0][ 7:0] counter_step;
+  logic                        counter_clear;
+
+  assign counter_clear = write_commit && addr == CNT_CLEAR;
+
+  always_comb begin
+    counter_step = '0;
+    counter_step[CNT_CHIRPS] = 8'(timing_regs_count.chirps) + 8'(dma_regs_count.chirps);
+    counter_step[CNT_WRITTEN] = 8'(timing_regs_count.written) + 8'(dma_regs_count.written);
+    counter_step[CNT_DROPPED] = 8'(timing_regs_count.dropped) + 8'(dma_regs_count.dropped);
+    counter_step[CNT_STRAY] = 8'(timing_regs_count.stray) + 8'(dma_regs_count.stray);
+    counter_step[CNT_LONG] = 8'(timing_regs_count.long_beats) + 8'(dma_regs_count.long_beats);
+    counter_step[CNT_SHORT] = 8'(timing_regs_count.short_chirp) + 8'(dma_regs_count.short_chirp);
+    counter_step[CNT_MISALIGNED] = 8'(timing_regs_count.misaligned) + 8'(dma_regs_count.misaligned);
+    counter_step[CNT_LATE] = 8'(timing_regs_count.late) + 8'(dma_regs_count.late);
+    counter_step[CNT_CLIP] = 8'(timing_regs_count.clip) + 8'(dma_regs_count.clip);
+    counter_step[CNT_INPUT_WAIT] = 8'(timing_regs_count.input_wait) + 8'(dma_regs_count.input_wait);
+    counter_step[CNT_BRESP] = 8'(timing_regs_count.bresp) + 8'(dma_regs_count.bresp);
+    counter_step[CNT_FIT_REJECT] = 8'(timing_regs_count.fit_reject) + 8'(dma_regs_count.fit_reject);
+    counter_step[CNT_TIMEOUT] = 8'(timing_regs_count.timeout) + 8'(dma_regs_count.timeout);
+    counter_step[CNT_STALL] = 8'(!be_en && cbuf_regs_be_busy);
+    counter_step[CNT_CPL_LOST] = 8'(cpl_lost);
+  end
+
+  for (genvar k = 0; k < N_COUNTERS; k++) begin : g_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q[k] <= '0;
+      end else if (counter_clear) begin
+        counter_q[k] <= '0;
+      end else if (counter_step[k] != '0) begin
+        counter_q[k] <= counter_q[k] + 32'(counter_step[k]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decode and read data
+  // ==========================================================================
+
+  logic [31:0] status;
+
+  always_comb begin
+    status        = '0;
+    status[0]     = timing_regs_chirp_open;
+    status[1]     = cbuf_regs_be_busy;
+    status[3:2]   = cbuf_regs_banks_busy;
+    status[5:4]   = cbuf_regs_basis_busy;
+    status[7:6]   = cbuf_regs_window_busy;
+    status[8]     = desc_full;
+    status[9]     = regs_desc_empty;
+    status[10]    = !cpl_empty;
+    status[11]    = !err_empty;
+    status[18:16] = desc_count;
+    status[22:20] = cpl_count;
+  end
+
+  always_comb begin
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    read_data = '0;
+    unique case (addr)
+      ID: begin
+        read_data = ID_VALUE;
+        read_only = 1'b1;
+      end
+      BUILD: begin
+        read_data = BUILD_VALUE;
+        read_only = 1'b1;
+      end
+      CTRL:                                   read_data = 32'(regs_enable);
+      STATUS: begin
+        read_data = status;
+        read_only = 1'b1;
+      end
+      IRQ_STATUS:                             read_data = 32'(irq_status_q);
+      IRQ_ENABLE:                             read_data = 32'(irq_enable_q);
+      FRAME_NUMBER: begin
+        read_data = timing_frame_number;
+        read_only = 1'b1;
+      end
+      DESC_BASE:                              read_data = desc_staged_q.base;
+      DESC_CSTRIDE:                           read_data = desc_staged_q.chirp_stride;
+      DESC_HSTRIDE:                           read_data = desc_staged_q.channel_stride;
+      DESC_PUSH, CPL_POP, ERR_POP, CNT_CLEAR: read_data = '0;
+      CPL_FRAME: begin
+        read_data = cpl_empty ? '0 : cpl_head.frame;
+        read_only = 1'b1;
+      end
+      CPL_COUNTS: begin
+        read_data = cpl_empty ? '0 : {cpl_head.dropped, cpl_head.written};
+        read_only = 1'b1;
+      end
+      CPL_ERRORS: begin
+        read_data = cpl_empty ? '0 : {cpl_head.errors, cpl_head.missing};
+        read_only = 1'b1;
+      end
+      ERR_HEAD: begin
+        read_data = err_empty ? '0 : {err_head.source, err_head.chirp, err_head.frame,
+                                       err_head.code};
+        read_only = 1'b1;
+      end
+      ERR_DETAIL: begin
+        read_data = err_empty ? '0 : err_head.detail;
+        read_only = 1'b1;
+      end
+      ERR_STATUS:                             read_data = {23'h0, err_overflow, 3'h0, err_count};
+      WIN_ADDR:                               read_data = {19'h0, win_bank_q, 12'(win_index_q)};
+      WIN_DATA:                               read_data = 32'(win_regs_rdata);
+      BASIS_ADDR, BASIS_DATA: begin
+        read_data = '0;
+        read_only = 1'b1;
+      end
+      default: begin
+        if (counter_sel) begin
+          read_data = counter_q[counter_index];
+          read_only = 1'b1;
+        end else begin
+          mapped    = cfg_hit;
+          read_data = cfg_rdata;
+        end
+      end
+    endcase
+  end
+
+  // Refusals
+  always_comb begin
+    refuse = !mapped;
+    if (apb_pwrite) begin
+      if (apb_pstrb != 4'hF || read_only || cfg_refuse) begin
+        refuse = 1'b1;
+      end
+      if (addr == DESC_PUSH && (desc_full || apb_pwdata[15:0] == '0)) begin
+        refuse = 1'b1;
+      end
+      if ((addr == CPL_POP && cpl_empty) || (addr == ERR_POP && err_empty)) begin
+        refuse = 1'b1;
+      end
+    end
+    if (win_data_sel && win_bank_busy && !win_wait_q) begin
+      refuse = 1'b1;
+    end
+  end
+
+  assign apb_pslverr = commit && refuse;
+  assign apb_prdata  = commit && !apb_pwrite && !refuse ? read_data : '0;
+
+  // pprot is accepted and ignored
+  logic unused_pprot;
+  assign unused_pprot = ^apb_pprot;
+
+endmodule
