@@ -68,7 +68,10 @@ module hrs_ram_sp
       logic [      ROW_W-1:0] row;
       logic [     WIDE_W-1:0] wide_wdata;
       logic [     WIDE_W-1:0] row_rdata    [ROWS];
+      // A single row never reads the row index
+      /* verilator lint_off UNUSEDSIGNAL */
       logic [      ROW_W-1:0] read_row_q;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic                   read_q;
       logic [      WIDTH-1:0] hold_rdata_q;
 
@@ -115,7 +118,19 @@ module hrs_ram_sp
         end
       end
 
-      assign ram_rdata = read_q ? row_rdata[read_row_q][WIDTH-1:0] : hold_rdata_q;
+      // Row select
+      // Tile columns round the width up, so the top bits are never read
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [WIDE_W-1:0] read_row_data;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      if (ROWS == 1) begin : g_one_row
+        assign read_row_data = row_rdata[0];
+      end else begin : g_rows
+        assign read_row_data = row_rdata[read_row_q];
+      end
+
+      assign ram_rdata = read_q ? read_row_data[WIDTH-1:0] : hold_rdata_q;
 
     end
   endgenerate

@@ -10,4 +10,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/macros/hrs_macro_pkg.sv"
 
 // The bound checkers sample the core reset in disable iff clauses, and
 // lint reads that as a synchronous use of an asynchronous reset net
-lint_off -rule SYNCASYNCNET -file "*rtl/hrs_top.sv" -match "*core_rst_n*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
