@@ -1,0 +1,183 @@
+.. ----------------------------------------------------------------------------
+.. design_review.rst : plan review findings and their coverage
+.. ----------------------------------------------------------------------------
+
+=========================
+Harar-RSP Design Review
+=========================
+
+1 Method
+========
+
+The architecture plan was reviewed before design work by reviewers who had
+only the customer's requirements and the plan. They worked concrete cases
+through the plan and recomputed its budgets, and reported only faults they
+could show with a failing case. A second review of the same plan added six
+cases. The plan was fixed as stated below. The last column names the test,
+assertion or run that covers each finding (test names are those of the test
+plan), or says that none exists yet and why.
+
+2 First Review
+==============
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Consecutive chirps with different N. The shorter block bypasses
+       leading FFT stages and meets the longer block still in them.
+     - high
+     - A chirp whose N differs from the previous chirp's is read only after
+       the previous chirp has left the range FFT (blocks in flight counted at
+       the top level).
+     - top_sizes, top_small_sizes; FFT checker assertion that a size change
+       enters only an empty engine; fft unit tests with size changes.
+   * - R2
+     - The reference start phase stays in r(n), becomes c_0 and is
+       integrated into a linear e(n), which shifts the spectrum.
+     - high
+     - The first unwrapped phase is subtracted with the nominal linear term.
+       c_0 feeds the residual only and is never applied.
+     - Reference extractor unit test. No top-level test yet, because the
+       estimator is not built.
+   * - R3
+     - A long memory stall holds both coefficient banks, the estimator waits
+       and later reference chirps are lost outside the stated loss point.
+     - high
+     - E is kept with the chirp in its chirp-buffer bank and copied into a
+       back-end slot at read start. Dropped chirps take nothing and write
+       nothing.
+     - top_long_stall (drops accounted for, no input wait).
+   * - R4
+     - A profile changes S, K or basis bank and the first new fit is gated
+       against a filter formed under the old basis.
+     - medium
+     - Tracking state is tagged with S, K and basis bank. A mismatch or a
+       profile reset clears it.
+     - None yet. The estimator is not built.
+   * - R5
+     - Mitigation settings change at a frame pulse while the previous
+       frame's last chirp is still being repaired.
+     - medium
+     - Every back-end setting, mitigation included, is captured in the chirp
+       record at open.
+     - top_sizes (a profile change mid-frame reaches only later chirps). The
+       mitigation effect waits for the unit's integration.
+   * - R6
+     - The mitigation level starts at zero after reset, the first difference
+       starts a burst that never ends.
+     - high
+     - The level starts from a programmed seed. Only samples 0 to S-1 feed
+       detection. A burst ends after 128 samples.
+     - Mitigation unit test.
+   * - R7
+     - A block normalized to full scale is rotated by a twiddle or the
+       deskew and overflows one component.
+     - high
+     - One guard bit at every engine and rotator input, and every rotation
+       counted in the growth budget.
+     - fft unit test (worst-case rotation vector); FFT and rotator checker
+       overflow assertions in every test.
+   * - R8
+     - N = 2,048 with a narrow window output misses 70 dB SQNR.
+     - high
+     - The window output and the range FFT input are 29 bits, the range FFT
+       grows to 41 bits and is rounded to the 32-bit output.
+     - top_sqnr (figure in the README).
+   * - R9
+     - The deskew recurrence added D/N^2 per bin and produced half the
+       quadratic phase.
+     - high
+     - Step 2D/N^2 per bin, with the restart at bin N/2 of phase D/4 and
+       step -D(N-1)/N^2.
+     - Deskew unit test against the closed form; top_basic_large,
+       top_linearization.
+   * - R10
+     - A 0 dBFS burst on one channel sets the chirp exponent and lifts
+       rounding noise above thermal noise.
+     - high
+     - Clipped samples are left out of the chirp peak, and the widened path
+       of R8 keeps rounding noise low.
+     - top_flags (clipped samples left out of the peak). The SNR figure
+       waits for mitigation at the top level.
+   * - R11
+     - A time-shared conditioner fills an input FIFO during a burst of
+       beats, and tready falls.
+     - medium
+     - Each conditioner handles a whole beat per clock, with no input FIFO.
+     - top_throughput (input wait cycles); ingest checker (tready low only
+       in reset).
+
+3 Second Review
+===============
+
+The cases of the second review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A steady strong tone starts a burst, the level freezes, and each
+       reseed to the programmed seed starts the next burst, so a healthy
+       channel stays zeroed.
+     - high
+     - A second running mean of the absolute difference keeps updating
+       inside bursts (clipped samples left out), and the 128-sample limit
+       reseeds the level from it.
+     - Mitigation unit test with the steady-tone case.
+   * - S2
+     - A frame with more or fewer chirps than its descriptor's count writes
+       past the buffer or never completes.
+     - high
+     - Chirps at or above COUNT are dropped with code OVER_COUNT. A frame
+       ends at COUNT, at the next frame pulse or on disable, and completes
+       after its writes, reporting missing chirps.
+     - top_flags (a chirp over COUNT), top_mem_errors (ENABLE cleared
+       mid-frame).
+   * - S3
+     - A uniformly long chirp closes at S beats, its extra beats read as
+       stray, and LONG is never set.
+     - medium
+     - After the last stream reaches S beats the chirp stays open for
+       CLOSE_GUARD cycles, longer than a sample period. Beats in the guard
+       set LONG. A MISALIGNED reference is to reject the fit.
+     - top_flags (uniformly long chirp). Fit rejection waits for the
+       estimator.
+   * - S4
+     - With the other mixer convention (f = +kT) the deskew doubles the
+       residual video phase.
+     - high
+     - The beat-sign convention is stated, and DESKEW_CURVATURE is signed,
+       negative for f = +kT.
+     - top_linearization (one convention). The run with the other sign is
+       not written yet.
+   * - S5
+     - Profiles alternating S = N = 1,024 and 512 at the normal input rate
+       drop chirps, because a full drain at every size change takes longer
+       than a chirp pair lasts.
+     - medium
+     - Not fixed. A finer drain rule (each engine admits the new size once
+       the old size has left it) is needed, and a third bank alone does not
+       cure it.
+     - None yet. Listed in the known issues.
+   * - S6
+     - Coasting on the last single-sample increment after a burst slips the
+       unwrapped phase by 2 pi.
+     - high
+     - While coasting, the prediction advances by REF_PHASE_STEP plus a
+       slowly averaged deviation of good increments.
+     - Reference extractor unit test with the case's numbers.
