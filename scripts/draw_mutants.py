@@ -32,7 +32,7 @@ SKIP = re.compile(
     r"localparam|typedef|import|module|endmodule|package|endpackage|function|endfunction|"
     r"task|endtask|generate|endgenerate|genvar|end|begin|endcase|always_ff|always_comb|"
     r"always|initial|assert|assume|cover|bind)\b)")
-DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer)\b")
+DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|\w+_[te])\b(?!\s*[<=(])")
 CONTROL = re.compile(
     r"\b(if|case)\b|state|fsm|valid|ready|_en\b|\ben_|enable|count|cnt|ptr|full|"
     r"empty|push|pop|start|done|last|first|busy|req|ack|rst|sel|mode|flag|level|"
@@ -118,7 +118,8 @@ def stuck_at(value):
     def operator(line):
         match = re.match(r"^(\s*(?:assign\s+)?[\w\[\]\.:+\-\s']+?\s*(?:<=|(?<![=!<>])=(?!=))\s*)(.+?);(.*)$",
                          line)
-        if not match or match.group(2).strip() in ("'0", "'1"):
+        # A right-hand side that is already a constant would give an equal design
+        if not match or re.fullmatch(r"(\d+'[bdh])?'?[0-9a-fA-F_]+|'[01]", match.group(2).strip()):
             return None
         return match.group(1) + value + ";" + match.group(3)
     return operator
