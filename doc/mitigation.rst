@@ -1,0 +1,258 @@
+.. ----------------------------------------------------------------------------
+.. mitigation.rst : interference mitigation design and arithmetic
+.. ----------------------------------------------------------------------------
+
+====================================
+Harar-RSP Interference Mitigation
+====================================
+
+1 Design
+========
+
+The mitigation unit (``hrs_mitigate``) sits on the back end between the
+chirp buffer's read port and step 1 of the compensator. Every lane has its
+own detector (``hrs_mit_detect``) and repair stage (``hrs_mit_repair``), and
+lane l of group g carries channel gP + l. The detector looks for bursts in
+the sample-to-sample difference of the received samples 0 to S-1 of each
+channel block, against a threshold that follows a running mean of the
+absolute difference. A look-ahead delay line of 128 samples holds the data,
+so that the repair knows a burst's extent before its first sample leaves.
+A burst is repaired by zeroing with a raised-cosine taper on both sides, or
+by linear interpolation between its neighbours.
+
+Each channel keeps its level, its activity and its burst state in a table
+that is carried from chirp to chirp. The level starts from the programmed
+seed after reset. The level is frozen inside a burst. The activity is a
+second running mean that also updates inside bursts, and a burst that is
+ended by the 128-sample limit reseeds the level from it. A steady strong
+tone that opens a burst at the start of a channel's first chirp therefore
+stops being detected once the limit ends that burst.
+
+The unit keeps the back-end protocol. Nothing changes in a cycle with
+``be_en`` low, and the latency is fixed at 137 enabled cycles (5 detector
+stages, 128 delay-line cycles and 4 repair stages).
+
+1.1 Ports
+---------
+
+The ports are listed below, for P lanes.
+
+==================  =====  ==========  =======================================
+port                dir    width       description
+==================  =====  ==========  =======================================
+clk                 in     1           clock
+rst_n               in     1           asynchronous reset, active low
+be_en               in     1           back-end enable
+mit_in_slots        in     N_SLOTS     slot table (hrs_slot_t), ``rec.samples``
+                                       and ``rec.mit`` are read
+mit_in_valid        in     1           input sample valid
+mit_in_data         in     P x 37      chirp-buffer words (hrs_cbuf_word_t)
+mit_in_sb           in     21          block sideband (hrs_block_sb_t)
+mit_out_valid       out    1           output sample valid
+mit_out_data        out    P x 37      repaired words, clip bit unchanged
+mit_out_sb          out    21          block sideband, delayed
+mit_out_bursts      out    P x 8       bursts of the lane's channel in the
+                                       block, with the block's last sample
+==================  =====  ==========  =======================================
+
+The settings of a block are those of slot ``mit_in_sb.slot``: S, enable,
+mode, threshold factor and level seed. A block whose enable is clear passes
+unchanged and leaves its channel's table entry untouched.
+
+1.2 Memories
+------------
+
+The delay line is one ``hrs_ram_1r1w`` of 128 words of 37P + 21 bits (the
+lanes and the sideband), written and read on every enabled cycle. Its valid
+bits are held in flops with a reset. The channel table (C/P entries a lane of
+60 bits) and the burst queue (12 entries a lane) are flops.
+
+2 Detection
+===========
+
+The operators rnd, sat and ``>>>`` are those of the Harar-RSP Numeric Format,
+section on conventions. The detector runs the steps below on samples n = 0 to
+S-1 of a block, in order. Samples S to N-1 are neither tested nor counted.
+
+2.1 Constants
+-------------
+
+The constants are listed below.
+
+==========  =====  ============================================================
+name        value  meaning
+==========  =====  ============================================================
+SHIFT       5      running mean shift
+LAG         3      samples from a level to the threshold that uses it
+SUSPEND     2      samples without the difference test after a limit end
+HANG        16     quiet samples that end a burst
+SPAN_MAX    128    longest burst
+TAPER_LEN   8      taper length on each side
+INTERP_MAX  96     longest interpolated burst
+==========  =====  ============================================================
+
+2.2 Channel state
+-----------------
+
+The level L and the activity A are unsigned 25-bit values that hold 32 times
+the mean absolute difference. A table entry holds L, A, a carry flag and the
+carried span. At a channel's first enabled block after reset,
+L = A = level_seed * 32 and the carry flag is clear.
+
+2.3 Per sample
+--------------
+
+For n >= 1 the difference magnitude is::
+
+    m = |I[n] - I[n-1]| + |Q[n] - Q[n-1]|        (20 bits unsigned)
+
+A sample is a hit when it is clipped, or when n >= 1, no suspension is
+pending and::
+
+    m * 2^9 > threshold * L(n - LAG)
+
+where L(k) is the level after sample k, and L(k) for k < 0 is the level the
+block started with. The threshold factor has four fractional bits and the
+level five, hence 2^9.
+
+The burst state is open or closed, with a start, a last hit, a span and a
+quiet count. Each sample updates it as follows.
+
+1. At n = 0 with the carry flag set, a burst opens at 0 with last hit 0,
+   quiet count 0 and span equal to the carried span plus 1.
+2. Otherwise, in an open burst, the span grows by 1. A hit sets the last hit
+   to n and clears the quiet count, and any other sample increments the quiet
+   count. The first quiet sample after a hit is kept as the right neighbour.
+   When the quiet count reaches HANG the burst ends at its last hit (an end
+   by hang). Otherwise, when the span reaches SPAN_MAX, it ends at n (an end
+   by limit).
+3. Otherwise a hit opens a burst at n, with span 1, and keeps sample n-1 as
+   the left neighbour (zero when n = 0).
+
+A burst that opens in steps 1 or 3 is counted, and the count saturates at
+255. The activity is then updated for n >= 1 when neither sample n nor
+sample n-1 is clipped, and the level for n >= 1 when no burst was open
+before the sample or opened on it::
+
+    A = A - (A >> SHIFT) + m
+    L = L - (L >> SHIFT) + m
+
+An end by limit, also one in step 1, then sets L = A and suspends the
+difference test for the next SUSPEND samples, because their thresholds still
+come from the frozen level.
+
+After sample S-1, a burst that is still open ends at S-1, and the channel's
+carry flag is set with its span. Otherwise the carry flag is cleared. L, A
+and the carry are written back to the channel's entry.
+
+2.4 Repair kind
+---------------
+
+A burst is interpolated when the mode is interpolate, it ended by hang, its
+start is 1 or more and its length (end - start + 1) is at most INTERP_MAX.
+Every other burst is zeroed. Bursts that touch a chirp edge, run past the
+delay line or are ended by the limit are therefore zeroed with a taper.
+
+3 Repair
+========
+
+3.1 Interpolation
+-----------------
+
+With xl the left and xr the right neighbour of a burst of length Len, each
+part (I and Q) of burst sample start + j - 1, for j = 1 to Len, is::
+
+    RECIP[Len] = floor((2^25 + Len + 1) / (2 (Len + 1)))    (2^24 / (Len + 1))
+    step       = (xr - xl) * RECIP[Len]
+    acc_j      = xl * 2^24 + j * step
+    value      = clamp(rnd(acc_j, 24), 18)
+
+clamp limits to [-2^17, 2^17 - 1].
+
+3.2 Taper
+---------
+
+A sample inside a zeroed burst becomes zero. Any other sample at distance
+dist from the nearest zeroed sample of the same block, with dist <= 8, is
+multiplied by TAPER[dist - 1], where::
+
+    TAPER[j] = rnd_away(2^16 * 0.5 * (1 - cos(pi (j + 1) / 9)))
+    y        = rnd(x * TAPER[dist - 1], 16)
+
+applied to the interpolated value where the sample is interpolated. The
+table values are listed below. A sample further than 8 from every zeroed
+sample passes unchanged.
+
+=====  ======  ======  ======  ======  ======  ======  ======  ======
+dist   1       2       3       4       5       6       7       8
+=====  ======  ======  ======  ======  ======  ======  ======  ======
+gain   1976    7666    16384   27078   38458   49152   57870   63560
+=====  ======  ======  ======  ======  ======  ======  ======  ======
+
+3.3 Burst count
+---------------
+
+``mit_out_bursts`` of a lane carries, with the block's last sample, the bursts
+counted in section 2.3 for that channel and chirp. A burst carried into the
+next chirp is counted again there. The value goes to the chirp header.
+
+4 Timing Rules
+==============
+
+The detector is 128 samples ahead of the repair inside a block, because
+valid is contiguous inside a block. A burst of at most INTERP_MAX samples
+that ends by hang is known, with its interpolation step, before the first
+tapered sample in front of it leaves. A burst that ends by limit is known
+when its first sample leaves. Bursts that follow each other in the repair's
+queue are at least HANG + 1 samples apart unless the first ended by limit,
+so at most 9 are queued at once. The checker asserts that the 12-entry
+queue never overflows.
+
+5 Verification
+==============
+
+The testbench ``dv/unit/refmit/tb_mitigate.sv`` drives the large build
+(16 channels, 2 lanes) from block files, with random ``be_en`` stalls and
+random gaps between blocks, and compares every output word, burst count and
+sideband field bit for bit with the model ``dv/unit/refmit/refmit_ref.py``,
+which was written from this document. The checker ``hrs_mitigate_checker``
+asserts the fixed latency, the hold under a low enable, valid contiguity and
+a constant sideband inside output blocks, and the queue bound. The tests are
+listed below.
+
+======================  ======================================================
+test                    stimulus
+======================  ======================================================
+refmit_mit_review       seed 100, threshold factor 4, tones whose differences
+                        are near 1,000, three chirps
+refmit_mit_straddle     bursts on channels 3 and 10 straddling the edge
+                        between a chirp of S = 900 and the next chirp
+refmit_mit_snr          bursts covering up to 5 % of every chirp, taper and
+                        interpolate modes, against the same chirps clean
+refmit_mit_stall        random settings, clipped bursts, S below N, 50 %
+                        enable stalls
+======================  ======================================================
+
+The review test expects exactly one burst (samples 1 to 128) on every
+channel in the first chirp and none afterwards, with the samples from 140 on
+unchanged. The straddle test expects the burst to be zeroed up to sample S-1
+of the first chirp and from sample 0 of the next.
+
+5.1 SNR loss
+------------
+
+``refmit_mit_snr`` reports the range-profile SNR of a tone (Hann window, tone
+bin power over the mean power of the bins more than 8 away) for the clean
+chirp, the interfered chirp unrepaired and the interfered chirp repaired,
+over 48 channel blocks a mode. The figures below were measured by
+``make test TESTS=refmit_mit_snr`` (seed 33, printed in the test's
+``pre.log``). They come from the model's output, which the same test
+compares bit for bit with the design. No target
+for this figure is set in the requirements.
+
+=============  ========  ===========  =========  =========  ==========
+mode           clean     unrepaired   repaired   mean loss  worst loss
+=============  ========  ===========  =========  =========  ==========
+taper          71.4 dB   32.5 dB      45.1 dB    26.3 dB    33.2 dB
+interpolate    71.3 dB   36.5 dB      64.8 dB    6.6 dB     25.7 dB
+=============  ========  ===========  =========  =========  ==========

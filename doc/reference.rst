@@ -1,0 +1,196 @@
+.. ----------------------------------------------------------------------------
+.. reference.rst : reference extractor design and arithmetic
+.. ----------------------------------------------------------------------------
+
+=================================
+Harar-RSP Reference Extractor
+=================================
+
+1 Design
+========
+
+The reference extractor (``hrs_ref_extract``) turns the reference lane (lane
+4 of stream 0, after the conditioner) into the residual phase r(n) that the
+estimator fits. Each reference sample passes a pipelined vectoring CORDIC
+(``hrs_cordic_vec``) that gives its phase in turns and its magnitude. An
+unwrapper then predicts the phase of every sample, takes the measured phase on
+the 2 pi branch nearest the prediction, and lets an implausible sample coast
+on the prediction. The nominal linear term (REF_PHASE_STEP a sample) and the
+phase of the chirp's first usable sample are removed, so r(n) holds only the
+delay-scaled derivative of the transmit phase error.
+
+The prediction advances by REF_PHASE_STEP plus a slow average of the
+deviations of good samples. The average is frozen while samples coast, so a
+single wrong but accepted sample moves the prediction by only 1/64 of its
+error for every sample of a following burst. The prediction never advances by
+the last single-sample increment.
+
+The unit takes at most one sample a clock and never stalls. Its latency is
+fixed at 28 cycles from a sample to its residual.
+
+1.1 Ports
+---------
+
+The ports are listed below. ``ref_in_profile`` is sampled in the cycle of
+``ref_in_open``, and only its fields REF_PHASE_STEP (``ref_step``) and
+plausibility limit (``plaus_limit``) are used.
+
+=====================  =====  =======  ==========================================
+port                   dir    width    description
+=====================  =====  =======  ==========================================
+clk                    in     1        clock
+rst_n                  in     1        asynchronous reset, active low
+ref_in_valid           in     1        conditioner beat valid
+ref_in_sample          in     36       reference sample (hrs_cond_sample_t)
+ref_in_clip            in     1        clip flag of the sample
+ref_in_tag             in     15       beat tag, ``ref_valid`` and ``index``
+ref_in_open            in     1        chirp opens, one cycle
+ref_in_close           in     1        chirp closes, one cycle
+ref_in_profile         in     274      profile of the chirp (hrs_profile_t)
+ref_out_valid          out    1        residual valid
+ref_out_index          out    11       sample index from the tag
+ref_out_residual       out    32       r(n), signed, 2^-24 turns
+ref_out_implausible    out    1        sample was implausible
+ref_out_done           out    1        reference complete, one cycle
+ref_out_jumps          out    16       implausible samples of the chirp
+=====================  =====  =======  ==========================================
+
+A sample is taken when ``ref_in_valid`` and ``ref_in_tag.ref_valid`` are both
+high. Samples are processed in arrival order, one nominal step a sample, and
+the index is passed through unchanged. In a cycle that holds several events,
+the close applies first, then the open, then the sample. A sample in the cycle
+of a close without an open belongs to the closing chirp.
+
+``ref_out_done`` follows the residual of the chirp's last sample, at the
+latest in the same cycle. ``ref_out_jumps`` is valid with it.
+
+1.2 Parameters
+--------------
+
+The parameters are listed below.
+
+==========  =======  ==========================================================
+parameter   default  meaning
+==========  =======  ==========================================================
+MAG_FLOOR   512      magnitude floor, in units of the CORDIC magnitude
+AVG_SHIFT   6        averaging shift of the deviation average
+==========  =======  ==========================================================
+
+2 Arithmetic
+============
+
+The operators rnd, sat and ``>>>`` are those of the Harar-RSP Numeric Format,
+section on conventions. wrap32(x) is x reduced to [-2^31, 2^31). Phases are
+unsigned 32-bit values in 2^-32 turns and their sums wrap modulo 2^32.
+
+2.1 Vectoring CORDIC
+--------------------
+
+The CORDIC takes the 18-bit sample (I, Q) and works on 24-bit signed x and y
+with four fractional bits and a 24-bit phase z in 2^-24 turns. ATAN[i] is the
+table of the Numeric Format, section on the sine and cosine generator,
+extended to 20 entries (ATAN[18] = 10, ATAN[19] = 5)::
+
+    x = I * 16, y = Q * 16, z = 0
+    if x < 0: x, y, z = -x, -y, 2^23
+    for i in 0..19:
+        if y >= 0: x, y, z = x + (y >>> i), y - (x >>> i), z + ATAN[i]
+        else:      x, y, z = x - (y >>> i), y + (x >>> i), z - ATAN[i]
+    phase     = z mod 2^24
+    magnitude = x >>> 4
+
+All updates of one iteration use the values from before it. The magnitude is
+about 1.647 times the sample magnitude and fits 20 bits unsigned. The 2 pi
+discontinuity of the phase lies on the positive I axis.
+
+2.2 Unwrapper
+-------------
+
+Each chirp starts unacquired, with its implausible count at zero. For each
+sample, with meas = phase * 2^8 and limit = plaus_limit * 2^24 (the
+plausibility limit is in 2^-8 turns, and a value of 128 or more accepts every
+deviation)::
+
+    usable = magnitude >= MAG_FLOOR and not clip
+
+While the chirp is unacquired, an unusable sample is implausible, its residual
+is 0 and the count is incremented. The first usable sample acquires the chirp
+and is plausible, with residual 0. It sets the state::
+
+    P = meas + step,  B = step,  Bp = step,  G = 0,  U = 0,  res = 0
+
+where step is REF_PHASE_STEP as a 32-bit word, P the prediction of the next
+sample, B the step with its average deviation, Bp the value of B that formed
+P, G whether the last sample was good and U its deviation scaled down. Every
+later sample of the chirp runs the steps below, each using the values from
+before the sample::
+
+    d    = wrap32(meas - P)
+    good = usable and |d| <= limit
+    phi  = meas if good else P
+    res  = wrap48(res + wrap32(Bp - step) + (d if good else 0))
+    P    = phi + B
+    Bp   = B
+    B    = B + U          if G,  else B unchanged
+    G    = good
+    U    = d >>> AVG_SHIFT
+
+A sample that is not good is implausible and increments the count, which
+saturates at 65,535. The residual is::
+
+    r(n) = sat(rnd(res, 8), 32)           (2^-24 turns)
+
+The update of B is one sample late, so the deviation of sample n first
+reaches the prediction of sample n + 2. res equals the unwrapped phase of the
+sample less that of the acquiring sample and less the nominal steps between
+them, so r(n) of a good sample does not depend on earlier implausible samples.
+
+2.3 Chirp events
+----------------
+
+An open resets the chirp to unacquired and the count to zero, and takes the
+step and the limit from ``ref_in_profile``. A close reports the count of the
+closing chirp. The unwrapper state is not carried from one chirp to the next.
+
+3 Review Cases
+==============
+
+The two cases below are directed tests. Their files are named in section 4.
+
+With a true step of 1.0 rad a sample, a plausibility limit of 20 (0.49 rad)
+and a burst over samples 500 to 519 in which sample 500 is off by 0.3 rad and
+the rest by 2.5 rad, sample 500 is accepted. The prediction then coasts with
+an error of 0.3 rad plus 1/64 of 0.3 rad a sample, 0.39 rad at sample 520,
+which is accepted on the right branch. The count is 19 and every residual
+from sample 520 on lies within 2^-14 turns of the true residual.
+
+A phase that crosses the CORDIC's branch cut or the half turn inside a burst
+of clipped, weak or wrong samples is coasted across it, and the first good
+sample after the burst is taken on the branch nearest the coasted prediction.
+
+4 Verification
+==============
+
+The testbench ``dv/unit/refmit/tb_ref_extract.sv`` drives the unit from a
+cycle-by-cycle stimulus file and compares every residual, flag and count bit
+for bit with the model ``dv/unit/refmit/refmit_ref.py``, which was written
+from this document. The tests are listed below. Both simulators run each one
+with the checker ``hrs_ref_extract_checker`` bound.
+
+=========================  ====================================================
+test                       stimulus
+=========================  ====================================================
+refmit_ref_review          the review case of section 3, with residual bounds
+refmit_ref_wrap_burst      branch cut and half turn crossed inside bursts
+refmit_ref_saturation      four consecutive fully clipped chirps, then a
+                           chirp whose first 40 samples are clipped
+refmit_ref_random          six random chirps, random bursts, gaps and closes
+=========================  ====================================================
+
+5 Limitations
+=============
+
+A chirp whose prediction drifts beyond the plausibility limit during a long
+burst coasts to its end, and every later sample is counted as implausible.
+The estimator's jump limit then rejects the fit. The magnitude floor is a
+parameter, not a register.

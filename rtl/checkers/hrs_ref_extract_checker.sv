@@ -1,0 +1,68 @@
+// ----------------------------------------------------------------------------
+// hrs_ref_extract_checker.sv : reference extractor assertions
+// ----------------------------------------------------------------------------
+
+module hrs_ref_extract_checker (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               sample_s1,
+    input logic               open_s1,
+    input logic               acquired_eff,
+    input logic               anchor,
+    input logic               in_window,
+    input logic        [ 7:0] plaus_s1,
+    input logic signed [31:0] deviation,
+    input logic        [15:0] count,
+    input logic               ref_out_valid,
+    input logic signed [31:0] ref_out_residual,
+    input logic               ref_out_done
+);
+
+  logic [32:0] limit;
+  logic [32:0] magnitude;
+
+  assign limit = {1'b0, plaus_s1, 24'h000000};
+  assign magnitude = deviation < 0 ? 33'(-33'(deviation)) : 33'(deviation);
+
+  // The one-subtraction window test agrees with |deviation| <= limit
+  window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sample_s1 && acquired_eff |-> in_window == (magnitude <= limit))
+  else $error("%m: window test %0d, deviation %0d, limit %0d", in_window, deviation, limit);
+
+  anchor_a :
+  assert property (@(posedge clk) disable iff (!rst_n) anchor |-> !acquired_eff)
+  else $error("%m: anchor after acquisition");
+
+  // The implausible count only grows inside a chirp
+  count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_s1 |=> count >= $past(count))
+  else $error("%m: implausible count fell");
+
+  known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_out_valid |-> !$isunknown(
+      ref_out_residual
+  ))
+  else $error("%m: unknown residual");
+
+  done_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ref_out_done))
+  else $error("%m: unknown chirp end");
+
+endmodule
+
+bind hrs_ref_extract hrs_ref_extract_checker ref_extract_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sample_s1       (sample_s1),
+    .open_s1         (open_s1),
+    .acquired_eff    (acquired_eff),
+    .anchor          (anchor),
+    .in_window       (in_window),
+    .plaus_s1        (plaus_s1),
+    .deviation       (deviation),
+    .count           (count),
+    .ref_out_valid   (ref_out_valid),
+    .ref_out_residual(ref_out_residual),
+    .ref_out_done    (ref_out_done)
+);

@@ -1,0 +1,406 @@
+// ----------------------------------------------------------------------------
+// hrs_mit_detect.sv : interference burst detector of one lane
+// ----------------------------------------------------------------------------
+
+module hrs_mit_detect
+  import hrs_pkg::*;
+#(
+    parameter int ENTRIES = 8
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   be_en,
+    input  logic                                   det_in_valid,
+    input  logic                                   det_in_first,
+    input  logic             [        INDEX_W-1:0] det_in_index,
+    input  logic             [       SAMPLE_W-1:0] det_in_samples,
+    input  logic             [$clog2(ENTRIES)-1:0] det_in_entry,
+    input  hrs_mit_cfg_t                           det_in_cfg,
+    input  hrs_cbuf_word_t                         det_in_word,
+    output hrs_cbuf_word_t                         det_out_word,
+    output logic                                   det_out_open,
+    output logic                                   det_out_open_parity,
+    output logic             [        INDEX_W-1:0] det_out_open_start,
+    output logic                                   det_out_close,
+    output logic                                   det_out_close_parity,
+    output logic             [        INDEX_W-1:0] det_out_close_start,
+    output logic             [        INDEX_W-1:0] det_out_close_end,
+    output logic                                   det_out_close_interp,
+    output hrs_cond_sample_t                       det_out_close_left,
+    output hrs_cond_sample_t                       det_out_close_right
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int W_DIFF = W_COND + 1;
+  localparam int W_ABS = W_COND;
+  localparam int W_MAG = W_COND + 2;
+  localparam int W_LEVEL = 25;
+  localparam int LEVEL_SHIFT = 5;
+  localparam int W_PROD = W_LEVEL + 8;
+  localparam int THRESHOLD_SHIFT = 9;
+  localparam int HANG = 16;
+  localparam int SPAN_MAX = 128;
+  localparam int SUSPEND = 2;
+  localparam int INTERP_MAX = 96;
+  localparam int W_SPAN = 8;
+  localparam int W_QUIET = 5;
+
+  typedef struct packed {
+    logic               first;
+    logic               active;         // enabled block, received sample
+    logic               last_received;
+    logic               nonzero;        // index above zero
+    logic [INDEX_W-1:0] index;
+    logic [ENTRY_W-1:0] entry;
+    logic               interp;
+    logic [7:0]         threshold;
+    logic [15:0]        seed;
+  } det_ctrl_t;
+
+  // ==========================================================================
+  // Control pipeline, stages 1 to 5
+  // ==========================================================================
+
+  det_ctrl_t ctrl_in;
+  det_ctrl_t ctrl_s  [1:5];
+
+  assign ctrl_in.first = det_in_valid && det_in_first;
+  assign ctrl_in.active = det_in_valid && det_in_cfg.enable
+      && (SAMPLE_W'(det_in_index) < det_in_samples);
+  assign ctrl_in.last_received = SAMPLE_W'(det_in_index) == det_in_samples - 1'b1;
+  assign ctrl_in.nonzero = det_in_index != '0;
+  assign ctrl_in.index = det_in_index;
+  assign ctrl_in.entry = det_in_entry;
+  assign ctrl_in.interp = det_in_cfg.mode == MIT_INTERP;
+  assign ctrl_in.threshold = det_in_cfg.threshold;
+  assign ctrl_in.seed = det_in_cfg.level_seed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= 5; k++) begin
+        ctrl_s[k] <= '0;
+      end
+    end else if (be_en) begin
+      ctrl_s[1] <= ctrl_in;
+      for (int k = 2; k <= 5; k++) begin
+        ctrl_s[k] <= ctrl_s[k-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sample difference
+  // ==========================================================================
+
+  hrs_cbuf_word_t              word_s       [1:6];
+  logic signed    [W_DIFF-1:0] diff_i_s2;
+  logic signed    [W_DIFF-1:0] diff_q_s2;
+  logic                        pair_clip_s2;
+  logic           [ W_ABS-1:0] abs_i_s3;
+  logic           [ W_ABS-1:0] abs_q_s3;
+  logic                        pair_clip_s3;
+  logic           [ W_MAG-1:0] magnitude_s4;
+  logic                        pair_clip_s4;
+  logic           [ W_MAG-1:0] magnitude_s5;
+  logic                        pair_clip_s5;
+
+  // Stage 2 pairs each sample with the one before it, which is the previous
+  // sample of the block because valid is contiguous inside a block.
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      word_s[1] <= det_in_word;
+      for (int k = 2; k <= 6; k++) begin
+        word_s[k] <= word_s[k-1];
+      end
+      diff_i_s2 <= W_DIFF'(word_s[1].i) - W_DIFF'(word_s[2].i);
+      diff_q_s2 <= W_DIFF'(word_s[1].q) - W_DIFF'(word_s[2].q);
+      pair_clip_s2 <= word_s[1].clip || word_s[2].clip;
+      abs_i_s3 <= W_ABS'(diff_i_s2 < 0 ? -diff_i_s2 : diff_i_s2);
+      abs_q_s3 <= W_ABS'(diff_q_s2 < 0 ? -diff_q_s2 : diff_q_s2);
+      pair_clip_s3 <= pair_clip_s2;
+      magnitude_s4 <= W_MAG'(abs_i_s3) + W_MAG'(abs_q_s3);
+      pair_clip_s4 <= pair_clip_s3;
+      magnitude_s5 <= magnitude_s4;
+      pair_clip_s5 <= pair_clip_s4;
+    end
+  end
+
+  // ==========================================================================
+  // Channel table
+  // ==========================================================================
+
+  logic [ENTRIES-1:0] table_valid;
+  logic [W_LEVEL-1:0] table_level      [ENTRIES];
+  logic [W_LEVEL-1:0] table_activity   [ENTRIES];
+  logic [ENTRIES-1:0] table_carry;
+  logic [ W_SPAN-1:0] table_carry_span [ENTRIES];
+  logic               table_write;
+  logic               write_carry;
+  logic [ W_SPAN-1:0] write_carry_span;
+
+  // ==========================================================================
+  // Threshold product, two stages
+  // ==========================================================================
+
+  logic [W_LEVEL-1:0] level_q;
+  logic [W_LEVEL-1:0] init_level_s4;
+  logic [W_LEVEL-1:0] init_level_s5;
+  logic [W_LEVEL-1:0] product_level;
+  logic [W_LEVEL+3:0] product_low;
+  logic [W_LEVEL+3:0] product_high;
+  logic [ W_PROD-1:0] product;
+
+  assign init_level_s4 = table_valid[ctrl_s[4].entry] ? table_level[ctrl_s[4].entry]
+      : W_LEVEL'({ctrl_s[4].seed, LEVEL_SHIFT'(0)});
+  assign init_level_s5 = table_valid[ctrl_s[5].entry] ? table_level[ctrl_s[5].entry]
+      : W_LEVEL'({ctrl_s[5].seed, LEVEL_SHIFT'(0)});
+
+  // The first three samples of a block compare against the level the block
+  // starts from, so the product input switches to it while sample 0 is in
+  // stages 4 and 5.
+  assign product_level = ctrl_s[4].first ? init_level_s4
+      : ctrl_s[5].first ? init_level_s5 : level_q;
+
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      product_low  <= (W_LEVEL + 4)'(product_level) * (W_LEVEL + 4)'(ctrl_s[3].threshold[3:0]);
+      product_high <= (W_LEVEL + 4)'(product_level) * (W_LEVEL + 4)'(ctrl_s[3].threshold[7:4]);
+      product      <= W_PROD'(product_low) + (W_PROD'(product_high) << 4);
+    end
+  end
+
+  // ==========================================================================
+  // Burst state
+  // ==========================================================================
+
+  logic                           open_q;
+  logic             [INDEX_W-1:0] start_q;
+  logic             [INDEX_W-1:0] last_q;
+  logic             [ W_SPAN-1:0] span_q;
+  logic             [W_QUIET-1:0] quiet_q;
+  logic             [        1:0] suspend_q;
+  logic             [W_LEVEL-1:0] activity_q;
+  logic                           parity_q;
+  hrs_cond_sample_t               left_q;
+  hrs_cond_sample_t               right_q;
+
+  logic                           open_e;
+  logic             [ W_SPAN-1:0] span_e;
+  logic             [W_QUIET-1:0] quiet_e;
+  logic             [        1:0] suspend_e;
+  logic             [W_LEVEL-1:0] level_e;
+  logic             [W_LEVEL-1:0] activity_e;
+  logic                           carry_e;
+  logic             [ W_SPAN-1:0] carry_span_e;
+
+  logic                           open_n;
+  logic             [INDEX_W-1:0] start_n;
+  logic             [INDEX_W-1:0] last_n;
+  logic             [ W_SPAN-1:0] span_n;
+  logic             [W_QUIET-1:0] quiet_n;
+  logic             [        1:0] suspend_n;
+  logic             [W_LEVEL-1:0] level_n;
+  logic             [W_LEVEL-1:0] activity_n;
+  hrs_cond_sample_t               left_n;
+  hrs_cond_sample_t               right_n;
+
+  logic                           diff_hit;
+  logic                           hit;
+  logic                           frozen;
+  logic                           forced;
+  logic                           hang_close;
+  logic                           edge_close;
+  logic                           close;
+  logic             [INDEX_W-1:0] close_end;
+  logic             [  INDEX_W:0] close_length;
+  logic             [W_LEVEL-1:0] level_step;
+  logic             [W_LEVEL-1:0] activity_step;
+  hrs_cond_sample_t               sample_s5;
+  hrs_cond_sample_t               previous_s5;
+  // verilator lint_off UNUSEDSIGNAL
+  // Stage 5 reads the shared control record, whose threshold is used earlier
+  det_ctrl_t                      ctrl;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ctrl = ctrl_s[5];
+  assign sample_s5 = '{q: word_s[5].q, i: word_s[5].i};
+  assign previous_s5 = '{q: word_s[6].q, i: word_s[6].i};
+
+  // Start of a block
+  assign open_e = ctrl.first ? 1'b0 : open_q;
+  assign span_e = span_q;
+  assign quiet_e = quiet_q;
+  assign suspend_e = ctrl.first ? 2'd0 : suspend_q;
+  assign level_e = ctrl.first ? init_level_s5 : level_q;
+  assign activity_e = ctrl.first ? (table_valid[ctrl.entry] ? table_activity[ctrl.entry]
+      : W_LEVEL'({ctrl.seed, LEVEL_SHIFT'(0)})) : activity_q;
+  assign carry_e = table_valid[ctrl.entry] && table_carry[ctrl.entry];
+  assign carry_span_e = table_carry_span[ctrl.entry];
+
+  // Running means
+  assign level_step = level_e - (level_e >> LEVEL_SHIFT) + W_LEVEL'(magnitude_s5);
+  assign activity_step = activity_e - (activity_e >> LEVEL_SHIFT) + W_LEVEL'(magnitude_s5);
+
+  // Detection
+  assign diff_hit = ctrl.nonzero && suspend_e == 2'd0
+      && ((W_PROD'(magnitude_s5) << THRESHOLD_SHIFT) > product);
+  assign hit = word_s[5].clip || diff_hit;
+
+  always_comb begin
+    open_n = open_e;
+    start_n = start_q;
+    last_n = last_q;
+    span_n = span_e;
+    quiet_n = quiet_e;
+    left_n = left_q;
+    right_n = right_q;
+    frozen = open_e;
+    forced = 1'b0;
+    hang_close = 1'b0;
+    suspend_n = suspend_e != 2'd0 ? suspend_e - 2'd1 : 2'd0;
+
+    if (ctrl.first && carry_e) begin
+      open_n  = 1'b1;
+      start_n = '0;
+      last_n  = '0;
+      span_n  = carry_span_e + 1'b1;
+      quiet_n = '0;
+      left_n  = '0;
+      frozen  = 1'b1;
+      forced  = span_n >= W_SPAN'(SPAN_MAX);
+    end else if (open_e) begin
+      span_n = span_e + 1'b1;
+      if (hit) begin
+        last_n  = ctrl.index;
+        quiet_n = '0;
+      end else begin
+        if (quiet_e == '0) begin
+          right_n = sample_s5;
+        end
+        quiet_n = quiet_e + 1'b1;
+      end
+      if (quiet_n == W_QUIET'(HANG)) begin
+        hang_close = 1'b1;
+      end else if (span_n == W_SPAN'(SPAN_MAX)) begin
+        forced = 1'b1;
+      end
+    end else if (hit) begin
+      open_n  = 1'b1;
+      start_n = ctrl.index;
+      last_n  = ctrl.index;
+      span_n  = W_SPAN'(1);
+      quiet_n = '0;
+      left_n  = ctrl.nonzero ? previous_s5 : '0;
+      frozen  = 1'b1;
+    end
+
+    activity_n = (ctrl.nonzero && !pair_clip_s5) ? activity_step : activity_e;
+    level_n = (ctrl.nonzero && !frozen) ? level_step : level_e;
+    if (forced) begin
+      level_n   = activity_n;
+      suspend_n = 2'(SUSPEND);
+    end
+    if (forced || hang_close) begin
+      open_n = 1'b0;
+    end
+
+    // A burst still open after the last received sample is closed on it and
+    // carried into the channel's next block.
+    edge_close = ctrl.last_received && open_n;
+    close = forced || hang_close || edge_close;
+    close_end = hang_close ? last_n : ctrl.index;
+    if (edge_close) begin
+      open_n = 1'b0;
+    end
+  end
+
+  assign close_length = (INDEX_W + 1)'(close_end) - (INDEX_W + 1)'(start_n) + 1'b1;
+
+  assign table_write = ctrl.active && ctrl.last_received;
+  assign write_carry = edge_close;
+  assign write_carry_span = edge_close ? span_n : '0;
+
+  // Table update at the last received sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_valid <= '0;
+    end else if (be_en && table_write) begin
+      table_valid[ctrl_s[5].entry] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_en && table_write) begin
+      table_level[ctrl_s[5].entry]      <= level_n;
+      table_activity[ctrl_s[5].entry]   <= activity_n;
+      table_carry[ctrl_s[5].entry]      <= write_carry;
+      table_carry_span[ctrl_s[5].entry] <= write_carry_span;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q    <= 1'b0;
+      suspend_q <= '0;
+      parity_q  <= 1'b0;
+    end else if (be_en) begin
+      if (ctrl.first) begin
+        parity_q <= !parity_q;
+      end
+      if (ctrl.active) begin
+        open_q    <= open_n;
+        suspend_q <= suspend_n;
+      end else if (ctrl.first) begin
+        open_q    <= 1'b0;
+        suspend_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_en && ctrl.active) begin
+      start_q    <= start_n;
+      last_q     <= last_n;
+      span_q     <= span_n;
+      quiet_q    <= quiet_n;
+      level_q    <= level_n;
+      activity_q <= activity_n;
+      left_q     <= left_n;
+      right_q    <= right_n;
+    end
+  end
+
+  // ==========================================================================
+  // Close event, held until the next enabled cycle
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_out_close <= 1'b0;
+    end else if (be_en) begin
+      det_out_close <= ctrl.active && close;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_en && ctrl.active && close) begin
+      det_out_close_parity <= ctrl.first ? !parity_q : parity_q;
+      det_out_close_start <= start_n;
+      det_out_close_end <= close_end;
+      det_out_close_interp <= ctrl.interp && hang_close && start_n != '0
+          && close_length <= (INDEX_W + 1)'(INTERP_MAX);
+      det_out_close_left <= left_n;
+      det_out_close_right <= right_n;
+    end
+  end
+
+  assign det_out_word = word_s[5];
+  assign det_out_open_parity = parity_q;
+  assign det_out_open = open_q;
+  assign det_out_open_start = start_q;
+
+endmodule
