@@ -483,7 +483,8 @@ module hrs_chirp_timing
   end
 
   assign timing_frame_start  = frame_start;
-  assign timing_frame_number = frame_number_q;
+  // The new frame's number already in the cycle of its frame start
+  assign timing_frame_number = frame_number_next;
 
   // ==========================================================================
   // Chirp buffer open and close
