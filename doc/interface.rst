@@ -135,9 +135,11 @@ from 0. Register writes after the open never reach that chirp.
 A chirp is dropped whole at open, and nothing of it is written to memory,
 when its frame has no descriptor (code NO_DESC), when its chirp number is at
 or above the descriptor's chirp count (OVER_COUNT), or when no chirp-buffer
-bank is free (DROPPED). A dropped chirp is still timed and flagged, and its
-reference lane still reaches the estimator. It is counted in CNT_DROPPED and
-logged.
+bank is free (DROPPED). Where several apply, the first in that order is the
+one logged. A chirp whose frame has reached COUNT is not part of the frame
+and is logged as OVER_COUNT. A dropped chirp is still timed and flagged, and
+its reference lane still reaches the estimator. It is counted in
+CNT_DROPPED and logged.
 
 3.2 Closing
 -----------
@@ -202,8 +204,8 @@ bank is freed when the chirp's last group has been read.
 
 The coefficients E (nine signed 48-bit values, Harar-RSP Numeric Format,
 phase synthesizer) of a chirp are fixed when it closes. They are the
-profile's seed coefficients (registers PROF_SEED), which reset to zero, the
-identity correction. Steps 1 and 3 of every block of a chirp use the same E.
+profile's seed coefficients (registers PROF_SEED), which reset to zero, so
+that e(n) = 0. Steps 1 and 3 of every block of a chirp use the same E.
 
 4.3 Deskew sign
 ---------------
@@ -384,7 +386,8 @@ offset   name             type  reset       fields
 0x074    WIN_DATA         RW    0x0         17:0 window value, 1.0 = 2^17
 0x078    BASIS_ADDR       RW    0x0         reserved for the basis window
 0x07C    BASIS_DATA       RW    0x0         reserved for the basis window
-0x080    CNT_CHIRPS       RO    0x0         chirps opened
+0x080    CNT_CHIRPS       RO    0x0         chirps opened, dropped
+                                            ones included
 0x084    CNT_WRITTEN      RO    0x0         chirps written
 0x088    CNT_DROPPED      RO    0x0         chirps dropped
 0x08C    CNT_STRAY        RO    0x0         stray beats
@@ -392,7 +395,8 @@ offset   name             type  reset       fields
 0x094    CNT_SHORT        RO    0x0         chirps with SHORT
 0x098    CNT_MISALIGNED   RO    0x0         chirps with MISALIGNED
 0x09C    CNT_LATE         RO    0x0         chirps with LATE
-0x0A0    CNT_CLIP         RO    0x0         clipped samples stored
+0x0A0    CNT_CLIP         RO    0x0         clipped receive samples
+                                            stored
 0x0A4    CNT_INPUT_WAIT   RO    0x0         cycles of tvalid with tready low
 0x0A8    CNT_BRESP        RO    0x0         error responses
 0x0AC    CNT_FIT_REJECT   RO    0x0         rejected fits
@@ -495,8 +499,9 @@ Coefficients change at the frame pulse and apply to beats accepted after it.
 6.7 Tables
 ----------
 
-The window table has two banks of 2^LOG2_NMAX entries. WIN_ADDR selects the
-bank and the first index. Each access of WIN_DATA reads or writes that entry
+The window table has two banks of 2^LOG2_NMAX entries. Sample n of a block
+of N samples is multiplied by entry n of its bank, so a chirp of N samples
+uses the first N entries. WIN_ADDR selects the bank and the first index. Each access of WIN_DATA reads or writes that entry
 and then increments the index. A bank is in use while a chirp that names it
 is open, waits in the chirp buffer or is in the back end (STATUS bits 7:6).
 A read or write of WIN_DATA to a bank in use is refused, and the index does

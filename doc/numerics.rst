@@ -184,8 +184,10 @@ it stands at that sample, and the generator input is
 ``P = rnd(d_0, 20) mod 2^20``. Step 1 rotates with rot_neg and step 3 with
 rot_pos, using (c, s) = sincos(P).
 
-With every E_j zero, e(n) = 0, (c, s) = (2^16, 0), and both rotations return
-their input unchanged. This is the identity correction.
+With every E_j zero, e(n) = 0 and P = 0, for which the generator returns
+(c, s) = (2^16, 1), the residue of its last iteration. Both rotations then
+turn by 2^-16 rad and can change the LSB of a sample, far inside the
+rounding budget of section 9.
 
 5 FFT Engine
 ============
