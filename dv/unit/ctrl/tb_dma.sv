@@ -334,6 +334,14 @@ module tb_dma
         if (dma_regs_err.code != ERR_BRESP) fail("error record code not BRESP");
         if (dma_regs_err.detail < ERR_LO || dma_regs_err.detail >= ERR_HI)
           fail($sformatf("error record detail %h outside the error range", dma_regs_err.detail));
+        else if (!beat_chirp.exists(dma_regs_err.detail >> 5))
+          fail($sformatf("error record detail %h is no beat of a chirp", dma_regs_err.detail));
+        else if (dma_regs_err.chirp != 12'(number_of_chirp[beat_chirp[dma_regs_err.detail>>5]]) ||
+                 dma_regs_err.frame != 12'(frame_of_chirp[beat_chirp[dma_regs_err.detail>>5]]))
+          fail($sformatf("error record frame %0d chirp %0d, burst at %h belongs to frame %0d chirp %0d",
+                         dma_regs_err.frame, dma_regs_err.chirp, dma_regs_err.detail,
+                         frame_of_chirp[beat_chirp[dma_regs_err.detail>>5]],
+                         number_of_chirp[beat_chirp[dma_regs_err.detail>>5]]));
       end
       if (dma_regs_cpl_valid) begin
         hrs_completion_t want;
@@ -404,6 +412,7 @@ module tb_dma
   endtask
 
   int chirp_id = 0;
+  int number_of_chirp[int];  // chirp id to chirp number in its frame
 
   task automatic send_chirp(input int frame, input int chirp, input hrs_desc_t desc);
     hrs_slot_t slot;
@@ -447,6 +456,7 @@ module tb_dma
     chirp_beats_issued[chirp_id] = 0;
     chirp_header_issued[chirp_id] = 1'b0;
     frame_of_chirp[chirp_id] = frame;
+    number_of_chirp[chirp_id] = chirp;
     for (int w = 0; w < 16; w++) header[32*(w%8)+:32] = 0;
     for (int h = 0; h < 2; h++) begin
       for (int w = 0; w < 8; w++) header[32*w+:32] = header_word(slot, 8 * h + w, kept);
