@@ -558,8 +558,13 @@ module tb_dma
           32'h0100_0000 * (f + 1) + $urandom % 32'h1_0000;
       desc.channel_stride = 32'((1 << LOG2_NMAX) * 8 + 32 * ($urandom % 4) + $urandom % 32);
       desc.chirp_stride = 64 + N_CHANNELS * desc.channel_stride + 32'($urandom % 4096);
-      // Channel 2 of the first chirp lands in the error range
-      if (f == 1) desc.base = ERR_LO - 2 * {desc.channel_stride[31:5], 5'b0} - 64;
+      // Channel 2 of the second written chirp lands in the error range, so
+      // the error record's chirp number is not zero
+      if (f == 1) begin
+        if (chirps < 2) chirps = 2;
+        desc.base = ERR_LO - 32'(1 + skipped) * {desc.chirp_stride[31:6], 6'b0} -
+            2 * {desc.channel_stride[31:5], 5'b0} - 64;
+      end
       desc.chirp_count    = 16'(chirps + skipped + ($urandom % 2));
       desc.irq_enable     = 1'b1;
 
