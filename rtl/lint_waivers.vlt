@@ -11,3 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/macros/hrs_macro_pkg.sv"
 // The bound checkers sample the core reset in disable iff clauses, and
 // lint reads that as a synchronous use of an asynchronous reset net
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
+
+// Checkers are never synthesized and start their first-edge flag from a
+// declared value, because the design's own reset gives no edge at time zero
+lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*clocked*"

@@ -37,8 +37,15 @@ module hrs_dma_checker
   // Reset
   // ==========================================================================
 
+  // The first edge of the simulation is not checked. A reset synchronizer
+  // that starts at zero gives the flops behind it no reset edge, so they
+  // keep their start values until that clock edge.
+  logic clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   no_valid_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  assert property (@(posedge clk) clocked && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
   else $error("%m: AXI valid or ready high in reset");
 
   // ==========================================================================

@@ -37,8 +37,15 @@ module hrs_regs_checker
   // APB
   // ==========================================================================
 
+  // The first edge of the simulation is not checked. A reset synchronizer
+  // that starts at zero gives the flops behind it no reset edge, so they
+  // keep their start values until that clock edge.
+  logic clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   ready_low_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready && !irq)
+  assert property (@(posedge clk) clocked && !rst_n |-> !apb_pready && !irq)
   else $error("%m: pready or irq high in reset");
 
   slverr_only_at_end_a :

@@ -16,12 +16,19 @@ module hrs_skid_checker #(
 );
 
   // Reset
+  // The first edge of the simulation is not checked. A reset synchronizer
+  // that starts at zero gives the flops behind it no reset edge, so they
+  // keep their start values until that clock edge.
+  logic clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   ready_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !in_ready)
+  assert property (@(posedge clk) clocked && !rst_n |-> !in_ready)
   else $error("%m: in_ready high in reset");
 
   valid_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !out_valid)
+  assert property (@(posedge clk) clocked && !rst_n |-> !out_valid)
   else $error("%m: out_valid high in reset");
 
   // Producer side, checked on the caller
