@@ -53,17 +53,35 @@ $(BUILD)/tests/$(1)/pre.done: FORCE
 	  || echo "pre-step of $(1) failed, see $(BUILD)/tests/$(1)/pre.log"
 endef
 
+# Verilator builds shared by every test that names one in name_SHARED. A
+# shared build K takes its files and top from K_SHARED_FILES and
+# K_SHARED_TOP, and its tests pass their case through plusargs only.
+SHARED_BUILDS := $(sort $(foreach t,$(TESTS),$($(t)_SHARED)))
+
+define shared_rule
+$(BUILD)/shared/$(1)/built: FORCE
+	@rm -rf $(BUILD)/shared/$(1) && mkdir -p $(BUILD)/shared/$(1)
+	@echo "build $(1)/verilator"
+	@( $(call sim_build_verilator,$($(1)_SHARED_FILES),$($(1)_SHARED_TOP),$(DEFAULT_SEED),,,$(BUILD)/shared/$(1)) ) \
+	  > $(BUILD)/shared/$(1)/build.log 2>&1 && touch $$@ \
+	  || echo "shared build $(1) failed, see $(BUILD)/shared/$(1)/build.log"
+endef
+
+shared_key = $(if $(filter verilator,$(2)),$($(1)_SHARED))
+run_home   = $(if $(call shared_key,$(1),$(2)),$(BUILD)/shared/$(call shared_key,$(1),$(2)),$(BUILD)/tests/$(1)/$(2))
+
 # One run of a test on one simulator
 define run_rule
-$(BUILD)/tests/$(1)/$(2)/result: $(BUILD)/tests/$(1)/pre.done
+$(BUILD)/tests/$(1)/$(2)/result: $(BUILD)/tests/$(1)/pre.done $(if $(call shared_key,$(1),$(2)),$(BUILD)/shared/$(call shared_key,$(1),$(2))/built)
 	@echo "run   $(1)/$(2)"
 	@tools/run_test.sh $(BUILD)/tests/$(1)/$(2) $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) $$< \
 	  '$(SIM_FAIL_PATTERN)' \
-	  "$(call sim_build_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/tests/$(1)/$(2))" \
-	  "$(call sim_run_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/tests/$(1)/$(2))" \
+	  "$(if $(call shared_key,$(1),$(2)),test -f $(BUILD)/shared/$(call shared_key,$(1),$(2))/built,$(call sim_build_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/tests/$(1)/$(2)))" \
+	  "$(call sim_run_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$($(1)_ARGS),$($(1)_DUT),$(call run_home,$(1),$(2)))" \
 	  "$($(1)_POST)"
 endef
 
+$(foreach k,$(SHARED_BUILDS),$(eval $(call shared_rule,$(k))))
 $(foreach t,$(TESTS),$(eval $(call pre_rule,$(t))))
 $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$(t),$(s)))))
 
@@ -123,6 +141,16 @@ mutants:
 	@test -n "$(strip $(UNITS))" || { echo "name the units: make mutants UNITS=\"fft deskew\""; exit 1; }
 	python3 scripts/run_mutants.py --units $(UNITS)
 
+# Synthesis of the large build at the slow corner
+synth:
+	@$(call synth_cmd,$(TOP),$(large_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP))
+
+# Synthesis of one unit, with its default parameters unless PARAMS names some
+.PHONY: synth-unit
+synth-unit:
+	@test -n "$(UNIT)" || { echo "name the unit: make synth-unit UNIT=hrs_fft [PARAMS=\"W_IN=29\"]"; exit 1; }
+	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(DESIGN_F),$(BUILD)/synth/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS)))))
+
 # Targets without a flow yet fail loudly
-coverage formal synth pnr model:
+coverage formal pnr model:
 	@echo "make $@: not set up in this project yet" >&2; exit 1

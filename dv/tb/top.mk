@@ -1,0 +1,60 @@
+# ----------------------------------------------------------------------------
+# top.mk : top-level cases of the range processor
+# ----------------------------------------------------------------------------
+
+# ============================================================================
+# Testbench files
+# ============================================================================
+
+TOP_TB_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f \
+    dv/tb/hrs_tb_pkg.sv \
+    dv/tb/hrs_axis_bfm.sv \
+    dv/tb/hrs_seq_bfm.sv \
+    dv/tb/hrs_apb_bfm.sv \
+    dv/tb/hrs_axi_mem.sv \
+    dv/tb/hrs_axi_mem_checker.sv \
+    dv/tb/hrs_port_checker.sv \
+    dv/tb/hrs_tb_top.sv
+
+TOP_SEED    ?= 1
+TOP_TIMEOUT ?= 900
+
+# One Verilator build of the testbench for each build of the block
+top_tb_large_SHARED_TOP   := hrs_tb_top
+top_tb_large_SHARED_FILES := $(TOP_TB_FILES)
+top_tb_small_SHARED_TOP   := hrs_tb_top
+top_tb_small_SHARED_FILES := +define+HRS_SMALL $(TOP_TB_FILES)
+
+# ============================================================================
+# Case declaration
+# ============================================================================
+
+# $(1) case name, $(2) build (large or small), $(3) wall-clock limit in s
+define top_case
+TESTS += $(1)
+$(1)_TOP     := hrs_tb_top
+$(1)_FILES   := $(if $(filter small,$(2)),+define+HRS_SMALL) $(TOP_TB_FILES)
+$(1)_SHARED  := top_tb_$(2)
+$(1)_ARGS    := +seed=$(TOP_SEED) +case=@TEST@/case +run=@RUN@
+$(1)_PRE     := python3 dv/model/gen_case.py --case $(1) --seed $(TOP_SEED) --out @TEST@/case
+$(1)_POST    := python3 dv/model/check_case.py --case @TEST@/case --run @RUN@
+$(1)_DUT     := hrs_top
+$(1)_TIMEOUT := $(3)
+endef
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+$(eval $(call top_case,top_basic_small,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_small_sizes,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basic_large,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_sizes,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_flags,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_regs,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_mem_errors,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_long_stall,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_reset,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_throughput,large,2400))
+$(eval $(call top_case,top_sqnr,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_linearization,large,$(TOP_TIMEOUT)))
