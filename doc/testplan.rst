@@ -1,0 +1,380 @@
+.. ----------------------------------------------------------------------------
+.. testplan.rst : verification plan of Harar-RSP
+.. ----------------------------------------------------------------------------
+
+========================
+Harar-RSP Test Plan
+========================
+
+1 Method
+========
+
+Harar-RSP is verified at the top level against a bit-exact Python reference
+model. A case generator writes the stimulus of each top-level case (pulses,
+stream beats, host program, resets and memory behaviour), the top testbench
+runs it on ``hrs_top`` in the team simulator and in Verilator, and a checker
+compares the memory image, the register reads and the counters with the
+model and measures the figures of merit. The testbench adds its own checks
+of every bus protocol and of the reset rules at the ports. Unit testbenches
+cover the arithmetic of each unit in more depth and are not listed here.
+
+A feature is listed with the case that exercises it and the check that
+judges it. The status column states whether a case drives the feature now
+(``case``), whether it waits for a unit that is not built or not yet driven
+by any case (``waits``), or whether no case drives it although it could
+(``gap``). The cases were matched to features from their contents as the
+generator describes them, not from a coverage measurement. A listed case is
+not a claim that it passes. The results of ``make test`` and the known
+failures in ``dv/known_failing.txt`` give that.
+
+The checks are named as below.
+
+===========  =================================================================
+check        meaning
+===========  =================================================================
+image        every expected chirp is in memory bit-exact (header and bins),
+             nothing is written outside the expected regions
+apb          reads match the model under their mask, refused accesses give
+             ``pslverr``, wait states as specified
+log          error-log records, completion records and counters read over APB
+             match the model
+axi          the memory checker and model (burst shape, handshakes, outstanding
+             bursts, ``wlast``, strobes)
+ports        the port checker (reset rules, ``tready`` high out of reset)
+figure       a measured figure against its target
+===========  =================================================================
+
+2 Cases
+=======
+
+The top-level cases are listed below. Each runs on the build named, from
+seed 1, in both simulators.
+
+======================  =====  ==============================================
+case                    build  contents
+======================  =====  ==============================================
+top_basic_small         small  one frame of four chirps, S = N = 256,
+                               rectangular window through WIN_ADDR and
+                               WIN_DATA, identity correction
+top_small_sizes         small  N = 256 and 1024 interleaved, S < N
+top_basic_large         large  two frames of three chirps, S = N = 1024, Hann
+                               window, random conditioner, seed coefficients
+                               of a third-order phase error, curvature
+top_sizes               large  N = 256 and 2048 in one frame from two
+                               profiles, S < N, a SAMPLES and LOG2N change in
+                               a shadow mid-frame
+top_flags               large  short, long, misaligned (skew and ``tlast``),
+                               late and stray beats, clipped samples, a chirp
+                               over COUNT, a frame without descriptor
+top_regs                large  reset values and access types, refused
+                               writes, shadows, queues full and empty,
+                               error-log overflow, IRQ_STATUS and ``irq``
+top_mem_errors          large  error responses by address range, strides
+                               that split bursts at 4 KB, CTRL.ENABLE cleared
+                               mid-frame
+top_long_stall          large  a memory hold that fills both chirp-buffer
+                               banks
+top_reset               large  resets in traffic and during a DMA burst,
+                               an access in the first cycle after reset, a
+                               clean frame after reconfiguration
+top_throughput          large  one 32-chirp frame at the full sample rate
+                               with 2 us gaps and random memory stalls
+top_sqnr                large  N = 1024 and 2048, full-scale random data,
+                               non-zero E and curvature
+top_linearization       large  a point target near maximum range with a
+                               phase error of orders 3 to 7 corrected through
+                               the seed coefficients
+top_linearization_wide  large  the same target and error with a 100 MHz
+                               chirp, where the uncorrected spectrum misses
+                               the targets
+top_deskew_sign         large  the same target and error with the beat at
+                               f = +kT and DESKEW_CURVATURE negative
+top_interference        large  clean chirps, then the same data with bursts
+                               on six channels in taper and interpolate
+                               mode, one burst straddling two chirps
+======================  =====  ==============================================
+
+3 Features
+==========
+
+3.1 Input streams and sequencer
+-------------------------------
+
+The stream and pulse features are listed below.
+
+=============================================  =================  ============  ======
+feature                                        case               check         status
+=============================================  =================  ============  ======
+beat format, lanes 0 to 3 to channels 4x+l     top_basic_large    image         case
+lane 4 of stream 0 as reference, others        top_basic_large    image         waits
+ignored
+one beat per clock accepted, ``tready`` high   every case         ports         case
+``tlast`` checked, never ends a chirp          top_flags          image, log    case
+pulses in one cycle handled in order (close,   top_flags,         image, log    case
+frame, chirp)                                  top_regs
+chirp pulse before the first frame pulse       top_regs           log           case
+(frame 0, NO_DESC)
+chirp pulse with CTRL.ENABLE clear ignored     top_regs,          log           case
+                                               top_mem_errors
+``seq_profile`` sampled only with the pulse    every case         image         case
+=============================================  =================  ============  ======
+
+The sequencer model drives a random profile outside chirp pulses, so every
+case checks the last row.
+
+3.2 Chirps and flags
+--------------------
+
+The chirp timing features and flags are listed below.
+
+=============================================  =================  ============  ======
+feature                                        case               check         status
+=============================================  =================  ============  ======
+chirp record captured at open, later writes    top_sizes,         image         case
+do not reach it                                top_regs
+close on S beats plus CLOSE_GUARD              top_basic_large    image         case
+close on next pulse                            top_flags          image, log    case
+close on CLOSE_TIMEOUT, flag TIMEOUT           top_flags          log           case
+SHORT, missing samples read as zero            top_flags          image, log    case
+LONG, uniform long chirp flagged by the guard  top_flags          image, log    case
+MISALIGNED by skew and by ``tlast``            top_flags          log           case
+LATE, late beats stored                        top_flags          image, log    case
+STRAY beats, one record per run                top_flags          log           case
+CLIP[c] and REF_CLIP, CNT_CLIP                 top_flags          image, log    case
+drop at open: NO_DESC, OVER_COUNT              top_flags          log           case
+drop at open: DROPPED (no free bank)           top_long_stall     log           case
+dropped chirp still timed and flagged          top_long_stall     log           case
+=============================================  =================  ============  ======
+
+3.3 Back end and numerics
+-------------------------
+
+The processing features are listed below. The arithmetic itself is checked
+bit-exact through the memory image.
+
+=============================================  =================  ============  ======
+feature                                        case               check         status
+=============================================  =================  ============  ======
+conditioner, reset values pass samples         top_basic_small    image         case
+conditioner, random IQ, gain, DC removal       top_basic_large    image         case
+conditioner coefficients change at the frame   top_flags          image         case
+pulse
+chirp exponent and normalization               top_basic_large    image         case
+phase synthesizer from seed coefficients E     top_basic_large,   image         case
+                                               top_sqnr
+identity correction with E zero                top_basic_small    image         case
+deskew curvature                               top_basic_large,   image         case
+                                               top_sqnr
+negative deskew curvature                      none               image         gap
+negative deskew curvature, beat at f = +kT     top_deskew_sign    image,        case
+                                                                  figure
+FFT sizes 256 to 2048, odd and even LOG2N      top_sizes,         image         case
+                                               top_small_sizes
+block floating point of engines A and B        top_sqnr           image         case
+fixed mode of engine C, header e_out           top_basic_large    image         case
+window banks, table load, bank in use          top_basic_small,   image, apb    case
+refused                                        top_regs
+bin selection, BIN_COUNT truncated at N-1      top_sizes          image         case
+N change waits for the FFT to drain            top_sizes          image         case
+fit decision, residual, hold count, jumps in   none               image         waits
+the header
+interference mitigation, burst counts          none               image         waits
+interference mitigation, both repair modes,    top_interference   image,        case
+burst counts in header words 8 to 11                              figure
+=============================================  =================  ============  ======
+
+3.4 Output memory
+-----------------
+
+The output DMA features are listed below.
+
+=============================================  =================  ============  ======
+feature                                        case               check         status
+=============================================  =================  ============  ======
+header layout and reserved words zero          top_basic_large    image         case
+chirp and channel strides                      top_mem_errors     image         case
+addresses wrap at 2^32                         none               image         gap
+bursts INCR, at most 16 beats, all strobes     every case         axi           case
+no 4 KB crossing                               top_mem_errors     axi           case
+at most eight bursts outstanding               top_throughput     axi           case
+header after every bin burst of its chirp      top_basic_large    image         case
+error response counted, logged, frame still    top_mem_errors     log           case
+completes
+memory backpressure stalls without loss        top_long_stall,    image, log    case
+                                               top_throughput
+descriptor queue of four, DESC_EMPTY           top_regs           log           case
+completion record, order, queue full           top_regs           log           case
+completion lost on a full queue, CPL_OVF       none               log           gap
+frame end on COUNT, next pulse, ENABLE clear   top_flags,         log           case
+                                               top_mem_errors
+=============================================  =================  ============  ======
+
+3.5 Registers
+-------------
+
+The register features are listed below.
+
+=============================================  =================  ============  ======
+feature                                        case               check         status
+=============================================  =================  ============  ======
+reset value of every register                  top_regs           apb           case
+RW, RO, W1C, WO and SH access types            top_regs           apb           case
+refused writes: pstrb, RO, unmapped, bad       top_regs           apb           case
+PROF_SIZE
+no wait state, one for table reads             every case         apb           case
+shadow write mid-frame, active at the next     top_regs,          image         case
+frame pulse                                    top_sizes
+shadow write in the cycle of a frame pulse     none               image         gap
+reaches the following frame
+shadow write completing in the cycle of a      top_regs           image, apb    case
+frame pulse, placed with WAITC
+PROF_SIZE and PROF_BINS writes refused for an  top_regs           apb           case
+empty bin span
+WIN_DATA read refused while its bank is in     top_regs           apb           case
+use
+frame pulse with CTRL.ENABLE clear ignored     top_regs           apb, log      case
+chirp after a frame ended by CTRL.ENABLE       top_mem_errors     log           case
+dropped with NO_DESC
+BUILD of each build                            top_regs,          apb           case
+                                               top_basic_small
+CNT_CLEAR                                      top_regs           log           case
+counters wrap                                  none               log           gap
+BASIS_ADDR and BASIS_DATA read zero and        top_regs           apb           case
+refuse writes
+PROF_FIT and PROF_MIT fields act on the        none               image         waits
+estimator and the mitigation
+=============================================  =================  ============  ======
+
+3.6 Interrupts and error log
+----------------------------
+
+The interrupt and error-log features are listed below.
+
+=============================================  =================  ============  ======
+feature                                        case               check         status
+=============================================  =================  ============  ======
+``irq`` is IRQ_STATUS & IRQ_ENABLE             top_regs           apb           case
+W1C                                            top_regs           apb           case
+an event beside a clearing write stays set     none               apb           gap
+FRAME_DONE, ERROR, BRESP, DROPPED, DESC_EMPTY  top_regs,          log           case
+                                               top_mem_errors
+LOG_OVF and ERR_STATUS overflow (17 records)   top_regs           log           case
+records of one chirp in code order             top_flags          log           case
+FIT_REJECT and STALE records, STALE irq        none               log           waits
+=============================================  =================  ============  ======
+
+3.7 Reset and flow control
+--------------------------
+
+The reset and flow-control rules are listed below.
+
+=============================================  =================  ============  ======
+feature                                        case               check         status
+=============================================  =================  ============  ======
+outputs low in reset and for two edges after   every case         ports         case
+release
+everything returns to reset values             top_reset          apb, image    case
+writes in flight abandoned, subordinate reset  top_reset          axi           case
+with the block
+access in the first cycle after reset held,    top_reset          apb           case
+then completes
+front end never waits                          every case         ports,        case
+                                                                  figure
+a chirp is lost only by a drop at open         top_long_stall     log           case
+=============================================  =================  ============  ======
+
+4 Corner Cases
+==============
+
+The corner cases below are named in the requirements.
+
+=============================================  =================  ============  ======
+corner case                                    case               check         status
+=============================================  =================  ============  ======
+interference burst straddling the chirp        none               image         waits
+boundary
+interference burst straddling the chirp        top_interference   image         case
+boundary, mitigation wired at the top
+phase wrap of the reference in the same        none               image         waits
+samples as a burst on the reference channel
+chirp-length change through shadow registers   top_sizes          image         case
+mid-frame
+reference saturated for several consecutive    none               image, log    waits
+chirps
+reset during a DMA burst                       top_reset          axi, image    case
+=============================================  =================  ============  ======
+
+The first three that wait need the reference extractor, the mitigation and
+the estimator to be driven by a case. The mitigation and the reference
+extractor have RTL, but no top-level case enables them yet.
+
+5 Invariants
+============
+
+The invariants below hold for every chirp of every case.
+
+=============================================  =================================  ======
+invariant                                      how it is checked                  status
+=============================================  =================================  ======
+every input sample of a chirp appears exactly  bit-exact image of every case,     case
+once in the FFT input order                    S < N in top_sizes, SHORT in
+                                               top_flags
+no chirp is corrected with coefficients from   one E per chirp in the model,      case
+two different fits                             bit-exact image of
+                                               top_basic_large and top_sqnr
+the block exponents never let a stage          full-scale data in top_sqnr,       case
+overflow                                       image and SQNR figure
+=============================================  =================================  ======
+
+While the estimator is not built every chirp uses its profile's seed
+coefficients, so the second invariant is checked only for that case. A fit
+that changes between the blocks of one chirp needs the estimator.
+
+6 Targets
+=========
+
+The figures of merit are measured by the checker in the cases below. Their
+targets are those of the requirements.
+
+==============================  ==================  =======================
+figure                          case                target
+==============================  ==================  =======================
+SQNR against float64            top_sqnr            70 dB or more
+input wait cycles               top_throughput,     0
+                                top_long_stall
+dropped samples                 top_throughput      0
+peak sidelobe ratio vs ideal    top_linearization   within 1 dB
+ISLR vs ideal                   top_linearization   within 1 dB
+peak position error             top_linearization   within 0.05 bin
+==============================  ==================  =======================
+
+The linearization figures use seed coefficients computed from the injected
+error, because the estimator is not built. The cases top_linearization_wide
+and top_deskew_sign are measured against the same three targets. The SNR
+loss of top_interference is measured against the 1 dB target of the
+requirements.
+
+7 Cover Points
+==============
+
+The events below should each be seen at least once over the top-level
+cases. No coverage is collected yet, so they are a list to measure against.
+
+* a beat held by ``tready`` low (must never happen)
+* frame and chirp pulse in one cycle
+* every profile used, with N of 256, 512, 1024 and 2048
+* S = 1, S = N and S < N
+* each flag of a chirp header set, and two flags on one chirp
+* each error code in the log, and a full log
+* descriptor queue full, empty and refused push
+* completion queue full and lost completion
+* a W beat ahead of its address
+* eight bursts outstanding
+* a burst ending exactly at a 4 KB boundary
+* a response other than OKAY on a header burst and on a bin burst
+* awready and wready low together for a HOLD window
+* reset while a burst is open, while ``bvalid`` waits and during an APB access
+* an access in the first cycle after reset
+* WIN_DATA write refused while its bank is in use
+* a shadow write in the cycle of a frame pulse
+* ``irq`` rising and an event beside a W1C clear

@@ -1,0 +1,503 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# check_case.py : compares a testbench run against the model
+# ----------------------------------------------------------------------------
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from hrsmodel import regs as R                                  # noqa: E402
+
+MAX_REPORT = 12
+
+
+class Checker:
+    def __init__(self, case_dir, run_dir):
+        self.case_dir = case_dir
+        self.run_dir = run_dir
+        self.failures = []
+        self.notes = []
+        self.figures = []
+
+    # ========================================================================
+    # Reporting
+    # ========================================================================
+
+    def fail(self, area, text):
+        self.failures.append((area, text))
+
+    def note(self, text):
+        self.notes.append(text)
+
+    def figure(self, name, value, target, ok):
+        self.figures.append((name, value, target))
+        if not ok:
+            self.fail("figure", f"{name} = {value} misses its target {target}")
+
+    # ========================================================================
+    # Input
+    # ========================================================================
+
+    def load(self):
+        exp = os.path.join(self.case_dir, "expected")
+        with open(os.path.join(exp, "case.json")) as f:
+            self.meta = json.load(f)
+        with open(os.path.join(exp, "chirps.json")) as f:
+            self.chirps = json.load(f)
+        with open(os.path.join(exp, "apb.json")) as f:
+            self.apb_exp = json.load(f)
+        image = np.load(os.path.join(exp, "image.npz"))
+        self.exp_addr = image["addr"].astype(np.int64)
+        self.exp_data = image["data"]
+        self.exp_owner = image["owner"]
+        self.exp_header = image["header"]
+        self.apb_cmds = self._read_lines(os.path.join(self.case_dir, "apb.txt"))
+        self.writes = self._mem_writes()
+        self.apb_log = self._apb_log()
+        try:
+            self.stats = self._stats()
+        except OSError as error:
+            self.fail("input", str(error))
+            self.stats = {}
+
+    @staticmethod
+    def _read_lines(path):
+        with open(path) as f:
+            return [line.split() for line in f if line.strip() and not line.startswith("#")]
+
+    def _mem_writes(self):
+        rows = []
+        for n, parts in enumerate(self._read_lines(os.path.join(self.run_dir, "mem_writes.txt"))):
+            if len(parts) != 5:
+                raise ValueError(f"mem_writes.txt line {n + 1}: {' '.join(parts)}")
+            rows.append((int(parts[0]), int(parts[1], 16), int(parts[2], 16),
+                         bytes.fromhex(parts[3].rjust(64, "0"))[::-1], int(parts[4], 16)))
+        return rows
+
+    def _apb_log(self):
+        rows = []
+        for n, parts in enumerate(self._read_lines(os.path.join(self.run_dir, "apb_log.txt"))):
+            if len(parts) != 5 or parts[1] not in ("R", "W"):
+                raise ValueError(f"apb_log.txt line {n + 1}: {' '.join(parts)}")
+            rows.append(dict(cycle=int(parts[0]), kind=parts[1], addr=int(parts[2], 16),
+                             data=int(parts[3], 16), err=int(parts[4], 16)))
+        return rows
+
+    def _stats(self):
+        stats = {}
+        for parts in self._read_lines(os.path.join(self.run_dir, "stats.txt")):
+            if len(parts) != 2:
+                raise ValueError(f"stats.txt line: {' '.join(parts)}")
+            stats[parts[0]] = int(parts[1])
+        return stats
+
+    # ========================================================================
+    # Memory
+    # ========================================================================
+
+    def check_memory(self):
+        expected = {}
+        for k, addr in enumerate(self.exp_addr):
+            if addr in expected:
+                self.fail("case", f"expected image overlaps itself at {addr:08x}")
+            expected[int(addr)] = k
+        errs = self.meta["mem"]["errs"]
+        seen = {}
+        bad = 0
+        for cycle, addr, strobe, data, bresp in self.writes:
+            if strobe != 0xFFFFFFFF:
+                self.fail("memory", f"cycle {cycle}: write at {addr:08x} with wstrb {strobe:08x}")
+            k = expected.get(addr)
+            if k is None:
+                bad += 1
+                if bad <= MAX_REPORT:
+                    self.fail("memory", f"cycle {cycle}: write at {addr:08x} outside every "
+                                        f"expected region")
+                continue
+            if k in seen:
+                self.fail("memory", f"cycle {cycle}: second write at {addr:08x} "
+                                    f"(first at cycle {seen[k][0]})")
+            seen[k] = (cycle, data, bresp)
+            in_err = any(lo <= addr <= hi and resp for lo, hi, resp in errs)
+            if in_err != (bresp != 0):
+                self.note(f"cycle {cycle}: write at {addr:08x} got bresp {bresp}, "
+                          f"ERR ranges say {'error' if in_err else 'OKAY'}")
+        if bad > MAX_REPORT:
+            self.fail("memory", f"{bad} writes outside expected regions in all")
+        for cycle, length in self.meta["resets"]:
+            near = [w[0] for w in self.writes if cycle - 64 <= w[0] < cycle]
+            self.note(f"reset at {cycle}: {len(near)} W beats in the 64 cycles before it")
+        self.seen = seen
+
+        # per chirp
+        self.absent = []
+        mismatches = 0
+        last_generation = max([c["generation"] for c in self.chirps] or [0])
+        for chirp in self.chirps:
+            if "header" not in chirp:
+                continue
+            index = chirp["index"]
+            beats = np.flatnonzero(self.exp_owner == index)
+            got = [k for k in beats if k in seen]
+            name = f"frame {chirp['frame']} chirp {chirp['chirp']} (gen {chirp['generation']})"
+            partial_ok = (chirp["generation"] < last_generation or chirp["cut_by_reset"])
+            if len(got) == 0 and chirp["may_drop"]:
+                self.absent.append(chirp)
+                continue
+            if len(got) < len(beats) and not partial_ok:
+                self.fail("memory", f"{name}: {len(beats) - len(got)} of {len(beats)} beats "
+                                    f"missing")
+            for k in got:
+                want = bytes(self.exp_data[k])
+                have = seen[k][1]
+                if want != have:
+                    mismatches += 1
+                    if mismatches <= MAX_REPORT:
+                        self.fail("memory", self._describe_mismatch(chirp, k, want, have))
+            header_cycles = [seen[k][0] for k in got if self.exp_header[k]]
+            bin_cycles = [seen[k][0] for k in got if not self.exp_header[k]]
+            if header_cycles and bin_cycles and min(header_cycles) < max(bin_cycles):
+                self.fail("memory", f"{name}: header written before the last bin beat")
+        if mismatches > MAX_REPORT:
+            self.fail("memory", f"{mismatches} beats differ in all")
+
+    def _describe_mismatch(self, chirp, k, want, have):
+        addr = int(self.exp_addr[k])
+        name = f"frame {chirp['frame']} chirp {chirp['chirp']}"
+        if self.exp_header[k]:
+            first = 0 if addr == int(self.exp_addr[self.exp_owner == chirp["index"]][0]) else 8
+            w = np.frombuffer(want, "<u4")
+            h = np.frombuffer(have, "<u4")
+            diff = [f"word {first + i}: expected {w[i]:08x} got {h[i]:08x}"
+                    for i in range(8) if w[i] != h[i]]
+            return f"{name} header at {addr:08x}: " + ", ".join(diff)
+        w = np.frombuffer(want, "<i4").reshape(4, 2)
+        h = np.frombuffer(have, "<i4").reshape(4, 2)
+        return (f"{name} bins at {addr:08x}: expected {w.tolist()} got {h.tolist()}")
+
+    # ========================================================================
+    # APB
+    # ========================================================================
+
+    def check_apb(self):
+        log = self.apb_log
+        pos = 0
+        edges = sorted([p[0] for p in self.meta["pulses"]] + [r[0] for r in self.meta["resets"]])
+        for index, parts in enumerate(self.apb_cmds):
+            op = parts[0]
+            exp = self.apb_exp[index]
+            if op in ("WAITC", "IRQ", "END"):
+                continue
+            addr = int(parts[1], 16)
+            kind = "W" if op in ("W", "WE", "WEP") else "R"
+            if op == "POLL":
+                mask, value = int(parts[2], 16), int(parts[3], 16)
+                while True:
+                    if pos >= len(log):
+                        self.fail("apb", f"line {index}: POLL {addr:03x} never satisfied")
+                        return
+                    row = log[pos]
+                    pos += 1
+                    if row["kind"] != "R" or row["addr"] != addr:
+                        self.fail("apb", f"line {index}: POLL meets {row}")
+                        return
+                    if row["data"] & mask == value:
+                        break
+                continue
+            if pos >= len(log):
+                self.fail("apb", f"apb_log.txt ends before line {index} ({' '.join(parts)})")
+                return
+            row = log[pos]
+            pos += 1
+            if row["kind"] != kind or row["addr"] != addr:
+                self.fail("apb", f"line {index} ({' '.join(parts)}) meets log entry {row}")
+                return
+            self._timeline(index, exp, row, edges)
+            want_err = op in ("WE", "WEP", "RE")
+            if bool(row["err"]) != want_err:
+                self.fail("apb", f"line {index} ({' '.join(parts)} {exp['label']}): pslverr "
+                                 f"{row['err']}")
+            if op == "R":
+                expected, mask = int(parts[2], 16), int(parts[3], 16)
+                if row["data"] & mask != expected & mask:
+                    self.fail("apb", f"line {index} R {addr:03x}: expected {expected:08x} mask "
+                                     f"{mask:08x}, read {row['data']:08x}")
+            if op in ("D", "R") and "value" in exp:
+                self._compare_read(index, exp, row)
+
+    def _timeline(self, index, exp, row, edges):
+        if exp.get("exact") is not None:
+            if row["cycle"] != exp["exact"]:
+                self.fail("timeline", f"line {index} ({exp['label']}) completed in cycle "
+                                      f"{row['cycle']}, the case needs cycle {exp['exact']}")
+            return
+        model = exp.get("model_time")
+        if model is None:
+            return
+        lo, hi = sorted((model, row["cycle"]))
+        crossed = [e for e in edges if lo - 2 <= e <= hi + 2]
+        if crossed and abs(row["cycle"] - model) > 2:
+            self.fail("timeline", f"line {index} ({exp['op']} {exp['addr']:03x} {exp['label']}) "
+                                  f"ran at cycle {row['cycle']}, the model placed it at {model}, "
+                                  f"and pulse or reset {crossed[0]} lies between")
+
+    def _compare_read(self, index, exp, row):
+        value, mask = exp["value"], exp["mask"]
+        value, mask = self._adjust(exp, value, mask)
+        extra = exp.get("extra") or {}
+        if "range" in extra:
+            lo, hi = extra["range"]
+            if not lo <= row["data"] <= hi:
+                self.fail("apb", f"line {index} {exp['label']}: {row['data']} outside "
+                                 f"[{lo}, {hi}]")
+        if "cpl" in extra and exp["addr"] == R.CPL_ERRORS:
+            lo, hi = extra["cpl"]["errors"]
+            got = row["data"] >> 16
+            if not lo <= got <= hi:
+                self.fail("apb", f"line {index} CPL_ERRORS errors {got} outside [{lo}, {hi}]")
+        if (row["data"] ^ value) & mask:
+            self.fail("apb", f"line {index} D {exp['addr']:03x} ({exp['label']}): expected "
+                             f"{value:08x} mask {mask:08x}, read {row['data']:08x}")
+
+    def _adjust(self, exp, value, mask):
+        """Account for chirps that the case allows to be dropped and were."""
+        if not self.absent:
+            return value, mask
+        time = exp.get("model_time") or 0
+        gone = [c for c in self.absent if c["close"] <= time]
+        if not gone:
+            return value, mask
+        addr = exp["addr"]
+        names = {R.CNT_BASE + 4 * i: n for i, n in enumerate(R.COUNTERS)}
+        name = names.get(addr)
+        if name == "CNT_WRITTEN":
+            return value - len(gone), mask
+        if name == "CNT_DROPPED":
+            return value + len(gone), mask
+        if addr == R.CPL_COUNTS:
+            frame = (exp.get("extra") or {}).get("cpl", {}).get("frame")
+            lost = sum(1 for c in gone if c["frame"] == frame)
+            return value - lost + (lost << 16), mask
+        if addr == R.IRQ_STATUS:
+            return value | R.IRQ["DROPPED"] | R.IRQ["ERROR"], mask & ~R.IRQ["LOG_OVF"]
+        if addr == R.ERR_STATUS:
+            held = (value & 0x1F) + len(gone)
+            return min(held, 16) | (int(held > 16) << 8), mask
+        if addr in (R.ERR_HEAD, R.ERR_DETAIL):
+            if value == 0:
+                first = min(gone, key=lambda c: c["open"])
+                head = (R.ERR_CODES["DROPPED"] | ((first["frame"] & 0xFFF) << 4)
+                        | ((first["chirp"] & 0xFFF) << 16))
+                return (head if addr == R.ERR_HEAD else 0), mask
+            return value, 0
+        return value, mask
+
+    # ========================================================================
+    # Stats and figures
+    # ========================================================================
+
+    def check_stats(self):
+        streams = self.meta["build"]["streams"]
+        if not self.stats:
+            return
+        for key in ["cycles", "axi_protocol_errors", "irq_cycles"] + \
+                [f"input_wait_{x}" for x in range(streams)] + \
+                [f"beats_sent_{x}" for x in range(streams)]:
+            if key not in self.stats:
+                self.fail("stats", f"stats.txt has no {key}")
+        if self.stats.get("axi_protocol_errors", 1):
+            self.fail("stats", f"axi_protocol_errors {self.stats.get('axi_protocol_errors')}")
+        wait = sum(self.stats.get(f"input_wait_{x}", 0) for x in range(streams))
+        sent = [self.stats.get(f"beats_sent_{x}", -1) for x in range(streams)]
+        for x in range(streams):
+            if sent[x] != self.meta["beats"][x]:
+                self.fail("stats", f"stream {x} sent {sent[x]} beats of "
+                                   f"{self.meta['beats'][x]}")
+        unsent = sum(max(0, self.meta["beats"][x] - sent[x]) for x in range(streams))
+        lost = sum(c["samples"] for c in self.absent) * self.meta["build"]["channels"]
+        self.figure("input_wait_cycles", wait, "0", wait == 0)
+        self.figure("dropped_samples", lost + 4 * unsent,
+                    "0" if not self.meta["drop_windows"] else "any (drops allowed)",
+                    lost + 4 * unsent == 0 or bool(self.meta["drop_windows"]) and unsent == 0)
+        if self.meta["drop_windows"]:
+            self.figure("chirps_dropped_in_stall", len(self.absent), ">=1", len(self.absent) >= 1)
+
+    def bins_from_run(self, chirp):
+        index = chirp["index"]
+        beats = np.flatnonzero((self.exp_owner == index) & ~self.exp_header)
+        raw = b"".join(self.seen[k][1] if k in self.seen else bytes(32) for k in beats)
+        pairs = np.frombuffer(raw, "<i4").reshape(-1, 2)
+        channels = self.meta["build"]["channels"]
+        values = (pairs[:, 0] + 1j * pairs[:, 1]).reshape(channels, -1)[:, :chirp["kept"]]
+        header = [k for k in np.flatnonzero(self.exp_owner == index) if self.exp_header[k]]
+        if header[0] in self.seen:
+            word1 = int(np.frombuffer(self.seen[header[0]][1], "<u4")[1])
+            e_out = ((word1 >> 24) ^ 0x80) - 0x80
+        else:
+            e_out = chirp["e_out"]
+        complete = all(k in self.seen for k in beats)
+        return values * 2.0 ** e_out, complete
+
+    def check_figures(self):
+        figures = self.meta["info"].get("figures", [])
+        exp = os.path.join(self.case_dir, "expected")
+        written = [c for c in self.chirps if "header" in c]
+        if "sqnr" in figures:
+            signal = noise = 0.0
+            for chirp in written:
+                ref = np.load(os.path.join(exp, f"float_{chirp['index']}.npy"))
+                got, complete = self.bins_from_run(chirp)
+                if not complete:
+                    self.fail("figure", f"SQNR needs chirp {chirp['chirp']}, not all written")
+                signal += float(np.sum(np.abs(ref) ** 2))
+                noise += float(np.sum(np.abs(got - ref) ** 2))
+            sqnr = 10 * np.log10(signal / noise) if noise > 0 else float("inf")
+            self.figure("sqnr_db_vs_float64", f"{sqnr:.2f}", ">=70", sqnr >= 70)
+        if "linearization" in figures:
+            self._linearization(written, exp)
+        if "interference" in figures:
+            self._interference(written)
+
+    def _interference(self, written):
+        spec = self.meta["info"]["interference"]
+        by_slot = {(c["frame"], c["chirp"]): c for c in written}
+        for mode, frame in spec["modes"].items():
+            worst = None
+            for k in range(spec["chirps"]):
+                clean = by_slot.get((spec["clean_frame"], k))
+                dirty = by_slot.get((frame, k))
+                if clean is None or dirty is None:
+                    self.fail("figure", f"interference needs chirp {k} of frames "
+                                        f"{spec['clean_frame']} and {frame}")
+                    continue
+                clean_bins, complete_a = self.bins_from_run(clean)
+                dirty_bins, complete_b = self.bins_from_run(dirty)
+                if not (complete_a and complete_b):
+                    self.fail("figure", f"interference chirp {k}: not all bins written")
+                for c in range(clean_bins.shape[0]):
+                    loss = (target_snr_db(clean_bins[c], spec["exclude_bins"])
+                            - target_snr_db(dirty_bins[c], spec["exclude_bins"]))
+                    worst = loss if worst is None else max(worst, loss)
+            if worst is None:
+                continue
+            self.figure(f"interference_snr_loss_db_{mode}", f"{worst:.2f}", "<=1", worst <= 1)
+
+    def _linearization(self, written, exp):
+        lin = self.meta["info"]["linearization"]
+        sources = dict(run=[], float64=[], uncorrected=[])
+        for chirp in written:
+            ideal = np.load(os.path.join(exp, f"ideal_{chirp['index']}.npy"))
+            got, complete = self.bins_from_run(chirp)
+            if not complete:
+                self.fail("figure", f"linearization needs chirp {chirp['chirp']}")
+            sources["run"].append((got, ideal))
+            sources["float64"].append((np.load(os.path.join(exp, f"float_{chirp['index']}.npy")),
+                                       ideal))
+            sources["uncorrected"].append(
+                (np.load(os.path.join(exp, f"uncorrected_{chirp['index']}.npy")), ideal))
+        tag = "seed_coefficients_no_estimator"
+        targets = (1.0, 1.0, 0.05)
+        for source, pairs in sources.items():
+            worst = worst_deltas(pairs)
+            prefix = {"run": "", "float64": "float64_", "uncorrected": "uncorrected_"}[source]
+            names = (f"{prefix}lin_pslr_delta_db_{tag}", f"{prefix}lin_islr_delta_db_{tag}",
+                     f"{prefix}lin_peak_position_error_bins_{tag}")
+            values = (f"{worst[0]:.3f}", f"{worst[1]:.3f}", f"{worst[2]:.4f}")
+            if source != "uncorrected":
+                for name, value, limit, raw in zip(names, values, targets, worst):
+                    self.figure(name, value, f"<={limit:g}", raw <= limit)
+                continue
+
+            # The uncorrected figures carry no target. A case that claims the
+            # error is large enough to matter fails when all three meet it.
+            must_miss = lin.get("uncorrected_must_miss", False)
+            missed = any(raw > limit for raw, limit in zip(worst, targets))
+            for name, value in zip(names, values):
+                self.figures.append((name, value, "misses" if must_miss else "none"))
+            if must_miss and not missed:
+                self.fail("case", "the uncorrected spectrum meets every linearization target")
+
+    # ========================================================================
+    # Main
+    # ========================================================================
+
+    def run(self):
+        try:
+            self.load()
+        except (OSError, ValueError, KeyError) as error:
+            self.fail("input", str(error))
+            return self.report()
+        for step in (self.check_memory, self.check_apb, self.check_stats, self.check_figures):
+            try:
+                step()
+            except Exception as error:                    # noqa: BLE001
+                self.fail("checker", f"{step.__name__} stopped: {error!r}")
+        return self.report()
+
+    def report(self):
+        for text in self.notes[:MAX_REPORT]:
+            print(f"NOTE {text}")
+        for name, value, target in self.figures:
+            print(f"FIGURE {name} {value} {target}")
+        for area, text in self.failures:
+            print(f"FAIL {area}: {text}")
+        ok = not self.failures
+        written = sum(1 for c in self.chirps if "header" in c) if hasattr(self, "chirps") else 0
+        print(f"CHECK {'PASSED' if ok else 'FAILED'}: {os.path.basename(self.case_dir)}, "
+              f"{written} chirps expected, {len(getattr(self, 'absent', []))} dropped as allowed, "
+              f"{len(self.failures)} failures")
+        return 0 if ok else 1
+
+
+def target_snr_db(spectrum, exclude):
+    """Peak bin power over the mean power of the bins more than exclude bins away."""
+    power = np.abs(spectrum) ** 2
+    size = len(power)
+    peak = int(np.argmax(power))
+    offset = (np.arange(size) - peak + size // 2) % size - size // 2
+    floor = power[np.abs(offset) > exclude].mean()
+    return 10 * np.log10(power[peak] / floor)
+
+
+def worst_deltas(pairs):
+    """Largest |PSLR|, |ISLR| and peak position differences to the ideal."""
+    worst = [0.0, 0.0, 0.0]
+    for got, ideal in pairs:
+        for c in range(got.shape[0]):
+            a = sidelobes(got[c])
+            b = sidelobes(ideal[c])
+            for k in range(3):
+                worst[k] = max(worst[k], abs(a[k] - b[k]))
+    return worst
+
+
+def sidelobes(spectrum, half_width=2):
+    """Peak sidelobe ratio (dB), ISLR (dB) and interpolated peak position (bins)."""
+    power = np.abs(spectrum) ** 2
+    size = len(power)
+    peak = int(np.argmax(power))
+    offset = (np.arange(size) - peak + size // 2) % size - size // 2
+    main = np.abs(offset) <= half_width
+    pslr = 10 * np.log10(power[~main].max() / power[peak])
+    islr = 10 * np.log10(power[~main].sum() / power[main].sum())
+    left, mid, right = (np.log(power[(peak + d) % size] + 1e-300) for d in (-1, 0, 1))
+    shift = 0.5 * (left - right) / (left - 2 * mid + right)
+    return pslr, islr, peak + shift
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check a top-level run against the model.")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--run", required=True)
+    args = parser.parse_args()
+    sys.exit(Checker(args.case, args.run).run())
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,834 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# gen_case.py : writes one top-level test case folder
+# ----------------------------------------------------------------------------
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from hrsmodel import regs as R                                   # noqa: E402
+from hrsmodel.case import Case                                   # noqa: E402
+from hrsmodel.phase import coef_from_poly                        # noqa: E402
+from hrsmodel.top import TopModel, drain_cycles                  # noqa: E402
+from scenario import (BEAT_PERIOD, OPEN_TO_FIRST_BEAT, add_chirp, hann_window,  # noqa: E402
+                      layout, load_window, push_desc, random_cond, rect_window,
+                      tone_samples, write_cond, write_profile, write_seed)
+import expected as X                                             # noqa: E402
+
+FIRST_FRAME = 0
+POLL_MAX = 400000
+GUARD = 32
+
+
+def backend_cycles(case, log2n):
+    groups = case.build["channels"] // case.build["lanes"]
+    return int(groups * (1 << log2n) * 1.25) + 800
+
+
+def enable(case):
+    case.write(R.CTRL, 1, label="CTRL.ENABLE")
+
+
+def read_counters(case):
+    for index, name in enumerate(R.COUNTERS):
+        case.read(R.CNT_BASE + 4 * index, label=name)
+    case.read(R.FRAME_NUMBER, label="FRAME_NUMBER")
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS")
+    case.read(R.ERR_STATUS, label="ERR_STATUS")
+
+
+def drain_completions(case, frames):
+    for frame in frames:
+        case.poll(R.STATUS, 0x400, 0x400, POLL_MAX, 0, label=f"completion of frame {frame}")
+        case.read(R.CPL_FRAME, label="CPL_FRAME")
+        case.read(R.CPL_COUNTS, label="CPL_COUNTS")
+        case.read(R.CPL_ERRORS, label="CPL_ERRORS")
+        case.write(R.CPL_POP, 1, label="CPL_POP")
+
+
+def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
+    """Pulses and beats of a list of chirps; returns the cycle after the last."""
+    t = start
+    for item in plan:
+        frame = item.get("frame", False)
+        case.pulse(t, int(frame), 1, item.get("profile", 0))
+        samples = item["samples"]
+        last = add_chirp(case, rng, t, samples, period=item.get("period", period),
+                         data=item.get("data"), skew=item.get("skew"))
+        after = max(last + GUARD + gap, t + backend_cycles(case, item["log2n"]))
+
+        # a change of N waits for the previous chirp to leave the range FFT
+        previous = getattr(case, "last_log2n", None)
+        if previous is not None and previous != item["log2n"]:
+            after += drain_cycles(1 << previous)
+        case.last_log2n = item["log2n"]
+        t = after if "next" not in item else t + item["next"]
+    return t
+
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+def top_basic_small(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_basic_small", seed, "small")
+    n, log2n = 256, 8
+    write_profile(case, 0, n, log2n)
+    load_window(case, 0, rect_window(n))
+    cstride, hstride = layout(4, n)
+    push_desc(case, 0x80000000, cstride, hstride, 4, irq=True)
+    case.write(R.IRQ_ENABLE, R.IRQ["FRAME_DONE"])
+    enable(case)
+    t0 = case.t_hi + 200
+    case.wait(t0 - 100)
+    plan = [dict(samples=n, log2n=log2n, frame=(k == 0)) for k in range(4)]
+    end = chirp_train(case, rng, t0, plan, period=4)
+    case.wait(end)
+    case.wait_irq(1, POLL_MAX, 0)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
+def top_basic_large(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_basic_large", seed, "large")
+    n, log2n = 1024, 10
+    curvature = int(round(12.8 * 2 ** 16))
+    write_profile(case, 0, n, log2n, curvature=curvature)
+    poly = [0.0] + list(rng.uniform(-1, 1, 3) * (1.0 / (2 * math.pi)) / 1.5)
+    write_seed(case, 0, coef_from_poly(poly, log2n))
+    random_cond(case, rng, 16)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x10000000, cstride, hstride, 3)
+    push_desc(case, 0x20000000, cstride, hstride, 3)
+    enable(case)
+    t0 = case.t_hi + 200
+    case.wait(t0 - 100)
+    plan = [dict(samples=n, log2n=log2n, frame=(k % 3 == 0)) for k in range(6)]
+    end = chirp_train(case, rng, t0, plan, period=8)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME, FIRST_FRAME + 1])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
+def top_sizes(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_sizes", seed, "large")
+    write_profile(case, 0, 200, 8, first=8, count=200, curvature=int(3.1 * 2 ** 16))
+    write_profile(case, 1, 1800, 11, first=100, count=1600, curvature=-int(20.5 * 2 ** 16),
+                  window_bank=1)
+    write_seed(case, 1, coef_from_poly([0, 0.02, -0.08, 0.05], 11))
+    random_cond(case, rng, 16)
+    load_window(case, 0, hann_window(512))
+    load_window(case, 1, hann_window(2048))
+    cstride, hstride = layout(16, 2048)
+    push_desc(case, 0x30000000, cstride, hstride, 4)
+    push_desc(case, 0x38000000, cstride, hstride, 3)
+    enable(case)
+    t0 = case.t_hi + 200
+    case.wait(t0 - 100)
+    plan = [dict(samples=200, log2n=8, profile=0, frame=True),
+            dict(samples=1800, log2n=11, profile=1),
+            dict(samples=200, log2n=8, profile=0)]
+    t = chirp_train(case, rng, t0, plan, period=4)
+
+    # new size for profile 0, in its shadow only until the next frame pulse
+    case.wait(t - 1500)
+    write_profile(case, 0, 480, 9, first=0, count=512, curvature=int(3.1 * 2 ** 16))
+    case.read(R.PROFILE_BASE, label="PROF_SIZE0 shadow")
+    t = chirp_train(case, rng, t, [dict(samples=1800, log2n=11, profile=1)], period=4)
+    plan = [dict(samples=480, log2n=9, profile=0, frame=True),
+            dict(samples=1800, log2n=11, profile=1),
+            dict(samples=480, log2n=9, profile=0)]
+    end = chirp_train(case, rng, t, plan, period=4)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME, FIRST_FRAME + 1])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
+def top_small_sizes(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_small_sizes", seed, "small")
+    write_profile(case, 2, 230, 8, curvature=int(2.0 * 2 ** 16))
+    write_profile(case, 3, 1000, 10, first=64, count=512, curvature=int(7.5 * 2 ** 16),
+                  window_bank=1)
+    write_seed(case, 3, coef_from_poly([0, 0.01, 0.05, -0.04], 10))
+    random_cond(case, rng, 4)
+    load_window(case, 0, hann_window(256))
+    load_window(case, 1, hann_window(1024))
+    cstride, hstride = layout(4, 1024)
+    push_desc(case, 0x00400000, cstride, hstride, 5)
+    enable(case)
+    t0 = case.t_hi + 200
+    case.wait(t0 - 100)
+    plan = [dict(samples=230, log2n=8, profile=2, frame=True),
+            dict(samples=1000, log2n=10, profile=3),
+            dict(samples=1000, log2n=10, profile=3),
+            dict(samples=230, log2n=8, profile=2),
+            dict(samples=1000, log2n=10, profile=3)]
+    end = chirp_train(case, rng, t0, plan, period=3)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
+def top_flags(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_flags", seed, "large")
+    n, log2n, samples = 256, 8, 200
+    write_profile(case, 0, samples, log2n)
+    for c in (1, 5, 9):
+        write_cond(case, c, 1 << 16, 0, 0, 1 << 16, 1 << 16, 0, dc_shift=8)
+    case.write(R.TIMING0, (16 << 16) | 200, label="TIMING0 late 200 skew 16")
+    case.write(R.TIMING1, 5000, label="TIMING1 timeout 5000")
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x50000000, cstride, hstride, 7)
+    case.write(R.IRQ_ENABLE, 0x7F)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    per = 4
+    step = backend_cycles(case, log2n)
+
+    def chirp(frame=False, **kw):
+        nonlocal t
+        case.pulse(t, int(frame), 1, 0)
+        last = add_chirp(case, rng, t, samples, period=kw.pop("period", per), **kw)
+        t = max(last + GUARD + 300, t + step)
+        return last
+
+    chirp(frame=True)                                     # 0 clean
+
+    # stray run on stream 2 between chirps
+    case.beats(2, t - 250 + 4 * np.arange(5), *tone_samples(rng, 5, 5), np.zeros(5, bool))
+
+    chirp(beats=[samples, samples - 10, samples, samples],
+          tlast_at=[samples - 1, None, samples - 1, samples - 1])   # 1 short
+    chirp(extra=2, period=12)                             # 2 uniformly long
+    chirp(skew=[0, 0, 0, 40])                             # 3 skew
+    chirp(tlast_at=[samples - 2] + [samples - 1] * 3)     # 4 tlast
+    chirp(start_delay=400)                                # 5 late
+    case.wait(t - 200)
+    case.drain_marker()
+
+    # 6 clipped samples on channel 5 and the reference lane
+    data = [tone_samples(rng, samples, 5) for _ in range(4)]
+    data[1][0][[10, 50, 51], 1] = 32767
+    data[0][1][77, 4] = -32768
+    chirp(data=data)
+    chirp()                                               # 7 over COUNT
+
+    # frame without a descriptor
+    empty_frame = t
+    chirp(frame=True)
+    chirp()
+
+    # timeout: every stream stops early, no pulse before CLOSE_TIMEOUT
+    case.wait(empty_frame + 100)
+    case.write(R.DESC_BASE, 0x58000000)
+    case.write(R.DESC_PUSH, 1)
+    t += 100
+    case.pulse(t, 1, 1, 0)
+    add_chirp(case, rng, t, samples, beats=[100] * 4, tlast_at=[None] * 4)
+    t += 6000
+    case.wait(t)
+    drain_completions(case, [FIRST_FRAME, FIRST_FRAME + 2])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
+def top_regs(seed, extension=True):
+    rng = np.random.default_rng(seed)
+    case = Case("top_regs", seed, "large")
+    regmap = R.register_map("large")
+
+    # reset values
+    for reg in regmap:
+        case.read(reg.offset, label=f"{reg.name} reset", table=reg.offset == R.WIN_DATA)
+    for addr in R.unmapped_offsets("large"):
+        case.read_refused(addr, label="unmapped read")
+        case.write(addr, 0xFFFFFFFF, refused=True, label="unmapped write")
+
+    # read-only and reserved registers refuse writes
+    for reg in regmap:
+        if reg.access in ("RO", "RZ"):
+            case.write(reg.offset, 0xA5A5A5A5, refused=True, label=f"{reg.name} write")
+            case.read(reg.offset, label=f"{reg.name} unchanged")
+
+    # write and read back, then restore
+    skip = {R.CTRL, R.IRQ_STATUS, R.ERR_STATUS, R.WIN_ADDR, R.WIN_DATA}
+    for reg in regmap:
+        if reg.access not in ("RW", "SH") or reg.offset in skip:
+            continue
+        value = int(rng.integers(0, 1 << 32)) & reg.mask
+        if reg.name.startswith("PROF_SIZE"):
+            value = (int(rng.integers(1, 257)) | (8 << 12) | (int(rng.integers(1, 8)) << 16)
+                     | (int(rng.integers(0, 2)) << 20) | (int(rng.integers(0, 2)) << 21))
+        if reg.name.startswith("PROF_BINS"):
+            value = int(rng.integers(0, 1 << 10)) | (4 * int(rng.integers(1, 1 << 10)) << 16)
+        if reg.name.endswith("_HI"):
+            value = int(rng.integers(-(1 << 15), 1 << 15)) & 0xFFFFFFFF
+        case.write(reg.offset, value, label=f"{reg.name} pattern")
+        case.read(reg.offset, label=f"{reg.name} readback")
+        case.write(reg.offset, reg.reset, label=f"{reg.name} restore")
+
+    # refused profile sizes
+    for bad in (0x00037100, 0x0003C800, 0x00038000, 0x00038101, 0x00008100):
+        case.write(R.PROFILE_BASE + 0x40, bad, refused=True, label="bad PROF_SIZE")
+    case.read(R.PROFILE_BASE + 0x40, label="PROF_SIZE1 unchanged")
+
+    # refused bin spans, against LOG2N 10 of the shadow PROF_SIZE1
+    bins1 = R.PROFILE_BASE + 0x44
+    for bad, label in ((0x00000000, "BIN_COUNT 0"), (0x00030000, "BIN_COUNT 3 reads 0"),
+                       (0x00100400, "BIN_FIRST 1024"), (0x000407FF, "BIN_FIRST 2047")):
+        case.write(bins1, bad, refused=True, label=f"bad PROF_BINS1 {label}")
+    case.read(bins1, label="PROF_BINS1 unchanged")
+    case.write(bins1, 0x000403FF, label="PROF_BINS1 BIN_FIRST 1023")
+    case.write(R.PROFILE_BASE + 0x40, 0x00039100, refused=True,
+               label="PROF_SIZE1 LOG2N 9 below BIN_FIRST")
+    case.write(R.PROFILE_BASE + 0x40, 0x0003B400, label="PROF_SIZE1 LOG2N 11")
+    case.read(R.PROFILE_BASE + 0x40, label="PROF_SIZE1 readback")
+    case.write(bins1, 0x04000000, label="PROF_BINS1 restore")
+    case.write(R.PROFILE_BASE + 0x40, 0x0003A400, label="PROF_SIZE1 restore")
+
+    # empty queues
+    case.write(R.CPL_POP, 1, refused=True, label="CPL_POP on empty")
+    case.write(R.ERR_POP, 1, refused=True, label="ERR_POP on empty")
+    case.write(R.DESC_PUSH, 0, refused=True, label="DESC_PUSH count 0")
+
+    # profile 1: short chirps
+    n, log2n, samples = 256, 8, 64
+    write_profile(case, 1, samples, log2n)
+    load_window(case, 0, rect_window(n))
+    case.write(R.WIN_ADDR, 5, label="WIN_ADDR index 5")
+    for k in range(3):
+        case.read(R.WIN_DATA, label=f"WIN_DATA {5 + k}", table=True)
+    case.read(R.WIN_ADDR, label="WIN_ADDR after reads")
+    cstride, hstride = layout(16, n)
+    for k in range(4):
+        push_desc(case, 0x60000000 + 0x100000 * k, cstride, hstride, 2, irq=True)
+    push_desc(case, 0x6F000000, cstride, hstride, 2, refused=True)
+    case.read(R.STATUS, mask=0x00070300, label="STATUS queue full")
+    case.write(R.IRQ_ENABLE, R.IRQ["FRAME_DONE"])
+
+    # frame and chirp pulse while disabled are ignored, then a chirp before
+    # the first frame pulse
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    case.pulse(t, 1, 1, 0)
+    t += 300
+    case.wait(t - 100)
+    case.read(R.FRAME_NUMBER, label="FRAME_NUMBER after pulses while disabled")
+    case.read(R.STATUS, mask=0x00070300, label="STATUS descriptors kept")
+    enable(case)
+    case.pulse(t, 0, 1, 0)
+    add_chirp(case, rng, t, 1024, period=1)
+    t += 1024 + 400
+
+    # frame 0, shadow write between its two chirps
+    frames_start = t
+    case.pulse(t, 1, 1, 1)
+    add_chirp(case, rng, t, samples, period=2)
+    t += backend_cycles(case, log2n)
+    case.wait(t - 400)
+    case.write(R.PROFILE_BASE + 0x44, (16 & 0x7FF) | (32 << 16), label="PROF_BINS1 shadow")
+    case.read(R.PROFILE_BASE + 0x44, label="PROF_BINS1 shadow readback")
+    case.pulse(t, 0, 1, 1)
+    add_chirp(case, rng, t, samples, period=2)
+    case.wait(t + 300)
+    case.write(R.DESC_BASE, 0x64000000)
+    case.write(R.DESC_PUSH, 0x10002, label="fifth descriptor")
+    t += backend_cycles(case, log2n)
+    case.wait_irq(1, POLL_MAX, 0)
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS frame done")
+    case.write(R.IRQ_STATUS, R.IRQ["FRAME_DONE"], label="IRQ_STATUS W1C")
+    case.wait_irq(0, 100, 0)
+    t = max(t, case.t_hi) + 8000
+
+    # frames 1 to 4, window bank in use during frame 1, shadow write in the
+    # cycle of the frame 2 pulse
+    for frame in range(4):
+        case.wait(t - 100)
+        if frame == 1:
+            case.wait(t - 1)
+            case.write(bins1, (32 & 0x7FF) | (64 << 16), label="PROF_BINS1 at the frame pulse")
+            case.apb[-1]["exact"] = t
+        case.pulse(t, 1, 1, 1)
+        add_chirp(case, rng, t, samples, period=2)
+        if frame == 0:
+            case.wait(t + 20)
+            case.write(R.WIN_ADDR, 0, label="WIN_ADDR during use")
+            case.write(R.WIN_DATA, 0x12345, refused=True, label="WIN_DATA bank in use")
+            case.read_refused(R.WIN_DATA, label="WIN_DATA read, bank in use")
+            case.read(R.WIN_ADDR, label="WIN_ADDR index held")
+        if frame == 1:
+            case.wait(t + 40)
+            case.read(bins1, label="PROF_BINS1 shadow after the frame pulse")
+        t += backend_cycles(case, log2n)
+        case.pulse(t, 0, 1, 1)
+        add_chirp(case, rng, t, samples, period=2)
+        t += backend_cycles(case, log2n)
+
+    # frame 5 finds no descriptor, 18 chirps overflow the log
+    t += 20000
+    case.wait(t - 200)
+    case.read(R.STATUS, mask=0x00770F00, label="STATUS idle")
+    case.read(R.CPL_FRAME, label="completions held")
+    case.write(R.IRQ_ENABLE, R.IRQ["DESC_EMPTY"])
+    case.pulse(t, 1, 0, 0)
+    case.wait(t + 100)
+    case.wait_irq(1, 1000, 0)
+    for k in range(18):
+        t += 200
+        case.pulse(t, 0, 1, 1)
+        add_chirp(case, rng, t, samples, period=1)
+    t += 400
+    case.wait(t)
+    case.read(R.ERR_STATUS, label="ERR_STATUS overflow")
+    read_counters(case)
+    drain_completions(case, [FIRST_FRAME + k for k in range(4)])
+    case.write(R.CPL_POP, 1, refused=True, label="CPL_POP after the last")
+    case.drain_marker(final=True)
+    case.write(R.ERR_STATUS, 0x100, label="ERR_STATUS overflow W1C")
+    case.read(R.ERR_STATUS, label="ERR_STATUS cleared")
+    case.write(R.IRQ_STATUS, 0x7F, label="IRQ_STATUS clear all")
+    case.wait_irq(0, 100, 0)
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS cleared")
+    case.write(R.CNT_CLEAR, 1, label="CNT_CLEAR")
+    read_counters(case)
+
+    # partial strobes need the WEP extension of the case format, so they go last
+    if extension:
+        case.write(R.CTRL, 0, label="CTRL cleared")
+        case.write_strobe(R.TIMING0, 0x12345678, 0x1, label="partial strobe")
+        case.read(R.TIMING0, label="TIMING0 after partial strobe")
+    case.end()
+    case.info["frames_start"] = frames_start
+    return case
+
+
+def top_mem_errors(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_mem_errors", seed, "large")
+    n, log2n = 256, 8
+    write_profile(case, 0, n, log2n)
+    load_window(case, 0, hann_window(n))
+    hstride = 0x900
+    cstride = 0x9100
+    bases = [0x40000F00, 0x48000FC0, 0x50000E40]
+    push_desc(case, bases[0], cstride, hstride, 3)
+    push_desc(case, bases[1], cstride, hstride, 4)
+    push_desc(case, bases[2], cstride, hstride, 2)
+    chirp1 = bases[0] + cstride
+    case.mem["errs"].append((chirp1, chirp1 + 64 + 16 * hstride - 1, 2))
+    channel2 = bases[2] + 64 + 2 * hstride
+    case.mem["errs"].append((channel2, channel2 + 256 * 8 - 1, 3))
+    case.mem["stall"] = (10, 10, 10)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    t = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
+                                   for k in range(3)], period=3)
+    t = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
+                                   for k in range(2)], period=3)
+    case.wait(t - 200)
+    case.write(R.CTRL, 0, label="CTRL.ENABLE cleared mid-frame")
+    case.pulse(t, 0, 1, 0)
+    add_chirp(case, rng, t, n, period=3)
+    t += 1500
+    case.pulse(t, 0, 1, 0)
+    t += 1500
+    case.wait(t - 200)
+    enable(case)
+
+    # the frame ended by CTRL.ENABLE has no descriptor for a later chirp
+    case.pulse(t, 0, 1, 0)
+    add_chirp(case, rng, t, n, period=3)
+    t += 1500
+    end = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
+                                     for k in range(2)], period=3)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME + k for k in range(3)])
+    read_counters(case)
+    case.read(R.ERR_STATUS, label="ERR_STATUS")
+    case.read(R.ERR_HEAD, label="ERR_HEAD first BRESP")
+    case.end()
+    return case
+
+
+def top_long_stall(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_long_stall", seed, "large")
+    n, log2n = 256, 8
+    write_profile(case, 0, n, log2n)
+    load_window(case, 0, rect_window(n))
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x70000000, cstride, hstride, 16)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    period = 2800
+    hold_start = t + 2 * period + 300
+    hold_len = 20000
+    case.mem["holds"].append((hold_start, hold_len))
+    case.drop_windows.append((hold_start, hold_start + hold_len + 4 * period))
+    plan = [dict(samples=n, log2n=log2n, frame=(k == 0), next=period) for k in range(16)]
+    end = chirp_train(case, rng, t, plan, period=2)
+    case.wait(end + 2000)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.read(R.ERR_STATUS, label="ERR_STATUS")
+    case.read(R.ERR_HEAD, label="ERR_HEAD")
+    case.read(R.ERR_DETAIL, label="ERR_DETAIL")
+    case.end()
+    case.info["hold"] = (hold_start, hold_len)
+    return case
+
+
+def top_reset(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_reset", seed, "large")
+    n, log2n = 256, 8
+
+    def configure(base, count):
+        write_profile(case, 0, n, log2n, curvature=int(4.2 * 2 ** 16))
+        write_seed(case, 0, coef_from_poly([0, 0.02, -0.03, 0.04], log2n))
+        random_cond(case, rng, 16)
+        load_window(case, 0, hann_window(n))
+        cstride, hstride = layout(16, n)
+        push_desc(case, base, cstride, hstride, count)
+        enable(case)
+
+    # traffic cut by a reset during the beats of chirp 1
+    configure(0x11000000, 3)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    t1 = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=True)], period=2)
+    case.pulse(t1, 0, 1, 0)
+    add_chirp(case, rng, t1, 100, period=2, tlast_at=[None] * 4)
+    reset1 = t1 + OPEN_TO_FIRST_BEAT + 2 * 100 + 20
+    case.reset(reset1, 10)
+    case.wait(reset1 + 2)
+    case.first_after_reset("R", R.ID, expected=0x48525350, label="ID first cycle after reset")
+
+    # second phase, reset during the output writes of its chirp 1
+    configure(0x12000000, 2)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    t2 = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
+                                    for k in range(2)], period=2)
+    reset2 = t2 - backend_cycles(case, log2n) + 2 * n + 24 + GUARD + 8 * n + 1500
+    case.reset(reset2, 20)
+    case.wait(reset2 + 2)
+    case.first_after_reset("W", R.IRQ_ENABLE, data=0x7F, label="IRQ_ENABLE first cycle")
+    case.read(R.IRQ_ENABLE, label="IRQ_ENABLE after first write")
+
+    # clean frame
+    configure(0x13000000, 3)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    end = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
+                                     for k in range(3)], period=2)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.allow_partial_before = reset2 + 20
+    return case
+
+
+def top_throughput(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_throughput", seed, "large")
+    n, log2n = 1024, 10
+    write_profile(case, 0, n, log2n, curvature=int(round(12.8 * 2 ** 16)))
+    write_seed(case, 0, coef_from_poly([0, 0.03, -0.1, 0.08], log2n))
+    random_cond(case, rng, 16)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x20000000, cstride, hstride, 32, irq=True)
+    case.mem["stall"] = (20, 20, 10)
+    enable(case)
+    t0 = case.t_hi + 200
+    case.wait(t0 - 100)
+    ramp = n * BEAT_PERIOD
+    chirp_period = ramp + 2e-6 * 320e6
+    for k in range(32):
+        t = t0 + int(math.floor(k * chirp_period))
+        case.pulse(t, int(k == 0), 1, 0)
+        add_chirp(case, rng, t, n, period=BEAT_PERIOD, skew=[0, 1, 3, 2])
+    end = t0 + int(32 * chirp_period)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["figures"] = ["throughput"]
+    return case
+
+
+def top_sqnr(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_sqnr", seed, "large")
+    write_profile(case, 0, 1024, 10, curvature=int(round(12.8 * 2 ** 16)))
+    write_profile(case, 1, 2048, 11, curvature=-int(round(30.2 * 2 ** 16)), window_bank=1)
+    write_seed(case, 0, coef_from_poly([0, 0.04, -0.12, 0.1], 10))
+    write_seed(case, 1, coef_from_poly([0, -0.03, 0.1, -0.09, 0.02], 11))
+    random_cond(case, rng, 16, dc=False)
+    load_window(case, 0, hann_window(1024))
+    load_window(case, 1, hann_window(2048))
+    cstride, hstride = layout(16, 2048)
+    push_desc(case, 0x30000000, cstride, hstride, 4)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    plan = []
+    for k, (profile, log2n) in enumerate([(0, 10), (1, 11), (0, 10), (1, 11)]):
+        samples = 1 << log2n
+        data = [(rng.integers(-26000, 26001, (samples, 5)),
+                 rng.integers(-26000, 26001, (samples, 5))) for _ in range(4)]
+        plan.append(dict(samples=samples, log2n=log2n, profile=profile, frame=(k == 0),
+                         data=data))
+    end = chirp_train(case, rng, t, plan, period=4)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["figures"] = ["sqnr"]
+    return case
+
+
+def _linearization(name, seed, bandwidth, mirror=False):
+    rng = np.random.default_rng(seed)
+    case = Case(name, seed, "large")
+    n, log2n = 1024, 10
+    ramp_s = n / 25e6
+    slope = bandwidth / ramp_s
+    d_turns = 25e6 ** 2 / (2 * slope)
+
+    # Mixer conventions: f = -kT with D positive, or f = +kT with D negative.
+    # Either way the beat carries e(n) - e(n - delay) for the programmed e.
+    sign = 1 if mirror else -1
+    beat = sign * (0.9 * 0.5 - 0.37 / n)
+    curvature = int(round(-sign * d_turns * 2 ** 16))
+    delay = 2 * d_turns * abs(beat)
+
+    # injected error, orders 3 to 7, scaled to 2 rad peak
+    poly = [0.0, 0.0, 0.0] + list(rng.uniform(-1, 1, 5))
+    x = np.arange(n) / n
+    peak = np.abs(np.polyval(poly[::-1], x)).max()
+    poly = [p * (2.0 / (2 * math.pi)) / peak for p in poly]
+    coef = coef_from_poly(poly, log2n)
+
+    write_profile(case, 0, n, log2n, curvature=curvature)
+    write_seed(case, 0, coef)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x30000000, cstride, hstride, 2)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    sample = np.arange(n)
+    error = np.polyval(poly[::-1], sample / n) - np.polyval(poly[::-1], (sample - delay) / n)
+    plan = []
+    for k in range(2):
+        data = []
+        for x_stream in range(4):
+            phase0 = rng.uniform(0, 2 * np.pi, 5)
+            sig = 0.5 * 32767 * np.exp(1j * (2 * np.pi * (beat * sample[:, None]
+                                                          + error[:, None]) + phase0))
+            data.append((np.round(sig.real).astype(np.int64),
+                         np.round(sig.imag).astype(np.int64)))
+        plan.append(dict(samples=n, log2n=log2n, frame=(k == 0), data=data))
+    end = chirp_train(case, rng, t, plan, period=8)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["figures"] = ["linearization"]
+    case.info["linearization"] = dict(beat=beat, delay=delay, poly=poly, d_turns=d_turns,
+                                      bandwidth=bandwidth, curvature=curvature)
+    return case
+
+
+def top_linearization(seed):
+    return _linearization("top_linearization", seed, 1e9)
+
+
+def top_linearization_wide(seed):
+    case = _linearization("top_linearization_wide", seed, 100e6)
+    case.info["linearization"]["uncorrected_must_miss"] = True
+    return case
+
+
+def top_deskew_sign(seed):
+    return _linearization("top_deskew_sign", seed, 1e9, mirror=True)
+
+
+def _interferer(rng, length, amplitude):
+    """A fast frequency sweep, as another radar crossing the band."""
+    k = np.arange(length)
+    start = rng.uniform(0.3, 0.45) * rng.choice([-1, 1])
+    rate = rng.uniform(-0.1, 0.1) / length
+    phase = 2 * np.pi * (start * k + 0.5 * rate * k * k) + rng.uniform(0, 2 * np.pi)
+    return amplitude * np.exp(1j * phase)
+
+
+def top_interference(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_interference", seed, "large")
+    n, log2n, chirps = 1024, 10, 4
+    channels = case.build["channels"]
+    hit_channels = (0, 3, 5, 10, 12, 15)
+    straddle_channel, straddle_chirp = 3, 1
+
+    # clean data: one point target per channel and thermal noise
+    sample = np.arange(n)
+    clean = []
+    for k in range(chirps):
+        data = np.zeros((channels + 1, n), dtype=complex)
+        for c in range(channels + 1):
+            beat = rng.uniform(0.05, 0.45) * rng.choice([-1, 1])
+            data[c] = 1500 * np.exp(1j * (2 * np.pi * beat * sample + rng.uniform(0, 6.3)))
+        data += 60 * (rng.standard_normal(data.shape) + 1j * rng.standard_normal(data.shape))
+        clean.append(data)
+
+    # bursts: at most 5 % of each chirp on each hit channel, one straddling
+    dirty = [d.copy() for d in clean]
+    budget = int(0.05 * n)
+    for k in range(chirps):
+        for c in hit_channels:
+            used = 0
+            if c == straddle_channel and k == straddle_chirp:
+                dirty[k][c, n - 20:] += _interferer(rng, 20, 25000)
+                used = 20
+            if c == straddle_channel and k == straddle_chirp + 1:
+                dirty[k][c, :15] += _interferer(rng, 15, 25000)
+                used = 15
+            while used + 8 <= budget:
+                length = int(rng.integers(8, min(30, budget - used) + 1))
+                start = int(rng.integers(64, n - 64 - length))
+                dirty[k][c, start:start + length] += _interferer(rng, length, 25000)
+                used += length
+
+    def beats(data):
+        i = np.clip(np.round(data.real), -32766, 32766).astype(np.int64)
+        q = np.clip(np.round(data.imag), -32766, 32766).astype(np.int64)
+        out = []
+        for x in range(4):
+            lanes = list(range(4 * x, 4 * x + 4)) + [channels]
+            out.append((i[lanes].T.copy(), q[lanes].T.copy()))
+        return out
+
+    # level seed from the mean absolute difference of the clean data
+    diff = np.abs(np.diff(clean[0].real, axis=1)) + np.abs(np.diff(clean[0].imag, axis=1))
+    level_seed = int(round(diff[:channels].mean()))
+    threshold = 4 << 4
+    for profile, mode in ((0, 0), (1, 1)):
+        write_profile(case, profile, n, log2n)
+        base = R.PROFILE_BASE + 0x40 * profile
+        case.write(base + 0x10, 1 | (mode << 1) | (threshold << 8), label=f"PROF_MIT{profile}")
+        case.write(base + 0x14, level_seed, label=f"PROF_MIT_SEED{profile}")
+    write_profile(case, 2, n, log2n)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(channels, n)
+    for frame in range(3):
+        push_desc(case, 0x40000000 + 0x1000000 * frame, cstride, hstride, chirps)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    # frame 0 clean without mitigation, frames 1 and 2 with bursts
+    plan = []
+    for profile, sets in ((2, clean), (0, dirty), (1, dirty)):
+        for k in range(chirps):
+            plan.append(dict(samples=n, log2n=log2n, profile=profile, frame=(k == 0),
+                             data=beats(sets[k])))
+    end = chirp_train(case, rng, t, plan, period=4)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME + k for k in range(3)])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["figures"] = ["interference"]
+    case.info["interference"] = dict(clean_frame=0, modes={"taper": 1, "interpolate": 2},
+                                     chirps=chirps, hit_channels=list(hit_channels),
+                                     exclude_bins=8)
+    return case
+
+
+CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, top_small_sizes,
+                                  top_flags, top_regs, top_mem_errors, top_long_stall,
+                                  top_reset, top_throughput, top_sqnr, top_linearization,
+                                  top_linearization_wide, top_deskew_sign, top_interference)}
+
+
+# ============================================================================
+# Main
+# ============================================================================
+
+def generate(name, seed, out, extension=True):
+    if name == "top_regs":
+        case = top_regs(seed, extension)
+    else:
+        case = CASES[name](seed)
+    case.finish()
+    case.retime()
+
+    # size the log drains on a first pass
+    while any(cmd["op"] == "DRAIN" for cmd in case.apb):
+        first = TopModel(case, strict=False).run(with_data=False)
+        marker = next(i for i, cmd in enumerate(case.apb) if cmd["op"] == "DRAIN")
+        case.expand_drains({marker: first["drains"][marker]}, only=marker)
+    model = TopModel(case)
+    result = model.run()
+    end = result["apb_times"][len(case.apb) - 1]
+    case.max_cycles = int(end * 1.3) + 50000
+    case.write_files(out)
+    X.write_expected(case, model, result, out)
+    return case, result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write one top-level test case folder.")
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--no-ext", action="store_true",
+                        help="leave out the WEP lines (partial pstrb writes)")
+    args = parser.parse_args()
+    case, result = generate(args.case, args.seed, args.out, not args.no_ext)
+    chirps = [c for c in result["chirps"] if "image" in c]
+    print(f"{args.case}: seed {args.seed}, {len(case.apb)} APB commands, "
+          f"{len(case.pulses)} pulses, {len(chirps)} chirps written, "
+          f"max_cycles {case.max_cycles}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,908 @@
+# ----------------------------------------------------------------------------
+# top.py : transaction-level model of the whole block
+# ----------------------------------------------------------------------------
+
+import copy
+import heapq
+
+import numpy as np
+
+from . import regs as R
+from .chain import effective_count, exp_of_peak, run_chirp
+from .frontend import LANES, REF_LANE, CondConfig, capture, condition, signed18
+from .mitigation import mitigate_chirp
+from .output import chirp_address, chirp_image, header_words, min_bursts
+
+# Event order within one cycle: reset, close, frame pulse, chirp pulse, APB,
+# back end, stray.
+P_RESET, P_CLOSE, P_FRAME, P_CHIRP, P_APB, P_BACKEND, P_STRAY = range(7)
+
+REG_OPS = ("W", "WE", "WEP", "R", "RE", "D", "POLL", "IRQ", "DRAIN")
+HAZARD_MARGIN = 2
+BANK_MARGIN = 500
+FRAMES_AWAITING = 8
+
+
+def sign48(lo, hi):
+    value = ((hi & 0xFFFF) << 32) | (lo & 0xFFFFFFFF)
+    return value - (1 << 48) if value & (1 << 47) else value
+
+
+def err_head(rec):
+    return ((rec["code"] & 0xF) | ((rec["frame"] & 0xFFF) << 4) | ((rec["chirp"] & 0xFFF) << 16)
+            | ((rec["source"] & 0xF) << 28))
+
+
+def drain_cycles(n):
+    """Cycles from the last group read to the chirp leaving the range FFT.
+
+    Estimate above the engine latencies (about 2N each for A, B and C) plus the
+    N cycles of the last block leaving, so that a chirp whose N differs from the
+    one before it is not read early in the model.
+    """
+    return 7 * n + 600
+
+
+class Hazard(Exception):
+    pass
+
+
+class TopModel:
+    def __init__(self, case, strict=True):
+        self.case = case
+        self.build = case.build
+        self.regmap = R.register_index(self.build)
+        self.nmax_log2 = self.build["log2_nmax"]
+        self.groups = self.build["channels"] // self.build["lanes"]
+        self.strict = strict
+        self.hazards = []
+
+    # ========================================================================
+    # Entry
+    # ========================================================================
+
+    def run(self, with_data=True):
+        first = self._control(clip_info=None, strays=[])
+        self.hazards = []
+        cond = self._condition_all(first)
+        clip_info = self._clip_info(first, cond)
+        strays = self._strays(first)
+        final = self._control(clip_info=clip_info, strays=strays)
+        if self.hazards and self.strict:
+            raise Hazard("; ".join(sorted(set(self.hazards))[:20]))
+        final["cond"] = cond
+        if with_data:
+            self._data(final, cond)
+        return final
+
+    def hazard(self, text):
+        self.hazards.append(text)
+
+    # ========================================================================
+    # Reset state
+    # ========================================================================
+
+    def _reset_state(self, st, time):
+        st["shadow"] = {off: reg.reset for off, reg in self.regmap.items()
+                        if reg.access in ("SH", "RW")}
+        st["active"] = dict(st["shadow"])
+        st["epochs"].append((time, dict(st["active"]), True))
+        st["enable"] = False
+        st["irq_status"] = 0
+        st["frame_number"] = 0
+        st["frame_seen"] = False
+        st["desc_q"] = []
+        st["cpl_q"] = []
+        st["log"] = []
+        st["log_ovf"] = False
+        st["counters"] = {name: 0 for name in R.COUNTERS}
+        st["win_index"] = 0
+        st["win_bank"] = 0
+        st["frame"] = self._new_frame(0, None, time)
+        st["open"] = None
+        st["banks_busy_until"] = [-1, -1]
+        st["backend_free"] = time
+        st["range_fft_free"] = time
+        st["last_log2n"] = None
+        st["generation"] = st.get("generation", -1) + 1
+
+    def _new_frame(self, number, desc, time):
+        return dict(number=number, desc=desc, pulses=0, opened_below=0, dropped_below=0,
+                    written=0, pending=0, ended=False, end_time=None, completed=False,
+                    chirps=[], start=time, error_bursts=[0, 0])
+
+    # ========================================================================
+    # Control pass
+    # ========================================================================
+
+    def _control(self, clip_info, strays):
+        case = self.case
+        st = dict(epochs=[], chirps=[], records=[], reads={}, frames=[], strays=strays,
+                  enable_log=[], apb_times={}, drains={})
+        nmax = 1 << self.nmax_log2
+        st["win"] = [np.zeros(nmax, dtype=np.int64), np.zeros(nmax, dtype=np.int64)]
+        st["win_written"] = [np.zeros(nmax, dtype=bool), np.zeros(nmax, dtype=bool)]
+        self._reset_state(st, -1)
+        st["frames"].append(st["frame"])
+        self.clip_info = clip_info
+        self.st = st
+
+        heap = []
+        seq = 0
+
+        def push(time, prio, kind, payload):
+            nonlocal seq
+            heapq.heappush(heap, (time, prio, seq, kind, payload))
+            seq += 1
+
+        self._push = push
+        for cycle, length in case.resets:
+            push(cycle, P_RESET, "reset", (cycle, length))
+        for cycle, frame, chirp, profile in case.pulses:
+            if frame:
+                push(cycle, P_FRAME, "frame", cycle)
+            if chirp:
+                push(cycle, P_CHIRP, "chirp", (cycle, profile))
+        self.apb_bound = 0
+        self._next_apb(0, 0)
+        for run in strays:
+            push(run["cycle"], P_STRAY, "stray", run)
+
+        self.pulse_times = sorted(c for c, *_ in case.pulses)
+        self.reset_times = sorted(c for c, _ in case.resets)
+        self.heap = heap
+
+        while heap:
+            time, prio, _, kind, payload = heapq.heappop(heap)
+            self.now = time
+            getattr(self, "_on_" + kind)(payload)
+        self._apb_hazards()
+        return st
+
+    def _next_apb(self, index, earliest):
+        """Schedule APB command index no earlier than earliest."""
+        apb = self.case.apb
+        while index < len(apb) and apb[index]["op"] in ("WAITC", "END"):
+            if apb[index]["op"] == "WAITC":
+                earliest = max(earliest, apb[index]["cycle"])
+            self.st["apb_times"][index] = earliest
+            index += 1
+        if index >= len(apb):
+            return
+        cmd = apb[index]
+        time = earliest
+        if cmd.get("first"):
+            cycle, length = max((r for r in self.case.resets if r[0] <= cmd["t_hi"]),
+                                default=(0, 0))
+            time = max(time, cycle + length + 4)
+        for cycle, length in self.case.resets:
+            if cycle - 1 <= time < cycle + length + 3:
+                time = cycle + length + 3
+
+        # an access placed to complete in a given cycle
+        if cmd.get("exact") is not None:
+            time += 1
+            if time != cmd["exact"]:
+                self.hazard(f"APB command {index} completes at {time}, not at {cmd['exact']}")
+        self._push(time, P_APB, "apb", index)
+
+    def _apb_hazards(self):
+        edges = self.pulse_times + self.reset_times
+        for index, cmd in enumerate(self.case.apb):
+            if cmd["op"] not in REG_OPS or cmd.get("loose") or cmd["op"] in ("POLL", "IRQ",
+                                                                              "DRAIN"):
+                continue
+            if cmd.get("exact") is not None:
+                continue
+            model_time = self.st["apb_times"].get(index, cmd["t_hi"])
+            lo, hi = cmd["t_lo"] - HAZARD_MARGIN, model_time + HAZARD_MARGIN
+            for edge in edges:
+                if lo <= edge <= hi:
+                    self.hazard(f"APB command {index} ({cmd['op']} {cmd.get('addr', 0):x}) "
+                                f"may meet the pulse or reset at {edge}")
+            if cmd["op"] in ("W", "WE") and cmd.get("addr") == R.CTRL:
+                for x, s in enumerate(self.case.streams):
+                    c = s["cycle"]
+                    if len(c) and np.any((c >= lo) & (c <= hi)):
+                        self.hazard(f"CTRL write {index} meets beats of stream {x}")
+
+    # ------------------------------------------------------------------------
+    # Reset
+    # ------------------------------------------------------------------------
+
+    def _on_reset(self, payload):
+        cycle, length = payload
+        st = self.st
+        if st["open"] is not None:
+            st["open"]["close_cause"] = "reset"
+            st["open"]["abandoned"] = True
+            st["open"] = None
+        for chirp in st["chirps"]:
+            if chirp["generation"] == st["generation"] and not chirp.get("done_seen"):
+                chirp["cut_by_reset"] = True
+        for frame in st["frames"]:
+            frame["dead"] = True
+        self._reset_state(st, cycle + length)
+        st["frames"].append(st["frame"])
+        st["enable_log"].append((cycle, False))
+
+    # ------------------------------------------------------------------------
+    # Pulses
+    # ------------------------------------------------------------------------
+
+    def _on_frame(self, cycle):
+        st = self.st
+        if not st["enable"]:
+            return
+        self._end_frame(cycle)
+        # The first frame pulse after reset keeps frame 0, the number of the
+        # chirps before it, and every later pulse increments it.
+        if st["frame_seen"]:
+            st["frame_number"] = (st["frame_number"] + 1) & 0xFFFFFFFF
+        st["frame_seen"] = True
+        st["active"] = dict(st["shadow"])
+        st["epochs"].append((cycle, dict(st["active"]), False))
+        desc = None
+        if st["desc_q"]:
+            desc = st["desc_q"].pop(0)
+        else:
+            self._irq("DESC_EMPTY")
+        st["frame"] = self._new_frame(st["frame_number"], desc, cycle)
+        st["frames"].append(st["frame"])
+        waiting = [f for f in st["frames"] if f["desc"] is not None and not f["completed"]
+                   and not f.get("dead")]
+        if len(waiting) > FRAMES_AWAITING:
+            self.hazard(f"frame pulse at {cycle}: {len(waiting)} frames await completion")
+
+    def _end_frame(self, time, cause="pulse"):
+        frame = self.st["frame"]
+        if frame["ended"]:
+            return
+        frame["ended"] = True
+        frame["end_cause"] = cause
+        frame["end_time"] = time
+        self._check_complete(frame)
+
+    def _on_chirp(self, payload):
+        cycle, profile = payload
+        st = self.st
+        if not st["enable"]:
+            return
+        frame = st["frame"]
+        number = frame["pulses"]
+        frame["pulses"] += 1
+        st["counters"]["CNT_CHIRPS"] += 1
+        act = st["active"]
+        base = R.PROFILE_BASE + 0x40 * profile
+        size = act[base]
+        bins = act[base + 4]
+        log2n = (size >> 12) & 0xF
+        rec = dict(
+            index=len(st["chirps"]), generation=st["generation"], frame=frame["number"],
+            chirp=number, profile=profile, open=cycle,
+            samples=size & 0xFFF, log2n=log2n, order=(size >> 16) & 7,
+            basis_bank=(size >> 20) & 1, window_bank=(size >> 21) & 1,
+            bin_first=bins & 0x7FF, bin_count=(bins >> 16) & 0xFFC,
+            curvature=self._signed32(act[base + 0xC]),
+            mit=act[base + 0x10], mit_seed=act[base + 0x14] & 0xFFFF,
+            timing=self._timing(act), clip_level=(act[R.TIMING2] >> 16) & 0x7FFF,
+            desc=frame["desc"], drop=None, may_drop=False, frame_ref=frame,
+        )
+        rec["coef"] = [sign48(act[R.SEED_BASE + 0x80 * profile + 8 * j],
+                              act[R.SEED_BASE + 0x80 * profile + 8 * j + 4])
+                       for j in range(R.N_FD)]
+        rec["kept"] = effective_count(rec["bin_first"], rec["bin_count"], log2n)
+
+        # drops at open
+        desc = frame["desc"]
+        if desc is None or frame.get("end_cause") == "disable":
+            rec["drop"] = "NO_DESC"
+        elif number >= desc["count"]:
+            rec["drop"] = "OVER_COUNT"
+        else:
+            frame["opened_below"] += 1
+            frame["pending"] += 1
+            # The release times are estimates, so a bank counts as busy until
+            # BANK_MARGIN cycles past its estimate.
+            busy = [t for t in st["banks_busy_until"] if t > cycle - BANK_MARGIN]
+            in_window = any(lo <= cycle <= hi for lo, hi in self.case.drop_windows)
+            if in_window:
+                rec["may_drop"] = True
+            elif len(busy) >= 2:
+                self.hazard(f"chirp {number} of frame {frame['number']} may find no free bank")
+        frame["chirps"].append(rec)
+
+        # window table at open
+        bank = rec["window_bank"]
+        rec["window"] = st["win"][bank].copy()
+        if rec["drop"] is None and not st["win_written"][bank][:1 << log2n].all():
+            self.hazard(f"window bank {bank} used before it was loaded")
+
+        # close
+        limit, cause = 1 << 62, "end"
+        later = [t for t in self.pulse_times if t > cycle]
+        if later:
+            limit, cause = later[0], "pulse"
+        resets = [t for t in self.reset_times if t > cycle]
+        if resets and resets[0] < limit:
+            limit, cause = resets[0], "reset"
+        cap = capture(cycle, limit, cause, rec["samples"], rec["timing"], self.case.streams)
+        for text in cap.hazards:
+            self.hazard(f"chirp at {cycle}: {text}")
+        rec["capture"] = cap
+        rec["close"] = cap.close_cycle
+        rec["close_cause"] = cap.close_cause
+        st["chirps"].append(rec)
+        st["open"] = rec
+        if cap.close_cause != "reset":
+            self._push(cap.close_cycle, P_CLOSE, "close", rec)
+
+        # bank and back end estimate
+        if rec["drop"] is None:
+            n = 1 << log2n
+            start = max(cap.close_cycle + 16, st["backend_free"])
+            if st["last_log2n"] is not None and st["last_log2n"] != log2n:
+                start = max(start, st["range_fft_free"])
+            read_end = start + self.groups * n
+            leave = read_end + drain_cycles(n)
+            st["backend_free"] = read_end
+            st["range_fft_free"] = leave
+            st["last_log2n"] = log2n
+            free = min(range(2), key=lambda b: st["banks_busy_until"][b])
+            st["banks_busy_until"][free] = read_end + 32
+            rec["read_end"] = read_end
+            rec["done_estimate"] = (leave + 1500
+                                    + self.build["channels"] * ((rec["kept"] + 3) // 4))
+
+        if desc is not None and number + 1 == desc["count"]:
+            self._end_frame(cycle)
+
+    @staticmethod
+    def _signed32(value):
+        return value - (1 << 32) if value & (1 << 31) else value
+
+    @staticmethod
+    def _timing(act):
+        t0, t1, t2 = act[R.TIMING0], act[R.TIMING1], act[R.TIMING2]
+        return dict(late_window=t0 & 0xFFFF, skew_window=t0 >> 16,
+                    close_timeout=t1 & 0xFFFFFF, close_guard=t2 & 0xFF)
+
+    # ------------------------------------------------------------------------
+    # Close
+    # ------------------------------------------------------------------------
+
+    def _on_close(self, rec):
+        st = self.st
+        if rec.get("abandoned") or rec["generation"] != st["generation"]:
+            return
+        if st["open"] is rec:
+            st["open"] = None
+        cap = rec["capture"]
+        count = st["counters"]
+        flags = dict(short=cap.short, long=cap.long,
+                     misaligned=bool(cap.misaligned_skew or cap.misaligned_tlast),
+                     late=bool(cap.late), timeout=cap.timeout, ref_clip=False, clip=0)
+        clip_samples = 0
+        if self.clip_info is not None:
+            info = self.clip_info[rec["index"]]
+            flags["clip"] = info["clip"]
+            flags["ref_clip"] = info["ref_clip"]
+            clip_samples = info["clip_samples"]
+        rec["flags"] = flags
+
+        def log(code, source=0, detail=0):
+            self._log(dict(code=R.ERR_CODES[code], frame=rec["frame"], chirp=rec["chirp"],
+                           source=source, detail=detail, time=self.now, head_mask=0xFFFFFFFF,
+                           detail_mask=0xFFFFFFFF, name=code))
+
+        for x in range(self.build["streams"]):
+            if cap.short >> x & 1:
+                log("SHORT", x, cap.counts[x])
+        for x in range(self.build["streams"]):
+            if cap.long >> x & 1:
+                log("LONG", x, cap.long_beats[x])
+        for x in range(self.build["streams"]):
+            if x in cap.misaligned_skew:
+                log("MISALIGNED", x, 0)
+            elif x in cap.misaligned_tlast:
+                log("MISALIGNED", x, 1)
+        for x in cap.late:
+            log("LATE", x, 0)
+        if flags["clip"] or flags["ref_clip"]:
+            log("CLIP", 0, flags["clip"] | (int(flags["ref_clip"]) << 16))
+        if rec["drop"] == "DROPPED":
+            log("DROPPED")
+        elif rec["drop"] == "NO_DESC":
+            log("NO_DESC")
+        elif rec["drop"] == "OVER_COUNT":
+            log("OVER_COUNT", 0, rec["desc"]["count"])
+        if cap.timeout:
+            log("TIMEOUT")
+
+        # counters
+        count["CNT_LONG"] += sum(cap.long_beats)
+        count["CNT_SHORT"] += int(bool(cap.short))
+        count["CNT_MISALIGNED"] += int(flags["misaligned"])
+        count["CNT_LATE"] += int(flags["late"])
+        count["CNT_TIMEOUT"] += int(cap.timeout)
+        if rec["drop"] is None:
+            count["CNT_CLIP"] += clip_samples
+        if rec["drop"] is not None:
+            count["CNT_DROPPED"] += 1
+            self._irq("DROPPED")
+        else:
+            self._push(max(rec["done_estimate"], self.now + 1), P_BACKEND, "written", rec)
+
+    def _on_written(self, rec):
+        st = self.st
+        if rec["generation"] != st["generation"]:
+            return
+        rec["done_seen"] = True
+        st["counters"]["CNT_WRITTEN"] += 1
+        frame = rec["frame_ref"]
+        frame["pending"] -= 1
+        frame["written"] += 1
+        rec["errors"] = self._chirp_errors(rec)
+        frame["error_bursts"][0] += rec["errors"][0]
+        frame["error_bursts"][1] += rec["errors"][1]
+        if rec["errors"][1]:
+            st["counters"]["CNT_BRESP"] += rec["errors"][0]
+            self._irq("BRESP")
+            for _ in range(rec["errors"][0]):
+                self._log(dict(code=R.ERR_CODES["BRESP"], frame=rec["frame"], chirp=rec["chirp"],
+                               source=0, detail=0, time=self.now, head_mask=0xF000000F,
+                               detail_mask=0, name="BRESP", uncertain=True))
+        self._check_complete(frame)
+
+    def _chirp_errors(self, rec):
+        """Bounds (fewest, most) on the error responses of one chirp's bursts."""
+        if not self.case.mem["errs"] or rec["desc"] is None:
+            return (0, 0)
+        addrs = self._chirp_addresses(rec)
+        bad = np.zeros(len(addrs), dtype=bool)
+        for lo, hi, resp in self.case.mem["errs"]:
+            if resp:
+                bad |= (addrs >= lo) & (addrs <= hi)
+        if not bad.any():
+            return (0, 0)
+        return (min_bursts(addrs[bad]), int(bad.sum()))
+
+    def _chirp_addresses(self, rec):
+        desc = rec["desc"]
+        start = chirp_address(desc, rec["chirp"])
+        addrs = [start, start + 32]
+        hstride = desc["channel_stride"] & ~0x1F
+        for c in range(self.build["channels"]):
+            first = start + 64 + c * hstride
+            addrs.extend(first + 32 * k for k in range((rec["kept"] + 3) // 4))
+        return np.array(addrs, dtype=np.int64) & 0xFFFFFFFF
+
+    def _check_complete(self, frame):
+        if frame["ended"] and frame["pending"] == 0 and not frame["completed"]:
+            frame["completed"] = True
+            if frame["desc"] is None:
+                return
+            self._push(self.now + 1, P_BACKEND, "complete", frame)
+
+    def _on_complete(self, frame):
+        st = self.st
+        if frame.get("dead"):
+            return
+        dropped = frame["opened_below"] - frame["written"]
+        record = dict(frame=frame["number"], written=frame["written"], dropped=dropped,
+                      missing=frame["desc"]["count"] - frame["opened_below"],
+                      errors=tuple(frame["error_bursts"]), frame_index=st["frames"].index(frame))
+        frame["record"] = record
+        if frame["desc"]["irq"]:
+            self._irq("FRAME_DONE")
+        if len(st["cpl_q"]) < R.CPL_DEPTH:
+            st["cpl_q"].append(record)
+        else:
+            st["counters"]["CNT_CPL_LOST"] += 1
+            self._log(dict(code=R.ERR_CODES["CPL_OVF"], frame=frame["number"], chirp=0, source=0,
+                           detail=frame["number"], time=self.now, head_mask=0xF000000F,
+                           detail_mask=0xFFFFFFFF, name="CPL_OVF"))
+
+    # ------------------------------------------------------------------------
+    # Stray beats
+    # ------------------------------------------------------------------------
+
+    def _strays(self, st):
+        """Runs of beats that fall in no chirp while enabled, from a first pass."""
+        runs = []
+        windows = sorted((c["open"], c["close"]) for c in st["chirps"])
+        enable = sorted(st["enable_log"])
+        for x, s in enumerate(self.case.streams):
+            cycles = s["cycle"]
+            if not len(cycles):
+                continue
+            inside = np.zeros(len(cycles), dtype=bool)
+            boundary = np.zeros(len(cycles), dtype=np.int64)
+            for k, (lo, hi) in enumerate(windows):
+                a = np.searchsorted(cycles, lo, side="right")
+                b = np.searchsorted(cycles, hi, side="left")
+                inside[a:b] = True
+                boundary[a:] = k + 1
+            on = np.zeros(len(cycles), dtype=bool)
+            for time, level in enable:
+                on[np.searchsorted(cycles, time, side="right"):] = level
+            stray = ~inside & on
+            for reset_cycle, length in self.case.resets:
+                stray &= ~((cycles >= reset_cycle) & (cycles < reset_cycle + length + 8))
+            index = np.flatnonzero(stray)
+            if not len(index):
+                continue
+            start = 0
+            for k in range(1, len(index) + 1):
+                if k == len(index) or boundary[index[k]] != boundary[index[start]]:
+                    run = index[start:k]
+                    runs.append(dict(cycle=int(cycles[run[0]]), last=int(cycles[run[-1]]),
+                                     stream=x, count=len(run)))
+                    start = k
+        return runs
+
+    def _on_stray(self, run):
+        st = self.st
+        st["counters"]["CNT_STRAY"] += run["count"]
+
+        # The record may be written at any beat of the run, so the frame and
+        # chirp fields are left unchecked when a pulse falls inside it.
+        inside = [t for t in self.pulse_times
+                  if run["cycle"] - HAZARD_MARGIN <= t <= run["last"] + HAZARD_MARGIN]
+        mask = 0xF000000F if inside else 0xFFFFFFFF
+        self._log(dict(code=R.ERR_CODES["STRAY"], frame=st["frame"]["number"],
+                       chirp=st["frame"]["pulses"], source=run["stream"], detail=0,
+                       time=self.now, head_mask=mask, detail_mask=0xFFFFFFFF, name="STRAY"))
+
+    # ------------------------------------------------------------------------
+    # Error log and interrupts
+    # ------------------------------------------------------------------------
+
+    def _log(self, rec):
+        st = self.st
+        st["records"].append(rec)
+        if len(st["log"]) < R.LOG_DEPTH:
+            st["log"].append(rec)
+            self._irq("ERROR")
+        else:
+            rec["lost"] = True
+            st["log_ovf"] = True
+            self._irq("LOG_OVF")
+
+    def _irq(self, name):
+        self.st["irq_status"] |= R.IRQ[name]
+
+    # ------------------------------------------------------------------------
+    # APB
+    # ------------------------------------------------------------------------
+
+    def _on_apb(self, index):
+        cmd = self.case.apb[index]
+        st = self.st
+        op = cmd["op"]
+        st["apb_times"][index] = self.now
+        if op == "DRAIN":
+            st["drains"][index] = len(st["log"])
+            self._next_apb(index + 1, self.now)
+            return
+        if op in ("POLL", "IRQ") and not self._wait_done(cmd):
+            later = [t for t, prio, _, kind, _ in self.heap if kind != "apb"]
+            if not later or self.now - cmd.get("_start", self.now) > cmd["max_cycles"]:
+                self.hazard(f"APB {index}: {op} is not satisfied in the model")
+            else:
+                cmd.setdefault("_start", self.now)
+                self._push(max(min(later), self.now) + 1, P_APB, "apb", index)
+                return
+        cmd.pop("_start", None)
+        cost = 5 if op in ("R", "D") and cmd["addr"] == R.WIN_DATA else 4
+        self._next_apb(index + 1, self.now + cost)
+        if op in ("W", "WE", "WEP"):
+            strobe = cmd.get("strobe", 0xF)
+            ok = self._write(cmd["addr"], cmd["data"], strobe)
+            if ok != (op == "W"):
+                self.hazard(f"APB {index}: {op} {cmd['addr']:x} {cmd['data']:x} "
+                            f"expects {'success' if op == 'W' else 'refusal'}, model says "
+                            f"{'success' if ok else 'refusal'}")
+        elif op in ("R", "D"):
+            value, mask, ok = self._read(cmd["addr"])
+            mask &= cmd.get("mask", 0xFFFFFFFF)
+            st["reads"][index] = dict(value=value, mask=mask, ok=ok, addr=cmd["addr"],
+                                      label=cmd.get("label", ""), extra=self._read_extra(cmd))
+            if not ok:
+                self.hazard(f"APB {index}: read of {cmd['addr']:x} refused in the model")
+            if op == "R" and (value ^ cmd["expected"]) & cmd["mask"] & mask:
+                self.hazard(f"APB {index}: R {cmd['addr']:x} expects {cmd['expected']:x}, "
+                            f"model reads {value:x}")
+        elif op == "RE":
+            _, _, ok = self._read(cmd["addr"])
+            if ok:
+                self.hazard(f"APB {index}: RE {cmd['addr']:x} but the model accepts it")
+
+    def _wait_done(self, cmd):
+        st = self.st
+        if cmd["op"] == "POLL":
+            value, _, _ = self._read(cmd["addr"], peek=True)
+            return value & cmd["mask"] == cmd["value"]
+        level = int(bool(st["irq_status"] & st["shadow"][R.IRQ_ENABLE]))
+        return level == cmd["level"]
+
+    def _read_extra(self, cmd):
+        st = self.st
+        addr = cmd["addr"]
+        if addr in (R.CPL_FRAME, R.CPL_COUNTS, R.CPL_ERRORS) and st["cpl_q"]:
+            return dict(cpl=dict(st["cpl_q"][0]))
+        if addr in (R.ERR_HEAD, R.ERR_DETAIL) and st["log"]:
+            rec = st["log"][0]
+            return dict(err=rec["name"])
+        if addr == R.CNT_BASE + 4 * R.COUNTERS.index("CNT_BRESP"):
+            lo = sum(f["error_bursts"][0] for f in st["frames"])
+            hi = sum(f["error_bursts"][1] for f in st["frames"])
+            return dict(range=(lo, hi))
+        return {}
+
+    def _write(self, addr, data, strobe=0xF):
+        st = self.st
+        reg = self.regmap.get(addr)
+        if strobe != 0xF or reg is None or reg.access in ("RO", "RZ"):
+            return False
+        if reg.group == "profile" and (addr - R.PROFILE_BASE) % 0x40 in (0, 4):
+            base = addr & ~0x3F
+            size = data if addr == base else st["shadow"][base]
+            bins = data if addr != base else st["shadow"][base + 4]
+            if addr == base and not R.prof_size_ok(size, self.nmax_log2):
+                return False
+            if not R.prof_bins_ok(size, bins):
+                return False
+        if addr == R.DESC_PUSH:
+            count = data & 0xFFFF
+            if len(st["desc_q"]) >= R.DESC_DEPTH or count == 0:
+                return False
+            st["desc_q"].append(dict(base=st["shadow"][R.DESC_BASE],
+                                     chirp_stride=st["shadow"][R.DESC_CSTRIDE],
+                                     channel_stride=st["shadow"][R.DESC_HSTRIDE],
+                                     count=count, irq=bool(data >> 16 & 1)))
+            return True
+        if addr == R.CPL_POP:
+            if not st["cpl_q"]:
+                return False
+            st["cpl_q"].pop(0)
+            return True
+        if addr == R.ERR_POP:
+            if not st["log"]:
+                return False
+            st["log"].pop(0)
+            return True
+        if addr == R.CNT_CLEAR:
+            for name in R.COUNTERS:
+                st["counters"][name] = 0
+            return True
+        if addr == R.IRQ_STATUS:
+            st["irq_status"] &= ~data
+            return True
+        if addr == R.ERR_STATUS:
+            if data >> 8 & 1:
+                st["log_ovf"] = False
+            return True
+        if addr == R.WIN_DATA:
+            bank, index = st["win_bank"], st["win_index"]
+            if self._bank_in_use(bank):
+                return False
+            st["win"][bank][index] = data & 0x3FFFF
+            st["win_written"][bank][index] = True
+            st["win_index"] = (index + 1) & ((1 << self.nmax_log2) - 1)
+            return True
+        if addr == R.WIN_ADDR:
+            st["win_index"] = data & ((1 << self.nmax_log2) - 1)
+            st["win_bank"] = data >> 12 & 1
+            st["shadow"][addr] = data & reg.mask
+            return True
+        if addr == R.CTRL:
+            was = st["enable"]
+            st["enable"] = bool(data & 1)
+            st["enable_log"].append((self.now, st["enable"]))
+            if was and not st["enable"]:
+                if st["open"] is not None:
+                    self.hazard("CTRL.ENABLE cleared while a chirp is open")
+                self._end_frame(self.now, "disable")
+        st["shadow"][addr] = data & reg.mask
+        return True
+
+    def _bank_in_use(self, bank):
+        """True or False, with a hazard where the estimate cannot decide."""
+        st = self.st
+        doubt = False
+        for rec in st["chirps"]:
+            if rec["generation"] != st["generation"] or rec["window_bank"] != bank:
+                continue
+            if rec["open"] > self.now or rec.get("abandoned"):
+                continue
+            if rec["drop"] is None:
+                surely = rec["close"] + self.groups * (1 << rec["log2n"])
+                maybe = rec["done_estimate"] + 2000
+            else:
+                surely = maybe = rec["close"]
+            if self.now <= surely - HAZARD_MARGIN:
+                return True
+            if self.now <= maybe:
+                doubt = True
+        if doubt:
+            self.hazard(f"window bank {bank} access at {self.now} may meet its use by a chirp")
+        return False
+
+    def _read(self, addr, peek=False):
+        """Value, mask of timing-independent bits, accepted."""
+        st = self.st
+        reg = self.regmap.get(addr)
+        if reg is None:
+            return 0, 0, False
+        if reg.access in ("WO", "RZ"):
+            return 0, 0xFFFFFFFF, True
+        if addr == R.ID:
+            return 0x48525350, 0xFFFFFFFF, True
+        if addr == R.BUILD:
+            return R.build_word(self.build), 0xFFFFFFFF, True
+        if addr == R.STATUS:
+            return self._status(), 0x00770F01, True
+        if addr == R.IRQ_STATUS:
+            return st["irq_status"], 0x7F, True
+        if addr == R.FRAME_NUMBER:
+            return st["frame_number"], 0xFFFFFFFF, True
+        if addr in (R.CPL_FRAME, R.CPL_COUNTS, R.CPL_ERRORS):
+            if not st["cpl_q"]:
+                return 0, 0xFFFFFFFF, True
+            head = st["cpl_q"][0]
+            if addr == R.CPL_FRAME:
+                return head["frame"], 0xFFFFFFFF, True
+            if addr == R.CPL_COUNTS:
+                return head["written"] | (head["dropped"] << 16), 0xFFFFFFFF, True
+            lo, hi = head["errors"]
+            mask = 0xFFFF if lo != hi else 0xFFFFFFFF
+            return head["missing"] | (lo << 16), mask, True
+        if addr in (R.ERR_HEAD, R.ERR_DETAIL):
+            if not st["log"]:
+                return 0, 0xFFFFFFFF, True
+            head = st["log"][0]
+            if addr == R.ERR_HEAD:
+                return err_head(head), head["head_mask"], True
+            return head["detail"], head["detail_mask"], True
+        if addr == R.ERR_STATUS:
+            return min(len(st["log"]), 31) | (int(st["log_ovf"]) << 8), 0x11F, True
+        if R.CNT_BASE <= addr < R.CNT_CLEAR:
+            name = R.COUNTERS[(addr - R.CNT_BASE) // 4]
+            value = st["counters"][name] & 0xFFFFFFFF
+            mask = 0 if name in ("CNT_STALL", "CNT_BRESP") else 0xFFFFFFFF
+            return value, mask, True
+        if addr == R.WIN_DATA:
+            bank, index = st["win_bank"], st["win_index"]
+            if not peek and self._bank_in_use(bank):
+                return 0, 0, False
+            value = int(st["win"][bank][index])
+            known = bool(st["win_written"][bank][index])
+            if not peek:
+                st["win_index"] = (index + 1) & ((1 << self.nmax_log2) - 1)
+            return value, 0x3FFFF if known else 0, True
+        if addr == R.WIN_ADDR:
+            return st["win_index"] | (st["win_bank"] << 12), reg.mask, True
+        return st["shadow"][addr], reg.mask, True
+
+    def _status(self):
+        st = self.st
+        value = 0
+        value |= int(st["open"] is not None and st["open"]["close"] > self.now)
+        value |= int(len(st["desc_q"]) >= R.DESC_DEPTH) << 8
+        value |= int(not st["desc_q"]) << 9
+        value |= int(bool(st["cpl_q"])) << 10
+        value |= int(bool(st["log"])) << 11
+        value |= len(st["desc_q"]) << 16
+        value |= len(st["cpl_q"]) << 20
+        return value
+
+    # ========================================================================
+    # Data pass
+    # ========================================================================
+
+    def _cond_config(self, snapshot, stream):
+        cfg = CondConfig.identity((snapshot[R.TIMING2] >> 16) & 0x7FFF)
+        for lane in range(LANES):
+            if lane == REF_LANE:
+                if stream != 0:
+                    continue
+                base = R.COND_REF
+            else:
+                base = R.COND_BASE + 0x20 * (4 * stream + lane)
+            cfg.a[lane] = signed18(snapshot[base + 0x00])
+            cfg.b[lane] = signed18(snapshot[base + 0x04])
+            cfg.c[lane] = signed18(snapshot[base + 0x08])
+            cfg.d[lane] = signed18(snapshot[base + 0x0C])
+            cfg.shift[lane] = snapshot[base + 0x18] & 0xF
+            if lane != REF_LANE:
+                cfg.gr[lane] = signed18(snapshot[base + 0x10])
+                cfg.gi[lane] = signed18(snapshot[base + 0x14])
+        return cfg
+
+    def _condition_all(self, st):
+        epochs = st["epochs"]
+        times = np.array([t for t, _, _ in epochs], dtype=np.int64)
+        out = []
+        for x, s in enumerate(self.case.streams):
+            cycles = s["cycle"]
+            y_i = np.zeros((len(cycles), LANES), dtype=np.int64)
+            y_q = np.zeros_like(y_i)
+            clip = np.zeros((len(cycles), LANES), dtype=bool)
+            which = np.searchsorted(times, cycles, side="right") - 1
+            near = np.abs(cycles[:, None] - times[None, :]).min(axis=1) if len(cycles) else []
+            if len(cycles) and np.any(np.asarray(near) <= HAZARD_MARGIN):
+                self.hazard(f"stream {x} beat next to a frame pulse or reset")
+            state = np.zeros((2, LANES), dtype=np.int64)
+            for e, (_, snapshot, is_reset) in enumerate(epochs):
+                if is_reset:
+                    state[:] = 0
+                sel = np.flatnonzero(which == e)
+                if not len(sel):
+                    continue
+                cfg = self._cond_config(snapshot, x)
+                a, b, c = condition(s["i"][sel], s["q"][sel], cfg, state)
+                y_i[sel], y_q[sel], clip[sel] = a, b, c
+            out.append(dict(i=y_i, q=y_q, clip=clip))
+        return out
+
+    def _clip_info(self, st, cond):
+        info = []
+        for rec in st["chirps"]:
+            clip_mask, ref_clip, samples = 0, False, 0
+            for x, index in enumerate(rec["capture"].beat_index):
+                stored = index[:rec["samples"]]
+                flags = cond[x]["clip"][stored]
+                for lane in range(4):
+                    hits = int(flags[:, lane].sum())
+                    if hits:
+                        clip_mask |= 1 << (4 * x + lane)
+                        samples += hits
+                if x == 0 and flags[:, REF_LANE].any():
+                    ref_clip = True
+            info.append(dict(clip=clip_mask, ref_clip=ref_clip, clip_samples=samples))
+        return info
+
+    def buffer(self, rec, cond):
+        """Chirp-buffer contents (channels, N) and the chirp peak."""
+        n = 1 << rec["log2n"]
+        channels = self.build["channels"]
+        re = np.zeros((channels, n), dtype=np.int64)
+        im = np.zeros((channels, n), dtype=np.int64)
+        clip = np.zeros((channels, n), dtype=bool)
+        for x, index in enumerate(rec["capture"].beat_index):
+            stored = index[:rec["samples"]]
+            k = len(stored)
+            for lane in range(4):
+                c = 4 * x + lane
+                re[c, :k] = cond[x]["i"][stored, lane]
+                im[c, :k] = cond[x]["q"][stored, lane]
+                clip[c, :k] = cond[x]["clip"][stored, lane]
+        magnitude = np.maximum(np.abs(re), np.abs(im))
+        chirp_peak = int(magnitude[~clip].max()) if (~clip).any() else 0
+        return re, im, clip, chirp_peak
+
+    def _data(self, st, cond):
+        states = {}
+        for rec in st["chirps"]:
+            if rec["drop"] is not None or rec.get("abandoned"):
+                continue
+            re, im, clip, chirp_peak = self.buffer(rec, cond)
+            exp_chirp = exp_of_peak(chirp_peak)
+            table = states.setdefault(rec["generation"], [None] * self.build["channels"])
+            re, im, bursts = mitigate_chirp(re, im, clip, rec["samples"], rec["mit"],
+                                            rec["mit_seed"], table)
+            rec["bursts"] = bursts
+            bins_i, bins_q, e_out = run_chirp(
+                re, im, exp_chirp, rec["coef"], rec["log2n"], rec["curvature"],
+                rec["window"], rec["bin_first"], rec["bin_count"], self.build["lanes"],
+                self.nmax_log2)
+            rec["exp_chirp"] = exp_chirp
+            rec["e_out"] = e_out
+            rec["bins"] = (bins_i, bins_q)
+            words = header_words(rec["frame"], rec["chirp"], rec["profile"], rec["log2n"],
+                                 e_out, rec["samples"], rec["kept"], rec["bin_first"],
+                                 rec["order"], rec["basis_bank"], rec["window_bank"],
+                                 rec["flags"], bursts=rec["bursts"])
+            rec["header"] = words
+            rec["image"] = chirp_image(rec["desc"], rec["chirp"], words, bins_i, bins_q)

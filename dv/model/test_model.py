@@ -1,0 +1,250 @@
+# ----------------------------------------------------------------------------
+# test_model.py : self-tests of the reference model
+# ----------------------------------------------------------------------------
+
+import json
+import os
+import sys
+
+import numpy as np
+import pytest
+import scipy.fft
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from hrsmodel import chain, deskew, fft, floatmodel, numerics, phase          # noqa: E402
+from hrsmodel.frontend import CondConfig, condition                         # noqa: E402
+
+RNG = np.random.default_rng(2024)
+
+
+# ============================================================================
+# Operators
+# ============================================================================
+
+def test_rnd_and_sat():
+    x = np.array([-5, -4, -3, -1, 0, 1, 3, 4, 5])
+    assert numerics.rnd(x, 1).tolist() == [-2, -2, -1, 0, 0, 1, 2, 2, 3]
+    assert numerics.rnd(x, 0).tolist() == x.tolist()
+    assert numerics.rnd(x, -2).tolist() == (x * 4).tolist()
+    assert numerics.rnd(x, np.array([1, 0, -1, 1, 1, 1, 1, 1, 1])).tolist()[:3] == [-2, -4, -6]
+    assert numerics.sat(np.array([-200, 200, 7]), 8).tolist() == [-127, 127, 7]
+    values = np.array([0, 1, 2, 3, 255, 256, (1 << 40) - 1, 1 << 40])
+    assert numerics.bitlen(values).tolist() == [int(v).bit_length() for v in values]
+    assert numerics.rnd_away(np.array([-2.5, -0.5, 0.5, 1.5, 2.4])).tolist() == [-3, -1, 1, 2, 2]
+
+
+def test_sincos_against_numpy():
+    phase_in = np.arange(1 << numerics.W_PHASE)
+    c, s = numerics.sincos(phase_in)
+    angle = 2 * np.pi * phase_in / (1 << numerics.W_PHASE)
+    assert np.abs(c / 2 ** 16 - np.cos(angle)).max() <= 2 ** -15
+    assert np.abs(s / 2 ** 16 - np.sin(angle)).max() <= 2 ** -15
+
+
+def test_twiddles():
+    tc, ts = numerics.twiddles(11)
+    assert tc[0] == 1 << 16 and ts[0] == 0 and ts[512] == 1 << 16 and tc[512] == 0
+    assert len(tc) == 2048
+
+
+# ============================================================================
+# FFT
+# ============================================================================
+
+@pytest.mark.parametrize("log2n", [8, 9, 10, 11])
+@pytest.mark.parametrize("inverse", [False, True])
+def test_fft_core_against_scipy(log2n, inverse):
+    n = 1 << log2n
+    re = RNG.integers(-2 ** 20, 2 ** 20, (4, n))
+    im = RNG.integers(-2 ** 20, 2 ** 20, (4, n))
+    got_re, got_im = fft.fft_core(re, im, log2n, inverse, 11)
+    x = re + 1j * im
+    ref = scipy.fft.ifft(x, axis=-1) * n if inverse else scipy.fft.fft(x, axis=-1)
+    error = np.sqrt(np.mean(np.abs(got_re + 1j * got_im - ref) ** 2))
+    rms = np.sqrt(np.mean(np.abs(ref) ** 2))
+    # twiddles are 17-bit, so each pass adds about 2^-17 of relative error
+    assert error / rms < 2 ** -14
+
+
+def test_fft_block_exponents():
+    n, log2n = 256, 8
+    re = RNG.integers(-2 ** 19, 2 ** 19, (2, 2, n))
+    im = RNG.integers(-2 ** 19, 2 ** 19, (2, 2, n))
+    (out_re, out_im), e_out = fft.fft_block((re, im), log2n, False, False, np.array([-5, -5]))
+    assert numerics.peak(out_re, out_im) <= 2 ** 20
+    ref = scipy.fft.fft(re + 1j * im, axis=-1)
+    got = (out_re + 1j * out_im) * 2.0 ** (e_out[:, None, None] + 5)
+    assert np.abs(got - ref).max() / np.abs(ref).max() < 2 ** -16
+    (back_re, back_im), e_back = fft.fft_block((out_re, out_im), log2n, True, False, e_out)
+    got = (back_re + 1j * back_im) * 2.0 ** (e_back[:, None, None] + 5)
+    assert np.abs(got - (re + 1j * im)).max() < 2 ** 19 * 2 ** -14
+
+
+def test_fft_fixed_mode():
+    n, log2n = 1024, 10
+    re = RNG.integers(-2 ** 27, 2 ** 27, (1, 1, n))
+    im = RNG.integers(-2 ** 27, 2 ** 27, (1, 1, n))
+    (out_re, out_im), e_out = fft.fft_block((re, im), log2n, False, True, np.array([-4]),
+                                            numerics.W_WIN, 11)
+    assert e_out[0] == -4 + numerics.r_c(11)
+    ref = scipy.fft.fft(re + 1j * im, axis=-1) / 2 ** numerics.r_c(11)
+    assert np.abs(out_re + 1j * out_im - ref).max() / np.abs(ref).max() < 2 ** -14
+
+
+# ============================================================================
+# Phase synthesizer and deskew
+# ============================================================================
+
+def test_phase_identity():
+    words = phase.phase_words([0] * 9, 10)
+    assert not words.any()
+    c, s = numerics.sincos(words)
+    # The CORDIC leaves a residual angle of about 2^-17 rad, so the generator
+    # gives (2^16, 1) at phase 0 rather than the (2^16, 0) of an exact rotation.
+    assert (c == 1 << 16).all() and (np.abs(s) <= 1).all()
+
+
+def test_phase_polynomial():
+    for log2n in (8, 11):
+        poly = [0.1, -0.2, 0.3, -0.15, 0.05, 0.02, -0.01, 0.005]
+        coef = phase.coef_from_poly(poly, log2n)
+        n = 1 << log2n
+        turns = np.polyval(poly[::-1], np.arange(n) / n)
+        words = phase.phase_words(coef, log2n)
+        error = (words / 2 ** 20 - turns + 0.5) % 1 - 0.5
+        assert np.abs(error).max() < 4 * 2 ** -20
+        assert np.abs(phase.phase_turns(coef, log2n) - turns).max() < 1e-9
+
+
+@pytest.mark.parametrize("curvature", [int(12.8 * 2 ** 16), -int(30.2 * 2 ** 16), 1, -1,
+                                       0x7FFFFFFF, -0x80000000])
+@pytest.mark.parametrize("log2n", [8, 10, 11])
+def test_deskew_phase(curvature, log2n):
+    closed = deskew.deskew_phase(curvature, log2n, 11)
+    stepped = deskew.deskew_phase_recurrence(curvature, log2n, 11)
+    assert (closed == stepped).all()
+    n = 1 << log2n
+    m = np.arange(n)
+    offset = np.where(m < n // 2, m, m - n)
+    exact = (curvature / 2 ** 16) * offset.astype(float) ** 2 / n ** 2
+    error = (closed / 2.0 ** 38 - exact + 0.5) % 1 - 0.5
+    assert np.abs(error).max() < 1e-6
+
+
+# ============================================================================
+# Conditioner and chain
+# ============================================================================
+
+def test_conditioner_identity_at_reset():
+    x_i = RNG.integers(-32768, 32768, (500, 5))
+    x_q = RNG.integers(-32768, 32768, (500, 5))
+    state = np.zeros((2, 5), dtype=np.int64)
+    y_i, y_q, clip = condition(x_i, x_q, CondConfig.identity(), state)
+    assert (y_i == x_i).all() and (y_q == x_q).all()
+    assert (clip == ((np.abs(x_i) >= 32767) | (np.abs(x_q) >= 32767) | (x_i == -32768)
+                     | (x_q == -32768))).all()
+
+
+def test_chain_against_float():
+    log2n, n = 10, 1024
+    re = RNG.integers(-2 ** 15, 2 ** 15, (4, n))
+    im = RNG.integers(-2 ** 15, 2 ** 15, (4, n))
+    peak = int(np.maximum(np.abs(re), np.abs(im)).max())
+    exp_chirp = chain.exp_of_peak(peak)
+    coef = phase.coef_from_poly([0, 0.05, -0.1, 0.15], log2n)
+    window = np.round(2 ** 17 * 0.5 * (1 - np.cos(2 * np.pi * np.arange(n) / n)))
+    curvature = int(12.8 * 2 ** 16)
+    bins_i, bins_q, e_out = chain.run_chirp(re, im, exp_chirp, coef, log2n, curvature,
+                                            window.astype(np.int64), 0, n, 2, 11)
+    ref = floatmodel.float_chain(re + 1j * im, coef, log2n, curvature, window, 0, n)
+    got = (bins_i + 1j * bins_q) * 2.0 ** e_out
+    sqnr = 10 * np.log10(np.sum(np.abs(ref) ** 2) / np.sum(np.abs(got - ref) ** 2))
+    assert sqnr > 80
+
+
+def test_chain_speed_large_frame():
+    import time
+    log2n, n = 10, 1024
+    window = np.full(n, 1 << 17)
+    re = RNG.integers(-2 ** 15, 2 ** 15, (16, n))
+    im = RNG.integers(-2 ** 15, 2 ** 15, (16, n))
+    coef = phase.coef_from_poly([0, 0.05, -0.1, 0.15], log2n)
+    chain.run_chirp(re, im, -5, coef, log2n, 5000, window, 0, n, 2, 11)
+    start = time.time()
+    for _ in range(32):
+        chain.run_chirp(re, im, -5, coef, log2n, 5000, window, 0, n, 2, 11)
+    assert time.time() - start < 30
+
+
+# ============================================================================
+# Generator and checker loopback
+# ============================================================================
+
+def loopback_run(case_dir, run_dir):
+    """A run folder made from the model itself, so the checker must pass it."""
+    os.makedirs(run_dir, exist_ok=True)
+    exp = os.path.join(case_dir, "expected")
+    image = dict(np.load(os.path.join(exp, "image.npz")))
+    chirps = {c["index"]: c for c in json.load(open(os.path.join(exp, "chirps.json")))}
+    with open(os.path.join(run_dir, "mem_writes.txt"), "w") as f:
+        order = np.lexsort((image["header"], image["owner"]))
+        for n, k in enumerate(order):
+            cycle = chirps[int(image["owner"][k])]["close"] + 1000 + n
+            data = bytes(image["data"][k])[::-1].hex()
+            f.write(f"{cycle} {int(image['addr'][k]):x} ffffffff {data} 0\n")
+    apb = json.load(open(os.path.join(exp, "apb.json")))
+    with open(os.path.join(run_dir, "apb_log.txt"), "w") as f:
+        for entry in apb:
+            op, addr, time = entry["op"], entry["addr"], entry["model_time"]
+            if op in ("W", "WE", "WEP"):
+                f.write(f"{time} W {addr:x} 0 {int(op != 'W')}\n")
+            elif op in ("R", "D"):
+                f.write(f"{time} R {addr:x} {entry['value']:x} 0\n")
+            elif op == "RE":
+                f.write(f"{time} R {addr:x} 0 1\n")
+            elif op == "POLL":
+                f.write(f"{time} R {addr:x} {entry['value']:x} 0\n")
+    meta = json.load(open(os.path.join(exp, "case.json")))
+    with open(os.path.join(run_dir, "stats.txt"), "w") as f:
+        f.write("cycles 1\naxi_protocol_errors 0\nirq_cycles 0\n")
+        for x, beats in enumerate(meta["beats"]):
+            f.write(f"input_wait_{x} 0\nbeats_sent_{x} {beats}\n")
+
+
+@pytest.mark.parametrize("name", ["top_basic_small", "top_flags", "top_regs"])
+def test_loopback(tmp_path, name):
+    import check_case
+    import gen_case
+    case_dir = str(tmp_path / "case")
+    run_dir = str(tmp_path / "run")
+    gen_case.generate(name, 3, case_dir)
+    loopback_run(case_dir, run_dir)
+    assert check_case.Checker(case_dir, run_dir).run() == 0
+
+
+# ============================================================================
+# Interference mitigation
+# ============================================================================
+
+def test_mitigation_taper_table():
+    from hrsmodel.mitigation import TAPER
+    assert TAPER == [1976, 7666, 16384, 27078, 38458, 49152, 57870, 63560]
+
+
+def test_mitigation_strong_tone_opens_one_limit_burst():
+    from hrsmodel.mitigation import mitigate_chirp
+    n = np.arange(1024)
+    tone = 8000 * np.exp(2j * np.pi * 0.02 * n)
+    re = np.round(tone.real).astype(np.int64)[None, :]
+    im = np.round(tone.imag).astype(np.int64)[None, :]
+    clip = np.zeros_like(re, dtype=bool)
+    states = [None]
+    mit = 1 | (4 << 4 << 8)
+    out_re, out_im, counts = mitigate_chirp(re, im, clip, 1000, mit, 100, states)
+    changed = np.flatnonzero((out_re[0] != re[0]) | (out_im[0] != im[0]))
+    assert counts == [1]
+    assert np.all(out_re[0, 1:129] == 0)
+    assert changed.max() < 140
+    out_re, out_im, counts = mitigate_chirp(re, im, clip, 1000, mit, 100, states)
+    assert counts == [0] and np.array_equal(out_re, re)
