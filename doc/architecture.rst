@@ -26,7 +26,7 @@ lane l of channel group g carrying channel gP + l.
    seq pulses -> hrs_chirp_timing --> beat tags, chirp open/close, chirp record
    stream 0 lane 4 --> hrs_condition 0 --> reference output (estimator, not built)
 
-   hrs_chirp_buffer (read bank) --> hrs_compensate (step 1) --> hrs_fft A (forward)
+   hrs_chirp_buffer (read bank) --> hrs_mitigate --> hrs_compensate (step 1) --> hrs_fft A
      --> hrs_deskew --> hrs_fft B (inverse) --> hrs_compensate (step 3)
      --> hrs_window --> hrs_fft C (range) --> hrs_bin_select --> hrs_dma (AXI4)
    APB4 --> hrs_regs (registers, shadows, queues, error log, interrupts)
@@ -46,6 +46,8 @@ hrs_condition          X            DC removal, IQ matrix, gain and phase,
                                     one beat per clock
 hrs_chirp_buffer       1            two banks, chirp peak and exponent, read
                                     in channel order, back-end slot table
+hrs_mitigate           1            interference detection and repair, one
+                                    detector per lane
 hrs_compensate         2            phase synthesizer, sine and cosine,
                                     rotation (steps 1 and 3)
 hrs_fft                3            radix-2^2 SDF, block floating point or
@@ -58,10 +60,10 @@ hrs_dma                1            AXI4 write manager, headers, frames
 hrs_regs               1            APB4 registers and host queues
 =====================  ===========  ===========================================
 
-The reference extractor (``hrs_ref_extract``) and interference mitigation
-(``hrs_mitigate``) exist as units with their own tests and are not yet
-connected at the top level. The polynomial estimator is not built. Until it
-is, every chirp is corrected with its profile's seed coefficients.
+The reference extractor (``hrs_ref_extract``) exists as a unit with its own
+tests and is not yet connected at the top level, because its consumer, the
+polynomial estimator, is not built. Until it is, every chirp is corrected
+with its profile's seed coefficients.
 
 3 Flow Control
 ==============
@@ -89,12 +91,15 @@ The plan kept two coefficient banks in the back end and the chirp record in
 the chirp-buffer bank. This design keeps one table of four back-end slots
 instead. A slot is taken when a chirp's read starts and holds its record,
 flags, fit status, chirp exponent and phase coefficients E, and it is
-released when the DMA has issued the chirp's header. Steps 1 and 3, the
+released when the DMA has issued the chirp's header. Mitigation, steps 1 and 3, the
 deskew, the window, bin selection and the DMA all read the slot named in the
 block sideband. The reason is that the record must outlive the chirp-buffer
 bank (the bank is freed when the last group is read, while the chirp is
 still in the FFTs), so one ownership mechanism serves both the record and E,
 and every block of a chirp uses exactly one coefficient set.
+The top level adds each channel's interference burst count to the slot view
+that the DMA reads, from a small table written as each block leaves
+mitigation.
 
 5 Numeric Path
 ==============

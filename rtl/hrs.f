@@ -53,6 +53,13 @@ rtl/hrs_chirp_records.sv
 rtl/hrs_chirp_timing.sv
 rtl/hrs_chirp_buffer.sv
 
+// Interference mitigation and reference extraction
+rtl/hrs_mit_detect.sv
+rtl/hrs_mit_repair.sv
+rtl/hrs_mitigate.sv
+rtl/hrs_cordic_vec.sv
+rtl/hrs_ref_extract.sv
+
 // Rotation, deskew, window, bin selection
 rtl/hrs_sincos.sv
 rtl/hrs_rotate.sv

@@ -182,7 +182,17 @@ module hrs_chirp_buffer
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage p1: largest unclipped component per stream
+  function automatic logic [PEAK_W-1:0] larger(input logic [PEAK_W-1:0] a,
+                                               input logic [PEAK_W-1:0] b);
+    return a > b ? a : b;
+  endfunction
+
+  // Stage p1: largest unclipped component per stream. Clipped components
+  // count as zero, and the eight candidates meet in a tree of three levels
+  // rather than a chain of eight compares, which misses the clock.
+  localparam int CANDIDATES = 1 << $clog2(2 * RX_LANES);
+  localparam int STREAM_SLOTS = 1 << $clog2(N_STREAMS);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak_valid_s1 <= '0;
@@ -194,36 +204,42 @@ module hrs_chirp_buffer
   always_ff @(posedge clk) begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
       if (write_stream[stream]) begin
-        logic [PEAK_W-1:0] largest;
-        largest = '0;
+        logic [CANDIDATES-1:0][PEAK_W-1:0] level;
+        level = '0;
         for (int lane = 0; lane < RX_LANES; lane++) begin
-          if (!cond_cbuf_clip[stream][lane]) begin
-            if (magnitude(cond_cbuf_data[stream][lane].i) > largest) begin
-              largest = magnitude(cond_cbuf_data[stream][lane].i);
-            end
-            if (magnitude(cond_cbuf_data[stream][lane].q) > largest) begin
-              largest = magnitude(cond_cbuf_data[stream][lane].q);
-            end
+          level[2*lane] = cond_cbuf_clip[stream][lane] ? '0 :
+              magnitude(cond_cbuf_data[stream][lane].i);
+          level[2*lane+1] = cond_cbuf_clip[stream][lane] ? '0 :
+              magnitude(cond_cbuf_data[stream][lane].q);
+        end
+        for (int width = CANDIDATES / 2; width >= 1; width /= 2) begin
+          for (int index = 0; index < width; index++) begin
+            level[index] = larger(level[2*index], level[2*index+1]);
           end
         end
-        peak_s1[stream]      <= largest;
+        peak_s1[stream]      <= level[0];
         peak_bank_s1[stream] <= cond_cbuf_tag[stream].bank;
       end
     end
   end
 
-  // Stage p2: bank peak
+  // Stage p2: bank peak, streams of other banks counting as zero
   logic [N_BANKS-1:0][PEAK_W-1:0] peak_in;
 
   always_comb begin
     for (int bank = 0; bank < N_BANKS; bank++) begin
-      peak_in[bank] = bank_peak_q[bank];
+      logic [STREAM_SLOTS-1:0][PEAK_W-1:0] level;
+      level = '0;
       for (int stream = 0; stream < N_STREAMS; stream++) begin
-        if (peak_valid_s1[stream] && peak_bank_s1[stream] == bank[0]
-            && peak_s1[stream] > peak_in[bank]) begin
-          peak_in[bank] = peak_s1[stream];
+        level[stream] = peak_valid_s1[stream] && peak_bank_s1[stream] == bank[0]
+                      ? peak_s1[stream] : '0;
+      end
+      for (int width = STREAM_SLOTS / 2; width >= 1; width /= 2) begin
+        for (int index = 0; index < width; index++) begin
+          level[index] = larger(level[2*index], level[2*index+1]);
         end
       end
+      peak_in[bank] = larger(bank_peak_q[bank], level[0]);
     end
   end
 
@@ -473,6 +489,7 @@ module hrs_chirp_buffer
       slot_q[free_slot].fit       <= bank_fit_q[read_head];
       slot_q[free_slot].exp_chirp <= head_exp;
       slot_q[free_slot].coef      <= bank_coef_q[read_head];
+      slot_q[free_slot].bursts    <= '0;
     end
   end
 

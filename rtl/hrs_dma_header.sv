@@ -37,7 +37,7 @@ module hrs_dma_header
     end
   end
 
-  // Words 8 to 15 hold the interference burst counts, which are zero
+  // Words 8 to 11 hold the interference burst counts, four channels a word
   always_comb begin
     words = '0;
     if (!header_beat) begin
@@ -64,6 +64,10 @@ module hrs_dma_header
       words[6][15:0]  = header_slot.fit.hold_count;
       words[6][31:16] = header_slot.fit.jumps;
       words[7][7:0]   = header_slot.fit.reject_cause;
+    end else begin
+      for (int w = 0; w < MAX_CHANNELS / 4; w++) begin
+        words[w] = header_slot.bursts[4*w+:4];
+      end
     end
   end
 

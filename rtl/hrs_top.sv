@@ -151,6 +151,13 @@ module hrs_top
   hrs_cond_sample_t [   N_LANES-1:0]                 cbuf_be_data;
   logic             [   N_LANES-1:0]                 cbuf_be_clip;
   hrs_block_sb_t                                     cbuf_be_sb;
+  hrs_cbuf_word_t   [   N_LANES-1:0]                 cbuf_mit_data;
+  logic                                              mit_comp1_valid;
+  hrs_cbuf_word_t   [   N_LANES-1:0]                 mit_comp1_words;
+  hrs_cond_sample_t [   N_LANES-1:0]                 mit_comp1_data;
+  hrs_block_sb_t                                     mit_comp1_sb;
+  logic             [   N_LANES-1:0][           7:0] mit_slot_bursts;
+  hrs_slot_t        [   N_SLOTS-1:0]                 dma_slots;
   logic                                              comp1_ffta_valid;
   hrs_be_sample_t   [   N_LANES-1:0]                 comp1_ffta_data;
   hrs_block_sb_t                                     comp1_ffta_sb;
@@ -443,6 +450,57 @@ module hrs_top
   end
 
   // ==========================================================================
+  // Interference mitigation
+  // ==========================================================================
+
+  for (genvar l = 0; l < N_LANES; l++) begin : g_mit_lane
+    assign cbuf_mit_data[l]  = '{clip: cbuf_be_clip[l], q: cbuf_be_data[l].q, i: cbuf_be_data[l].i};
+    assign mit_comp1_data[l] = '{q: mit_comp1_words[l].q, i: mit_comp1_words[l].i};
+  end
+
+  hrs_mitigate #(
+      .N_CHANNELS(N_CHANNELS),
+      .N_LANES   (N_LANES)
+  ) u_mitigate (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .be_en         (be_en),
+      .mit_in_slots  (cbuf_be_slots),
+      .mit_in_valid  (cbuf_be_valid),
+      .mit_in_data   (cbuf_mit_data),
+      .mit_in_sb     (cbuf_be_sb),
+      .mit_out_valid (mit_comp1_valid),
+      .mit_out_data  (mit_comp1_words),
+      .mit_out_sb    (mit_comp1_sb),
+      .mit_out_bursts(mit_slot_bursts)
+  );
+
+  // Burst counts per slot and channel, for the chirp header. Every channel
+  // group of a chirp passes here before its header is built, so each chirp
+  // overwrites all of its slot's counts.
+  logic [N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] slot_bursts_q;
+  logic                                      mit_block_end;
+
+  assign mit_block_end = be_en && mit_comp1_valid && mit_comp1_sb.last;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      slot_bursts_q <= '0;
+    end else if (mit_block_end) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        slot_bursts_q[mit_comp1_sb.slot][int'(mit_comp1_sb.group)*N_LANES+l] <= mit_slot_bursts[l];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < N_SLOTS; s++) begin
+      dma_slots[s]        = cbuf_be_slots[s];
+      dma_slots[s].bursts = slot_bursts_q[s];
+    end
+  end
+
+  // ==========================================================================
   // Step 1, forward FFT, deskew, inverse FFT, step 3
   // ==========================================================================
 
@@ -456,9 +514,9 @@ module hrs_top
       .rst_n         (core_rst_n),
       .be_en         (be_en),
       .slot_coef     (slot_coef),
-      .comp_in_valid (cbuf_be_valid),
-      .comp_in_data  (cbuf_be_data),
-      .comp_in_sb    (cbuf_be_sb),
+      .comp_in_valid (mit_comp1_valid),
+      .comp_in_data  (mit_comp1_data),
+      .comp_in_sb    (mit_comp1_sb),
       .comp_out_valid(comp1_ffta_valid),
       .comp_out_data (comp1_ffta_data),
       .comp_out_sb   (comp1_ffta_sb)
@@ -620,7 +678,7 @@ module hrs_top
       .bs_dma_data              (bs_dma_data),
       .bs_dma_sb                (bs_dma_sb),
       .bs_dma_bin               (bs_dma_bin),
-      .cbuf_be_slots            (cbuf_be_slots),
+      .cbuf_be_slots            (dma_slots),
       .dma_cbuf_release         (dma_cbuf_release),
       .dma_cbuf_release_slot    (dma_cbuf_release_slot),
       .timing_frame_start       (timing_frame_start),
@@ -662,10 +720,10 @@ module hrs_top
   // Outputs kept for units not built yet
   // ==========================================================================
 
-  // The clip bits feed interference mitigation and the reference lane feeds
-  // the estimator. Neither unit is in this build, so lint sees them unused.
+  // The reference lane feeds the estimator, which is not in this build, so
+  // lint sees it unused. The clip bit leaves mitigation unchanged and unused.
   logic unused_ok;
-  assign unused_ok = ^{cbuf_be_clip, cond_ref_valid, cond_ref_data, cond_ref_clip,
+  assign unused_ok = ^{mit_comp1_words, cond_ref_valid, cond_ref_data, cond_ref_clip,
                        cbuf_be_slot_valid, ffta_empty, fftb_empty, fftc_empty,
                        regs_est_err_ready};
 

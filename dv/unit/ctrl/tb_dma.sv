@@ -387,6 +387,7 @@ module tb_dma
       5: word = slot.fit.residual;
       6: word = {slot.fit.jumps, slot.fit.hold_count};
       7: word = {24'h0, slot.fit.reject_cause};
+      8, 9, 10, 11: word = slot.bursts[4*(w-8)+:4];
       default: word = '0;
     endcase
     return word;

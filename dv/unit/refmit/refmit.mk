@@ -2,9 +2,8 @@
 # refmit.mk : reference extractor and mitigation unit tests
 # ----------------------------------------------------------------------------
 
-REFMIT_RTL   := rtl/hrs_cordic_vec.sv rtl/hrs_ref_extract.sv rtl/hrs_mit_detect.sv \
-                rtl/hrs_mit_repair.sv rtl/hrs_mitigate.sv \
-                rtl/checkers/hrs_ref_extract_checker.sv rtl/checkers/hrs_mitigate_checker.sv
+# The extractor is not in hrs_top yet, so its checker is bound here only
+REFMIT_RTL   := rtl/checkers/hrs_ref_extract_checker.sv
 REFMIT_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f $(REFMIT_RTL)
 REFMIT_CASES := python3 dv/unit/refmit/refmit_cases.py
 
