@@ -207,7 +207,19 @@ phase synthesizer) of a chirp are fixed when it closes. They are the
 profile's seed coefficients (registers PROF_SEED), which reset to zero, so
 that e(n) = 0. Steps 1 and 3 of every block of a chirp use the same E.
 
-4.3 Deskew sign
+4.3 Interference mitigation
+---------------------------
+
+Every block passes through interference mitigation between the chirp
+buffer and step 1, with the settings of its chirp's profile (PROF_MIT and
+PROF_MIT_SEED, captured at open). The detection, the repair and their
+arithmetic are specified in the mitigation document (Harar-RSP Interference
+Mitigation), which is part of this specification. A chirp whose profile has
+mitigation disabled (the reset value) passes unchanged, and its channels'
+detector state is left as it was. The bursts found in each channel of a
+chirp appear in header words 8 to 11.
+
+4.4 Deskew sign
 ---------------
 
 The block assumes that a target at delay T appears at beat frequency
@@ -330,7 +342,8 @@ Registers are 32 bits wide on a 12-bit APB4 byte address. Accesses with
 unmapped address, a write to a read-only register and a refused write
 complete with ``apb_pslverr`` high and change nothing. A read of a
 write-only register returns zero. Register accesses complete in the access
-phase without wait states, except table reads, which take one wait state.
+phase without wait states, except table reads that are carried out, which
+take one wait state. A refused access completes without wait states.
 
 The access types used below are RW (read and write), RO (read only), W1C
 (write one to clear), WO (write only, reads zero) and SH (read and write
