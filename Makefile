@@ -137,9 +137,14 @@ elab:
 	@echo "elab passed"
 
 # Mutants of the named units, from dv/mutants.tsv
+# Units whose own tests pass; their rows of the mutant table run in CI
+MUTANT_UNITS ?= fft chirp_timing chirp_buffer dma compensate deskew window bin_select \
+                condition ingest regs
+MUTANT_SIMS  ?= sim
+
 mutants:
-	@test -n "$(strip $(UNITS))" || { echo "name the units: make mutants UNITS=\"fft deskew\""; exit 1; }
-	python3 scripts/run_mutants.py --units $(UNITS)
+	python3 scripts/run_mutants.py --units $(or $(UNITS),$(MUTANT_UNITS)) --sims $(MUTANT_SIMS) \
+	  --work $(BUILD)/mutants --jobs $(JOBS)
 
 # Synthesis of the large build at the slow corner
 synth:

@@ -104,6 +104,23 @@ def run_row(row, work, sims, timeout):
     return row, verdict, reason
 
 
+def read_waivers(path):
+    waived = {}
+    if not os.path.exists(path):
+        return waived
+    with open(path) as table:
+        for text in table:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                sys.exit(f"run_mutants: a waiver needs an id and a reason: {text.rstrip()}")
+            waived[fields[0]] = fields[1]
+    if len(waived) > 2:
+        sys.exit("run_mutants: at most two mutants may be waived")
+    return waived
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", nargs="+", required=True)
@@ -112,7 +129,10 @@ def main():
     parser.add_argument("--sims", default="sim", help="simulators to run, as in ONLY_SIMS")
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one run")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--waivers", default=os.path.join(ROOT, "dv", "mutants_waived.tsv"),
+                        help="id and reason of each survivor that is waived")
     args = parser.parse_args()
+    waived = read_waivers(args.waivers)
 
     args.work = os.path.abspath(args.work)
     rows = [row for row in read_table(args.table) if row["unit"] in args.units]
@@ -136,7 +156,19 @@ def main():
     order = ["killed", "survived", "does not build", "timed out", "stale", "error"]
     print(", ".join(f"{counts.get(verdict, 0)} {verdict}" for verdict in order))
     print(f"report in {report}")
-    return 1 if counts.get("stale") or counts.get("error") else 0
+
+    # A survivor or a time-out fails unless it is waived; a row that does not
+    # build leaves the table
+    open_rows = [row["id"] for row, verdict, _ in outcomes
+                 if verdict in ("survived", "timed out", "stale", "error")
+                 and row["id"] not in waived]
+    for row, verdict, _ in outcomes:
+        if verdict == "survived" and row["id"] in waived:
+            print(f"{row['id']} waived: {waived[row['id']]}")
+    killed = counts.get("killed", 0) + sum(
+        1 for row, verdict, _ in outcomes if verdict == "survived" and row["id"] in waived)
+    print(f"{killed} passed, {len(open_rows)} failed")
+    return 1 if open_rows else 0
 
 
 if __name__ == "__main__":
