@@ -148,10 +148,16 @@ advance   step
 ========  =====================================================
 1         table index from the sample position
 2, 3      ROM lookup and quadrant rotation
-4         four products of up to 39 x 18 bits
-5         sums (rot_neg forward, rot_pos inverse)
-6         round half up and drop 16 fraction bits
+4         eight partial products of up to 39 x 10 bits
+5         sums and the rounding constant (rot_neg forward,
+          rot_pos inverse)
+6         drop 16 fraction bits
 ========  =====================================================
+
+Each table value is split into a signed upper part (bits 17 to 9) and an
+unsigned lower part (bits 8 to 0), as in the rotator, so that no product in
+advance 4 is wider than the stage word by 10 bits. The sum in advance 5
+gives the same bits as a full product followed by a rounding add.
 
 An exponent of zero reads (2^16, 0), which returns the sample unchanged, so
 no bypass is needed.

@@ -29,6 +29,10 @@ module hrs_fft_twiddle_mult #(
   localparam int FRACTION = 16;
   localparam int W_PROD = WIDTH + W_TRIG;
   localparam int W_ACC = W_PROD + 1;
+  localparam int TRIG_SPLIT = 9;
+  localparam int W_HI = WIDTH + W_TRIG - TRIG_SPLIT;
+  localparam int W_LO = WIDTH + TRIG_SPLIT + 1;
+  localparam logic signed [W_ACC-1:0] ROUND_HALF = W_ACC'(1) <<< (FRACTION - 1);
   localparam int EXP_W = SPAN_LOG2 + 2;
   // Table step per unit of exponent, N_MAX / (4 * SPAN); negative only for
   // the leading radix-2 stage, whose exponent is always even.
@@ -38,19 +42,23 @@ module hrs_fft_twiddle_mult #(
   localparam int IDX_I = 0;
   localparam int IDX_Q = 1;
 
-  logic        [    POS_W-1:0]                 pos_count_q;
-  logic        [    POS_W-1:0]                 pos_now;
-  logic        [SPAN_LOG2-1:0]                 offset;
-  logic        [    EXP_W-1:0]                 exponent;
-  logic        [  LOG2_NMAX:0]                 exponent_wide;
-  logic        [LOG2_NMAX-1:0]                 index_s1;
-  logic signed [   W_TRIG-1:0]                 cos_s3;
-  logic signed [   W_TRIG-1:0]                 sin_s3;
+  logic        [            POS_W-1:0]                 pos_count_q;
+  logic        [            POS_W-1:0]                 pos_now;
+  logic        [        SPAN_LOG2-1:0]                 offset;
+  logic        [            EXP_W-1:0]                 exponent;
+  logic        [          LOG2_NMAX:0]                 exponent_wide;
+  logic        [        LOG2_NMAX-1:0]                 index_s1;
+  logic signed [           W_TRIG-1:0]                 cos_s3;
+  logic signed [           W_TRIG-1:0]                 sin_s3;
+  logic signed [W_TRIG-TRIG_SPLIT-1:0]                 cos_hi;
+  logic signed [W_TRIG-TRIG_SPLIT-1:0]                 sin_hi;
+  logic signed [         TRIG_SPLIT:0]                 cos_lo;
+  logic signed [         TRIG_SPLIT:0]                 sin_lo;
 
-  logic        [  N_LANES-1:0][1:0][WIDTH-1:0] data_s1;
-  logic        [  N_LANES-1:0][1:0][WIDTH-1:0] data_s2;
-  logic        [  N_LANES-1:0][1:0][WIDTH-1:0] data_s3;
-  logic        [  N_LANES-1:0][1:0]            lane_overflow;
+  logic        [          N_LANES-1:0][1:0][WIDTH-1:0] data_s1;
+  logic        [          N_LANES-1:0][1:0][WIDTH-1:0] data_s2;
+  logic        [          N_LANES-1:0][1:0][WIDTH-1:0] data_s3;
+  logic        [          N_LANES-1:0][1:0]            lane_overflow;
 
   // ==========================================================================
   // Position and table index
@@ -105,47 +113,73 @@ module hrs_fft_twiddle_mult #(
   // Complex product, rot_neg forward and rot_pos inverse
   // ==========================================================================
 
+  // The table value splits into a signed upper half and an unsigned lower
+  // half, so stage 4 holds eight narrow products and stage 5 adds them with
+  // the rounding constant in one carry chain. A full product in one stage
+  // misses the clock at the widest stage.
+  assign cos_hi = cos_s3[W_TRIG-1:TRIG_SPLIT];
+  assign sin_hi = sin_s3[W_TRIG-1:TRIG_SPLIT];
+  assign cos_lo = signed'({1'b0, cos_s3[TRIG_SPLIT-1:0]});
+  assign sin_lo = signed'({1'b0, sin_s3[TRIG_SPLIT-1:0]});
+
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
-    logic signed [ WIDTH-1:0] x_i;
-    logic signed [ WIDTH-1:0] x_q;
-    logic signed [W_PROD-1:0] i_cos_s4;
-    logic signed [W_PROD-1:0] q_sin_s4;
-    logic signed [W_PROD-1:0] q_cos_s4;
-    logic signed [W_PROD-1:0] i_sin_s4;
-    logic signed [ W_ACC-1:0] y_i_s5;
-    logic signed [ W_ACC-1:0] y_q_s5;
-    logic signed [ W_ACC-1:0] round_i;
-    logic signed [ W_ACC-1:0] round_q;
+    logic signed [WIDTH-1:0] x_i;
+    logic signed [WIDTH-1:0] x_q;
+    logic signed [ W_HI-1:0] i_cos_hi_s4;
+    logic signed [ W_HI-1:0] q_sin_hi_s4;
+    logic signed [ W_HI-1:0] q_cos_hi_s4;
+    logic signed [ W_HI-1:0] i_sin_hi_s4;
+    logic signed [ W_LO-1:0] i_cos_lo_s4;
+    logic signed [ W_LO-1:0] q_sin_lo_s4;
+    logic signed [ W_LO-1:0] q_cos_lo_s4;
+    logic signed [ W_LO-1:0] i_sin_lo_s4;
+    logic signed [W_ACC-1:0] i_cos;
+    logic signed [W_ACC-1:0] q_sin;
+    logic signed [W_ACC-1:0] q_cos;
+    logic signed [W_ACC-1:0] i_sin;
+    logic signed [W_ACC-1:0] round_i_s5;
+    logic signed [W_ACC-1:0] round_q_s5;
+    logic signed [W_ACC-1:0] round_i;
+    logic signed [W_ACC-1:0] round_q;
 
     assign x_i = data_s3[lane][IDX_I];
     assign x_q = data_s3[lane][IDX_Q];
 
-    // Products
+    // Partial products
     always_ff @(posedge clk) begin
       if (be_en) begin
-        i_cos_s4 <= x_i * cos_s3;
-        q_sin_s4 <= x_q * sin_s3;
-        q_cos_s4 <= x_q * cos_s3;
-        i_sin_s4 <= x_i * sin_s3;
+        i_cos_hi_s4 <= x_i * cos_hi;
+        q_sin_hi_s4 <= x_q * sin_hi;
+        q_cos_hi_s4 <= x_q * cos_hi;
+        i_sin_hi_s4 <= x_i * sin_hi;
+        i_cos_lo_s4 <= x_i * cos_lo;
+        q_sin_lo_s4 <= x_q * sin_lo;
+        q_cos_lo_s4 <= x_q * cos_lo;
+        i_sin_lo_s4 <= x_i * sin_lo;
       end
     end
 
-    // Sums
+    assign i_cos = (W_ACC'(i_cos_hi_s4) <<< TRIG_SPLIT) + W_ACC'(i_cos_lo_s4);
+    assign q_sin = (W_ACC'(q_sin_hi_s4) <<< TRIG_SPLIT) + W_ACC'(q_sin_lo_s4);
+    assign q_cos = (W_ACC'(q_cos_hi_s4) <<< TRIG_SPLIT) + W_ACC'(q_cos_lo_s4);
+    assign i_sin = (W_ACC'(i_sin_hi_s4) <<< TRIG_SPLIT) + W_ACC'(i_sin_lo_s4);
+
+    // Sums with the rounding constant, round half up
     always_ff @(posedge clk) begin
       if (be_en) begin
         if (INVERSE) begin
-          y_i_s5 <= W_ACC'(i_cos_s4) - W_ACC'(q_sin_s4);
-          y_q_s5 <= W_ACC'(q_cos_s4) + W_ACC'(i_sin_s4);
+          round_i_s5 <= i_cos - q_sin + ROUND_HALF;
+          round_q_s5 <= q_cos + i_sin + ROUND_HALF;
         end else begin
-          y_i_s5 <= W_ACC'(i_cos_s4) + W_ACC'(q_sin_s4);
-          y_q_s5 <= W_ACC'(q_cos_s4) - W_ACC'(i_sin_s4);
+          round_i_s5 <= i_cos + q_sin + ROUND_HALF;
+          round_q_s5 <= q_cos - i_sin + ROUND_HALF;
         end
       end
     end
 
-    // Round half up and drop the fraction
-    assign round_i = (y_i_s5 + signed'(W_ACC'(1 << (FRACTION - 1)))) >>> FRACTION;
-    assign round_q = (y_q_s5 + signed'(W_ACC'(1 << (FRACTION - 1)))) >>> FRACTION;
+    // Drop the fraction
+    assign round_i = round_i_s5 >>> FRACTION;
+    assign round_q = round_q_s5 >>> FRACTION;
 
     always_ff @(posedge clk) begin
       if (be_en) begin
