@@ -1,0 +1,54 @@
+# ----------------------------------------------------------------------------
+# hrs_unit.sdc : timing constraints of one unit run on its own
+# ----------------------------------------------------------------------------
+
+# Times are in ps, the time unit of the ASAP7 cell libraries. The clock is the
+# one of hrs_top.
+
+# ============================================================================
+# Clock
+# ============================================================================
+
+set clock_period 3125
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Jitter and clock-tree skew, as in the constraints of the top
+set_clock_uncertainty -setup 150 [get_clocks clk]
+set_clock_uncertainty -hold 30 [get_clocks clk]
+
+# ============================================================================
+# Port budget
+# ============================================================================
+
+# Inside the top a unit port meets a neighbouring unit, which may add logic
+# of its own to the path. Each side gets a quarter of the period (max), so
+# that a path through two units still fits one cycle, and at least the
+# clock-to-output of one flip-flop (min).
+set port_max [expr {0.25 * $clock_period}]
+set port_min 40
+
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+
+set_input_delay -max $port_max -clock clk $data_inputs
+set_input_delay -min $port_min -clock clk $data_inputs
+set_output_delay -max $port_max -clock clk [all_outputs]
+set_output_delay -min $port_min -clock clk [all_outputs]
+
+# ============================================================================
+# Reset
+# ============================================================================
+
+# In the top rst_n of a unit is the output of the reset synchronizer. It only
+# reaches asynchronous clear pins, whose recovery is timed after the reset
+# tree is built in layout, so no data path from it is timed here.
+set_input_delay -max $port_max -clock clk [get_ports rst_n]
+set_input_delay -min $port_min -clock clk [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
+
+# ============================================================================
+# Drive and load
+# ============================================================================
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
