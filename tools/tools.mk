@@ -68,11 +68,45 @@ elab_check = $(GATESYN) lint --top $(1) --rules chip --no-latches \
     $(addprefix -G,$(2)) $(addprefix --blackbox ,$(3)) -f $(4)
 
 # ============================================================================
+# Synthesis
+# ============================================================================
+
+# ASAP7 slow corner (SS, 0.63 V, 100 C). Only the regular-Vt cells are read:
+# they are the platform's primary Vt, whose cell LEF layout reads, and the
+# low-Vt sets would leak more for a clock that the RTL is pipelined to meet
+# without them. The macros come last, since the first library sets the units.
+SYNTH_PLATFORM  ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR   ?= $(SYNTH_PLATFORM)/lib/NLDM
+SYNTH_CELL_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+    AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+    OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+    SEQ_RVT_SS_nldm_220123.lib)
+SYNTH_MACRO_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
+
+# The platform's own list: the weakest drive strengths, scan flip-flops and
+# clock gates
+SYNTH_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_THREADS   ?= $(JOBS)
+SYNTH_EFFORT    ?= medium
+
+# $(1) top, $(2) parameters as NAME=VALUE, $(3) constraints, $(4) file list,
+# $(5) result folder
+synth_cmd = $(TOOLS_DIR)/synth.sh $(5) $(GATESYN) $(TOOLS_DIR)/synth.tcl \
+    top=$(1) sdc=$(3) files=$(4) out=$(5) \
+    params=$(subst $(synth_space),$(synth_comma),$(strip $(2))) \
+    "libs=$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+    "dont_use=$(SYNTH_DONT_USE)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT)
+
+synth_empty :=
+synth_space := $(synth_empty) $(synth_empty)
+synth_comma := ,
+
+# ============================================================================
 # Not yet wired
 # ============================================================================
 
-# Synthesis, place and route and equivalence have no flow in the project yet.
-# Their targets stop with an error until one is written.
-synth_cmd =
+# Place and route and equivalence have no flow in the project yet. Their
+# targets stop with an error until one is written.
 pnr_cmd =
 equiv_cmd =

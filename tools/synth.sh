@@ -1,0 +1,133 @@
+#!/usr/bin/env bash
+# ----------------------------------------------------------------------------
+# synth.sh : run one synthesis, check its reports, print a summary
+# ----------------------------------------------------------------------------
+#
+# Usage: synth.sh OUT_DIR COMMAND...
+# The command is gatesyn with tools/synth.tcl, which writes its reports into
+# OUT_DIR. Fails on a tool error, a failed SDC line, registers without a
+# clock, a missing report or report line, and a clock that the estimate of
+# the layout misses.
+
+set -uo pipefail
+
+out_dir=$1
+shift
+
+fail() {
+  echo "synth: $*" >&2
+  echo "synth: FAILED, log in $out_dir/synth.log" >&2
+  exit 1
+}
+
+# ============================================================================
+# Inputs
+# ============================================================================
+
+command -v "$1" > /dev/null || fail "$1 is not on PATH"
+
+for word in "$@"; do
+  if [[ $word == libs=* ]]; then
+    for lib in ${word#libs=}; do
+      [[ -f $lib ]] || fail "library not found: $lib"
+    done
+  fi
+done
+
+# ============================================================================
+# Run
+# ============================================================================
+
+rm -rf "$out_dir"
+mkdir -p "$out_dir"
+log=$out_dir/synth.log
+
+start=$(date +%s)
+"$@" > "$log" 2>&1
+status=$?
+seconds=$(($(date +%s) - start))
+
+[[ $status -eq 0 ]] || {
+  grep -E '^(ERROR|Error|Warning)' "$log" | head -20 >&2
+  fail "gatesyn exited with $status"
+}
+
+# ============================================================================
+# Log checks
+# ============================================================================
+
+# A constraint line that the tool could not apply is only a warning there
+if grep -q 'SDC-002' "$log"; then
+  grep 'SDC-002' "$log" | head -10 >&2
+  fail "a constraint was not applied"
+fi
+if grep -q 'SDC-003' "$log"; then
+  grep 'SDC-003' "$log" | head -5 >&2
+  fail "registers without a clock"
+fi
+estimate=$(grep -m1 'FLOW-040' "$log") || fail "no result note (FLOW-040) in the log"
+
+# ============================================================================
+# Report checks
+# ============================================================================
+
+for report in results paths ends cells estimate memories; do
+  [[ -s $out_dir/$report.rpt ]] || fail "report $report.rpt is missing or empty"
+done
+[[ -s $out_dir/netlist.v ]] || fail "netlist.v is missing or empty"
+
+field() {
+  local value
+  value=$(sed -n -E "s/^$1 +([^ ]+)\$/\\1/p" "$out_dir/results.rpt" | head -1)
+  [[ -n $value ]] || fail "results.rpt has no line '$1'"
+  echo "$value"
+}
+
+cells=$(field cells)
+registers=$(field registers)
+area=$(field area)
+worst=$(field 'worst slack')
+total=$(field 'total negative slack')
+
+[[ $worst =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "worst slack is '$worst', no timed path"
+
+endpoint=$(sed -n -E 's/^Endpoint ([^,]+), slack .*/\1/p' "$out_dir/paths.rpt" | head -1)
+startpoint=$(sed -n -E 's/^Startpoint ([^,]+),.*/\1/p' "$out_dir/paths.rpt" | head -1)
+[[ -n $endpoint && -n $startpoint ]] || fail "paths.rpt has no start or end point"
+
+failing=$(awk '/^Endpoint .*slack -/ { n++ } END { print n + 0 }' "$out_dir/ends.rpt")
+
+# The result note times the netlist with the estimate of the layout that the
+# tool closes against: wires of a rough placement and the clock tree. The
+# reports above take an ideal clock and wires by fan-out, and read lower on
+# paths that the tool has sized down to the clock.
+if [[ $estimate =~ met\ with\ ([0-9]+)\ ps ]]; then
+  estimate_slack=${BASH_REMATCH[1]}
+elif [[ $estimate =~ missed\ by\ ([0-9]+)\ ps ]]; then
+  estimate_slack=-${BASH_REMATCH[1]}
+else
+  fail "no slack in the result note: $estimate"
+fi
+latest=$(sed -n -E 's/.*FLOW-046\] the latest path runs from ([^ ]+) to ([^;]+);.*/\1 -> \2/p' "$log" | head -1)
+[[ -n $latest ]] || fail "no latest path (FLOW-046) in the log"
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+printf '%-26s %s\n' \
+  "slack, estimate (ps)" "$estimate_slack" \
+  "latest path, estimate" "$latest" \
+  "slack, ideal clock (ps)" "$worst" \
+  "total neg., ideal (ps)" "$total" \
+  "failing ends, ideal" "$failing (of the 200 worst)" \
+  "worst path, ideal" "$startpoint -> $endpoint" \
+  "cells" "$cells" \
+  "registers" "$registers" \
+  "area (um2)" "$area" \
+  "run time (s)" "$seconds" | tee "$out_dir/summary.txt"
+
+if grep -q 'FLOW-042' "$log" || [[ $estimate_slack -lt 0 ]]; then
+  fail "the clock is missed by ${estimate_slack#-} ps"
+fi
+echo "synth: passed, results in $out_dir"

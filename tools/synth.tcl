@@ -1,0 +1,100 @@
+# ----------------------------------------------------------------------------
+# synth.tcl : gatesyn script for one top or one unit
+# ----------------------------------------------------------------------------
+
+# Words are NAME=VALUE: top, sdc, files (a file list), out (the result
+# folder), libs (Liberty files, standard cells first and macros last),
+# dont_use (cell patterns), params (NAME=VALUE pairs, parted by commas),
+# reset (the reset input), threads and effort.
+
+# ============================================================================
+# Arguments
+# ============================================================================
+
+set options [dict create params "" dont_use "" reset rst_n threads 1 \
+  effort medium]
+foreach word $argv {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
+    puts stderr "synth.tcl: word not of the form NAME=VALUE: $word"
+    exit 2
+  }
+  dict set options $name $value
+}
+foreach name {top sdc files out libs} {
+  if {![dict exists $options $name] || [dict get $options $name] eq ""} {
+    puts stderr "synth.tcl: $name is not given"
+    exit 2
+  }
+}
+
+set top [dict get $options top]
+set out [dict get $options out]
+
+# ============================================================================
+# Sources from the file list
+# ============================================================================
+
+proc read_file_list {path} {
+  set channel [open $path r]
+  set files {}
+  foreach line [split [read $channel] "\n"] {
+    regsub {//.*$} $line "" line
+    set line [string trim $line]
+    if {$line ne ""} {
+      lappend files $line
+    }
+  }
+  close $channel
+  return $files
+}
+
+# ============================================================================
+# Libraries and design
+# ============================================================================
+
+set_thread_count [dict get $options threads]
+
+foreach lib [dict get $options libs] {
+  read_liberty $lib
+}
+foreach pattern [dict get $options dont_use] {
+  set_dont_use [get_lib_cells $pattern]
+}
+
+set rtl_options [list -top $top -define SYNTHESIS]
+foreach param [split [dict get $options params] ","] {
+  if {$param ne ""} {
+    lappend rtl_options -parameter $param
+  }
+}
+read_rtl {*}$rtl_options {*}[read_file_list [dict get $options files]]
+
+set_design_rules -same_polarity
+set_reset_inputs [dict get $options reset]
+
+# ============================================================================
+# Constraints
+# ============================================================================
+
+read_sdc [dict get $options sdc]
+
+# A run without exactly one clock, or with registers that it does not
+# reach, has no timing worth reporting.
+if {[llength [all_clocks]] != 1} {
+  puts stderr "synth.tcl: expected one clock, found [llength [all_clocks]]"
+  exit 1
+}
+
+# ============================================================================
+# Build and reports
+# ============================================================================
+
+synthesize -effort [dict get $options effort]
+
+report_results > $out/results.rpt
+report_estimate > $out/estimate.rpt
+report_checks -path_count 5 > $out/paths.rpt
+report_checks -path_count 200 -format end > $out/ends.rpt
+report_cell_usage > $out/cells.rpt
+report_memories > $out/memories.rpt
+write_netlist $out/netlist.v
