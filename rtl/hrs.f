@@ -53,12 +53,21 @@ rtl/hrs_chirp_records.sv
 rtl/hrs_chirp_timing.sv
 rtl/hrs_chirp_buffer.sv
 
-// Interference mitigation and reference extraction
+// Interference mitigation and reference extraction (the extractor is not
+// yet in hrs_top)
 rtl/hrs_mit_detect.sv
 rtl/hrs_mit_repair.sv
 rtl/hrs_mitigate.sv
 rtl/hrs_cordic_vec.sv
 rtl/hrs_ref_extract.sv
+
+// Polynomial estimator, not yet in hrs_top
+rtl/hrs_est_mult.sv
+rtl/hrs_est_tables.sv
+rtl/hrs_est_project.sv
+rtl/hrs_est_decide.sv
+rtl/hrs_est_coef.sv
+rtl/hrs_estimator.sv
 
 // Rotation, deskew, window, bin selection
 rtl/hrs_sincos.sv

@@ -1,0 +1,394 @@
+.. ----------------------------------------------------------------------------
+.. estimator.rst : polynomial estimator design and arithmetic
+.. ----------------------------------------------------------------------------
+
+================================
+Harar-RSP Polynomial Estimator
+================================
+
+1 Design
+========
+
+The estimator (``hrs_estimator``) fits a polynomial of order K (1 to 7) to
+the residual phase r(n) of every chirp's reference and turns the applied fit
+into the phase coefficients E of that chirp. The residuals come from the
+reference extractor (Harar-RSP Reference Extractor) at up to one a clock.
+Each residual is projected onto the host-loaded basis p_0 to p_7 as it
+arrives, with eight multiply-accumulates and one square a clock, into one of
+two accumulator buffers. When a chirp's reference is complete its buffer is
+closed and the next chirp's reference fills the other buffer, from the same
+cycle on if need be.
+
+A sequencer then decides the closed chirp in a bounded number of cycles. It
+reads the accumulators, forms the coefficients c_0 to c_7 and the residual
+energy, compares the fit with the profile's tracking filter, accepts or
+rejects it, updates the profile and computes E with one shared multiplier.
+The fit status and E go to the chirp buffer through its estimator port. A
+dropped chirp has no chirp-buffer bank, so nothing is sent for it, but its
+decision updates the profile, the counters and the error log like any other.
+The estimator never waits for the back end.
+
+The units of the estimator are listed below.
+
+=====================  ======================================================
+module                 job
+=====================  ======================================================
+hrs_estimator          chirp queues, basis banks in use, error records
+hrs_est_tables         basis and matrix RAMs, host port, row staging
+hrs_est_project        basis read, products, double-buffered accumulators
+hrs_est_decide         coefficients, residual, gate, decision, profile state
+hrs_est_coef           PHASE_SCALE and matrix products, E
+hrs_est_mult           two-stage signed multiplier
+=====================  ======================================================
+
+1.1 Ports
+---------
+
+The ports of ``hrs_estimator`` are listed below. The parameter LOG2_NMAX is
+that of the build.
+
+=======================  =====  =========  ===================================
+port                     dir    width      description
+=======================  =====  =========  ===================================
+clk                      in     1          clock
+rst_n                    in     1          asynchronous reset, active low
+timing_est_open          in     1          chirp opened, one cycle
+timing_est_open_dropped  in     1          the chirp has no chirp-buffer bank
+timing_est_open_bank     in     1          chirp-buffer bank of the chirp
+timing_est_open_rec      in     record     chirp record (hrs_chirp_rec_t)
+timing_est_open_profile  in     record     profile at open (hrs_profile_t)
+timing_est_open_seed     in     9 x 48     profile's seed E at open
+timing_est_close         in     1          chirp closed, one cycle
+timing_est_close_flags   in     record     flags at close (hrs_chirp_flags_t)
+ref_est_valid            in     1          residual valid
+ref_est_index            in     11         sample index n
+ref_est_residual         in     32         r(n), signed, 2^-24 turns
+ref_est_implausible      in     1          not used, see 2.2
+ref_est_done             in     1          reference complete, one cycle
+ref_est_jumps            in     16         implausible samples of the chirp
+regs_est_profile_reset   in     4          profile fit resets, one cycle
+regs_basis_en            in     1          host table access
+regs_basis_we            in     1          host write
+regs_basis_matrix        in     1          matrix (1) or basis (0) table
+regs_basis_bank          in     1          table bank
+regs_basis_addr          in     L+3        word index, L = LOG2_NMAX
+regs_basis_wdata         in     18         write value
+est_regs_basis_rdata     out    18         read value, one cycle after
+est_regs_basis_busy      out    2          basis banks in use here
+est_regs_err_valid       out    1          error record valid
+est_regs_err             out    record     error record (hrs_err_rec_t)
+regs_est_err_ready       in     1          record taken
+est_regs_fit_reject      out    1          rejected fit, one cycle
+est_regs_irq_stale       out    1          a profile became stale, one cycle
+est_cbuf_fit_valid       out    1          fit of a chirp with a bank
+est_cbuf_fit_bank        out    1          its chirp-buffer bank
+est_cbuf_fit             out    record     fit status (hrs_fit_status_t)
+est_cbuf_coef            out    9 x 48     coefficients E
+=======================  =====  =========  ===================================
+
+1.2 Chirp events
+----------------
+
+Chirp timing gives the estimator every chirp, dropped ones included, on the
+outputs listed below. They are additions to ``hrs_chirp_timing`` and change
+nothing else in it.
+
+=========================  ===================================================
+output                     value
+=========================  ===================================================
+timing_est_open            one cycle after the open, when the chirp's active
+                           registers have settled (as ``timing_cbuf_open``,
+                           but also for a dropped chirp)
+timing_est_open_dropped    the chirp was dropped at open
+timing_est_open_bank       its chirp-buffer bank
+timing_est_open_rec        its record
+timing_est_open_profile    its profile's active registers
+timing_est_open_seed       its profile's active seed coefficients
+timing_est_close           one cycle after the close, for every chirp
+timing_est_close_flags     the chirp's final flags
+=========================  ===================================================
+
+The extractor must see the same chirps: ``ref_in_open`` and ``ref_in_close``
+are the open and close delayed with the reference beats, so every chirp
+gives exactly one ``ref_est_done``. The estimator queues up to four open
+records and four close flag sets and pairs them in order with the
+reference-complete events.
+
+A residual in the cycle of ``ref_est_done`` belongs to the closing chirp,
+unless its index is 0, in which case it is the next chirp's first sample.
+Chirp timing never stores a closing chirp's beat in its close cycle, so the
+rule only matters for a chirp whose reference starts in that cycle.
+
+2 Arithmetic
+============
+
+The operators rnd, sat and ``>>>`` are those of the Harar-RSP Numeric
+Format, section on conventions. sat is symmetric. All values are
+two's-complement integers and the model must produce the same bits.
+
+2.1 Formats
+-----------
+
+The formats are listed below. "Per basis unit" means a coefficient of a
+basis vector of unit norm.
+
+================  =======  ===================================================
+value             bits     unit or binary point
+================  =======  ===================================================
+p_k(n)            18 s     basis value, 1.0 = 2^17, |p| <= 2^17 - 1
+r(n)              32 s     2^-24 turns
+v(n)              24 s     rnd(r, 8) saturated, 2^-16 turns
+A_k               64 s     sum of r(n) p_k(n), 2^-41 turns per basis unit
+A_E               64 u     sum of v(n)^2, 2^-32 turns^2
+c_k               32 s     2^-16 turns per basis unit
+residual          32 u     2^-32 turns^2
+x_k               48 s     tracking filter, 2^-32 turns per basis unit
+g_k               32 s     last good coefficient, as c_k
+distance          32 u     2^-16 turns per basis unit
+PHASE_SCALE       32 s     1.0 = 2^16
+s_k               32 s     scaled coefficient, 2^-16 turns per basis unit
+M_jk              18 s     matrix entry, binary point SH_j
+SH_j              6 s      row shift, -32 to 31
+E_j               48 s     binary point F_j of the phase synthesizer
+================  =======  ===================================================
+
+A_k has no overflow: |r| <= 2^31, |p| < 2^17 and S <= 2,048 bound it by
+2^59, and A_E by 2,048 x 2^46 = 2^57. Each accumulator is kept as a 32-bit
+low half with its carry and a 32-bit high half that adds the carry one
+sample later, so no add is wider than 33 bits. A read adds the pending carry.
+
+2.2 Projection
+--------------
+
+For every residual of a chirp, with v = sat(rnd(r, 8), 24)::
+
+    A_k = A_k + r * p_k(n)      k = 0..7, p from the chirp's basis bank
+    A_E = A_E + v * v
+
+The accumulators of a buffer start at zero. Implausible samples enter the
+sums with the residual that the extractor gave them (the coasted
+prediction), and the jump limit rejects a chirp with too many of them.
+
+2.3 Coefficients and residual
+-----------------------------
+
+At the decision, for k = 0..7 and K the chirp's order::
+
+    c_k      = sat(rnd(A_k, 25), 32)
+    Q        = c_0^2 + c_1^2 + ... + c_K^2
+    residual = A_E - Q, clamped to 0 .. 2^32 - 1
+
+c_0 is used for the residual only.
+
+2.4 Gate distance
+-----------------
+
+The distance of the fit from the tracking filter is the largest
+difference, in c units, over k = 1..K::
+
+    d_k      = c_k * 2^16 - x_k                       (49 bits)
+    m_k      = d_k if d_k >= 0, else -d_k - 1
+    distance = max(m_1 .. m_K) >>> 16
+
+The gate is active when the profile has an accepted fit and is not stale.
+
+2.5 Decision
+------------
+
+The rejection causes are the bits of ``hrs_reject_e``, set as listed below.
+Flags are the chirp's flags at close.
+
+============  ===============================================================
+cause         set when
+============  ===============================================================
+SHORT         SHORT of stream 0
+LONG          LONG of stream 0
+CLIP          REF_CLIP
+MISALIGNED    MISALIGNED
+JUMPS         implausible samples > jump limit
+RESIDUAL      residual > residual limit
+GATE          the gate is active and distance > gate limit
+============  ===============================================================
+
+The fit is accepted when no cause is set. With h the profile's hold count,
+H the hold limit, F whether the profile has an accepted fit and T whether it
+is stale, all after the tag check of 2.6::
+
+    accepted:  h = 0,                    decision ACCEPTED
+    rejected:  h = min(h + 1, 65535)
+               T' = F and (T or h >= H)
+               decision SEED if not F, else STALE if T', else HELD
+
+A profile becomes stale when T' is set and T was not. That raises
+``est_regs_irq_stale`` and logs STALE. Every rejection pulses
+``est_regs_fit_reject`` and logs FIT_REJECT. The status sent is the
+decision, the causes, the residual, the new h and the implausible count.
+
+2.6 Profile state
+-----------------
+
+Each profile keeps F, T, h, a tag (S, K, basis bank), x_1..x_7 and
+g_1..g_7, all zero after reset. Before a decision the profile is cleared
+(F, T and h to zero) when the chirp's S, K or basis bank differs from the
+tag or when a host reset of the profile is pending. The tag then takes the
+chirp's values. A host reset is held until the next decision of its profile.
+
+After the decision, F = F or accepted, T = T' and the new h are stored. An
+accepted fit also updates, for k = 1..K::
+
+    x_k = c_k * 2^16                                  if the gate was not active
+    x_k = x_k + (d_k >>> track_shift), modulo 2^48    otherwise
+    g_k = c_k
+
+A rejected fit leaves x and g unchanged.
+
+2.7 Phase coefficients E
+------------------------
+
+A chirp decided SEED takes its profile's seed coefficients as captured at
+open. Every other chirp with a chirp-buffer bank applies a_k = g_k (the
+accepted fit itself, or the last good one), for k = 1..K::
+
+    s_k = sat(rnd(a_k * PHASE_SCALE, 16), 32)
+    t_j = M_j1 s_1 + ... + M_jK s_K                  j = 0..K+1
+    E_j = sat(rnd(t_j, SH_j), 48)                     j = 0..K+1
+    E_j = 0                                           j = K+2..8
+
+M and SH_j are those of the chirp's basis bank. A negative SH_j is a left
+shift. The host computes M so that E holds the forward differences of the
+phase error e(n) scaled as the phase synthesizer expects (Harar-RSP Numeric
+Format, phase synthesizer). With e(n) = PHASE_SCALE x the sum of r(m) over
+m < n, entry M_jk is 2^(F_j - 16) N^j times the j-th forward difference at
+n = 0 of the running sum of p_k, times 2^SH_j and rounded. Nothing is
+inverted or divided on chip.
+
+3 Timing
+========
+
+The latencies are listed below. The decision time is checked by an
+assertion in ``hrs_estimator_checker``.
+
+==========================================  ==================================
+path                                        cycles
+==========================================  ==================================
+residual to its accumulation                4
+reference complete to buffer closed         4
+decision, closed buffer to fit output       at most 28 + 2K + (K+2)(K+1),
+                                            114 for K = 7, below 256
+==========================================  ==================================
+
+The decision time for K = 7 was measured in ``est_orders`` (114 cycles). A
+buffer is freed 10 cycles after its decision starts, when its accumulators
+have been read. The decision of a chirp can wait for the one before it, so
+two consecutive chirps' references (reference-complete to
+reference-complete) must together take longer than the decision time plus 10
+cycles, 124 cycles for K = 7. A shorter pair makes a third reference start in
+a buffer that is still closed. The checker flags that case, and it cannot
+occur with S of 8 or more at 25 Msps.
+
+The basis banks in use (``est_regs_basis_busy``) count the chirps of each
+bank from ``timing_est_open`` to the end of their decision. The register
+file refuses host table accesses to a bank in use here or in the chirp
+buffer, so the estimator and the host never meet on a table port.
+
+4 Registers
+===========
+
+The text below is proposed as the replacement of the CTRL, BASIS_ADDR
+and BASIS_DATA rows of the register map (Harar-RSP Interface Datasheet,
+register map), of the sentence after the map on BASIS_ADDR and BASIS_DATA,
+and of the PROF_SCALE row of the profile table, and as a new paragraph of
+its section on tables. L is LOG2_NMAX.
+
+=======  ===============  ====  ==========  ===================================
+offset   name             type  reset       fields
+=======  ===============  ====  ==========  ===================================
+0x008    CTRL             RW    0x0         0 ENABLE, 11:8 RESET_FIT (write
+                                            one, reads zero)
+0x078    BASIS_ADDR       RW    0x0         L+2:0 index, 16 bank, 20 MATRIX
+0x07C    BASIS_DATA       RW    0x0         17:0 table value, signed
+=======  ===============  ====  ==========  ===================================
+
+The profile row is listed below.
+
+======  ==============  ==========  ==========================================
+offset  name            reset       fields
+======  ==============  ==========  ==========================================
+0x28    PROF_SCALE      0x0         PHASE_SCALE, signed, 1.0 = 2^16
+======  ==============  ==========  ==========================================
+
+A write of one to CTRL.RESET_FIT bit 8 + p returns profile p to having no
+accepted fit. It takes effect at the profile's next decision, and ENABLE
+takes the written bit 0 as usual.
+
+The basis table has two banks of 2^LOG2_NMAX samples with eight values each,
+p_0(n) to p_7(n), with 1.0 = 2^17. The matrix table has two banks of 72
+words: word 8j holds SH_j in bits 5:0 (signed) and word 8j + k holds M_jk
+(k = 1 to 7), for j = 0 to 8. BASIS_ADDR selects the table (MATRIX), the
+bank and the first word. The basis word index is 8n + k for value p_k(n).
+Each access of BASIS_DATA reads or writes that word and then increments
+the index, which wraps within its field. A basis sample is written when its
+row 7 is written, with the rows 0 to 6 written before it, so the host writes
+all eight rows of every sample in order. An access of BASIS_DATA to a bank
+in use (STATUS bits 5:4) is refused, as is a matrix access at index 72 or
+above, and the index does not advance. Reads that are carried out take one
+wait state. A bank is in use while a chirp that names it is open, waits for
+its fit or in the chirp buffer, or is in the back end.
+
+5 Verification
+==============
+
+The testbench ``dv/unit/est/tb_est.sv`` drives the estimator from a
+cycle-by-cycle stimulus file and compares every fit status, every E, every
+error record and the counts of rejections, stale events and fits bit for bit
+with the model ``dv/unit/est/est_ref.py``, which was written from this
+document. The host tables are loaded through the host port with bases from
+a NumPy QR of the powers of n over S samples, quantized, and some words are
+read back. The record port is stalled at random. The tests are declared in
+``dv/unit/est/est.mk`` and listed below. Each generator also checks the
+scenario's expected decisions, so a model change that loses a case fails
+the pre-step.
+
+=====================  ======================================================
+test                   stimulus
+=====================  ======================================================
+est_orders             orders 1 to 7, peaks of 2 and 1.5 rad, S of 1,024 and
+                       2,048 in the two banks; the model's c must lie within
+                       2e-4 of the injected coefficients (relative to their
+                       norm)
+est_causes             SHORT, LONG, CLIP, MISALIGNED, JUMPS above and at the
+                       limit, GATE and RESIDUAL (a phase step), each between
+                       accepted fits
+est_stale              hold count to the limit of 3, STALE and its interrupt,
+                       reseed after stale past a failing gate
+est_tag                change of K, of S and bank, the reset bit of the
+                       profile and of another profile
+est_corrupt            four saturated, clipped chirps and one with phase
+                       jumps, then a clean fit within the gate of the first
+est_dropped            dropped chirps that accept and reject, and a later fit
+                       that passes the gate only from the dropped fit
+est_back_to_back       six chirps whose references follow each other with
+                       no idle cycle, sample 0 in the end cycle
+=====================  ======================================================
+
+The register window is tested in ``ctrl_regs`` and ``ctrl_regs_small``
+(auto-increment, wrap, wait state, refusal for a bank in use in the chirp
+buffer or the estimator, matrix index limit, RESET_FIT and the counter).
+
+6 Limitations
+=============
+
+The basis values are 18 bits, so the basis is orthonormal only to about
+2^-17 per value. For S = 2,048 the constant basis value 2^17 / sqrt(2048) is
+kept to about 1e-4, which biases c_0 by that fraction and sets the
+residual's floor at about 1e-5 of the reference energy, for example 6 mrad
+rms of noise under a 2 rad polynomial. A residual limit below that floor
+rejects good fits.
+
+The phase coefficients saturate when PHASE_SCALE x r exceeds what E can
+hold (Harar-RSP Numeric Format, phase synthesizer). The host keeps
+PHASE_SCALE within that range.
+
+The pairing of open records, close flags and reference-complete events
+assumes that the extractor sees every chirp's open and close exactly once.
+The timing of section 3 is a limit of the design, checked but not enforced.

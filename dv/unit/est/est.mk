@@ -1,0 +1,27 @@
+# ----------------------------------------------------------------------------
+# est.mk : polynomial estimator unit tests
+# ----------------------------------------------------------------------------
+
+# The estimator is not in hrs_top yet, so its checker is bound here only
+EST_RTL   := rtl/checkers/hrs_estimator_checker.sv
+EST_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f $(EST_RTL) dv/unit/est/tb_est.sv
+EST_CASES := python3 dv/unit/est/est_cases.py
+
+define est_test
+TESTS += est_$(1)
+est_$(1)_TOP     := tb_est
+est_$(1)_FILES   := $(EST_FILES)
+est_$(1)_ARGS    := +seed=$(2) +case=@TEST@
+est_$(1)_PRE     := $(EST_CASES) $(1) --seed $(2) --out @TEST@
+est_$(1)_DUT     := hrs_estimator hrs_est_tables hrs_est_project hrs_est_decide hrs_est_coef \
+                    hrs_est_mult hrs_ram_sp hrs_ram_1r1w hrs_fifo
+est_$(1)_TIMEOUT := 1200
+endef
+
+$(eval $(call est_test,orders,41))
+$(eval $(call est_test,causes,42))
+$(eval $(call est_test,stale,43))
+$(eval $(call est_test,tag,44))
+$(eval $(call est_test,corrupt,45))
+$(eval $(call est_test,dropped,46))
+$(eval $(call est_test,back_to_back,47))

@@ -1,0 +1,435 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# est_cases.py : estimator test scenarios, stimulus and expected fits
+# ----------------------------------------------------------------------------
+
+"""Writes stim.txt, seeds.txt and the expected files of one estimator test."""
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import est_ref  # noqa: E402
+
+NMAX = 2048
+LEAD = 40
+CLOSE_AHEAD = 35
+DRAIN = 400
+TURN = 1 << 24
+
+# ============================================================================
+# Host tables
+# ============================================================================
+
+
+def orthonormal_basis(samples):
+    """Orthonormal polynomial basis of degree 0..7 over S samples (QR)."""
+    x = np.linspace(-1.0, 1.0, samples) if samples > 1 else np.zeros(1)
+    vander = np.vander(x, est_ref.N_BASIS, increasing=True)
+    q, r = np.linalg.qr(vander)
+    q = q * np.sign(np.diag(r))
+    return q
+
+
+def quantize_basis(q):
+    top = est_ref.BASIS_ONE - 1
+    return np.clip(np.rint(q * est_ref.BASIS_ONE), -top, top).astype(np.int64)
+
+
+def matrix_for(q, log2n):
+    """M[j][k] for E = PHASE_SCALE x M c, with a binary point per row."""
+    samples = q.shape[0]
+    n = 1 << log2n
+    rows = []
+    shifts = []
+    for j in range(9):
+        row = [0.0] * 8
+        for k in range(1, 8):
+            cumulative = np.concatenate(([0.0], np.cumsum(q[:, k])))[: j + 1]
+            diff = sum((-1) ** (j - i) * math.comb(j, i) * cumulative[i] for i in range(j + 1))
+            row[k] = diff * (n ** j) * 2.0 ** (est_ref.FD_FRAC[j] - 16)
+        peak = max(abs(v) for v in row)
+        if peak == 0.0 or samples < j:
+            shift = 0
+        else:
+            shift = int(math.floor(math.log2((2 ** 17 - 1) / peak)))
+            shift = max(-32, min(31, shift))
+        rows.append([int(round(v * 2.0 ** shift)) for v in row])
+        shifts.append(shift)
+    return rows, shifts
+
+
+class Schedule:
+    """Cycle-by-cycle stimulus of the estimator ports."""
+
+    COLUMNS = ['open', 'dropped', 'bank', 'profile', 'samples', 'order', 'bbank', 'jlim', 'hlim',
+               'rlim', 'glim', 'shift', 'scale', 'frame', 'chirp', 'close', 'short', 'long',
+               'mis', 'clip', 'valid', 'index', 'residual', 'done', 'jumps', 'reset', 'tw',
+               'tr', 'tmatrix', 'tbank', 'taddr', 'tdata']
+
+    def __init__(self):
+        self.cycles = []
+
+    def at(self, cycle):
+        while len(self.cycles) <= cycle:
+            self.cycles.append({})
+        return self.cycles[cycle]
+
+    def now(self):
+        return len(self.cycles)
+
+    def idle(self, count):
+        self.at(self.now() + count - 1)
+
+    def write(self, path):
+        with open(path, 'w') as f:
+            for c in self.cycles:
+                f.write(' '.join(str(int(c.get(col, 0))) for col in self.COLUMNS) + '\n')
+
+
+# ============================================================================
+# Scenario builder
+# ============================================================================
+
+class Builder:
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.tables = est_ref.Tables(NMAX)
+        self.model = est_ref.Estimator(self.tables)
+        self.schedule = Schedule()
+        self.seeds = [[int(self.rng.integers(-2 ** 40, 2 ** 40)) for _ in range(9)]
+                      for _ in range(4)]
+        self.bases = {}
+        self.chirp_number = 0
+        self.cbuf_bank = 0
+        self.accuracy = []
+
+    # Tables -----------------------------------------------------------------
+
+    def load_bank(self, bank, samples, log2n, readback=8):
+        q = orthonormal_basis(samples)
+        p = quantize_basis(q)
+        rows, shifts = matrix_for(q, log2n)
+        self.bases[bank] = (samples, log2n, q)
+        for n in range(samples):
+            for k in range(8):
+                value = int(p[n][k])
+                self.tables.basis[bank][n][k] = value
+                c = self.schedule.at(self.schedule.now())
+                c.update(tw=1, tmatrix=0, tbank=bank, taddr=8 * n + k, tdata=value & 0x3FFFF)
+        for j in range(9):
+            self.tables.shift[bank][j] = shifts[j]
+            words = [shifts[j] & 0x3F] + rows[j][1:]
+            for w in range(8):
+                if w:
+                    self.tables.matrix[bank][j][w] = rows[j][w]
+                c = self.schedule.at(self.schedule.now())
+                c.update(tw=1, tmatrix=1, tbank=bank, taddr=8 * j + w, tdata=words[w] & 0x3FFFF)
+        for _ in range(readback):
+            if self.rng.integers(2):
+                addr = int(self.rng.integers(0, 8 * samples))
+                value = self.tables.basis[bank][addr >> 3][addr & 7] & 0x3FFFF
+                matrix = 0
+            else:
+                addr = int(self.rng.integers(0, 72))
+                j, w = addr >> 3, addr & 7
+                value = (self.tables.shift[bank][j] & 0x3F) if w == 0 else \
+                    self.tables.matrix[bank][j][w] & 0x3FFFF
+                matrix = 1
+            c = self.schedule.at(self.schedule.now())
+            c.update(tr=1, tmatrix=matrix, tbank=bank, taddr=addr, tdata=value)
+            self.schedule.idle(2)
+        self.schedule.idle(4)
+
+    # Residuals --------------------------------------------------------------
+
+    def polynomial(self, bank, order, amplitude, noise=0.0, coefficients=None):
+        samples, _, q = self.bases[bank]
+        if coefficients is None:
+            coefficients = self.rng.normal(size=order + 1)
+        coefficients = np.asarray(coefficients, dtype=float)
+        shape = q[:, : order + 1] @ coefficients
+        peak = np.max(np.abs(shape))
+        radians = shape * (amplitude / peak) if peak > 0 else shape
+        radians = radians + self.rng.normal(scale=noise, size=samples)
+        return [int(round(v / (2 * math.pi) * TURN)) for v in radians], coefficients
+
+    # Chirps -----------------------------------------------------------------
+
+    def chirps(self, specs, back_to_back=False, period=2):
+        """Play a list of chirp specs in sequence, then let the decisions drain."""
+        sched = self.schedule
+        start = sched.now() + LEAD
+        open_cycle = sched.now()
+        pending = []
+        for i, spec in enumerate(specs):
+            bank_info = self.bases[spec['bbank']]
+            chirp = dict(
+                dropped=spec.get('dropped', 0), bank=self.cbuf_bank, profile=spec['profile'],
+                samples=bank_info[0], order=spec['order'], basis_bank=spec['bbank'],
+                jump_limit=spec.get('jump_limit', 64), hold_limit=spec.get('hold_limit', 16),
+                residual_limit=spec.get('residual_limit', 0xFFFFFFFF),
+                gate_limit=spec.get('gate_limit', 0xFFFFFFFF),
+                track_shift=spec.get('track_shift', 2), phase_scale=spec.get('scale', 655),
+                frame=spec.get('frame', 1), chirp=self.chirp_number,
+                seed=self.seeds[spec['profile']],
+                flags=dict(short=spec.get('short', 0), long=spec.get('long', 0),
+                           misaligned=spec.get('misaligned', 0),
+                           ref_clip=spec.get('ref_clip', 0)))
+            if not chirp['dropped']:
+                self.cbuf_bank ^= 1
+            self.chirp_number += 1
+            residuals = spec['residuals']
+            delivered = spec.get('delivered', len(residuals))
+            samples = [(n, residuals[n]) for n in range(delivered)]
+            # Open
+            c = sched.at(open_cycle)
+            c.update(open=1, dropped=chirp['dropped'], bank=chirp['bank'],
+                     profile=chirp['profile'], samples=chirp['samples'], order=chirp['order'],
+                     bbank=chirp['basis_bank'], jlim=chirp['jump_limit'],
+                     hlim=chirp['hold_limit'], rlim=chirp['residual_limit'],
+                     glim=chirp['gate_limit'], shift=chirp['track_shift'],
+                     scale=chirp['phase_scale'] & 0xFFFFFFFF, frame=chirp['frame'],
+                     chirp=chirp['chirp'])
+            # Samples, one every period cycles
+            step = 1 if back_to_back else period
+            cycle = start
+            for n, r in samples:
+                sched.at(cycle).update(valid=1, index=n, residual=r)
+                cycle += step
+            done = max(cycle, start + 1) if not back_to_back else max(cycle, start + 1)
+            close = max(open_cycle + 1, done - CLOSE_AHEAD)
+            sched.at(close).update(close=1, short=chirp['flags']['short'],
+                                   long=chirp['flags']['long'],
+                                   mis=chirp['flags']['misaligned'],
+                                   clip=chirp['flags']['ref_clip'])
+            sched.at(done).update(done=1, jumps=spec.get('jumps', 0))
+            pending.append((chirp, samples, spec.get('jumps', 0)))
+            open_cycle = close
+            start = done if back_to_back else done + spec.get('gap', 300)
+        # The next segment starts once every decision is out
+        sched.idle(DRAIN)
+        for chirp, samples, jumps in pending:
+            self.model.decide(chirp, samples, jumps)
+        return [d for d in self.model.decisions[-len(pending):]]
+
+    def reset(self, mask):
+        for p in range(4):
+            if mask >> p & 1:
+                self.model.reset_profile(p)
+        self.schedule.at(self.schedule.now()).update(reset=mask)
+        self.schedule.idle(8)
+
+    def check_fit(self, bank, coefficients, amplitude, order, decision):
+        """Fitted c of the model against the injected polynomial, relative."""
+        samples, _, q = self.bases[bank]
+        shape = q[:, : order + 1] @ coefficients
+        scale = amplitude / np.max(np.abs(shape)) / (2 * math.pi)
+        want = coefficients * scale
+        got = np.array(decision['coef'][: order + 1], dtype=float) / 65536.0
+        error = np.max(np.abs(got - want)) / np.linalg.norm(want)
+        self.accuracy.append(error)
+        return error
+
+    # Output -----------------------------------------------------------------
+
+    def write(self, folder):
+        os.makedirs(folder, exist_ok=True)
+        self.schedule.write(os.path.join(folder, 'stim.txt'))
+        with open(os.path.join(folder, 'seeds.txt'), 'w') as f:
+            for seeds in self.seeds:
+                f.write(' '.join(str(v) for v in seeds) + '\n')
+        with open(os.path.join(folder, 'expect_fits.txt'), 'w') as f:
+            for bank, decision, causes, residual, hold, jumps, e in self.model.fits:
+                f.write(f'{bank} {decision} {causes} {residual} {hold} {jumps} '
+                        + ' '.join(str(v) for v in e) + '\n')
+        with open(os.path.join(folder, 'expect_records.txt'), 'w') as f:
+            for code, source, frame, chirp, detail in self.model.records:
+                f.write(f'{code} {source} {frame} {chirp} {detail}\n')
+        with open(os.path.join(folder, 'expect_counts.txt'), 'w') as f:
+            f.write(f'{self.model.rejects} {self.model.stales} {len(self.model.fits)}\n')
+
+
+# ============================================================================
+# Scenarios
+# ============================================================================
+
+def expect(condition, message):
+    if not condition:
+        raise SystemExit(f'scenario check failed: {message}')
+
+
+def scenario_orders(b):
+    """Orders 1 to 7 up to 2 rad, each accepted twice, fit accuracy checked."""
+    b.load_bank(0, 1024, 10)
+    b.load_bank(1, 2048, 11)
+    for order in range(1, 8):
+        bank = order % 2
+        profile = order % 4
+        for amplitude in (2.0, 1.5):
+            residuals, coefficients = b.polynomial(bank, order, amplitude)
+            decision = b.chirps([dict(profile=profile, order=order, bbank=bank,
+                                      residuals=residuals, scale=655)])[0]
+            expect(decision['decision'] == est_ref.FIT_ACCEPTED, f'order {order} not accepted')
+            error = b.check_fit(bank, coefficients, amplitude, order, decision)
+            expect(error < 2e-4, f'order {order}: relative coefficient error {error}')
+
+
+def scenario_causes(b):
+    """Every rejection cause, each between accepted fits."""
+    b.load_bank(0, 512, 9)
+    base = dict(profile=0, order=3, bbank=0, hold_limit=100, jump_limit=10,
+                residual_limit=2_000_000, gate_limit=3000, track_shift=1)
+
+    def chirp(**changes):
+        spec = dict(base)
+        residuals, _ = b.polynomial(0, 3, 1.0, noise=0.001,
+                                    coefficients=changes.pop('coefficients', [0.2, 1.0, -0.5, 0.3]))
+        spec['residuals'] = residuals
+        spec.update(changes)
+        return spec
+
+    specs = [chirp(), chirp(),
+             chirp(short=1, delivered=400), chirp(),
+             chirp(long=1), chirp(ref_clip=1), chirp(misaligned=1), chirp(),
+             chirp(jumps=11), chirp(jumps=10),
+             chirp(coefficients=[0.2, 1.4, -0.5, 0.3]),
+             chirp()]
+    decisions = b.chirps(specs)
+    causes = [d['causes'] for d in decisions]
+    expect(causes[0] == 0 and causes[1] == 0, 'first fits rejected')
+    expect(causes[2] & (1 << est_ref.REJ_SHORT), 'short not rejected')
+    expect(causes[4] == 1 << est_ref.REJ_LONG, 'long not rejected alone')
+    expect(causes[5] == 1 << est_ref.REJ_CLIP, 'clip not rejected alone')
+    expect(causes[6] == 1 << est_ref.REJ_MISALIGNED, 'misaligned not rejected alone')
+    expect(causes[8] == 1 << est_ref.REJ_JUMPS and causes[9] == 0, 'jump limit')
+    expect(causes[10] & (1 << est_ref.REJ_GATE), 'gate not rejected')
+    # Residual: a phase step inside an otherwise clean chirp
+    residuals, _ = b.polynomial(0, 3, 1.0, noise=0.001, coefficients=[0.2, 1.0, -0.5, 0.3])
+    residuals = [r + (TURN // 8 if n > 300 else 0) for n, r in enumerate(residuals)]
+    decision = b.chirps([dict(base, residuals=residuals)])[0]
+    expect(decision['causes'] & (1 << est_ref.REJ_RESIDUAL), 'residual not rejected')
+    decision = b.chirps([chirp()])[0]
+    expect(decision['causes'] == 0, 'clean fit after the causes rejected')
+
+
+def scenario_stale(b):
+    """Hold count to stale, the interrupt, and the reseed after stale."""
+    b.load_bank(1, 600, 10)
+    base = dict(profile=1, order=2, bbank=1, hold_limit=3, gate_limit=2000)
+
+    def chirp(coefficients=(0.1, 0.8, -0.4), **changes):
+        residuals, _ = b.polynomial(1, 2, 1.2, noise=0.0005, coefficients=coefficients)
+        return dict(base, residuals=residuals, **changes)
+
+    decisions = b.chirps([chirp(), chirp(ref_clip=1), chirp(ref_clip=1), chirp(ref_clip=1),
+                          chirp(ref_clip=1), chirp(coefficients=(0.1, -0.9, 0.6)),
+                          chirp(coefficients=(0.1, -0.9, 0.6))])
+    kinds = [d['decision'] for d in decisions]
+    expect(kinds == [1, 2, 2, 3, 3, 1, 1], f'stale sequence {kinds}')
+    expect([d['hold'] for d in decisions] == [0, 1, 2, 3, 4, 0, 0], 'hold counts')
+    expect(b.model.stales == 1, 'one stale event')
+
+
+def scenario_tag(b):
+    """Tag change of S, K and bank, and the host reset bit."""
+    b.load_bank(0, 400, 9)
+    b.load_bank(1, 800, 10)
+
+    def chirp(bank, order, **changes):
+        residuals, _ = b.polynomial(bank, order, 0.8, noise=0.0005)
+        return dict(profile=2, order=order, bbank=bank, gate_limit=1, residuals=residuals,
+                    **changes)
+
+    d = b.chirps([chirp(0, 2), chirp(0, 2)])
+    expect(d[0]['decision'] == 1 and d[1]['causes'] == 1 << est_ref.REJ_GATE, 'gate after fit')
+    d = b.chirps([chirp(0, 3)])
+    expect(d[0]['decision'] == 1, 'order change does not reseed')
+    d = b.chirps([chirp(1, 3)])
+    expect(d[0]['decision'] == 1, 'bank and S change does not reseed')
+    d = b.chirps([chirp(1, 3, ref_clip=1)])
+    expect(d[0]['decision'] == est_ref.FIT_HELD, 'held after a fit')
+    b.reset(1 << 2)
+    d = b.chirps([chirp(1, 3, ref_clip=1)])
+    expect(d[0]['decision'] == est_ref.FIT_SEED, 'reset bit does not return to seed')
+    d = b.chirps([chirp(1, 3)])
+    expect(d[0]['decision'] == 1, 'first fit after reset')
+    b.reset(1 << 3)
+    d = b.chirps([chirp(1, 3)])
+    expect(d[0]['causes'] == 1 << est_ref.REJ_GATE, 'reset of another profile reached this one')
+
+
+def scenario_corrupt(b):
+    """Clipped and saturated references never change the coefficients."""
+    b.load_bank(0, 700, 10)
+    base = dict(profile=3, order=4, bbank=0, gate_limit=5000, residual_limit=3_000_000,
+                hold_limit=50)
+    clean, _ = b.polynomial(0, 4, 1.5, noise=0.0005, coefficients=[0, 1, 0.5, -0.3, 0.2])
+    saturated = [(2 ** 31 - 1) if (n // 37) % 2 else -(2 ** 31) for n in range(700)]
+    jumpy = [r + (TURN // 3 if n % 50 > 40 else 0) for n, r in enumerate(clean)]
+    specs = [dict(base, residuals=clean)]
+    specs += [dict(base, residuals=saturated, ref_clip=1, jumps=600) for _ in range(4)]
+    specs += [dict(base, residuals=jumpy, jumps=5), dict(base, residuals=clean)]
+    d = b.chirps(specs)
+    expect(all(x['causes'] for x in d[1:6]), 'corrupted chirp accepted')
+    expect(d[6]['decision'] == 1 and d[6]['distance'] <= 5000, 'coefficients moved')
+
+
+def scenario_dropped(b):
+    """A dropped chirp has no fit output but updates the profile."""
+    b.load_bank(1, 500, 9)
+    base = dict(profile=0, order=3, bbank=1, gate_limit=6000, track_shift=0)
+    first, _ = b.polynomial(1, 3, 1.0, noise=0.0005, coefficients=[0, 1, 0.3, -0.2])
+    moved, _ = b.polynomial(1, 3, 1.0, noise=0.0005, coefficients=[0, 0.97, 0.33, -0.21])
+    further, _ = b.polynomial(1, 3, 1.0, noise=0.0005, coefficients=[0, 0.94, 0.36, -0.22])
+    d = b.chirps([dict(base, residuals=first), dict(base, residuals=moved, dropped=1),
+                  dict(base, residuals=further), dict(base, residuals=first, dropped=1,
+                                                     ref_clip=1),
+                  dict(base, residuals=further)])
+    expect(d[1]['decision'] == 1 and d[2]['decision'] == 1, 'dropped fit not accepted')
+    expect(d[3]['decision'] == est_ref.FIT_HELD, 'dropped reject')
+
+
+def scenario_back_to_back(b):
+    """References of consecutive chirps with no idle cycle between them."""
+    b.load_bank(0, 300, 9)
+    specs = []
+    for i in range(6):
+        residuals, _ = b.polynomial(0, 3, 0.5 + 0.2 * i, noise=0.0005)
+        specs.append(dict(profile=i % 2, order=3, bbank=0, residuals=residuals,
+                          ref_clip=int(i == 3)))
+    b.chirps(specs, back_to_back=True)
+
+
+SCENARIOS = {
+    'orders': scenario_orders,
+    'causes': scenario_causes,
+    'stale': scenario_stale,
+    'tag': scenario_tag,
+    'corrupt': scenario_corrupt,
+    'dropped': scenario_dropped,
+    'back_to_back': scenario_back_to_back,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('scenario', choices=sorted(SCENARIOS))
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--out', required=True)
+    args = parser.parse_args()
+    builder = Builder(args.seed)
+    SCENARIOS[args.scenario](builder)
+    builder.write(args.out)
+    if builder.accuracy:
+        print(f'largest relative coefficient error {max(builder.accuracy):.3g}')
+    print(f'{len(builder.schedule.cycles)} cycles, {len(builder.model.fits)} fits, '
+          f'{len(builder.model.records)} records')
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,191 @@
+# ----------------------------------------------------------------------------
+# est_ref.py : bit-exact estimator model, from the estimator document
+# ----------------------------------------------------------------------------
+
+"""Reference model of the polynomial estimator (Harar-RSP Estimator)."""
+
+N_BASIS = 8
+N_FD = 9
+W_FD = 48
+BASIS_ONE = 1 << 17
+COEF_SHIFT = 25
+TRACK_FRAC = 16
+SCALE_FRAC = 16
+FD_FRAC = [40, 40, 36, 31, 27, 24, 21, 19, 18]
+
+FIT_SEED, FIT_ACCEPTED, FIT_HELD, FIT_STALE = 0, 1, 2, 3
+REJ_SHORT, REJ_LONG, REJ_CLIP, REJ_JUMPS = 0, 1, 2, 3
+REJ_RESIDUAL, REJ_GATE, REJ_MISALIGNED = 4, 5, 6
+ERR_FIT_REJECT, ERR_STALE = 12, 13
+
+
+# ============================================================================
+# Operators of the numeric format
+# ============================================================================
+
+def rnd(x, k):
+    if k > 0:
+        return (x + (1 << (k - 1))) >> k
+    return x << (-k)
+
+
+def sat(x, w):
+    top = (1 << (w - 1)) - 1
+    return max(-top, min(top, x))
+
+
+def wrap(x, w):
+    x &= (1 << w) - 1
+    return x - (1 << w) if x >> (w - 1) else x
+
+
+def level(r):
+    return sat(rnd(r, 8), 24)
+
+
+# ============================================================================
+# Tables
+# ============================================================================
+
+class Tables:
+    """Basis P[bank][n][k] and matrix M[bank][j][k], shift SH[bank][j]."""
+
+    def __init__(self, nmax):
+        self.basis = [[[0] * N_BASIS for _ in range(nmax)] for _ in range(2)]
+        self.matrix = [[[0] * 8 for _ in range(9)] for _ in range(2)]
+        self.shift = [[0] * 9 for _ in range(2)]
+
+
+# ============================================================================
+# Profile state and decision
+# ============================================================================
+
+class Profile:
+    def __init__(self):
+        self.has_fit = False
+        self.stale = False
+        self.hold = 0
+        self.tag = (0, 0, 0)
+        self.track = [0] * 7
+        self.good = [0] * 7
+        self.reset_pending = False
+
+
+class Estimator:
+    def __init__(self, tables):
+        self.tables = tables
+        self.profiles = [Profile() for _ in range(4)]
+        self.fits = []        # fits sent to the chirp buffer
+        self.records = []     # error records
+        self.rejects = 0
+        self.stales = 0
+        self.decisions = []   # every decision, dropped chirps included
+
+    def reset_profile(self, p):
+        self.profiles[p].reset_pending = True
+
+    def decide(self, chirp, samples, jumps):
+        """chirp: dict of the open record and profile, samples: (n, r) list."""
+        tables = self.tables
+        bb = chirp['basis_bank']
+        order = chirp['order']
+        acc = [0] * N_BASIS
+        energy = 0
+        for n, r in samples:
+            for k in range(N_BASIS):
+                acc[k] += r * tables.basis[bb][n][k]
+            energy += level(r) ** 2
+        coef = [sat(rnd(a, COEF_SHIFT), 32) for a in acc]
+        square_sum = sum(coef[k] ** 2 for k in range(order + 1))
+        residual = min(max(energy - square_sum, 0), (1 << 32) - 1)
+
+        prof = self.profiles[chirp['profile']]
+        tag = (chirp['samples'], order, bb)
+        cleared = prof.reset_pending or prof.tag != tag
+        prof.reset_pending = False
+        has_fit = prof.has_fit and not cleared
+        stale = prof.stale and not cleared
+        hold = 0 if cleared else prof.hold
+
+        diff = [(coef[k] << TRACK_FRAC) - prof.track[k - 1] for k in range(1, order + 1)]
+        magnitude = [d if d >= 0 else -d - 1 for d in diff]
+        distance = max(magnitude) >> TRACK_FRAC
+        gate = has_fit and not stale
+
+        flags = chirp['flags']
+        causes = 0
+        causes |= flags['short'] << REJ_SHORT
+        causes |= flags['long'] << REJ_LONG
+        causes |= flags['ref_clip'] << REJ_CLIP
+        causes |= flags['misaligned'] << REJ_MISALIGNED
+        causes |= (jumps > chirp['jump_limit']) << REJ_JUMPS
+        causes |= (residual > chirp['residual_limit']) << REJ_RESIDUAL
+        causes |= (gate and distance > chirp['gate_limit']) << REJ_GATE
+        accept = causes == 0
+        new_hold = 0 if accept else min(hold + 1, 0xFFFF)
+        new_stale = (not accept) and has_fit and (stale or new_hold >= chirp['hold_limit'])
+        if accept:
+            decision = FIT_ACCEPTED
+        elif not has_fit:
+            decision = FIT_SEED
+        elif new_stale:
+            decision = FIT_STALE
+        else:
+            decision = FIT_HELD
+
+        prof.has_fit = has_fit or accept
+        prof.stale = new_stale
+        prof.hold = new_hold
+        prof.tag = tag
+        if accept:
+            for k in range(1, order + 1):
+                if gate:
+                    prof.track[k - 1] = wrap(prof.track[k - 1] + (diff[k - 1] >> chirp['track_shift']), 48)
+                else:
+                    prof.track[k - 1] = coef[k] << TRACK_FRAC
+                prof.good[k - 1] = coef[k]
+
+        if decision == FIT_SEED:
+            e = list(chirp['seed'])
+        else:
+            e = self.phase_coefficients(prof.good, order, bb, chirp['phase_scale'])
+
+        status = dict(decision=decision, causes=causes, residual=residual,
+                      hold=new_hold, jumps=jumps, coef=coef, distance=distance)
+        self.decisions.append(status)
+        if not chirp['dropped']:
+            self.fits.append((chirp['bank'], decision, causes, residual, new_hold, jumps, e))
+        if not accept:
+            self.rejects += 1
+            self.records.append((ERR_FIT_REJECT, chirp['profile'], chirp['frame'] & 0xFFF,
+                                 chirp['chirp'] & 0xFFF, causes))
+        if new_stale and not stale:
+            self.stales += 1
+            self.records.append((ERR_STALE, chirp['profile'], chirp['frame'] & 0xFFF,
+                                 chirp['chirp'] & 0xFFF, new_hold))
+        return status
+
+    def phase_coefficients(self, applied, order, bb, scale):
+        scaled = [sat(rnd(applied[k] * scale, SCALE_FRAC), 32) for k in range(order)]
+        e = [0] * N_FD
+        for j in range(order + 2):
+            total = sum(self.tables.matrix[bb][j][k] * scaled[k - 1] for k in range(1, order + 1))
+            e[j] = sat(rnd(total, self.tables.shift[bb][j]), W_FD)
+        return e
+
+
+# ============================================================================
+# Phase synthesizer, for accuracy checks only
+# ============================================================================
+
+def synthesize(e, log2n, count):
+    """Phase d_0 in 2^-40 turns for samples 0..count-1 (numeric format)."""
+    d = list(e)
+    out = []
+    for _ in range(count):
+        out.append(d[0])
+        new = list(d)
+        for j in range(8):
+            new[j] = wrap(d[j] + (d[j + 1] >> (log2n + FD_FRAC[j + 1] - FD_FRAC[j])), W_FD)
+        d = new
+    return out

@@ -1,0 +1,426 @@
+// ----------------------------------------------------------------------------
+// tb_est.sv : estimator unit test against the Python model
+// ----------------------------------------------------------------------------
+
+module tb_est;
+  import hrs_pkg::*;
+
+  localparam int LOG2_NMAX = 11;
+  localparam int MAX_CYCLES = 400_000;
+  localparam int N_COLUMNS = 32;
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              timing_est_open;
+  logic                              timing_est_open_dropped;
+  logic                              timing_est_open_bank;
+  hrs_chirp_rec_t                    timing_est_open_rec;
+  hrs_profile_t                      timing_est_open_profile;
+  hrs_coef_t                         timing_est_open_seed;
+  logic                              timing_est_close;
+  hrs_chirp_flags_t                  timing_est_close_flags;
+  logic                              ref_est_valid;
+  logic             [   INDEX_W-1:0] ref_est_index;
+  logic signed      [          31:0] ref_est_residual;
+  logic                              ref_est_done;
+  logic             [          15:0] ref_est_jumps;
+  logic             [N_PROFILES-1:0] regs_est_profile_reset;
+  logic                              regs_basis_en;
+  logic                              regs_basis_we;
+  logic                              regs_basis_matrix;
+  logic                              regs_basis_bank;
+  logic             [ LOG2_NMAX+2:0] regs_basis_addr;
+  logic             [          17:0] regs_basis_wdata;
+  logic             [          17:0] est_regs_basis_rdata;
+  logic             [           1:0] est_regs_basis_busy;
+  logic                              est_regs_err_valid;
+  hrs_err_rec_t                      est_regs_err;
+  logic                              regs_est_err_ready;
+  logic                              est_regs_fit_reject;
+  logic                              est_regs_irq_stale;
+  logic                              est_cbuf_fit_valid;
+  logic                              est_cbuf_fit_bank;
+  hrs_fit_status_t                   est_cbuf_fit;
+  hrs_coef_t                         est_cbuf_coef;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hrs_estimator #(
+      .LOG2_NMAX(LOG2_NMAX)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .timing_est_open        (timing_est_open),
+      .timing_est_open_dropped(timing_est_open_dropped),
+      .timing_est_open_bank   (timing_est_open_bank),
+      .timing_est_open_rec    (timing_est_open_rec),
+      .timing_est_open_profile(timing_est_open_profile),
+      .timing_est_open_seed   (timing_est_open_seed),
+      .timing_est_close       (timing_est_close),
+      .timing_est_close_flags (timing_est_close_flags),
+      .ref_est_valid          (ref_est_valid),
+      .ref_est_index          (ref_est_index),
+      .ref_est_residual       (ref_est_residual),
+      .ref_est_implausible    (1'b0),
+      .ref_est_done           (ref_est_done),
+      .ref_est_jumps          (ref_est_jumps),
+      .regs_est_profile_reset (regs_est_profile_reset),
+      .regs_basis_en          (regs_basis_en),
+      .regs_basis_we          (regs_basis_we),
+      .regs_basis_matrix      (regs_basis_matrix),
+      .regs_basis_bank        (regs_basis_bank),
+      .regs_basis_addr        (regs_basis_addr),
+      .regs_basis_wdata       (regs_basis_wdata),
+      .est_regs_basis_rdata   (est_regs_basis_rdata),
+      .est_regs_basis_busy    (est_regs_basis_busy),
+      .est_regs_err_valid     (est_regs_err_valid),
+      .est_regs_err           (est_regs_err),
+      .regs_est_err_ready     (regs_est_err_ready),
+      .est_regs_fit_reject    (est_regs_fit_reject),
+      .est_regs_irq_stale     (est_regs_irq_stale),
+      .est_cbuf_fit_valid     (est_cbuf_fit_valid),
+      .est_cbuf_fit_bank      (est_cbuf_fit_bank),
+      .est_cbuf_fit           (est_cbuf_fit),
+      .est_cbuf_coef          (est_cbuf_coef)
+  );
+
+  // ==========================================================================
+  // Expected results
+  // ==========================================================================
+
+  typedef struct {
+    int     bank;
+    int     decision;
+    int     causes;
+    longint residual;
+    int     hold;
+    int     jumps;
+    longint coef[N_FD];
+  } fit_t;
+
+  typedef struct {
+    int     code;
+    int     source;
+    int     frame;
+    int     chirp;
+    longint detail;
+  } record_t;
+
+  fit_t    fits         [         $];
+  record_t records      [         $];
+  longint  seeds        [N_PROFILES] [N_FD];
+  int      want_rejects;
+  int      want_stales;
+  int      want_fits;
+  int      errors;
+  int      seen_fits;
+  int      seen_rejects;
+  int      seen_stales;
+  string   folder;
+
+  task automatic load_expected();
+    int fd;
+    int got;
+    fit_t fit;
+    record_t rec;
+
+    fd = $fopen({folder, "/expect_fits.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open expected fits in %s", folder);
+    while (!$feof(
+        fd
+    )) begin
+      got = $fscanf(
+          fd,
+          "%d %d %d %d %d %d",
+          fit.bank,
+          fit.decision,
+          fit.causes,
+          fit.residual,
+          fit.hold,
+          fit.jumps
+      );
+      if (got != 6) break;
+      for (int j = 0; j < N_FD; j++) begin
+        got = $fscanf(fd, "%d", fit.coef[j]);
+        if (got != 1) $fatal(1, "bad fit line in %s", folder);
+      end
+      fits.push_back(fit);
+    end
+    $fclose(fd);
+
+    fd = $fopen({folder, "/expect_records.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open expected records in %s", folder);
+    while (!$feof(
+        fd
+    )) begin
+      got = $fscanf(fd, "%d %d %d %d %d", rec.code, rec.source, rec.frame, rec.chirp, rec.detail);
+      if (got != 5) break;
+      records.push_back(rec);
+    end
+    $fclose(fd);
+
+    fd = $fopen({folder, "/expect_counts.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open expected counts in %s", folder);
+    got = $fscanf(fd, "%d %d %d", want_rejects, want_stales, want_fits);
+    if (got != 3) $fatal(1, "bad counts in %s", folder);
+    $fclose(fd);
+
+    fd = $fopen({folder, "/seeds.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open seeds in %s", folder);
+    for (int p = 0; p < N_PROFILES; p++) begin
+      for (int j = 0; j < N_FD; j++) begin
+        got = $fscanf(fd, "%d", seeds[p][j]);
+        if (got != 1) $fatal(1, "bad seeds in %s", folder);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ==========================================================================
+  // Output checks
+  // ==========================================================================
+
+  task automatic check_fit();
+    fit_t                   want;
+    bit                     bad;
+    logic signed [W_FD-1:0] coef [N_FD];
+    if (fits.size() == 0) begin
+      $error("unexpected fit for bank %0d", est_cbuf_fit_bank);
+      errors++;
+      return;
+    end
+    want = fits.pop_front();
+    seen_fits++;
+    bad = est_cbuf_fit_bank != want.bank[0] || int'(est_cbuf_fit.decision) != want.decision
+        || int'(est_cbuf_fit.reject_cause) != want.causes
+        || longint'(est_cbuf_fit.residual) != want.residual
+        || int'(est_cbuf_fit.hold_count) != want.hold || int'(est_cbuf_fit.jumps) != want.jumps;
+    for (int j = 0; j < N_FD; j++) begin
+      coef[j] = est_cbuf_coef[j];
+      if (longint'(coef[j]) != want.coef[j]) bad = 1'b1;
+    end
+    if (bad) begin
+      errors++;
+      for (int j = 0; j < N_FD; j++) begin
+        $display("fit %0d: E%0d %0d, expected %0d", seen_fits, j, coef[j], want.coef[j]);
+      end
+      $error(
+          "fit %0d: bank %0d decision %0d causes %02h residual %0d hold %0d jumps %0d, expected %0d %0d %02h %0d %0d %0d",
+          seen_fits, est_cbuf_fit_bank, est_cbuf_fit.decision, est_cbuf_fit.reject_cause,
+          est_cbuf_fit.residual, est_cbuf_fit.hold_count, est_cbuf_fit.jumps, want.bank,
+          want.decision, want.causes, want.residual, want.hold, want.jumps);
+    end
+  endtask
+
+  task automatic check_record();
+    record_t want;
+    if (records.size() == 0) begin
+      $error("unexpected record, code %0d", est_regs_err.code);
+      errors++;
+      return;
+    end
+    want = records.pop_front();
+    if (int'(est_regs_err.code) != want.code || int'(est_regs_err.source) != want.source
+        || int'(est_regs_err.frame) != want.frame || int'(est_regs_err.chirp) != want.chirp
+        || longint'(est_regs_err.detail) != want.detail) begin
+      errors++;
+      $error(
+          "record: code %0d source %0d frame %0d chirp %0d detail %0d, expected %0d %0d %0d %0d %0d",
+          est_regs_err.code, est_regs_err.source, est_regs_err.frame, est_regs_err.chirp,
+          est_regs_err.detail, want.code, want.source, want.frame, want.chirp, want.detail);
+    end
+  endtask
+
+  // Records are taken on the clock edge that pops them
+  always @(posedge clk) begin
+    if (rst_n && est_regs_err_valid && regs_est_err_ready) check_record();
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (est_cbuf_fit_valid) check_fit();
+      if (est_regs_fit_reject) seen_rejects++;
+      if (est_regs_irq_stale) seen_stales++;
+    end
+  end
+
+  // Record port backpressure, as when other units log first
+  always @(negedge clk) regs_est_err_ready <= ($urandom % 4) != 0;
+
+  // Host table reads, checked two cycles later
+  logic        read_pending;
+  logic        read_check;
+  logic [17:0] read_want;
+  logic [17:0] read_want_q;
+
+  always @(negedge clk) begin
+    read_check  <= read_pending;
+    read_want_q <= read_want;
+    if (rst_n && read_check && est_regs_basis_rdata !== read_want_q) begin
+      errors++;
+      $error("table read %05h, expected %05h", est_regs_basis_rdata, read_want_q);
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", MAX_CYCLES);
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  task automatic idle_inputs();
+    timing_est_open         = 1'b0;
+    timing_est_open_dropped = 1'b0;
+    timing_est_open_bank    = 1'b0;
+    timing_est_close        = 1'b0;
+    ref_est_valid           = 1'b0;
+    ref_est_done            = 1'b0;
+    regs_est_profile_reset  = '0;
+    regs_basis_en           = 1'b0;
+    regs_basis_we           = 1'b0;
+    read_pending            = 1'b0;
+  endtask
+
+  initial begin
+    int     fd;
+    int     got;
+    int     cycles;
+    longint v      [N_COLUMNS];
+    int     seed;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("case=%s", folder)) $fatal(1, "no +case=folder");
+    errors = 0;
+    seen_fits = 0;
+    seen_rejects = 0;
+    seen_stales = 0;
+    load_expected();
+
+    idle_inputs();
+    timing_est_open_rec     = '0;
+    timing_est_open_profile = '0;
+    timing_est_open_seed    = '0;
+    timing_est_close_flags  = '0;
+    ref_est_index           = '0;
+    ref_est_residual        = '0;
+    ref_est_jumps           = '0;
+    regs_basis_matrix       = 1'b0;
+    regs_basis_bank         = 1'b0;
+    regs_basis_addr         = '0;
+    regs_basis_wdata        = '0;
+    read_want               = '0;
+    read_check              = 1'b0;
+    regs_est_err_ready      = 1'b1;
+    rst_n                   = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    fd = $fopen({folder, "/stim.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open stimulus in %s", folder);
+    cycles = 0;
+    while (!$feof(
+        fd
+    )) begin
+      for (int c = 0; c < N_COLUMNS; c++) begin
+        got = $fscanf(fd, "%d", v[c]);
+        if (got != 1) break;
+      end
+      if (got != 1) break;
+      idle_inputs();
+      // Open
+      if (v[0] != 0) begin
+        timing_est_open                        = 1'b1;
+        timing_est_open_dropped                = v[1][0];
+        timing_est_open_bank                   = v[2][0];
+        timing_est_open_rec                    = '0;
+        timing_est_open_rec.profile            = PROFILE_W'(v[3]);
+        timing_est_open_rec.samples            = SAMPLE_W'(v[4]);
+        timing_est_open_rec.order              = 3'(v[5]);
+        timing_est_open_rec.basis_bank         = v[6][0];
+        timing_est_open_rec.frame              = 32'(v[13]);
+        timing_est_open_rec.chirp              = 16'(v[14]);
+        timing_est_open_profile                = '0;
+        timing_est_open_profile.jump_limit     = 16'(v[7]);
+        timing_est_open_profile.hold_limit     = 16'(v[8]);
+        timing_est_open_profile.residual_limit = 32'(v[9]);
+        timing_est_open_profile.gate_limit     = 32'(v[10]);
+        timing_est_open_profile.track_shift    = 4'(v[11]);
+        timing_est_open_profile.phase_scale    = 32'(v[12]);
+        for (int j = 0; j < N_FD; j++) begin
+          timing_est_open_seed[j] = W_FD'(seeds[v[3]][j]);
+        end
+      end
+      // Close
+      if (v[15] != 0) begin
+        timing_est_close                     = 1'b1;
+        timing_est_close_flags               = '0;
+        timing_est_close_flags.short_flag[0] = v[16][0];
+        timing_est_close_flags.long_flag[0]  = v[17][0];
+        timing_est_close_flags.misaligned    = v[18][0];
+        timing_est_close_flags.ref_clip      = v[19][0];
+        // Flags of other streams never reject a fit
+        timing_est_close_flags.short_flag[3] = 1'($urandom);
+        timing_est_close_flags.late          = 1'($urandom);
+      end
+      // Residual and chirp end
+      if (v[20] != 0) begin
+        ref_est_valid    = 1'b1;
+        ref_est_index    = INDEX_W'(v[21]);
+        ref_est_residual = 32'(v[22]);
+      end else begin
+        ref_est_index    = INDEX_W'($urandom);
+        ref_est_residual = 32'($urandom);
+      end
+      if (v[23] != 0) begin
+        ref_est_done  = 1'b1;
+        ref_est_jumps = 16'(v[24]);
+      end
+      regs_est_profile_reset = N_PROFILES'(v[25]);
+      // Host tables
+      if (v[26] != 0 || v[27] != 0) begin
+        regs_basis_en     = 1'b1;
+        regs_basis_we     = v[26] != 0;
+        regs_basis_matrix = v[28][0];
+        regs_basis_bank   = v[29][0];
+        regs_basis_addr   = (LOG2_NMAX + 3)'(v[30]);
+        regs_basis_wdata  = 18'(v[31]);
+        read_pending      = v[27] != 0;
+        read_want         = 18'(v[31]);
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    $fclose(fd);
+    idle_inputs();
+    repeat (600) @(negedge clk);
+
+    if (fits.size() != 0) begin
+      $error("%0d fits never came", fits.size());
+      errors++;
+    end
+    if (records.size() != 0) begin
+      $error("%0d records never came", records.size());
+      errors++;
+    end
+    if (seen_rejects != want_rejects || seen_stales != want_stales || seen_fits != want_fits) begin
+      $error("counts: %0d rejects %0d stale %0d fits, expected %0d %0d %0d", seen_rejects,
+             seen_stales, seen_fits, want_rejects, want_stales, want_fits);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED %0d cycles, %0d fits", cycles, seen_fits);
+    end else begin
+      $display("TEST FAILED %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,344 @@
+// ----------------------------------------------------------------------------
+// hrs_est_coef.sv : phase coefficients E from the applied fit
+// ----------------------------------------------------------------------------
+
+module hrs_est_coef
+  import hrs_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     dec_coef_start,
+    input  logic        [ 2:0]       dec_coef_order,
+    input  logic                     dec_coef_bank,
+    input  logic signed [31:0]       dec_coef_scale,
+    input  logic signed [ 6:0][31:0] dec_coef_applied,
+    output logic                     coef_matrix_rd_en,
+    output logic                     coef_matrix_rd_bank,
+    output logic        [ 6:0]       coef_matrix_rd_addr,
+    input  logic        [17:0]       tables_coef_matrix,
+    output logic                     coef_dec_done,
+    output hrs_coef_t                coef_dec_value
+);
+
+  localparam int VALUE_W = 32;
+  localparam int MATRIX_W = 18;
+  localparam int PRODUCT_W = 64;
+  localparam int ROW_W = 56;
+  localparam int SCALE_FRAC = 16;
+  localparam int SHIFT_W = 6;
+  localparam int WIDE_W = ROW_W + 1 + 32;
+  localparam int GAP_CYCLES = 3;
+  localparam int DRAIN_CYCLES = 6;
+  localparam logic signed [VALUE_W-1:0] VALUE_MAX = VALUE_W'(32'h7FFF_FFFF);
+  localparam logic signed [W_FD-1:0] FD_MAX = W_FD'(48'h7FFF_FFFF_FFFF);
+
+  typedef enum logic [2:0] {
+    C_IDLE   = 3'd0,
+    C_SCALE  = 3'd1,
+    C_GAP    = 3'd2,
+    C_MATRIX = 3'd3,
+    C_DRAIN  = 3'd4
+  } state_e;
+
+  typedef enum logic [1:0] {
+    OP_NONE   = 2'd0,
+    OP_SCALE  = 2'd1,
+    OP_MATRIX = 2'd2
+  } op_e;
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  state_e       state_q;
+  logic   [2:0] order_q;
+  logic         bank_q;
+  logic   [2:0] count_q;
+  logic   [3:0] row_q;
+  logic   [2:0] column_q;
+  logic   [3:0] last_row;
+
+  assign last_row = 4'(order_q) + 4'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= C_IDLE;
+      order_q  <= 3'd1;
+      bank_q   <= 1'b0;
+      count_q  <= '0;
+      row_q    <= '0;
+      column_q <= '0;
+    end else begin
+      unique case (state_q)
+        C_IDLE: begin
+          if (dec_coef_start) begin
+            state_q <= C_SCALE;
+            order_q <= dec_coef_order;
+            bank_q  <= dec_coef_bank;
+            count_q <= '0;
+          end
+        end
+        C_SCALE: begin
+          count_q <= count_q + 3'd1;
+          if (count_q == order_q - 3'd1) begin
+            state_q <= C_GAP;
+            count_q <= 3'(GAP_CYCLES - 1);
+          end
+        end
+        C_GAP: begin
+          count_q <= count_q - 3'd1;
+          if (count_q == '0) begin
+            state_q  <= C_MATRIX;
+            row_q    <= '0;
+            column_q <= '0;
+          end
+        end
+        C_MATRIX: begin
+          if (column_q == order_q) begin
+            column_q <= '0;
+            row_q    <= row_q + 4'd1;
+            if (row_q == last_row) begin
+              state_q <= C_DRAIN;
+              count_q <= 3'(DRAIN_CYCLES - 1);
+            end
+          end else begin
+            column_q <= column_q + 3'd1;
+          end
+        end
+        C_DRAIN: begin
+          count_q <= count_q - 3'd1;
+          if (count_q == '0) begin
+            state_q <= C_IDLE;
+          end
+        end
+        default: state_q <= C_IDLE;
+      endcase
+    end
+  end
+
+  assign coef_dec_done       = state_q == C_DRAIN && count_q == '0;
+  assign coef_matrix_rd_en   = state_q == C_MATRIX;
+  assign coef_matrix_rd_bank = bank_q;
+  assign coef_matrix_rd_addr = {row_q, column_q};
+
+  // ==========================================================================
+  // Operand select, one multiply a cycle
+  // ==========================================================================
+
+  logic                      matrix_valid_s1;
+  logic        [        3:0] matrix_row_s1;
+  logic        [        2:0] matrix_column_s1;
+  logic                      matrix_last_s1;
+  logic        [VALUE_W-1:0] scaled_q         [7];
+  logic        [SHIFT_W-1:0] row_shift_q      [9];
+  op_e                       op_s0;
+  logic        [        3:0] tag_row_s0;
+  logic        [        2:0] tag_column_s0;
+  logic                      tag_last_s0;
+  logic signed [VALUE_W-1:0] operand_a;
+  logic signed [VALUE_W-1:0] operand_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      matrix_valid_s1  <= 1'b0;
+      matrix_row_s1    <= '0;
+      matrix_column_s1 <= '0;
+      matrix_last_s1   <= 1'b0;
+    end else begin
+      matrix_valid_s1 <= state_q == C_MATRIX;
+      if (state_q == C_MATRIX) begin
+        matrix_row_s1    <= row_q;
+        matrix_column_s1 <= column_q;
+        matrix_last_s1   <= column_q == order_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < 9; j++) begin
+        row_shift_q[j] <= '0;
+      end
+    end else if (matrix_valid_s1 && matrix_column_s1 == '0) begin
+      row_shift_q[matrix_row_s1] <= tables_coef_matrix[SHIFT_W-1:0];
+    end
+  end
+
+  logic signed [MATRIX_W-1:0] matrix_value;
+
+  assign matrix_value = tables_coef_matrix;
+
+  always_comb begin
+    op_s0         = OP_NONE;
+    tag_row_s0    = matrix_row_s1;
+    tag_column_s0 = count_q;
+    tag_last_s0   = matrix_last_s1;
+    operand_a     = dec_coef_applied[count_q];
+    operand_b     = dec_coef_scale;
+    if (state_q == C_SCALE) begin
+      op_s0 = OP_SCALE;
+    end else if (matrix_valid_s1 && matrix_column_s1 != '0) begin
+      op_s0         = OP_MATRIX;
+      tag_column_s0 = matrix_column_s1 - 3'd1;
+      operand_a     = scaled_q[matrix_column_s1-3'd1];
+      operand_b     = VALUE_W'(matrix_value);
+    end
+  end
+
+  logic signed [PRODUCT_W-1:0] product_s2;
+
+  hrs_est_mult #(
+      .A_W(VALUE_W),
+      .B_W(VALUE_W)
+  ) u_mult (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mult_en     (1'b1),
+      .mult_a      (operand_a),
+      .mult_b      (operand_b),
+      .mult_product(product_s2)
+  );
+
+  op_e        op_s1;
+  op_e        op_s2;
+  logic [3:0] tag_row_s1;
+  logic [3:0] tag_row_s2;
+  logic [2:0] tag_column_s1;
+  logic [2:0] tag_column_s2;
+  logic       tag_last_s1;
+  logic       tag_last_s2;
+  logic       tag_first_s1;
+  logic       tag_first_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s1         <= OP_NONE;
+      op_s2         <= OP_NONE;
+      tag_row_s1    <= '0;
+      tag_row_s2    <= '0;
+      tag_column_s1 <= '0;
+      tag_column_s2 <= '0;
+      tag_last_s1   <= 1'b0;
+      tag_last_s2   <= 1'b0;
+      tag_first_s1  <= 1'b0;
+      tag_first_s2  <= 1'b0;
+    end else begin
+      op_s1         <= op_s0;
+      op_s2         <= op_s1;
+      tag_row_s1    <= tag_row_s0;
+      tag_row_s2    <= tag_row_s1;
+      tag_column_s1 <= tag_column_s0;
+      tag_column_s2 <= tag_column_s1;
+      tag_last_s1   <= tag_last_s0;
+      tag_last_s2   <= tag_last_s1;
+      tag_first_s1  <= tag_column_s0 == '0;
+      tag_first_s2  <= tag_first_s1;
+    end
+  end
+
+  // ==========================================================================
+  // Scaled coefficients, s = sat(rnd(a * PHASE_SCALE, 16), 32)
+  // ==========================================================================
+
+  logic signed [PRODUCT_W-SCALE_FRAC:0] scaled_wide;
+
+  assign scaled_wide = (PRODUCT_W - SCALE_FRAC + 1)'(
+      (65'(product_s2) + 65'(2 ** (SCALE_FRAC - 1))) >>> SCALE_FRAC);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 7; k++) begin
+        scaled_q[k] <= '0;
+      end
+    end else if (op_s2 == OP_SCALE) begin
+      if (scaled_wide > (PRODUCT_W - SCALE_FRAC + 1)'(VALUE_MAX)) begin
+        scaled_q[tag_column_s2] <= VALUE_MAX;
+      end else if (scaled_wide < -(PRODUCT_W - SCALE_FRAC + 1)'(VALUE_MAX)) begin
+        scaled_q[tag_column_s2] <= -VALUE_MAX;
+      end else begin
+        scaled_q[tag_column_s2] <= VALUE_W'(scaled_wide);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Row sums, then E_j = sat(rnd(t_j, SH_j), 48)
+  // ==========================================================================
+
+  logic signed [ROW_W-1:0] row_sum_q;
+  logic signed [ROW_W-1:0] row_sum_next;
+  logic                    row_done_s3;
+  logic        [      3:0] row_s3;
+  logic signed [ROW_W-1:0] row_total_s3;
+
+  assign row_sum_next = (tag_first_s2 ? '0 : row_sum_q) + ROW_W'(product_s2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_sum_q    <= '0;
+      row_done_s3  <= 1'b0;
+      row_s3       <= '0;
+      row_total_s3 <= '0;
+    end else begin
+      row_done_s3 <= op_s2 == OP_MATRIX && tag_last_s2;
+      if (op_s2 == OP_MATRIX) begin
+        row_sum_q    <= row_sum_next;
+        row_s3       <= tag_row_s2;
+        row_total_s3 <= row_sum_next;
+      end
+    end
+  end
+
+  logic signed [SHIFT_W-1:0] shift_s3;
+  logic signed [    ROW_W:0] biased_s4;
+  logic signed [SHIFT_W-1:0] shift_s4;
+  logic                      row_done_s4;
+  logic        [        3:0] row_s4;
+  logic signed [    ROW_W:0] bias;
+
+  assign shift_s3 = row_shift_q[row_s3];
+  assign bias = shift_s3 > 0 ? (ROW_W + 1)'(1) <<< (shift_s3 - SHIFT_W'(1)) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      biased_s4   <= '0;
+      shift_s4    <= '0;
+      row_done_s4 <= 1'b0;
+      row_s4      <= '0;
+    end else begin
+      row_done_s4 <= row_done_s3;
+      if (row_done_s3) begin
+        biased_s4 <= (ROW_W + 1)'(row_total_s3) + bias;
+        shift_s4  <= shift_s3;
+        row_s4    <= row_s3;
+      end
+    end
+  end
+
+  logic signed [WIDE_W-1:0] shifted;
+
+  always_comb begin
+    if (shift_s4 >= 0) begin
+      shifted = WIDE_W'(biased_s4) >>> shift_s4;
+    end else begin
+      shifted = WIDE_W'(biased_s4) <<< (-shift_s4);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_dec_value <= '0;
+    end else if (dec_coef_start) begin
+      coef_dec_value <= '0;
+    end else if (row_done_s4) begin
+      if (shifted > WIDE_W'(FD_MAX)) begin
+        coef_dec_value[row_s4] <= FD_MAX;
+      end else if (shifted < -WIDE_W'(FD_MAX)) begin
+        coef_dec_value[row_s4] <= -FD_MAX;
+      end else begin
+        coef_dec_value[row_s4] <= W_FD'(shifted);
+      end
+    end
+  end
+
+endmodule

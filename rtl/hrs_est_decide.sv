@@ -1,0 +1,602 @@
+// ----------------------------------------------------------------------------
+// hrs_est_decide.sv : fit decision, profile tracking and fit output
+// ----------------------------------------------------------------------------
+
+module hrs_est_decide
+  import hrs_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // Closed accumulator buffers
+    input  logic             [           1:0]       proj_dec_closed,
+    input  logic             [           1:0][15:0] proj_dec_jumps,
+    output logic                                    dec_proj_read_buffer,
+    output logic             [           3:0]       dec_proj_read_row,
+    input  logic signed      [          63:0]       proj_dec_read_value,
+    output logic                                    dec_proj_release,
+    output logic                                    dec_proj_release_buffer,
+    // Oldest undecided chirp
+    input  logic                                    queue_dec_valid,
+    input  logic                                    queue_dec_dropped,
+    input  logic                                    queue_dec_bank,
+    input  logic             [          11:0]       queue_dec_frame,
+    input  logic             [          11:0]       queue_dec_chirp,
+    input  logic             [ PROFILE_W-1:0]       queue_dec_profile,
+    input  logic             [  SAMPLE_W-1:0]       queue_dec_samples,
+    input  logic             [           2:0]       queue_dec_order,
+    input  logic                                    queue_dec_basis_bank,
+    input  logic             [          15:0]       queue_dec_jump_limit,
+    input  logic             [          15:0]       queue_dec_hold_limit,
+    input  logic             [          31:0]       queue_dec_residual_limit,
+    input  logic             [          31:0]       queue_dec_gate_limit,
+    input  logic             [           3:0]       queue_dec_track_shift,
+    input  logic signed      [          31:0]       queue_dec_phase_scale,
+    input  hrs_coef_t                               queue_dec_seed,
+    input  hrs_chirp_flags_t                        queue_dec_flags,
+    output logic                                    dec_queue_pop,
+    // Host profile resets
+    input  logic             [N_PROFILES-1:0]       regs_est_profile_reset,
+    // Coefficient unit
+    output logic                                    dec_coef_start,
+    output logic             [           2:0]       dec_coef_order,
+    output logic                                    dec_coef_bank,
+    output logic signed      [          31:0]       dec_coef_scale,
+    output logic signed      [           6:0][31:0] dec_coef_applied,
+    input  logic                                    coef_dec_done,
+    input  hrs_coef_t                               coef_dec_value,
+    // Results
+    output logic                                    est_cbuf_fit_valid,
+    output logic                                    est_cbuf_fit_bank,
+    output hrs_fit_status_t                         est_cbuf_fit,
+    output hrs_coef_t                               est_cbuf_coef,
+    output logic                                    dec_err_valid,
+    output hrs_err_rec_t                            dec_err,
+    output logic                                    dec_fit_reject,
+    output logic                                    dec_irq_stale,
+    output logic                                    dec_done,
+    output logic                                    dec_done_basis_bank,
+    output logic                                    dec_busy
+);
+
+  localparam int N_TRACK = 7;
+  localparam int N_READS = 9;
+  localparam int ENERGY = 8;
+  localparam int COEF_W = 32;
+  localparam int TRACK_W = 48;
+  localparam int TRACK_FRAC = 16;
+  localparam int DIFF_W = TRACK_W + 1;
+  localparam int SUM_W = 66;
+  localparam int COEF_SHIFT = 25;
+  localparam int DRAIN_CYCLES = 6;
+  localparam logic [15:0] HOLD_MAX = '1;
+  localparam logic signed [COEF_W-1:0] COEF_MAX = COEF_W'(32'h7FFF_FFFF);
+
+  typedef enum logic [3:0] {
+    S_IDLE     = 4'd0,
+    S_READ     = 4'd1,
+    S_DRAIN    = 4'd2,
+    S_RESIDUAL = 4'd3,
+    S_JUDGE    = 4'd4,
+    S_UPDATE   = 4'd5,
+    S_COEF     = 4'd6,
+    S_WAIT     = 4'd7,
+    S_SEND     = 4'd8,
+    S_STALE    = 4'd9
+  } state_e;
+
+  state_e                         state_q;
+  logic                           buffer_q;
+  logic                           start;
+  logic            [         7:0] judge_causes;
+  logic                           judge_accept;
+  logic                           judge_gate;
+  logic            [        15:0] judge_hold;
+  logic                           judge_stale;
+  hrs_fit_e                       judge_decision;
+  hrs_fit_status_t                est_fit_q;
+  logic            [SAMPLE_W-1:0] queue_samples_q;
+
+  assign start = state_q == S_IDLE && proj_dec_closed[buffer_q] && queue_dec_valid;
+
+  // ==========================================================================
+  // Chirp of the decision
+  // ==========================================================================
+
+  logic                             dropped_q;
+  logic                             bank_q;
+  logic             [         11:0] frame_q;
+  logic             [         11:0] chirp_q;
+  logic             [PROFILE_W-1:0] profile_q;
+  logic             [          2:0] order_q;
+  logic                             basis_bank_q;
+  logic             [         15:0] jump_limit_q;
+  logic             [         15:0] hold_limit_q;
+  logic             [         31:0] residual_limit_q;
+  logic             [         31:0] gate_limit_q;
+  logic             [          3:0] track_shift_q;
+  logic signed      [         31:0] phase_scale_q;
+  hrs_coef_t                        seed_q;
+  // Only the stream 0 flags and REF_CLIP reject a fit
+  /* verilator lint_off UNUSEDSIGNAL */
+  hrs_chirp_flags_t                 flags_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [         15:0] jumps_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q        <= 1'b0;
+      bank_q           <= 1'b0;
+      frame_q          <= '0;
+      chirp_q          <= '0;
+      profile_q        <= '0;
+      order_q          <= 3'd1;
+      basis_bank_q     <= 1'b0;
+      jump_limit_q     <= '0;
+      hold_limit_q     <= '0;
+      residual_limit_q <= '0;
+      gate_limit_q     <= '0;
+      track_shift_q    <= '0;
+      phase_scale_q    <= '0;
+      seed_q           <= '0;
+      flags_q          <= '0;
+      jumps_q          <= '0;
+    end else if (start) begin
+      dropped_q        <= queue_dec_dropped;
+      bank_q           <= queue_dec_bank;
+      frame_q          <= queue_dec_frame;
+      chirp_q          <= queue_dec_chirp;
+      profile_q        <= queue_dec_profile;
+      order_q          <= queue_dec_order;
+      basis_bank_q     <= queue_dec_basis_bank;
+      jump_limit_q     <= queue_dec_jump_limit;
+      hold_limit_q     <= queue_dec_hold_limit;
+      residual_limit_q <= queue_dec_residual_limit;
+      gate_limit_q     <= queue_dec_gate_limit;
+      track_shift_q    <= queue_dec_track_shift;
+      phase_scale_q    <= queue_dec_phase_scale;
+      seed_q           <= queue_dec_seed;
+      flags_q          <= queue_dec_flags;
+      jumps_q          <= proj_dec_jumps[buffer_q];
+    end
+  end
+
+  assign dec_queue_pop = start;
+
+  // ==========================================================================
+  // Profile state
+  // ==========================================================================
+
+  logic [N_PROFILES-1:0]                            has_fit_q;
+  logic [N_PROFILES-1:0]                            stale_q;
+  logic [N_PROFILES-1:0][        15:0]              hold_q;
+  logic [N_PROFILES-1:0][SAMPLE_W-1:0]              tag_samples_q;
+  logic [N_PROFILES-1:0][         2:0]              tag_order_q;
+  logic [N_PROFILES-1:0]                            tag_bank_q;
+  logic [N_PROFILES-1:0]                            reset_pending_q;
+  logic [N_PROFILES-1:0][ N_TRACK-1:0][TRACK_W-1:0] track_q;
+  logic [N_PROFILES-1:0][ N_TRACK-1:0][ COEF_W-1:0] good_q;
+
+  // Working copy for the chirp, after a tag change or host reset
+  logic                                             cleared;
+  logic                                             has_fit_w;
+  logic                                             stale_w;
+  logic [          15:0]                            hold_w;
+
+  assign cleared = reset_pending_q[queue_dec_profile]
+                || tag_samples_q[queue_dec_profile] != queue_dec_samples
+                || tag_order_q[queue_dec_profile] != queue_dec_order
+                || tag_bank_q[queue_dec_profile] != queue_dec_basis_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      has_fit_w <= 1'b0;
+      stale_w   <= 1'b0;
+      hold_w    <= '0;
+    end else if (start) begin
+      has_fit_w <= has_fit_q[queue_dec_profile] && !cleared;
+      stale_w   <= stale_q[queue_dec_profile] && !cleared;
+      hold_w    <= cleared ? '0 : hold_q[queue_dec_profile];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_pending_q <= '0;
+    end else begin
+      for (int p = 0; p < N_PROFILES; p++) begin
+        if (regs_est_profile_reset[p]) begin
+          reset_pending_q[p] <= 1'b1;
+        end else if (start && queue_dec_profile == PROFILE_W'(p)) begin
+          reset_pending_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  logic [3:0] row_q;
+  logic [2:0] drain_q;
+  logic [2:0] track_index_q;
+  logic       reseed_q;
+  logic       new_stale_q;
+  logic       reject_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= S_IDLE;
+      buffer_q      <= 1'b0;
+      row_q         <= '0;
+      drain_q       <= '0;
+      track_index_q <= '0;
+    end else begin
+      unique case (state_q)
+        S_IDLE: begin
+          if (start) begin
+            state_q <= S_READ;
+            row_q   <= '0;
+          end
+        end
+        S_READ: begin
+          row_q <= row_q + 4'd1;
+          if (row_q == 4'(N_READS - 1)) begin
+            state_q <= S_DRAIN;
+            drain_q <= 3'(DRAIN_CYCLES - 1);
+          end
+        end
+        S_DRAIN: begin
+          drain_q <= drain_q - 3'd1;
+          if (drain_q == '0) begin
+            state_q <= S_RESIDUAL;
+          end
+        end
+        S_RESIDUAL: state_q <= S_JUDGE;
+        S_JUDGE: begin
+          track_index_q <= '0;
+          state_q       <= judge_accept ? S_UPDATE : S_COEF;
+        end
+        S_UPDATE: begin
+          track_index_q <= track_index_q + 3'd1;
+          if (track_index_q == order_q - 3'd1) begin
+            state_q <= S_COEF;
+          end
+        end
+        S_COEF: begin
+          state_q <= !dropped_q && est_fit_q.decision != FIT_SEED ? S_WAIT : S_SEND;
+        end
+        S_WAIT: begin
+          if (coef_dec_done) begin
+            state_q <= S_SEND;
+          end
+        end
+        S_SEND: begin
+          buffer_q <= ~buffer_q;
+          state_q  <= new_stale_q ? S_STALE : S_IDLE;
+        end
+        default:    state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign dec_busy = state_q != S_IDLE;
+
+  // ==========================================================================
+  // Accumulator read and coefficients
+  // ==========================================================================
+
+  logic                                          read_valid_s1;
+  logic        [                3:0]             read_row_s1;
+  logic signed [               63:0]             read_value_s1;
+  logic signed [COEF_SHIFT+COEF_W:0]             rounded;
+  logic signed [         COEF_W-1:0]             coef_value;
+  logic        [        N_READS-2:0][COEF_W-1:0] coef_q;
+  logic        [               63:0]             energy_q;
+  logic                                          coef_valid_s2;
+  logic        [                2:0]             coef_row_s2;
+  logic signed [         COEF_W-1:0]             coef_s2;
+
+  assign dec_proj_read_buffer    = buffer_q;
+  assign dec_proj_read_row       = row_q;
+  assign dec_proj_release        = state_q == S_DRAIN && drain_q == 3'(DRAIN_CYCLES - 1);
+  assign dec_proj_release_buffer = buffer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1 <= 1'b0;
+      read_row_s1   <= '0;
+      read_value_s1 <= '0;
+    end else begin
+      read_valid_s1 <= state_q == S_READ;
+      if (state_q == S_READ) begin
+        read_row_s1   <= row_q;
+        read_value_s1 <= proj_dec_read_value;
+      end
+    end
+  end
+
+  // c = sat(rnd(acc, 25), 32)
+  assign rounded = (COEF_SHIFT + COEF_W + 1)'((65'(read_value_s1) + 65'(2 ** (COEF_SHIFT - 1)))
+                                               >>> COEF_SHIFT);
+
+  always_comb begin
+    if (rounded > (COEF_SHIFT + COEF_W + 1)'(COEF_MAX)) begin
+      coef_value = COEF_MAX;
+    end else if (rounded < -(COEF_SHIFT + COEF_W + 1)'(COEF_MAX)) begin
+      coef_value = -COEF_MAX;
+    end else begin
+      coef_value = COEF_W'(rounded);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_q        <= '0;
+      energy_q      <= '0;
+      coef_valid_s2 <= 1'b0;
+      coef_row_s2   <= '0;
+      coef_s2       <= '0;
+    end else begin
+      coef_valid_s2 <= read_valid_s1 && read_row_s1 != 4'(ENERGY);
+      if (read_valid_s1 && read_row_s1 == 4'(ENERGY)) begin
+        energy_q <= read_value_s1;
+      end else if (read_valid_s1) begin
+        coef_q[read_row_s1[2:0]] <= coef_value;
+        coef_row_s2              <= read_row_s1[2:0];
+        coef_s2                  <= coef_value;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Squares and gate distance
+  // ==========================================================================
+
+  logic                                  in_order_s2;
+  logic                                  square_valid_s3;
+  logic                                  square_valid_s4;
+  logic signed [       63:0]             square_s4;
+  logic        [  SUM_W-1:0]             square_sum_q;
+  logic                                  gate_valid_s3;
+  logic signed [ DIFF_W-1:0]             diff_s3;
+  logic        [N_TRACK-1:0][DIFF_W-1:0] diff_q;
+  logic        [ DIFF_W-2:0]             magnitude_s3;
+  logic        [ DIFF_W-2:0]             distance_max_q;
+
+  logic signed [TRACK_W-1:0]             track_now;
+  logic signed [ DIFF_W-1:0]             diff_now;
+
+  assign in_order_s2 = coef_valid_s2 && coef_row_s2 <= order_q;
+  assign track_now   = track_q[profile_q][coef_row_s2-3'd1];
+  assign diff_now    = (DIFF_W'(coef_s2) <<< TRACK_FRAC) - DIFF_W'(track_now);
+
+  hrs_est_mult #(
+      .A_W(COEF_W),
+      .B_W(COEF_W)
+  ) u_square (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mult_en     (1'b1),
+      .mult_a      (coef_s2),
+      .mult_b      (coef_s2),
+      .mult_product(square_s4)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_valid_s3 <= 1'b0;
+      square_valid_s4 <= 1'b0;
+      gate_valid_s3   <= 1'b0;
+      diff_s3         <= '0;
+      diff_q          <= '0;
+    end else begin
+      square_valid_s3 <= in_order_s2;
+      square_valid_s4 <= square_valid_s3;
+      gate_valid_s3   <= in_order_s2 && coef_row_s2 != '0;
+      if (in_order_s2 && coef_row_s2 != '0) begin
+        diff_s3                  <= diff_now;
+        diff_q[coef_row_s2-3'd1] <= diff_now;
+      end
+    end
+  end
+
+  // |d| taken as d, or -d - 1 below zero
+  assign magnitude_s3 = diff_s3[DIFF_W-1] ? ~diff_s3[DIFF_W-2:0] : diff_s3[DIFF_W-2:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_sum_q   <= '0;
+      distance_max_q <= '0;
+    end else if (start) begin
+      square_sum_q   <= '0;
+      distance_max_q <= '0;
+    end else begin
+      if (square_valid_s4) begin
+        square_sum_q <= square_sum_q + SUM_W'($unsigned(square_s4));
+      end
+      if (gate_valid_s3 && magnitude_s3 > distance_max_q) begin
+        distance_max_q <= magnitude_s3;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Residual and decision
+  // ==========================================================================
+
+  logic signed [SUM_W:0] residual_wide;
+  logic        [   31:0] residual_q;
+  logic        [   31:0] distance_q;
+
+  assign residual_wide = $signed({1'b0, SUM_W'(energy_q)}) - $signed({1'b0, square_sum_q});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residual_q <= '0;
+      distance_q <= '0;
+    end else if (state_q == S_RESIDUAL) begin
+      if (residual_wide < 0) begin
+        residual_q <= '0;
+      end else if (residual_wide > (SUM_W + 1)'(33'h0_FFFF_FFFF)) begin
+        residual_q <= '1;
+      end else begin
+        residual_q <= residual_wide[31:0];
+      end
+      distance_q <= distance_max_q[DIFF_W-2:TRACK_FRAC];
+    end
+  end
+
+
+  assign judge_gate = has_fit_w && !stale_w;
+
+  always_comb begin
+    judge_causes = '0;
+    judge_causes[REJ_SHORT] = flags_q.short_flag[0];
+    judge_causes[REJ_LONG] = flags_q.long_flag[0];
+    judge_causes[REJ_CLIP] = flags_q.ref_clip;
+    judge_causes[REJ_MISALIGNED] = flags_q.misaligned;
+    judge_causes[REJ_JUMPS] = jumps_q > jump_limit_q;
+    judge_causes[REJ_RESIDUAL] = residual_q > residual_limit_q;
+    judge_causes[REJ_GATE] = judge_gate && distance_q > gate_limit_q;
+    judge_accept = judge_causes == '0;
+    judge_hold = judge_accept ? '0 : hold_w == HOLD_MAX ? hold_w : hold_w + 16'd1;
+    judge_stale = !judge_accept && has_fit_w && (stale_w || judge_hold >= hold_limit_q);
+    if (judge_accept) begin
+      judge_decision = FIT_ACCEPTED;
+    end else if (!has_fit_w) begin
+      judge_decision = FIT_SEED;
+    end else if (judge_stale) begin
+      judge_decision = FIT_STALE;
+    end else begin
+      judge_decision = FIT_HELD;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_fit_q   <= '0;
+      reseed_q    <= 1'b0;
+      new_stale_q <= 1'b0;
+      reject_q    <= 1'b0;
+    end else if (state_q == S_JUDGE) begin
+      est_fit_q.decision     <= judge_decision;
+      est_fit_q.reject_cause <= judge_causes;
+      est_fit_q.residual     <= residual_q;
+      est_fit_q.hold_count   <= judge_hold;
+      est_fit_q.jumps        <= jumps_q;
+      reseed_q               <= !judge_gate;
+      new_stale_q            <= judge_stale && !stale_w;
+      reject_q               <= !judge_accept;
+    end
+  end
+
+  // ==========================================================================
+  // Profile update
+  // ==========================================================================
+
+  // The step is taken modulo 2^48, because the updated value always lies
+  // between the old one and the new coefficient.
+  logic signed [TRACK_W-1:0] track_step;
+  logic signed [ DIFF_W-1:0] track_diff;
+  logic signed [ COEF_W-1:0] track_coef;
+
+  assign track_diff = diff_q[track_index_q];
+  assign track_coef = coef_q[track_index_q+3'd1];
+  assign track_step = TRACK_W'(track_diff >>> track_shift_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      has_fit_q     <= '0;
+      stale_q       <= '0;
+      hold_q        <= '0;
+      tag_samples_q <= '0;
+      tag_order_q   <= '0;
+      tag_bank_q    <= '0;
+    end else if (state_q == S_JUDGE) begin
+      has_fit_q[profile_q]     <= has_fit_w || judge_accept;
+      stale_q[profile_q]       <= judge_stale;
+      hold_q[profile_q]        <= judge_hold;
+      tag_samples_q[profile_q] <= queue_samples_q;
+      tag_order_q[profile_q]   <= order_q;
+      tag_bank_q[profile_q]    <= basis_bank_q;
+    end
+  end
+
+  // S of the chirp, kept for the tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_samples_q <= '0;
+    end else if (start) begin
+      queue_samples_q <= queue_dec_samples;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_q <= '0;
+      good_q  <= '0;
+    end else if (state_q == S_UPDATE) begin
+      good_q[profile_q][track_index_q] <= track_coef;
+      if (reseed_q) begin
+        track_q[profile_q][track_index_q] <= TRACK_W'(track_coef) <<< TRACK_FRAC;
+      end else begin
+        track_q[profile_q][track_index_q] <= track_q[profile_q][track_index_q]
+                                           + TRACK_W'(track_step);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Coefficients E
+  // ==========================================================================
+
+  assign dec_coef_start   = state_q == S_COEF && !dropped_q && est_fit_q.decision != FIT_SEED;
+  assign dec_coef_order   = order_q;
+  assign dec_coef_bank    = basis_bank_q;
+  assign dec_coef_scale   = phase_scale_q;
+  assign dec_coef_applied = good_q[profile_q];
+
+  hrs_coef_t coef_result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_result_q <= '0;
+    end else if (state_q == S_COEF) begin
+      coef_result_q <= seed_q;
+    end else if (state_q == S_WAIT && coef_dec_done) begin
+      coef_result_q <= coef_dec_value;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  hrs_err_rec_t reject_record;
+  hrs_err_rec_t stale_record;
+
+  always_comb begin
+    reject_record        = '0;
+    reject_record.code   = ERR_FIT_REJECT;
+    reject_record.frame  = frame_q;
+    reject_record.chirp  = chirp_q;
+    reject_record.source = CHANNEL_W'(profile_q);
+    reject_record.detail = 32'(est_fit_q.reject_cause);
+    stale_record         = reject_record;
+    stale_record.code    = ERR_STALE;
+    stale_record.detail  = 32'(est_fit_q.hold_count);
+  end
+
+  assign est_cbuf_fit_valid  = state_q == S_SEND && !dropped_q;
+  assign est_cbuf_fit_bank   = bank_q;
+  assign est_cbuf_fit        = est_fit_q;
+  assign est_cbuf_coef       = coef_result_q;
+  assign dec_err_valid       = (state_q == S_SEND && reject_q) || state_q == S_STALE;
+  assign dec_err             = state_q == S_STALE ? stale_record : reject_record;
+  assign dec_fit_reject      = state_q == S_SEND && reject_q;
+  assign dec_irq_stale       = state_q == S_SEND && new_stale_q;
+  assign dec_done            = state_q == S_SEND;
+  assign dec_done_basis_bank = basis_bank_q;
+
+endmodule
