@@ -25,6 +25,7 @@ module hrs_regs
     output logic                                             apb_pslverr,
     output logic                                             irq,
     // Frame timing
+    input  logic                                             seq_frame_pulse,
     input  logic                                             timing_frame_start,
     input  logic            [          31:0]                 timing_frame_number,
     // Configuration
@@ -219,15 +220,46 @@ module hrs_regs
   logic                  cfg_refuse;
   logic [APB_DATA_W-1:0] cfg_rdata;
 
+  // Chirp timing copies the shadows one cycle after the frame pulse reaches
+  // the ports. A shadow write that completes in the pulse cycle is held for
+  // one cycle, so that the copy still takes the old value and the write
+  // reaches the active set at the following pulse, as the datasheet says.
+  // The next access cannot complete before the held write has landed.
+  logic                  cfg_defer_q;
+  logic [APB_ADDR_W-1:0] cfg_defer_addr_q;
+  logic [APB_DATA_W-1:0] cfg_defer_data_q;
+  logic                  cfg_write;
+  logic [APB_ADDR_W-1:0] cfg_addr;
+  logic [APB_DATA_W-1:0] cfg_wdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_defer_q <= 1'b0;
+    end else begin
+      cfg_defer_q <= write_commit && cfg_hit && seq_frame_pulse;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_commit && seq_frame_pulse) begin
+      cfg_defer_addr_q <= addr;
+      cfg_defer_data_q <= apb_pwdata;
+    end
+  end
+
+  assign cfg_write = (write_commit && !seq_frame_pulse) || cfg_defer_q;
+  assign cfg_addr  = cfg_defer_q ? cfg_defer_addr_q : addr;
+  assign cfg_wdata = cfg_defer_q ? cfg_defer_data_q : apb_pwdata;
+
   hrs_regs_cfg #(
       .N_CHANNELS(N_CHANNELS),
       .LOG2_NMAX (LOG2_NMAX)
   ) cfg (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg_write         (write_commit),
-      .cfg_addr          (addr),
-      .cfg_wdata         (apb_pwdata),
+      .cfg_write         (cfg_write),
+      .cfg_addr          (cfg_addr),
+      .cfg_wdata         (cfg_wdata),
       .cfg_hit           (cfg_hit),
       .cfg_refuse        (cfg_refuse),
       .cfg_rdata         (cfg_rdata),
@@ -514,7 +546,9 @@ module hrs_regs
   end
 
   assign apb_pslverr = commit && refuse;
-  assign apb_prdata  = commit && !apb_pwrite && !refuse ? read_data : '0;
+  // Read data is held from the setup phase and sampled only with pready, so
+  // it does not wait for penable, which keeps the enable off this path.
+  assign apb_prdata  = apb_psel && !apb_pwrite && !refuse ? read_data : '0;
 
   // pprot is accepted and ignored
   logic unused_pprot;

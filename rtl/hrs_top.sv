@@ -226,6 +226,7 @@ module hrs_top
       .apb_pready                (apb_pready),
       .apb_pslverr               (apb_pslverr),
       .irq                       (irq),
+      .seq_frame_pulse           (seq_frame_pulse),
       .timing_frame_start        (timing_frame_start),
       .timing_frame_number       (timing_frame_number),
       .regs_enable               (regs_enable),

@@ -30,6 +30,7 @@ module tb_regs
   logic                                             apb_pready;
   logic                                             apb_pslverr;
   logic                                             irq;
+  logic                                             seq_frame_pulse;
   logic                                             timing_frame_start;
   logic            [          31:0]                 timing_frame_number;
   logic                                             regs_enable;
@@ -90,6 +91,7 @@ module tb_regs
       .apb_pready                (apb_pready),
       .apb_pslverr               (apb_pslverr),
       .irq                       (irq),
+      .seq_frame_pulse           (seq_frame_pulse),
       .timing_frame_start        (timing_frame_start),
       .timing_frame_number       (timing_frame_number),
       .regs_enable               (regs_enable),
@@ -199,7 +201,11 @@ module tb_regs
     if (data !== want) fail($sformatf("%s %03h reads %h, expected %h", what, addr, data, want));
   endtask
 
+  // The pulse at the ports, then chirp timing's frame start one cycle later
   task automatic frame_pulse();
+    seq_frame_pulse = 1'b1;
+    @(negedge clk);
+    seq_frame_pulse    = 1'b0;
     timing_frame_start = 1'b1;
     timing_frame_number++;
     @(negedge clk);
@@ -420,23 +426,49 @@ module tb_regs
     if (regs_timing_cfg.late_window != 16'h0044 || regs_timing_cfg.skew_window != 16'h0033)
       fail("TIMING0 not copied at the frame pulse");
 
-    // A write completing in the pulse cycle waits for the following pulse
+    // A write completing in the cycle of the pulse at the ports waits for
+    // the following pulse
     apb_psel   = 1'b1;
     apb_pwrite = 1'b1;
     apb_paddr  = 12'h020;
     apb_pwdata = 32'h0055_0066;
     apb_pstrb  = 4'hF;
     @(negedge clk);
-    apb_penable = 1'b1;
+    apb_penable     = 1'b1;
+    seq_frame_pulse = 1'b1;
+    @(negedge clk);
+    apb_psel           = 1'b0;
+    apb_penable        = 1'b0;
+    seq_frame_pulse    = 1'b0;
     timing_frame_start = 1'b1;
     timing_frame_number++;
     @(negedge clk);
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
     timing_frame_start = 1'b0;
     if (regs_timing_cfg.late_window != 16'h0044) fail("write in the pulse cycle copied at once");
+    expect_read(12'h020, 32'h0055_0066, "shadow after a write in the pulse cycle");
     frame_pulse();
     if (regs_timing_cfg.late_window != 16'h0066) fail("write in the pulse cycle never copied");
+
+    // A write completing in the cycle of the frame start, one cycle after the
+    // pulse, also waits for the following pulse
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr  = 12'h020;
+    apb_pwdata = 32'h0077_0088;
+    apb_pstrb  = 4'hF;
+    seq_frame_pulse = 1'b1;
+    @(negedge clk);
+    apb_penable        = 1'b1;
+    seq_frame_pulse    = 1'b0;
+    timing_frame_start = 1'b1;
+    timing_frame_number++;
+    @(negedge clk);
+    apb_psel           = 1'b0;
+    apb_penable        = 1'b0;
+    timing_frame_start = 1'b0;
+    if (regs_timing_cfg.late_window != 16'h0066) fail("write in the frame-start cycle copied at once");
+    frame_pulse();
+    if (regs_timing_cfg.late_window != 16'h0088) fail("write in the frame-start cycle never copied");
 
     // Profile, seed and conditioner sets
     profile = regs_profiles[1];
@@ -736,6 +768,7 @@ module tb_regs
     apb_pwdata = '0;
     apb_pstrb = '0;
     timing_frame_start = 1'b0;
+    seq_frame_pulse = 1'b0;
     timing_frame_number = '0;
     dma_regs_cpl_valid = 1'b0;
     dma_regs_cpl = '0;
