@@ -89,7 +89,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 # Targets
 # ============================================================================
 
-.PHONY: help lint test test-runs elab mutants coverage formal synth pnr model
+.PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
 	@echo "targets: lint test elab mutants"
@@ -166,5 +166,5 @@ synth-unit:
 	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(DESIGN_F),$(BUILD)/synth/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS)))))
 
 # Targets without a flow yet fail loudly
-coverage formal pnr model:
+coverage formal pnr:
 	@echo "make $@: not set up in this project yet" >&2; exit 1
