@@ -45,9 +45,15 @@ def apply_row(row, copy):
     path = os.path.join(copy, row["file"])
     with open(path) as source:
         lines = source.read().split("\n")
+    old = unescape(row["old"])
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != unescape(row["old"]):
-        return False
+    if index >= len(lines) or lines[index] != old:
+        # Edits above the line move it; it is found again only where its
+        # text stands exactly once in the file
+        places = [number for number, text in enumerate(lines) if text == old]
+        if len(places) != 1:
+            return False
+        index = places[0]
     lines[index] = unescape(row["new"])
     with open(path, "w") as source:
         source.write("\n".join(lines))
@@ -79,7 +85,7 @@ def run_row(row, work, sims, timeout):
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=COPY_IGNORE)
     if not apply_row(row, copy):
-        return row, "stale", f"{row['file']}:{row['line']} no longer holds the old text"
+        return row, "stale", f"{row['file']} no longer holds the old text of line {row['line']} once"
 
     build = os.path.join(copy, "build")
     command = ["make", "--no-print-directory", "-C", copy, "test", f"TESTS={row['test']}",
