@@ -133,29 +133,28 @@ fan-out (the delay-line ``phase_q``, the table outputs ``rom_cos`` and
 =====
 
 The whole top was synthesized with ``make synth`` in the large build. It
-took 230 s on four threads and 2.3 GB of memory. Its figures are listed
-below.
+took 80 s on the machine's threads. Its figures are listed below.
 
 =====================  ============
 item                   value
 =====================  ============
-estimate slack         -27 ps
-ideal-clock slack      -523 ps
-cells                  635,125
-registers              118,371
-area                   305,551 um2
+estimate slack         +64 ps
+ideal-clock slack      -499 ps
+cells                  635,018
+registers              118,399
+area                   305,598 um2
 =====================  ============
 
-The top misses the clock by 27 ps by the estimate. The latest path runs from
-``apb_penable`` through the combinational read path of ``hrs_regs`` to
-``apb_prdata``, and has 475 ps between the two port budgets and the
-uncertainty. It is left open here because ``hrs_regs`` and the APB port
-timing are fixed by the interface datasheet. A registered read answer would
-add a wait state, and a smaller port budget for ``apb_penable`` would need
-the bus timing of the host side. A run of the top before the APB multicycle
-path was added missed by 449 ps, on ``apb_paddr`` to ``apb_prdata``. The
-worst path by the ideal clock is the twiddle product of engine C
-(``rom_sin`` to ``i_sin_lo_s4``, -523 ps), which the estimate meets.
+The top meets the clock by the estimate. The latest path by the estimate
+runs from the sine table of engine C's last twiddle stage to its product
+registers. The worst path by the ideal clock is the same product
+(``rom_cos`` to ``i_cos_hi_s4``, -499 ps), a table output of high fan-out
+that layout is expected to buffer. A first run of the top missed by 27 ps
+by the estimate, from ``apb_penable`` through the register read path to
+``apb_prdata``. The read data now follows ``apb_psel``, which is held from
+the setup phase, so the enable left that path. A run before the APB
+multicycle path was added missed by 449 ps, on ``apb_paddr`` to
+``apb_prdata``.
 
 5 Changes for timing
 ====================
@@ -205,7 +204,8 @@ The items below were not run or are not closed.
 - The ideal-clock misses of section 3 were not chased further. Those on
   nets of high fan-out (``be_en``, the delay-line ``phase_q``, the sine and
   cosine registers) are left to the buffering of layout.
-- The top misses by 27 ps by the estimate (section 4), so ``make synth``
-  fails. A run at a higher synthesis effort was not tried.
-- ``hrs_chirp_timing`` and ``hrs_regs`` were measured on the source tree as
-  it stood during the run, while they were still changing.
+- The top meets the clock by the estimate only (section 4). The
+  ideal-clock report of the same netlist misses by up to 499 ps, and only
+  layout can settle which figure holds.
+- The per-unit figures of ``hrs_chirp_timing`` and ``hrs_regs`` were taken
+  while those units were still changing and were not run again.
