@@ -46,8 +46,8 @@ The findings of the first review are listed below.
      - high
      - The first unwrapped phase is subtracted with the nominal linear term.
        c_0 feeds the residual only and is never applied.
-     - Reference extractor unit test. No top-level test yet, because the
-       estimator is not built.
+     - refmit_ref_review and refmit_ref_random (reference extractor unit
+       tests). No top-level test yet, because the estimator is not built.
    * - R3
      - A long memory stall holds both coefficient banks, the estimator waits
        and later reference chirps are lost outside the stated loss point.
@@ -69,15 +69,15 @@ The findings of the first review are listed below.
      - medium
      - Every back-end setting, mitigation included, is captured in the chirp
        record at open.
-     - top_sizes (a profile change mid-frame reaches only later chirps). The
-       mitigation effect waits for the unit's integration.
+     - top_sizes (a profile change mid-frame reaches only later chirps);
+       top_interference (mitigation settings from the chirp record).
    * - R6
      - The mitigation level starts at zero after reset, the first difference
        starts a burst that never ends.
      - high
      - The level starts from a programmed seed. Only samples 0 to S-1 feed
        detection. A burst ends after 128 samples.
-     - Mitigation unit test.
+     - refmit_mit_review and refmit_mit_stall (mitigation unit tests).
    * - R7
      - A block normalized to full scale is rotated by a twiddle or the
        deskew and overflows one component.
@@ -106,8 +106,9 @@ The findings of the first review are listed below.
      - high
      - Clipped samples are left out of the chirp peak, and the widened path
        of R8 keeps rounding noise low.
-     - top_flags (clipped samples left out of the peak). The SNR figure
-       waits for mitigation at the top level.
+     - top_flags (clipped samples left out of the peak); top_interference
+       measures the SNR loss, which misses its target and is listed in the
+       known issues.
    * - R11
      - A time-shared conditioner fills an input FIFO during a burst of
        beats, and tready falls.
@@ -138,7 +139,7 @@ The cases of the second review are listed below.
      - A second running mean of the absolute difference keeps updating
        inside bursts (clipped samples left out), and the 128-sample limit
        reseeds the level from it.
-     - Mitigation unit test with the steady-tone case.
+     - refmit_mit_review (the steady-tone case).
    * - S2
      - A frame with more or fewer chirps than its descriptor's count writes
        past the buffer or never completes.
@@ -163,8 +164,8 @@ The cases of the second review are listed below.
      - high
      - The beat-sign convention is stated, and DESKEW_CURVATURE is signed,
        negative for f = +kT.
-     - top_linearization (one convention). The run with the other sign is
-       not written yet.
+     - top_linearization (f = -kT) and top_deskew_sign (f = +kT, negative
+       curvature).
    * - S5
      - Profiles alternating S = N = 1,024 and 512 at the normal input rate
        drop chirps, because a full drain at every size change takes longer
@@ -180,4 +181,4 @@ The cases of the second review are listed below.
      - high
      - While coasting, the prediction advances by REF_PHASE_STEP plus a
        slowly averaged deviation of good increments.
-     - Reference extractor unit test with the case's numbers.
+     - refmit_ref_review (the case's numbers) and refmit_ref_wrap_burst.

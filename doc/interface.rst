@@ -424,7 +424,8 @@ offset   name             type  reset       fields
 0x600    COND_REF         SH                reference lane, 6.6
 =======  ===============  ====  ==========  ===================================
 
-Counters are 32 bits and wrap. BASIS_ADDR and BASIS_DATA read zero and
+Counters are 32 bits and wrap. A write of CNT_CLEAR wins over counter
+events in the same cycle, which are lost. BASIS_ADDR and BASIS_DATA read zero and
 refuse writes in this release, because the estimator is not built yet.
 
 6.3 Profiles

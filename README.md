@@ -47,16 +47,74 @@ targets ASAP7.
 | `make mutants UNITS="..."` | runs the mutant table rows of those units |
 
 The test command is `make test`; `.ci/run` installs what it needs and runs
-lint, test and elab. Tools and their versions are described in
-`tools/README.rst`. The documents are in `doc/`: the interface datasheet
+lint, test, elab and the mutants. The tools behind each step and their
+versions are described in `tools/`. The documents are in `doc/`: the interface datasheet
 (ports, registers, memory layout), the numeric format, the architecture, the
 unit designs, the design review and the test plan.
 
 ## Measured results
 
-Figures are filled in from the make target named in each row.
+Each figure below was measured by the make target in its row, on seed 1. The
+top-level cases run on the large build unless named small, in both
+simulators.
 
 | figure | target | measured | make target |
 |---|---|---|---|
+| input backpressure cycles, 32-chirp frame, 16 channels, S = N = 1,024, 2 us gap | 0 | 0 | `make test TESTS=top_throughput` |
+| dropped samples, same frame | 0 | 0 | `make test TESTS=top_throughput` |
+| SQNR against the float64 model of the same correction | >= 70 dB | 87.95 dB | `make test TESTS=top_sqnr` |
+| peak sidelobe change against an ideal chirp, orders 3 to 7, 2 rad, 1 GHz sweep (host-seeded coefficients) | <= 1 dB | 0.006 dB | `make test TESTS=top_linearization` |
+| integrated sidelobe change, same | <= 1 dB | 0.007 dB | `make test TESTS=top_linearization` |
+| peak position error, same | <= 0.05 bin | 0.0000 bin | `make test TESTS=top_linearization` |
+| peak sidelobe change, 100 MHz sweep (host-seeded coefficients) | <= 1 dB | 1.181 dB (missed) | `make test TESTS=top_linearization_wide` |
+| integrated sidelobe change, 100 MHz sweep | <= 1 dB | 0.915 dB | `make test TESTS=top_linearization_wide` |
+| peak position error, 100 MHz sweep | <= 0.05 bin | 0.0151 bin | `make test TESTS=top_linearization_wide` |
+| target SNR loss, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
+| target SNR loss, same, interpolation repair | <= 1 dB | 18.06 dB (missed) | `make test TESTS=top_interference` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +64 ps | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | -499 ps | `make synth` |
+| mutants killed, of 30 drawn | all but at most two waived | 29 killed, 1 waived | `make mutants` |
+
+The synthesis estimate includes wires and the clock tree as the synthesis
+tool predicts them for layout; the ideal-clock report times the same netlist
+with wires by fan-out only. Layout has not been run, so neither is a sign-off
+figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 
 ## Known issues
+
+- The polynomial estimator (`hrs_estimator`) and the reference extractor
+  (`hrs_ref_extract`) are built and pass their own tests, but are not wired
+  into `hrs_top`. Every chirp is corrected with its profile's host-loaded
+  seed coefficients, the fit fields of the chirp header are zero, and the
+  basis-table window (BASIS_ADDR, BASIS_DATA) is reserved. The
+  linearization figures above use seed coefficients computed from the
+  injected error, not fitted ones.
+- Coverage and formal proofs are not measured in CI. They join CI with the
+  estimator's wiring, when every unit runs at the top level.
+- `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
+  1 dB) for a 100 MHz sweep, where the uncorrected spectrum misses by
+  3.5 dB. The float64 model of the same three-step correction gives 1.180 dB,
+  so the miss comes from the correction method at long delays, not from the
+  fixed-point path. Listed as known failing.
+- `top_interference` misses the robustness target by far: 15.55 dB (taper)
+  and 18.06 dB (interpolation) of target SNR loss against 1 dB, at a clean
+  target SNR of 53 dB. Repairing 5% of the samples of a strong target tone
+  spreads part of its energy into the noise floor. Listed as known failing.
+- Profiles that alternate chirp lengths at the full input rate drop chirps,
+  because a chirp whose N differs from the previous one waits until the
+  back end has drained (design review, case S5). No test covers it yet.
+- `make pnr` is not set up, and the layout, hold, fast-corner and
+  equivalence steps of a release have not been run.
+- The 1 GHz linearization case does not tell a corrected chirp from an
+  uncorrected one (0.37 dB uncorrected); `top_linearization_wide` does.
+- Every test runs one fixed seed.
+- Chirp timing queues the error records of at most four closing chirps; more
+  chirps with records closing while earlier ones are still being logged lose
+  records, and a checker assertion fires.
+- The FFT engines carry an 8-bit exponent that wraps without a check, and
+  the span-1,024 delay line is tiled from 23 small one-port macros, which
+  costs area.
+- The output DMA may send W beats before their address, which AXI4 allows
+  but some subordinates refuse.
+- Mutant M0001 is waived as equivalent by reasoning; no equivalence proof was
+  run for it.
