@@ -27,17 +27,18 @@ qualifies them.
 
 The latencies of the units are given in the following table.
 
-===================  ==========  ==================================================
-Unit                 Latency     Notes
-===================  ==========  ==================================================
-``hrs_sincos``       20          phase to (c, s), no valid
-``hrs_rotate``       3           sample and (c, s) to rotated sample
-``hrs_compensate``   25          one sincos and one rotation per lane
-``hrs_deskew``       25          one sincos and one rotation per lane
-``hrs_window``       6           table read, two multiply stages, shift, round,
-                                 saturate
-``hrs_bin_select``   2           output only on kept bins
-===================  ==========  ==================================================
+======================  ==========  ==================================================
+Unit                    Latency     Notes
+======================  ==========  ==================================================
+``hrs_sincos``          20          phase to (c, s), no valid
+``hrs_rotate``          3           sample and (c, s) to rotated sample
+``hrs_phase_rotate``    25          sample to rotated sample, phase one cycle later
+``hrs_compensate``      25          one phase rotator
+``hrs_deskew``          25          one phase rotator
+``hrs_window``          6           table read, two multiply stages, shift, round,
+                                    saturate
+``hrs_bin_select``      2           output only on kept bins
+======================  ==========  ==================================================
 
 2 Sine and Cosine Generator
 ===========================
@@ -69,6 +70,9 @@ Port                   Width      Description
 3 Rotation
 ==========
 
+3.1 Lane rotation
+-----------------
+
 ``hrs_rotate`` forms rot_neg, or rot_pos when ``POSITIVE`` is set, for one
 lane of width W. Each trig value is split into a signed upper and an unsigned
 lower half of 9 bits, so the first stage holds eight W x 9 products. The second
@@ -78,15 +82,59 @@ registers bits 16 to W + 15. No saturation is applied, because a normalized
 input keeps the result inside 21 bits of magnitude. The bound checkers of the
 users watch that bound.
 
+3.2 Phase rotator
+-----------------
+
+``hrs_phase_rotate`` holds the rotation pipeline that the compensator and the
+deskew multiplier share. The user keeps a wide phase register, in which one
+turn is 2^(PHASE_LSB + 20), and loads it on the enabled cycle that takes the
+sample. The rotator rounds bits PHASE_LSB + 19 to PHASE_LSB - 1 of that
+register into the 20-bit generator phase at stage s2 and drives one
+``hrs_sincos``. Each lane waits in a 22-stage delay line to meet the
+generator output and then passes through one ``hrs_rotate``, which forms
+rot_neg, or rot_pos when POSITIVE is set. Valid and the block sideband are
+delayed alongside, so a sample leaves 25 enabled cycles after it entered.
+
+The parameters and the values that the users set are given in the following
+table.
+
+==============  ============  ================  ================================
+Parameter       Compensator   Deskew            Description
+==============  ============  ================  ================================
+N_LANES         N_LANES       N_LANES           lanes rotated by one phase
+W_PHASE_IN      48            F_DSK             width of the wide phase
+PHASE_LSB       20            F_DSK - 20        lowest bit of the generator phase
+POSITIVE        STEP3         0                 rot_pos instead of rot_neg
+==============  ============  ================  ================================
+
+Elaboration fails when PHASE_LSB is zero or PHASE_LSB + 20 exceeds
+W_PHASE_IN.
+
+The ports of the rotator are listed below. Data lanes are packed ``{q, i}``.
+
+=====================  ========================  ==========================================
+Port                   Width                     Description
+=====================  ========================  ==========================================
+``be_en``              1                         back-end enable
+``pr_in_valid``        1                         input sample
+``pr_in_data``         N_LANES x 2 x 22          input lanes
+``pr_in_sb``           ``hrs_block_sb_t``        input sideband
+``pr_in_phase_s1``     W_PHASE_IN                wide phase of the sample taken on the
+                                                 previous enabled cycle
+``pr_out_valid``       1                         output sample
+``pr_out_data``        N_LANES x 2 x 22          rotated lanes
+``pr_out_sb``          ``hrs_block_sb_t``        sideband, delayed unchanged
+=====================  ========================  ==========================================
+
 4 Compensator
 =============
 
 4.1 Structure
 -------------
 
-The compensator holds one phase synthesizer and one sine and cosine generator,
-shared by its lanes, and one ``hrs_rotate`` per lane. The parameters select
-the step, as shown in the following table.
+The compensator holds a phase synthesizer and one phase rotator, which all
+lanes share. The parameters select the step, as shown in the following
+table.
 
 =============  ========  ========  ===========  ================================
 Instance       STEP3     W_IN      NORMALIZE    Input
@@ -107,9 +155,9 @@ of a block they are loaded from ``slot_coef[sb.slot]``, and on every later
 sample each register adds its successor shifted right by
 log2n + F_(j+1) - F_j. The shift is a 4-way select on a per-block copy of
 log2n, so every register sees one select and one 48-bit add a cycle. The
-register then holds the phase of the sample just taken, and the next stage
-rounds its bits 39 to 19 into the 20-bit phase for the generator. The lane
-samples wait in a 22-stage delay line to meet the generator output.
+register then holds the phase of the sample just taken and drives the phase
+rotator, which rounds its bits 39 to 19 into the 20-bit generator phase. The
+normalized samples enter the rotator directly.
 
 4.3 Ports
 ---------
@@ -142,9 +190,8 @@ constant, and the step -(N - 1) u is formed as u - N u, a shift select and one
 subtract, recomputed on every enabled cycle. Bin N/2 follows at least 128
 cycles after the first bin, so the value has long settled. A bin counter with
 a per-block copy of N/2 selects the restart. The other bins use one add on the
-phase and one on the step. The rounded phase then drives the shared generator
-and one ``rot_neg`` per lane, as in the compensator, and the block exponent
-passes through.
+phase and one on the step. The bin phase drives a phase rotator with POSITIVE
+clear, so every lane gets ``rot_neg``, and the block exponent passes through.
 
 The port ``slot_curvature`` is packed as N_SLOTS x 32 signed bits, indexed by
 ``sb.slot``. The other ports follow the compensator, with the prefix ``dsk_``.

@@ -72,6 +72,7 @@ rtl/hrs_estimator.sv
 // Rotation, deskew, window, bin selection
 rtl/hrs_sincos.sv
 rtl/hrs_rotate.sv
+rtl/hrs_phase_rotate.sv
 rtl/hrs_compensate.sv
 rtl/hrs_deskew.sv
 rtl/hrs_window.sv

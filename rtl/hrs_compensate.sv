@@ -27,16 +27,11 @@ module hrs_compensate
 );
 
   // ==========================================================================
-  // Pipeline layout
+  // Widths
   // ==========================================================================
 
-  localparam int SINCOS_LATENCY = 20;
-  localparam int ROTATE_LATENCY = 3;
-
-  // s1: normalized sample and phase register, s2: sincos phase
-  localparam int PHASE_STAGE = 2;
-  localparam int TRIG_STAGE = PHASE_STAGE + SINCOS_LATENCY;
-  localparam int OUT_STAGE = TRIG_STAGE + ROTATE_LATENCY;
+  // Only the low 40 bits of d_0 matter modulo one turn
+  localparam int PHASE_LSB = FD_FRAC[0] - W_PHASE;
 
   localparam int W_SHIFT = 5;
   localparam int W_SHIFTED = W_IN + 2 ** W_SHIFT - 1;
@@ -95,70 +90,13 @@ module hrs_compensate
     end
   end
 
-  // Phase rounding, only the low 40 bits of d_0 matter modulo one turn
-  localparam int PHASE_LSB = FD_FRAC[0] - W_PHASE;
-
-  logic [W_PHASE-1:0] phase_s2;
-
-  always_ff @(posedge clk) begin
-    if (be_en) begin
-      phase_s2 <= diff_s1[0][PHASE_LSB+:W_PHASE] + W_PHASE'(diff_s1[0][PHASE_LSB-1]);
-    end
-  end
-
-  hrs_trig_t trig;
-
-  hrs_sincos #(
-      .LATENCY(SINCOS_LATENCY)
-  ) u_sincos (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .en             (be_en),
-      .sincos_in_phase(phase_s2),
-      .sincos_out_trig(trig)
-  );
-
   // ==========================================================================
-  // Control pipeline
+  // Normalization
   // ==========================================================================
 
-  logic          valid_s[1:OUT_STAGE];
-  hrs_block_sb_t sb_s   [1:OUT_STAGE];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 1; k <= OUT_STAGE; k++) begin
-        valid_s[k] <= 1'b0;
-      end
-    end else if (be_en) begin
-      valid_s[1] <= comp_in_valid;
-      for (int k = 2; k <= OUT_STAGE; k++) begin
-        valid_s[k] <= valid_s[k-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (be_en) begin
-      sb_s[1] <= comp_in_sb;
-      for (int k = 2; k <= OUT_STAGE; k++) begin
-        sb_s[k] <= sb_s[k-1];
-      end
-    end
-  end
-
-  assign comp_out_valid = valid_s[OUT_STAGE];
-  assign comp_out_sb = sb_s[OUT_STAGE];
-
-  // ==========================================================================
-  // Lanes
-  // ==========================================================================
+  logic [N_LANES-1:0][2*W_BE-1:0] rotate_in_data;
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
-    logic [2*W_BE-1:0] lane_data_s[1:TRIG_STAGE];
-    logic [2*W_BE-1:0] lane_in;
-
-    // Normalization
     if (NORMALIZE) begin : g_normalize
       // verilator lint_off UNUSEDSIGNAL
       // A chirp exponent lies in -20 to -3, so the upper bits are sign.
@@ -180,33 +118,32 @@ module hrs_compensate
             : part_shifted[part] < -MAG_MAX ? W_BE'(-MAG_MAX) : W_BE'(part_shifted[part]);
       end
 
-      assign lane_in = {part_norm[1], part_norm[0]};
+      assign rotate_in_data[lane] = {part_norm[1], part_norm[0]};
     end else begin : g_pass
-      assign lane_in = comp_in_data[lane];
+      assign rotate_in_data[lane] = comp_in_data[lane];
     end
-
-    // Delay to meet the sincos output
-    always_ff @(posedge clk) begin
-      if (be_en) begin
-        lane_data_s[1] <= lane_in;
-        for (int k = 2; k <= TRIG_STAGE; k++) begin
-          lane_data_s[k] <= lane_data_s[k-1];
-        end
-      end
-    end
-
-    hrs_rotate #(
-        .W       (W_BE),
-        .POSITIVE(STEP3),
-        .LATENCY (ROTATE_LATENCY)
-    ) u_rotate (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .en          (be_en),
-        .rot_in_data (lane_data_s[TRIG_STAGE]),
-        .rot_in_trig (trig),
-        .rot_out_data(comp_out_data[lane])
-    );
   end
+
+  // ==========================================================================
+  // Rotation
+  // ==========================================================================
+
+  hrs_phase_rotate #(
+      .N_LANES   (N_LANES),
+      .W_PHASE_IN(W_FD),
+      .PHASE_LSB (PHASE_LSB),
+      .POSITIVE  (STEP3)
+  ) u_phase_rotate (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .be_en         (be_en),
+      .pr_in_valid   (comp_in_valid),
+      .pr_in_data    (rotate_in_data),
+      .pr_in_sb      (comp_in_sb),
+      .pr_in_phase_s1(diff_s1[0]),
+      .pr_out_valid  (comp_out_valid),
+      .pr_out_data   (comp_out_data),
+      .pr_out_sb     (comp_out_sb)
+  );
 
 endmodule

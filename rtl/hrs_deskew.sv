@@ -21,16 +21,8 @@ module hrs_deskew
 );
 
   // ==========================================================================
-  // Pipeline layout
+  // Widths
   // ==========================================================================
-
-  localparam int SINCOS_LATENCY = 20;
-  localparam int ROTATE_LATENCY = 3;
-
-  // s1: bin phase register, s2: sincos phase
-  localparam int PHASE_STAGE = 2;
-  localparam int TRIG_STAGE = PHASE_STAGE + SINCOS_LATENCY;
-  localparam int OUT_STAGE = TRIG_STAGE + ROTATE_LATENCY;
 
   localparam int F_DSK = 16 + 2 * LOG2_NMAX;
   localparam int W_INDEX = LOG2_NMAX + 1;
@@ -139,86 +131,26 @@ module hrs_deskew
     end
   end
 
-  logic [W_PHASE-1:0] phase_s2;
+  // ==========================================================================
+  // Rotation
+  // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (be_en) begin
-      phase_s2 <= bin_phase_s1[PHASE_LSB+:W_PHASE] + W_PHASE'(bin_phase_s1[PHASE_LSB-1]);
-    end
-  end
-
-  hrs_trig_t trig;
-
-  hrs_sincos #(
-      .LATENCY(SINCOS_LATENCY)
-  ) u_sincos (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .en             (be_en),
-      .sincos_in_phase(phase_s2),
-      .sincos_out_trig(trig)
+  hrs_phase_rotate #(
+      .N_LANES   (N_LANES),
+      .W_PHASE_IN(F_DSK),
+      .PHASE_LSB (PHASE_LSB),
+      .POSITIVE  (1'b0)
+  ) u_phase_rotate (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .be_en         (be_en),
+      .pr_in_valid   (dsk_in_valid),
+      .pr_in_data    (dsk_in_data),
+      .pr_in_sb      (dsk_in_sb),
+      .pr_in_phase_s1(bin_phase_s1),
+      .pr_out_valid  (dsk_out_valid),
+      .pr_out_data   (dsk_out_data),
+      .pr_out_sb     (dsk_out_sb)
   );
-
-  // ==========================================================================
-  // Control pipeline
-  // ==========================================================================
-
-  logic          valid_s[1:OUT_STAGE];
-  hrs_block_sb_t sb_s   [1:OUT_STAGE];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 1; k <= OUT_STAGE; k++) begin
-        valid_s[k] <= 1'b0;
-      end
-    end else if (be_en) begin
-      valid_s[1] <= dsk_in_valid;
-      for (int k = 2; k <= OUT_STAGE; k++) begin
-        valid_s[k] <= valid_s[k-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (be_en) begin
-      sb_s[1] <= dsk_in_sb;
-      for (int k = 2; k <= OUT_STAGE; k++) begin
-        sb_s[k] <= sb_s[k-1];
-      end
-    end
-  end
-
-  assign dsk_out_valid = valid_s[OUT_STAGE];
-  assign dsk_out_sb = sb_s[OUT_STAGE];
-
-  // ==========================================================================
-  // Lanes
-  // ==========================================================================
-
-  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
-    logic [2*W_BE-1:0] lane_data_s[1:TRIG_STAGE];
-
-    always_ff @(posedge clk) begin
-      if (be_en) begin
-        lane_data_s[1] <= dsk_in_data[lane];
-        for (int k = 2; k <= TRIG_STAGE; k++) begin
-          lane_data_s[k] <= lane_data_s[k-1];
-        end
-      end
-    end
-
-    hrs_rotate #(
-        .W       (W_BE),
-        .POSITIVE(1'b0),
-        .LATENCY (ROTATE_LATENCY)
-    ) u_rotate (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .en          (be_en),
-        .rot_in_data (lane_data_s[TRIG_STAGE]),
-        .rot_in_trig (trig),
-        .rot_out_data(dsk_out_data[lane])
-    );
-  end
 
 endmodule
