@@ -147,7 +147,7 @@ elab:
 
 # Mutants of the named units, from dv/mutants.tsv
 # Units whose own tests pass; their rows of the mutant table run in CI
-MUTANT_UNITS ?= fft chirp_timing chirp_buffer dma compensate deskew window bin_select \
+MUTANT_UNITS ?= fft chirp_timing chirp_buffer dma compensate deskew phase_rotate window bin_select \
                 condition ingest regs
 MUTANT_SIMS  ?= sim
 

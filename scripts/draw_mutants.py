@@ -32,6 +32,8 @@ SKIP = re.compile(
     r"localparam|typedef|import|module|endmodule|package|endpackage|function|endfunction|"
     r"task|endtask|generate|endgenerate|genvar|end|begin|endcase|always_ff|always_comb|"
     r"always|initial|assert|assume|cover|bind)\b)")
+# Elaboration checks on parameters only stop a bad build and carry no logic
+PARAMETER_CHECK = re.compile(r"begin\s*:\s*g_\w*check\b")
 DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|\w+_[te])\b(?!\s*[<=(])")
 CONTROL = re.compile(
     r"\b(if|case)\b|state|fsm|valid|ready|_en\b|\ben_|enable|count|cnt|ptr|full|"
@@ -182,7 +184,8 @@ def candidates(root, files):
         with open(os.path.join(root, name)) as source:
             for number, text in enumerate(source, start=1):
                 text = text.rstrip("\n")
-                if SKIP.match(text) or DECLARATION.match(text) or "$" in text:
+                if (SKIP.match(text) or DECLARATION.match(text) or "$" in text
+                        or PARAMETER_CHECK.search(text)):
                     continue
                 operators = [op for op in OPERATORS if op[1](text) not in (None, text)]
                 if not operators:
@@ -221,6 +224,9 @@ def main():
     parser.add_argument("--root", default=ROOT)
     parser.add_argument("--random-source", default=RANDOM_SOURCE)
     parser.add_argument("--write-random-source", action="store_true")
+    parser.add_argument("--kind", choices=("both", "control", "datapath"), default="both",
+                        help="draw only control or only datapath lines, to replace rows "
+                             "of that kind that left the table")
     args = parser.parse_args()
 
     if args.write_random_source:
@@ -243,6 +249,8 @@ def main():
             sys.exit(f"draw_mutants: unit {unit} has no file rtl/hrs_{unit}*.sv")
         found = candidates(args.root, files)
         wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+        if args.kind != "both":
+            wanted = {kind: args.count if kind == args.kind else 0 for kind in wanted}
         for kind in ("control", "datapath"):
             pool = {f"{name}:{number}": (name, number, text)
                     for name, number, text in found[kind] if (name, number) not in drawn}
