@@ -12,6 +12,7 @@ LAYPNR        ?= laypnr
 EQCHECK       ?= eqcheck
 VERILATOR     ?= verilator
 SLANG         ?= slang
+VERILATOR_COVERAGE ?= verilator_coverage
 
 TOOLS_DIR     := $(CURDIR)/tools
 VERILATOR_JOBS ?= 2
@@ -51,9 +52,16 @@ sim_run_sim = $(POPPY) sim $(1) --top $(2) --seed $(3) \
 sim_build_verilator = $(VERILATOR) --binary --assert --timing \
     --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
     -j $(VERILATOR_JOBS) --top-module $(2) -Mdir $(6)/obj -o sim \
+    $(if $(COVERAGE),$(verilator_coverage_flags)) \
     rtl/lint_waivers.vlt $(1)
 
-sim_run_verilator = $(6)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(3) $(4)
+sim_run_verilator = $(6)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(3) \
+    $(if $(COVERAGE),+verilator+coverage+file+@RUN@/coverage.dat) $(4)
+
+# With COVERAGE set, lines, branches and cover properties are counted, not
+# toggles. A shared build is run from several run folders, so the file is
+# named from @RUN@ at run time rather than from the build folder.
+verilator_coverage_flags = --coverage-line --coverage-user
 
 # Markers of a failed run in a simulation log, as an extended regular expression
 SIM_FAIL_PATTERN := ^(ERROR|FATAL):|%(Error|Fatal)|Assertion failed|TEST FAILED
