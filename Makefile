@@ -165,6 +165,24 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "name the unit: make synth-unit UNIT=hrs_fft [PARAMS=\"W_IN=29\"]"; exit 1; }
 	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(DESIGN_F),$(BUILD)/synth/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS)))))
 
+# Line, branch and cover-point coverage of every test on Verilator. The
+# report is written even when a test fails, and the target then fails too.
+COVERAGE_BUILD      ?= $(BUILD)/coverage
+COVERAGE_TARGET     := 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_RUNS        = $(foreach t,$(TESTS),$(if $(filter verilator,$(or $($(t)_SIMS),$(SIM_NAMES))),\
+                         $(COVERAGE_BUILD)/tests/$(t)/verilator))
+
+coverage:
+	@test -n "$(strip $(COVERAGE_RUNS))" || { echo "no test runs on Verilator"; exit 1; }
+	@status=0; \
+	$(MAKE) --no-print-directory test ONLY_SIMS=verilator COVERAGE=1 BUILD=$(COVERAGE_BUILD) \
+	  || status=1; \
+	python3 scripts/coverage_report.py --runs $(COVERAGE_RUNS) --out $(COVERAGE_BUILD)/report \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --testplan doc/testplan.rst \
+	  --target $(COVERAGE_TARGET) --merge-tool $(VERILATOR_COVERAGE) || status=1; \
+	exit $$status
+
 # Targets without a flow yet fail loudly
-coverage formal pnr:
+formal pnr:
 	@echo "make $@: not set up in this project yet" >&2; exit 1

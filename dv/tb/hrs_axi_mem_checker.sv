@@ -124,6 +124,59 @@ module hrs_axi_mem_checker
     m_axi_wvalid |-> !$isunknown(w_payload))
     else $error("unknown W payload");
 
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  // Random stalls do not hold both channels this long, only a HOLD window does
+  localparam int HOLD_CYCLES = 1000;
+
+  logic [3:0]  aw_taken_q;
+  logic [3:0]  w_bursts_q;
+  logic        w_open_q;
+  logic        aw_taken;
+  logic        w_taken;
+  logic        burst_open;
+  int unsigned ready_low_cycles;
+
+  assign aw_taken   = m_axi_awvalid && m_axi_awready;
+  assign w_taken    = m_axi_wvalid && m_axi_wready;
+  assign burst_open = w_open_q || aw_taken_q != w_bursts_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_taken_q       <= '0;
+      w_bursts_q       <= '0;
+      w_open_q         <= 1'b0;
+      ready_low_cycles <= 0;
+    end else begin
+      if (aw_taken) aw_taken_q <= aw_taken_q + 4'd1;
+      if (w_taken) begin
+        w_open_q <= !m_axi_wlast;
+        if (m_axi_wlast) w_bursts_q <= w_bursts_q + 4'd1;
+      end
+      if (m_axi_awready || m_axi_wready) ready_low_cycles <= 0;
+      else if (ready_low_cycles < HOLD_CYCLES) ready_low_cycles <= ready_low_cycles + 1;
+    end
+  end
+
+  // W beat of a burst whose address has not been taken
+  c_w_ahead: cover property (@(posedge clk) disable iff (!rst_n)
+    w_taken && aw_taken_q == w_bursts_q && !aw_taken);
+
+  c_end_at_4k: cover property (@(posedge clk) disable iff (!rst_n)
+    aw_taken && burst_end == 14'(PAGE_BYTES));
+
+  c_hold: cover property (@(posedge clk) disable iff (!rst_n)
+    ready_low_cycles == HOLD_CYCLES && (m_axi_awvalid || m_axi_wvalid));
+
+  // Reset arriving in traffic
+  c_reset_in_burst: cover property (@(posedge clk)
+    clocked && $fell(rst_n) && $past(burst_open));
+
+  c_reset_bvalid_waiting: cover property (@(posedge clk)
+    clocked && $fell(rst_n) && $past(m_axi_bvalid));
+
 endmodule
 
 bind hrs_axi_mem hrs_axi_mem_checker u_checker (

@@ -82,4 +82,14 @@ module hrs_port_checker #(
                                                    (!apb_pready || !$isunknown(apb_pslverr)))
     else $error("unknown pready or pslverr in an access phase");
 
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  c_reset_in_access: cover property (@(posedge clk)
+    clocked && $fell(rst_n) && $past(apb_psel));
+
+  c_access_after_reset: cover property (@(posedge clk)
+    clocked && $rose(rst_n) && apb_psel);
+
 endmodule

@@ -26,7 +26,12 @@ module hrs_chirp_timing_checker
     input logic                          open_bank,
     input logic                          frame_end_now,
     input logic                          count_end_q,
-    input logic                          records_lost
+    input logic                          records_lost,
+    input logic                          seq_frame_pulse,
+    input logic                          seq_chirp_pulse,
+    input logic          [PROFILE_W-1:0] open_profile,
+    input logic          [ SAMPLE_W-1:0] open_samples,
+    input logic          [  LOG2N_W-1:0] open_log2n
 );
 
   logic [1:0] owned_q;
@@ -101,6 +106,61 @@ module hrs_chirp_timing_checker
   assert property (@(posedge clk) disable iff (!rst_n) !records_lost)
   else $error("%m: chirp records lost, snapshot queue full");
 
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  logic [SAMPLE_W:0] open_length;
+
+  assign open_length = (SAMPLE_W + 1)'(1) << open_log2n;
+
+  // Pulses
+  pulses_together_c :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_frame_pulse && seq_chirp_pulse);
+
+  // Profiles of opened chirps
+  profile_0_c :
+  cover property (@(posedge clk) disable iff (!rst_n) timing_cbuf_open && open_profile == 2'd0);
+
+  profile_1_c :
+  cover property (@(posedge clk) disable iff (!rst_n) timing_cbuf_open && open_profile == 2'd1);
+
+  profile_2_c :
+  cover property (@(posedge clk) disable iff (!rst_n) timing_cbuf_open && open_profile == 2'd2);
+
+  profile_3_c :
+  cover property (@(posedge clk) disable iff (!rst_n) timing_cbuf_open && open_profile == 2'd3);
+
+  // Sizes
+  size_256_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open && open_log2n == LOG2N_W'(8));
+
+  size_512_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open && open_log2n == LOG2N_W'(9));
+
+  size_1024_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open && open_log2n == LOG2N_W'(10));
+
+  size_2048_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open && open_log2n == LOG2N_W'(11));
+
+  // Samples per chirp against N
+  samples_one_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open && open_samples == SAMPLE_W'(1));
+
+  samples_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open && (SAMPLE_W + 1)'(open_samples) == open_length);
+
+  samples_short_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open && (SAMPLE_W + 1)'(open_samples) < open_length);
+
 endmodule
 
 bind hrs_chirp_timing hrs_chirp_timing_checker #(
@@ -125,5 +185,10 @@ bind hrs_chirp_timing hrs_chirp_timing_checker #(
     .open_bank             (open_bank),
     .frame_end_now         (frame_end_now),
     .count_end_q           (count_end_q),
-    .records_lost          (records_lost)
+    .records_lost          (records_lost),
+    .seq_frame_pulse       (seq_frame_pulse),
+    .seq_chirp_pulse       (seq_chirp_pulse),
+    .open_profile          (timing_cbuf_open_rec.profile),
+    .open_samples          (timing_cbuf_open_rec.samples),
+    .open_log2n            (timing_cbuf_open_rec.log2n)
 );

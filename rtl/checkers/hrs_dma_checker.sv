@@ -5,28 +5,33 @@
 module hrs_dma_checker
   import hrs_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    input logic [           7:0] m_axi_awlen,
-    input logic [           2:0] m_axi_awsize,
-    input logic [           1:0] m_axi_awburst,
-    input logic                  m_axi_awvalid,
-    input logic                  m_axi_awready,
-    input logic [AXI_DATA_W-1:0] m_axi_wdata,
-    input logic [AXI_STRB_W-1:0] m_axi_wstrb,
-    input logic                  m_axi_wlast,
-    input logic                  m_axi_wvalid,
-    input logic                  m_axi_wready,
-    input logic                  m_axi_bvalid,
-    input logic                  m_axi_bready,
-    input logic                  in_valid,
-    input logic                  lane_valid_s5,
-    input logic                  first_s1,
-    input logic                  valid_s1,
-    input logic                  lookup_found,
-    input logic                  frame_allocate,
-    input logic                  frames_full
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic             [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic             [           7:0] m_axi_awlen,
+    input logic             [           2:0] m_axi_awsize,
+    input logic             [           1:0] m_axi_awburst,
+    input logic                              m_axi_awvalid,
+    input logic                              m_axi_awready,
+    input logic             [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic             [AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                              m_axi_wlast,
+    input logic                              m_axi_wvalid,
+    input logic                              m_axi_wready,
+    input logic                              m_axi_bvalid,
+    input logic                              m_axi_bready,
+    input logic                              in_valid,
+    input logic                              lane_valid_s5,
+    input logic                              first_s1,
+    input logic                              valid_s1,
+    input logic                              lookup_found,
+    input logic                              frame_allocate,
+    input logic                              frames_full,
+    input logic                              header_push,
+    input hrs_chirp_flags_t                  header_flags,
+    input logic                              resp_valid,
+    input logic                              resp_header,
+    input logic                              resp_error
 );
 
   localparam int MAX_OUTSTANDING = 8;
@@ -175,6 +180,58 @@ module hrs_dma_checker
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##5 lane_valid_s5)
   else $error("%m: accepted bin lost in the input pipeline");
 
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  logic [6:0] header_kinds;
+
+  assign header_kinds = {
+    |header_flags.short_flag,
+    |header_flags.long_flag,
+    header_flags.misaligned,
+    header_flags.late,
+    header_flags.timeout,
+    header_flags.ref_clip,
+    |header_flags.clip
+  };
+
+  // Header flags
+  flag_short_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && header_kinds[6]);
+
+  flag_long_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && header_kinds[5]);
+
+  flag_misaligned_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && header_kinds[4]);
+
+  flag_late_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && header_kinds[3]);
+
+  flag_timeout_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && header_kinds[2]);
+
+  flag_ref_clip_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && header_kinds[1]);
+
+  flag_clip_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && header_kinds[0]);
+
+  flags_two_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && $countones(header_kinds) >= 2);
+
+  // Bursts in flight
+  outstanding_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding == MAX_OUTSTANDING);
+
+  // Error responses
+  error_on_header_c :
+  cover property (@(posedge clk) disable iff (!rst_n) resp_valid && resp_error && resp_header);
+
+  error_on_bins_c :
+  cover property (@(posedge clk) disable iff (!rst_n) resp_valid && resp_error && !resp_header);
+
 endmodule
 
 bind hrs_dma hrs_dma_checker dma_checker (
@@ -199,5 +256,10 @@ bind hrs_dma hrs_dma_checker dma_checker (
     .valid_s1      (valid_q[1]),
     .lookup_found  (lookup_found),
     .frame_allocate(timing_frame_start && !regs_desc_empty),
-    .frames_full   (frames_full)
+    .frames_full   (frames_full),
+    .header_push   (header_push),
+    .header_flags  (cbuf_be_slots[tag_q[5].slot].flags),
+    .resp_valid    (resp_valid),
+    .resp_header   (resp_header),
+    .resp_error    (resp_error)
 );

@@ -52,6 +52,12 @@ module hrs_ingest_checker
   ))
   else $error("%m: wait flag does not follow the handshake");
 
+  // Coverage. The block must never hold a beat, so this point stays at zero.
+  beat_held_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && s_axis_tvalid && !s_axis_tready);
+
 endmodule
 
 bind hrs_ingest hrs_ingest_checker u_ingest_checker (

@@ -5,32 +5,39 @@
 module hrs_regs_checker
   import hrs_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  apb_psel,
-    input logic                  apb_penable,
-    input logic                  apb_pwrite,
-    input logic [APB_ADDR_W-1:0] apb_paddr,
-    input logic                  apb_pready,
-    input logic                  apb_pslverr,
-    input logic [APB_DATA_W-1:0] apb_prdata,
-    input logic                  irq,
-    input logic [     N_IRQ-1:0] irq_status,
-    input logic [     N_IRQ-1:0] irq_enable,
-    input logic                  win_read_start,
-    input logic                  regs_win_en,
-    input logic                  regs_win_we,
-    input logic                  regs_win_bank,
-    input logic [           1:0] cbuf_regs_window_busy,
-    input logic                  timing_regs_err_valid,
-    input logic                  regs_timing_err_ready,
-    input logic                  dma_regs_err_valid,
-    input logic                  regs_dma_err_ready,
-    input logic                  est_regs_err_valid,
-    input logic                  regs_est_err_ready,
-    input logic [           2:0] desc_count,
-    input logic [           2:0] cpl_count,
-    input logic [           4:0] err_count
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           apb_psel,
+    input logic                           apb_penable,
+    input logic                           apb_pwrite,
+    input logic          [APB_ADDR_W-1:0] apb_paddr,
+    input logic                           apb_pready,
+    input logic                           apb_pslverr,
+    input logic          [APB_DATA_W-1:0] apb_prdata,
+    input logic                           irq,
+    input logic          [     N_IRQ-1:0] irq_status,
+    input logic          [     N_IRQ-1:0] irq_enable,
+    input logic                           win_read_start,
+    input logic                           regs_win_en,
+    input logic                           regs_win_we,
+    input logic                           regs_win_bank,
+    input logic          [           1:0] cbuf_regs_window_busy,
+    input logic                           timing_regs_err_valid,
+    input logic                           regs_timing_err_ready,
+    input logic                           dma_regs_err_valid,
+    input logic                           regs_dma_err_ready,
+    input logic                           est_regs_err_valid,
+    input logic                           regs_est_err_ready,
+    input logic          [           2:0] desc_count,
+    input logic          [           2:0] cpl_count,
+    input logic          [           4:0] err_count,
+    input logic          [     N_IRQ-1:0] apb_pwdata_irq,
+    input logic                           seq_frame_pulse,
+    input logic                           cfg_hit,
+    input logic                           dma_regs_cpl_valid,
+    input hrs_err_code_e                  timing_err_code,
+    input hrs_err_code_e                  dma_err_code,
+    input hrs_err_code_e                  est_err_code
 );
 
   // ==========================================================================
@@ -111,6 +118,144 @@ module hrs_regs_checker
       desc_count <= 3'd4 && cpl_count <= 3'd4 && err_count <= 5'd16)
   else $error("%m: queue over its depth");
 
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  // Offsets of the register map, kept apart from the design's own copy
+  localparam logic [APB_ADDR_W-1:0] IRQ_STATUS_ADDR = 'h010;
+  localparam logic [APB_ADDR_W-1:0] DESC_PUSH_ADDR = 'h04C;
+  localparam logic [APB_ADDR_W-1:0] WIN_DATA_ADDR = 'h074;
+
+  localparam int DESC_DEPTH = 4;
+  localparam int CPL_DEPTH = 4;
+  localparam int ERR_DEPTH = 16;
+
+  logic                      completed;
+  logic                      write_done;
+  logic                      write_refused;
+  logic                      record_taken;
+  hrs_err_code_e             record_code;
+  logic                      record_logged;
+  logic          [N_IRQ-1:0] clear_mask_q;
+
+  assign completed     = apb_psel && apb_penable && apb_pready;
+  assign write_done    = completed && apb_pwrite && !apb_pslverr;
+  assign write_refused = completed && apb_pwrite && apb_pslverr;
+
+  // Record taken into the log, in the log's own order. Chirp timing's ready
+  // is low only while a lost completion is being logged.
+  always_comb begin
+    record_taken = 1'b1;
+    if (!regs_timing_err_ready) begin
+      record_code = ERR_CPL_OVF;
+    end else if (timing_regs_err_valid) begin
+      record_code = timing_err_code;
+    end else if (dma_regs_err_valid) begin
+      record_code = dma_err_code;
+    end else begin
+      record_code  = est_err_code;
+      record_taken = est_regs_err_valid;
+    end
+  end
+
+  assign record_logged = record_taken && err_count != 5'(ERR_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_mask_q <= '0;
+    end else begin
+      clear_mask_q <= write_done && apb_paddr == IRQ_STATUS_ADDR ? apb_pwdata_irq : '0;
+    end
+  end
+
+  // Error codes in the log
+  log_short_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_SHORT);
+
+  log_long_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_LONG);
+
+  log_misaligned_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_logged && record_code == ERR_MISALIGNED);
+
+  log_late_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_LATE);
+
+  log_stray_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_STRAY);
+
+  log_clip_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_CLIP);
+
+  log_dropped_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_DROPPED);
+
+  log_no_desc_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_NO_DESC);
+
+  log_over_count_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_logged && record_code == ERR_OVER_COUNT);
+
+  log_timeout_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_TIMEOUT);
+
+  log_bresp_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_BRESP);
+
+  log_fit_reject_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_logged && record_code == ERR_FIT_REJECT);
+
+  log_stale_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_STALE);
+
+  log_input_wait_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_logged && record_code == ERR_INPUT_WAIT);
+
+  log_cpl_ovf_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_logged && record_code == ERR_CPL_OVF);
+
+  log_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) err_count == 5'(ERR_DEPTH));
+
+  // Descriptor and completion queues
+  desc_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) desc_count == 3'(DESC_DEPTH));
+
+  desc_drained_c :
+  cover property (@(posedge clk) disable iff (!rst_n) desc_count == '0 && $past(desc_count) != '0);
+
+  desc_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_refused && apb_paddr == DESC_PUSH_ADDR && desc_count == 3'(DESC_DEPTH));
+
+  cpl_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_count == 3'(CPL_DEPTH));
+
+  cpl_lost_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dma_regs_cpl_valid && cpl_count == 3'(CPL_DEPTH));
+
+  // Window table and shadows
+  window_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_refused && apb_paddr == WIN_DATA_ADDR && cbuf_regs_window_busy[regs_win_bank]);
+
+  shadow_at_pulse_c :
+  cover property (@(posedge clk) disable iff (!rst_n) write_done && cfg_hit && seq_frame_pulse);
+
+  // Interrupt
+  irq_rise_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+
+  // A bit still set after its clearing write was set again in that cycle
+  event_beside_clear_c :
+  cover property (@(posedge clk) disable iff (!rst_n) |(clear_mask_q & irq_status));
+
 endmodule
 
 bind hrs_regs hrs_regs_checker regs_checker (
@@ -139,5 +284,12 @@ bind hrs_regs hrs_regs_checker regs_checker (
     .regs_est_err_ready   (regs_est_err_ready),
     .desc_count           (desc_count),
     .cpl_count            (cpl_count),
-    .err_count            (err_count)
+    .err_count            (err_count),
+    .apb_pwdata_irq       (apb_pwdata[N_IRQ-1:0]),
+    .seq_frame_pulse      (seq_frame_pulse),
+    .cfg_hit              (cfg_hit),
+    .dma_regs_cpl_valid   (dma_regs_cpl_valid),
+    .timing_err_code      (timing_regs_err.code),
+    .dma_err_code         (dma_regs_err.code),
+    .est_err_code         (est_regs_err.code)
 );
