@@ -183,6 +183,13 @@ coverage:
 	  --target $(COVERAGE_TARGET) --merge-tool $(VERILATOR_COVERAGE) || status=1; \
 	exit $$status
 
+# Formal proofs of every task in dv/formal, one line per property. An
+# undecided or failed proof fails the target.
+FORMAL_BUILD ?= $(BUILD)/formal
+
+formal:
+	@python3 dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(JOBS)
+
 # Targets without a flow yet fail loudly
-formal pnr:
+pnr:
 	@echo "make $@: not set up in this project yet" >&2; exit 1

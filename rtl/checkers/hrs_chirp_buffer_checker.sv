@@ -25,6 +25,9 @@ module hrs_chirp_buffer_checker
     input logic                                                           read_head,
     input logic             [          1:0]                               order_count_q,
     input logic             [  N_SLOTS-1:0]                               slot_valid_q,
+    input logic             [   SLOT_W-1:0]                               free_slot,
+    input logic                                                           reading_q,
+    input logic             [   SLOT_W-1:0]                               read_slot_q,
     input logic                                                           dma_cbuf_release,
     input logic             [   SLOT_W-1:0]                               dma_cbuf_release_slot,
     input logic                                                           be_en,
@@ -105,6 +108,45 @@ module hrs_chirp_buffer_checker
       dma_cbuf_release |-> slot_valid_q[dma_cbuf_release_slot])
   else $error("%m: slot %0d released while free", dma_cbuf_release_slot);
 
+  slot_take_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> !slot_valid_q[free_slot])
+  else $error("%m: read started into slot %0d, which is in use", free_slot);
+
+  read_slot_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reading_q |-> slot_valid_q[read_slot_q])
+  else $error("%m: chirp read into slot %0d, which is free", read_slot_q);
+
+  block_slot_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbuf_be_valid |-> slot_valid_q[cbuf_be_sb.slot])
+  else $error("%m: block names slot %0d, which is free", cbuf_be_sb.slot);
+
+  // Slot of the chirp leaving the read side
+  logic              out_chirp_q;
+  logic [SLOT_W-1:0] out_chirp_slot_q;
+  logic              out_chirp_start;
+  logic              out_chirp_end;
+
+  assign out_chirp_start = be_en && cbuf_be_valid && cbuf_be_sb.first && cbuf_be_sb.group == '0;
+  assign out_chirp_end   = be_en && cbuf_be_valid && cbuf_be_sb.last && cbuf_be_sb.chirp_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_chirp_q      <= 1'b0;
+      out_chirp_slot_q <= '0;
+    end else if (out_chirp_start) begin
+      out_chirp_q      <= !out_chirp_end;
+      out_chirp_slot_q <= cbuf_be_sb.slot;
+    end else if (out_chirp_end) begin
+      out_chirp_q <= 1'b0;
+    end
+  end
+
+  chirp_one_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbuf_be_valid && out_chirp_q |-> cbuf_be_sb.slot == out_chirp_slot_q)
+  else $error("%m: slot changed from %0d to %0d inside a chirp", out_chirp_slot_q, cbuf_be_sb.slot);
+
   // Back-end protocol
   stall_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n) !be_en |=> $stable(
@@ -146,6 +188,9 @@ bind hrs_chirp_buffer hrs_chirp_buffer_checker #(
     .read_head            (read_head),
     .order_count_q        (order_count_q),
     .slot_valid_q         (slot_valid_q),
+    .free_slot            (free_slot),
+    .reading_q            (reading_q),
+    .read_slot_q          (read_slot_q),
     .dma_cbuf_release     (dma_cbuf_release),
     .dma_cbuf_release_slot(dma_cbuf_release_slot),
     .be_en                (be_en),

@@ -51,6 +51,48 @@ module hrs_skid_checker #(
   ))
   else $error("%m: out_data changed while stalled");
 
+  // ==========================================================================
+  // Word order and occupancy against a model queue
+  // ==========================================================================
+
+  logic [WIDTH-1:0] model_words [$];
+  logic [WIDTH-1:0] model_head;
+  int               model_count;
+  logic             running;
+
+  always_comb begin
+    model_count = model_words.size();
+    model_head  = model_count != 0 ? model_words[0] : '0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_words.delete();
+      running <= 1'b0;
+    end else begin
+      if (out_valid && out_ready && model_count != 0) begin
+        void'(model_words.pop_front());
+      end
+      if (in_valid && in_ready) begin
+        model_words.push_back(in_data);
+      end
+      running <= 1'b1;
+    end
+  end
+
+  word_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_ready |-> model_count != 0 && out_data == model_head)
+  else $error("%m: output word is not the oldest word accepted");
+
+  model_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (model_count != 0))
+  else $error("%m: out_valid disagrees with %0d words held", model_count);
+
+  model_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (running && model_count < 2))
+  else $error("%m: in_ready disagrees with %0d words held", model_count);
+
 endmodule
 
 bind hrs_skid hrs_skid_checker #(
