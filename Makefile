@@ -92,7 +92,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants"
+	@echo "targets: lint test elab mutants coverage formal synth synth-unit"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
 # Units that ship but are not in hrs_top yet, linted on their own
