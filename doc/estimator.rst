@@ -135,7 +135,7 @@ basis vector of unit norm.
 ================  =======  ===================================================
 value             bits     unit or binary point
 ================  =======  ===================================================
-p_k(n)            18 s     basis value, 1.0 = 2^17, |p| <= 2^17 - 1
+p_k(n)            18 s     basis value, 1.0 = 2^17, abs(p) <= 2^17 - 1
 r(n)              32 s     2^-24 turns
 v(n)              24 s     rnd(r, 8) saturated, 2^-16 turns
 A_k               64 s     sum of r(n) p_k(n), 2^-41 turns per basis unit
@@ -152,7 +152,7 @@ SH_j              6 s      row shift, -32 to 31
 E_j               48 s     binary point F_j of the phase synthesizer
 ================  =======  ===================================================
 
-A_k has no overflow: |r| <= 2^31, |p| < 2^17 and S <= 2,048 bound it by
+A_k has no overflow: abs(r) <= 2^31, abs(p) < 2^17 and S <= 2,048 bound it by
 2^59, and A_E by 2,048 x 2^46 = 2^57. Each accumulator is kept as a 32-bit
 low half with its carry and a 32-bit high half that adds the carry one
 sample later, so no add is wider than 33 bits. A read adds the pending carry.

@@ -81,21 +81,21 @@ registered, so a stage delays its stream by M + 1 advances.
 The physical pipeline of the large build is listed below, in stream order.
 The small build starts at the span-512 stage.
 
-=======  =======  ==========  ==========  ==========  ====================
-element  span M   butterfly   -j (+j)     twiddle     word width (A and B)
-=======  =======  ==========  ==========  ==========  ====================
-0        1024     radix-2     no          after       23
-1        512      BF2I        no          no          24
-2        256      BF2II       second half after       25
-3        128      BF2I        no          no          26
-4        64       BF2II       second half after       27
-5        32       BF2I        no          no          28
-6        16       BF2II       second half after       29
-7        8        BF2I        no          no          30
-8        4        BF2II       second half after       31
-9        2        BF2I        no          no          32
-10       1        BF2II       second half no          33
-=======  =======  ==========  ==========  ==========  ====================
+=======  =======  ==========  ===========  ==========  ====================
+element  span M   butterfly   -j (+j)      twiddle     word width (A and B)
+=======  =======  ==========  ===========  ==========  ====================
+0        1024     radix-2     no           after       23
+1        512      BF2I        no           no          24
+2        256      BF2II       second half  after       25
+3        128      BF2I        no           no          26
+4        64       BF2II       second half  after       27
+5        32       BF2I        no           no          28
+6        16       BF2II       second half  after       29
+7        8        BF2I        no           no          30
+8        4        BF2II       second half  after       31
+9        2        BF2I        no           no          32
+10       1        BF2II       second half  no          33
+=======  =======  ==========  ===========  ==========  ====================
 
 Word widths follow the Numeric Format, section 5.3. Engine C starts from 30
 bits (input sign-extended by one guard bit), so its words are 8 bits wider.

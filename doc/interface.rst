@@ -273,36 +273,36 @@ chirp and frame still complete.
 The header is sixteen 32-bit words, word w at byte 4w, listed below.
 Reserved bits are zero.
 
-====  ===========  ===========================================================
-word  bits         field
-====  ===========  ===========================================================
-0     31:0         frame number
-1     15:0         chirp number within the frame
-1     17:16        profile
-1     19:18        fit decision (0 seed, 1 accepted, 2 held, 3 stale)
-1     23:20        LOG2N
-1     31:24        output exponent e_out, signed
-2     11:0         S
-2     27:16        effective bin count
-3     10:0         BIN_FIRST
-3     18:16        fit order
-3     19           basis bank
-3     20           window bank
-4     3:0          SHORT per stream
-4     7:4          LONG per stream
-4     8            MISALIGNED
-4     9            LATE
-4     10           TIMEOUT
-4     11           REF_CLIP
-4     31:16        CLIP per channel
-5     31:0         fit residual
-6     15:0         hold count
-6     31:16        implausible reference samples
-7     7:0          fit rejection causes
-8-11  8 per chan.  interference bursts of channel c at word 8 + c/4, byte
-                   c mod 4, saturating at 255
-12-15              reserved
-====  ===========  ===========================================================
+=====  ===========  ===========================================================
+word   bits         field
+=====  ===========  ===========================================================
+0      31:0         frame number
+1      15:0         chirp number within the frame
+1      17:16        profile
+1      19:18        fit decision (0 seed, 1 accepted, 2 held, 3 stale)
+1      23:20        LOG2N
+1      31:24        output exponent e_out, signed
+2      11:0         S
+2      27:16        effective bin count
+3      10:0         BIN_FIRST
+3      18:16        fit order
+3      19           basis bank
+3      20           window bank
+4      3:0          SHORT per stream
+4      7:4          LONG per stream
+4      8            MISALIGNED
+4      9            LATE
+4      10           TIMEOUT
+4      11           REF_CLIP
+4      31:16        CLIP per channel
+5      31:0         fit residual
+6      15:0         hold count
+6      31:16        implausible reference samples
+7      7:0          fit rejection causes
+8-11   8 per chan   interference bursts of channel c at word 8 + c/4, byte
+                    c mod 4, saturating at 255
+12-15               reserved
+=====  ===========  ===========================================================
 
 A written bin w stands for w x 2^e_out (Harar-RSP Numeric Format, bin
 selection and output). The effective bin count is BIN_COUNT, truncated so
@@ -324,8 +324,8 @@ The completion record holds the frame number, the chirps written, the chirps
 dropped (opened below COUNT but not written), the chirps missing (COUNT less
 the chirps opened below COUNT) and the write errors. A chirp counts as
 written when its header's write response arrives, whatever the response.
-At most eight frames with descriptors may await completion at once. A completion that finds
-the queue full is lost, logged with code CPL_OVF and counted. A frame whose
+At most eight frames with descriptors may await completion at once. A
+completion that finds the queue full is lost, logged with code CPL_OVF and counted. A frame whose
 pulse finds the descriptor queue empty has no descriptor, writes nothing,
 raises DESC_EMPTY and produces no completion record. FRAME_DONE is raised
 for a completed frame whose descriptor asks for it even when its completion

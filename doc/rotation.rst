@@ -325,10 +325,10 @@ given in the following table.
 Quantity                       Limit            Worst seen       Target
 =============================  ===============  ===============  ===========================
 sincos error against float     2^-15            0.918 x 2^-15    ``make test TESTS=dsp_sincos``
-synthesized e(n), N = 2,048,   2^-20 turns rms  0.075 x 2^-20    ``make test
-rms error against float                                          TESTS=dsp_compensate_step3``
-deskew phase against           2^-18 turns      0.125 x 2^-18    ``make test
-D m^2 / N^2                                                      TESTS=dsp_deskew_large``
+synthesized e(n), N = 2,048,   2^-20 turns rms  0.075 x 2^-20    ``make test TESTS=dsp_compensate_step3``
+rms error against float
+deskew phase against           2^-18 turns      0.125 x 2^-18    ``make test TESTS=dsp_deskew_large``
+D m^2 / N^2
 =============================  ===============  ===============  ===========================
 
 The pre-step of ``dsp_sincos`` also runs ``compare_model.py``, which sets
