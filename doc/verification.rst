@@ -154,8 +154,8 @@ top_interference). They finish their simulation and are merged.
    ======================  ===============  ==========  ========
    Measure                 Hit / total      Measured    Target
    ======================  ===============  ==========  ========
-   lines                   3157 / 3192      98.9 %      90 %
-   branch arms             1355 / 1376      98.5 %      90 %
+   lines                   3136 / 3171      98.9 %      90 %
+   branch arms             1346 / 1367      98.5 %      90 %
    test plan cover points  13 / 18          72 %        18 / 18
    ======================  ===============  ==========  ========
 
@@ -200,9 +200,7 @@ hit, as the plan requires.
 FIT_REJECT and STALE need the estimator, which is not in ``hrs_top``.
 INPUT_WAIT needs a beat held by ``tready``, which the block never does.
 
-The target therefore fails. The run was also made while
-``rtl/hrs_phase_rotate.sv`` was being added to the file list, so that file has
-no coverage point in it and the report fails on it as well. Toggle and
+The target therefore fails on the missed cover points. Toggle and
 expression coverage were not collected, and the simulator used by
 ``make test`` alongside Verilator counts no coverage. Verilator places points
 only in code that a test elaborates, so a generate branch that no build

@@ -74,6 +74,10 @@ simulators.
 | worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +64 ps | `make synth` |
 | worst slack, same netlist, ideal-clock report | >= 0 | -499 ps | `make synth` |
 | mutants killed, of 30 drawn | all but at most two waived | 29 killed, 1 waived | `make mutants` |
+| line coverage of the design RTL, all tests (not yet in CI) | >= 90% | 98.9% | `make coverage` |
+| branch coverage, same | >= 90% | 98.5% | `make coverage` |
+| test plan cover points hit | all 18 | 13 (missed) | `make coverage` |
+| properties proved, FIFO, skid and chirp-buffer control (not yet in CI) | all | 110 of 110, unbounded | `make formal` |
 
 The synthesis estimate includes wires and the clock tree as the synthesis
 tool predicts them for layout; the ideal-clock report times the same netlist
@@ -89,8 +93,13 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   basis-table window (BASIS_ADDR, BASIS_DATA) is reserved. The
   linearization figures above use seed coefficients computed from the
   injected error, not fitted ones.
-- Coverage and formal proofs are not measured in CI. They join CI with the
-  estimator's wiring, when every unit runs at the top level.
+- Coverage and formal proofs run outside CI (`make coverage`, `make formal`)
+  and join it with the estimator's wiring, when every unit runs at the top
+  level. Five of the test plan's 18 cover points are never hit: S = 1, the
+  FIT_REJECT, STALE and INPUT_WAIT error codes, eight bursts outstanding,
+  resets while `bvalid` waits and during an APB access, and an event beside
+  a W1C clear, so `make coverage` fails. The output DMA's burst rules and
+  the register queues have no proofs yet.
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep, where the uncorrected spectrum misses by
   3.5 dB. The float64 model of the same three-step correction gives 1.180 dB,
