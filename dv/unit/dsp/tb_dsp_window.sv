@@ -9,68 +9,45 @@ module tb_dsp_window
     parameter int LOG2_NMAX = 11
 );
 
-  localparam int W_DATA = W_BE;
-  localparam int SB_W = $bits(hrs_block_sb_t);
-  localparam int WATCHDOG_CYCLES = 2_000_000;
-
   // ==========================================================================
-  // Clock, reset and enable
+  // Harness and unit
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  logic be_en = 1'b0;
-  int stall_percent = 25;
-  int gap_max = 3;
-  longint cycle = 0;
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       be_en;
+  logic          [  N_SLOTS-1:0]              slot_window_bank;
+  logic signed   [  N_SLOTS-1:0][  W_EXP-1:0] slot_exp_chirp;
+  logic                                       host_en = 1'b0;
+  logic                                       host_we = 1'b0;
+  logic                                       host_bank = 1'b0;
+  logic          [LOG2_NMAX-1:0]              host_addr = '0;
+  logic          [  W_WCOEF-1:0]              host_wdata = '0;
+  logic          [  W_WCOEF-1:0]              host_rdata;
+  logic          [          1:0]              bank_busy = 2'b00;
+  logic                                       in_valid;
+  logic          [  N_LANES-1:0][ 2*W_BE-1:0] in_data;
+  hrs_block_sb_t                              in_sb;
+  logic                                       out_valid;
+  logic          [  N_LANES-1:0][2*W_WIN-1:0] out_data;
+  hrs_block_sb_t                              out_sb;
 
-  always #5 clk = ~clk;
-
-  int seed = 1;
-
-  // Every draw comes from threads of the seeded process below
-  initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($value$plusargs("stall=%d", stall_percent));
-    process::self().srandom(seed);
-    fork
-      forever begin
-        @(negedge clk);
-        be_en = ($urandom % 100) >= stall_percent;
-      end
-    join_none
-  end
-
-  initial begin
-    #1 rst_n = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-  end
-
-  // ==========================================================================
-  // Unit
-  // ==========================================================================
-
-  logic          [  N_SLOTS-1:0]               slot_window_bank;
-  logic signed   [  N_SLOTS-1:0][   W_EXP-1:0] slot_exp_chirp;
-  logic                                        host_en = 1'b0;
-  logic                                        host_we = 1'b0;
-  logic                                        host_bank = 1'b0;
-  logic          [LOG2_NMAX-1:0]               host_addr = '0;
-  logic          [  W_WCOEF-1:0]               host_wdata = '0;
-  logic          [  W_WCOEF-1:0]               host_rdata;
-  logic          [          1:0]               bank_busy = 2'b00;
-  logic                                        in_valid = 1'b0;
-  logic          [  N_LANES-1:0][2*W_DATA-1:0] in_data;
-  hrs_block_sb_t                               in_sb;
-  logic                                        out_valid;
-  logic          [  N_LANES-1:0][ 2*W_WIN-1:0] out_data;
-  hrs_block_sb_t                               out_sb;
+  tb_dsp_harness #(
+      .N_LANES (N_LANES),
+      .W_INPUT (W_BE),
+      .W_RESULT(W_WIN)
+  ) harness (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .be_en    (be_en),
+      .in_valid (in_valid),
+      .in_data  (in_data),
+      .in_sb    (in_sb),
+      .out_valid(out_valid),
+      .out_data (out_data),
+      .out_sb   (out_sb),
+      .out_bin  (1'b0)
+  );
 
   hrs_window #(
       .N_LANES  (N_LANES),
@@ -97,34 +74,8 @@ module tb_dsp_window
   );
 
   // ==========================================================================
-  // Stimulus
+  // Host port
   // ==========================================================================
-
-  string folder;
-  int    stim_file;
-  int    expect_file;
-  int    sent = 0;
-  int    received = 0;
-  int    errors = 0;
-  int    expected_total = 0;
-  bit    stimulus_done = 1'b0;
-
-  task automatic send(input logic [SB_W-1:0] sb, input logic [N_LANES*2*W_DATA-1:0] data);
-    hrs_block_sb_t block_sb;
-    block_sb = sb;
-    if (block_sb.first) begin
-      @(negedge clk);
-      in_valid = 1'b0;
-      repeat ($urandom % (gap_max + 1)) @(negedge clk);
-    end else begin
-      @(negedge clk);
-    end
-    in_valid = 1'b1;
-    in_sb = block_sb;
-    in_data = data;
-    do @(posedge clk); while (!be_en);
-    sent++;
-  endtask
 
   // Host accesses run beside the chirp stream, in file order
   typedef struct {
@@ -150,68 +101,50 @@ module tb_dsp_window
 
   task automatic host_access(input bit write, input int bank, input int addr, input int value);
     @(negedge clk);
-    host_en = 1'b1;
-    host_we = write;
-    host_bank = 1'(bank);
-    host_addr = LOG2_NMAX'(addr);
+    host_en    = 1'b1;
+    host_we    = write;
+    host_bank  = 1'(bank);
+    host_addr  = LOG2_NMAX'(addr);
     host_wdata = W_WCOEF'(value);
     @(negedge clk);
     host_en = 1'b0;
     host_we = 1'b0;
     if (!write && host_rdata != W_WCOEF'(value)) begin
-      $error("host read of bank %0d at %0d: %h, expected %h", bank, addr, host_rdata, value);
-      errors++;
+      harness.fail($sformatf(
+                   "host read of bank %0d at %0d: %h, expected %h", bank, addr, host_rdata, value));
     end
   endtask
 
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
   initial begin
-    int code;
     int command;
-    logic [SB_W-1:0] sb;
-    logic [N_LANES*2*W_DATA-1:0] data;
     int slot;
     int field;
     logic [W_FD-1:0] value;
 
-    if (!$value$plusargs("vectors=%s", folder)) $fatal(1, "no +vectors=DIR");
-    void'($value$plusargs("gap=%d", gap_max));
-    if ($value$plusargs("seed=%d", code)) process::self().srandom(code + 1);
-    stim_file   = $fopen({folder, "/in.hex"}, "r");
-    expect_file = $fopen({folder, "/out.hex"}, "r");
-    if (stim_file == 0 || expect_file == 0) $fatal(1, "vector files missing in %s", folder);
-
     slot_window_bank = '0;
-    slot_exp_chirp = '0;
-    in_sb = '0;
-    in_data = '0;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    slot_exp_chirp   = '0;
+    harness.start();
 
-    while ($fscanf(
-        stim_file, "%d", command
-    ) == 1) begin
+    for (command = harness.next_command(); command >= 0; command = harness.next_command()) begin
       if (command == 0) begin
-        code = $fscanf(stim_file, "%h %h", sb, data);
-        if (code != 2) $fatal(1, "bad sample line after %0d samples", sent);
-        send(sb, data);
+        harness.send_sample();
       end else if (command == 1) begin
-        code = $fscanf(stim_file, "%h %h %h", slot, field, value);
-        if (code != 3) $fatal(1, "bad slot line");
+        harness.read_setting("slot", slot, field, value);
         if (field == 0) begin
           slot_window_bank[slot] = value[0];
         end else begin
           slot_exp_chirp[slot] = W_EXP'(value);
         end
       end else if (command == 2 || command == 3) begin
-        code = $fscanf(stim_file, "%h %h %h", slot, field, value);
-        if (code != 3) $fatal(1, "bad host line");
+        harness.read_setting("host", slot, field, value);
         host_queue.push_back('{command == 2, slot, field, int'(value)});
       end else if (command == 4) begin
-        code = $fscanf(stim_file, "%h", value);
-        if (code != 1) $fatal(1, "bad busy line");
-        @(negedge clk);
-        in_valid = 1'b0;
+        if ($fscanf(harness.stim_file, "%h", value) != 1) $fatal(1, "bad busy line");
+        harness.idle();
         wait (host_queue.size() == 0 && !host_active);
         @(negedge clk);
         bank_busy = 2'(value);
@@ -219,47 +152,7 @@ module tb_dsp_window
         $fatal(1, "unknown command %0d", command);
       end
     end
-    @(negedge clk);
-    in_valid = 1'b0;
-    stimulus_done = 1'b1;
-  end
-
-  // ==========================================================================
-  // Check
-  // ==========================================================================
-
-  always @(posedge clk) begin
-    logic [SB_W-1:0] expect_sb;
-    logic [N_LANES*2*W_WIN-1:0] expect_data;
-    if (rst_n && be_en && out_valid) begin
-      if ($fscanf(expect_file, "%h %h", expect_sb, expect_data) != 2) begin
-        $error("output %0d beyond the expected results", received);
-        errors++;
-      end else if (expect_sb != out_sb || expect_data != out_data) begin
-        if (errors < 10) begin
-          $error("output %0d: sb %h data %h, expected sb %h data %h", received, out_sb, out_data,
-                 expect_sb, expect_data);
-        end
-        errors++;
-      end
-      received++;
-    end
-  end
-
-  initial begin
-    wait (stimulus_done);
-    repeat (200) @(posedge clk);
-    if ($fscanf(expect_file, "%h", expected_total) == 1) begin
-      $error("expected results left after %0d outputs", received);
-      errors++;
-    end
-    if (errors == 0 && received > 0) begin
-      $display("%0d samples, %0d outputs, %0d cycles", sent, received, cycle);
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED: %0d errors in %0d outputs", errors, received);
-    end
-    $finish;
+    harness.conclude();
   end
 
 endmodule
