@@ -11,7 +11,7 @@ Harar-RSP Architecture
 
 Harar-RSP is one synchronous block on ``clk`` (320 MHz) with one reset,
 released through ``hrs_reset_sync``. A front end runs in real time in sample
-order and writes each chirp into one of two chirp-buffer banks. A back end
+order and writes each chirp into a shared chirp-buffer pool. A back end
 reads whole chirps in channel order, corrects them, transforms them and
 hands the range spectra to the output DMA. Every receive chirp is corrected
 with coefficients fixed at its own close, so the back end of a chirp starts
@@ -24,7 +24,8 @@ lane l of channel group g carrying channel gP + l.
 
    stream x --> hrs_ingest x --> hrs_condition x --> hrs_chirp_buffer (write bank)
    seq pulses -> hrs_chirp_timing --> beat tags, chirp open/close, chirp record
-   stream 0 lane 4 --> hrs_condition 0 --> reference output (estimator, not built)
+   stream 0 lane 4 --> hrs_condition 0 --> hrs_ref_extract --> hrs_estimator
+     --> fit decision and E of the chirp's chirp-buffer entry
 
    hrs_chirp_buffer (read bank) --> hrs_mitigate --> hrs_compensate (step 1) --> hrs_fft A
      --> hrs_deskew --> hrs_fft B (inverse) --> hrs_compensate (step 3)
@@ -44,8 +45,11 @@ hrs_chirp_timing       1            pulses, chirp open and close, flags,
                                     chirp record, beat tags, error records
 hrs_condition          X            DC removal, IQ matrix, gain and phase,
                                     one beat per clock
-hrs_chirp_buffer       1            two banks, chirp peak and exponent, read
-                                    in channel order, back-end slot table
+hrs_chirp_buffer       1            sample pool and chirp entries, chirp peak
+                                    and exponent, read in channel order,
+                                    back-end slot table
+hrs_ref_extract        1            CORDIC, unwrap, residual phase
+hrs_estimator          1            projection, decision, tracking, E
 hrs_mitigate           1            interference detection and repair, one
                                     detector per lane
 hrs_compensate         2            phase synthesizer, sine and cosine,
@@ -60,10 +64,9 @@ hrs_dma                1            AXI4 write manager, headers, frames
 hrs_regs               1            APB4 registers and host queues
 =====================  ===========  ===========================================
 
-The reference extractor (``hrs_ref_extract``) exists as a unit with its own
-tests and is not yet connected at the top level, because its consumer, the
-polynomial estimator, is not built. Until it is, every chirp is corrected
-with its profile's seed coefficients.
+The reference extractor and the estimator see every chirp, dropped ones
+included, and send the decision and E of every chirp that has a
+chirp-buffer entry to that entry.
 
 3 Flow Control
 ==============
@@ -80,12 +83,85 @@ cycle, so the FFT engines keep a fixed schedule. Between blocks there may be
 idle cycles, and the engines keep shifting on every enabled cycle so that the
 tail of a block always leaves.
 
-A chirp whose N differs from the previous chirp's is read only when no block
-is between the chirp-buffer read port and the range FFT output. The top
-level counts blocks entering at the read port and leaving the range FFT.
+Chirps of different sizes follow each other through the back end without
+a drain. Every FFT engine has the same latency through its butterfly stages
+for every size, and only its reorder buffer's latency depends on N
+(section 5). A chirp of size N2 that follows a chirp of size N1 > N2 is
+therefore started G = 3 (N1 - N2) advances after the previous chirp's last
+block at the read port, which is exactly the reorder latency difference of
+the three engines. A chirp of equal or larger size follows with no gap.
 
-4 Chirp Slots
-=============
+4 Chirp Buffer
+==============
+
+4.1 Sample pool
+---------------
+
+The chirp buffer is one pool of 2 x N_MAX samples per channel, used as a
+ring. Each channel has one single-port RAM of N_MAX words, each word holding
+two consecutive samples of the channel (2 x 37 bits). The port is shared by
+cycle parity: even cycles read, odd cycles write. The write side collects
+the two samples of a pair per stream and writes the pair in the next odd
+cycle, so a stream can deliver one beat per clock for any length of burst.
+A pair left incomplete at close is written with its second sample marked
+missing. The read side reads one word per lane in an even cycle, which
+gives two samples every two cycles and keeps a lane busy on every advance,
+and holds up to four samples per lane ahead of the back end so a
+``be_en`` stall costs nothing. The plan's two banks used the same RAMs
+(one 2,048-word RAM per bank and channel in the large build), so the pool
+costs no memory.
+
+A chirp takes room in the ring as its samples arrive. Its first pair goes
+at the ring's write pointer, and it may grow until it would reach the
+oldest sample still held. Samples S to N - 1 are never stored, and missing
+samples are read as zero, as before. When a chirp closes, the write pointer
+moves past its last stored pair. A chirp's room is freed when its last
+channel group has been read. A chirp that would overrun the oldest sample
+still held is dropped whole (code DROPPED, detail 1): its stored pairs are
+given back by resetting the write pointer to its first pair, its later
+beats are discarded, and it is closed, timed, flagged, fitted and logged as
+before. This is the second loss point of the block, besides a drop at open.
+
+4.2 Chirp entries
+-----------------
+
+Each chirp that is stored holds one of four chirp entries from its open to
+the end of its read. An entry holds the chirp's record, flags, ring
+position, peak, received counts, fit status and E. Chirp timing opens a
+chirp only with a free entry, and a chirp that finds none is dropped at open
+(code DROPPED, detail 0) as before. Entries are used in open order, so
+chirps are read in close order. A chirp is read when it is closed, its fit
+decision is in, a back-end slot is free and the gap of section 3 has
+passed. An entry of a chirp dropped by overrun is freed when its fit
+decision arrives, because the estimator decides every chirp.
+
+4.3 Supported sequences
+-----------------------
+
+A sequence of chirps is captured without a drop when, for every chirp, the
+samples held by the chirp being written, the chirps waiting and the chirp
+being read stay within 2 x N_MAX per channel, and at most four chirps hold
+entries. The back-end time of chirp k is (C / P) N_k plus the gap
+G_k = 3 max(0, N_(k-1) - N_k), and the back end keeps up when the sum of
+the back-end times of any run of chirps, plus 256 cycles of decision wait
+for the first of them, is below the time those chirps take to arrive. The
+sequences below were worked through for the large build at 25 Msps, 2 us
+gaps and a decision wait of 256 cycles, with the back end never stalled by
+memory.
+
+=====================  ===========  ============  ==============  ===========
+sequence (S = N)       pair period  back-end     most samples    most wait
+                                    time a pair   held, channel   before read
+=====================  ===========  ============  ==============  ===========
+1,024 only             13,747       8,192         1,637           0
+1,024, 512 alternate   20,941       13,824        1,587           2,534
+2,048, 256 alternate   30,771       23,808        3,251           17,843
+2,048, 512 alternate   34,669       26,112        3,250           13,798
+256 only               3,917        2,048         389             0
+=====================  ===========  ============  ==============  ===========
+
+4.4 Chirp slots
+---------------
 
 The plan kept two coefficient banks in the back end and the chirp record in
 the chirp-buffer bank. This design keeps one table of four back-end slots
@@ -97,9 +173,9 @@ block sideband. The reason is that the record must outlive the chirp-buffer
 bank (the bank is freed when the last group is read, while the chirp is
 still in the FFTs), so one ownership mechanism serves both the record and E,
 and every block of a chirp uses exactly one coefficient set.
-The top level adds each channel's interference burst count to the slot view
-that the DMA reads, from a small table written as each block leaves
-mitigation.
+Mitigation keeps each channel's interference burst count per slot, written
+as each block leaves it, and the DMA reads that table on its own port when
+it builds a chirp's header.
 
 5 Numeric Path
 ==============
@@ -112,6 +188,16 @@ guard bit and a 20-bit mantissa. The plan normalized at the chirp-buffer read
 port. It moved to the step-1 input so that interference mitigation, which
 sits between the two, works on the stored scale and its running levels stay
 comparable from chirp to chirp.
+
+Every FFT engine passes a block of size N < N_MAX through its leading stages
+of span N and above as a plain delay, with the butterfly idle and the
+twiddles after them set to 1, so the stream delay through the butterfly
+stages is that of N_MAX for every size. The block's size travels with every
+sample through the stages and the delay lines. The reorder buffer writes a
+block and reads it from the advance after its last write, so its latency is
+N plus a constant. This costs latency for small sizes (about 2 x N_MAX
+advances an engine) but lets blocks of any size follow each other, given
+the gap of section 3.
 
 Engines A and B run in block floating point and renormalize every block at
 their output. The window aligns every block to the chirp exponent in a 29-bit
@@ -130,7 +216,7 @@ item                                        cycles
 ==========================================  ==================================
 chirp period (40.96 us ramp + 2 us gap)     13,747
 back-end read of one chirp (C/P x N)        8,192
-drain before a chirp with a different N     about 3 x 2N plus pipeline depth
+gap before a smaller N2 after N1             3 (N1 - N2)
 ==========================================  ==================================
 
 The memories of the large build are listed below.
@@ -138,7 +224,7 @@ The memories of the large build are listed below.
 ==============================  ==============================================
 store                           size
 ==============================  ==============================================
-chirp buffer                    2 banks x 16 channels x 2,048 x 37 bits
+chirp buffer                    16 channels x 2,048 words x 2 x 37 bits
 FFT delay lines                 3 engines x 2 paths x 2,047 words
 FFT reorder buffers             3 engines x 2 paths x 2 x 2,048 words
 window table                    2 banks x 2,048 x 18 bits

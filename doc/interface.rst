@@ -134,12 +134,17 @@ from 0. Register writes after the open never reach that chirp.
 
 A chirp is dropped whole at open, and nothing of it is written to memory,
 when its frame has no descriptor (code NO_DESC), when its chirp number is at
-or above the descriptor's chirp count (OVER_COUNT), or when no chirp-buffer
-bank is free (DROPPED). Where several apply, the first in that order is the
+or above the descriptor's chirp count (OVER_COUNT), or when none of the four
+chirp-buffer entries is free (DROPPED). Where several apply, the first in that order is the
 one logged. A chirp whose frame has reached COUNT is not part of the frame
 and is logged as OVER_COUNT. A dropped chirp is still timed and flagged, and
 its reference lane still reaches the estimator. It is counted in
 CNT_DROPPED and logged.
+
+A chirp is also dropped whole, with code DROPPED and detail 1, when its
+samples would overrun the chirp buffer while it is captured, because the
+chirps before it still hold the room (section 4.1). It is then handled as
+a chirp dropped at open, except that it is logged at its close.
 
 3.2 Closing
 -----------
@@ -193,19 +198,75 @@ lane, with samples S to N-1 and missing samples read as zero. Groups follow
 each other with no idle cycle. Every stored sample of a chirp therefore
 appears exactly once, at its own sample index, in the FFT input order.
 
-A chirp whose N differs from the previous chirp's is read only when the
-previous chirp has left the range FFT. A chirp waits for a free back-end
-slot (four slots, each holding a chirp's record, flags, fit and phase
-coefficients from read start until its header is written). A chirp-buffer
-bank is freed when the chirp's last group has been read.
+A chirp is read once its fit decision is in (section 4.2) and a back-end
+slot is free (four slots, each holding a chirp's record, flags, fit and
+phase coefficients from read start until its header is written). A chirp
+whose N2 is smaller than the previous chirp's N1 starts 3 (N1 - N2) cycles
+of ``be_en`` after the previous chirp's last group, and a chirp of equal or
+larger N follows with no gap.
+
+The chirp buffer holds 2 x 2^LOG2_NMAX samples per channel, shared by the
+chirps being captured, waiting and read, and up to four chirps. A chirp's
+room is freed when its last group has been read. Chirps of any sizes and
+order are captured without a drop as long as those limits hold. The
+sequences below, at 25 Msps with a 2 us gap between chirps and no memory
+stall, are within them in the large build.
+
+=========================  =============================================
+sequence (S = N)           samples held at most, per channel
+=========================  =============================================
+1,024 throughout           1,637
+1,024 and 512 alternating  1,587
+2,048 and 256 alternating  3,251
+2,048 and 512 alternating  3,250
+=========================  =============================================
 
 4.2 Phase coefficients
 ----------------------
 
 The coefficients E (nine signed 48-bit values, Harar-RSP Numeric Format,
-phase synthesizer) of a chirp are fixed when it closes. They are the
-profile's seed coefficients (registers PROF_SEED), which reset to zero, so
-that e(n) = 0. Steps 1 and 3 of every block of a chirp use the same E.
+phase synthesizer) of a chirp come from its own reference. The reference
+extractor turns lane 4 of stream 0 into the residual phase of the chirp,
+and the estimator fits it and decides, after the chirp has closed, whether
+the fit is accepted (Harar-RSP Reference Extractor and Harar-RSP Polynomial
+Estimator, which are part of this specification). The E of a chirp are
+those of the accepted fit, of the profile's last good fit when the fit is
+rejected, or of the profile's seed coefficients (registers SEED p, zero
+after reset, which gives e(n) = 0) while the profile has no accepted fit.
+The decision, the fit status and E are fixed once for the chirp.
+
+Every fit has an identity. The estimator numbers accepted fits from 1 in
+the order they are decided, over all profiles, and wraps from 65535 to 1.
+A chirp carries the identity of the fit whose coefficients it applies, or 0
+for seed coefficients. The identity travels with every block of the chirp,
+steps 1 and 3 of every block use the coefficients of that one fit, and the
+header reports it.
+
+The back end reads a chirp only once its decision is in. The decision
+follows the chirp's close by at most 256 cycles, as listed below, and the
+estimator never waits for the back end.
+
+===========================================  ============
+step                                         cycles
+===========================================  ============
+last reference sample to residual            28
+residual to reference complete and closed    8
+decision, order 7, residual RMS included     at most 220
+===========================================  ============
+
+The wait fits the chirp period of every supported size. The budget of the
+large build at 25 Msps with a 2 us gap is listed below.
+
+==========  ==============  ==================  ===============  ===========
+S = N       chirp period    decision wait       back-end read    spare
+==========  ==============  ==================  ===============  ===========
+256         3,917           256                 2,048            1,613
+1,024       13,747          256                 8,192            5,299
+2,048       26,854          256                 16,384           10,214
+==========  ==============  ==================  ===============  ===========
+
+The small build reads C/P = 4 blocks a chirp, half as many, so its spare
+is larger.
 
 4.3 Interference mitigation
 ---------------------------
@@ -295,13 +356,15 @@ word   bits         field
 4      10           TIMEOUT
 4      11           REF_CLIP
 4      31:16        CLIP per channel
-5      31:0         fit residual
+5      15:0         fit residual RMS, 2^-16 turns
 6      15:0         hold count
 6      31:16        implausible reference samples
 7      7:0          fit rejection causes
+7      31:16        fit identity (0 for seed coefficients)
 8-11   8 per chan   interference bursts of channel c at word 8 + c/4, byte
                     c mod 4, saturating at 255
-12-15               reserved
+12     31:0         fit residual energy, 2^-32 turns^2
+13-15               reserved
 =====  ===========  ===========================================================
 
 A written bin w stands for w x 2^e_out (Harar-RSP Numeric Format, bin
@@ -362,15 +425,17 @@ offset   name             type  reset       fields
 0x000    ID               RO    0x48525350  block identifier
 0x004    BUILD            RO    build       4:0 N_CHANNELS, 10:8 N_STREAMS,
                                             13:12 N_LANES, 19:16 LOG2_NMAX
-0x008    CTRL             RW    0x0         0 ENABLE
+0x008    CTRL             RW    0x0         0 ENABLE, 11:8 RESET_FIT
+                                            (write one, reads zero)
 0x00C    STATUS           RO    0x200       0 chirp open, 1 back end busy,
-                                            3:2 chirp-buffer banks in use,
                                             5:4 basis banks in use,
                                             7:6 window banks in use,
                                             8 descriptor queue full,
                                             9 descriptor queue empty,
                                             10 completion available,
                                             11 error log not empty,
+                                            14:12 chirp-buffer entries in
+                                            use (0 to 4),
                                             18:16 descriptors queued,
                                             22:20 completions queued
 0x010    IRQ_STATUS       W1C   0x0         one bit per interrupt, 6.5
@@ -397,8 +462,8 @@ offset   name             type  reset       fields
                                             overflow (W1C)
 0x070    WIN_ADDR         RW    0x0         10:0 index, 12 bank
 0x074    WIN_DATA         RW    0x0         17:0 window value, 1.0 = 2^17
-0x078    BASIS_ADDR       RW    0x0         reserved for the basis window
-0x07C    BASIS_DATA       RW    0x0         reserved for the basis window
+0x078    BASIS_ADDR       RW    0x0         L+2:0 index, 16 bank, 20 MATRIX
+0x07C    BASIS_DATA       RW    0x0         17:0 table value, signed
 0x080    CNT_CHIRPS       RO    0x0         chirps opened, dropped
                                             ones included
 0x084    CNT_WRITTEN      RO    0x0         chirps written
@@ -416,7 +481,9 @@ offset   name             type  reset       fields
 0x0B0    CNT_TIMEOUT      RO    0x0         chirps closed on timeout
 0x0B4    CNT_STALL        RO    0x0         cycles the back end stalled
 0x0B8    CNT_CPL_LOST     RO    0x0         completions lost
-0x0BC    CNT_CLEAR        WO    0x0         any write clears 0x080-0x0B8
+0x0BC    CNT_CLEAR        WO    0x0         any write clears every counter
+0x0C0    CNT_FIT_ACCEPT   RO    0x0         accepted fits
+0x0C4    CNT_STALE        RO    0x0         profiles that became stale
 0x100    PROFILE p        SH                profile p at 0x100 + 0x40p, 6.3
 0x200    SEED p           SH    0x0         profile p's E at 0x200 + 0x80p,
                                             6.4
@@ -425,8 +492,12 @@ offset   name             type  reset       fields
 =======  ===============  ====  ==========  ===================================
 
 Counters are 32 bits and wrap. A write of CNT_CLEAR wins over counter
-events in the same cycle, which are lost. BASIS_ADDR and BASIS_DATA read zero and
-refuse writes in this release, because the estimator is not built yet.
+events in the same cycle, which are lost. L stands for LOG2_NMAX.
+
+A write of one to CTRL.RESET_FIT bit 8 + p returns profile p to having no
+accepted fit. It takes effect at the profile's next decision, and ENABLE
+takes the written bit 0 as usual. CNT_FIT_REJECT counts every rejected fit
+and CNT_FIT_ACCEPT every accepted one, dropped chirps included.
 
 6.3 Profiles
 ------------
@@ -452,8 +523,14 @@ offset  name            reset       fields
 0x20    PROF_FIT2       0xFFFFFFFF  gate limit
 0x24    PROF_FIT3       0x00000402  3:0 tracking shift, 15:8 plausibility
                                     limit
-0x28    PROF_SCALE      0x0         PHASE_SCALE
+0x28    PROF_SCALE      0x0         PHASE_SCALE, signed, 1.0 = 2^16
 ======  ==============  ==========  ==========================================
+
+ORDER is the fit order K and BASIS_BANK the basis and matrix bank of the
+profile's chirps. PROF_FIT0 to PROF_FIT3 and PROF_SCALE set the estimator's
+jump limit, hold (stale) limit, residual limit, gate limit, tracking-filter
+shift, the extractor's plausibility limit and the scale from fitted
+coefficients to E, as defined in the estimator and extractor documents.
 
 A write of PROF_SIZE is refused when LOG2N is outside 8 to LOG2_NMAX, S is
 outside 1 to 2^LOG2N, or ORDER is 0. A write of PROF_SIZE or PROF_BINS is
@@ -522,6 +599,20 @@ A read or write of WIN_DATA to a bank in use is refused, and the index does
 not advance, because the bank's one port belongs to the window unit while a
 chirp uses it.
 
+The basis table has two banks of 2^L samples with eight values each,
+p_0(n) to p_7(n), with 1.0 = 2^17. The matrix table has two banks of 72
+words: word 8j holds SH_j in bits 5:0 (signed) and word 8j + k holds M_jk
+(k = 1 to 7), for j = 0 to 8. BASIS_ADDR selects the table (MATRIX), the
+bank and the first word. The basis word index is 8n + k for value p_k(n).
+Each access of BASIS_DATA reads or writes that word and then increments
+the index, which wraps within its field. A basis sample is written when its
+row 7 is written, with the rows 0 to 6 written before it, so the host writes
+all eight rows of every sample in order. An access of BASIS_DATA to a bank
+in use (STATUS bits 5:4) is refused, as is a matrix access at index 72 or
+above, and the index does not advance. Reads that are carried out take one
+wait state. A basis bank is in use while a chirp that names it is open,
+waits for its fit or in the chirp buffer, or is in the back end.
+
 6.8 Descriptor and completion queues
 ------------------------------------
 
@@ -551,12 +642,14 @@ code  name          source      detail
 4     LATE          stream      0
 5     STRAY         stream      0; one record per run of stray beats
 6     CLIP          0           bit 16 REF_CLIP, 15:0 CLIP per channel
-7     DROPPED       0           0 (no free chirp-buffer bank)
+7     DROPPED       0           0 no free chirp-buffer entry at open,
+                                1 overrun of the chirp buffer
 8     NO_DESC       0           0
 9     OVER_COUNT    0           the frame's COUNT
 10    TIMEOUT       0           0
 11    BRESP         0           burst address
-12    FIT_REJECT    profile     rejection causes
+12    FIT_REJECT    profile     rejection causes (bits of word 7 of the
+                                header)
 13    STALE         profile     hold count
 14    INPUT_WAIT    stream      0
 15    CPL_OVF       0           frame number
@@ -566,15 +659,23 @@ The records of one chirp are written at its close in code order, one per
 stream where the source is a stream. STRAY and INPUT_WAIT records carry the
 number of the next chirp of the current frame in their chirp field.
 Records from different units that meet in one cycle are written in the
-order chirp timing, output DMA, estimator.
+order chirp timing, output DMA, estimator. Chirp timing keeps the records of
+up to four closed chirps while they wait for the log. A record that finds
+that queue full is lost in the same way as one that finds the log full, so
+ERR_STATUS bit 8 and LOG_OVF are set and no record is lost without them.
+The estimator's records are written when a chirp's fit is decided, one
+FIT_REJECT for every rejected fit and then one STALE when the profile
+becomes stale.
 
 8 Flow Control
 ==============
 
 The front end never waits. The back end advances as a whole on one enable,
 which the output DMA clears when its output buffer passes its high-water
-mark. Memory backpressure therefore stalls the back end without loss, and a
-chirp can be lost at one point only: a chirp dropped at open (section 3.1).
+mark. Memory backpressure therefore stalls the back end without loss. A chirp can
+be lost only as a whole, dropped at open or by overrun of the chirp buffer
+(section 3.1), and every such loss is counted, logged and reported in its
+frame's completion record.
 
 9 Reset
 =======

@@ -17,6 +17,7 @@ package hrs_pkg;
   localparam int MIN_LOG2N = 8;
   localparam int N_PROFILES = 4;
   localparam int N_SLOTS = 4;
+  localparam int CBUF_ENTRIES = 4;
   localparam int LANES_PER_BEAT = 5;
   localparam int REF_LANE = 4;
 
@@ -24,6 +25,8 @@ package hrs_pkg;
   localparam int STREAM_W = $clog2(MAX_STREAMS);
   localparam int PROFILE_W = $clog2(N_PROFILES);
   localparam int SLOT_W = $clog2(N_SLOTS);
+  localparam int CBUF_ENTRY_W = $clog2(CBUF_ENTRIES);
+  localparam int FIT_ID_W = 16;
   localparam int LOG2N_W = 4;
   localparam int SAMPLE_W = MAX_LOG2N + 1;
   localparam int INDEX_W = MAX_LOG2N;
@@ -165,8 +168,10 @@ package hrs_pkg;
 
   typedef struct packed {
     hrs_fit_e               decision;
+    logic [FIT_ID_W-1:0]    fit_id;       // 0 for seed coefficients
     logic [7:0]             reject_cause; // one bit per hrs_reject_e
-    logic [31:0]            residual;
+    logic [31:0]            residual;     // energy, 2^-32 turns^2
+    logic [15:0]            rms;          // residual RMS, 2^-16 turns
     logic [15:0]            hold_count;
     logic [15:0]            jumps;        // implausible reference samples
   } hrs_fit_status_t;
@@ -200,6 +205,7 @@ package hrs_pkg;
     logic                    last;       // sample N-1 of the block
     logic                    chirp_last; // last channel group of the chirp
     logic [SLOT_W-1:0]       slot;
+    logic [FIT_ID_W-1:0]     fit_id;     // fit of the slot's coefficients
     logic [CHANNEL_W-1:0]    group;      // channels group*P to group*P+P-1
     logic [LOG2N_W-1:0]      log2n;
     logic signed [W_EXP-1:0] exponent;   // block exponent
@@ -359,6 +365,8 @@ package hrs_pkg;
     logic [STREAM_W:0]      input_wait;
     logic                   bresp;
     logic                   fit_reject;
+    logic                   fit_accept;
+    logic                   stale;
     logic                   timeout;
   } hrs_count_evt_t;
 
