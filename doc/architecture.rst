@@ -101,10 +101,12 @@ The chirp buffer is one pool of 2 x N_MAX samples per channel, used as a
 ring. Each channel has one single-port RAM of N_MAX words, each word holding
 two consecutive samples of the channel (2 x 37 bits). The port is shared by
 cycle parity: even cycles read, odd cycles write. The write side collects
-the two samples of a pair per stream and writes the pair in the next odd
-cycle, so a stream can deliver one beat per clock for any length of burst.
-A pair left incomplete at close is written with its second sample marked
-missing. The read side reads one word per lane in an even cycle, which
+the two samples of a pair per stream and queues the pair for an odd cycle.
+The queue holds three pairs per stream, which covers a pair left incomplete
+at close followed at once by the next chirp's pairs while beats arrive on
+every clock, so a stream can deliver one beat per clock for any length of
+burst. A pair left incomplete at close is written with its second sample
+marked missing. The read side reads one word per lane in an even cycle, which
 gives two samples every two cycles and keeps a lane busy on every advance,
 and holds up to four samples per lane ahead of the back end so a
 ``be_en`` stall costs nothing. The plan's two banks used the same RAMs
@@ -139,9 +141,9 @@ decision arrives, because the estimator decides every chirp.
 -----------------------
 
 A sequence of chirps is captured without a drop when, for every chirp, the
-samples held by the chirp being written, the chirps waiting and the chirp
-being read stay within 2 x N_MAX per channel, and at most four chirps hold
-entries. The back-end time of chirp k is (C / P) N_k plus the gap
+words held by the chirp being written, the chirps waiting and the chirp
+being read stay within N_MAX per channel, a chirp of S samples holding
+ceil(S / 2) words, and at most four chirps hold entries. The back-end time of chirp k is (C / P) N_k plus the gap
 G_k = 3 max(0, N_(k-1) - N_k), and the back end keeps up when the sum of
 the back-end times of any run of chirps, plus 256 cycles of decision wait
 for the first of them, is below the time those chirps take to arrive. The
@@ -156,7 +158,7 @@ sequence (S = N)       pair period  back-end     most samples    most wait
 1,024 only             13,747       8,192         1,637           0
 1,024, 512 alternate   20,941       13,824        1,587           2,534
 2,048, 256 alternate   30,771       23,808        3,251           17,843
-2,048, 512 alternate   34,669       26,112        3,250           13,798
+2,048, 512 alternate   34,048       25,088        3,251           13,798
 256 only               3,917        2,048         389             0
 =====================  ===========  ============  ==============  ===========
 
@@ -192,12 +194,18 @@ comparable from chirp to chirp.
 Every FFT engine passes a block of size N < N_MAX through its leading stages
 of span N and above as a plain delay, with the butterfly idle and the
 twiddles after them set to 1, so the stream delay through the butterfly
-stages is that of N_MAX for every size. The block's size travels with every
-sample through the stages and the delay lines. The reorder buffer writes a
-block and reads it from the advance after its last write, so its latency is
-N plus a constant. This costs latency for small sizes (about 2 x N_MAX
-advances an engine) but lets blocks of any size follow each other, given
-the gap of section 3.
+stages is that of N_MAX for every size. Valid, first and the block's size travel as tag bits with every sample
+through the stages and the delay lines, because several small blocks can be
+inside one long delay line at once (five 256-sample blocks in the span-1,024
+delay). The RAM tags are masked until each delay line has filled once after
+reset, because RAM contents are not reset. The reorder buffer writes a
+block and reads it from the advance after its last write, so an engine's
+latency is about 2,097 + N advances (2,094 + N for engine C) for every size,
+against 2N plus a few dozen before. Up to 11 blocks of 256 samples are then
+inside one engine, so the block sidebands wait in a 16-entry queue, whose
+overflow is asserted. The DMA stages 64 beats per lane and clears the
+back-end enable at 56, which keeps the stall that runs of refused writes
+cause well below what the supported sequences tolerate.
 
 Engines A and B run in block floating point and renormalize every block at
 their output. The window aligns every block to the chirp exponent in a 29-bit

@@ -174,7 +174,8 @@ The cases of the second review are listed below.
      - Not fixed. A finer drain rule (each engine admits the new size once
        the old size has left it) is needed, and a third bank alone does not
        cure it.
-     - None yet. Listed in the known issues.
+     - The drain was replaced by a fixed gap and the two banks by a sample
+       pool with four entries (third review).
    * - S6
      - Coasting on the last single-sample increment after a burst slips the
        unwrapped phase by 2 pi.
@@ -182,3 +183,73 @@ The cases of the second review are listed below.
      - While coasting, the prediction advances by REF_PHASE_STEP plus a
        slowly averaged deviation of good increments.
      - refmit_ref_review (the case's numbers) and refmit_ref_wrap_burst.
+
+4 Third Review
+==============
+
+Two faults of the finished design (alternating chirp lengths dropped
+chirps, case S5) changed the architecture: the chirp buffer became a pool of
+two-sample words shared by cycle parity with four chirp entries, and the
+drain before a size change became a fixed gap with every FFT engine passing
+smaller blocks through its leading stages as a delay. The changed design was
+reviewed before its RTL was written by a reviewer who had only the
+requirements and the changed documents, and who worked cases through it and
+recomputed its budgets with small models of the schedule. The findings are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - Back-to-back 256-sample blocks put five block starts into the
+       span-1,024 pass-through delay, but the engine rebuilt first, last and
+       valid from one countdown each, so every chirp with N below N_MAX
+       was corrupted.
+     - high
+     - Valid, first and the size travel as tag bits with every sample
+       through every delay line, masked until the line has filled once
+       after reset.
+     - fft unit tests with back-to-back blocks of mixed sizes;
+       top_size_alternate, top_size_mix.
+   * - P2
+     - Sequence 2,048, 256, 256. Eleven blocks of 256 are inside one
+       engine at once against an eight-entry sideband queue, so blocks take
+       another chirp's slot.
+     - high
+     - Sixteen-entry sideband queue in every engine, with an overflow
+       assertion.
+     - FFT checker assertion; top_size_mix.
+   * - P3
+     - A beat on every clock, S odd, close and open in one cycle. The
+       flushed half pair takes the next chirp's write cycle and pairs back
+       up.
+     - low
+     - A write queue of three pairs per stream, with an overflow
+       assertion.
+     - Chirp-buffer checker assertion; top_flag_storm (S = 1 chirps at
+       the shortest spacing).
+   * - P4
+     - Chirps of 2,047, 1 and 2,047 samples fit the limit stated in
+       samples but take 2,049 words.
+     - low
+     - The limit is stated in words, ceil(S / 2) a chirp.
+     - Datasheet section 4.1.
+   * - P5
+     - Two budget figures were wrong (the 2,048 and 512 row, and the extra
+       latency of small sizes).
+     - low
+     - Corrected.
+     - Architecture section 4.3.
+   * - P6
+     - The DMA staging depth was not stated, and runs of refused writes
+       with four beats of staging would stall the back end by 25%.
+     - low
+     - None needed. The DMA stages 64 beats per lane with its mark at 56,
+       now stated.
+     - top_size_alternate and top_size_mix with random memory stalls.

@@ -205,8 +205,9 @@ whose N2 is smaller than the previous chirp's N1 starts 3 (N1 - N2) cycles
 of ``be_en`` after the previous chirp's last group, and a chirp of equal or
 larger N follows with no gap.
 
-The chirp buffer holds 2 x 2^LOG2_NMAX samples per channel, shared by the
-chirps being captured, waiting and read, and up to four chirps. A chirp's
+The chirp buffer holds 2^LOG2_NMAX words of two samples per channel, shared
+by the chirps being captured, waiting and read, and up to four chirps. A
+chirp of S samples takes ceil(S / 2) words. A chirp's
 room is freed when its last group has been read. Chirps of any sizes and
 order are captured without a drop as long as those limits hold. The
 sequences below, at 25 Msps with a 2 us gap between chirps and no memory
