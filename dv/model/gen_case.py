@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from hrsmodel import regs as R                                   # noqa: E402
 from hrsmodel.case import Case                                   # noqa: E402
+from hrsmodel.floatmodel import float_chain                      # noqa: E402
 from hrsmodel.phase import coef_from_poly                        # noqa: E402
 from hrsmodel.top import TopModel, drain_cycles                  # noqa: E402
 from scenario import (BEAT_PERIOD, OPEN_TO_FIRST_BEAT, add_chirp, hann_window,  # noqa: E402
@@ -691,6 +692,132 @@ def top_deskew_sign(seed):
     return _linearization("top_deskew_sign", seed, 1e9, mirror=True)
 
 
+# ----------------------------------------------------------------------------
+# Linearization with zero padding (S < N)
+# ----------------------------------------------------------------------------
+
+def _padded_error_poly(rng, samples, n, peak_rad=2.0):
+    """Phase error of orders 3 to 7 in turns, e(n) = sum poly[k] (n / N)^k,
+    scaled to peak_rad over the sampled part 0 .. S-1 of the chirp."""
+    poly = [0.0, 0.0, 0.0] + list(rng.uniform(-1, 1, 5))
+    x = np.arange(samples) / n
+    peak = np.abs(np.polyval(poly[::-1], x)).max()
+    return [p * (peak_rad / (2 * math.pi)) / peak for p in poly]
+
+
+def _delay_line_beat(poly, count, n, delay, beat, amplitude=0.5 * 32767):
+    """Beat of a delay line of the given delay (samples) under the error poly:
+    exp(j 2 pi (beat m + e(m) - e(m - delay))), the reference lane's input.
+    Returns the complex samples and REF_PHASE_STEP (2^-32 turns a sample)."""
+    m = np.arange(count)
+    error = np.polyval(poly[::-1], m / n) - np.polyval(poly[::-1], (m - delay) / n)
+    lane = amplitude * np.exp(2j * np.pi * (beat * m + error))
+    return lane, int(round(beat * 2 ** 32)) & 0xFFFFFFFF
+
+
+def _padded_ideal_hook(case, model, result, out):
+    """Ideal tone through the same chain, zero from sample S on like the chirp."""
+    lin = case.info["linearization"]
+    folder = os.path.join(out, "expected")
+    cond = X.float_condition_all(model, case, result)
+    for rec in result["chirps"]:
+        if "image" not in rec:
+            continue
+        buf = X.float_buffer(case, rec, cond)
+        sample = np.arange(1 << rec["log2n"])
+        ideal = 0.5 * 32767 * np.exp(1j * (2 * np.pi * lin["beat"] * sample[None, :]
+                                           + np.angle(buf[:, :1])))
+        ideal[:, rec["samples"]:] = 0
+        bins = float_chain(ideal, [0] * 9, rec["log2n"], rec["curvature"], rec["window"],
+                           rec["bin_first"], rec["kept"])
+        np.save(os.path.join(folder, f"ideal_{rec['index']}.npy"), bins)
+
+
+def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients="seed",
+                          ref_delay=40.0):
+    """Point target near maximum range, S < N, window zero from sample S on.
+
+    The chirp sweeps bandwidth in N / fs, as in top_linearization_wide, and
+    the first S samples are kept, so the slope, the deskew curvature and the
+    target's delay are those of that case. S is chosen so that the delay at
+    fs/2, D = fs^2 / (2k) samples, fits in the N - S padded samples.
+
+    coefficients selects where E comes from: "seed" writes the seed
+    coefficients of the injected error (the only source while the estimator
+    is not in the model); "fit" is reserved for the on-chip fit from the
+    reference lane. Either way lane 4 of stream 0 carries the beat of a delay
+    line of ref_delay samples under the same injected error, and
+    PROF_REF_STEP holds that beat's nominal step.
+    """
+    if coefficients not in ("seed", "fit"):
+        raise ValueError(f"coefficients must be 'seed' or 'fit', not {coefficients!r}")
+    if coefficients == "fit":
+        raise NotImplementedError("the fitted variant needs the estimator in the model: "
+                                  "program the basis bank, PROF_FIT and PROF_SCALE here "
+                                  "instead of write_seed")
+    rng = np.random.default_rng(seed)
+    case = Case(name, seed, "large")
+    n, log2n = 1024, 10
+    ramp_s = n / 25e6
+    slope = bandwidth / ramp_s
+    d_turns = 25e6 ** 2 / (2 * slope)
+    if d_turns > n - samples:
+        raise ValueError(f"the delay at fs/2 ({d_turns:.1f} samples) does not fit in "
+                         f"{n - samples} padded samples")
+    beat = -(0.9 * 0.5 - 0.37 / n)
+    curvature = int(round(d_turns * 2 ** 16))
+    delay = 2 * d_turns * abs(beat)
+    poly = _padded_error_poly(rng, samples, n)
+    coef = coef_from_poly(poly, log2n)
+    k = np.arange(n)
+    window = np.where(k < samples, np.round((1 << 17) * 0.5 * (1 - np.cos(2 * np.pi * k / samples))),
+                      0).astype(np.int64)
+    ref_beat = -ref_delay / (2 * d_turns)
+    reference, ref_step = _delay_line_beat(poly, samples, n, ref_delay, ref_beat)
+
+    write_profile(case, 0, samples, log2n, curvature=curvature)
+    case.write(R.PROFILE_BASE + 0x08, ref_step, label="PROF_REF_STEP0")
+    write_seed(case, 0, coef)
+    load_window(case, 0, window)
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x30000000, cstride, hstride, 2)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    sample = np.arange(samples)
+    error = np.polyval(poly[::-1], sample / n) - np.polyval(poly[::-1], (sample - delay) / n)
+    plan = []
+    for chirp in range(2):
+        data = []
+        for x_stream in range(4):
+            phase0 = rng.uniform(0, 2 * np.pi, 5)
+            sig = 0.5 * 32767 * np.exp(1j * (2 * np.pi * (beat * sample[:, None]
+                                                          + error[:, None]) + phase0))
+            if x_stream == 0:
+                sig[:, 4] = reference
+            data.append((np.round(sig.real).astype(np.int64),
+                         np.round(sig.imag).astype(np.int64)))
+        plan.append(dict(samples=samples, log2n=log2n, frame=(chirp == 0), data=data))
+    end = chirp_train(case, rng, t, plan, period=8)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["figures"] = ["linearization"]
+    case.info["linearization"] = dict(beat=beat, delay=delay, poly=poly, d_turns=d_turns,
+                                      bandwidth=bandwidth, curvature=curvature,
+                                      samples=samples, log2n=log2n, coef=coef,
+                                      window=window.tolist(), coefficients=coefficients,
+                                      ref_delay=ref_delay, uncorrected_must_miss=True)
+    case.after_expected = [_padded_ideal_hook]
+    return case
+
+
+def top_linearization_padded(seed):
+    return _linearization_padded("top_linearization_padded", seed)
+
+
 def _interferer(rng, length, amplitude):
     """A fast frequency sweep, as another radar crossing the band."""
     k = np.arange(length)
@@ -786,7 +913,8 @@ def top_interference(seed):
 CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, top_small_sizes,
                                   top_flags, top_regs, top_mem_errors, top_long_stall,
                                   top_reset, top_throughput, top_sqnr, top_linearization,
-                                  top_linearization_wide, top_deskew_sign, top_interference)}
+                                  top_linearization_wide, top_deskew_sign, top_interference,
+                                  top_linearization_padded)}
 
 
 # ============================================================================
@@ -812,6 +940,8 @@ def generate(name, seed, out, extension=True):
     case.max_cycles = int(end * 1.3) + 50000
     case.write_files(out)
     X.write_expected(case, model, result, out)
+    for step in getattr(case, "after_expected", ()):
+        step(case, model, result, out)
     return case, result
 
 
