@@ -363,6 +363,8 @@ class Checker:
             self._linearization(written, exp)
         if "interference" in figures:
             self._interference(written)
+        if "robustness" in figures:
+            self._robustness(written)
 
     def _interference(self, written):
         spec = self.meta["info"]["interference"]
@@ -387,6 +389,86 @@ class Checker:
             if worst is None:
                 continue
             self.figure(f"interference_snr_loss_db_{mode}", f"{worst:.2f}", "<=1", worst <= 1)
+
+    def _robustness(self, written):
+        """Target SNR over the thermal floor, clean run against burst runs.
+
+        Harar-RSP Interference Mitigation, section on measurement: per
+        channel and target, the SNR over the chirps of a scene from memory;
+        the figure of a mode is the largest loss over every target of every
+        channel.
+        """
+        spec = self.meta["info"]["robustness"]
+        by_slot = {(c["frame"], c["chirp"]): c for c in written}
+        frames = spec["frames"]
+        exclude = spec["exclude_bins"]
+
+        def spectra(frame, chirps):
+            out = []
+            for k in chirps:
+                chirp = by_slot.get((frame, k))
+                if chirp is None:
+                    self.fail("figure", f"robustness needs chirp {k} of frame {frame}")
+                    return None
+                bins, complete = self.bins_from_run(chirp)
+                if not complete:
+                    self.fail("figure", f"robustness: frame {frame} chirp {k} not all written")
+                out.append(bins)
+            return np.stack(out)
+
+        def snrs(scene, frame, pick):
+            data = spectra(frame, scene["chirps"])
+            if data is None:
+                return None
+            return np.array([snr_over_floor(data[:, c], scene["targets"][c],
+                                            pick(scene, c), exclude)
+                             for c in range(data.shape[1])])
+
+        every = lambda scene, c: scene["targets"][c]              # noqa: E731
+        weak = lambda scene, c: [scene["weak"][c]]                # noqa: E731
+        scene_a, scene_b = spec["scene_a"], spec["scene_b"]
+        clean_a = snrs(scene_a, frames["clean"], every)
+        clean_b = snrs(scene_b, frames["clean"], weak)
+        if clean_a is None or clean_b is None:
+            return
+        lo, hi = spec["clean_snr_db"]
+        self.figure("robustness_clean_snr_db_min", f"{clean_a.min():.2f}", f">={lo:g}",
+                    clean_a.min() >= lo)
+        self.figure("robustness_clean_snr_db_max", f"{clean_a.max():.2f}", f"<={hi:g}",
+                    clean_a.max() <= hi)
+        for mode in spec["measured"] + spec["reported"]:
+            burst = snrs(scene_a, frames[mode], every)
+            if burst is None:
+                continue
+            loss = clean_a - burst
+            label = mode if mode != "off" else "mitigation_off"
+            name = f"robustness_snr_loss_db_{label}"
+            worst = float(loss.max())
+            if mode in spec["measured"]:
+                self.figure(name, f"{worst:.2f}", "<=1", worst <= 1)
+            else:
+                self.figures.append((name, f"{worst:.2f}", "reported_only"))
+            lost = int(np.sum(~np.isfinite(burst)))
+            self.figures.append((f"robustness_median_snr_loss_db_{label}",
+                                 f"{float(np.median(loss)):.2f}", "reported_only"))
+            self.figures.append((f"robustness_targets_below_floor_{label}",
+                                 f"{lost}/{loss.size}", "reported_only"))
+            c, t = np.unravel_index(int(np.argmax(loss)), loss.shape)
+            self.note(f"robustness {mode}: worst target channel {c} bin "
+                      f"{scene_a['targets'][c][t]}, clean {clean_a[c, t]:.2f} dB, "
+                      f"bursts {burst[c, t]:.2f} dB")
+        self.figures.append(("robustness_weak_beside_strong_clean_snr_db_min",
+                             f"{clean_b.min():.2f}", "reported_only"))
+        for mode in spec["measured"] + spec["reported"]:
+            burst = snrs(scene_b, frames[mode], weak)
+            if burst is None:
+                continue
+            loss = clean_b - burst
+            label = mode if mode != "off" else "mitigation_off"
+            self.figures.append((f"robustness_weak_beside_strong_snr_loss_db_{label}",
+                                 f"{float(loss.max()):.2f}", "reported_only"))
+            self.figures.append((f"robustness_weak_beside_strong_median_snr_loss_db_{label}",
+                                 f"{float(np.median(loss)):.2f}", "reported_only"))
 
     def _linearization(self, written, exp):
         lin = self.meta["info"]["linearization"]
@@ -463,6 +545,29 @@ def target_snr_db(spectrum, exclude):
     offset = (np.arange(size) - peak + size // 2) % size - size // 2
     floor = power[np.abs(offset) > exclude].mean()
     return 10 * np.log10(power[peak] / floor)
+
+
+def snr_over_floor(spectra, targets, signal, exclude):
+    """SNR (dB) of the signal bins over the thermal floor, over chirps.
+
+    spectra (chirps, N) of one channel; the floor is the mean power of every
+    bin more than exclude bins from every target, over every chirp; the
+    signal power of a bin is its mean power over the chirps less the floor,
+    and a bin not above the floor gives -inf.
+    """
+    power = np.abs(spectra) ** 2
+    size = power.shape[1]
+    bins = np.arange(size)
+    far = np.ones(size, dtype=bool)
+    for k in targets:
+        offset = (bins - k + size // 2) % size - size // 2
+        far &= np.abs(offset) > exclude
+    floor = power[:, far].mean()
+    out = []
+    for k in signal:
+        excess = power[:, k].mean() - floor
+        out.append(10 * np.log10(excess / floor) if excess > 0 else -np.inf)
+    return out
 
 
 def worst_deltas(pairs):

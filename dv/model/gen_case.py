@@ -770,8 +770,8 @@ def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients
     poly = _padded_error_poly(rng, samples, n)
     coef = coef_from_poly(poly, log2n)
     k = np.arange(n)
-    window = np.where(k < samples, np.round((1 << 17) * 0.5 * (1 - np.cos(2 * np.pi * k / samples))),
-                      0).astype(np.int64)
+    hann = np.round((1 << 17) * 0.5 * (1 - np.cos(2 * np.pi * k / samples)))
+    window = np.where(k < samples, hann, 0).astype(np.int64)
     ref_beat = -ref_delay / (2 * d_turns)
     reference, ref_step = _delay_line_beat(poly, samples, n, ref_delay, ref_beat)
 
@@ -910,11 +910,196 @@ def top_interference(seed):
     return case
 
 
+# ----------------------------------------------------------------------------
+# Robustness under interference (Harar-RSP Interference Mitigation, section
+# on measurement)
+# ----------------------------------------------------------------------------
+
+ROB_SIGMA = 60.0                      # thermal noise, LSB rms per part
+ROB_FULL_SCALE = 32000.0              # largest burst amplitude
+ROB_LOW = 2.0 * ROB_SIGMA * math.sqrt(2)   # smallest: twice the noise rms
+ROB_SHARE = 0.05                      # burst samples per chirp and channel
+ROB_LENGTHS = (8, 128)
+ROB_EDGE = 64                         # bursts keep this far from chirp edges
+ROB_STRADDLE = (6, 1, 64, 64)         # channel, chirp, samples before, after
+
+
+def _rob_amplitude(n, snr_db):
+    """Tone amplitude whose Hann-windowed range bin lies snr_db over the floor."""
+    return ROB_SIGMA * math.sqrt(3.0 * 10 ** (snr_db / 10) / n)
+
+
+def _rob_bins(rng, n, count, taken, guard=24):
+    """count distinct bins (signed, -N/2 < k < N/2) at least guard from taken ones."""
+    out = []
+    while len(out) < count:
+        k = int(rng.integers(-n // 2 + guard, n // 2 - guard))
+        if all(abs(k - t) > guard for t in taken + out):
+            out.append(k)
+    return out
+
+
+def _rob_scene(rng, n, chirps, channels, targets):
+    """Clean chirps: targets is per channel a list of (bin, amplitude)."""
+    sample = np.arange(n)
+    out = []
+    for _ in range(chirps):
+        data = np.zeros((channels + 1, n), dtype=complex)
+        for c in range(channels):
+            for k, amplitude in targets[c]:
+                data[c] += amplitude * np.exp(1j * (2 * np.pi * k * sample / n
+                                                    + rng.uniform(0, 2 * np.pi)))
+        data += ROB_SIGMA * (rng.standard_normal(data.shape)
+                             + 1j * rng.standard_normal(data.shape))
+        out.append(data)
+    return out
+
+
+def _rob_bursts(rng, clean, straddle=None):
+    """Bursty copy of the clean chirps and the list of bursts.
+
+    Each channel of each chirp gets bursts of 8 to 128 samples (log-uniform,
+    cut to what is left) until ROB_SHARE of its samples are used, with
+    amplitudes log-uniform from ROB_LOW to ROB_FULL_SCALE. straddle =
+    (channel, chirp, before, after) puts one burst over the end of that chirp
+    and the start of the next, counted in both budgets.
+    """
+    dirty = [d.copy() for d in clean]
+    channels = clean[0].shape[0] - 1
+    n = clean[0].shape[1]
+    budget = int(ROB_SHARE * n)
+    bursts = []
+    for k in range(len(clean)):
+        for c in range(channels):
+            used = []
+            if straddle is not None and c == straddle[0] and k in (straddle[1], straddle[1] + 1):
+                length = straddle[2] + straddle[3]
+                burst = _interferer(rng, length, 0.6 * ROB_FULL_SCALE)
+                if k == straddle[1]:
+                    dirty[k][c, n - straddle[2]:] += burst[:straddle[2]]
+                    used.append((n - straddle[2], straddle[2]))
+                else:
+                    dirty[k][c, :straddle[3]] += burst[straddle[2]:]
+                    used.append((0, straddle[3]))
+                bursts.append(dict(chirp=k, channel=c, start=used[-1][0], length=used[-1][1],
+                                   amplitude=0.6 * ROB_FULL_SCALE, straddle=True))
+            while True:
+                left = budget - sum(length for _, length in used)
+                if left < ROB_LENGTHS[0]:
+                    break
+                length = int(round(math.exp(rng.uniform(math.log(ROB_LENGTHS[0]),
+                                                        math.log(ROB_LENGTHS[1])))))
+                length = min(length, left)
+                amplitude = math.exp(rng.uniform(math.log(ROB_LOW), math.log(ROB_FULL_SCALE)))
+                for _ in range(100):
+                    start = int(rng.integers(ROB_EDGE, n - ROB_EDGE - length))
+                    if all(start + length + 24 <= s or s + ln + 24 <= start for s, ln in used):
+                        break
+                else:
+                    break
+                dirty[k][c, start:start + length] += _interferer(rng, length, amplitude)
+                used.append((start, length))
+                bursts.append(dict(chirp=k, channel=c, start=start, length=length,
+                                   amplitude=round(amplitude, 1), straddle=False))
+    return dirty, bursts
+
+
+def _rob_beats(data, channels):
+    i = np.clip(np.round(data.real), -32766, 32766).astype(np.int64)
+    q = np.clip(np.round(data.imag), -32766, 32766).astype(np.int64)
+    out = []
+    for x in range(channels // 4):
+        lanes = list(range(4 * x, 4 * x + 4)) + [channels]
+        out.append((i[lanes].T.copy(), q[lanes].T.copy()))
+    return out
+
+
+def top_robustness(seed):
+    """Weak targets (clean SNR 10 to 30 dB) under sweeping bursts, per repair mode.
+
+    Frames: 0 clean without mitigation, 1 bursts with taper repair, 2 the
+    same bursts with interpolation, 3 the same bursts without mitigation.
+    Each frame holds the chirps of scene A (three weak targets on every
+    channel) and then those of scene B (a strong near target beside a weak
+    far one). Frames 0 to 2 of scene A give the figures; frame 3 and scene B
+    are reported only.
+    """
+    rng = np.random.default_rng(seed)
+    case = Case("top_robustness", seed, "large")
+    n, log2n = 2048, 11
+    channels = case.build["channels"]
+    chirps_a, chirps_b = 4, 2
+    snrs_a = (13.0, 20.0, 27.0)
+
+    targets_a, targets_b = [], []
+    for c in range(channels):
+        bins = _rob_bins(rng, n, len(snrs_a), [0])
+        targets_a.append([(k, _rob_amplitude(n, s)) for k, s in zip(bins, snrs_a)])
+        near = int(rng.integers(20, 60)) * int(rng.choice([-1, 1]))
+        far = int(rng.integers(int(0.35 * n), int(0.45 * n))) * int(rng.choice([-1, 1]))
+        targets_b.append([(near, 1500.0), (far, _rob_amplitude(n, 20.0))])
+    clean_a = _rob_scene(rng, n, chirps_a, channels, targets_a)
+    clean_b = _rob_scene(rng, n, chirps_b, channels, targets_b)
+    dirty_a, bursts_a = _rob_bursts(rng, clean_a, straddle=ROB_STRADDLE)
+    dirty_b, bursts_b = _rob_bursts(rng, clean_b)
+
+    # mitigation settings as in top_interference: threshold factor 4, level
+    # seed from the mean absolute difference of the clean data
+    diff = (np.abs(np.diff(clean_a[0].real, axis=1)) + np.abs(np.diff(clean_a[0].imag, axis=1)))
+    level_seed = int(round(diff[:channels].mean()))
+    threshold = 4 << 4
+    for profile, mode in ((0, 0), (1, 1)):
+        write_profile(case, profile, n, log2n)
+        base = R.PROFILE_BASE + 0x40 * profile
+        case.write(base + 0x10, 1 | (mode << 1) | (threshold << 8), label=f"PROF_MIT{profile}")
+        case.write(base + 0x14, level_seed, label=f"PROF_MIT_SEED{profile}")
+    write_profile(case, 2, n, log2n)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(channels, n)
+    frames = (("clean", 2, clean_a, clean_b), ("taper", 0, dirty_a, dirty_b),
+              ("interpolate", 1, dirty_a, dirty_b), ("off", 2, dirty_a, dirty_b))
+    per_frame = chirps_a + chirps_b
+    for frame in range(len(frames)):
+        push_desc(case, 0x40000000 + 0x1000000 * frame, cstride, hstride, per_frame)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    plan = []
+    for _, profile, scene_a, scene_b in frames:
+        for k, data in enumerate(scene_a + scene_b):
+            plan.append(dict(samples=n, log2n=log2n, profile=profile, frame=(k == 0),
+                             data=_rob_beats(data, channels)))
+    end = chirp_train(case, rng, t, plan, period=4)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME + k for k in range(len(frames))])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["figures"] = ["robustness"]
+    case.info["robustness"] = dict(
+        frames={name: index for index, (name, _, _, _) in enumerate(frames)},
+        measured=["taper", "interpolate"], reported=["off"],
+        scene_a=dict(chirps=list(range(chirps_a)),
+                     targets=[[k % n for k, _ in t] for t in targets_a],
+                     snr_design_db=list(snrs_a)),
+        scene_b=dict(chirps=list(range(chirps_a, per_frame)),
+                     targets=[[k % n for k, _ in t] for t in targets_b],
+                     weak=[t[1][0] % n for t in targets_b]),
+        exclude_bins=8, clean_snr_db=[10.0, 30.0], noise_sigma=ROB_SIGMA,
+        level_seed=level_seed, threshold=threshold / 16,
+        bursts_a=len(bursts_a), bursts_b=len(bursts_b),
+        burst_share=[max(sum(b["length"] for b in bursts_a
+                             if b["chirp"] == k and b["channel"] == c) / n
+                         for k in range(chirps_a) for c in range(channels))])
+    case.info["robustness"]["bursts"] = bursts_a
+    return case
+
+
 CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, top_small_sizes,
                                   top_flags, top_regs, top_mem_errors, top_long_stall,
                                   top_reset, top_throughput, top_sqnr, top_linearization,
                                   top_linearization_wide, top_deskew_sign, top_interference,
-                                  top_linearization_padded)}
+                                  top_linearization_padded, top_robustness)}
 
 
 # ============================================================================
