@@ -227,6 +227,45 @@ f = -kT for an up-chirp of slope k. For that convention DESKEW_CURVATURE is
 D = fs^2 / (2k) in turns, positive. A receiver whose beat frequency is
 f = +kT programs D negative. The register is signed for this reason.
 
+4.5 Deskew delay range
+----------------------
+
+The deskew shifts the content at beat frequency f (cycles per sample) by
+2Df samples, circularly within the block, so a target at beat frequency f
+is advanced by its delay tau = 2 abs(D f) samples, at most abs(D) =
+abs(DESKEW_CURVATURE) / 2^16 samples at f = 1/2. The part advanced before
+sample 0 reappears at samples N - tau to N - 1, where step 3 applies e(n)
+from the other end of the chirp. The correction holds while the window gives
+that part no weight, as listed below.
+
+=======  =====================================================================
+profile  condition
+=======  =====================================================================
+S = N    tau at most 56 samples for every target (Hann window)
+S < N    N - S >= 2 abs(D) f_max and WIN[n] = 0 for n >= S, where f_max is
+         the largest beat frequency the receive chain passes (1/2 for the
+         whole band, which gives N - S >= abs(D))
+=======  =====================================================================
+
+With S < N a target's samples end tau samples before sample S after the
+deskew, so its window is cut short by its delay, and an ideal chirp is cut
+the same way. The measured changes against an ideal chirp through the same
+chain are listed below, for a target at 0.9 fs/2, a phase error of orders 3
+to 7 at 2 rad peak corrected by seed coefficients and a Hann window over the
+S samples. The targets are 1 dB for PSLR and ISLR and 0.05 bin for the peak.
+
+===========================  ====  ========  ========  ==========  ============================================
+profile                      tau   PSLR      ISLR      peak        make target
+===========================  ====  ========  ========  ==========  ============================================
+S = N = 1,024, D = 12.8      11.5  0.006 dB  0.007 dB  0.0000 bin  ``make test TESTS=top_linearization``
+S = N = 1,024, D = 128       115   1.181 dB  0.915 dB  0.0151 bin  ``make test TESTS=top_linearization_wide``
+S = 896, N = 1,024, D = 128  115   0.021 dB  0.025 dB  0.0001 bin  ``make test TESTS=top_linearization_padded``
+===========================  ====  ========  ========  ==========  ============================================
+
+The 56-sample bound for S = N was measured on the float64 model of the same
+chain, seeds 1 to 8, with ``python3 dv/model/lin_wrap.py --sweep``: 0.69 dB
+PSLR and 0.99 dB ISLR change at 56 samples, 1.17 dB ISLR change at 60.
+
 5 Output Memory
 ===============
 
