@@ -1014,6 +1014,23 @@ def _rob_beats(data, channels):
     return out
 
 
+def _rob_scenes(rng, n, channels, chirps_a, chirps_b, snrs_a):
+    """Scene A (weak targets) and scene B (strong near, weak far), clean and bursty."""
+    targets_a, targets_b = [], []
+    for c in range(channels):
+        bins = _rob_bins(rng, n, len(snrs_a), [0])
+        targets_a.append([(k, _rob_amplitude(n, s)) for k, s in zip(bins, snrs_a)])
+        near = int(rng.integers(20, 60)) * int(rng.choice([-1, 1]))
+        far = int(rng.integers(int(0.35 * n), int(0.45 * n))) * int(rng.choice([-1, 1]))
+        targets_b.append([(near, 1500.0), (far, _rob_amplitude(n, 20.0))])
+    clean_a = _rob_scene(rng, n, chirps_a, channels, targets_a)
+    clean_b = _rob_scene(rng, n, chirps_b, channels, targets_b)
+    dirty_a, bursts_a = _rob_bursts(rng, clean_a, straddle=ROB_STRADDLE)
+    dirty_b, bursts_b = _rob_bursts(rng, clean_b)
+    return dict(targets_a=targets_a, targets_b=targets_b, clean_a=clean_a, clean_b=clean_b,
+                dirty_a=dirty_a, dirty_b=dirty_b, bursts_a=bursts_a, bursts_b=bursts_b)
+
+
 def top_robustness(seed):
     """Weak targets (clean SNR 10 to 30 dB) under sweeping bursts, per repair mode.
 
@@ -1031,17 +1048,11 @@ def top_robustness(seed):
     chirps_a, chirps_b = 4, 2
     snrs_a = (13.0, 20.0, 27.0)
 
-    targets_a, targets_b = [], []
-    for c in range(channels):
-        bins = _rob_bins(rng, n, len(snrs_a), [0])
-        targets_a.append([(k, _rob_amplitude(n, s)) for k, s in zip(bins, snrs_a)])
-        near = int(rng.integers(20, 60)) * int(rng.choice([-1, 1]))
-        far = int(rng.integers(int(0.35 * n), int(0.45 * n))) * int(rng.choice([-1, 1]))
-        targets_b.append([(near, 1500.0), (far, _rob_amplitude(n, 20.0))])
-    clean_a = _rob_scene(rng, n, chirps_a, channels, targets_a)
-    clean_b = _rob_scene(rng, n, chirps_b, channels, targets_b)
-    dirty_a, bursts_a = _rob_bursts(rng, clean_a, straddle=ROB_STRADDLE)
-    dirty_b, bursts_b = _rob_bursts(rng, clean_b)
+    scenes = _rob_scenes(rng, n, channels, chirps_a, chirps_b, snrs_a)
+    targets_a, targets_b = scenes["targets_a"], scenes["targets_b"]
+    clean_a, clean_b = scenes["clean_a"], scenes["clean_b"]
+    dirty_a, dirty_b = scenes["dirty_a"], scenes["dirty_b"]
+    bursts_a, bursts_b = scenes["bursts_a"], scenes["bursts_b"]
 
     # mitigation settings as in top_interference: threshold factor 4, level
     # seed from the mean absolute difference of the clean data
