@@ -256,3 +256,104 @@ mode           clean     unrepaired   repaired   mean loss  worst loss
 taper          71.4 dB   32.5 dB      45.1 dB    26.3 dB    33.2 dB
 interpolate    71.3 dB   36.5 dB      64.8 dB    6.6 dB     25.7 dB
 =============  ========  ===========  =========  =========  ==========
+
+5.2 Robustness measurement
+--------------------------
+
+The requirement is that target SNR degrades by at most 1 dB against the
+clean run when interference bursts cover up to 5 % of each chirp. It is
+measured at the top level, through the whole back end and the output DMA,
+by ``top_robustness`` (large build, seed 1, both simulators) as follows.
+
+The scene is defined as follows.
+
+- Targets: S = N = 2,048, Hann window, all 16 channels. Each channel holds
+  three point targets on bin centres, at least 24 bins apart and from DC,
+  whose clean SNR after the range FFT lies between 10 and 30 dB, where
+  detection is decided (designed 13, 20 and 27 dB, with a random phase in
+  every chirp). The thermal noise is 60 LSB rms per part, new in every
+  chirp.
+- Bursts: a sweeping interferer (start frequency 0.3 to 0.45 cycles a
+  sample of either sign, sweeping by up to 0.1 cycles a sample over the
+  burst) is added to the clean data. Each channel of each chirp gets bursts
+  until 5 % of its samples (102) are used, with lengths log-uniform from 8
+  to 128 samples cut to what is left, and amplitudes log-uniform from twice
+  the noise rms (170 LSB) to full scale (32,000 LSB). Bursts keep 64
+  samples from the chirp edges and 24 from each other. One burst of 128
+  samples straddles the boundary between chirps 1 and 2 of channel 6, with
+  64 samples in each. A burst inside one chirp is at most 102 samples long,
+  so 128 is reached only by the straddling one.
+- Settings: threshold factor 4 and a level seed equal to the mean absolute
+  difference of the clean data, in both modes.
+- Runs: frame 0 holds the clean chirps with mitigation disabled, and frames
+  1, 2 and 3 hold the same burst chirps with taper repair, with
+  interpolation and with mitigation disabled. The channel state carries
+  from frame 1 to frame 2 as it does in operation.
+
+The SNR is measured as follows, from the range spectra read from memory
+with the header exponent applied, per channel and target, over the four
+chirps of the scene.
+
+- floor F: the mean power of every bin more than 8 bins from each of the
+  channel's targets, over the chirps;
+- signal P: the mean power of the target's own bin over the chirps, less F;
+- SNR = 10 log10(P / F); a target whose P is not above F is lost, with an
+  infinite loss;
+- loss: the clean run's SNR less the burst run's SNR of the same target.
+
+The figure of a repair mode is the largest loss over the 48 targets. Its
+target is 1 dB, and the case fails when a mode misses it or when a clean SNR
+falls outside 10 to 30 dB. Two results are reported beside the figures with
+no target (FIGURE lines marked ``reported_only``): the same scene with
+mitigation disabled, and a second scene of two chirps per frame, in which
+every channel holds a strong near target (1,500 LSB, 20 to 60 bins from
+DC, about 56 dB) beside a weak far one (designed 20 dB, 0.35 N to 0.45 N),
+with bursts drawn the same way. For that scene the weak target's loss is
+reported, with the floor taken more than 8 bins from both targets. The
+results of ``make test TESTS=top_robustness`` are listed below, the same in
+both simulators.
+
+===========================================  ===========  ==================
+figure                                       target       measured
+===========================================  ===========  ==================
+clean SNR of the 48 targets                  10 to 30 dB  11.89 to 27.40 dB
+SNR loss, taper (median)                     <= 1 dB      0.96 dB (0.37 dB)
+SNR loss, interpolation (median)             <= 1 dB      2.14 dB (0.78 dB),
+                                                          missed
+SNR loss, mitigation disabled                reported     31 of 48 targets
+                                                          below the floor
+weak beside strong, taper (median)           reported     13.61 dB (10.75 dB)
+weak beside strong, interpolation (median)   reported     17.02 dB (10.50 dB)
+weak beside strong, mitigation disabled      reported     20.94 dB median,
+                                                          some targets lost
+===========================================  ===========  ==================
+
+The bit-exact model of the same case on seeds 1 to 5 gives 0.76 to
+1.34 dB for the taper repair and 1.60 to 2.18 dB for the interpolation
+(``python3 dv/model/rob_study.py --seeds 1 2 3 4 5``). The taper therefore
+meets the target on seed 1 with 0.04 dB to spare and misses it on seeds 3
+and 5. ``rob_study.py --why`` repairs scene A of seed 1 with the model's
+detector and repair under changed conditions, to find the causes listed
+below.
+
+- Undetected bursts near the noise: at threshold factor 4 the difference
+  test opens no burst, or only parts of one, for bursts of a few hundred LSB
+  and less. The worst taper target of seed 1 shares its channel with an
+  85-sample burst at 178 LSB that is 88 % undetected. Without the bursts
+  below 400 LSB the taper figure is 0.85 dB.
+- Interpolation anchors that still hold the interferer: on bursts of a few
+  hundred LSB the detector opens one sample late or closes one or two
+  samples early. The neighbour that the interpolation starts or ends on
+  then carries the interferer, and the line carries it over the whole burst
+  (chirp 2 of channel 7, a 91-sample burst at 690 LSB, leaves a residue of
+  1.35 times the chirp's windowed noise energy). With the anchors one sample
+  further out the interpolation figure is 1.57 dB.
+- Interpolation across noise: with exact burst extents the interpolation
+  still loses 1.06 dB against 0.83 dB for the taper, because a line between
+  two noisy neighbours adds about two thirds of the removed noise energy
+  again.
+
+A strong target beside a weak one costs the weak target about 10.5 dB
+(median) and up to 17 dB in either mode, because repairing 5 % of the
+strong tone's samples spreads part of its power over the floor. The same mechanism sets the losses of
+``top_interference``.

@@ -94,6 +94,27 @@ top_interference        large  clean chirps, then the same data with bursts
                                mode, one burst straddling two chirps
 ======================  =====  ==============================================
 
+The cases below measure the linearization at long delays and the
+robustness under interference.
+
+========================  =====  ============================================
+case                      build  contents
+========================  =====  ============================================
+top_linearization_padded  large  the target and error of
+                                 top_linearization_wide with S = 896 of
+                                 N = 1024 and the window zero from sample S
+                                 on (Harar-RSP Interface Datasheet, deskew
+                                 delay range)
+top_robustness            large  weak targets (clean SNR 10 to 30 dB) on all
+                                 16 channels, S = N = 2048, under sweeping
+                                 bursts on up to 5 % of each chirp, one
+                                 straddling two chirps, with taper repair,
+                                 interpolation and no mitigation, and a
+                                 strong near target beside a weak far one
+                                 (Harar-RSP Interference Mitigation,
+                                 robustness measurement)
+========================  =====  ============================================
+
 3 Features
 ==========
 
@@ -181,6 +202,9 @@ the header
 interference mitigation, burst counts          none               image         waits
 interference mitigation, both repair modes,    top_interference   image,        case
 burst counts in header words 8 to 11                              figure
+interference mitigation on all 16 channels,    top_robustness     image,        case
+bursts from the noise to full scale, 8 to                         figure
+128 samples
 =============================================  =================  ============  ======
 
 3.4 Output memory
@@ -293,8 +317,8 @@ corner case                                    case               check         
 =============================================  =================  ============  ======
 interference burst straddling the chirp        none               image         waits
 boundary
-interference burst straddling the chirp        top_interference   image         case
-boundary, mitigation wired at the top
+interference burst straddling the chirp        top_interference,  image         case
+boundary, mitigation wired at the top          top_robustness
 phase wrap of the reference in the same        none               image         waits
 samples as a burst on the reference channel
 chirp-length change through shadow registers   top_sizes          image         case
@@ -336,23 +360,31 @@ that changes between the blocks of one chirp needs the estimator.
 The figures of merit are measured by the checker in the cases below. Their
 targets are those of the requirements.
 
-==============================  ==================  =======================
-figure                          case                target
-==============================  ==================  =======================
-SQNR against float64            top_sqnr            70 dB or more
-input wait cycles               top_throughput,     0
+==============================  ========================  =======================
+figure                          case                      target
+==============================  ========================  =======================
+SQNR against float64            top_sqnr                  70 dB or more
+input wait cycles               top_throughput,           0
                                 top_long_stall
-dropped samples                 top_throughput      0
-peak sidelobe ratio vs ideal    top_linearization   within 1 dB
-ISLR vs ideal                   top_linearization   within 1 dB
-peak position error             top_linearization   within 0.05 bin
-==============================  ==================  =======================
+dropped samples                 top_throughput            0
+peak sidelobe ratio vs ideal    top_linearization         within 1 dB
+ISLR vs ideal                   top_linearization         within 1 dB
+peak position error             top_linearization         within 0.05 bin
+the same three, S < N           top_linearization_padded  as above
+target SNR loss, targets of     top_robustness            1 dB or less per
+10 to 30 dB clean SNR                                     repair mode
+==============================  ========================  =======================
 
 The linearization figures use seed coefficients computed from the injected
 error, because the estimator is not built. The cases top_linearization_wide
 and top_deskew_sign are measured against the same three targets. The SNR
 loss of top_interference is measured against the 1 dB target of the
-requirements.
+requirements. top_linearization_padded is measured against the three
+linearization targets at the delay of top_linearization_wide with S < N, and
+fails when its uncorrected spectrum meets all three. top_robustness measures the robustness
+target as the mitigation document defines it, on targets where detection is
+decided, and reports the scene without mitigation and a weak target beside a
+strong one with no target.
 
 7 Cover Points
 ==============

@@ -69,8 +69,13 @@ simulators.
 | peak sidelobe change, 100 MHz sweep (host-seeded coefficients) | <= 1 dB | 1.181 dB (missed) | `make test TESTS=top_linearization_wide` |
 | integrated sidelobe change, 100 MHz sweep | <= 1 dB | 0.915 dB | `make test TESTS=top_linearization_wide` |
 | peak position error, 100 MHz sweep | <= 0.05 bin | 0.0151 bin | `make test TESTS=top_linearization_wide` |
+| peak sidelobe change, 100 MHz sweep, S = 896 of N = 1,024, window zero from S on (host-seeded coefficients) | <= 1 dB | 0.021 dB | `make test TESTS=top_linearization_padded` |
+| integrated sidelobe change, same | <= 1 dB | 0.025 dB | `make test TESTS=top_linearization_padded` |
+| peak position error, same | <= 0.05 bin | 0.0001 bin | `make test TESTS=top_linearization_padded` |
 | target SNR loss, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | target SNR loss, same, interpolation repair | <= 1 dB | 18.06 dB (missed) | `make test TESTS=top_interference` |
+| SNR loss of targets at 10 to 30 dB clean SNR, bursts from the noise to full scale on up to 5% of each chirp, 16 channels, taper repair | <= 1 dB | 0.96 dB | `make test TESTS=top_robustness` |
+| same, interpolation repair | <= 1 dB | 2.14 dB (missed) | `make test TESTS=top_robustness` |
 | worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +64 ps | `make synth` |
 | worst slack, same netlist, ideal-clock report | >= 0 | -499 ps | `make synth` |
 | mutants killed, of 30 drawn | all but at most two waived | 29 killed, 1 waived | `make mutants` |
@@ -101,21 +106,39 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   a W1C clear, so `make coverage` fails. The output DMA's burst rules and
   the register queues have no proofs yet.
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
-  1 dB) for a 100 MHz sweep, where the uncorrected spectrum misses by
-  3.5 dB. The float64 model of the same three-step correction gives 1.180 dB,
-  so the miss comes from the correction method at long delays, not from the
-  fixed-point path. Listed as known failing.
+  1 dB) for a 100 MHz sweep with S = N, where the target is 115 samples
+  away. The deskew advances the target by its delay circularly, so the part
+  pushed before sample 0 reappears at the end of the block, where step 3
+  applies the phase error of the wrong end of the chirp. The float64 model
+  gives 1.180 dB with the circular deskew and 0.022 dB without the wrap
+  (`python3 dv/model/lin_wrap.py`). With S = N the correction holds up to
+  56 samples of delay; longer delays need S < N with N - S at least the
+  largest delay and the window zero from sample S on (interface datasheet,
+  deskew delay range), which `top_linearization_padded` meets. Listed as
+  known failing.
 - `top_interference` misses the robustness target by far: 15.55 dB (taper)
   and 18.06 dB (interpolation) of target SNR loss against 1 dB, at a clean
-  target SNR of 53 dB. Repairing 5% of the samples of a strong target tone
-  spreads part of its energy into the noise floor. Listed as known failing.
+  target SNR of 53 dB. Discarding 5% of a strong tone's samples spreads
+  about 5% of its power over the spectrum, roughly 12 dB above the thermal
+  floor, so no repair that discards samples can hold such a target within
+  1 dB. Listed as known failing.
+- `top_robustness` measures the robustness target on targets of 10 to 30 dB
+  clean SNR (mitigation document, robustness measurement). Interpolation
+  misses it (2.14 dB): the detector opens bursts of a few hundred LSB a
+  sample late or closes them early, and the interpolation runs from a
+  neighbour that still holds the interferer across the whole burst. The
+  taper meets it with 0.04 dB to spare on seed 1 but misses on two of five
+  seeds in the model (0.76 to 1.34 dB, `python3 dv/model/rob_study.py`),
+  mostly from bursts near the noise that the detector does not see. Listed
+  as known failing.
 - Profiles that alternate chirp lengths at the full input rate drop chirps,
   because a chirp whose N differs from the previous one waits until the
   back end has drained (design review, case S5). No test covers it yet.
 - `make pnr` is not set up, and the layout, hold, fast-corner and
   equivalence steps of a release have not been run.
 - The 1 GHz linearization case does not tell a corrected chirp from an
-  uncorrected one (0.37 dB uncorrected); `top_linearization_wide` does.
+  uncorrected one (0.37 dB uncorrected); `top_linearization_wide` and
+  `top_linearization_padded` do.
 - Every test runs one fixed seed.
 - Chirp timing queues the error records of at most four closing chirps; more
   chirps with records closing while earlier ones are still being logged lose
