@@ -241,7 +241,8 @@ that part no weight, as listed below.
 =======  =====================================================================
 profile  condition
 =======  =====================================================================
-S = N    tau at most 56 samples for every target (Hann window)
+S = N    tau at most 56 samples for every target (Hann window, phase error
+         of orders 3 to 7 at 2 rad peak)
 S < N    N - S >= 2 abs(D) f_max and WIN[n] = 0 for n >= S, where f_max is
          the largest beat frequency the receive chain passes (1/2 for the
          whole band, which gives N - S >= abs(D))

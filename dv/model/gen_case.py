@@ -1086,6 +1086,10 @@ def top_robustness(seed):
     read_counters(case)
     case.drain_marker(final=True)
     case.end()
+    share = max(sum(b["length"] for b in bursts if b["chirp"] == k and b["channel"] == c) / n
+                for bursts, chirps in ((bursts_a, chirps_a), (bursts_b, chirps_b))
+                for k in range(chirps) for c in range(channels))
+    assert share <= ROB_SHARE, f"bursts cover {share:.3f} of a chirp"
     case.info["figures"] = ["robustness"]
     case.info["robustness"] = dict(
         frames={name: index for index, (name, _, _, _) in enumerate(frames)},
@@ -1098,10 +1102,7 @@ def top_robustness(seed):
                      weak=[t[1][0] % n for t in targets_b]),
         exclude_bins=8, clean_snr_db=[10.0, 30.0], noise_sigma=ROB_SIGMA,
         level_seed=level_seed, threshold=threshold / 16,
-        bursts_a=len(bursts_a), bursts_b=len(bursts_b),
-        burst_share=[max(sum(b["length"] for b in bursts_a
-                             if b["chirp"] == k and b["channel"] == c) / n
-                         for k in range(chirps_a) for c in range(channels))])
+        bursts_a=len(bursts_a), bursts_b=len(bursts_b), burst_share_max=share)
     case.info["robustness"]["bursts"] = bursts_a
     return case
 
