@@ -120,7 +120,7 @@ printf '%-26s %s\n' \
   "latest path, estimate" "$latest" \
   "slack, ideal clock (ps)" "$worst" \
   "total neg., ideal (ps)" "$total" \
-  "failing ends, ideal" "$failing (of the 200 worst)" \
+  "failing ends, ideal" "$failing (of the 5000 worst)" \
   "worst path, ideal" "$startpoint -> $endpoint" \
   "cells" "$cells" \
   "registers" "$registers" \

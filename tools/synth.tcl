@@ -94,7 +94,7 @@ synthesize -effort [dict get $options effort]
 report_results > $out/results.rpt
 report_estimate > $out/estimate.rpt
 report_checks -path_count 5 > $out/paths.rpt
-report_checks -path_count 200 -format end > $out/ends.rpt
+report_checks -path_count 5000 -format end > $out/ends.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
 write_netlist $out/netlist.v
