@@ -77,9 +77,39 @@ carry a long beat. The timeout closes it when age reaches CLOSE_TIMEOUT
 more than SKEW_WINDOW cycles after the first beat of any stream.
 
 Frame ends are sent to the output DMA one a cycle. An end caused by a frame
-pulse or by ENABLE falling is sent one cycle after the event. An end caused by
-reaching COUNT is sent two cycles after the open, so that both ends of a frame
-pulse and chirp pulse in one cycle go out in frame order.
+pulse is sent one cycle after the pulse, with the open chirp closed in that
+cycle. A frame that ends while one of its stored chirps is open (COUNT
+reached at that chirp's open, or ENABLE falling) holds its end until the
+chirp closes or is dropped by overrun, because an overrun still changes the
+frame's dropped count. The end is sent one cycle after that, and a COUNT end
+whose chirp was dropped at open is therefore sent two cycles after the open,
+so that both ends of a frame pulse and chirp pulse in one cycle go out in
+frame order.
+
+``cbuf_timing_overrun`` drops the chirp that is open in its cycle, which
+may be the cycle in which the chirp closes. The chirp must hold a chirp-buffer
+entry and must not have been dropped already, which the bound checker
+asserts. The chirp is then counted in CNT_DROPPED and in its frame's dropped
+count, raises DROPPED, and is logged at its close as DROPPED with detail 1.
+Its later beats are tagged not to be stored, and its close still goes to the
+chirp buffer. A drop at open in the same cycle as an overrun is counted in
+that cycle and the overrun in the next.
+
+The estimator sees every chirp on the outputs listed below, which follow the
+chirp-buffer outputs of the same name.
+
+=========================  ===================================================
+output                     value
+=========================  ===================================================
+timing_est_open            one cycle after the open, dropped chirps included
+timing_est_open_dropped    dropped at open
+timing_est_open_entry      chirp-buffer entry (the bank, zero-extended)
+timing_est_open_rec        record, as ``timing_cbuf_open_rec``
+timing_est_open_profile    profile's active registers in that cycle
+timing_est_open_seed       profile's active seed coefficients in that cycle
+timing_est_close           one cycle after the close, every chirp
+timing_est_close_flags     final flags, as ``timing_cbuf_close_flags``
+=========================  ===================================================
 
 2.3 Error records
 -----------------
@@ -89,8 +119,17 @@ The snapshot is walked one record a cycle in code order, one record a stream
 where the source is a stream. Stray and input-wait runs are logged from
 per-stream pending bits when no chirp records are waiting. Records enter an
 eight-entry queue in front of the log port, which holds a record until
-``regs_timing_err_ready``. The record fields used by the front end are listed
-below.
+``regs_timing_err_ready``.
+
+A chirp that closes while the four snapshots are taken loses all its
+records, and a stray or input-wait run whose stream still has a record
+pending loses its record. The number lost in a cycle is sent on
+``timing_regs_err_lost`` one cycle later, and the register file sets
+ERR_STATUS bit 8 and LOG_OVF for it. The bound checker of
+``hrs_chirp_records`` counts the records made from the close flags and run
+starts, less those queued for the log and those reported lost, and asserts
+that none remain when the queue is idle. The record fields used by the front
+end are listed below.
 
 ===========  ==============  ==================================================
 code         frame, chirp    detail
@@ -100,7 +139,7 @@ LONG         of the chirp    beats delivered less S
 MISALIGNED   of the chirp    0 when the stream was skewed, else 1 (``tlast``)
 LATE         of the chirp    0
 CLIP         of the chirp    bit 16 REF_CLIP, 15:0 CLIP
-DROPPED      of the chirp    0
+DROPPED      of the chirp    0 at open, 1 by overrun
 NO_DESC      of the chirp    0
 OVER_COUNT   of the chirp    COUNT
 TIMEOUT      of the chirp    0
@@ -179,7 +218,12 @@ assertion in the bound checker.
 
 * A chirp close finds the snapshot queue full only when more than four chirps
   with records close within the time needed to log the records already
-  queued. The records of such a chirp are lost.
+  queued. The records of such a chirp are lost and reported on
+  ``timing_regs_err_lost``.
+* The chirp buffer must report an overrun while the chirp is still open
+  here. Its samples reach the buffer COND_LATENCY cycles after their tags, so
+  a buffer that decides only on writing can find the overrun after the
+  close. The pulse is then ignored, and the bound checker fails.
 * A window or basis bank shows busy from ``timing_cbuf_open``, one cycle after
   the open.
 * A frame pulse while ENABLE is clear is ignored, like a chirp pulse. A chirp
@@ -208,8 +252,17 @@ fe_frontend    Four ingests, chirp timing, four conditioners and the chirp
                late, clip of a channel and of the reference, no free bank,
                over count, no descriptor, frame and chirp pulse in one cycle,
                a chirp pulse during an open chirp, two frame pulses in a row,
-               and reset in the middle of a chirp. Close flags, error records
-               and frame ends are compared with the expected values, and
-               every sample read by the back end is compared with the value
-               sent, with random ``be_en`` stalls and slot releases.
+               overrun in the middle of a chirp and in its close cycle beside
+               a drop at open, overrun of the chirp that reaches COUNT and
+               after ENABLE fell, a record storm (S = 1, a chirp every five
+               cycles, ten records each and a stray run between chirps), and
+               reset in the middle of a chirp. Close flags, error records,
+               lost-record counts, drop counts and frame ends are compared
+               with the expected values, and every sample read by the back
+               end is compared with the value sent, with random ``be_en``
+               stalls and slot releases. Every estimator open is checked to
+               come two cycles after the chirp pulse at the ports, with the
+               active profile and seed of that cycle (the testbench changes
+               them at each frame start), and every close to match the chirp
+               buffer's close or, for a dropped chirp, the expected flags.
 =============  ===============================================================

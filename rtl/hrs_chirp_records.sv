@@ -20,6 +20,7 @@ module hrs_chirp_records
     input  logic          [MAX_CHANNELS-1:0]       close_clip,
     input  logic                                   close_ref_clip,
     input  hrs_err_code_e                          close_drop_code,
+    input  logic                                   close_overrun,
     input  logic          [            15:0]       close_count,
     input  logic                                   close_timeout,
     input  logic          [   N_STREAMS-1:0][15:0] close_delivered,
@@ -28,7 +29,7 @@ module hrs_chirp_records
     input  logic          [   N_STREAMS-1:0]       wait_start,
     input  logic          [            11:0]       event_frame,
     input  logic          [            11:0]       event_chirp,
-    output logic                                   records_lost,
+    output logic          [    STREAM_W+2:0]       records_lost,
     output logic                                   records_err_valid,
     output hrs_err_rec_t                           records_err,
     input  logic                                   records_err_ready
@@ -36,6 +37,7 @@ module hrs_chirp_records
 
   localparam int SNAP_DEPTH = 4;
   localparam int RECORD_DEPTH = 8;
+  localparam int LOST_W = STREAM_W + 3;
 
   // Record positions of one chirp, in code order
   localparam int POS_SHORT = 0;
@@ -56,6 +58,7 @@ module hrs_chirp_records
     logic [MAX_CHANNELS-1:0]    clip;
     logic                       ref_clip;
     hrs_err_code_e              drop_code;
+    logic                       overrun;
     logic [15:0]                count;
     logic [N_STREAMS-1:0][15:0] delivered;
     logic [SAMPLE_W-1:0]        samples;
@@ -65,6 +68,7 @@ module hrs_chirp_records
   localparam int RECORD_W = $bits(hrs_err_rec_t);
 
   snapshot_t                                 snap_in;
+  logic                                      snap_push;
   snapshot_t                                 snap_head;
   logic                                      snap_full;
   logic                                      snap_empty;
@@ -111,13 +115,14 @@ module hrs_chirp_records
     snap_in.clip = close_clip;
     snap_in.ref_clip = close_ref_clip;
     snap_in.drop_code = close_drop_code;
+    snap_in.overrun = close_overrun;
     snap_in.count = close_count;
     snap_in.delivered = close_delivered;
     snap_in.samples = close_samples;
   end
 
   // A chirp with nothing to log takes no entry
-  assign records_lost = close_valid && snap_in.pending != '0 && snap_full;
+  assign snap_push = close_valid && snap_in.pending != '0 && !snap_full;
 
   hrs_fifo #(
       .DEPTH(SNAP_DEPTH),
@@ -125,7 +130,7 @@ module hrs_chirp_records
   ) u_snapshots (
       .clk             (clk),
       .rst_n           (rst_n),
-      .fifo_push       (close_valid && snap_in.pending != '0 && !snap_full),
+      .fifo_push       (snap_push),
       .fifo_push_data  (snap_in),
       .fifo_full       (snap_full),
       .fifo_almost_full(snap_almost_full),
@@ -179,8 +184,12 @@ module hrs_chirp_records
       walk_record.code   = ERR_CLIP;
       walk_record.detail = {15'd0, snap_head.ref_clip, snap_head.clip};
     end else if (int'(snap_pos) == POS_DROP) begin
-      walk_record.code   = snap_head.drop_code;
-      walk_record.detail = snap_head.drop_code == ERR_OVER_COUNT ? 32'(snap_head.count) : '0;
+      walk_record.code = snap_head.drop_code;
+      if (snap_head.overrun) begin
+        walk_record.detail = 32'd1;
+      end else if (snap_head.drop_code == ERR_OVER_COUNT) begin
+        walk_record.detail = 32'(snap_head.count);
+      end
     end else begin
       walk_record.code = ERR_TIMEOUT;
     end
@@ -230,6 +239,36 @@ module hrs_chirp_records
       wait_pending_q  <= (wait_pending_q & ~wait_grant) | wait_start;
     end
   end
+
+  // ==========================================================================
+  // Lost records
+  // ==========================================================================
+
+  // A chirp that finds the snapshots full loses every record it brings. A
+  // stray or input-wait run that finds its stream's record still pending is
+  // lost too, because the pending bit holds one record.
+  logic [   LOST_W-1:0] snap_lost;
+  logic [   LOST_W-1:0] run_lost;
+  logic [N_STREAMS-1:0] stray_lost;
+  logic [N_STREAMS-1:0] wait_lost;
+
+  assign stray_lost = stray_start & stray_pending_q & ~stray_grant;
+  assign wait_lost  = wait_start & wait_pending_q & ~wait_grant;
+
+  always_comb begin
+    snap_lost = '0;
+    if (close_valid && snap_full) begin
+      for (int pos = 0; pos < N_POS; pos++) begin
+        snap_lost += LOST_W'(snap_in.pending[pos]);
+      end
+    end
+    run_lost = '0;
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      run_lost += LOST_W'(stray_lost[stream]) + LOST_W'(wait_lost[stream]);
+    end
+  end
+
+  assign records_lost = snap_lost + run_lost;
 
   // ==========================================================================
   // Record queue

@@ -9,43 +9,53 @@ module hrs_chirp_timing
     parameter int N_CHANNELS = 16,
     parameter int LOG2_NMAX  = 11
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              seq_frame_pulse,
-    input  logic                                              seq_chirp_pulse,
-    input  logic             [           1:0]                 seq_profile,
-    input  logic                                              regs_timing_enable,
-    input  hrs_timing_cfg_t                                   regs_timing_cfg,
-    input  hrs_profile_t     [N_PROFILES-1:0]                 regs_timing_profiles,
-    input  hrs_coef_t        [N_PROFILES-1:0]                 regs_timing_seeds,
-    input  logic                                              regs_timing_parity,
-    input  logic                                              regs_timing_desc_empty,
-    input  logic             [          15:0]                 regs_timing_desc_count,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_valid,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_last,
-    input  logic             [ N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_wait,
-    output hrs_beat_tag_t    [ N_STREAMS-1:0]                 timing_cond_tag,
-    output logic                                              timing_frame_start,
-    output logic             [          31:0]                 timing_frame_number,
-    input  logic                                              cbuf_timing_free,
-    input  logic                                              cbuf_timing_free_bank,
-    output logic                                              timing_cbuf_open,
-    output logic                                              timing_cbuf_open_bank,
-    output hrs_chirp_rec_t                                    timing_cbuf_open_rec,
-    output hrs_coef_t                                         timing_cbuf_open_coef,
-    output logic                                              timing_cbuf_close,
-    output logic                                              timing_cbuf_close_bank,
-    output hrs_chirp_flags_t                                  timing_cbuf_close_flags,
-    output logic                                              timing_dma_frame_end,
-    output hrs_frame_end_t                                    timing_dma_frame_end_info,
-    output logic                                              timing_regs_err_valid,
-    output hrs_err_rec_t                                      timing_regs_err,
-    input  logic                                              regs_timing_err_ready,
-    output hrs_count_evt_t                                    timing_regs_count,
-    output logic                                              timing_regs_irq_dropped,
-    output logic                                              timing_regs_irq_desc_empty,
-    output logic                                              timing_regs_chirp_open
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                seq_frame_pulse,
+    input  logic                                                seq_chirp_pulse,
+    input  logic             [             1:0]                 seq_profile,
+    input  logic                                                regs_timing_enable,
+    input  hrs_timing_cfg_t                                     regs_timing_cfg,
+    input  hrs_profile_t     [  N_PROFILES-1:0]                 regs_timing_profiles,
+    input  hrs_coef_t        [  N_PROFILES-1:0]                 regs_timing_seeds,
+    input  logic                                                regs_timing_parity,
+    input  logic                                                regs_timing_desc_empty,
+    input  logic             [            15:0]                 regs_timing_desc_count,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_valid,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_last,
+    input  logic             [   N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_wait,
+    output hrs_beat_tag_t    [   N_STREAMS-1:0]                 timing_cond_tag,
+    output logic                                                timing_frame_start,
+    output logic             [            31:0]                 timing_frame_number,
+    input  logic                                                cbuf_timing_free,
+    input  logic                                                cbuf_timing_free_bank,
+    input  logic                                                cbuf_timing_overrun,
+    output logic                                                timing_cbuf_open,
+    output logic                                                timing_cbuf_open_bank,
+    output hrs_chirp_rec_t                                      timing_cbuf_open_rec,
+    output hrs_coef_t                                           timing_cbuf_open_coef,
+    output logic                                                timing_cbuf_close,
+    output logic                                                timing_cbuf_close_bank,
+    output hrs_chirp_flags_t                                    timing_cbuf_close_flags,
+    output logic                                                timing_est_open,
+    output logic                                                timing_est_open_dropped,
+    output logic             [CBUF_ENTRY_W-1:0]                 timing_est_open_entry,
+    output hrs_chirp_rec_t                                      timing_est_open_rec,
+    output hrs_profile_t                                        timing_est_open_profile,
+    output hrs_coef_t                                           timing_est_open_seed,
+    output logic                                                timing_est_close,
+    output hrs_chirp_flags_t                                    timing_est_close_flags,
+    output logic                                                timing_dma_frame_end,
+    output hrs_frame_end_t                                      timing_dma_frame_end_info,
+    output logic                                                timing_regs_err_valid,
+    output hrs_err_rec_t                                        timing_regs_err,
+    input  logic                                                regs_timing_err_ready,
+    output logic             [    STREAM_W+2:0]                 timing_regs_err_lost,
+    output hrs_count_evt_t                                      timing_regs_count,
+    output logic                                                timing_regs_irq_dropped,
+    output logic                                                timing_regs_irq_desc_empty,
+    output logic                                                timing_regs_chirp_open
 );
 
   localparam int BEAT_W = 16;
@@ -106,6 +116,7 @@ module hrs_chirp_timing
   logic                                           chirp_open_q;
   logic                                           open_pending_q;
   logic                                           chirp_dropped_q;
+  logic                                           chirp_overrun_q;
   hrs_err_code_e                                  chirp_drop_code_q;
   logic                                           chirp_bank_q;
   logic            [            31:0]             chirp_frame_q;
@@ -197,6 +208,12 @@ module hrs_chirp_timing
   assign open_dropped = open_drop_code != ERR_NONE;
   assign chirp_next   = open_now | (chirp_open_q & ~close_now);
 
+  // Overrun of the chirp buffer drops the open chirp, once, and only a chirp
+  // that holds an entry. It may come in the cycle the chirp closes.
+  logic overrun_now;
+
+  assign overrun_now = cbuf_timing_overrun & chirp_open_q & ~chirp_dropped_q & ~chirp_overrun_q;
+
   // ==========================================================================
   // Beat tags
   // ==========================================================================
@@ -212,7 +229,7 @@ module hrs_chirp_timing
   logic                             tag_bank;
   logic                             tag_parity;
 
-  assign tag_dropped = open_now ? open_dropped : chirp_dropped_q;
+  assign tag_dropped = open_now ? open_dropped : chirp_dropped_q | chirp_overrun_q;
   assign tag_bank    = open_now ? open_bank : chirp_bank_q;
   assign tag_parity  = frame_start ? ~regs_timing_parity : regs_timing_parity;
 
@@ -298,6 +315,7 @@ module hrs_chirp_timing
       chirp_open_q      <= 1'b0;
       open_pending_q    <= 1'b0;
       chirp_dropped_q   <= 1'b0;
+      chirp_overrun_q   <= 1'b0;
       chirp_drop_code_q <= ERR_NONE;
       chirp_bank_q      <= 1'b0;
       chirp_frame_q     <= '0;
@@ -307,6 +325,11 @@ module hrs_chirp_timing
     end else begin
       chirp_open_q   <= chirp_next;
       open_pending_q <= open_now;
+      if (open_now) begin
+        chirp_overrun_q <= 1'b0;
+      end else if (overrun_now) begin
+        chirp_overrun_q <= 1'b1;
+      end
       if (open_now) begin
         chirp_dropped_q   <= open_dropped;
         chirp_drop_code_q <= open_drop_code;
@@ -402,11 +425,16 @@ module hrs_chirp_timing
   // ==========================================================================
 
   logic                  frame_end_now;
+  logic                  frame_end_held;
+  logic                  frame_end_send;
   hrs_frame_end_t        frame_end_info;
   logic                  count_end_now;
   hrs_frame_end_t        count_end_info;
-  logic                  count_end_q;
-  hrs_frame_end_t        count_end_info_q;
+  logic                  chirp_live;
+  logic                  end_hold_q;
+  hrs_frame_end_t        end_hold_info_q;
+  logic                  end_release;
+  hrs_frame_end_t        end_release_info;
   logic           [15:0] opened_next;
   logic           [15:0] dropped_next;
 
@@ -417,22 +445,57 @@ module hrs_chirp_timing
   assign frame_end_info = '{
           frame: frame_number_q,
           opened: frame_opened_q,
-          dropped: frame_dropped_q
+          dropped: frame_dropped_q + 16'(overrun_now)
       };
 
+  // An overrun in the cycle of a frame pulse belongs to the frame that ends
   always_comb begin
     opened_next  = frame_start ? '0 : frame_opened_q;
-    dropped_next = frame_start ? '0 : frame_dropped_q;
+    dropped_next = frame_start ? '0 : frame_dropped_q + 16'(overrun_now);
     if (open_now && open_counted) begin
       opened_next  = opened_next + 16'd1;
       dropped_next = dropped_next + 16'(open_drop_code == ERR_DROPPED);
     end
   end
 
-  // Reaching COUNT ends the frame too. That end is sent a cycle later, so it
-  // never meets the end of the frame before it.
-  assign count_end_now  = open_now && open_counted && opened_next == open_count;
-  assign count_end_info = '{frame: frame_number_next, opened: opened_next, dropped: dropped_next};
+  // Reaching COUNT ends the frame too, at the open of its last chirp
+  assign count_end_now = open_now && open_counted && opened_next == open_count;
+  assign count_end_info = '{
+          frame: frame_number_next,
+          opened: opened_next,
+          dropped: dropped_next
+      };
+
+  // A stored chirp can still be dropped by overrun until it closes. A frame
+  // that ends while such a chirp is open (COUNT reached at its open, or
+  // ENABLE falling) holds its end until the chirp closes or is dropped, so
+  // the dropped count is final. The COUNT end is held from the cycle after
+  // the open, which sends it two cycles after the open when the chirp was
+  // dropped at open, so it never meets the end of the frame before it.
+  assign chirp_live = chirp_open_q & ~chirp_dropped_q & ~chirp_overrun_q & ~close_now & ~overrun_now;
+  assign frame_end_held = frame_end_now & ~frame_start & chirp_live;
+  assign frame_end_send = frame_end_now & ~frame_end_held;
+  assign end_release = end_hold_q & ~chirp_live;
+
+  always_comb begin
+    end_release_info         = end_hold_info_q;
+    end_release_info.dropped = end_hold_info_q.dropped + 16'(overrun_now);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_hold_q      <= 1'b0;
+      end_hold_info_q <= '0;
+    end else if (count_end_now) begin
+      end_hold_q      <= 1'b1;
+      end_hold_info_q <= count_end_info;
+    end else if (frame_end_held) begin
+      end_hold_q      <= 1'b1;
+      end_hold_info_q <= frame_end_info;
+    end else if (end_release) begin
+      end_hold_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,15 +533,11 @@ module hrs_chirp_timing
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_end_q               <= 1'b0;
-      count_end_info_q          <= '0;
       timing_dma_frame_end      <= 1'b0;
       timing_dma_frame_end_info <= '0;
     end else begin
-      count_end_q               <= count_end_now;
-      count_end_info_q          <= count_end_info;
-      timing_dma_frame_end      <= frame_end_now | count_end_q;
-      timing_dma_frame_end_info <= count_end_q ? count_end_info_q : frame_end_info;
+      timing_dma_frame_end      <= frame_end_send | end_release;
+      timing_dma_frame_end_info <= end_release ? end_release_info : frame_end_info;
     end
   end
 
@@ -487,13 +546,10 @@ module hrs_chirp_timing
   assign timing_frame_number = frame_number_next;
 
   // ==========================================================================
-  // Chirp buffer open and close
+  // Chirp buffer and estimator, open and close
   // ==========================================================================
-  // The fit limits and phase scale of a profile are the estimator's
-  /* verilator lint_off UNUSEDSIGNAL */
 
   hrs_profile_t open_profile;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign open_profile = regs_timing_profiles[chirp_profile_q];
 
@@ -514,9 +570,18 @@ module hrs_chirp_timing
     timing_cbuf_open_rec.mit         = open_profile.mit;
   end
 
-  assign timing_cbuf_open      = open_pending_q & ~chirp_dropped_q;
-  assign timing_cbuf_open_bank = chirp_bank_q;
-  assign timing_cbuf_open_coef = regs_timing_seeds[chirp_profile_q];
+  assign timing_cbuf_open        = open_pending_q & ~chirp_dropped_q;
+  assign timing_cbuf_open_bank   = chirp_bank_q;
+  assign timing_cbuf_open_coef   = regs_timing_seeds[chirp_profile_q];
+
+  // The estimator sees every chirp, dropped ones included
+  assign timing_est_open         = open_pending_q;
+  assign timing_est_open_dropped = chirp_dropped_q;
+  assign timing_est_open_entry   = CBUF_ENTRY_W'(chirp_bank_q);
+  assign timing_est_open_rec     = timing_cbuf_open_rec;
+  assign timing_est_open_profile = open_profile;
+  assign timing_est_open_seed    = timing_cbuf_open_coef;
+  assign timing_est_close_flags  = timing_cbuf_close_flags;
 
   hrs_chirp_flags_t close_flags;
 
@@ -536,8 +601,10 @@ module hrs_chirp_timing
       timing_cbuf_close       <= 1'b0;
       timing_cbuf_close_bank  <= 1'b0;
       timing_cbuf_close_flags <= '0;
+      timing_est_close        <= 1'b0;
     end else begin
       timing_cbuf_close <= close_now & ~chirp_dropped_q;
+      timing_est_close  <= close_now;
       if (close_now) begin
         timing_cbuf_close_bank  <= chirp_bank_q;
         timing_cbuf_close_flags <= close_flags;
@@ -549,19 +616,20 @@ module hrs_chirp_timing
   // Error records
   // ==========================================================================
 
-  logic [N_STREAMS-1:0] stray_run_q;
-  logic [N_STREAMS-1:0] wait_run_q;
-  logic [N_STREAMS-1:0] stray_start;
-  logic [N_STREAMS-1:0] wait_start;
-  logic [N_STREAMS-1:0] close_misaligned;
-  // Watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                 records_lost;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [N_STREAMS-1:0] stray_run_q;
+  logic          [N_STREAMS-1:0] wait_run_q;
+  logic          [N_STREAMS-1:0] stray_start;
+  logic          [N_STREAMS-1:0] wait_start;
+  logic          [N_STREAMS-1:0] close_misaligned;
+  logic                          close_overrun;
+  hrs_err_code_e                 close_drop_code;
+  logic          [ STREAM_W+2:0] records_lost;
 
   assign stray_start      = beat_stray & ~stray_run_q;
   assign wait_start       = ingest_timing_wait & ~wait_run_q;
   assign close_misaligned = skew_q | final_tlast;
+  assign close_overrun    = chirp_overrun_q | overrun_now;
+  assign close_drop_code  = close_overrun ? ERR_DROPPED : chirp_drop_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -588,7 +656,8 @@ module hrs_chirp_timing
       .close_late       (final_late),
       .close_clip       (clip_q),
       .close_ref_clip   (ref_clip_q),
-      .close_drop_code  (chirp_drop_code_q),
+      .close_drop_code  (close_drop_code),
+      .close_overrun    (close_overrun),
       .close_count      (chirp_count_q),
       .close_timeout    (timeout_close),
       .close_delivered  (delivered_q),
@@ -617,11 +686,20 @@ module hrs_chirp_timing
   endfunction
 
   hrs_count_evt_t count_now;
+  logic           drop_at_open;
+  logic           overrun_count;
+  logic           overrun_wait_q;
+
+  // A drop at open and an overrun of the chirp closing in that cycle are two
+  // drops in one cycle. The overrun is then counted in the next cycle, in
+  // which no stored chirp can be overrun, because the open one was dropped.
+  assign drop_at_open  = open_now & open_dropped;
+  assign overrun_count = overrun_now | overrun_wait_q;
 
   always_comb begin
     count_now             = '0;
     count_now.chirps      = open_now;
-    count_now.dropped     = open_now & open_dropped;
+    count_now.dropped     = drop_at_open | overrun_count;
     count_now.stray       = count_ones(beat_stray);
     count_now.long_beats  = count_ones(beat_long);
     count_now.short_chirp = close_now & |final_short;
@@ -634,13 +712,17 @@ module hrs_chirp_timing
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      overrun_wait_q             <= 1'b0;
       timing_regs_count          <= '0;
       timing_regs_irq_dropped    <= 1'b0;
       timing_regs_irq_desc_empty <= 1'b0;
+      timing_regs_err_lost       <= '0;
     end else begin
+      overrun_wait_q             <= drop_at_open & overrun_count;
       timing_regs_count          <= count_now;
-      timing_regs_irq_dropped    <= open_now & open_dropped;
+      timing_regs_irq_dropped    <= drop_at_open | overrun_now;
       timing_regs_irq_desc_empty <= frame_start & regs_timing_desc_empty;
+      timing_regs_err_lost       <= records_lost;
     end
   end
 

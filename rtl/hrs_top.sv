@@ -86,126 +86,135 @@ module hrs_top
   // Registers
   // ==========================================================================
 
-  logic                                              regs_enable;
-  hrs_timing_cfg_t                                   regs_timing_cfg;
-  hrs_profile_t     [N_PROFILES-1:0]                 regs_profiles;
-  hrs_coef_t        [N_PROFILES-1:0]                 regs_seeds;
-  hrs_cond_cfg_t    [           1:0][N_COND_CFG-1:0] regs_cond_cfg;
-  logic                                              regs_cond_parity;
-  logic                                              regs_desc_empty;
-  hrs_desc_t                                         regs_desc_head;
-  logic                                              regs_timing_err_ready;
-  logic                                              regs_dma_err_ready;
-  logic                                              regs_est_err_ready;
-  logic                                              regs_win_en;
-  logic                                              regs_win_we;
-  logic                                              regs_win_bank;
-  logic             [ LOG2_NMAX-1:0]                 regs_win_addr;
-  logic             [   W_WCOEF-1:0]                 regs_win_wdata;
-  logic             [   W_WCOEF-1:0]                 win_regs_rdata;
+  logic                                                regs_enable;
+  hrs_timing_cfg_t                                     regs_timing_cfg;
+  hrs_profile_t     [  N_PROFILES-1:0]                 regs_profiles;
+  hrs_coef_t        [  N_PROFILES-1:0]                 regs_seeds;
+  hrs_cond_cfg_t    [             1:0][N_COND_CFG-1:0] regs_cond_cfg;
+  logic                                                regs_cond_parity;
+  logic                                                regs_desc_empty;
+  hrs_desc_t                                           regs_desc_head;
+  logic                                                regs_timing_err_ready;
+  logic                                                regs_dma_err_ready;
+  logic                                                regs_est_err_ready;
+  logic                                                regs_win_en;
+  logic                                                regs_win_we;
+  logic                                                regs_win_bank;
+  logic             [   LOG2_NMAX-1:0]                 regs_win_addr;
+  logic             [     W_WCOEF-1:0]                 regs_win_wdata;
+  logic             [     W_WCOEF-1:0]                 win_regs_rdata;
 
   // Front end
-  logic             [ N_STREAMS-1:0]                 ingest_timing_valid;
-  logic             [ N_STREAMS-1:0]                 ingest_timing_last;
-  logic             [ N_STREAMS-1:0]                 ingest_timing_wait;
-  logic             [ N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip;
-  hrs_raw_sample_t  [ N_STREAMS-1:0][COND_LANES-1:0] ingest_cond_data;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                 timing_cond_tag;
-  logic                                              timing_frame_start;
-  logic             [          31:0]                 timing_frame_number;
-  logic                                              timing_cbuf_open;
-  logic                                              timing_cbuf_open_bank;
-  hrs_chirp_rec_t                                    timing_cbuf_open_rec;
-  hrs_coef_t                                         timing_cbuf_open_coef;
-  logic                                              timing_cbuf_close;
-  logic                                              timing_cbuf_close_bank;
-  hrs_chirp_flags_t                                  timing_cbuf_close_flags;
-  logic                                              timing_dma_frame_end;
-  hrs_frame_end_t                                    timing_dma_frame_end_info;
-  logic                                              timing_regs_err_valid;
-  hrs_err_rec_t                                      timing_regs_err;
-  hrs_count_evt_t                                    timing_regs_count;
-  logic                                              timing_regs_irq_dropped;
-  logic                                              timing_regs_irq_desc_empty;
-  logic                                              timing_regs_chirp_open;
-  logic                                              cbuf_timing_free;
-  logic                                              cbuf_timing_free_bank;
-  logic             [ N_STREAMS-1:0]                 cond_cbuf_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0][           3:0] cond_cbuf_data;
-  logic             [ N_STREAMS-1:0][           3:0] cond_cbuf_clip;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                 cond_cbuf_tag;
-  logic             [ N_STREAMS-1:0]                 cond_ref_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0]                 cond_ref_data;
-  logic             [ N_STREAMS-1:0]                 cond_ref_clip;
-  logic             [           1:0]                 cbuf_regs_banks_busy;
-  logic             [           1:0]                 cbuf_regs_window_busy;
-  logic             [           1:0]                 cbuf_regs_basis_busy;
-  logic                                              cbuf_regs_be_busy;
+  logic             [   N_STREAMS-1:0]                 ingest_timing_valid;
+  logic             [   N_STREAMS-1:0]                 ingest_timing_last;
+  logic             [   N_STREAMS-1:0]                 ingest_timing_wait;
+  logic             [   N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip;
+  hrs_raw_sample_t  [   N_STREAMS-1:0][COND_LANES-1:0] ingest_cond_data;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                 timing_cond_tag;
+  logic                                                timing_frame_start;
+  logic             [            31:0]                 timing_frame_number;
+  logic                                                timing_cbuf_open;
+  logic                                                timing_cbuf_open_bank;
+  hrs_chirp_rec_t                                      timing_cbuf_open_rec;
+  hrs_coef_t                                           timing_cbuf_open_coef;
+  logic                                                timing_cbuf_close;
+  logic                                                timing_cbuf_close_bank;
+  hrs_chirp_flags_t                                    timing_cbuf_close_flags;
+  logic                                                timing_dma_frame_end;
+  hrs_frame_end_t                                      timing_dma_frame_end_info;
+  logic                                                timing_regs_err_valid;
+  hrs_err_rec_t                                        timing_regs_err;
+  hrs_count_evt_t                                      timing_regs_count;
+  logic                                                timing_regs_irq_dropped;
+  logic                                                timing_regs_irq_desc_empty;
+  logic                                                timing_regs_chirp_open;
+  logic             [    STREAM_W+2:0]                 timing_regs_err_lost;
+  logic                                                timing_est_open;
+  logic                                                timing_est_open_dropped;
+  logic             [CBUF_ENTRY_W-1:0]                 timing_est_open_entry;
+  hrs_chirp_rec_t                                      timing_est_open_rec;
+  hrs_profile_t                                        timing_est_open_profile;
+  hrs_coef_t                                           timing_est_open_seed;
+  logic                                                timing_est_close;
+  hrs_chirp_flags_t                                    timing_est_close_flags;
+  logic                                                cbuf_timing_free;
+  logic                                                cbuf_timing_free_bank;
+  logic             [   N_STREAMS-1:0]                 cond_cbuf_valid;
+  hrs_cond_sample_t [   N_STREAMS-1:0][           3:0] cond_cbuf_data;
+  logic             [   N_STREAMS-1:0][           3:0] cond_cbuf_clip;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                 cond_cbuf_tag;
+  logic             [   N_STREAMS-1:0]                 cond_ref_valid;
+  hrs_cond_sample_t [   N_STREAMS-1:0]                 cond_ref_data;
+  logic             [   N_STREAMS-1:0]                 cond_ref_clip;
+  logic             [             1:0]                 cbuf_regs_banks_busy;
+  logic             [             1:0]                 cbuf_regs_window_busy;
+  logic             [             1:0]                 cbuf_regs_basis_busy;
+  logic                                                cbuf_regs_be_busy;
 
   // Back end
-  logic                                              be_en;
-  logic                                              be_cbuf_drained;
-  hrs_slot_t        [   N_SLOTS-1:0]                 cbuf_be_slots;
-  logic             [   N_SLOTS-1:0]                 cbuf_be_slot_valid;
-  logic                                              cbuf_be_valid;
-  hrs_cond_sample_t [   N_LANES-1:0]                 cbuf_be_data;
-  logic             [   N_LANES-1:0]                 cbuf_be_clip;
-  hrs_block_sb_t                                     cbuf_be_sb;
-  hrs_cbuf_word_t   [   N_LANES-1:0]                 cbuf_mit_data;
-  logic                                              mit_comp1_valid;
-  hrs_cbuf_word_t   [   N_LANES-1:0]                 mit_comp1_words;
-  hrs_cond_sample_t [   N_LANES-1:0]                 mit_comp1_data;
-  hrs_block_sb_t                                     mit_comp1_sb;
-  logic             [   N_LANES-1:0][           7:0] mit_slot_bursts;
-  hrs_slot_t        [   N_SLOTS-1:0]                 dma_slots;
-  logic                                              comp1_ffta_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 comp1_ffta_data;
-  hrs_block_sb_t                                     comp1_ffta_sb;
-  logic                                              ffta_dsk_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 ffta_dsk_data;
-  hrs_block_sb_t                                     ffta_dsk_sb;
-  logic                                              ffta_empty;
-  logic                                              dsk_fftb_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 dsk_fftb_data;
-  hrs_block_sb_t                                     dsk_fftb_sb;
-  logic                                              fftb_comp3_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 fftb_comp3_data;
-  hrs_block_sb_t                                     fftb_comp3_sb;
-  logic                                              fftb_empty;
-  logic                                              comp3_win_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 comp3_win_data;
-  hrs_block_sb_t                                     comp3_win_sb;
-  logic                                              win_fftc_valid;
-  hrs_win_sample_t  [   N_LANES-1:0]                 win_fftc_data;
-  hrs_block_sb_t                                     win_fftc_sb;
-  logic                                              fftc_bs_valid;
-  hrs_out_sample_t  [   N_LANES-1:0]                 fftc_bs_data;
-  hrs_block_sb_t                                     fftc_bs_sb;
-  logic                                              fftc_empty;
-  logic                                              bs_dma_valid;
-  hrs_out_sample_t  [   N_LANES-1:0]                 bs_dma_data;
-  hrs_block_sb_t                                     bs_dma_sb;
-  logic             [   INDEX_W-1:0]                 bs_dma_bin;
+  logic                                                be_en;
+  logic                                                be_cbuf_drained;
+  hrs_slot_t        [     N_SLOTS-1:0]                 cbuf_be_slots;
+  logic             [     N_SLOTS-1:0]                 cbuf_be_slot_valid;
+  logic                                                cbuf_be_valid;
+  hrs_cond_sample_t [     N_LANES-1:0]                 cbuf_be_data;
+  logic             [     N_LANES-1:0]                 cbuf_be_clip;
+  hrs_block_sb_t                                       cbuf_be_sb;
+  hrs_cbuf_word_t   [     N_LANES-1:0]                 cbuf_mit_data;
+  logic                                                mit_comp1_valid;
+  hrs_cbuf_word_t   [     N_LANES-1:0]                 mit_comp1_words;
+  hrs_cond_sample_t [     N_LANES-1:0]                 mit_comp1_data;
+  hrs_block_sb_t                                       mit_comp1_sb;
+  logic             [     N_LANES-1:0][           7:0] mit_slot_bursts;
+  hrs_slot_t        [     N_SLOTS-1:0]                 dma_slots;
+  logic                                                comp1_ffta_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 comp1_ffta_data;
+  hrs_block_sb_t                                       comp1_ffta_sb;
+  logic                                                ffta_dsk_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 ffta_dsk_data;
+  hrs_block_sb_t                                       ffta_dsk_sb;
+  logic                                                ffta_empty;
+  logic                                                dsk_fftb_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 dsk_fftb_data;
+  hrs_block_sb_t                                       dsk_fftb_sb;
+  logic                                                fftb_comp3_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 fftb_comp3_data;
+  hrs_block_sb_t                                       fftb_comp3_sb;
+  logic                                                fftb_empty;
+  logic                                                comp3_win_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 comp3_win_data;
+  hrs_block_sb_t                                       comp3_win_sb;
+  logic                                                win_fftc_valid;
+  hrs_win_sample_t  [     N_LANES-1:0]                 win_fftc_data;
+  hrs_block_sb_t                                       win_fftc_sb;
+  logic                                                fftc_bs_valid;
+  hrs_out_sample_t  [     N_LANES-1:0]                 fftc_bs_data;
+  hrs_block_sb_t                                       fftc_bs_sb;
+  logic                                                fftc_empty;
+  logic                                                bs_dma_valid;
+  hrs_out_sample_t  [     N_LANES-1:0]                 bs_dma_data;
+  hrs_block_sb_t                                       bs_dma_sb;
+  logic             [     INDEX_W-1:0]                 bs_dma_bin;
 
   // Output DMA
-  logic                                              dma_be_en;
-  logic                                              dma_cbuf_release;
-  logic             [    SLOT_W-1:0]                 dma_cbuf_release_slot;
-  logic                                              dma_regs_cpl_valid;
-  hrs_completion_t                                   dma_regs_cpl;
-  logic                                              dma_regs_cpl_irq;
-  logic                                              dma_regs_err_valid;
-  hrs_err_rec_t                                      dma_regs_err;
-  hrs_count_evt_t                                    dma_regs_count;
-  logic                                              dma_regs_irq_bresp;
+  logic                                                dma_be_en;
+  logic                                                dma_cbuf_release;
+  logic             [      SLOT_W-1:0]                 dma_cbuf_release_slot;
+  logic                                                dma_regs_cpl_valid;
+  hrs_completion_t                                     dma_regs_cpl;
+  logic                                                dma_regs_cpl_irq;
+  logic                                                dma_regs_err_valid;
+  hrs_err_rec_t                                        dma_regs_err;
+  hrs_count_evt_t                                      dma_regs_count;
+  logic                                                dma_regs_irq_bresp;
 
   // Slot table views
-  hrs_coef_t        [   N_SLOTS-1:0]                 slot_coef;
-  logic signed      [   N_SLOTS-1:0][    W_CURV-1:0] slot_curvature;
-  logic             [   N_SLOTS-1:0]                 slot_window_bank;
-  logic signed      [   N_SLOTS-1:0][     W_EXP-1:0] slot_exp_chirp;
-  logic             [   N_SLOTS-1:0][   INDEX_W-1:0] slot_bin_first;
-  logic             [   N_SLOTS-1:0][  SAMPLE_W-1:0] slot_bin_count;
+  hrs_coef_t        [     N_SLOTS-1:0]                 slot_coef;
+  logic signed      [     N_SLOTS-1:0][    W_CURV-1:0] slot_curvature;
+  logic             [     N_SLOTS-1:0]                 slot_window_bank;
+  logic signed      [     N_SLOTS-1:0][     W_EXP-1:0] slot_exp_chirp;
+  logic             [     N_SLOTS-1:0][   INDEX_W-1:0] slot_bin_first;
+  logic             [     N_SLOTS-1:0][  SAMPLE_W-1:0] slot_bin_count;
 
   hrs_regs #(
       .N_CHANNELS(N_CHANNELS),
@@ -350,6 +359,7 @@ module hrs_top
       .timing_frame_number       (timing_frame_number),
       .cbuf_timing_free          (cbuf_timing_free),
       .cbuf_timing_free_bank     (cbuf_timing_free_bank),
+      .cbuf_timing_overrun       (1'b0),
       .timing_cbuf_open          (timing_cbuf_open),
       .timing_cbuf_open_bank     (timing_cbuf_open_bank),
       .timing_cbuf_open_rec      (timing_cbuf_open_rec),
@@ -357,11 +367,20 @@ module hrs_top
       .timing_cbuf_close         (timing_cbuf_close),
       .timing_cbuf_close_bank    (timing_cbuf_close_bank),
       .timing_cbuf_close_flags   (timing_cbuf_close_flags),
+      .timing_est_open           (timing_est_open),
+      .timing_est_open_dropped   (timing_est_open_dropped),
+      .timing_est_open_entry     (timing_est_open_entry),
+      .timing_est_open_rec       (timing_est_open_rec),
+      .timing_est_open_profile   (timing_est_open_profile),
+      .timing_est_open_seed      (timing_est_open_seed),
+      .timing_est_close          (timing_est_close),
+      .timing_est_close_flags    (timing_est_close_flags),
       .timing_dma_frame_end      (timing_dma_frame_end),
       .timing_dma_frame_end_info (timing_dma_frame_end_info),
       .timing_regs_err_valid     (timing_regs_err_valid),
       .timing_regs_err           (timing_regs_err),
       .regs_timing_err_ready     (regs_timing_err_ready),
+      .timing_regs_err_lost      (timing_regs_err_lost),
       .timing_regs_count         (timing_regs_count),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
@@ -721,11 +740,15 @@ module hrs_top
   // Outputs kept for units not built yet
   // ==========================================================================
 
-  // The reference lane feeds the estimator, which is not in this build, so
-  // lint sees it unused. The clip bit leaves mitigation unchanged and unused.
+  // The reference lane and the chirp events feed the estimator, which is not
+  // in this build, so lint sees them unused. The clip bit leaves mitigation
+  // unchanged and unused. The register file does not take lost records yet.
   logic unused_ok;
   assign unused_ok = ^{mit_comp1_words, cond_ref_valid, cond_ref_data, cond_ref_clip,
                        cbuf_be_slot_valid, ffta_empty, fftb_empty, fftc_empty,
-                       regs_est_err_ready};
+                       regs_est_err_ready, timing_est_open, timing_est_open_dropped,
+                       timing_est_open_entry, timing_est_open_rec, timing_est_open_profile,
+                       timing_est_open_seed, timing_est_close, timing_est_close_flags,
+                       timing_regs_err_lost};
 
 endmodule

@@ -24,9 +24,18 @@ module hrs_chirp_timing_checker
     input logic                          open_now,
     input logic                          open_dropped,
     input logic                          open_bank,
-    input logic                          frame_end_now,
-    input logic                          count_end_q,
-    input logic                          records_lost,
+    input logic                          frame_end_send,
+    input logic                          end_release,
+    input logic                          cbuf_timing_overrun,
+    input logic                          chirp_open,
+    input logic                          chirp_dropped,
+    input logic                          chirp_overrun,
+    input logic                          overrun_now,
+    input logic                          close_now,
+    input logic                          overrun_wait,
+    input logic                          timing_est_open,
+    input logic                          timing_est_open_dropped,
+    input logic                          timing_est_close,
     input logic                          seq_frame_pulse,
     input logic                          seq_chirp_pulse,
     input logic          [PROFILE_W-1:0] open_profile,
@@ -90,8 +99,30 @@ module hrs_chirp_timing_checker
 
   // Frame ends, one a cycle
   frame_end_single_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(frame_end_now && count_end_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_end_send && end_release))
   else $error("%m: two frame ends in one cycle");
+
+  // The chirp buffer reports an overrun only for the stored chirp that is
+  // open here, at most once. A later pulse would miss the chirp's records
+  // and its frame's dropped count.
+  overrun_open_chirp_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbuf_timing_overrun |-> chirp_open && !chirp_dropped && !chirp_overrun)
+  else $error("%m: overrun reported without a stored chirp open");
+
+  overrun_count_single_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(overrun_now && overrun_wait))
+  else $error("%m: two overruns waiting to be counted");
+
+  // Estimator events
+  est_open_with_cbuf_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open |-> timing_est_open && !timing_est_open_dropped)
+  else $error("%m: chirp-buffer open without its estimator open");
+
+  est_close_with_cbuf_a :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_cbuf_close |-> timing_est_close)
+  else $error("%m: chirp-buffer close without its estimator close");
 
   // Error log port
   err_hold_a :
@@ -101,10 +132,6 @@ module hrs_chirp_timing_checker
       timing_regs_err
   ))
   else $error("%m: error record withdrawn before it was taken");
-
-  records_kept_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !records_lost)
-  else $error("%m: chirp records lost, snapshot queue full");
 
   // ==========================================================================
   // Coverage
@@ -117,6 +144,16 @@ module hrs_chirp_timing_checker
   // Pulses
   pulses_together_c :
   cover property (@(posedge clk) disable iff (!rst_n) seq_frame_pulse && seq_chirp_pulse);
+
+  // Overrun drops, also in the close cycle
+  overrun_c :
+  cover property (@(posedge clk) disable iff (!rst_n) overrun_now);
+
+  overrun_at_close_c :
+  cover property (@(posedge clk) disable iff (!rst_n) overrun_now && close_now);
+
+  est_open_dropped_c :
+  cover property (@(posedge clk) disable iff (!rst_n) timing_est_open && timing_est_open_dropped);
 
   // Profiles of opened chirps
   profile_0_c :
@@ -166,29 +203,38 @@ endmodule
 bind hrs_chirp_timing hrs_chirp_timing_checker #(
     .N_STREAMS(N_STREAMS)
 ) u_timing_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .timing_cond_tag       (timing_cond_tag),
-    .ingest_timing_valid   (ingest_timing_valid),
-    .cbuf_timing_free      (cbuf_timing_free),
-    .cbuf_timing_free_bank (cbuf_timing_free_bank),
-    .timing_cbuf_open      (timing_cbuf_open),
-    .timing_cbuf_open_bank (timing_cbuf_open_bank),
-    .timing_cbuf_close     (timing_cbuf_close),
-    .timing_cbuf_close_bank(timing_cbuf_close_bank),
-    .timing_regs_err_valid (timing_regs_err_valid),
-    .timing_regs_err       (timing_regs_err),
-    .regs_timing_err_ready (regs_timing_err_ready),
-    .chirp_next            (chirp_next),
-    .open_now              (open_now),
-    .open_dropped          (open_dropped),
-    .open_bank             (open_bank),
-    .frame_end_now         (frame_end_now),
-    .count_end_q           (count_end_q),
-    .records_lost          (records_lost),
-    .seq_frame_pulse       (seq_frame_pulse),
-    .seq_chirp_pulse       (seq_chirp_pulse),
-    .open_profile          (timing_cbuf_open_rec.profile),
-    .open_samples          (timing_cbuf_open_rec.samples),
-    .open_log2n            (timing_cbuf_open_rec.log2n)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .timing_cond_tag        (timing_cond_tag),
+    .ingest_timing_valid    (ingest_timing_valid),
+    .cbuf_timing_free       (cbuf_timing_free),
+    .cbuf_timing_free_bank  (cbuf_timing_free_bank),
+    .timing_cbuf_open       (timing_cbuf_open),
+    .timing_cbuf_open_bank  (timing_cbuf_open_bank),
+    .timing_cbuf_close      (timing_cbuf_close),
+    .timing_cbuf_close_bank (timing_cbuf_close_bank),
+    .timing_regs_err_valid  (timing_regs_err_valid),
+    .timing_regs_err        (timing_regs_err),
+    .regs_timing_err_ready  (regs_timing_err_ready),
+    .chirp_next             (chirp_next),
+    .open_now               (open_now),
+    .open_dropped           (open_dropped),
+    .open_bank              (open_bank),
+    .frame_end_send         (frame_end_send),
+    .end_release            (end_release),
+    .cbuf_timing_overrun    (cbuf_timing_overrun),
+    .chirp_open             (chirp_open_q),
+    .chirp_dropped          (chirp_dropped_q),
+    .chirp_overrun          (chirp_overrun_q),
+    .overrun_now            (overrun_now),
+    .close_now              (close_now),
+    .overrun_wait           (overrun_wait_q),
+    .timing_est_open        (timing_est_open),
+    .timing_est_open_dropped(timing_est_open_dropped),
+    .timing_est_close       (timing_est_close),
+    .seq_frame_pulse        (seq_frame_pulse),
+    .seq_chirp_pulse        (seq_chirp_pulse),
+    .open_profile           (timing_cbuf_open_rec.profile),
+    .open_samples           (timing_cbuf_open_rec.samples),
+    .open_log2n             (timing_cbuf_open_rec.log2n)
 );
