@@ -20,7 +20,7 @@ built from three files, listed below.
 module            contents
 ================  ===========================================================
 hrs_regs          APB access phase, decode, refusals, read mux, control,
-                  interrupts, counters, window table port
+                  interrupts, counters, window and basis table ports
 hrs_regs_cfg      timing, profile, seed and conditioner shadows and their
                   active copies
 hrs_regs_log      descriptor queue, completion queue, error log and the
@@ -28,8 +28,9 @@ hrs_regs_log      descriptor queue, completion queue, error log and the
 ================  ===========================================================
 
 A register access completes in its access phase with ``apb_pready`` high,
-except a read of WIN_DATA, which issues the table read in the first access
-cycle and completes one cycle later with the table data. ``apb_pready`` is
+except a read of WIN_DATA or BASIS_DATA that is carried out, which issues the
+table read in the first access cycle and completes one cycle later with the
+table data. ``apb_pready`` is
 driven from a flop that is cleared by reset and set on the first clock after
 reset, so an access started during reset or in the first cycle after it
 waits and then completes normally. ``apb_prdata`` is zero outside a
@@ -46,15 +47,18 @@ access                     refused when
 =========================  ==================================================
 any write                  ``apb_pstrb`` is not all ones
 any access                 the address is unmapped or not word aligned
-write of an RO register    always (including BASIS_ADDR and BASIS_DATA)
+write of an RO register    always
 DESC_PUSH                  four descriptors are queued, or COUNT is zero
 CPL_POP, ERR_POP           the queue is empty
 PROF_SIZE                  LOG2N outside 8 to LOG2_NMAX, S outside 1 to
                            2^LOG2N, or ORDER zero
 WIN_DATA, read or write    the bank selected by WIN_ADDR is in use
+BASIS_DATA, read or write  the bank selected by BASIS_ADDR is in use in the
+                           chirp buffer or the estimator, or MATRIX is set
+                           and the index is 72 or above
 =========================  ==================================================
 
-A refused WIN_DATA access leaves the index unchanged. The refusal of a
+A refused WIN_DATA or BASIS_DATA access leaves the index unchanged. The refusal of a
 WIN_DATA read goes beyond the interface specification, which refuses only
 writes. The window table is a one-port RAM that the window unit reads while
 a bank is in use, so a host read would take the port from the data path.
@@ -62,7 +66,41 @@ a bank is in use, so a host read would take the port from the data path.
 In the small build the conditioner registers of channels 4 to 15 are
 unmapped, and their active sets hold the reset values.
 
-1.3 Shadows
+1.3 Table ports
+---------------
+
+The window and basis ports are listed below. Each carries one access per
+cycle, and read data is taken one cycle after the access.
+
+=======================  =====  =========  ===================================
+port                     dir    width      description
+=======================  =====  =========  ===================================
+regs_win_en              out    1          window table access
+regs_win_we              out    1          write (1) or read (0)
+regs_win_bank            out    1          window bank
+regs_win_addr            out    LOG2_NMAX  index
+regs_win_wdata           out    18         write value
+win_regs_rdata           in     18         read value, one cycle after
+regs_basis_en            out    1          basis or matrix table access
+regs_basis_we            out    1          write (1) or read (0)
+regs_basis_matrix        out    1          matrix (1) or basis (0) table
+regs_basis_bank          out    1          table bank
+regs_basis_addr          out    L+3        word index, L = LOG2_NMAX
+regs_basis_wdata         out    18         write value
+est_regs_basis_rdata     in     18         read value, one cycle after
+est_regs_basis_busy      in     2          basis banks in use in the
+                                           estimator
+regs_est_profile_reset   out    4          CTRL.RESET_FIT, one cycle
+=======================  =====  =========  ===================================
+
+A basis bank is in use while ``cbuf_regs_basis_busy`` or
+``est_regs_basis_busy`` shows it, and STATUS bits 5:4 show the OR of the two.
+The basis index is L + 3 bits wide and wraps to zero. A matrix access stops
+at index 72, because the refusal keeps the index there until BASIS_ADDR is
+written. ``regs_est_profile_reset`` pulses one cycle after the CTRL write
+with the written RESET_FIT bits.
+
+1.4 Shadows
 -----------
 
 Every SH register has a shadow, which is read and written over APB, and an
@@ -74,7 +112,7 @@ parity. At the pulse the shadow loads into the set that ``regs_cond_parity``
 does not select, and the parity then flips, so beats of the running frame
 keep their set until the pulse.
 
-1.4 Queues and error log
+1.5 Queues and error log
 ------------------------
 
 The queues are ``hrs_fifo`` instances held in flops. Their sizes are given
@@ -100,9 +138,11 @@ record must not wait in a register that the next completion could
 overwrite. The units follow in the order chirp timing, output DMA,
 estimator. A unit whose ready is low keeps its record. A record that finds
 the log full is accepted and lost. ERROR is set for every record written and
-LOG_OVF for every record lost.
+LOG_OVF for every record lost. Chirp timing reports the records lost in its
+own queue on ``timing_regs_err_lost``, a count per cycle, and any nonzero
+count sets ERR_STATUS bit 8 and LOG_OVF in the same way.
 
-1.5 Interrupts and counters
+1.6 Interrupts and counters
 ---------------------------
 
 IRQ_STATUS bits are set by their events and cleared by writing one. An
@@ -111,10 +151,13 @@ OR of IRQ_STATUS and IRQ_ENABLE. FRAME_DONE is set by every completion whose
 descriptor asked for it, whether or not the completion queue had room.
 
 Each counter adds the matching fields of ``timing_regs_count`` and
-``dma_regs_count`` in one cycle and wraps at 2^32. CNT_STALL counts cycles
-with ``be_en`` low while ``cbuf_regs_be_busy`` is high. A write of
-CNT_CLEAR clears every counter, and the events of that cycle are not
-counted.
+``dma_regs_count`` in one cycle and wraps at 2^32. CNT_FIT_REJECT,
+CNT_FIT_ACCEPT and CNT_STALE also add the estimator's one-cycle pulses
+``est_regs_fit_reject``, ``est_regs_fit_accept`` and ``est_regs_irq_stale``.
+CNT_STALL counts cycles with ``be_en`` low while ``cbuf_regs_be_busy`` is
+high. A write of CNT_CLEAR clears every counter, CNT_FIT_ACCEPT and
+CNT_STALE included, and the events of that cycle are not counted. STATUS
+bits 14:12 show ``cbuf_regs_entries_used``.
 
 2 Output DMA
 ============
@@ -265,9 +308,14 @@ ctrl_regs        reset value and access type of every register, unmapped
                  shadows at the frame pulse (also a write in the pulse
                  cycle), conditioner parity sets, descriptor queue full and
                  empty, completion overflow with CPL_OVF, error log order,
-                 overflow and clear, interrupts, counters and CNT_CLEAR,
-                 window index wrap, busy bank refusal, one wait state on
-                 table reads, an access held over reset
+                 overflow and clear, records lost in chirp timing,
+                 interrupts, counters with the estimator's pulses and
+                 CNT_CLEAR beside events, STATUS entries and basis banks,
+                 RESET_FIT pulses, window index wrap, busy bank refusal,
+                 basis and matrix writes and reads with wrap, matrix index
+                 limit and refusal for a bank in use in the chirp buffer or
+                 the estimator, one wait state on table reads, an access
+                 held over reset
 ctrl_regs_small  the same on the small build
 ctrl_dma_large   eight frames of one to four chirps with random N, bin span
                  and descriptors (one frame without a descriptor, one

@@ -45,6 +45,7 @@ module hrs_regs
     input  logic                                             timing_regs_err_valid,
     input  hrs_err_rec_t                                     timing_regs_err,
     output logic                                             regs_timing_err_ready,
+    input  logic            [  STREAM_W+2:0]                 timing_regs_err_lost,
     input  logic                                             dma_regs_err_valid,
     input  hrs_err_rec_t                                     dma_regs_err,
     output logic                                             regs_dma_err_ready,
@@ -55,6 +56,8 @@ module hrs_regs
     input  hrs_count_evt_t                                   timing_regs_count,
     input  hrs_count_evt_t                                   dma_regs_count,
     input  logic                                             be_en,
+    input  logic                                             est_regs_fit_accept,
+    input  logic                                             est_regs_fit_reject,
     // Interrupt events
     input  logic                                             timing_regs_irq_dropped,
     input  logic                                             timing_regs_irq_desc_empty,
@@ -62,9 +65,10 @@ module hrs_regs
     input  logic                                             est_regs_irq_stale,
     // Status
     input  logic                                             timing_regs_chirp_open,
-    input  logic            [           1:0]                 cbuf_regs_banks_busy,
+    input  logic            [CBUF_ENTRY_W:0]                 cbuf_regs_entries_used,
     input  logic            [           1:0]                 cbuf_regs_window_busy,
     input  logic            [           1:0]                 cbuf_regs_basis_busy,
+    input  logic            [           1:0]                 est_regs_basis_busy,
     input  logic                                             cbuf_regs_be_busy,
     // Window table host port
     output logic                                             regs_win_en,
@@ -72,7 +76,17 @@ module hrs_regs
     output logic                                             regs_win_bank,
     output logic            [ LOG2_NMAX-1:0]                 regs_win_addr,
     output logic            [   W_WCOEF-1:0]                 regs_win_wdata,
-    input  logic            [   W_WCOEF-1:0]                 win_regs_rdata
+    input  logic            [   W_WCOEF-1:0]                 win_regs_rdata,
+    // Basis and matrix table host port
+    output logic                                             regs_basis_en,
+    output logic                                             regs_basis_we,
+    output logic                                             regs_basis_matrix,
+    output logic                                             regs_basis_bank,
+    output logic            [ LOG2_NMAX+2:0]                 regs_basis_addr,
+    output logic            [          17:0]                 regs_basis_wdata,
+    input  logic            [          17:0]                 est_regs_basis_rdata,
+    // Estimator control
+    output logic            [N_PROFILES-1:0]                 regs_est_profile_reset
 );
 
   // ==========================================================================
@@ -104,13 +118,14 @@ module hrs_regs
   localparam logic [APB_ADDR_W-1:0] BASIS_DATA = 'h07C;
   localparam logic [APB_ADDR_W-1:0] CNT_FIRST = 'h080;
   localparam logic [APB_ADDR_W-1:0] CNT_CLEAR = 'h0BC;
+  localparam logic [APB_ADDR_W-1:0] CNT_LAST = 'h0C4;
 
   localparam logic [31:0] ID_VALUE = 32'h4852_5350;
   localparam logic [31:0] BUILD_VALUE = {
     12'h000, 4'(LOG2_NMAX), 2'b00, 2'(N_LANES), 1'b0, 3'(N_STREAMS), 3'b000, 5'(N_CHANNELS)
   };
 
-  // Counter order follows the map from 0x080
+  // Counter order follows the map from 0x080, CNT_CLEAR left out
   typedef enum int unsigned {
     CNT_CHIRPS     = 0,
     CNT_WRITTEN    = 1,
@@ -126,10 +141,12 @@ module hrs_regs
     CNT_FIT_REJECT = 11,
     CNT_TIMEOUT    = 12,
     CNT_STALL      = 13,
-    CNT_CPL_LOST   = 14
+    CNT_CPL_LOST   = 14,
+    CNT_FIT_ACCEPT = 15,
+    CNT_STALE      = 16
   } counter_e;
 
-  localparam int N_COUNTERS = 15;
+  localparam int N_COUNTERS = 17;
 
   // ==========================================================================
   // Access phase
@@ -139,6 +156,8 @@ module hrs_regs
   logic                  out_of_reset_q;
   logic                  win_wait_q;
   logic                  win_read_start;
+  logic                  basis_wait_q;
+  logic                  basis_read_start;
   logic                  commit;
   logic                  write_commit;
   logic                  refuse;
@@ -147,12 +166,15 @@ module hrs_regs
   logic [APB_DATA_W-1:0] read_data;
   logic [APB_ADDR_W-1:0] addr;
   logic                  counter_sel;
-  logic [           3:0] counter_index;
+  logic [           4:0] counter_word;
+  logic [           4:0] counter_index;
 
   assign access = apb_psel && apb_penable;
   assign addr = apb_paddr;
-  assign counter_sel = addr >= CNT_FIRST && addr < CNT_CLEAR && addr[1:0] == 2'b00;
-  assign counter_index = addr[5:2];
+  assign counter_sel = addr >= CNT_FIRST && addr <= CNT_LAST && addr != CNT_CLEAR &&
+      addr[1:0] == 2'b00;
+  assign counter_word = addr[6:2];
+  assign counter_index = addr > CNT_CLEAR ? counter_word - 5'd1 : counter_word;
 
   // Held low through reset, so an access started then waits it out
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,7 +211,7 @@ module hrs_regs
     end
   end
 
-  assign apb_pready = out_of_reset_q && !win_read_start;
+  assign apb_pready = out_of_reset_q && !win_read_start && !basis_read_start;
   assign commit = access && apb_pready;
   assign write_commit = commit && apb_pwrite && !refuse;
   assign win_advance = commit && win_data_sel && !refuse;
@@ -209,6 +231,62 @@ module hrs_regs
       win_bank_q  <= apb_pwdata[12];
     end else if (win_advance) begin
       win_index_q <= win_index_q + LOG2_NMAX'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Basis and matrix table port
+  // ==========================================================================
+
+  localparam int BASIS_INDEX_W = LOG2_NMAX + 3;
+  localparam int MATRIX_WORDS = 72;
+
+  logic [BASIS_INDEX_W-1:0] basis_index_q;
+  logic                     basis_bank_q;
+  logic                     basis_matrix_q;
+  logic                     basis_data_sel;
+  logic [              1:0] basis_busy;
+  logic                     basis_blocked;
+  logic                     basis_advance;
+
+  // Either the chirp buffer or the estimator may hold a bank
+  assign basis_data_sel = addr == BASIS_DATA;
+  assign basis_busy = cbuf_regs_basis_busy | est_regs_basis_busy;
+  assign basis_blocked = basis_busy[basis_bank_q] ||
+      (basis_matrix_q && basis_index_q >= BASIS_INDEX_W'(MATRIX_WORDS));
+
+  assign basis_read_start = access && out_of_reset_q && basis_data_sel && !apb_pwrite &&
+      !basis_blocked && !basis_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      basis_wait_q <= 1'b0;
+    end else begin
+      basis_wait_q <= basis_read_start;
+    end
+  end
+
+  assign basis_advance = commit && basis_data_sel && !refuse;
+
+  assign regs_basis_en = basis_read_start || (write_commit && basis_data_sel);
+  assign regs_basis_we = apb_pwrite;
+  assign regs_basis_matrix = basis_matrix_q;
+  assign regs_basis_bank = basis_bank_q;
+  assign regs_basis_addr = basis_index_q;
+  assign regs_basis_wdata = apb_pwdata[17:0];
+
+  // The index wraps within its field
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      basis_index_q  <= '0;
+      basis_bank_q   <= 1'b0;
+      basis_matrix_q <= 1'b0;
+    end else if (write_commit && addr == BASIS_ADDR) begin
+      basis_index_q  <= apb_pwdata[BASIS_INDEX_W-1:0];
+      basis_bank_q   <= apb_pwdata[16];
+      basis_matrix_q <= apb_pwdata[20];
+    end else if (basis_advance) begin
+      basis_index_q <= basis_index_q + BASIS_INDEX_W'(1);
     end
   end
 
@@ -289,6 +367,7 @@ module hrs_regs
   logic                  err_overflow;
   logic                  err_written;
   logic                  err_lost;
+  logic                  err_lost_any;
 
   always_comb begin
     desc_push_data             = desc_staged_q;
@@ -332,6 +411,7 @@ module hrs_regs
       .timing_regs_err_valid(timing_regs_err_valid),
       .timing_regs_err      (timing_regs_err),
       .regs_timing_err_ready(regs_timing_err_ready),
+      .timing_regs_err_lost (timing_regs_err_lost != '0),
       .dma_regs_err_valid   (dma_regs_err_valid),
       .dma_regs_err         (dma_regs_err),
       .regs_dma_err_ready   (regs_dma_err_ready),
@@ -365,11 +445,23 @@ module hrs_regs
     end
   end
 
+  // RESET_FIT bits pulse for one cycle and read zero
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_est_profile_reset <= '0;
+    end else begin
+      regs_est_profile_reset <= write_commit && addr == CTRL ? apb_pwdata[8+:N_PROFILES] : '0;
+    end
+  end
+
+  // Records lost in the log or in chirp timing's queue
+  assign err_lost_any = err_lost || timing_regs_err_lost != '0;
+
   always_comb begin
     irq_event                 = '0;
     irq_event[IRQ_FRAME_DONE] = dma_regs_cpl_valid && dma_regs_cpl_irq;
     irq_event[IRQ_ERROR]      = err_written;
-    irq_event[IRQ_LOG_OVF]    = err_lost;
+    irq_event[IRQ_LOG_OVF]    = err_lost_any;
     irq_event[IRQ_BRESP]      = dma_regs_irq_bresp;
     irq_event[IRQ_STALE]      = est_regs_irq_stale;
     irq_event[IRQ_DROPPED]    = timing_regs_irq_dropped;
@@ -419,10 +511,15 @@ module hrs_regs
     counter_step[CNT_CLIP] = 8'(timing_regs_count.clip) + 8'(dma_regs_count.clip);
     counter_step[CNT_INPUT_WAIT] = 8'(timing_regs_count.input_wait) + 8'(dma_regs_count.input_wait);
     counter_step[CNT_BRESP] = 8'(timing_regs_count.bresp) + 8'(dma_regs_count.bresp);
-    counter_step[CNT_FIT_REJECT] = 8'(timing_regs_count.fit_reject) + 8'(dma_regs_count.fit_reject);
+    counter_step[CNT_FIT_REJECT] = 8'(timing_regs_count.fit_reject) + 8'(dma_regs_count.fit_reject) +
+        8'(est_regs_fit_reject);
     counter_step[CNT_TIMEOUT] = 8'(timing_regs_count.timeout) + 8'(dma_regs_count.timeout);
     counter_step[CNT_STALL] = 8'(!be_en && cbuf_regs_be_busy);
     counter_step[CNT_CPL_LOST] = 8'(cpl_lost);
+    counter_step[CNT_FIT_ACCEPT] = 8'(timing_regs_count.fit_accept) + 8'(dma_regs_count.fit_accept) +
+        8'(est_regs_fit_accept);
+    counter_step[CNT_STALE] = 8'(timing_regs_count.stale) + 8'(dma_regs_count.stale) +
+        8'(est_regs_irq_stale);
   end
 
   for (genvar k = 0; k < N_COUNTERS; k++) begin : g_counter
@@ -447,13 +544,13 @@ module hrs_regs
     status        = '0;
     status[0]     = timing_regs_chirp_open;
     status[1]     = cbuf_regs_be_busy;
-    status[3:2]   = cbuf_regs_banks_busy;
-    status[5:4]   = cbuf_regs_basis_busy;
+    status[5:4]   = basis_busy;
     status[7:6]   = cbuf_regs_window_busy;
     status[8]     = desc_full;
     status[9]     = regs_desc_empty;
     status[10]    = !cpl_empty;
     status[11]    = !err_empty;
+    status[14:12] = cbuf_regs_entries_used;
     status[18:16] = desc_count;
     status[22:20] = cpl_count;
   end
@@ -471,20 +568,20 @@ module hrs_regs
         read_data = BUILD_VALUE;
         read_only = 1'b1;
       end
-      CTRL:                                   read_data = 32'(regs_enable);
+      CTRL: read_data = 32'(regs_enable);
       STATUS: begin
         read_data = status;
         read_only = 1'b1;
       end
-      IRQ_STATUS:                             read_data = 32'(irq_status_q);
-      IRQ_ENABLE:                             read_data = 32'(irq_enable_q);
+      IRQ_STATUS: read_data = 32'(irq_status_q);
+      IRQ_ENABLE: read_data = 32'(irq_enable_q);
       FRAME_NUMBER: begin
         read_data = timing_frame_number;
         read_only = 1'b1;
       end
-      DESC_BASE:                              read_data = desc_staged_q.base;
-      DESC_CSTRIDE:                           read_data = desc_staged_q.chirp_stride;
-      DESC_HSTRIDE:                           read_data = desc_staged_q.channel_stride;
+      DESC_BASE: read_data = desc_staged_q.base;
+      DESC_CSTRIDE: read_data = desc_staged_q.chirp_stride;
+      DESC_HSTRIDE: read_data = desc_staged_q.channel_stride;
       DESC_PUSH, CPL_POP, ERR_POP, CNT_CLEAR: read_data = '0;
       CPL_FRAME: begin
         read_data = cpl_empty ? '0 : cpl_head.frame;
@@ -507,13 +604,11 @@ module hrs_regs
         read_data = err_empty ? '0 : err_head.detail;
         read_only = 1'b1;
       end
-      ERR_STATUS:                             read_data = {23'h0, err_overflow, 3'h0, err_count};
-      WIN_ADDR:                               read_data = {19'h0, win_bank_q, 12'(win_index_q)};
-      WIN_DATA:                               read_data = 32'(win_regs_rdata);
-      BASIS_ADDR, BASIS_DATA: begin
-        read_data = '0;
-        read_only = 1'b1;
-      end
+      ERR_STATUS: read_data = {23'h0, err_overflow, 3'h0, err_count};
+      WIN_ADDR: read_data = {19'h0, win_bank_q, 12'(win_index_q)};
+      WIN_DATA: read_data = 32'(win_regs_rdata);
+      BASIS_ADDR: read_data = {11'h0, basis_matrix_q, 3'h0, basis_bank_q, 16'(basis_index_q)};
+      BASIS_DATA: read_data = 32'(est_regs_basis_rdata);
       default: begin
         if (counter_sel) begin
           read_data = counter_q[counter_index];
@@ -541,6 +636,9 @@ module hrs_regs
       end
     end
     if (win_data_sel && win_bank_busy && !win_wait_q) begin
+      refuse = 1'b1;
+    end
+    if (basis_data_sel && basis_blocked && !basis_wait_q) begin
       refuse = 1'b1;
     end
   end

@@ -27,6 +27,7 @@ module hrs_regs_log
     input  logic                  timing_regs_err_valid,
     input  hrs_err_rec_t          timing_regs_err,
     output logic                  regs_timing_err_ready,
+    input  logic                  timing_regs_err_lost,
     input  logic                  dma_regs_err_valid,
     input  hrs_err_rec_t          dma_regs_err,
     output logic                  regs_dma_err_ready,
@@ -182,11 +183,12 @@ module hrs_regs_log
       .fifo_count      (log_err_count)
   );
 
-  // A loss in the cycle of the clearing write leaves the flag set
+  // A loss in the cycle of the clearing write leaves the flag set. Records
+  // lost in chirp timing's own queue set it too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_err_overflow <= 1'b0;
-    end else if (log_err_lost) begin
+    end else if (log_err_lost || timing_regs_err_lost) begin
       log_err_overflow <= 1'b1;
     end else if (log_ovf_clear) begin
       log_err_overflow <= 1'b0;

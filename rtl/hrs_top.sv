@@ -103,6 +103,13 @@ module hrs_top
   logic             [   LOG2_NMAX-1:0]                 regs_win_addr;
   logic             [     W_WCOEF-1:0]                 regs_win_wdata;
   logic             [     W_WCOEF-1:0]                 win_regs_rdata;
+  logic                                                regs_basis_en;
+  logic                                                regs_basis_we;
+  logic                                                regs_basis_matrix;
+  logic                                                regs_basis_bank;
+  logic             [   LOG2_NMAX+2:0]                 regs_basis_addr;
+  logic             [            17:0]                 regs_basis_wdata;
+  logic             [  N_PROFILES-1:0]                 regs_est_profile_reset;
 
   // Front end
   logic             [   N_STREAMS-1:0]                 ingest_timing_valid;
@@ -147,6 +154,7 @@ module hrs_top
   hrs_cond_sample_t [   N_STREAMS-1:0]                 cond_ref_data;
   logic             [   N_STREAMS-1:0]                 cond_ref_clip;
   logic             [             1:0]                 cbuf_regs_banks_busy;
+  logic             [  CBUF_ENTRY_W:0]                 cbuf_regs_entries_used;
   logic             [             1:0]                 cbuf_regs_window_busy;
   logic             [             1:0]                 cbuf_regs_basis_busy;
   logic                                                cbuf_regs_be_busy;
@@ -252,6 +260,7 @@ module hrs_top
       .timing_regs_err_valid     (timing_regs_err_valid),
       .timing_regs_err           (timing_regs_err),
       .regs_timing_err_ready     (regs_timing_err_ready),
+      .timing_regs_err_lost      (timing_regs_err_lost),
       .dma_regs_err_valid        (dma_regs_err_valid),
       .dma_regs_err              (dma_regs_err),
       .regs_dma_err_ready        (regs_dma_err_ready),
@@ -261,22 +270,37 @@ module hrs_top
       .timing_regs_count         (timing_regs_count),
       .dma_regs_count            (dma_regs_count),
       .be_en                     (be_en),
+      .est_regs_fit_accept       (1'b0),
+      .est_regs_fit_reject       (1'b0),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
       .dma_regs_irq_bresp        (dma_regs_irq_bresp),
       .est_regs_irq_stale        (1'b0),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
-      .cbuf_regs_banks_busy      (cbuf_regs_banks_busy),
+      .cbuf_regs_entries_used    (cbuf_regs_entries_used),
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy      (cbuf_regs_basis_busy),
+      .est_regs_basis_busy       ('0),
       .cbuf_regs_be_busy         (cbuf_regs_be_busy),
       .regs_win_en               (regs_win_en),
       .regs_win_we               (regs_win_we),
       .regs_win_bank             (regs_win_bank),
       .regs_win_addr             (regs_win_addr),
       .regs_win_wdata            (regs_win_wdata),
-      .win_regs_rdata            (win_regs_rdata)
+      .win_regs_rdata            (win_regs_rdata),
+      .regs_basis_en             (regs_basis_en),
+      .regs_basis_we             (regs_basis_we),
+      .regs_basis_matrix         (regs_basis_matrix),
+      .regs_basis_bank           (regs_basis_bank),
+      .regs_basis_addr           (regs_basis_addr),
+      .regs_basis_wdata          (regs_basis_wdata),
+      .est_regs_basis_rdata      ('0),
+      .regs_est_profile_reset    (regs_est_profile_reset)
   );
+
+  // The two-bank chirp buffer holds one chirp per bank in use
+  assign cbuf_regs_entries_used = (CBUF_ENTRY_W + 1)'(cbuf_regs_banks_busy[0]) +
+      (CBUF_ENTRY_W + 1)'(cbuf_regs_banks_busy[1]);
 
   // ==========================================================================
   // Ingest and conditioner, one per stream
@@ -740,15 +764,16 @@ module hrs_top
   // Outputs kept for units not built yet
   // ==========================================================================
 
-  // The reference lane and the chirp events feed the estimator, which is not
-  // in this build, so lint sees them unused. The clip bit leaves mitigation
-  // unchanged and unused. The register file does not take lost records yet.
+  // The reference lane, the chirp events, the table port and the fit resets
+  // feed the estimator, which is not in this build, so lint sees them unused.
+  // The clip bit leaves mitigation unchanged and unused.
   logic unused_ok;
   assign unused_ok = ^{mit_comp1_words, cond_ref_valid, cond_ref_data, cond_ref_clip,
                        cbuf_be_slot_valid, ffta_empty, fftb_empty, fftc_empty,
                        regs_est_err_ready, timing_est_open, timing_est_open_dropped,
                        timing_est_open_entry, timing_est_open_rec, timing_est_open_profile,
                        timing_est_open_seed, timing_est_close, timing_est_close_flags,
-                       timing_regs_err_lost};
+                       regs_basis_en, regs_basis_we, regs_basis_matrix, regs_basis_bank,
+                       regs_basis_addr, regs_basis_wdata, regs_est_profile_reset};
 
 endmodule

@@ -4,7 +4,9 @@
 
 module hrs_regs_checker
   import hrs_pkg::*;
-(
+#(
+    parameter int LOG2_NMAX = 11
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           apb_psel,
@@ -22,6 +24,13 @@ module hrs_regs_checker
     input logic                           regs_win_we,
     input logic                           regs_win_bank,
     input logic          [           1:0] cbuf_regs_window_busy,
+    input logic                           basis_read_start,
+    input logic                           regs_basis_en,
+    input logic                           regs_basis_matrix,
+    input logic                           regs_basis_bank,
+    input logic          [ LOG2_NMAX+2:0] regs_basis_addr,
+    input logic          [           1:0] cbuf_regs_basis_busy,
+    input logic          [           1:0] est_regs_basis_busy,
     input logic                           timing_regs_err_valid,
     input logic                           regs_timing_err_ready,
     input logic                           dma_regs_err_valid,
@@ -78,7 +87,7 @@ module hrs_regs_checker
 
   table_read_wait_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      win_read_start |-> !apb_pready ##1 apb_pready)
+      win_read_start || basis_read_start |-> !apb_pready ##1 apb_pready)
   else $error("%m: table read without exactly one wait state");
 
   // ==========================================================================
@@ -89,6 +98,18 @@ module hrs_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_win_en && regs_win_we |-> !cbuf_regs_window_busy[regs_win_bank])
   else $error("%m: window write to a bank in use");
+
+  // The host and the estimator never meet on a basis or matrix bank
+  basis_access_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_basis_en |-> !cbuf_regs_basis_busy[regs_basis_bank]
+                        && !est_regs_basis_busy[regs_basis_bank])
+  else $error("%m: basis table access to a bank in use");
+
+  matrix_index_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_basis_en && regs_basis_matrix |-> regs_basis_addr < (LOG2_NMAX + 3)'(72))
+  else $error("%m: matrix access at index %0d", regs_basis_addr);
 
   irq_level_a :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
@@ -126,6 +147,7 @@ module hrs_regs_checker
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS_ADDR = 'h010;
   localparam logic [APB_ADDR_W-1:0] DESC_PUSH_ADDR = 'h04C;
   localparam logic [APB_ADDR_W-1:0] WIN_DATA_ADDR = 'h074;
+  localparam logic [APB_ADDR_W-1:0] BASIS_DATA_ADDR = 'h07C;
 
   localparam int DESC_DEPTH = 4;
   localparam int CPL_DEPTH = 4;
@@ -245,6 +267,14 @@ module hrs_regs_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       write_refused && apb_paddr == WIN_DATA_ADDR && cbuf_regs_window_busy[regs_win_bank]);
 
+  basis_refused_busy_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      completed && apb_pslverr && apb_paddr == BASIS_DATA_ADDR
+      && (cbuf_regs_basis_busy | est_regs_basis_busy) != '0);
+
+  basis_read_c :
+  cover property (@(posedge clk) disable iff (!rst_n) basis_read_start);
+
   shadow_at_pulse_c :
   cover property (@(posedge clk) disable iff (!rst_n) write_done && cfg_hit && seq_frame_pulse);
 
@@ -258,7 +288,9 @@ module hrs_regs_checker
 
 endmodule
 
-bind hrs_regs hrs_regs_checker regs_checker (
+bind hrs_regs hrs_regs_checker #(
+    .LOG2_NMAX(LOG2_NMAX)
+) regs_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
     .apb_psel             (apb_psel),
@@ -276,6 +308,13 @@ bind hrs_regs hrs_regs_checker regs_checker (
     .regs_win_we          (regs_win_we),
     .regs_win_bank        (regs_win_bank),
     .cbuf_regs_window_busy(cbuf_regs_window_busy),
+    .basis_read_start     (basis_read_start),
+    .regs_basis_en        (regs_basis_en),
+    .regs_basis_matrix    (regs_basis_matrix),
+    .regs_basis_bank      (regs_basis_bank),
+    .regs_basis_addr      (regs_basis_addr),
+    .cbuf_regs_basis_busy (cbuf_regs_basis_busy),
+    .est_regs_basis_busy  (est_regs_basis_busy),
     .timing_regs_err_valid(timing_regs_err_valid),
     .regs_timing_err_ready(regs_timing_err_ready),
     .dma_regs_err_valid   (dma_regs_err_valid),
