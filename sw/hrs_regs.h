@@ -53,6 +53,8 @@
 #define HRS_CNT_STALL          0x0B4u
 #define HRS_CNT_CPL_LOST       0x0B8u
 #define HRS_CNT_CLEAR          0x0BCu
+#define HRS_CNT_FIT_ACCEPT     0x0C0u
+#define HRS_CNT_STALE          0x0C4u
 
 /* Profiles */
 #define HRS_PROFILES           4u
@@ -120,14 +122,15 @@
 #define HRS_BUILD_LOG2_NMAX_SHIFT   16u
 #define HRS_BUILD_LOG2_NMAX_MASK    0xFu
 
-/* CTRL */
+/* CTRL, RESET_FIT bits write one and read zero */
 #define HRS_CTRL_ENABLE             0x1u
+#define HRS_CTRL_RESET_FIT_SHIFT    8u
+#define HRS_CTRL_RESET_FIT_MASK     0xFu
+#define HRS_CTRL_RESET_FIT(p)       (1u << (8u + (p)))
 
 /* STATUS */
 #define HRS_STATUS_CHIRP_OPEN       (1u << 0)
 #define HRS_STATUS_BE_BUSY          (1u << 1)
-#define HRS_STATUS_BANKS_SHIFT      2u
-#define HRS_STATUS_BANKS_MASK       0x3u
 #define HRS_STATUS_BASIS_SHIFT      4u
 #define HRS_STATUS_BASIS_MASK       0x3u
 #define HRS_STATUS_WINDOW_SHIFT     6u
@@ -136,6 +139,8 @@
 #define HRS_STATUS_DESC_EMPTY       (1u << 9)
 #define HRS_STATUS_CPL_AVAILABLE    (1u << 10)
 #define HRS_STATUS_ERR_PENDING      (1u << 11)
+#define HRS_STATUS_ENTRIES_SHIFT    12u
+#define HRS_STATUS_ENTRIES_MASK     0x7u
 #define HRS_STATUS_DESC_COUNT_SHIFT 16u
 #define HRS_STATUS_DESC_COUNT_MASK  0x7u
 #define HRS_STATUS_CPL_COUNT_SHIFT  20u
@@ -189,6 +194,20 @@
 #define HRS_WIN_DATA_MASK           0x3FFFFu
 #define HRS_WIN_ONE                 0x20000u
 
+/* BASIS_ADDR and BASIS_DATA; the index field is LOG2_NMAX + 3 bits */
+#define HRS_BASIS_INDEX_SHIFT       0u
+#define HRS_BASIS_INDEX_MASK(l2n)   ((1u << ((l2n) + 3u)) - 1u)
+#define HRS_BASIS_BANK              (1u << 16)
+#define HRS_BASIS_MATRIX            (1u << 20)
+#define HRS_BASIS_DATA_MASK         0x3FFFFu
+#define HRS_BASIS_ONE               0x20000u
+#define HRS_BASIS_VALUES            8u
+#define HRS_BASIS_WORD(n, k)        (8u * (n) + (k))
+#define HRS_MATRIX_WORDS            72u
+#define HRS_MATRIX_SHIFT_WORD(j)    (8u * (j))
+#define HRS_MATRIX_WORD(j, k)       (8u * (j) + (k))
+#define HRS_MATRIX_SHIFT_MASK       0x3Fu
+
 /* PROF_SIZE */
 #define HRS_PROF_SAMPLES_SHIFT      0u
 #define HRS_PROF_SAMPLES_MASK       0xFFFu
@@ -222,6 +241,9 @@
 #define HRS_PROF_TRACK_SHIFT_MASK   0xFu
 #define HRS_PROF_PLAUS_LIMIT_SHIFT  8u
 #define HRS_PROF_PLAUS_LIMIT_MASK   0xFFu
+
+/* PROF_SCALE, signed */
+#define HRS_PROF_SCALE_ONE          0x10000u
 
 /* Conditioner coefficients, signed 18-bit, 1.0 = 2^16 */
 #define HRS_COND_COEF_MASK          0x3FFFFu
@@ -260,6 +282,10 @@
 #define HRS_ERR_INPUT_WAIT          0xEu
 #define HRS_ERR_CPL_OVF             0xFu
 
+/* DROPPED detail */
+#define HRS_DROPPED_NO_ENTRY        0x0u
+#define HRS_DROPPED_OVERRUN         0x1u
+
 /* ============================================================================
  * Chirp header in memory, sixteen 32-bit words
  * ========================================================================= */
@@ -277,6 +303,7 @@
 #define HRS_HDR_HOLD                6u
 #define HRS_HDR_REJECT              7u
 #define HRS_HDR_BURSTS              8u
+#define HRS_HDR_ENERGY              12u
 
 /* Word 1 */
 #define HRS_HDR_CHIRP_NUMBER_SHIFT  0u
@@ -316,12 +343,18 @@
 #define HRS_HDR_CLIP_SHIFT          16u
 #define HRS_HDR_CLIP_MASK           0xFFFFu
 
+/* Word 5, residual RMS in 2^-16 turns */
+#define HRS_HDR_RMS_SHIFT           0u
+#define HRS_HDR_RMS_MASK            0xFFFFu
+
 /* Word 6 and word 7 */
 #define HRS_HDR_HOLD_COUNT_SHIFT    0u
 #define HRS_HDR_HOLD_COUNT_MASK     0xFFFFu
 #define HRS_HDR_JUMPS_SHIFT         16u
 #define HRS_HDR_JUMPS_MASK          0xFFFFu
 #define HRS_HDR_REJECT_MASK         0xFFu
+#define HRS_HDR_FIT_ID_SHIFT        16u
+#define HRS_HDR_FIT_ID_MASK         0xFFFFu
 
 /* Fit decisions */
 #define HRS_FIT_SEED                0u
