@@ -47,6 +47,7 @@ module tb_regs
   logic                                             timing_regs_err_valid;
   hrs_err_rec_t                                     timing_regs_err;
   logic                                             regs_timing_err_ready;
+  logic            [  STREAM_W+2:0]                 timing_regs_err_lost;
   logic                                             dma_regs_err_valid;
   hrs_err_rec_t                                     dma_regs_err;
   logic                                             regs_dma_err_ready;
@@ -56,14 +57,17 @@ module tb_regs
   hrs_count_evt_t                                   timing_regs_count;
   hrs_count_evt_t                                   dma_regs_count;
   logic                                             be_en;
+  logic                                             est_regs_fit_accept;
+  logic                                             est_regs_fit_reject;
   logic                                             timing_regs_irq_dropped;
   logic                                             timing_regs_irq_desc_empty;
   logic                                             dma_regs_irq_bresp;
   logic                                             est_regs_irq_stale;
   logic                                             timing_regs_chirp_open;
-  logic            [           1:0]                 cbuf_regs_banks_busy;
+  logic            [CBUF_ENTRY_W:0]                 cbuf_regs_entries_used;
   logic            [           1:0]                 cbuf_regs_window_busy;
   logic            [           1:0]                 cbuf_regs_basis_busy;
+  logic            [           1:0]                 est_regs_basis_busy;
   logic                                             cbuf_regs_be_busy;
   logic                                             regs_win_en;
   logic                                             regs_win_we;
@@ -71,6 +75,14 @@ module tb_regs
   logic            [ LOG2_NMAX-1:0]                 regs_win_addr;
   logic            [   W_WCOEF-1:0]                 regs_win_wdata;
   logic            [   W_WCOEF-1:0]                 win_regs_rdata;
+  logic                                             regs_basis_en;
+  logic                                             regs_basis_we;
+  logic                                             regs_basis_matrix;
+  logic                                             regs_basis_bank;
+  logic            [ LOG2_NMAX+2:0]                 regs_basis_addr;
+  logic            [          17:0]                 regs_basis_wdata;
+  logic            [          17:0]                 est_regs_basis_rdata;
+  logic            [N_PROFILES-1:0]                 regs_est_profile_reset;
 
   hrs_regs #(
       .N_CHANNELS(N_CHANNELS),
@@ -108,6 +120,7 @@ module tb_regs
       .timing_regs_err_valid     (timing_regs_err_valid),
       .timing_regs_err           (timing_regs_err),
       .regs_timing_err_ready     (regs_timing_err_ready),
+      .timing_regs_err_lost      (timing_regs_err_lost),
       .dma_regs_err_valid        (dma_regs_err_valid),
       .dma_regs_err              (dma_regs_err),
       .regs_dma_err_ready        (regs_dma_err_ready),
@@ -117,21 +130,32 @@ module tb_regs
       .timing_regs_count         (timing_regs_count),
       .dma_regs_count            (dma_regs_count),
       .be_en                     (be_en),
+      .est_regs_fit_accept       (est_regs_fit_accept),
+      .est_regs_fit_reject       (est_regs_fit_reject),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
       .dma_regs_irq_bresp        (dma_regs_irq_bresp),
       .est_regs_irq_stale        (est_regs_irq_stale),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
-      .cbuf_regs_banks_busy      (cbuf_regs_banks_busy),
+      .cbuf_regs_entries_used    (cbuf_regs_entries_used),
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy      (cbuf_regs_basis_busy),
+      .est_regs_basis_busy       (est_regs_basis_busy),
       .cbuf_regs_be_busy         (cbuf_regs_be_busy),
       .regs_win_en               (regs_win_en),
       .regs_win_we               (regs_win_we),
       .regs_win_bank             (regs_win_bank),
       .regs_win_addr             (regs_win_addr),
       .regs_win_wdata            (regs_win_wdata),
-      .win_regs_rdata            (win_regs_rdata)
+      .win_regs_rdata            (win_regs_rdata),
+      .regs_basis_en             (regs_basis_en),
+      .regs_basis_we             (regs_basis_we),
+      .regs_basis_matrix         (regs_basis_matrix),
+      .regs_basis_bank           (regs_basis_bank),
+      .regs_basis_addr           (regs_basis_addr),
+      .regs_basis_wdata          (regs_basis_wdata),
+      .est_regs_basis_rdata      (est_regs_basis_rdata),
+      .regs_est_profile_reset    (regs_est_profile_reset)
   );
 
   // Window table model, one-clock read latency
@@ -140,6 +164,37 @@ module tb_regs
   always @(posedge clk) begin
     if (regs_win_en && regs_win_we) window_table[regs_win_bank][regs_win_addr] <= regs_win_wdata;
     if (regs_win_en && !regs_win_we) win_regs_rdata <= window_table[regs_win_bank][regs_win_addr];
+  end
+
+  // Basis and matrix table model of the estimator, one-clock read latency
+  localparam int BASIS_INDEX_W = LOG2_NMAX + 3;
+  localparam int BASIS_WORDS = 1 << BASIS_INDEX_W;
+  localparam int MATRIX_WORDS = 72;
+
+  logic [17:0] basis_table        [2][ BASIS_WORDS];
+  logic [17:0] matrix_table       [2][MATRIX_WORDS];
+  int          basis_accesses = 0;
+
+  always @(posedge clk) begin
+    if (regs_basis_en) begin
+      basis_accesses++;
+      if (regs_basis_matrix) begin
+        if (regs_basis_addr < (LOG2_NMAX + 3)'(MATRIX_WORDS)) begin
+          if (regs_basis_we) matrix_table[regs_basis_bank][regs_basis_addr] <= regs_basis_wdata;
+          else est_regs_basis_rdata <= matrix_table[regs_basis_bank][regs_basis_addr];
+        end
+      end else begin
+        if (regs_basis_we) basis_table[regs_basis_bank][regs_basis_addr] <= regs_basis_wdata;
+        else est_regs_basis_rdata <= basis_table[regs_basis_bank][regs_basis_addr];
+      end
+    end
+  end
+
+  // Profile fit resets, one entry per cycle with any bit set
+  logic [N_PROFILES-1:0] profile_resets[$];
+
+  always @(posedge clk) begin
+    if (rst_n && regs_est_profile_reset != '0) profile_resets.push_back(regs_est_profile_reset);
   end
 
   // ==========================================================================
@@ -271,10 +326,11 @@ module tb_regs
     add(12'h068, WO, 32'h0, '0, "ERR_POP");
     add(12'h06C, RW, 32'h0, '0, "ERR_STATUS");
     add(12'h070, RW, 32'h0, 32'h1000 | ((1 << LOG2_NMAX) - 1), "WIN_ADDR");
-    add(12'h078, RO, 32'h0, '0, "BASIS_ADDR");
-    add(12'h07C, RO, 32'h0, '0, "BASIS_DATA");
+    add(12'h078, RW, 32'h0, 32'h0011_0000 | ((1 << (LOG2_NMAX + 3)) - 1), "BASIS_ADDR");
     for (int k = 0; k < 15; k++) add(12'h080 + 12'(4 * k), RO, 32'h0, '0, "CNT");
     add(12'h0BC, WO, 32'h0, '0, "CNT_CLEAR");
+    add(12'h0C0, RO, 32'h0, '0, "CNT_FIT_ACCEPT");
+    add(12'h0C4, RO, 32'h0, '0, "CNT_STALE");
     for (int p = 0; p < N_PROFILES; p++) begin
       logic [11:0] b;
       b = 12'h100 + 12'(p * 'h40);
@@ -310,7 +366,7 @@ module tb_regs
   endfunction
 
   function automatic bit mapped(input logic [11:0] addr);
-    if (addr == 12'h010 || addr == 12'h074) return 1'b1;
+    if (addr == 12'h010 || addr == 12'h074 || addr == 12'h07C) return 1'b1;
     foreach (regs[i]) if (regs[i].addr == addr) return 1'b1;
     return 1'b0;
   endfunction
@@ -394,10 +450,6 @@ module tb_regs
     expect_read(12'h100, 32'h0003_8100, "PROF_SIZE");
     write(12'h100, 32'h0003_A400);
 
-    // Basis window refuses writes
-    write(12'h078, 32'h1234, 1);
-    write(12'h07C, 32'h1234, 1);
-
     // Profile writes that would leave the bin span empty are refused
     write(12'h1C0, 32'h0001_8100);
     write(12'h1C4, 32'h0004_0010);
@@ -451,11 +503,11 @@ module tb_regs
 
     // A write completing in the cycle of the frame start, one cycle after the
     // pulse, also waits for the following pulse
-    apb_psel   = 1'b1;
+    apb_psel = 1'b1;
     apb_pwrite = 1'b1;
-    apb_paddr  = 12'h020;
+    apb_paddr = 12'h020;
     apb_pwdata = 32'h0077_0088;
-    apb_pstrb  = 4'hF;
+    apb_pstrb = 4'hF;
     seq_frame_pulse = 1'b1;
     @(negedge clk);
     apb_penable        = 1'b1;
@@ -466,9 +518,11 @@ module tb_regs
     apb_psel           = 1'b0;
     apb_penable        = 1'b0;
     timing_frame_start = 1'b0;
-    if (regs_timing_cfg.late_window != 16'h0066) fail("write in the frame-start cycle copied at once");
+    if (regs_timing_cfg.late_window != 16'h0066)
+      fail("write in the frame-start cycle copied at once");
     frame_pulse();
-    if (regs_timing_cfg.late_window != 16'h0088) fail("write in the frame-start cycle never copied");
+    if (regs_timing_cfg.late_window != 16'h0088)
+      fail("write in the frame-start cycle never copied");
 
     // Profile, seed and conditioner sets
     profile = regs_profiles[1];
@@ -658,9 +712,14 @@ module tb_regs
     write(12'h05C, 0);
   endtask
 
+  // Counter offsets in map order, CNT_CLEAR left out
+  function automatic logic [11:0] counter_addr(input int k);
+    return k < 15 ? 12'h080 + 12'(4 * k) : 12'h0C0 + 12'(4 * (k - 15));
+  endfunction
+
   task automatic test_counters();
-    int want[15];
-    for (int k = 0; k < 15; k++) want[k] = 0;
+    int want[17];
+    for (int k = 0; k < 17; k++) want[k] = 0;
     write(12'h0BC, 0);
     for (int t = 0; t < 40; t++) begin
       timing_regs_count = '0;
@@ -671,6 +730,9 @@ module tb_regs
       end
       be_en = $urandom % 2;
       cbuf_regs_be_busy = $urandom % 2;
+      est_regs_fit_accept = $urandom % 2;
+      est_regs_fit_reject = $urandom % 2;
+      est_regs_irq_stale = $urandom % 2;
       want[0] += timing_regs_count.chirps + dma_regs_count.chirps;
       want[1] += timing_regs_count.written + dma_regs_count.written;
       want[2] += timing_regs_count.dropped + dma_regs_count.dropped;
@@ -682,18 +744,225 @@ module tb_regs
       want[8] += timing_regs_count.clip + dma_regs_count.clip;
       want[9] += timing_regs_count.input_wait + dma_regs_count.input_wait;
       want[10] += timing_regs_count.bresp + dma_regs_count.bresp;
-      want[11] += timing_regs_count.fit_reject + dma_regs_count.fit_reject;
+      want[11] += timing_regs_count.fit_reject + dma_regs_count.fit_reject + est_regs_fit_reject;
       want[12] += timing_regs_count.timeout + dma_regs_count.timeout;
       want[13] += !be_en && cbuf_regs_be_busy;
+      want[15] += timing_regs_count.fit_accept + dma_regs_count.fit_accept + est_regs_fit_accept;
+      want[16] += timing_regs_count.stale + dma_regs_count.stale + est_regs_irq_stale;
       @(negedge clk);
     end
     timing_regs_count = '0;
     dma_regs_count = '0;
     be_en = 1'b1;
     cbuf_regs_be_busy = 1'b0;
-    for (int k = 0; k < 14; k++) expect_read(12'h080 + 12'(4 * k), want[k], "counter");
-    write(12'h0BC, $urandom);
-    for (int k = 0; k < 15; k++) expect_read(12'h080 + 12'(4 * k), 0, "cleared counter");
+    est_regs_fit_accept = 1'b0;
+    est_regs_fit_reject = 1'b0;
+    est_regs_irq_stale = 1'b0;
+    for (int k = 0; k < 17; k++) begin
+      if (k != 14) expect_read(counter_addr(k), want[k], "counter");
+    end
+
+    // Estimator pulses alone reach their counters
+    want[11] = 0;
+    want[15] = 0;
+    want[16] = 0;
+    write(12'h0BC, 0);
+    for (int t = 0; t < 25; t++) begin
+      est_regs_fit_accept = t % 3 == 0;
+      est_regs_fit_reject = t % 5 == 0;
+      est_regs_irq_stale  = t % 7 == 0;
+      want[11] += est_regs_fit_reject;
+      want[15] += est_regs_fit_accept;
+      want[16] += est_regs_irq_stale;
+      @(negedge clk);
+    end
+    est_regs_fit_accept = 1'b0;
+    est_regs_fit_reject = 1'b0;
+    est_regs_irq_stale  = 1'b0;
+    expect_read(12'h0AC, want[11], "CNT_FIT_REJECT");
+    expect_read(12'h0C0, want[15], "CNT_FIT_ACCEPT");
+    expect_read(12'h0C4, want[16], "CNT_STALE");
+
+    // CNT_CLEAR wins over events in its cycle, and clears every counter
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr  = 12'h0BC;
+    apb_pwdata = $urandom;
+    apb_pstrb  = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    est_regs_fit_accept = 1'b1;
+    est_regs_fit_reject = 1'b1;
+    est_regs_irq_stale = 1'b1;
+    timing_regs_count.chirps = 1'b1;
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    est_regs_fit_accept = 1'b0;
+    est_regs_fit_reject = 1'b0;
+    est_regs_irq_stale = 1'b0;
+    timing_regs_count = '0;
+    for (int k = 0; k < 17; k++) expect_read(counter_addr(k), 0, "cleared counter");
+    write(12'h010, 32'h7F);
+  endtask
+
+  task automatic test_status();
+    logic [31:0] data;
+    for (int used = 0; used <= CBUF_ENTRIES; used++) begin
+      cbuf_regs_entries_used = (CBUF_ENTRY_W + 1)'(used);
+      read(12'h00C, data);
+      if (data[14:12] != 3'(used) || data[3:2] != 2'b00)
+        fail($sformatf("STATUS %h with %0d chirp-buffer entries in use", data, used));
+    end
+    cbuf_regs_entries_used = '0;
+    cbuf_regs_basis_busy = 2'b10;
+    est_regs_basis_busy = 2'b01;
+    read(12'h00C, data);
+    if (data[5:4] != 2'b11) fail($sformatf("STATUS %h with both basis banks in use", data));
+    cbuf_regs_basis_busy = 2'b00;
+    read(12'h00C, data);
+    if (data[5:4] != 2'b01) fail($sformatf("STATUS %h with basis bank 0 in the estimator", data));
+    est_regs_basis_busy = 2'b00;
+    expect_read(12'h00C, 32'h200, "STATUS when idle");
+  endtask
+
+  task automatic test_reset_fit();
+    profile_resets.delete();
+    write(12'h008, 32'h0000_0A01);
+    expect_read(12'h008, 32'h1, "CTRL after setting RESET_FIT");
+    if (!regs_enable) fail("ENABLE not taken with RESET_FIT");
+    write(12'h008, 32'h0000_0500);
+    expect_read(12'h008, 32'h0, "CTRL after a second RESET_FIT");
+    if (regs_enable) fail("ENABLE not cleared with RESET_FIT");
+    write(12'h008, 32'h0000_0000);
+    if (profile_resets.size() != 2) begin
+      fail($sformatf("%0d cycles of profile resets, expected 2", profile_resets.size()));
+    end else begin
+      if (profile_resets[0] != 4'b1010) fail($sformatf("reset bits %b", profile_resets[0]));
+      if (profile_resets[1] != 4'b0101) fail($sformatf("reset bits %b", profile_resets[1]));
+    end
+  endtask
+
+  task automatic test_lost_records();
+    logic [31:0] data;
+    write(12'h010, 32'h7F);
+    expect_read(12'h06C, 32'h0, "ERR_STATUS before a loss in chirp timing");
+    timing_regs_err_lost = 10;
+    @(negedge clk);
+    timing_regs_err_lost = '0;
+    expect_read(12'h06C, 32'h100, "ERR_STATUS after a loss in chirp timing");
+    expect_read(12'h010, 1 << IRQ_LOG_OVF, "IRQ_STATUS after a loss in chirp timing");
+    write(12'h06C, 32'h100);
+    write(12'h010, 32'h7F);
+    expect_read(12'h06C, 32'h0, "ERR_STATUS after clearing");
+
+    // A loss in the cycle of the clearing write leaves the flag set
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr  = 12'h06C;
+    apb_pwdata = 32'h100;
+    apb_pstrb  = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    timing_regs_err_lost = 1;
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    timing_regs_err_lost = '0;
+    expect_read(12'h06C, 32'h100, "ERR_STATUS after a loss beside its clear");
+    write(12'h06C, 32'h100);
+    write(12'h010, 32'h7F);
+  endtask
+
+  task automatic test_basis();
+    logic [17:0] values   [6];
+    logic [17:0] matrix   [4];
+    logic [31:0] data;
+    int          top;
+    int          accesses;
+    int          index;
+    top = BASIS_WORDS - 3;
+    cbuf_regs_basis_busy = 2'b00;
+    est_regs_basis_busy = 2'b00;
+    accesses = basis_accesses;
+
+    // Basis bank 1, writes that wrap within the index field
+    write(12'h078, 32'h0001_0000 | 32'(top));
+    expect_read(12'h078, 32'h0001_0000 | 32'(top), "BASIS_ADDR");
+    for (int k = 0; k < 6; k++) begin
+      data = $urandom;
+      values[k] = data[17:0];
+      write(12'h07C, data);
+    end
+    expect_read(12'h078, 32'h0001_0003, "BASIS_ADDR after wrapping");
+    for (int k = 0; k < 6; k++) begin
+      index = (top + k) % BASIS_WORDS;
+      if (basis_table[1][index] !== values[k])
+        fail($sformatf(
+             "basis bank 1 word %0d holds %h, expected %h", index, basis_table[1][index], values[k]
+             ));
+    end
+
+    // Reads take one wait state and advance the index the same way
+    write(12'h078, 32'h0001_0000 | 32'(top));
+    for (int k = 0; k < 6; k++) begin
+      expect_read(12'h07C, 32'(values[k]), "BASIS_DATA");
+      if (last_waits != 1) fail($sformatf("basis read took %0d wait states", last_waits));
+    end
+    expect_read(12'h078, 32'h0001_0003, "BASIS_ADDR after reads");
+    if (basis_accesses - accesses != 12)
+      fail($sformatf("%0d basis port accesses, expected 12", basis_accesses - accesses));
+
+    // Matrix bank 0 from word 68, then the index limit of 72
+    write(12'h078, 32'h0010_0000 | 32'd68);
+    for (int k = 0; k < 4; k++) begin
+      data = $urandom;
+      matrix[k] = data[17:0];
+      write(12'h07C, data);
+    end
+    expect_read(12'h078, 32'h0010_0000 | 32'd72, "BASIS_ADDR at the matrix limit");
+    accesses = basis_accesses;
+    write(12'h07C, 32'h1, 1);
+    read(12'h07C, data, 1);
+    if (last_waits != 0) fail("refused matrix read took a wait state");
+    if (data != 0) fail($sformatf("refused matrix read returned %h", data));
+    expect_read(12'h078, 32'h0010_0000 | 32'd72, "BASIS_ADDR after refused accesses");
+    write(12'h078, 32'h0010_0000 | 32'd100);
+    write(12'h07C, 32'h1, 1);
+    if (basis_accesses != accesses) fail("refused matrix access reached the table port");
+    write(12'h078, 32'h0010_0000 | 32'd68);
+    for (int k = 0; k < 4; k++) begin
+      expect_read(12'h07C, 32'(matrix[k]), "matrix word");
+      if (last_waits != 1) fail($sformatf("matrix read took %0d wait states", last_waits));
+      if (matrix_table[0][68+k] !== matrix[k]) fail("matrix word not in the matrix table");
+    end
+
+    // A bank in use in the chirp buffer or the estimator refuses both ways
+    for (int source = 0; source < 2; source++) begin
+      write(12'h078, 32'h0001_0010);
+      if (source == 0) cbuf_regs_basis_busy = 2'b10;
+      else est_regs_basis_busy = 2'b10;
+      accesses = basis_accesses;
+      write(12'h07C, 32'h5, 1);
+      read(12'h07C, data, 1);
+      if (last_waits != 0) fail("refused basis read took a wait state");
+      write(12'h078, 32'h0011_0000);
+      write(12'h07C, 32'h5, 1);
+      if (basis_accesses != accesses) fail("access to a bank in use reached the table port");
+      expect_read(12'h078, 32'h0011_0000, "BASIS_ADDR after refusals");
+
+      // The other bank stays open to the host
+      write(12'h078, 32'h0000_0010);
+      write(12'h07C, 32'h3_1234);
+      expect_read(12'h078, 32'h0000_0011, "BASIS_ADDR after a write to the free bank");
+      if (basis_table[0][16] !== 18'h3_1234) fail("write to the free bank lost");
+      cbuf_regs_basis_busy = 2'b00;
+      est_regs_basis_busy  = 2'b00;
+    end
+    write(12'h078, 32'h0001_0010);
+    write(12'h07C, 32'h5);
+    expect_read(12'h078, 32'h0001_0011, "BASIS_ADDR once the bank is free");
+    if (basis_table[1][16] !== 18'h5) fail("write once the bank is free lost");
   endtask
 
   task automatic test_window();
@@ -775,6 +1044,7 @@ module tb_regs
     dma_regs_cpl_irq = 1'b0;
     timing_regs_err_valid = 1'b0;
     timing_regs_err = '0;
+    timing_regs_err_lost = '0;
     dma_regs_err_valid = 1'b0;
     dma_regs_err = '0;
     est_regs_err_valid = 1'b0;
@@ -782,14 +1052,17 @@ module tb_regs
     timing_regs_count = '0;
     dma_regs_count = '0;
     be_en = 1'b1;
+    est_regs_fit_accept = 1'b0;
+    est_regs_fit_reject = 1'b0;
     timing_regs_irq_dropped = 1'b0;
     timing_regs_irq_desc_empty = 1'b0;
     dma_regs_irq_bresp = 1'b0;
     est_regs_irq_stale = 1'b0;
     timing_regs_chirp_open = 1'b0;
-    cbuf_regs_banks_busy = '0;
+    cbuf_regs_entries_used = '0;
     cbuf_regs_window_busy = '0;
     cbuf_regs_basis_busy = '0;
+    est_regs_basis_busy = '0;
     cbuf_regs_be_busy = 1'b0;
     build_table();
     repeat (3) @(negedge clk);
@@ -802,9 +1075,13 @@ module tb_regs
     test_descriptors();
     test_completions();
     test_error_log();
+    test_lost_records();
     test_interrupts();
     test_counters();
+    test_status();
+    test_reset_fit();
     test_window();
+    test_basis();
     test_reset_access();
 
     if (errors == 0) $display("TEST PASSED");

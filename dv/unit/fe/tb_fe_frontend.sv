@@ -18,79 +18,89 @@ module tb_fe_frontend;
   localparam int CLIP_LEVEL = 30000;
   localparam int WATCHDOG = 400000;
 
-  logic                                               clk;
-  logic                                               rst_n;
+  logic                                                 clk;
+  logic                                                 rst_n;
 
   // ==========================================================================
   // Device ports
   // ==========================================================================
 
-  logic             [ N_STREAMS-1:0]                  s_axis_tvalid;
-  logic             [ N_STREAMS-1:0]                  s_axis_tready;
-  logic             [ N_STREAMS-1:0][AXIS_DATA_W-1:0] s_axis_tdata;
-  logic             [ N_STREAMS-1:0]                  s_axis_tlast;
-  logic                                               seq_frame_pulse;
-  logic                                               seq_chirp_pulse;
-  logic             [           1:0]                  seq_profile;
+  logic             [   N_STREAMS-1:0]                  s_axis_tvalid;
+  logic             [   N_STREAMS-1:0]                  s_axis_tready;
+  logic             [   N_STREAMS-1:0][AXIS_DATA_W-1:0] s_axis_tdata;
+  logic             [   N_STREAMS-1:0]                  s_axis_tlast;
+  logic                                                 seq_frame_pulse;
+  logic                                                 seq_chirp_pulse;
+  logic             [             1:0]                  seq_profile;
 
-  logic             [ N_STREAMS-1:0]                  ingest_valid;
-  logic             [ N_STREAMS-1:0]                  ingest_last;
-  hrs_raw_sample_t  [ N_STREAMS-1:0][ COND_LANES-1:0] ingest_data;
-  logic             [ N_STREAMS-1:0][ COND_LANES-1:0] ingest_clip;
-  logic             [ N_STREAMS-1:0]                  ingest_wait;
+  logic             [   N_STREAMS-1:0]                  ingest_valid;
+  logic             [   N_STREAMS-1:0]                  ingest_last;
+  hrs_raw_sample_t  [   N_STREAMS-1:0][ COND_LANES-1:0] ingest_data;
+  logic             [   N_STREAMS-1:0][ COND_LANES-1:0] ingest_clip;
+  logic             [   N_STREAMS-1:0]                  ingest_wait;
 
-  logic                                               regs_enable;
-  hrs_timing_cfg_t                                    regs_cfg;
-  hrs_profile_t     [N_PROFILES-1:0]                  regs_profiles;
-  hrs_coef_t        [N_PROFILES-1:0]                  regs_seeds;
-  logic                                               regs_parity;
-  logic                                               regs_desc_empty;
-  logic             [          15:0]                  regs_desc_count;
-  hrs_cond_cfg_t    [           1:0][ COND_LANES-1:0] regs_cond_cfg;
+  logic                                                 regs_enable;
+  hrs_timing_cfg_t                                      regs_cfg;
+  hrs_profile_t     [  N_PROFILES-1:0]                  regs_profiles;
+  hrs_coef_t        [  N_PROFILES-1:0]                  regs_seeds;
+  logic                                                 regs_parity;
+  logic                                                 regs_desc_empty;
+  logic             [            15:0]                  regs_desc_count;
+  hrs_cond_cfg_t    [             1:0][ COND_LANES-1:0] regs_cond_cfg;
 
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                  timing_tag;
-  logic                                               frame_start;
-  logic             [          31:0]                  frame_number;
-  logic                                               cbuf_free;
-  logic                                               cbuf_free_bank;
-  logic                                               open_valid;
-  logic                                               open_bank;
-  hrs_chirp_rec_t                                     open_rec;
-  hrs_coef_t                                          open_coef;
-  logic                                               close_valid;
-  logic                                               close_bank;
-  hrs_chirp_flags_t                                   close_flags;
-  logic                                               frame_end;
-  hrs_frame_end_t                                     frame_end_info;
-  logic                                               err_valid;
-  hrs_err_rec_t                                       err_rec;
-  logic                                               err_ready;
-  hrs_count_evt_t                                     count_evt;
-  logic                                               irq_dropped;
-  logic                                               irq_desc_empty;
-  logic                                               chirp_open;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                  timing_tag;
+  logic                                                 frame_start;
+  logic             [            31:0]                  frame_number;
+  logic                                                 cbuf_free;
+  logic                                                 cbuf_free_bank;
+  logic                                                 cbuf_overrun;
+  logic                                                 open_valid;
+  logic                                                 open_bank;
+  hrs_chirp_rec_t                                       open_rec;
+  hrs_coef_t                                            open_coef;
+  logic                                                 close_valid;
+  logic                                                 close_bank;
+  hrs_chirp_flags_t                                     close_flags;
+  logic                                                 est_open;
+  logic                                                 est_open_dropped;
+  logic             [CBUF_ENTRY_W-1:0]                  est_open_entry;
+  hrs_chirp_rec_t                                       est_open_rec;
+  hrs_profile_t                                         est_open_profile;
+  hrs_coef_t                                            est_open_seed;
+  logic                                                 est_close;
+  hrs_chirp_flags_t                                     est_close_flags;
+  logic                                                 frame_end;
+  hrs_frame_end_t                                       frame_end_info;
+  logic                                                 err_valid;
+  hrs_err_rec_t                                         err_rec;
+  logic                                                 err_ready;
+  logic             [    STREAM_W+2:0]                  err_lost;
+  hrs_count_evt_t                                       count_evt;
+  logic                                                 irq_dropped;
+  logic                                                 irq_desc_empty;
+  logic                                                 chirp_open;
 
-  logic             [ N_STREAMS-1:0]                  cond_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0][   REF_LANE-1:0] cond_data;
-  logic             [ N_STREAMS-1:0][   REF_LANE-1:0] cond_clip;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                  cond_tag;
-  logic                                               ref_valid;
-  hrs_cond_sample_t                                   ref_data;
-  logic                                               ref_clip;
+  logic             [   N_STREAMS-1:0]                  cond_valid;
+  hrs_cond_sample_t [   N_STREAMS-1:0][   REF_LANE-1:0] cond_data;
+  logic             [   N_STREAMS-1:0][   REF_LANE-1:0] cond_clip;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                  cond_tag;
+  logic                                                 ref_valid;
+  hrs_cond_sample_t                                     ref_data;
+  logic                                                 ref_clip;
 
-  logic                                               be_en;
-  logic                                               be_valid;
-  hrs_cond_sample_t [   N_LANES-1:0]                  be_data;
-  logic             [   N_LANES-1:0]                  be_clip;
-  hrs_block_sb_t                                      be_sb;
-  hrs_slot_t        [   N_SLOTS-1:0]                  be_slots;
-  logic             [   N_SLOTS-1:0]                  be_slot_valid;
-  logic                                               release_valid;
-  logic             [    SLOT_W-1:0]                  release_slot;
-  logic             [           1:0]                  banks_busy;
-  logic             [           1:0]                  window_busy;
-  logic             [           1:0]                  basis_busy;
-  logic                                               be_busy;
+  logic                                                 be_en;
+  logic                                                 be_valid;
+  hrs_cond_sample_t [     N_LANES-1:0]                  be_data;
+  logic             [     N_LANES-1:0]                  be_clip;
+  hrs_block_sb_t                                        be_sb;
+  hrs_slot_t        [     N_SLOTS-1:0]                  be_slots;
+  logic             [     N_SLOTS-1:0]                  be_slot_valid;
+  logic                                                 release_valid;
+  logic             [      SLOT_W-1:0]                  release_slot;
+  logic             [             1:0]                  banks_busy;
+  logic             [             1:0]                  window_busy;
+  logic             [             1:0]                  basis_busy;
+  logic                                                 be_busy;
 
   // ==========================================================================
   // Devices
@@ -186,6 +196,7 @@ module tb_fe_frontend;
       .timing_frame_number       (frame_number),
       .cbuf_timing_free          (cbuf_free),
       .cbuf_timing_free_bank     (cbuf_free_bank),
+      .cbuf_timing_overrun       (cbuf_overrun),
       .timing_cbuf_open          (open_valid),
       .timing_cbuf_open_bank     (open_bank),
       .timing_cbuf_open_rec      (open_rec),
@@ -193,11 +204,20 @@ module tb_fe_frontend;
       .timing_cbuf_close         (close_valid),
       .timing_cbuf_close_bank    (close_bank),
       .timing_cbuf_close_flags   (close_flags),
+      .timing_est_open           (est_open),
+      .timing_est_open_dropped   (est_open_dropped),
+      .timing_est_open_entry     (est_open_entry),
+      .timing_est_open_rec       (est_open_rec),
+      .timing_est_open_profile   (est_open_profile),
+      .timing_est_open_seed      (est_open_seed),
+      .timing_est_close          (est_close),
+      .timing_est_close_flags    (est_close_flags),
       .timing_dma_frame_end      (frame_end),
       .timing_dma_frame_end_info (frame_end_info),
       .timing_regs_err_valid     (err_valid),
       .timing_regs_err           (err_rec),
       .regs_timing_err_ready     (err_ready),
+      .timing_regs_err_lost      (err_lost),
       .timing_regs_count         (count_evt),
       .timing_regs_irq_dropped   (irq_dropped),
       .timing_regs_irq_desc_empty(irq_desc_empty),
@@ -266,6 +286,18 @@ module tb_fe_frontend;
     end
   end
 
+  // Active copies load at the frame start, as in the register file. Only
+  // fields that chirp timing passes through change, so the estimator's view
+  // of a chirp opened in that cycle shows whether it took the new values.
+  always @(posedge clk) begin
+    if (rst_n && frame_start) begin
+      for (int profile = 0; profile < N_PROFILES; profile++) begin
+        regs_profiles[profile].jump_limit <= 16'(frame_number) + 16'(profile);
+        regs_seeds[profile][0] <= W_FD'(frame_number) * W_FD'(3) + W_FD'(profile);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -304,6 +336,7 @@ module tb_fe_frontend;
 
   // Beats stored per chirp, keyed by frame and chirp number
   int stored_beats[longint][N_STREAMS];
+  bit expected_stored[longint];
   int clip_beat[longint][N_CHANNELS];
 
   function automatic longint chirp_key(input int frame, input int chirp);
@@ -394,6 +427,7 @@ module tb_fe_frontend;
                            input bit stored, input bit frame_pulse);
     longint key;
     key = chirp_key(frame, chirp);
+    expected_stored[key] = stored;
     for (int stream = 0; stream < N_STREAMS; stream++) begin
       int delivered;
       delivered = plan.beats[stream] < SAMPLES ? plan.beats[stream] : SAMPLES;
@@ -429,6 +463,92 @@ module tb_fe_frontend;
   hrs_frame_end_t   frame_ends      [$];
   int               chirps_read;
   int               samples_checked;
+
+  // Estimator events. A chirp pulse at the ports opens a chirp one cycle
+  // later, and the estimator sees the open one cycle after that.
+  typedef struct {
+    int             cycle;
+    hrs_chirp_rec_t rec;
+    logic           dropped;
+  } est_open_t;
+
+  typedef struct {
+    int               cycle;
+    hrs_chirp_flags_t flags;
+  } est_close_t;
+
+  est_open_t        est_opens          [        $];
+  est_close_t       est_closes         [        $];
+  hrs_chirp_flags_t dropped_closes     [        $];
+  bit               chirp_pulse_d1;
+  bit               chirp_pulse_d2;
+  int               lost_total;
+  int               dropped_events;
+  int               irq_dropped_events;
+  int               store_count        [N_STREAMS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chirp_pulse_d1 = 1'b0;
+      chirp_pulse_d2 = 1'b0;
+    end else begin
+      if (est_open !== chirp_pulse_d2) begin
+        fail($sformatf("estimator open %b, expected %b", est_open, chirp_pulse_d2));
+      end
+      chirp_pulse_d2 = chirp_pulse_d1 && regs_enable;
+      chirp_pulse_d1 = seq_chirp_pulse;
+      if (est_open) begin
+        longint key;
+        key = chirp_key(int'(est_open_rec.frame), int'(est_open_rec.chirp));
+        if (est_open_dropped !== !open_valid) begin
+          fail($sformatf(
+               "estimator open dropped %b with chirp-buffer open %b", est_open_dropped, open_valid
+               ));
+        end
+        if (expected_stored.exists(key) && est_open_dropped == expected_stored[key]) begin
+          fail($sformatf(
+               "chirp %0d.%0d: estimator open dropped %b",
+               est_open_rec.frame,
+               est_open_rec.chirp,
+               est_open_dropped
+               ));
+        end
+        if (open_valid && est_open_entry !== CBUF_ENTRY_W'(open_bank)) begin
+          fail($sformatf("estimator entry %0d, chirp-buffer bank %0d", est_open_entry, open_bank));
+        end
+        if (est_open_rec !== open_rec) begin
+          fail("estimator record differs from the chirp-buffer record");
+        end
+        if (est_open_profile !== regs_profiles[est_open_rec.profile]) begin
+          fail($sformatf(
+               "estimator profile not the active one, jump limit %h, expected %h",
+               est_open_profile.jump_limit,
+               regs_profiles[est_open_rec.profile].jump_limit
+               ));
+        end
+        if (est_open_seed !== regs_seeds[est_open_rec.profile]) begin
+          fail("estimator seed not the active one");
+        end
+        est_opens.push_back('{cycle: cycle, rec: est_open_rec, dropped: est_open_dropped});
+      end
+      if (est_close) begin
+        if (close_valid && est_close_flags !== close_flags) begin
+          fail($sformatf("estimator close flags %h, chirp buffer %h", est_close_flags, close_flags
+               ));
+        end
+        if (!close_valid) begin
+          dropped_closes.push_back(est_close_flags);
+        end
+        est_closes.push_back('{cycle: cycle, flags: est_close_flags});
+      end
+      lost_total += int'(err_lost);
+      dropped_events += int'(count_evt.dropped);
+      irq_dropped_events += int'(irq_dropped);
+      for (int stream = 0; stream < N_STREAMS; stream++) begin
+        store_count[stream] += int'(ingest_valid[stream] && timing_tag[stream].store);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && err_valid && err_ready) begin
@@ -597,6 +717,51 @@ module tb_fe_frontend;
     end
   endtask
 
+  task automatic check_dropped_close(input string name, input hrs_chirp_flags_t expected);
+    if (dropped_closes.size() == 0) begin
+      fail($sformatf("%s: no estimator close of a dropped chirp", name));
+    end else begin
+      hrs_chirp_flags_t flags;
+      flags = dropped_closes.pop_front();
+      if (flags !== expected) begin
+        fail($sformatf("%s: estimator flags %h, expected %h", name, flags, expected));
+      end
+    end
+  endtask
+
+  // One-cycle overrun pulse, seen by chirp timing in the current cycle
+  task automatic overrun_pulse();
+    cbuf_overrun <= 1'b1;
+    @(posedge clk);
+    cbuf_overrun <= 1'b0;
+  endtask
+
+  task automatic clear_store_count();
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      store_count[stream] = 0;
+    end
+  endtask
+
+  task automatic check_store_count(input string name, input int expected);
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      if (store_count[stream] != expected) begin
+        fail($sformatf(
+             "%s: stream %0d stored %0d beats, expected %0d",
+             name,
+             stream,
+             store_count[stream],
+             expected
+             ));
+      end
+    end
+  endtask
+
+  task automatic set_stored(input int frame, input int chirp, input int beats);
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      stored_beats[chirp_key(frame, chirp)][stream] = beats;
+    end
+  endtask
+
   task automatic settle(input int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -639,6 +804,321 @@ module tb_fe_frontend;
   endtask
 
   // ==========================================================================
+  // Overrun of the chirp buffer
+  // ==========================================================================
+
+  // Beat k of a chirp reaches chirp timing 2k cycles after the open, so an
+  // overrun seen OVERRUN_AT cycles after the open keeps beats 0 to
+  // OVERRUN_AT / 2 and discards the later ones.
+  localparam int OVERRUN_AT = 9;
+  localparam int OVERRUN_KEPT = OVERRUN_AT / 2 + 1;
+
+  task automatic check_drop_events(input string name, input int dropped_before, input int dropped,
+                                   input int irq_before, input int irqs);
+    if (dropped_events - dropped_before != dropped) begin
+      fail($sformatf(
+           "%s: %0d drops counted, expected %0d", name, dropped_events - dropped_before, dropped));
+    end
+    if (irq_dropped_events - irq_before != irqs) begin
+      fail($sformatf(
+           "%s: %0d DROPPED interrupt events, expected %0d",
+           name,
+           irq_dropped_events - irq_before,
+           irqs
+           ));
+    end
+  endtask
+
+  task automatic scenario_overrun(ref int frame);
+    hrs_err_rec_t     expected       [$];
+    hrs_chirp_flags_t flags;
+    chirp_plan_t      plan;
+    int               dropped_before;
+    int               irq_before;
+    int               close_cycle;
+    int               open_cycle;
+
+    // Overrun in the middle of a stored chirp, which then closes normally
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd20;
+    dropped_before = dropped_events;
+    irq_before = irq_dropped_events;
+    clear_store_count();
+    fork
+      run_chirp(frame + 1, 0, plain_chirp(), 1'b1, 1'b1);
+      begin
+        settle(OVERRUN_AT + 1);
+        overrun_pulse();
+        set_stored(frame + 1, 0, OVERRUN_KEPT);
+      end
+    join
+    frame++;
+    settle(30);
+    check_frame_end("frame before the overruns", frame - 1, 1, 0);
+    check_close("overrun", no_flags());
+    check_store_count("overrun", OVERRUN_KEPT);
+    expected = {record(ERR_DROPPED, frame, 0, 0, 1)};
+    check_records("overrun", expected);
+    check_drop_events("overrun", dropped_before, 1, irq_before, 1);
+
+    // Overrun in the close cycle of a short chirp. The chirp pulse that
+    // closes it opens a chirp that finds no free bank, so two drops meet in
+    // one cycle. The short chirp's records keep code order.
+    plan = plain_chirp();
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      plan.beats[stream]   = 6;
+      plan.last_at[stream] = -1;
+    end
+    dropped_before = dropped_events;
+    irq_before = irq_dropped_events;
+    clear_store_count();
+    run_chirp(frame, 1, plan, 1'b1, 1'b0);
+    fork
+      run_chirp(frame, 2, plain_chirp(), 1'b0, 1'b0);
+      begin
+        @(posedge clk);
+        overrun_pulse();
+      end
+    join
+    settle(40);
+    flags = '0;
+    flags.short_flag = 4'hF;
+    check_close("overrun at close", flags);
+    check_dropped_close("no bank beside an overrun", no_flags());
+    check_store_count("overrun at close", 6);
+    expected = {};
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      expected.push_back(record(ERR_SHORT, frame, 1, stream, 6));
+    end
+    expected.push_back(record(ERR_DROPPED, frame, 1, 0, 1));
+    expected.push_back(record(ERR_DROPPED, frame, 2, 0, 0));
+    check_records("overrun at close", expected);
+    check_drop_events("overrun at close", dropped_before, 2, irq_before, 1);
+
+    // The estimator sees the close and the next open in the same cycle
+    close_cycle = -1;
+    open_cycle  = -2;
+    foreach (est_closes[index]) begin
+      if (est_closes[index].flags.short_flag == 4'hF) close_cycle = est_closes[index].cycle;
+    end
+    foreach (est_opens[index]) begin
+      if (est_opens[index].rec.frame == 32'(frame) && est_opens[index].rec.chirp == 16'd2) begin
+        open_cycle = est_opens[index].cycle;
+        if (!est_opens[index].dropped) fail("chirp without a bank not dropped for the estimator");
+      end
+    end
+    if (close_cycle != open_cycle) begin
+      fail($sformatf("estimator close in cycle %0d, next open in cycle %0d", close_cycle, open_cycle
+           ));
+    end
+    drain();
+
+    // The chirp that reaches COUNT holds its frame's end until its overrun
+    regs_desc_count <= 16'd1;
+    dropped_before = dropped_events;
+    irq_before = irq_dropped_events;
+    clear_store_count();
+    fork
+      run_chirp(frame + 1, 0, plain_chirp(), 1'b1, 1'b1);
+      begin
+        settle(6);
+        check_frame_end("frame of the overruns", frame, 3, 3);
+        if (frame_ends.size() != 0) begin
+          fail("COUNT end sent while its stored chirp could still be dropped");
+        end
+        settle(OVERRUN_AT - 5);
+        overrun_pulse();
+        set_stored(frame + 1, 0, OVERRUN_KEPT);
+        settle(2);
+        check_frame_end("COUNT end after the overrun", frame + 1, 1, 1);
+      end
+    join
+    frame++;
+    settle(40);
+    check_close("overrun of the last chirp", no_flags());
+    check_store_count("overrun of the last chirp", OVERRUN_KEPT);
+    expected = {record(ERR_DROPPED, frame, 0, 0, 1)};
+    check_records("overrun of the last chirp", expected);
+    check_drop_events("overrun of the last chirp", dropped_before, 1, irq_before, 1);
+    drain();
+
+    // ENABLE falls during a stored chirp, which is then overrun
+    regs_desc_count <= 16'd5;
+    dropped_before = dropped_events;
+    irq_before = irq_dropped_events;
+    clear_store_count();
+    fork
+      run_chirp(frame + 1, 0, plain_chirp(), 1'b1, 1'b1);
+      begin
+        settle(8);
+        regs_enable <= 1'b0;
+        settle(4);
+        if (frame_ends.size() != 0) begin
+          fail("end of a disabled frame sent while its stored chirp could still be dropped");
+        end
+        overrun_pulse();
+        set_stored(frame + 1, 0, 6);
+        settle(2);
+        check_frame_end("ENABLE end after the overrun", frame + 1, 1, 1);
+      end
+    join
+    frame++;
+    settle(40);
+    check_close("overrun after ENABLE fell", no_flags());
+    check_store_count("overrun after ENABLE fell", 6);
+    expected = {record(ERR_DROPPED, frame, 0, 0, 1)};
+    check_records("overrun after ENABLE fell", expected);
+    check_drop_events("overrun after ENABLE fell", dropped_before, 1, irq_before, 1);
+    regs_enable <= 1'b1;
+    drain();
+    if (est_opens.size() != 5 || est_closes.size() != 5) begin
+      fail($sformatf(
+           "overruns: %0d estimator opens and %0d closes, expected 5 each",
+           est_opens.size(),
+           est_closes.size()
+           ));
+    end
+    est_opens.delete();
+    est_closes.delete();
+  endtask
+
+  // ==========================================================================
+  // Record storm
+  // ==========================================================================
+
+  // S = 1 and a chirp every five cycles, each closed by the timeout with
+  // ten records, and a stray beat between chirps. Records arrive faster than
+  // the log takes them, so whole chirps are lost and reported.
+  localparam int STORM_CHIRPS = 24;
+  localparam int STORM_RECORDS = 10;
+
+  typedef hrs_err_rec_t record_list_t[$];
+
+  function automatic record_list_t storm_records(input int frame, input int chirp);
+    record_list_t expected;
+    expected = {};
+    for (int stream = 1; stream < N_STREAMS; stream++) begin
+      expected.push_back(record(ERR_SHORT, frame, chirp, stream, 0));
+    end
+    expected.push_back(record(ERR_LONG, frame, chirp, 0, 1));
+    for (int stream = 1; stream < N_STREAMS; stream++) begin
+      expected.push_back(record(ERR_LATE, frame, chirp, stream, 0));
+    end
+    expected.push_back(record(ERR_CLIP, frame, chirp, 0, 1));
+    expected.push_back(record(ERR_NO_DESC, frame, chirp, 0, 0));
+    expected.push_back(record(ERR_TIMEOUT, frame, chirp, 0, 0));
+    return expected;
+  endfunction
+
+  task automatic scenario_storm(ref int frame);
+    hrs_err_rec_t     expected    [$];
+    hrs_chirp_flags_t flags;
+    hrs_timing_cfg_t  saved_cfg;
+    int               lost_before;
+    int               lost;
+    int               sets;
+    int               strays;
+    int               index;
+    int               last_chirp;
+
+    saved_cfg = regs_cfg;
+    regs_cfg.late_window <= 16'd1;
+    regs_cfg.close_timeout <= 24'd3;
+    regs_profiles[1].samples <= SAMPLE_W'(1);
+    regs_desc_empty <= 1'b1;
+    settle(2);
+    pulse(1'b1, 1'b0);
+    frame++;
+    settle(4);
+    lost_before = lost_total;
+    for (int chirp = 0; chirp < STORM_CHIRPS; chirp++) begin
+      fork
+        pulse(1'b0, 1'b1);
+        send_stream(0, frame, chirp, 0, 2, 0, 0, 0, 1'b0, 1);
+        send_stream(3, frame, chirp, 4, 1, -1, -1, -1, 1'b0, 1);
+      join
+    end
+    settle(400);
+
+    // Whole chirps in close order, strays after them
+    sets = 0;
+    strays = 0;
+    index = 0;
+    last_chirp = -1;
+    while (index < records.size()) begin
+      if (records[index].code == ERR_STRAY) begin
+        if (records[index].frame != 12'(frame) || records[index].source != CHANNEL_W'(3) ||
+            records[index].detail != '0 || records[index].chirp > 12'(STORM_CHIRPS)) begin
+          fail($sformatf(
+               "storm: stray record chirp %0d source %0d",
+               records[index].chirp,
+               records[index].source
+               ));
+        end
+        strays++;
+        index++;
+      end else begin
+        int chirp;
+        chirp = int'(records[index].chirp);
+        if (chirp <= last_chirp || chirp >= STORM_CHIRPS) begin
+          fail($sformatf("storm: records of chirp %0d after chirp %0d", chirp, last_chirp));
+        end
+        expected = storm_records(frame, chirp);
+        foreach (expected[k]) begin
+          if (index + k >= records.size() || records[index+k] !== expected[k]) begin
+            fail($sformatf(
+                 "storm: chirp %0d record %0d code %0d, expected code %0d",
+                 chirp,
+                 k,
+                 index + k < records.size() ? records[index+k].code : 0,
+                 expected[k].code
+                 ));
+          end
+        end
+        index += STORM_RECORDS;
+        sets++;
+        last_chirp = chirp;
+      end
+    end
+    records.delete();
+    lost = lost_total - lost_before;
+    $display("storm: %0d of %0d chirps logged, %0d stray records, %0d records reported lost", sets,
+             STORM_CHIRPS, strays, lost);
+    if (lost != STORM_RECORDS * (STORM_CHIRPS - sets) + STORM_CHIRPS - strays) begin
+      fail($sformatf(
+           "storm: %0d records reported lost, expected %0d",
+           lost,
+           STORM_RECORDS * (STORM_CHIRPS - sets) + STORM_CHIRPS - strays
+           ));
+    end
+    if (sets < 4 || sets == STORM_CHIRPS) begin
+      fail($sformatf("storm: %0d chirps logged, the queue did not overflow as planned", sets));
+    end
+
+    // Every chirp reaches the estimator, dropped and with its flags
+    flags = '0;
+    flags.short_flag = 4'b1110;
+    flags.long_flag = 4'b0001;
+    flags.late = 1'b1;
+    flags.timeout = 1'b1;
+    flags.clip[0] = 1'b1;
+    if (dropped_closes.size() != STORM_CHIRPS || est_opens.size() != STORM_CHIRPS) begin
+      fail($sformatf(
+           "storm: %0d estimator opens and %0d closes of dropped chirps",
+           est_opens.size(),
+           dropped_closes.size()
+           ));
+    end
+    while (dropped_closes.size() > 0) check_dropped_close("storm", flags);
+    est_opens.delete();
+    est_closes.delete();
+
+    regs_cfg <= saved_cfg;
+    regs_profiles[1].samples <= SAMPLE_W'(SAMPLES);
+    settle(4);
+  endtask
+
+  // ==========================================================================
   // Scenarios
   // ==========================================================================
 
@@ -656,6 +1136,11 @@ module tb_fe_frontend;
     cycle = 0;
     chirps_read = 0;
     samples_checked = 0;
+    lost_total = 0;
+    dropped_events = 0;
+    irq_dropped_events = 0;
+    clear_store_count();
+    cbuf_overrun = 1'b0;
     // Reset falls after time zero so the asynchronous reset sees an edge
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -796,6 +1281,7 @@ module tb_fe_frontend;
     check_close("bank 2", no_flags());
     expected = {record(ERR_DROPPED, frame, 9, 0, 0)};
     check_records("no bank", expected);
+    check_dropped_close("no bank", no_flags());
     drain();
 
     // Over count: frame of one chirp
@@ -811,6 +1297,7 @@ module tb_fe_frontend;
     check_close("over count", no_flags());
     expected = {record(ERR_OVER_COUNT, frame, 1, 0, 1)};
     check_records("over count", expected);
+    check_dropped_close("over count", no_flags());
     drain();
 
     // No descriptor
@@ -820,6 +1307,7 @@ module tb_fe_frontend;
     settle(40);
     expected = {record(ERR_NO_DESC, frame, 0, 0, 0)};
     check_records("no descriptor", expected);
+    check_dropped_close("no descriptor", no_flags());
     if (frame_ends.size() != 0) fail("frame end for a frame without descriptor");
     drain();
 
@@ -839,6 +1327,18 @@ module tb_fe_frontend;
       fail($sformatf("frame number %0d, expected %0d", frame_number, frame));
     drain();
 
+    if (dropped_closes.size() != 0) begin
+      fail($sformatf("%0d estimator closes of dropped chirps unchecked", dropped_closes.size()));
+    end
+    if (est_opens.size() != est_closes.size()) begin
+      fail($sformatf("%0d estimator opens and %0d closes", est_opens.size(), est_closes.size()));
+    end
+    est_opens.delete();
+    est_closes.delete();
+
+    scenario_overrun(frame);
+    scenario_storm(frame);
+
     // Reset in the middle of a chirp
     fork
       run_chirp(frame, 1, plain_chirp(), 1'b0, 1'b0);
@@ -854,6 +1354,9 @@ module tb_fe_frontend;
     records.delete();
     closes.delete();
     frame_ends.delete();
+    est_opens.delete();
+    est_closes.delete();
+    dropped_closes.delete();
     frame = 0;
     regs_desc_empty <= 1'b0;
     regs_desc_count <= 16'd2;
@@ -864,8 +1367,15 @@ module tb_fe_frontend;
     check_records("after reset", expected);
     drain();
 
-    if (chirps_read != 12) begin
-      fail($sformatf("%0d chirps read, expected 12", chirps_read));
+    if (est_opens.size() != 1 || est_closes.size() != 1) begin
+      fail($sformatf(
+           "after reset: %0d estimator opens and %0d closes, expected one each",
+           est_opens.size(),
+           est_closes.size()
+           ));
+    end
+    if (chirps_read != 16) begin
+      fail($sformatf("%0d chirps read, expected 16", chirps_read));
     end
     $display("%0d chirps read, %0d samples compared, %0d errors", chirps_read, samples_checked,
              errors);
