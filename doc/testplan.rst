@@ -239,8 +239,7 @@ BUILD of each build                            top_regs,          apb           
                                                top_basic_small
 CNT_CLEAR                                      top_regs           log           case
 counters wrap                                  none               log           gap
-BASIS_ADDR and BASIS_DATA read zero and        top_regs           apb           case
-refuse writes
+BASIS_ADDR reset value and read-back           top_regs           apb           case
 PROF_FIT and PROF_MIT fields act on the        none               image         waits
 estimator and the mitigation
 =============================================  =================  ============  ======

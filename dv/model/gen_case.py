@@ -267,7 +267,8 @@ def top_regs(seed, extension=True):
 
     # reset values
     for reg in regmap:
-        case.read(reg.offset, label=f"{reg.name} reset", table=reg.offset == R.WIN_DATA)
+        case.read(reg.offset, label=f"{reg.name} reset",
+                  table=reg.offset in (R.WIN_DATA, R.BASIS_DATA))
     for addr in R.unmapped_offsets("large"):
         case.read_refused(addr, label="unmapped read")
         case.write(addr, 0xFFFFFFFF, refused=True, label="unmapped write")

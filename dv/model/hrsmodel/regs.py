@@ -14,7 +14,7 @@ BUILDS = {
 class Reg:
     name: str
     offset: int
-    access: str      # RW RO W1C WO SH RZ (reads zero, refuses writes)
+    access: str      # RW RO W1C WO SH RZ (reads zero, refuses writes) TB (table data)
     reset: int
     mask: int        # bits that hold state and read back
     group: str = ""
@@ -52,6 +52,8 @@ BASIS_ADDR = 0x078
 BASIS_DATA = 0x07C
 CNT_BASE = 0x080
 CNT_CLEAR = 0x0BC
+CNT_FIT_ACCEPT = 0x0C0
+CNT_STALE = 0x0C4
 PROFILE_BASE = 0x100
 SEED_BASE = 0x200
 COND_BASE = 0x400
@@ -60,6 +62,9 @@ COND_REF = 0x600
 COUNTERS = ("CNT_CHIRPS", "CNT_WRITTEN", "CNT_DROPPED", "CNT_STRAY", "CNT_LONG",
             "CNT_SHORT", "CNT_MISALIGNED", "CNT_LATE", "CNT_CLIP", "CNT_INPUT_WAIT",
             "CNT_BRESP", "CNT_FIT_REJECT", "CNT_TIMEOUT", "CNT_STALL", "CNT_CPL_LOST")
+
+# Counters after CNT_CLEAR, fed by the estimator
+ESTIMATOR_COUNTERS = {CNT_FIT_ACCEPT: "CNT_FIT_ACCEPT", CNT_STALE: "CNT_STALE"}
 
 PROFILE_REGS = (
     # name            offset  reset       mask
@@ -136,12 +141,14 @@ def register_map(build):
         Reg("ERR_STATUS",   ERR_STATUS,   "RW",  0x0, 0x11F),
         Reg("WIN_ADDR",     WIN_ADDR,     "RW",  0x0, 0x1000 | ((1 << b["log2_nmax"]) - 1)),
         Reg("WIN_DATA",     WIN_DATA,     "RW",  0x0, 0x3FFFF),
-        Reg("BASIS_ADDR",   BASIS_ADDR,   "RZ",  0x0, 0x0),
-        Reg("BASIS_DATA",   BASIS_DATA,   "RZ",  0x0, 0x0),
+        Reg("BASIS_ADDR",   BASIS_ADDR,   "RW",  0x0, 0x110000 | ((1 << (b["log2_nmax"] + 3)) - 1)),
+        Reg("BASIS_DATA",   BASIS_DATA,   "TB",  0x0, 0x3FFFF),
     ]
     for index, name in enumerate(COUNTERS):
         regs.append(Reg(name, CNT_BASE + 4 * index, "RO", 0x0, 0xFFFFFFFF))
     regs.append(Reg("CNT_CLEAR", CNT_CLEAR, "WO", 0x0, 0x0))
+    for offset, name in ESTIMATOR_COUNTERS.items():
+        regs.append(Reg(name, offset, "RO", 0x0, 0xFFFFFFFF))
     for p in range(N_PROFILES):
         for name, offset, reset, mask in PROFILE_REGS:
             regs.append(Reg(f"{name}{p}", PROFILE_BASE + 0x40 * p + offset, "SH", reset, mask,

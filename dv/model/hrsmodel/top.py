@@ -95,7 +95,7 @@ class TopModel:
         st["cpl_q"] = []
         st["log"] = []
         st["log_ovf"] = False
-        st["counters"] = {name: 0 for name in R.COUNTERS}
+        st["counters"] = {name: 0 for name in R.COUNTERS + tuple(R.ESTIMATOR_COUNTERS.values())}
         st["win_index"] = 0
         st["win_bank"] = 0
         st["frame"] = self._new_frame(0, None, time)
@@ -673,8 +673,12 @@ class TopModel:
             st["log"].pop(0)
             return True
         if addr == R.CNT_CLEAR:
-            for name in R.COUNTERS:
+            for name in st["counters"]:
                 st["counters"][name] = 0
+            return True
+        if addr == R.BASIS_DATA:
+            # The estimator's tables are not in this build; a write to a free
+            # bank is taken and the value is not kept
             return True
         if addr == R.IRQ_STATUS:
             st["irq_status"] &= ~data
@@ -767,6 +771,11 @@ class TopModel:
             return head["detail"], head["detail_mask"], True
         if addr == R.ERR_STATUS:
             return min(len(st["log"]), 31) | (int(st["log_ovf"]) << 8), 0x11F, True
+        if addr in R.ESTIMATOR_COUNTERS:
+            return st["counters"][R.ESTIMATOR_COUNTERS[addr]] & 0xFFFFFFFF, 0xFFFFFFFF, True
+        if addr == R.BASIS_DATA:
+            # Table contents are not modelled, and the read is carried out
+            return 0, 0, True
         if R.CNT_BASE <= addr < R.CNT_CLEAR:
             name = R.COUNTERS[(addr - R.CNT_BASE) // 4]
             value = st["counters"][name] & 0xFFFFFFFF
