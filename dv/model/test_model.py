@@ -248,3 +248,150 @@ def test_mitigation_strong_tone_opens_one_limit_burst():
     assert changed.max() < 140
     out_re, out_im, counts = mitigate_chirp(re, im, clip, 1000, mit, 100, states)
     assert counts == [0] and np.array_equal(out_re, re)
+
+
+# ============================================================================
+# Reference extractor and estimator against the unit models
+# ============================================================================
+
+UNIT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit")
+
+
+def unit_module(folder, name):
+    path = os.path.join(UNIT, folder)
+    if path not in sys.path:
+        sys.path.insert(0, path)
+    return __import__(name)
+
+
+def test_cordic_against_unit_model():
+    refmit = unit_module("refmit", "refmit_ref")
+    from hrsmodel.reference import cordic
+    i = RNG.integers(-2 ** 17 + 1, 2 ** 17, 3000)
+    q = RNG.integers(-2 ** 17 + 1, 2 ** 17, 3000)
+    i[:4] = [0, 0, -5, 2 ** 17 - 1]
+    q[:4] = [0, -7, 0, -(2 ** 17 - 1)]
+    phase, magnitude = cordic(i, q)
+    for k in range(len(i)):
+        assert (int(phase[k]), int(magnitude[k])) == refmit.cordic_vec(int(i[k]), int(q[k]))
+
+
+@pytest.mark.parametrize("trial", range(6))
+def test_extractor_against_unit_model(trial):
+    refmit = unit_module("refmit", "refmit_ref")
+    from hrsmodel.reference import extract
+    rng = np.random.default_rng(100 + trial)
+    n = int(rng.integers(50, 700))
+    step_turns = rng.uniform(-0.2, 0.2)
+    curve = rng.uniform(-1, 1, 4) * 0.3
+    x = np.arange(n) / n
+    turns = step_turns * np.arange(n) + np.polyval(curve, x) + rng.uniform()
+    signal = 20000 * np.exp(2j * np.pi * turns) + 200 * (rng.standard_normal(n)
+                                                         + 1j * rng.standard_normal(n))
+    for _ in range(3):
+        start = int(rng.integers(0, n - 20))
+        signal[start:start + int(rng.integers(1, 20))] *= rng.choice([0.001, 3.0j, -1.5])
+    i = np.clip(np.round(signal.real), -2 ** 17 + 1, 2 ** 17 - 1).astype(np.int64)
+    q = np.clip(np.round(signal.imag), -2 ** 17 + 1, 2 ** 17 - 1).astype(np.int64)
+    clip = rng.random(n) < 0.02
+    step = int(round(step_turns * 2 ** 32)) & 0xFFFFFFFF
+    limit = int(rng.choice([4, 20, 127, 200]))
+    residual, implausible, count = extract(i, q, clip, step, limit)
+    out, want = refmit.ref_extract([(int(a), int(b), bool(c)) for a, b, c in zip(i, q, clip)],
+                                   step, limit)
+    assert count == want
+    assert residual == [r for r, _ in out]
+    assert implausible == [bool(b) for _, b in out]
+
+
+def test_estimator_against_unit_model():
+    est_ref = unit_module("est", "est_ref")
+    est_cases = unit_module("est", "est_cases")
+    from hrsmodel import estimator
+    from hrsmodel.basis import basis_tables
+    rng = np.random.default_rng(7)
+    tables = estimator.Tables(11)
+    theirs = est_ref.Tables(2048)
+    for bank, (samples, log2n) in enumerate([(300, 9), (512, 9)]):
+        values, matrix, shifts = basis_tables(samples, log2n)
+        for n in range(samples):
+            for k in range(8):
+                tables.write(0, bank, 8 * n + k, int(values[n, k]))
+                theirs.basis[bank][n][k] = int(values[n, k])
+        for j in range(9):
+            tables.write(1, bank, 8 * j, shifts[j])
+            theirs.shift[bank][j] = shifts[j]
+            for k in range(1, 8):
+                tables.write(1, bank, 8 * j + k, matrix[j][k])
+                theirs.matrix[bank][j][k] = matrix[j][k]
+    ours = estimator.Estimator()
+    model = est_ref.Estimator(theirs)
+    seeds = [[int(v) for v in rng.integers(-2 ** 40, 2 ** 40, 9)] for _ in range(4)]
+    q = est_cases.orthonormal_basis(300)
+    for step in range(60):
+        bank = int(rng.integers(0, 2))
+        samples = (300, 512)[bank]
+        order = int(rng.integers(1, 8)) if step % 7 == 0 else 5
+        profile = int(rng.integers(0, 2))
+        shape = q[:, :4] @ rng.normal(size=4) * 0.05 * 2 ** 24
+        residuals = np.resize(np.round(shape).astype(np.int64), samples)
+        if step % 5 == 0:
+            residuals[100:120] += 2 ** 21
+        delivered = samples - (30 if step % 11 == 0 else 0)
+        flags = dict(short=int(step % 11 == 0), long=int(step % 13 == 0),
+                     misaligned=int(step % 17 == 0), ref_clip=int(step % 9 == 0))
+        chirp = dict(profile=profile, samples=samples, order=order, basis_bank=bank,
+                     jump_limit=10, hold_limit=3, residual_limit=int(rng.choice([2 ** 32 - 1,
+                                                                                 40000])),
+                     gate_limit=int(rng.choice([2 ** 32 - 1, 400])), track_shift=2,
+                     phase_scale=int(rng.integers(-2 ** 18, 2 ** 18)), flags=flags,
+                     seed=seeds[profile], frame=0, chirp=step, dropped=0, bank=0)
+        jumps = int(rng.integers(0, 14))
+        if step in (20, 41):
+            ours.reset_profile(profile)
+            model.reset_profile(profile)
+        got = ours.decide(chirp, residuals[:delivered].tolist(), jumps, tables)
+        want = model.decide(chirp, list(enumerate(residuals[:delivered].tolist())), jumps)
+        for key in ("decision", "causes", "residual", "hold", "distance"):
+            assert got[key] == want[key], (step, key)
+        assert got["coef"] == want["coef"]
+        assert got["applied"] == model.fits[-1][6]
+
+
+def test_basis_reproduces_phase():
+    from hrsmodel import estimator
+    from hrsmodel.basis import basis_tables
+    samples, log2n, scale = 768, 10, 1.25
+    values, matrix, shifts = basis_tables(samples, log2n)
+    tables = estimator.Tables(11)
+    for n in range(samples):
+        for k in range(8):
+            tables.write(0, 0, 8 * n + k, int(values[n, k]))
+    for j in range(9):
+        tables.write(1, 0, 8 * j, shifts[j])
+        for k in range(1, 8):
+            tables.write(1, 0, 8 * j + k, matrix[j][k])
+    n = np.arange(samples)
+    x = n / samples
+    turns = 0.002 * (x - 0.3) ** 3 + 0.001 * x ** 5 - 0.003 * x ** 7 + 0.0004
+    residuals = np.round(turns * 2 ** 24).astype(np.int64)
+    coef, _ = estimator.project(residuals, tables, 0, 7)
+    applied = estimator.phase_coefficients(coef[1:], 7, tables, 0, int(scale * 2 ** 16))
+    error = phase.phase_turns(applied, log2n)[:samples]
+    wanted = scale * np.concatenate(([0.0], np.cumsum(residuals / 2 ** 24)))[:samples]
+    size = np.abs(wanted - np.polyval(np.polyfit(n, wanted, 1), n)).max()
+
+    # the matrix rows themselves, with neither c nor M quantized
+    from hrsmodel.basis import matrix_rows, orthonormal_basis
+    q, poly = orthonormal_basis(samples)
+    scaled = scale * (q.T @ (residuals / 2 ** 8))
+    scaled[0] = 0
+    exact = matrix_rows(poly, log2n) @ scaled
+    smooth = phase.phase_turns(np.round(exact).astype(np.int64), log2n)[:samples]
+    fit = np.polyfit(n, wanted - smooth, 1)
+    assert np.abs(wanted - smooth - np.polyval(fit, n)).max() < 1e-5 * size
+
+    # Row 5 keeps about ten bits of its column 4 in 18-bit entries, which
+    # costs about one percent of this phase.
+    fit = np.polyfit(n, wanted - error, 1)
+    assert np.abs(wanted - error - np.polyval(fit, n)).max() < 2e-2 * size

@@ -10,10 +10,11 @@ ADDR_MASK = (1 << 32) - 1
 
 
 def header_words(frame, chirp, profile, log2n, e_out, samples, kept, bin_first, order,
-                 basis_bank, window_bank, flags, fit_decision=0, bursts=()):
+                 basis_bank, window_bank, flags, fit=None, bursts=()):
+    fit = fit or {}
     words = [0] * 16
     words[0] = frame & 0xFFFFFFFF
-    words[1] = ((chirp & 0xFFFF) | ((profile & 0x3) << 16) | ((fit_decision & 0x3) << 18)
+    words[1] = ((chirp & 0xFFFF) | ((profile & 0x3) << 16) | ((fit.get("decision", 0) & 0x3) << 18)
                 | ((log2n & 0xF) << 20) | ((e_out & 0xFF) << 24))
     words[2] = (samples & 0xFFF) | ((kept & 0xFFF) << 16)
     words[3] = ((bin_first & 0x7FF) | ((order & 0x7) << 16) | ((basis_bank & 1) << 19)
@@ -22,8 +23,12 @@ def header_words(frame, chirp, profile, log2n, e_out, samples, kept, bin_first, 
                 | (int(flags["misaligned"]) << 8) | (int(flags["late"]) << 9)
                 | (int(flags["timeout"]) << 10) | (int(flags["ref_clip"]) << 11)
                 | ((flags["clip"] & 0xFFFF) << 16))
+    words[5] = fit.get("rms", 0) & 0xFFFF
+    words[6] = (fit.get("hold", 0) & 0xFFFF) | ((fit.get("jumps", 0) & 0xFFFF) << 16)
+    words[7] = (fit.get("causes", 0) & 0xFF) | ((fit.get("identity", 0) & 0xFFFF) << 16)
     for c, count in enumerate(bursts):
         words[8 + c // 4] |= (min(count, 255) & 0xFF) << (8 * (c % 4))
+    words[12] = fit.get("residual", 0) & 0xFFFFFFFF
     return words
 
 

@@ -52,6 +52,8 @@ BASIS_ADDR = 0x078
 BASIS_DATA = 0x07C
 CNT_BASE = 0x080
 CNT_CLEAR = 0x0BC
+CNT_FIT_ACCEPT = 0x0C0
+CNT_STALE = 0x0C4
 PROFILE_BASE = 0x100
 SEED_BASE = 0x200
 COND_BASE = 0x400
@@ -59,7 +61,13 @@ COND_REF = 0x600
 
 COUNTERS = ("CNT_CHIRPS", "CNT_WRITTEN", "CNT_DROPPED", "CNT_STRAY", "CNT_LONG",
             "CNT_SHORT", "CNT_MISALIGNED", "CNT_LATE", "CNT_CLIP", "CNT_INPUT_WAIT",
-            "CNT_BRESP", "CNT_FIT_REJECT", "CNT_TIMEOUT", "CNT_STALL", "CNT_CPL_LOST")
+            "CNT_BRESP", "CNT_FIT_REJECT", "CNT_TIMEOUT", "CNT_STALL", "CNT_CPL_LOST",
+            "CNT_FIT_ACCEPT", "CNT_STALE")
+
+# The last two counters sit after CNT_CLEAR
+COUNTER_OFFSET = dict(zip(COUNTERS, [CNT_BASE + 4 * index for index in range(15)]
+                          + [CNT_FIT_ACCEPT, CNT_STALE]))
+COUNTER_AT = {offset: name for name, offset in COUNTER_OFFSET.items()}
 
 PROFILE_REGS = (
     # name            offset  reset       mask
@@ -98,6 +106,10 @@ ERR_CODES = {
 
 N_PROFILES = 4
 N_FD = 9
+CTRL_RESET_FIT = 8
+BASIS_BANK_BIT = 16
+BASIS_MATRIX_BIT = 20
+MATRIX_WORDS = 72
 DESC_DEPTH = 4
 CPL_DEPTH = 4
 LOG_DEPTH = 16
@@ -106,6 +118,11 @@ LOG_DEPTH = 16
 def build_word(build):
     b = BUILDS[build] if isinstance(build, str) else build
     return b["channels"] | (b["streams"] << 8) | (b["lanes"] << 12) | (b["log2_nmax"] << 16)
+
+
+def basis_addr_mask(build):
+    b = BUILDS[build] if isinstance(build, str) else build
+    return ((1 << (b["log2_nmax"] + 3)) - 1) | (1 << BASIS_BANK_BIT) | (1 << BASIS_MATRIX_BIT)
 
 
 def register_map(build):
@@ -136,11 +153,11 @@ def register_map(build):
         Reg("ERR_STATUS",   ERR_STATUS,   "RW",  0x0, 0x11F),
         Reg("WIN_ADDR",     WIN_ADDR,     "RW",  0x0, 0x1000 | ((1 << b["log2_nmax"]) - 1)),
         Reg("WIN_DATA",     WIN_DATA,     "RW",  0x0, 0x3FFFF),
-        Reg("BASIS_ADDR",   BASIS_ADDR,   "RZ",  0x0, 0x0),
-        Reg("BASIS_DATA",   BASIS_DATA,   "RZ",  0x0, 0x0),
+        Reg("BASIS_ADDR",   BASIS_ADDR,   "RW",  0x0, basis_addr_mask(b)),
+        Reg("BASIS_DATA",   BASIS_DATA,   "RW",  0x0, 0x3FFFF),
     ]
-    for index, name in enumerate(COUNTERS):
-        regs.append(Reg(name, CNT_BASE + 4 * index, "RO", 0x0, 0xFFFFFFFF))
+    for name in COUNTERS:
+        regs.append(Reg(name, COUNTER_OFFSET[name], "RO", 0x0, 0xFFFFFFFF))
     regs.append(Reg("CNT_CLEAR", CNT_CLEAR, "WO", 0x0, 0x0))
     for p in range(N_PROFILES):
         for name, offset, reset, mask in PROFILE_REGS:
@@ -169,7 +186,7 @@ def register_index(build):
 def unmapped_offsets(build):
     """Addresses that no reading of the map assigns, safe to probe for errors."""
     b = BUILDS[build] if isinstance(build, str) else build
-    probes = [0x01C, 0x02C, 0x030, 0x03C, 0x0C0, 0x0FC, 0x12C, 0x13C, 0x1FC,
+    probes = [0x01C, 0x02C, 0x030, 0x03C, 0x0C8, 0x0FC, 0x12C, 0x13C, 0x1FC,
               0x248, 0x27C, 0x3FC, 0x41C, 0x700, 0xFFC]
     mapped = register_index(b)
     return [a for a in probes if a not in mapped]

@@ -9,9 +9,11 @@ import numpy as np
 
 from . import regs as R
 from .chain import effective_count, exp_of_peak, run_chirp
+from .estimator import ACCEPTED, SEED, Estimator, Tables, Unknown
 from .frontend import LANES, REF_LANE, CondConfig, capture, condition, signed18
 from .mitigation import mitigate_chirp
 from .output import chirp_address, chirp_image, header_words, min_bursts
+from .reference import extract
 
 # Event order within one cycle: reset, close, frame pulse, chirp pulse, APB,
 # back end, stray.
@@ -21,6 +23,14 @@ REG_OPS = ("W", "WE", "WEP", "R", "RE", "D", "POLL", "IRQ", "DRAIN")
 HAZARD_MARGIN = 2
 BANK_MARGIN = 500
 FRAMES_AWAITING = 8
+DECISION_WAIT = 256
+
+# Accesses whose outcome a pending fit decision can change
+FIT_READS = {R.COUNTER_OFFSET["CNT_FIT_REJECT"], R.COUNTER_OFFSET["CNT_FIT_ACCEPT"],
+             R.COUNTER_OFFSET["CNT_STALE"], R.BASIS_DATA}
+FIT_WRITES = {R.CNT_CLEAR, R.CTRL, R.BASIS_DATA}
+LOG_READS = {R.ERR_HEAD, R.ERR_DETAIL, R.ERR_STATUS, R.IRQ_STATUS, R.STATUS}
+LOG_WRITES = {R.ERR_POP, R.ERR_STATUS, R.IRQ_STATUS}
 
 
 def sign48(lo, hi):
@@ -62,11 +72,13 @@ class TopModel:
     # ========================================================================
 
     def run(self, with_data=True):
+        self.cond = None
         first = self._control(clip_info=None, strays=[])
         self.hazards = []
         cond = self._condition_all(first)
         clip_info = self._clip_info(first, cond)
         strays = self._strays(first)
+        self.cond = cond
         final = self._control(clip_info=clip_info, strays=strays)
         if self.hazards and self.strict:
             raise Hazard("; ".join(sorted(set(self.hazards))[:20]))
@@ -98,6 +110,11 @@ class TopModel:
         st["counters"] = {name: 0 for name in R.COUNTERS}
         st["win_index"] = 0
         st["win_bank"] = 0
+        st["basis_index"] = 0
+        st["basis_bank"] = 0
+        st["basis_matrix"] = 0
+        st["estimator"] = Estimator()
+        st["tables"].reset_staging()
         st["frame"] = self._new_frame(0, None, time)
         st["open"] = None
         st["banks_busy_until"] = [-1, -1]
@@ -118,10 +135,11 @@ class TopModel:
     def _control(self, clip_info, strays):
         case = self.case
         st = dict(epochs=[], chirps=[], records=[], reads={}, frames=[], strays=strays,
-                  enable_log=[], apb_times={}, drains={})
+                  enable_log=[], apb_times={}, drains={}, decisions=[])
         nmax = 1 << self.nmax_log2
         st["win"] = [np.zeros(nmax, dtype=np.int64), np.zeros(nmax, dtype=np.int64)]
         st["win_written"] = [np.zeros(nmax, dtype=bool), np.zeros(nmax, dtype=bool)]
+        st["tables"] = Tables(self.nmax_log2)
         self._reset_state(st, -1)
         st["frames"].append(st["frame"])
         self.clip_info = clip_info
@@ -157,6 +175,7 @@ class TopModel:
             self.now = time
             getattr(self, "_on_" + kind)(payload)
         self._apb_hazards()
+        self._decision_hazards()
         return st
 
     def _next_apb(self, index, earliest):
@@ -205,6 +224,37 @@ class TopModel:
                     c = s["cycle"]
                     if len(c) and np.any((c >= lo) & (c <= hi)):
                         self.hazard(f"CTRL write {index} meets beats of stream {x}")
+
+    def _decision_hazards(self):
+        """Refuse records, reads or pulses that may fall either side of a decision."""
+        st = self.st
+        for fit in st["decisions"]:
+            lo = fit["close"] - HAZARD_MARGIN
+            hi = fit["end"] + HAZARD_MARGIN
+            where = f"the decision of {fit['label']} (cycles {fit['close']} to {fit['end']})"
+            if fit["records"]:
+                for rec in st["records"]:
+                    if rec.get("owner") == fit["index"] or rec.get("unit") == "estimator":
+                        continue
+                    if not rec.get("uncertain") and lo <= rec["time"] <= hi:
+                        self.hazard(f"{rec['name']} record at {rec['time']} may meet {where}")
+            for pulse in self.pulse_times:
+                if fit["close"] + HAZARD_MARGIN < pulse <= hi:
+                    self.hazard(f"pulse at {pulse} falls inside {where}")
+            for index, cmd in enumerate(self.case.apb):
+                op = cmd["op"]
+                if op not in ("W", "WE", "WEP", "R", "RE", "D"):
+                    continue
+                reads = FIT_READS | (LOG_READS if fit["records"] else set())
+                writes = FIT_WRITES | (LOG_WRITES if fit["records"] else set())
+                if cmd["addr"] not in (reads if op in ("R", "RE", "D") else writes):
+                    continue
+                start = cmd["t_lo"] - HAZARD_MARGIN
+                stop = st["apb_times"].get(index, cmd["t_hi"]) + HAZARD_MARGIN
+                if cmd.get("exact") is not None:
+                    start = stop = cmd["exact"]
+                if start <= hi and stop >= lo:
+                    self.hazard(f"APB command {index} ({op} {cmd['addr']:x}) may meet {where}")
 
     # ------------------------------------------------------------------------
     # Reset
@@ -291,6 +341,12 @@ class TopModel:
         rec["coef"] = [sign48(act[R.SEED_BASE + 0x80 * profile + 8 * j],
                               act[R.SEED_BASE + 0x80 * profile + 8 * j + 4])
                        for j in range(R.N_FD)]
+        fit0, fit3 = act[base + 0x18], act[base + 0x24]
+        rec["fit_regs"] = dict(
+            ref_step=act[base + 0x08], jump_limit=fit0 & 0xFFFF, hold_limit=fit0 >> 16,
+            residual_limit=act[base + 0x1C], gate_limit=act[base + 0x20],
+            track_shift=fit3 & 0xF, plaus_limit=(fit3 >> 8) & 0xFF,
+            phase_scale=self._signed32(act[base + 0x28]))
         rec["kept"] = effective_count(rec["bin_first"], rec["bin_count"], log2n)
 
         # drops at open
@@ -340,7 +396,7 @@ class TopModel:
         # bank and back end estimate
         if rec["drop"] is None:
             n = 1 << log2n
-            start = max(cap.close_cycle + 16, st["backend_free"])
+            start = max(cap.close_cycle + 16 + DECISION_WAIT, st["backend_free"])
             if st["last_log2n"] is not None and st["last_log2n"] != log2n:
                 start = max(start, st["range_fft_free"])
             read_end = start + self.groups * n
@@ -393,7 +449,7 @@ class TopModel:
         def log(code, source=0, detail=0):
             self._log(dict(code=R.ERR_CODES[code], frame=rec["frame"], chirp=rec["chirp"],
                            source=source, detail=detail, time=self.now, head_mask=0xFFFFFFFF,
-                           detail_mask=0xFFFFFFFF, name=code))
+                           detail_mask=0xFFFFFFFF, name=code, owner=rec["index"]))
 
         for x in range(self.build["streams"]):
             if cap.short >> x & 1:
@@ -432,6 +488,67 @@ class TopModel:
             self._irq("DROPPED")
         else:
             self._push(max(rec["done_estimate"], self.now + 1), P_BACKEND, "written", rec)
+        if self.cond is not None:
+            self._push(self.now + DECISION_WAIT, P_BACKEND, "decide", rec)
+            resets = [t for t in self.reset_times if t >= self.now]
+            rec["decision_window"] = dict(index=rec["index"], close=self.now,
+                                          end=min([self.now + DECISION_WAIT] + resets),
+                                          records=False, label=self._name(rec))
+            st["decisions"].append(rec["decision_window"])
+
+    # ------------------------------------------------------------------------
+    # Fit decision
+    # ------------------------------------------------------------------------
+
+    def _reference(self, rec):
+        """Conditioned reference samples of a chirp, through the extractor."""
+        stored = rec["capture"].beat_index[0][:rec["samples"]]
+        lane = self.cond[0]
+        regs = rec["fit_regs"]
+        return extract(lane["i"][stored, REF_LANE], lane["q"][stored, REF_LANE],
+                       lane["clip"][stored, REF_LANE], regs["ref_step"], regs["plaus_limit"])
+
+    def _on_decide(self, rec):
+        st = self.st
+        if rec.get("abandoned") or rec["generation"] != st["generation"]:
+            return
+        residuals, _, jumps = self._reference(rec)
+        chirp = dict(rec["fit_regs"], profile=rec["profile"], samples=rec["samples"],
+                     order=rec["order"], basis_bank=rec["basis_bank"], flags=rec["flags"],
+                     seed=rec["coef"])
+        try:
+            status = st["estimator"].decide(chirp, residuals, jumps, st["tables"],
+                                            with_coef=rec["drop"] is None)
+        except Unknown as error:
+            self.hazard(f"fit of frame {rec['frame']} chirp {rec['chirp']} reads {error}, "
+                        f"which the host never wrote")
+            status = dict(decision=SEED, causes=0, residual=0, hold=0, jumps=jumps, coef=[0] * 8,
+                          distance=0, gate=False, rms=0, became_stale=False, identity=0,
+                          applied=list(rec["coef"]))
+        status["time"] = self.now
+        rec["fit"] = status
+        count = st["counters"]
+
+        def log(code, detail):
+            self._log(dict(code=R.ERR_CODES[code], frame=rec["frame"], chirp=rec["chirp"],
+                           source=rec["profile"], detail=detail, time=self.now,
+                           head_mask=0xFFFFFFFF, detail_mask=0xFFFFFFFF, name=code,
+                           owner=rec["index"], unit="estimator"))
+
+        if status["decision"] == ACCEPTED:
+            count["CNT_FIT_ACCEPT"] += 1
+        else:
+            count["CNT_FIT_REJECT"] += 1
+            log("FIT_REJECT", status["causes"])
+        if status["became_stale"]:
+            count["CNT_STALE"] += 1
+            self._irq("STALE")
+            log("STALE", status["hold"])
+        rec["decision_window"]["records"] = bool(status["causes"])
+
+    @staticmethod
+    def _name(rec):
+        return f"frame {rec['frame']} chirp {rec['chirp']}"
 
     def _on_written(self, rec):
         st = self.st
@@ -594,7 +711,7 @@ class TopModel:
                 self._push(max(min(later), self.now) + 1, P_APB, "apb", index)
                 return
         cmd.pop("_start", None)
-        cost = 5 if op in ("R", "D") and cmd["addr"] == R.WIN_DATA else 4
+        cost = 5 if op in ("R", "D") and cmd["addr"] in (R.WIN_DATA, R.BASIS_DATA) else 4
         self._next_apb(index + 1, self.now + cost)
         if op in ("W", "WE", "WEP"):
             strobe = cmd.get("strobe", 0xF)
@@ -634,7 +751,7 @@ class TopModel:
         if addr in (R.ERR_HEAD, R.ERR_DETAIL) and st["log"]:
             rec = st["log"][0]
             return dict(err=rec["name"])
-        if addr == R.CNT_BASE + 4 * R.COUNTERS.index("CNT_BRESP"):
+        if addr == R.COUNTER_OFFSET["CNT_BRESP"]:
             lo = sum(f["error_bursts"][0] for f in st["frames"])
             hi = sum(f["error_bursts"][1] for f in st["frames"])
             return dict(range=(lo, hi))
@@ -696,7 +813,21 @@ class TopModel:
             st["win_bank"] = data >> 12 & 1
             st["shadow"][addr] = data & reg.mask
             return True
+        if addr == R.BASIS_ADDR:
+            st["basis_index"] = data & ((1 << (self.nmax_log2 + 3)) - 1)
+            st["basis_bank"] = data >> R.BASIS_BANK_BIT & 1
+            st["basis_matrix"] = data >> R.BASIS_MATRIX_BIT & 1
+            return True
+        if addr == R.BASIS_DATA:
+            if not self._basis_access_ok():
+                return False
+            st["tables"].write(st["basis_matrix"], st["basis_bank"], st["basis_index"], data)
+            self._basis_advance()
+            return True
         if addr == R.CTRL:
+            for profile in range(R.N_PROFILES):
+                if data >> (R.CTRL_RESET_FIT + profile) & 1:
+                    st["estimator"].reset_profile(profile)
             was = st["enable"]
             st["enable"] = bool(data & 1)
             st["enable_log"].append((self.now, st["enable"]))
@@ -707,18 +838,25 @@ class TopModel:
         st["shadow"][addr] = data & reg.mask
         return True
 
-    def _bank_in_use(self, bank):
+    def _bank_in_use(self, bank, field="window_bank"):
         """True or False, with a hazard where the estimate cannot decide."""
         st = self.st
         doubt = False
         for rec in st["chirps"]:
-            if rec["generation"] != st["generation"] or rec["window_bank"] != bank:
+            if rec["generation"] != st["generation"] or rec[field] != bank:
                 continue
-            if rec["open"] > self.now or rec.get("abandoned"):
+            if rec["open"] > self.now + HAZARD_MARGIN or rec.get("abandoned"):
+                continue
+            if rec["open"] >= self.now - HAZARD_MARGIN:
+                doubt = True
                 continue
             if rec["drop"] is None:
                 surely = rec["close"] + self.groups * (1 << rec["log2n"])
                 maybe = rec["done_estimate"] + 2000
+            elif field == "basis_bank":
+                # a dropped chirp holds its basis bank until its decision
+                surely = rec["close"]
+                maybe = rec["close"] + DECISION_WAIT + HAZARD_MARGIN
             else:
                 surely = maybe = rec["close"]
             if self.now <= surely - HAZARD_MARGIN:
@@ -726,7 +864,8 @@ class TopModel:
             if self.now <= maybe:
                 doubt = True
         if doubt:
-            self.hazard(f"window bank {bank} access at {self.now} may meet its use by a chirp")
+            table = "window" if field == "window_bank" else "basis"
+            self.hazard(f"{table} bank {bank} access at {self.now} may meet its use by a chirp")
         return False
 
     def _read(self, addr, peek=False):
@@ -767,8 +906,8 @@ class TopModel:
             return head["detail"], head["detail_mask"], True
         if addr == R.ERR_STATUS:
             return min(len(st["log"]), 31) | (int(st["log_ovf"]) << 8), 0x11F, True
-        if R.CNT_BASE <= addr < R.CNT_CLEAR:
-            name = R.COUNTERS[(addr - R.CNT_BASE) // 4]
+        if addr in R.COUNTER_AT:
+            name = R.COUNTER_AT[addr]
             value = st["counters"][name] & 0xFFFFFFFF
             mask = 0 if name in ("CNT_STALL", "CNT_BRESP") else 0xFFFFFFFF
             return value, mask, True
@@ -783,7 +922,32 @@ class TopModel:
             return value, 0x3FFFF if known else 0, True
         if addr == R.WIN_ADDR:
             return st["win_index"] | (st["win_bank"] << 12), reg.mask, True
+        if addr == R.BASIS_DATA:
+            if not self._basis_access_ok(peek):
+                return 0, 0, False
+            value, mask = st["tables"].read(st["basis_matrix"], st["basis_bank"],
+                                            st["basis_index"])
+            if not peek:
+                self._basis_advance()
+            return value, mask, True
+        if addr == R.BASIS_ADDR:
+            return self._basis_addr(), reg.mask, True
         return st["shadow"][addr], reg.mask, True
+
+    def _basis_addr(self):
+        st = self.st
+        return (st["basis_index"] | (st["basis_bank"] << R.BASIS_BANK_BIT)
+                | (st["basis_matrix"] << R.BASIS_MATRIX_BIT))
+
+    def _basis_access_ok(self, peek=False):
+        st = self.st
+        if st["basis_matrix"] and st["basis_index"] >= R.MATRIX_WORDS:
+            return False
+        return peek or not self._bank_in_use(st["basis_bank"], "basis_bank")
+
+    def _basis_advance(self):
+        st = self.st
+        st["basis_index"] = (st["basis_index"] + 1) & ((1 << (self.nmax_log2 + 3)) - 1)
 
     def _status(self):
         st = self.st
@@ -893,8 +1057,10 @@ class TopModel:
             re, im, bursts = mitigate_chirp(re, im, clip, rec["samples"], rec["mit"],
                                             rec["mit_seed"], table)
             rec["bursts"] = bursts
+            fit = rec.get("fit") or dict(decision=SEED, applied=rec["coef"])
+            rec["applied"] = fit["applied"]
             bins_i, bins_q, e_out = run_chirp(
-                re, im, exp_chirp, rec["coef"], rec["log2n"], rec["curvature"],
+                re, im, exp_chirp, rec["applied"], rec["log2n"], rec["curvature"],
                 rec["window"], rec["bin_first"], rec["bin_count"], self.build["lanes"],
                 self.nmax_log2)
             rec["exp_chirp"] = exp_chirp
@@ -903,6 +1069,6 @@ class TopModel:
             words = header_words(rec["frame"], rec["chirp"], rec["profile"], rec["log2n"],
                                  e_out, rec["samples"], rec["kept"], rec["bin_first"],
                                  rec["order"], rec["basis_bank"], rec["window_bank"],
-                                 rec["flags"], bursts=rec["bursts"])
+                                 rec["flags"], fit=fit, bursts=rec["bursts"])
             rec["header"] = words
             rec["image"] = chirp_image(rec["desc"], rec["chirp"], words, bins_i, bins_q)
