@@ -274,8 +274,7 @@ class Checker:
         if not gone:
             return value, mask
         addr = exp["addr"]
-        names = {R.CNT_BASE + 4 * i: n for i, n in enumerate(R.COUNTERS)}
-        name = names.get(addr)
+        name = R.COUNTER_AT.get(addr)
         if name == "CNT_WRITTEN":
             return value - len(gone), mask
         if name == "CNT_DROPPED":

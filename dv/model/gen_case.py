@@ -36,8 +36,8 @@ def enable(case):
 
 
 def read_counters(case):
-    for index, name in enumerate(R.COUNTERS):
-        case.read(R.CNT_BASE + 4 * index, label=name)
+    for name in R.COUNTERS:
+        case.read(R.COUNTER_OFFSET[name], label=name)
     case.read(R.FRAME_NUMBER, label="FRAME_NUMBER")
     case.read(R.IRQ_STATUS, label="IRQ_STATUS")
     case.read(R.ERR_STATUS, label="ERR_STATUS")
@@ -227,16 +227,23 @@ def top_flags(seed):
           tlast_at=[samples - 1, None, samples - 1, samples - 1])   # 1 short
     chirp(extra=2, period=12)                             # 2 uniformly long
     chirp(skew=[0, 0, 0, 40])                             # 3 skew
+
+    # every chirp also logs a rejected fit, so the log is emptied twice
+    case.wait(t - 200)
+    case.drain_marker()
     chirp(tlast_at=[samples - 2] + [samples - 1] * 3)     # 4 tlast
     chirp(start_delay=400)                                # 5 late
     case.wait(t - 200)
     case.drain_marker()
 
-    # 6 clipped samples on channel 5 and the reference lane
+    # 6 clipped samples on channel 5 and the reference lane, which is
+    # otherwise silent
     data = [tone_samples(rng, samples, 5) for _ in range(4)]
     data[1][0][[10, 50, 51], 1] = 32767
+    data[0][0][:, 4] = 0
+    data[0][1][:, 4] = 0
     data[0][1][77, 4] = -32768
-    chirp(data=data)
+    chirp(data=data, reference=True)
     chirp()                                               # 7 over COUNT
 
     # frame without a descriptor
@@ -267,7 +274,8 @@ def top_regs(seed, extension=True):
 
     # reset values
     for reg in regmap:
-        case.read(reg.offset, label=f"{reg.name} reset", table=reg.offset == R.WIN_DATA)
+        case.read(reg.offset, label=f"{reg.name} reset",
+                  table=reg.offset in (R.WIN_DATA, R.BASIS_DATA))
     for addr in R.unmapped_offsets("large"):
         case.read_refused(addr, label="unmapped read")
         case.write(addr, 0xFFFFFFFF, refused=True, label="unmapped write")
@@ -279,7 +287,8 @@ def top_regs(seed, extension=True):
             case.read(reg.offset, label=f"{reg.name} unchanged")
 
     # write and read back, then restore
-    skip = {R.CTRL, R.IRQ_STATUS, R.ERR_STATUS, R.WIN_ADDR, R.WIN_DATA}
+    skip = {R.CTRL, R.IRQ_STATUS, R.ERR_STATUS, R.WIN_ADDR, R.WIN_DATA, R.BASIS_ADDR,
+            R.BASIS_DATA}
     for reg in regmap:
         if reg.access not in ("RW", "SH") or reg.offset in skip:
             continue
@@ -402,7 +411,7 @@ def top_regs(seed, extension=True):
     case.wait(t + 100)
     case.wait_irq(1, 1000, 0)
     for k in range(18):
-        t += 200
+        t += 400
         case.pulse(t, 0, 1, 1)
         add_chirp(case, rng, t, samples, period=1)
     t += 400

@@ -7,7 +7,7 @@ import math
 import numpy as np
 
 from hrsmodel import regs as R
-from hrsmodel.frontend import LANES
+from hrsmodel.frontend import LANES, REF_LANE
 
 CLK_HZ = 320e6
 FS_HZ = 25e6
@@ -128,8 +128,13 @@ def beat_cycles(start, period, count):
 
 
 def add_chirp(case, rng, open_cycle, samples, period=BEAT_PERIOD, skew=None, data=None,
-              extra=0, tlast_at=None, beats=None, start_delay=OPEN_TO_FIRST_BEAT):
-    """Beats of one chirp on every stream. Returns the cycle of the last beat."""
+              extra=0, tlast_at=None, beats=None, start_delay=OPEN_TO_FIRST_BEAT,
+              reference=False):
+    """Beats of one chirp on every stream. Returns the cycle of the last beat.
+
+    The reference lane is silent unless reference is set, because a fit over a
+    basis bank that the host never loaded depends on the RAM's start values.
+    """
     last = 0
     streams = case.build["streams"]
     for x in range(streams):
@@ -141,6 +146,10 @@ def add_chirp(case, rng, open_cycle, samples, period=BEAT_PERIOD, skew=None, dat
             i, q = i[:count], q[:count]
         else:
             i, q = tone_samples(rng, count, LANES)
+        if x == 0 and not reference:
+            i, q = i.copy(), q.copy()
+            i[:, REF_LANE] = 0
+            q[:, REF_LANE] = 0
         tlast = np.zeros(count, dtype=bool)
         at = samples - 1 if tlast_at is None else tlast_at[x]
         if at is not None and 0 <= at < count:
