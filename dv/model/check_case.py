@@ -400,13 +400,14 @@ class Checker:
                                        ideal))
             sources["uncorrected"].append(
                 (np.load(os.path.join(exp, f"uncorrected_{chirp['index']}.npy")), ideal))
-        tag = "seed_coefficients_no_estimator"
+        stem = lin.get("stem", "lin")
+        tag = "" if "stem" in lin else "_seed_coefficients_no_estimator"
         targets = (1.0, 1.0, 0.05)
         for source, pairs in sources.items():
             worst = worst_deltas(pairs)
             prefix = {"run": "", "float64": "float64_", "uncorrected": "uncorrected_"}[source]
-            names = (f"{prefix}lin_pslr_delta_db_{tag}", f"{prefix}lin_islr_delta_db_{tag}",
-                     f"{prefix}lin_peak_position_error_bins_{tag}")
+            names = (f"{prefix}{stem}_pslr_delta_db{tag}", f"{prefix}{stem}_islr_delta_db{tag}",
+                     f"{prefix}{stem}_peak_position_error_bins{tag}")
             values = (f"{worst[0]:.3f}", f"{worst[1]:.3f}", f"{worst[2]:.4f}")
             if source != "uncorrected":
                 for name, value, limit, raw in zip(names, values, targets, worst):

@@ -25,6 +25,10 @@ def chirp_summary(rec):
         out["header"] = rec["header"]
         out["e_out"] = rec["e_out"]
         out["exp_chirp"] = rec["exp_chirp"]
+    fit = rec.get("fit")
+    if fit is not None:
+        out["fit"] = {key: fit[key] for key in ("decision", "causes", "residual", "rms", "hold",
+                                                "jumps", "identity", "applied", "time")}
     return out
 
 
@@ -135,7 +139,7 @@ def write_float(case, model, result, folder):
         if "image" not in rec:
             continue
         buf = float_buffer(case, rec, cond)
-        ref = float_chain(buf, rec["coef"], rec["log2n"], rec["curvature"], rec["window"],
+        ref = float_chain(buf, rec["applied"], rec["log2n"], rec["curvature"], rec["window"],
                           rec["bin_first"], rec["kept"])
         np.save(os.path.join(folder, f"float_{rec['index']}.npy"), ref)
         if "linearization" in case.info.get("figures", []):
@@ -145,6 +149,7 @@ def write_float(case, model, result, folder):
             phase = np.angle(buf[:, :1])
             ideal = 0.5 * 32767 * np.exp(1j * (2 * np.pi * lin["beat"] * sample[None, :]
                                                + phase))
+            ideal[:, rec["samples"]:] = 0
             zero = [0] * 9
             ideal_bins = float_chain(ideal, zero, rec["log2n"], rec["curvature"],
                                      rec["window"], rec["bin_first"], rec["kept"])

@@ -15,62 +15,13 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from hrsmodel import regs as R                                   # noqa: E402
 from hrsmodel.case import Case                                   # noqa: E402
 from hrsmodel.phase import coef_from_poly                        # noqa: E402
-from hrsmodel.top import TopModel, drain_cycles                  # noqa: E402
-from scenario import (BEAT_PERIOD, OPEN_TO_FIRST_BEAT, add_chirp, hann_window,  # noqa: E402
-                      layout, load_window, push_desc, random_cond, rect_window,
-                      tone_samples, write_cond, write_profile, write_seed)
+from hrsmodel.top import TopModel                                # noqa: E402
+from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, OPEN_TO_FIRST_BEAT,  # noqa: E402
+                      POLL_MAX, add_chirp, backend_cycles, chirp_train, drain_completions,
+                      enable, hann_window, layout, load_window, push_desc, random_cond,
+                      read_counters, rect_window, tone_samples, write_cond, write_profile,
+                      write_seed)
 import expected as X                                             # noqa: E402
-
-FIRST_FRAME = 0
-POLL_MAX = 400000
-GUARD = 32
-
-
-def backend_cycles(case, log2n):
-    groups = case.build["channels"] // case.build["lanes"]
-    return int(groups * (1 << log2n) * 1.25) + 800
-
-
-def enable(case):
-    case.write(R.CTRL, 1, label="CTRL.ENABLE")
-
-
-def read_counters(case):
-    for name in R.COUNTERS:
-        case.read(R.COUNTER_OFFSET[name], label=name)
-    case.read(R.FRAME_NUMBER, label="FRAME_NUMBER")
-    case.read(R.IRQ_STATUS, label="IRQ_STATUS")
-    case.read(R.ERR_STATUS, label="ERR_STATUS")
-
-
-def drain_completions(case, frames):
-    for frame in frames:
-        case.poll(R.STATUS, 0x400, 0x400, POLL_MAX, 0, label=f"completion of frame {frame}")
-        case.read(R.CPL_FRAME, label="CPL_FRAME")
-        case.read(R.CPL_COUNTS, label="CPL_COUNTS")
-        case.read(R.CPL_ERRORS, label="CPL_ERRORS")
-        case.write(R.CPL_POP, 1, label="CPL_POP")
-
-
-def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
-    """Pulses and beats of a list of chirps; returns the cycle after the last."""
-    t = start
-    for item in plan:
-        frame = item.get("frame", False)
-        case.pulse(t, int(frame), 1, item.get("profile", 0))
-        samples = item["samples"]
-        last = add_chirp(case, rng, t, samples, period=item.get("period", period),
-                         data=item.get("data"), skew=item.get("skew"))
-        after = max(last + GUARD + gap, t + backend_cycles(case, item["log2n"]))
-
-        # a change of N waits for the previous chirp to leave the range FFT
-        previous = getattr(case, "last_log2n", None)
-        if previous is not None and previous != item["log2n"]:
-            after += drain_cycles(1 << previous)
-        case.last_log2n = item["log2n"]
-        t = after if "next" not in item else t + item["next"]
-    return t
-
 
 # ============================================================================
 # Cases
@@ -817,6 +768,8 @@ def generate(name, seed, out, extension=True):
         case.expand_drains({marker: first["drains"][marker]}, only=marker)
     model = TopModel(case)
     result = model.run()
+    if getattr(case, "self_check", None):
+        case.self_check(result)
     end = result["apb_times"][len(case.apb) - 1]
     case.max_cycles = int(end * 1.3) + 50000
     case.write_files(out)

@@ -7,7 +7,9 @@ import math
 import numpy as np
 
 from hrsmodel import regs as R
+from hrsmodel.basis import basis_tables, phase_scale
 from hrsmodel.frontend import LANES, REF_LANE
+from hrsmodel.top import drain_cycles
 
 CLK_HZ = 320e6
 FS_HZ = 25e6
@@ -158,3 +160,197 @@ def add_chirp(case, rng, open_cycle, samples, period=BEAT_PERIOD, skew=None, dat
         if count:
             last = max(last, int(cycles[-1]))
     return last
+
+
+# ============================================================================
+# Host program and chirp trains
+# ============================================================================
+
+FIRST_FRAME = 0
+POLL_MAX = 400000
+GUARD = 32
+
+
+def backend_cycles(case, log2n):
+    groups = case.build["channels"] // case.build["lanes"]
+    return int(groups * (1 << log2n) * 1.25) + 800
+
+
+def enable(case):
+    case.write(R.CTRL, 1, label="CTRL.ENABLE")
+
+
+def read_counters(case):
+    for name in R.COUNTERS:
+        case.read(R.COUNTER_OFFSET[name], label=name)
+    case.read(R.FRAME_NUMBER, label="FRAME_NUMBER")
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS")
+    case.read(R.ERR_STATUS, label="ERR_STATUS")
+
+
+def drain_completions(case, frames):
+    for frame in frames:
+        case.poll(R.STATUS, 0x400, 0x400, POLL_MAX, 0, label=f"completion of frame {frame}")
+        case.read(R.CPL_FRAME, label="CPL_FRAME")
+        case.read(R.CPL_COUNTS, label="CPL_COUNTS")
+        case.read(R.CPL_ERRORS, label="CPL_ERRORS")
+        case.write(R.CPL_POP, 1, label="CPL_POP")
+
+
+def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
+    """Pulses and beats of a list of chirps; returns the cycle after the last."""
+    t = start
+    for item in plan:
+        frame = item.get("frame", False)
+        case.pulse(t, int(frame), 1, item.get("profile", 0))
+        samples = item["samples"]
+        last = add_chirp(case, rng, t, samples, period=item.get("period", period),
+                         data=item.get("data"), skew=item.get("skew"),
+                         reference=item.get("reference", False), beats=item.get("beats"),
+                         tlast_at=item.get("tlast_at"))
+        item["open"] = t
+        item["last"] = last
+        after = max(last + GUARD + gap, t + backend_cycles(case, item["log2n"]))
+
+        # a change of N waits for the previous chirp to leave the range FFT
+        previous = getattr(case, "last_log2n", None)
+        if previous is not None and previous != item["log2n"]:
+            after += drain_cycles(1 << previous)
+        case.last_log2n = item["log2n"]
+        t = after if "next" not in item else t + item["next"]
+    return t
+
+
+# ============================================================================
+# Estimator tables and profile
+# ============================================================================
+
+def load_basis(case, bank, samples, log2n):
+    """Basis and matrix of one bank for S samples and N = 2^log2n."""
+    values, matrix, shifts = basis_tables(samples, log2n)
+    case.write(R.BASIS_ADDR, bank << R.BASIS_BANK_BIT, label=f"BASIS_ADDR bank {bank}")
+    for n in range(samples):
+        for k in range(8):
+            case.write(R.BASIS_DATA, int(values[n, k]) & 0x3FFFF)
+    case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | (bank << R.BASIS_BANK_BIT),
+               label=f"BASIS_ADDR matrix bank {bank}")
+    for j in range(9):
+        case.write(R.BASIS_DATA, shifts[j] & 0x3F, label=f"SH_{j}")
+        for k in range(1, 8):
+            case.write(R.BASIS_DATA, matrix[j][k] & 0x3FFFF)
+    return values, matrix, shifts
+
+
+def write_fit(case, p, ref_step=0, jump_limit=0x40, hold_limit=0x10, residual_limit=0xFFFFFFFF,
+              gate_limit=0xFFFFFFFF, track_shift=2, plaus_limit=4, scale=0):
+    base = R.PROFILE_BASE + 0x40 * p
+    case.write(base + 0x08, ref_step & 0xFFFFFFFF, label=f"PROF_REF_STEP{p}")
+    case.write(base + 0x18, (jump_limit & 0xFFFF) | ((hold_limit & 0xFFFF) << 16),
+               label=f"PROF_FIT0{p}")
+    case.write(base + 0x1C, residual_limit & 0xFFFFFFFF, label=f"PROF_FIT1{p}")
+    case.write(base + 0x20, gate_limit & 0xFFFFFFFF, label=f"PROF_FIT2{p}")
+    case.write(base + 0x24, (track_shift & 0xF) | ((plaus_limit & 0xFF) << 8),
+               label=f"PROF_FIT3{p}")
+    case.write(base + 0x28, scale & 0xFFFFFFFF, label=f"PROF_SCALE{p}")
+
+
+def write_size(case, p, samples, log2n, order, basis_bank=0, window_bank=0):
+    case.write(R.PROFILE_BASE + 0x40 * p, prof_size(samples, log2n, order, basis_bank,
+                                                    window_bank), label=f"PROF_SIZE{p}")
+
+
+def window_padded(samples, n):
+    """Hann window over the S stored samples, zero from sample S on."""
+    out = np.zeros(n, dtype=np.int64)
+    out[:samples] = hann_window(samples)
+    return out
+
+
+# ============================================================================
+# Delay-line scene
+# ============================================================================
+
+class Scene:
+    """An FMCW chirp with a phase error e(n), its reference and its targets.
+
+    The reference lane carries the transmit chirp beaten against itself
+    through a delay line of ref_delay sample periods, so its phase is the
+    nominal step times n plus e(n) - e(n - ref_delay). A target at a delay of
+    T sample periods beats at f = -kT and carries e(n) - e(n - T).
+    """
+
+    def __init__(self, bandwidth, ramp_samples, ref_delay, log2n):
+        self.size = 1 << log2n
+        self.slope = bandwidth / (FS_HZ * ramp_samples)
+        self.curvature_turns = 1.0 / (2 * self.slope)
+        self.ref_delay = ref_delay
+        self.ref_step = int(round(-self.slope * ref_delay * 2 ** 32))
+        self.poly = [0.0]
+
+    @property
+    def curvature(self):
+        return int(round(self.curvature_turns * 2 ** 16))
+
+    @property
+    def scale(self):
+        return phase_scale(self.ref_delay)
+
+    def random_error(self, rng, peak_rad, samples, orders=(3, 7)):
+        low, high = orders
+        poly = [0.0] * low + list(rng.uniform(-1, 1, high - low + 1))
+        self.set_error(poly, peak_rad, samples)
+        return self.poly
+
+    def set_error(self, poly, peak_rad, samples):
+        x = np.arange(samples) / self.size
+        peak = np.abs(np.polyval(poly[::-1], x)).max()
+        self.poly = [p * (peak_rad / (2 * math.pi)) / peak for p in poly]
+
+    def error(self, n):
+        """e(n) in turns."""
+        return np.polyval(self.poly[::-1], np.asarray(n, dtype=np.float64) / self.size)
+
+    def delay_of(self, beat):
+        return abs(beat) / self.slope
+
+    def reference(self, rng, samples, phase0, amplitude=16000.0, noise=2.0):
+        n = np.arange(samples)
+        turns = (self.ref_step / 2 ** 32) * n + self.error(n) - self.error(n - self.ref_delay)
+        return amplitude * np.exp(2j * np.pi * (turns + phase0)) + _noise(rng, samples, noise)
+
+    def target(self, rng, samples, beat, phase0, amplitude, noise=0.0):
+        n = np.arange(samples)
+        turns = beat * n + self.error(n) - self.error(n - self.delay_of(beat))
+        return amplitude * np.exp(2j * np.pi * (turns + phase0)) + _noise(rng, samples, noise)
+
+    def chirp_data(self, rng, channels, samples, reference, beats=None, amplitude=8000.0,
+                   noise=20.0):
+        """Beats of every stream, receive targets on lanes 0 to 3, reference on lane 4."""
+        lanes = np.zeros((channels + 1, samples), dtype=complex)
+        for c in range(channels):
+            beat = rng.uniform(-0.4, 0.4) if beats is None else beats[c]
+            lanes[c] = self.target(rng, samples, beat, rng.uniform(), amplitude, noise)
+        lanes[channels] = reference
+        return stream_data(lanes, channels)
+
+
+def _noise(rng, samples, rms):
+    if not rms:
+        return np.zeros(samples, dtype=complex)
+    return rms * (rng.standard_normal(samples) + 1j * rng.standard_normal(samples))
+
+
+def to_int16(values):
+    i = np.clip(np.round(values.real), -32768, 32767).astype(np.int64)
+    q = np.clip(np.round(values.imag), -32768, 32767).astype(np.int64)
+    return i, q
+
+
+def stream_data(lanes, channels):
+    """(channels + 1, S) complex lanes, the last the reference, to per-stream beats."""
+    i, q = to_int16(lanes)
+    out = []
+    for x in range(channels // 4):
+        pick = list(range(4 * x, 4 * x + 4)) + [channels]
+        out.append((i[pick].T.copy(), q[pick].T.copy()))
+    return out
