@@ -22,6 +22,7 @@ from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, OPEN_TO_FIRST_BEAT,  # no
                       read_counters, rect_window, tone_samples, write_cond, write_profile,
                       write_seed)
 import expected as X                                             # noqa: E402
+import fit_cases                                                 # noqa: E402
 
 # ============================================================================
 # Cases
@@ -747,6 +748,7 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_flags, top_regs, top_mem_errors, top_long_stall,
                                   top_reset, top_throughput, top_sqnr, top_linearization,
                                   top_linearization_wide, top_deskew_sign, top_interference)}
+CASES.update(fit_cases.CASES)
 
 
 # ============================================================================

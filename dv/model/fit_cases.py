@@ -1,0 +1,169 @@
+# ----------------------------------------------------------------------------
+# fit_cases.py : top-level cases of the fitted phase correction
+# ----------------------------------------------------------------------------
+
+import math
+
+import numpy as np
+
+from hrsmodel import regs as R
+from hrsmodel.case import Case
+from hrsmodel.estimator import ACCEPTED, CAUSE_BITS, HELD, SEED, STALE
+from hrsmodel.phase import coef_from_poly, phase_turns
+from scenario import (FIRST_FRAME, GUARD, Scene, chirp_train, drain_completions, enable,
+                      hann_window, layout, load_basis, load_window, prof_bins, push_desc,
+                      random_cond, read_counters, window_padded, write_cond, write_fit,
+                      write_seed, write_size)
+
+REF_DELAY = 1.5
+FIT_TOLERANCE_RAD = 0.03
+
+
+# ============================================================================
+# Self-checks
+# ============================================================================
+
+def expect(condition, text):
+    if not condition:
+        raise SystemExit(f"case check failed: {text}")
+
+
+def fits(result):
+    """Decided chirps in order, abandoned ones left out."""
+    return [rec for rec in result["chirps"] if rec.get("fit") is not None]
+
+
+def cause(*names):
+    return sum(1 << CAUSE_BITS[name] for name in names)
+
+
+def fit_error_rad(rec, scene):
+    """Largest difference of the applied phase to e(n) over the stored samples.
+
+    The fit leaves out c_0, so a linear term of e(n) is not corrected and is
+    removed from the comparison. The running sum also lags e(n) by about
+    (1 + delay) / 2 samples, which stays below the tolerance here.
+    """
+    samples = rec["samples"]
+    n = np.arange(samples)
+    got = phase_turns(rec["fit"]["applied"], rec["log2n"])[:samples]
+    difference = scene.error(n) - got
+    line = np.polyval(np.polyfit(n, difference, 1), n)
+    return float(np.abs(difference - line).max() * 2 * math.pi)
+
+
+def phase_difference_rad(first, second):
+    samples = first["samples"]
+    n = np.arange(samples)
+    difference = (phase_turns(first["fit"]["applied"], first["log2n"])
+                  - phase_turns(second["fit"]["applied"], second["log2n"]))[:samples]
+    line = np.polyval(np.polyfit(n, difference, 1), n)
+    return float(np.abs(difference - line).max() * 2 * math.pi)
+
+
+# ============================================================================
+# Setup
+# ============================================================================
+
+def setup_profile(case, profile, scene, samples, log2n, order, bank=0, window_bank=0,
+                  **limits):
+    write_size(case, profile, samples, log2n, order, bank, window_bank)
+    base = R.PROFILE_BASE + 0x40 * profile
+    case.write(base + 0x04, prof_bins(0, 1 << log2n), label=f"PROF_BINS{profile}")
+    case.write(base + 0x0C, scene.curvature & 0xFFFFFFFF, label=f"PROF_CURVATURE{profile}")
+    write_fit(case, profile, ref_step=scene.ref_step, scale=scene.scale, **limits)
+
+
+def quiet_reference_conditioner(case):
+    """Gain and slow DC removal only, so the reference keeps its phase.
+
+    A short DC time constant follows the reference tone itself and bends its
+    phase by several hundredths of a radian, which the residual limit rejects.
+    """
+    gain = int(0.95 * (1 << 16))
+    write_cond(case, "ref", gain, 0, 0, gain, dc_shift=14)
+
+
+def ref_chirp(scene, rng, samples, channels, phase0=None, reference=None, beats=None,
+              amplitude=8000.0, noise=20.0):
+    if reference is None:
+        phase0 = rng.uniform() if phase0 is None else phase0
+        reference = scene.reference(rng, samples, phase0)
+    return scene.chirp_data(rng, channels, samples, reference, beats=beats,
+                            amplitude=amplitude, noise=noise)
+
+
+def finish(case, frames):
+    drain_completions(case, frames)
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+
+
+def drifted(poly, rng, amount):
+    return [p * (1 + rng.uniform(-amount, amount)) for p in poly]
+
+
+# ============================================================================
+# Basic fitted frames
+# ============================================================================
+
+def _basic(name, build, seed):
+    rng = np.random.default_rng(seed)
+    case = Case(name, seed, build)
+    channels = case.build["channels"]
+    if build == "large":
+        n, log2n, samples, order, profile, bank, window_bank = 1024, 10, 1024, 7, 0, 0, 0
+        window = hann_window(n)
+    else:
+        n, log2n, samples, order, profile, bank, window_bank = 512, 9, 500, 6, 2, 1, 1
+        window = window_padded(samples, n)
+    scene = Scene(300e6, samples, REF_DELAY, log2n)
+    poly = scene.random_error(rng, 2.0, samples)
+
+    setup_profile(case, profile, scene, samples, log2n, order, bank, window_bank,
+                  jump_limit=16, hold_limit=8, residual_limit=100000, gate_limit=2000)
+    random_cond(case, rng, channels)
+    quiet_reference_conditioner(case)
+    load_basis(case, bank, samples, log2n)
+    load_window(case, window_bank, window)
+    cstride, hstride = layout(channels, n)
+    push_desc(case, 0x10000000, cstride, hstride, 4)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    # the error drifts a little from chirp to chirp
+    plan = []
+    for k in range(4):
+        scene.poly = drifted(poly, rng, 0.03)
+        plan.append(dict(samples=samples, log2n=log2n, profile=profile, frame=(k == 0),
+                         data=ref_chirp(scene, rng, samples, channels), reference=True,
+                         poly=list(scene.poly)))
+    end = chirp_train(case, rng, t, plan, period=4)
+    case.wait(end)
+    finish(case, [FIRST_FRAME])
+
+    def check(result):
+        decided = fits(result)
+        expect(len(decided) == 4, "four decisions")
+        for k, rec in enumerate(decided):
+            expect(rec["fit"]["decision"] == ACCEPTED, f"chirp {k} not accepted")
+            expect(rec["fit"]["identity"] == k + 1, f"chirp {k} identity")
+            scene.poly = plan[k]["poly"]
+            error = fit_error_rad(rec, scene)
+            expect(error < FIT_TOLERANCE_RAD, f"chirp {k} fit error {error:.4f} rad")
+
+    case.self_check = check
+    return case
+
+
+def top_est_basic_large(seed):
+    return _basic("top_est_basic_large", "large", seed)
+
+
+def top_est_basic_small(seed):
+    return _basic("top_est_basic_small", "small", seed)
+
+
+CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small)}
