@@ -166,4 +166,59 @@ def top_est_basic_small(seed):
     return _basic("top_est_basic_small", "small", seed)
 
 
-CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small)}
+# ============================================================================
+# Linearization with fitted coefficients
+# ============================================================================
+
+def top_lin_fitted(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_lin_fitted", seed, "large")
+    channels = case.build["channels"]
+    n, log2n, order = 1024, 10, 7
+
+    # The S = N chain misses at long delays, so the target's delay must fit in
+    # the N - S samples of zero padding: S = 768 leaves 256 for 86.
+    samples = 768
+    scene = Scene(100e6, samples, REF_DELAY, log2n)
+    beat = -(0.9 * 0.5 - 0.37 / n)
+    delay = scene.delay_of(beat)
+    expect(delay <= n - samples, f"target delay {delay:.1f} exceeds the padding")
+    poly = scene.random_error(rng, 2.0, samples)
+
+    setup_profile(case, 0, scene, samples, log2n, order, jump_limit=16, hold_limit=8,
+                  residual_limit=100000)
+    load_basis(case, 0, samples, log2n)
+    load_window(case, 0, window_padded(samples, n))
+    cstride, hstride = layout(channels, n)
+    push_desc(case, 0x30000000, cstride, hstride, 2)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    plan = []
+    for k in range(2):
+        data = ref_chirp(scene, rng, samples, channels, beats=[beat] * channels,
+                         amplitude=0.5 * 32767, noise=0.0)
+        plan.append(dict(samples=samples, log2n=log2n, frame=(k == 0), data=data,
+                         reference=True))
+    end = chirp_train(case, rng, t, plan, period=8)
+    case.wait(end)
+    finish(case, [FIRST_FRAME])
+    case.info["figures"] = ["linearization"]
+    case.info["linearization"] = dict(beat=beat, delay=delay, poly=poly,
+                                      d_turns=scene.curvature_turns, bandwidth=100e6,
+                                      curvature=scene.curvature, samples=samples,
+                                      stem="lin_fitted", uncorrected_must_miss=True)
+
+    def check(result):
+        decided = fits(result)
+        expect([rec["fit"]["decision"] for rec in decided] == [ACCEPTED] * 2,
+               "both chirps accepted")
+        for rec in decided:
+            error = fit_error_rad(rec, scene)
+            expect(error < FIT_TOLERANCE_RAD, f"fit error {error:.4f} rad")
+
+    case.self_check = check
+    return case
+
+
+CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted)}
