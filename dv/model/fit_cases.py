@@ -221,4 +221,112 @@ def top_lin_fitted(seed):
     return case
 
 
-CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted)}
+# ============================================================================
+# Robustness of the fit
+# ============================================================================
+
+def _burst(rng, length, amplitude):
+    k = np.arange(length)
+    start = rng.uniform(0.2, 0.45) * rng.choice([-1, 1])
+    return amplitude * np.exp(2j * np.pi * (start * k + rng.uniform()))
+
+
+def _saturated(reference):
+    rail = 32767
+    return np.where(reference.real >= 0, rail, -rail) + 1j * np.where(reference.imag >= 0,
+                                                                         rail, -rail)
+
+
+def top_est_robust(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_est_robust", seed, "large")
+    channels = case.build["channels"]
+    n, log2n, samples, order, profile = 256, 8, 256, 6, 1
+    hold_limit = 7
+    scene = Scene(200e6, samples, REF_DELAY, log2n)
+    poly = scene.random_error(rng, 1.5, samples)
+
+    setup_profile(case, profile, scene, samples, log2n, order, jump_limit=8,
+                  hold_limit=hold_limit, residual_limit=100000, gate_limit=600)
+    load_basis(case, 0, samples, log2n)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(channels, n)
+    push_desc(case, 0x50000000, cstride, hstride, 13)
+    case.write(R.IRQ_ENABLE, R.IRQ["STALE"], label="IRQ_ENABLE STALE")
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    def reference(kind):
+        signal = scene.reference(rng, samples, rng.uniform())
+        if kind == "burst":
+            signal[100:130] += _burst(rng, 30, 12000)
+        elif kind == "clipped":
+            signal[50:53] = 32767 + 1j * signal[50:53].imag
+        elif kind == "saturated":
+            signal = _saturated(signal)
+        return signal
+
+    # (kind, beats per stream, tlast positions, causes that must be set); a bad
+    # chirp may set more, as a SHORT one does with its partial projection
+    full = [samples] * 4
+    last = [samples - 1] * 4
+    plan_spec = [
+        ("clean", full, last, 0),
+        ("clean", full, last, 0),
+        ("burst", full, last, cause("JUMPS")),
+        ("clipped", full, last, cause("CLIP")),
+        ("clean", [samples - 20] + full[1:], [None] + last[1:], cause("SHORT")),
+        ("clean", [samples + 3] + full[1:], last, cause("LONG")),
+        ("clean", full, [samples - 1, samples - 1, samples - 3, samples - 1],
+         cause("MISALIGNED")),
+        ("saturated", full, last, cause("CLIP", "JUMPS")),
+        ("saturated", full, last, cause("CLIP", "JUMPS")),
+        ("saturated", full, last, cause("CLIP", "JUMPS")),
+        ("saturated", full, last, cause("CLIP", "JUMPS")),
+        ("clean", full, last, 0),
+        ("clean", full, last, 0),
+    ]
+    plan = []
+    for k, (kind, beats, tlast, _) in enumerate(plan_spec):
+        if k == len(plan_spec) - 2:
+            scene.poly = drifted(poly, rng, 0.15)
+        data = ref_chirp(scene, rng, samples, channels, reference=reference(kind))
+        plan.append(dict(samples=samples, log2n=log2n, profile=profile, frame=(k == 0),
+                         data=data, reference=True, beats=beats, tlast_at=tlast))
+
+    # stream 0 of a LONG chirp carries extra beats
+    long_item = plan[5]
+    i, q = long_item["data"][0]
+    long_item["data"][0] = (np.vstack([i, i[:3]]), np.vstack([q, q[:3]]))
+    t = chirp_train(case, rng, t, plan[:7], period=4)
+    case.wait(t - 200)
+    case.drain_marker()
+    end = chirp_train(case, rng, t, plan[7:], period=4)
+    case.wait(end)
+    finish(case, [FIRST_FRAME])
+
+    def check(result):
+        decided = fits(result)
+        kinds = [rec["fit"]["decision"] for rec in decided]
+        want = [ACCEPTED, ACCEPTED] + [HELD] * 6 + [STALE] * 3 + [ACCEPTED] * 2
+        expect(kinds == want, f"decisions {kinds}")
+        for rec, (_, _, _, causes) in zip(decided, plan_spec):
+            got = rec["fit"]["causes"]
+            expect(got & causes == causes and bool(got) == bool(causes),
+                   f"chirp {rec['chirp']} causes {got:#x}, wanted {causes:#x}")
+        held = decided[1]["fit"]["applied"]
+        for rec in decided[2:11]:
+            expect(rec["fit"]["applied"] == held, f"chirp {rec['chirp']} changed E")
+            expect(rec["fit"]["identity"] == 2, f"chirp {rec['chirp']} identity")
+        expect(decided[8]["fit"]["hold"] == hold_limit, "stale at the hold limit")
+        expect(sum(rec["fit"]["became_stale"] for rec in decided) == 1, "one STALE")
+        expect(decided[11]["fit"]["applied"] != held, "no update after saturation")
+        expect(decided[11]["fit"]["identity"] == 3, "identity after saturation")
+
+    case.self_check = check
+    return case
+
+
+CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted,
+                                  top_est_robust)}
