@@ -328,5 +328,72 @@ def top_est_robust(seed):
     return case
 
 
+# ============================================================================
+# Phase wrap inside a reference burst
+# ============================================================================
+
+def top_est_wrap_burst(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_est_wrap_burst", seed, "large")
+    channels = case.build["channels"]
+    n, log2n, samples, order, profile, bank = 512, 9, 512, 6, 3, 1
+    scene = Scene(100e6, samples, REF_DELAY, log2n)
+    scene.random_error(rng, 2.0, samples)
+    setup_profile(case, profile, scene, samples, log2n, order, bank, 1, jump_limit=32,
+                  hold_limit=8, residual_limit=200000, gate_limit=1500)
+    load_basis(case, bank, samples, log2n)
+    load_window(case, 1, hann_window(n))
+    cstride, hstride = layout(channels, n)
+    push_desc(case, 0x60000000, cstride, hstride, 4)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    # The burst is centred on the sample where the reference phase crosses
+    # the CORDIC's branch cut (0) or the half turn.
+    length, centre = 12, 250
+    sample = np.arange(samples)
+    clean_turns = ((scene.ref_step / 2 ** 32) * sample + scene.error(sample)
+                   - scene.error(sample - REF_DELAY))
+
+    def crossing_reference(target, kind):
+        phase0 = (target - clean_turns[centre] + 0.5 / 2 ** 10) % 1.0
+        signal = scene.reference(rng, samples, phase0)
+        span = slice(centre - length // 2, centre + length // 2)
+        if kind == "strong":
+            signal[span] += _burst(rng, length, 12000)
+        else:
+            signal[span] *= 0.005
+        turns = np.floor(clean_turns[span] + phase0 - target)
+        expect(np.ptp(turns) >= 1, f"no crossing of {target} turns inside the burst")
+        return signal
+
+    references = [scene.reference(rng, samples, rng.uniform()),
+                  crossing_reference(0.0, "strong"),
+                  crossing_reference(0.5, "weak"),
+                  scene.reference(rng, samples, rng.uniform())]
+    plan = [dict(samples=samples, log2n=log2n, profile=profile, frame=(k == 0),
+                 data=ref_chirp(scene, rng, samples, channels, reference=reference),
+                 reference=True) for k, reference in enumerate(references)]
+    end = chirp_train(case, rng, t, plan, period=4)
+    case.wait(end)
+    finish(case, [FIRST_FRAME])
+
+    def check(result):
+        decided = fits(result)
+        expect([rec["fit"]["decision"] for rec in decided] == [ACCEPTED] * 4,
+               "every chirp accepted")
+        for rec in decided:
+            error = fit_error_rad(rec, scene)
+            expect(error < FIT_TOLERANCE_RAD, f"chirp {rec['chirp']} fit error {error:.4f} rad")
+        for rec in decided[1:3]:
+            expect(rec["fit"]["jumps"] >= length - 2, f"chirp {rec['chirp']} burst not coasted")
+            difference = phase_difference_rad(rec, decided[0])
+            expect(difference < 0.01, f"chirp {rec['chirp']} differs by {difference:.4f} rad")
+
+    case.self_check = check
+    return case
+
+
 CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted,
-                                  top_est_robust)}
+                                  top_est_robust, top_est_wrap_burst)}
