@@ -395,5 +395,126 @@ def top_est_wrap_burst(seed):
     return case
 
 
+# ============================================================================
+# Review items: start phase, profile changes, table refusals, RESET_FIT
+# ============================================================================
+
+def top_est_review(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_est_review", seed, "large")
+    channels = case.build["channels"]
+    n, log2n, profile = 256, 8, 1
+    scene = Scene(200e6, n, REF_DELAY, log2n)
+    errors = []
+    for _ in range(4):
+        errors.append(scene.random_error(rng, 1.5, n))
+    seed_coef = coef_from_poly([0, 0.01, -0.03, 0.02], log2n)
+    limits = dict(jump_limit=16, hold_limit=16, residual_limit=200000, gate_limit=300)
+
+    setup_profile(case, profile, scene, n, log2n, 5, 0, **limits)
+    write_seed(case, profile, seed_coef)
+    load_basis(case, 0, n, log2n)
+    load_basis(case, 1, n, log2n)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(channels, n)
+    for frame in range(4):
+        push_desc(case, 0x70000000 + 0x01000000 * frame, cstride, hstride, 5)
+    enable(case)
+
+    def chirp(error, phase0=None, reference=None, frame=False, samples=n):
+        scene.poly = errors[error]
+        if reference is None:
+            phase0 = rng.uniform() if phase0 is None else phase0
+            reference = scene.reference(rng, samples, phase0)
+        return dict(samples=samples, log2n=log2n, profile=profile, frame=frame,
+                    reference=True, error=error,
+                    data=ref_chirp(scene, rng, samples, channels, reference=reference))
+
+    # frame 0: start phases, then a gate rejection
+    scene.poly = errors[0]
+    first = scene.reference(rng, n, rng.uniform(0.05, 0.45))
+    plan0 = [chirp(0, reference=first, frame=True), chirp(0, reference=-first),
+             chirp(0, phase0=0.5 - 1e-3), chirp(0, phase0=rng.uniform()), chirp(1)]
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    t = chirp_train(case, rng, t, plan0, period=4)
+
+    # frame 1: order 5 to 6
+    case.wait(t - 1500)
+    write_size(case, profile, n, log2n, 6, 0)
+    plan1 = [chirp(1, frame=True), chirp(1)]
+    t = chirp_train(case, rng, t, plan1, period=4)
+
+    # frame 2: basis bank 0 to 1, and refusals while bank 1 is in use
+    case.wait(t - 1500)
+    write_size(case, profile, n, log2n, 6, 1)
+    plan2 = [chirp(2, frame=True), chirp(2)]
+    in_use = t + 300
+    t = chirp_train(case, rng, t, plan2, period=4)
+    case.wait(in_use)
+    case.write(R.BASIS_ADDR, (1 << R.BASIS_BANK_BIT) | 40, label="BASIS_ADDR bank 1 in use")
+    case.write(R.BASIS_DATA, 0x1234, refused=True, label="BASIS_DATA write, bank in use")
+    case.read_refused(R.BASIS_DATA, label="BASIS_DATA read, bank in use")
+    case.read(R.BASIS_ADDR, label="BASIS_ADDR index held")
+
+    # frame 3: S from 256 to 200, once bank 1 is idle again and reloaded
+    case.wait(plan2[-1]["open"] + 14000)
+    case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | 70, label="BASIS_ADDR matrix 70")
+    case.read(R.BASIS_DATA, label="M_86 of bank 0", table=True)
+    case.read(R.BASIS_DATA, label="M_87 of bank 0", table=True)
+    case.read(R.BASIS_ADDR, label="BASIS_ADDR at 72")
+    case.write(R.BASIS_DATA, 0x5, refused=True, label="BASIS_DATA matrix index 72")
+    case.read_refused(R.BASIS_DATA, label="BASIS_DATA read, matrix index 72")
+    case.write(R.BASIS_ADDR, 8 * 17 + 6, label="BASIS_ADDR basis bank 0 sample 17")
+    for k in range(3):
+        case.read(R.BASIS_DATA, label=f"basis word {8 * 17 + 6 + k}", table=True)
+    case.read(R.BASIS_ADDR, label="BASIS_ADDR after reads")
+    samples = 200
+    load_basis(case, 1, samples, log2n)
+    write_size(case, profile, samples, log2n, 6, 1)
+    t = max(t, case.t_hi + 400)
+    case.wait(t - 200)
+    case.drain_marker()
+    plan3 = [chirp(3, frame=True, samples=samples), chirp(3, samples=samples)]
+    t = chirp_train(case, rng, t, plan3, period=4)
+
+    # RESET_FIT of profile 1, then a rejected and an accepted fit, then the
+    # reset of another profile leaves profile 1's gate in place
+    case.wait(t - 1500)
+    case.write(R.CTRL, 1 | (1 << (R.CTRL_RESET_FIT + profile)), label="CTRL RESET_FIT 1")
+    case.read(R.CTRL, label="CTRL reads ENABLE only")
+    scene.poly = errors[3]
+    clipped = scene.reference(rng, samples, rng.uniform())
+    clipped[30] = 32767 + 1j * clipped[30].imag
+    plan4 = [chirp(3, reference=clipped, samples=samples), chirp(3, samples=samples)]
+    t = chirp_train(case, rng, t, plan4, period=4)
+    case.wait(t - 1500)
+    case.write(R.CTRL, 1 | (1 << (R.CTRL_RESET_FIT + 3)), label="CTRL RESET_FIT 3")
+    end = chirp_train(case, rng, t, [chirp(0, samples=samples)], period=4)
+    case.wait(end)
+    finish(case, [FIRST_FRAME + k for k in range(4)])
+    case.info["review"] = dict(errors=errors)
+
+    def check(result):
+        decided = fits(result)
+        kinds = [rec["fit"]["decision"] for rec in decided]
+        want = [ACCEPTED] * 4 + [HELD] + [ACCEPTED] * 6 + [SEED, ACCEPTED, HELD]
+        expect(kinds == want, f"decisions {kinds}")
+        expect(decided[4]["fit"]["causes"] == cause("GATE"), "gate rejection in frame 0")
+        expect(decided[13]["fit"]["causes"] == cause("GATE"), "gate after RESET_FIT 3")
+        for k in (5, 7, 9, 12):
+            expect(not decided[k]["fit"]["gate"], f"chirp {k} gated after a profile change")
+        expect(decided[1]["fit"]["applied"] == decided[0]["fit"]["applied"],
+               "half-turn start phase changed E")
+        for k in (2, 3):
+            difference = phase_difference_rad(decided[k], decided[0])
+            expect(difference < 0.005, f"start phase of chirp {k} moved E by {difference:.4f}")
+        expect(decided[11]["fit"]["applied"] == seed_coef, "SEED after RESET_FIT")
+        expect(decided[11]["fit"]["identity"] == 0, "identity after RESET_FIT")
+
+    case.self_check = check
+    return case
+
+
 CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted,
-                                  top_est_robust, top_est_wrap_burst)}
+                                  top_est_robust, top_est_wrap_burst, top_est_review)}
