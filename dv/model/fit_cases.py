@@ -516,5 +516,92 @@ def top_est_review(seed):
     return case
 
 
+# ============================================================================
+# Resets during a fit
+# ============================================================================
+
+def top_est_reset(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_est_reset", seed, "large")
+    channels = case.build["channels"]
+    n, log2n, order, profile = 256, 8, 4, 0
+    scene = Scene(200e6, n, REF_DELAY, log2n)
+    scene.random_error(rng, 1.5, n)
+    limits = dict(jump_limit=16, hold_limit=8, residual_limit=200000, gate_limit=1000)
+
+    def configure(base, count):
+        setup_profile(case, profile, scene, n, log2n, order, **limits)
+        cstride, hstride = layout(channels, n)
+        push_desc(case, base, cstride, hstride, count)
+        enable(case)
+
+    def chirps(count, frame=True, clip_last=False):
+        plan = []
+        for k in range(count):
+            reference = scene.reference(rng, n, rng.uniform())
+            if clip_last and k == count - 1:
+                reference[20] = 32767 + 1j * reference[20].imag
+            plan.append(dict(samples=n, log2n=log2n, profile=profile, frame=frame and k == 0,
+                             reference=True,
+                             data=ref_chirp(scene, rng, n, channels, reference=reference)))
+        return plan
+
+    # the tables are loaded once, because RAM contents survive a reset
+    load_basis(case, 0, n, log2n)
+    load_window(case, 0, hann_window(n))
+    configure(0x21000000, 3)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    # reset in the decision of an accepted fit
+    plan = chirps(2)
+    t = chirp_train(case, rng, t, plan, period=4)
+    reset1 = plan[-1]["last"] + GUARD + 4
+    case.reset(reset1, 10)
+    case.wait(reset1 + 2)
+    case.first_after_reset("R", R.COUNTER_OFFSET["CNT_FIT_ACCEPT"], expected=0,
+                           label="CNT_FIT_ACCEPT first cycle after reset")
+
+    # reset in the decision of a rejected fit
+    configure(0x22000000, 3)
+    t = max(t, case.t_hi + 200)
+    case.wait(t - 100)
+    plan = chirps(2, clip_last=True)
+    t = chirp_train(case, rng, t, plan, period=4)
+    reset2 = plan[-1]["last"] + GUARD + 4
+    case.reset(reset2, 20)
+    case.wait(reset2 + 2)
+    case.first_after_reset("W", R.BASIS_ADDR, data=(1 << R.BASIS_MATRIX_BIT) | 9,
+                           label="BASIS_ADDR first cycle after reset")
+    case.read(R.BASIS_ADDR, label="BASIS_ADDR after the first write")
+    case.read(R.BASIS_DATA, label="M_11 kept through the reset", table=True)
+
+    # clean frame
+    configure(0x23000000, 3)
+    t = max(t, case.t_hi + 200)
+    case.wait(t - 100)
+    end = chirp_train(case, rng, t, chirps(3), period=4)
+    case.wait(end)
+    finish(case, [FIRST_FRAME])
+
+    def check(result):
+        generations = {}
+        for rec in fits(result):
+            generations.setdefault(rec["generation"], []).append(rec["fit"])
+        expect(sorted(generations) == [0, 1, 2], "decisions in three reset periods")
+        expect([f["identity"] for f in generations[0]] == [1], "first period")
+        expect([f["decision"] for f in generations[1]] == [ACCEPTED], "second period")
+        last = generations[2]
+        expect([f["decision"] for f in last] == [ACCEPTED] * 3, "clean frame accepted")
+        expect([f["identity"] for f in last] == [1, 2, 3], "identities restart after reset")
+        cut = [rec for rec in result["chirps"] if rec.get("cut_by_reset")
+               and rec.get("fit") is None and not rec.get("abandoned")]
+        expect(len(cut) == 2, "two decisions cut by the resets")
+
+    case.self_check = check
+    return case
+
+
 CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted,
-                                  top_est_robust, top_est_wrap_burst, top_est_review)}
+                                  top_est_robust, top_est_wrap_burst, top_est_review,
+                                  top_est_reset)}

@@ -212,7 +212,8 @@ def loopback_run(case_dir, run_dir):
             f.write(f"input_wait_{x} 0\nbeats_sent_{x} {beats}\n")
 
 
-@pytest.mark.parametrize("name", ["top_basic_small", "top_flags", "top_regs"])
+@pytest.mark.parametrize("name", ["top_basic_small", "top_flags", "top_regs", "top_est_robust",
+                                  "top_est_review", "top_est_reset", "top_lin_fitted"])
 def test_loopback(tmp_path, name):
     import check_case
     import gen_case
