@@ -457,7 +457,8 @@ def top_est_review(seed):
     case.read_refused(R.BASIS_DATA, label="BASIS_DATA read, bank in use")
     case.read(R.BASIS_ADDR, label="BASIS_ADDR index held")
 
-    # frame 3: S from 256 to 200, once bank 1 is idle again and reloaded
+    # bank 0 reads once every chirp has left it, then frame 3 with S from 256
+    # to 200 in the reloaded bank 1
     case.wait(plan2[-1]["open"] + 14000)
     case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | 70, label="BASIS_ADDR matrix 70")
     case.read(R.BASIS_DATA, label="M_86 of bank 0", table=True)
