@@ -92,6 +92,23 @@ top_deskew_sign         large  the same target and error with the beat at
 top_interference        large  clean chirps, then the same data with bursts
                                on six channels in taper and interpolate
                                mode, one burst straddling two chirps
+top_est_basic_large     large  a frame fitted at order 7 from a delay-line
+                               reference with an error of orders 3 to 7 and
+                               2 rad, every chirp accepted
+top_est_basic_small     small  the same at order 6, S < N, basis bank 1
+top_lin_fitted          large  a point target near maximum range, 100 MHz
+                               sweep, S = 768 of N = 1024, corrected by the
+                               fitted coefficients
+top_est_robust          large  reference burst, clipped, SHORT, LONG,
+                               MISALIGNED and saturated references, held
+                               fit, STALE, recovery
+top_est_wrap_burst      large  reference bursts where its phase crosses the
+                               branch cut and the half turn
+top_est_review          large  reference start phase, changes of K, basis
+                               bank and S, basis table refusals, RESET_FIT
+top_est_reset           large  resets between a chirp's close and its fit
+                               decision, accesses in the first cycle after
+                               them
 ======================  =====  ==============================================
 
 3 Features
@@ -102,22 +119,22 @@ top_interference        large  clean chirps, then the same data with bursts
 
 The stream and pulse features are listed below.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-beat format, lanes 0 to 3 to channels 4x+l     top_basic_large    image         case
-lane 4 of stream 0 as reference, others        top_basic_large    image         waits
+=============================================  ====================  ============  ======
+feature                                        case                  check         status
+=============================================  ====================  ============  ======
+beat format, lanes 0 to 3 to channels 4x+l     top_basic_large       image         case
+lane 4 of stream 0 as reference, others        top_est_basic_large   image         case
 ignored
-one beat per clock accepted, ``tready`` high   every case         ports         case
-``tlast`` checked, never ends a chirp          top_flags          image, log    case
-pulses in one cycle handled in order (close,   top_flags,         image, log    case
+one beat per clock accepted, ``tready`` high   every case            ports         case
+``tlast`` checked, never ends a chirp          top_flags             image, log    case
+pulses in one cycle handled in order (close,   top_flags,            image, log    case
 frame, chirp)                                  top_regs
-chirp pulse before the first frame pulse       top_regs           log           case
+chirp pulse before the first frame pulse       top_regs              log           case
 (frame 0, NO_DESC)
-chirp pulse with CTRL.ENABLE clear ignored     top_regs,          log           case
+chirp pulse with CTRL.ENABLE clear ignored     top_regs,             log           case
                                                top_mem_errors
-``seq_profile`` sampled only with the pulse    every case         image         case
-=============================================  =================  ============  ======
+``seq_profile`` sampled only with the pulse    every case            image         case
+=============================================  ====================  ============  ======
 
 The sequencer model drives a random profile outside chirp pulses, so every
 case checks the last row.
@@ -127,24 +144,24 @@ case checks the last row.
 
 The chirp timing features and flags are listed below.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-chirp record captured at open, later writes    top_sizes,         image         case
+=============================================  ====================  ============  ======
+feature                                        case                  check         status
+=============================================  ====================  ============  ======
+chirp record captured at open, later writes    top_sizes,            image         case
 do not reach it                                top_regs
-close on S beats plus CLOSE_GUARD              top_basic_large    image         case
-close on next pulse                            top_flags          image, log    case
-close on CLOSE_TIMEOUT, flag TIMEOUT           top_flags          log           case
-SHORT, missing samples read as zero            top_flags          image, log    case
-LONG, uniform long chirp flagged by the guard  top_flags          image, log    case
-MISALIGNED by skew and by ``tlast``            top_flags          log           case
-LATE, late beats stored                        top_flags          image, log    case
-STRAY beats, one record per run                top_flags          log           case
-CLIP[c] and REF_CLIP, CNT_CLIP                 top_flags          image, log    case
-drop at open: NO_DESC, OVER_COUNT              top_flags          log           case
-drop at open: DROPPED (no free bank)           top_long_stall     log           case
-dropped chirp still timed and flagged          top_long_stall     log           case
-=============================================  =================  ============  ======
+close on S beats plus CLOSE_GUARD              top_basic_large       image         case
+close on next pulse                            top_flags             image, log    case
+close on CLOSE_TIMEOUT, flag TIMEOUT           top_flags             log           case
+SHORT, missing samples read as zero            top_flags             image, log    case
+LONG, uniform long chirp flagged by the guard  top_flags             image, log    case
+MISALIGNED by skew and by ``tlast``            top_flags             log           case
+LATE, late beats stored                        top_flags             image, log    case
+STRAY beats, one record per run                top_flags             log           case
+CLIP[c] and REF_CLIP, CNT_CLIP                 top_flags             image, log    case
+drop at open: NO_DESC, OVER_COUNT              top_flags             log           case
+drop at open: DROPPED (no free bank)           top_long_stall        log           case
+dropped chirp still timed and flagged          top_long_stall        log           case
+=============================================  ====================  ============  ======
 
 3.3 Back end and numerics
 -------------------------
@@ -152,161 +169,183 @@ dropped chirp still timed and flagged          top_long_stall     log           
 The processing features are listed below. The arithmetic itself is checked
 bit-exact through the memory image.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-conditioner, reset values pass samples         top_basic_small    image         case
-conditioner, random IQ, gain, DC removal       top_basic_large    image         case
-conditioner coefficients change at the frame   top_flags          image         case
+=============================================  ====================  ============  ======
+feature                                        case                  check         status
+=============================================  ====================  ============  ======
+conditioner, reset values pass samples         top_basic_small       image         case
+conditioner, random IQ, gain, DC removal       top_basic_large       image         case
+conditioner coefficients change at the frame   top_flags             image         case
 pulse
-chirp exponent and normalization               top_basic_large    image         case
-phase synthesizer from seed coefficients E     top_basic_large,   image         case
+chirp exponent and normalization               top_basic_large       image         case
+phase synthesizer from seed coefficients E     top_basic_large,      image         case
                                                top_sqnr
-identity correction with E zero                top_basic_small    image         case
-deskew curvature                               top_basic_large,   image         case
+identity correction with E zero                top_basic_small       image         case
+deskew curvature                               top_basic_large,      image         case
                                                top_sqnr
-negative deskew curvature                      none               image         gap
-negative deskew curvature, beat at f = +kT     top_deskew_sign    image,        case
-                                                                  figure
-FFT sizes 256 to 2048, odd and even LOG2N      top_sizes,         image         case
+negative deskew curvature                      none                  image         gap
+negative deskew curvature, beat at f = +kT     top_deskew_sign       image,        case
+                                                                     figure
+FFT sizes 256 to 2048, odd and even LOG2N      top_sizes,            image         case
                                                top_small_sizes
-block floating point of engines A and B        top_sqnr           image         case
-fixed mode of engine C, header e_out           top_basic_large    image         case
-window banks, table load, bank in use          top_basic_small,   image, apb    case
+block floating point of engines A and B        top_sqnr              image         case
+fixed mode of engine C, header e_out           top_basic_large       image         case
+window banks, table load, bank in use          top_basic_small,      image, apb    case
 refused                                        top_regs
-bin selection, BIN_COUNT truncated at N-1      top_sizes          image         case
-N change waits for the FFT to drain            top_sizes          image         case
-fit decision, residual, hold count, jumps in   none               image         waits
-the header
-interference mitigation, burst counts          none               image         waits
-interference mitigation, both repair modes,    top_interference   image,        case
-burst counts in header words 8 to 11                              figure
-=============================================  =================  ============  ======
+bin selection, BIN_COUNT truncated at N-1      top_sizes             image         case
+N change waits for the FFT to drain            top_sizes             image         case
+fit decision, residual, hold count, jumps in   top_est_robust,       image         case
+the header                                     top_est_basic_large
+residual RMS and energy, header words 5 and    top_est_basic_large   image         case
+12
+fit identity, header word 7                    top_est_basic_large,  image         case
+                                               top_est_reset
+phase synthesizer from fitted coefficients E   top_est_basic_large,  image,        case
+                                               top_lin_fitted        figure
+reference unwrapped across the branch cut and  top_est_wrap_burst    image         case
+the half turn
+reference start phase kept out of E            top_est_review        image         case
+gate, hold count, held fit, STALE and          top_est_robust        image, log    case
+recovery
+profile restarted by a change of S, K or       top_est_review        image         case
+basis bank
+interference mitigation, burst counts          none                  image         waits
+interference mitigation, both repair modes,    top_interference      image,        case
+burst counts in header words 8 to 11                                 figure
+=============================================  ====================  ============  ======
 
 3.4 Output memory
 -----------------
 
 The output DMA features are listed below.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-header layout and reserved words zero          top_basic_large    image         case
-chirp and channel strides                      top_mem_errors     image         case
-addresses wrap at 2^32                         none               image         gap
-bursts INCR, at most 16 beats, all strobes     every case         axi           case
-no 4 KB crossing                               top_mem_errors     axi           case
-at most eight bursts outstanding               top_throughput     axi           case
-header after every bin burst of its chirp      top_basic_large    image         case
-error response counted, logged, frame still    top_mem_errors     log           case
+=============================================  ====================  ============  ======
+feature                                        case                  check         status
+=============================================  ====================  ============  ======
+header layout and reserved words zero          top_basic_large       image         case
+chirp and channel strides                      top_mem_errors        image         case
+addresses wrap at 2^32                         none                  image         gap
+bursts INCR, at most 16 beats, all strobes     every case            axi           case
+no 4 KB crossing                               top_mem_errors        axi           case
+at most eight bursts outstanding               top_throughput        axi           case
+header after every bin burst of its chirp      top_basic_large       image         case
+error response counted, logged, frame still    top_mem_errors        log           case
 completes
-memory backpressure stalls without loss        top_long_stall,    image, log    case
+memory backpressure stalls without loss        top_long_stall,       image, log    case
                                                top_throughput
-descriptor queue of four, DESC_EMPTY           top_regs           log           case
-completion record, order, queue full           top_regs           log           case
-completion lost on a full queue, CPL_OVF       none               log           gap
-frame end on COUNT, next pulse, ENABLE clear   top_flags,         log           case
+descriptor queue of four, DESC_EMPTY           top_regs              log           case
+completion record, order, queue full           top_regs              log           case
+completion lost on a full queue, CPL_OVF       none                  log           gap
+frame end on COUNT, next pulse, ENABLE clear   top_flags,            log           case
                                                top_mem_errors
-=============================================  =================  ============  ======
+=============================================  ====================  ============  ======
 
 3.5 Registers
 -------------
 
 The register features are listed below.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-reset value of every register                  top_regs           apb           case
-RW, RO, W1C, WO and SH access types            top_regs           apb           case
-refused writes: pstrb, RO, unmapped, bad       top_regs           apb           case
+=============================================  ====================  ============  ======
+feature                                        case                  check         status
+=============================================  ====================  ============  ======
+reset value of every register                  top_regs              apb           case
+RW, RO, W1C, WO and SH access types            top_regs              apb           case
+refused writes: pstrb, RO, unmapped, bad       top_regs              apb           case
 PROF_SIZE
-no wait state, one for table reads             every case         apb           case
-shadow write mid-frame, active at the next     top_regs,          image         case
+no wait state, one for table reads             every case            apb           case
+shadow write mid-frame, active at the next     top_regs,             image         case
 frame pulse                                    top_sizes
-shadow write in the cycle of a frame pulse     none               image         gap
+shadow write in the cycle of a frame pulse     none                  image         gap
 reaches the following frame
-shadow write completing in the cycle of a      top_regs           image, apb    case
+shadow write completing in the cycle of a      top_regs              image, apb    case
 frame pulse, placed with WAITC
-PROF_SIZE and PROF_BINS writes refused for an  top_regs           apb           case
+PROF_SIZE and PROF_BINS writes refused for an  top_regs              apb           case
 empty bin span
-WIN_DATA read refused while its bank is in     top_regs           apb           case
+WIN_DATA read refused while its bank is in     top_regs              apb           case
 use
-frame pulse with CTRL.ENABLE clear ignored     top_regs           apb, log      case
-chirp after a frame ended by CTRL.ENABLE       top_mem_errors     log           case
+frame pulse with CTRL.ENABLE clear ignored     top_regs              apb, log      case
+chirp after a frame ended by CTRL.ENABLE       top_mem_errors        log           case
 dropped with NO_DESC
-BUILD of each build                            top_regs,          apb           case
+BUILD of each build                            top_regs,             apb           case
                                                top_basic_small
-CNT_CLEAR                                      top_regs           log           case
-counters wrap                                  none               log           gap
-BASIS_ADDR and BASIS_DATA read zero and        top_regs           apb           case
-refuse writes
-PROF_FIT and PROF_MIT fields act on the        none               image         waits
-estimator and the mitigation
-=============================================  =================  ============  ======
+CNT_CLEAR                                      top_regs              log           case
+counters wrap                                  none                  log           gap
+basis and matrix load, auto-increment, reads   every top_est case    apb, image    case
+with one wait state
+BASIS_DATA refused for a bank in use and for   top_est_review        apb           case
+matrix index 72
+CTRL.RESET_FIT, of the profile and of another  top_est_review        image, apb    case
+CNT_FIT_REJECT, CNT_FIT_ACCEPT, CNT_STALE      top_est_robust        log           case
+PROF_REF_STEP, PROF_FIT0 to PROF_FIT3 and      top_est_robust,       image         case
+PROF_SCALE act on the fit                      top_est_review
+PROF_MIT and PROF_MIT_SEED act on the          top_interference      image         case
+mitigation
+=============================================  ====================  ============  ======
 
 3.6 Interrupts and error log
 ----------------------------
 
 The interrupt and error-log features are listed below.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-``irq`` is IRQ_STATUS & IRQ_ENABLE             top_regs           apb           case
-W1C                                            top_regs           apb           case
-an event beside a clearing write stays set     none               apb           gap
-FRAME_DONE, ERROR, BRESP, DROPPED, DESC_EMPTY  top_regs,          log           case
+=============================================  ====================  ============  ======
+feature                                        case                  check         status
+=============================================  ====================  ============  ======
+``irq`` is IRQ_STATUS & IRQ_ENABLE             top_regs              apb           case
+W1C                                            top_regs              apb           case
+an event beside a clearing write stays set     none                  apb           gap
+FRAME_DONE, ERROR, BRESP, DROPPED, DESC_EMPTY  top_regs,             log           case
                                                top_mem_errors
-LOG_OVF and ERR_STATUS overflow (17 records)   top_regs           log           case
-records of one chirp in code order             top_flags          log           case
-FIT_REJECT and STALE records, STALE irq        none               log           waits
-=============================================  =================  ============  ======
+LOG_OVF and ERR_STATUS overflow (17 records)   top_regs              log           case
+records of one chirp in code order             top_flags             log           case
+FIT_REJECT and STALE records, STALE irq        top_est_robust        log           case
+=============================================  ====================  ============  ======
 
 3.7 Reset and flow control
 --------------------------
 
 The reset and flow-control rules are listed below.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-outputs low in reset and for two edges after   every case         ports         case
+=============================================  ====================  ============  ======
+feature                                        case                  check         status
+=============================================  ====================  ============  ======
+outputs low in reset and for two edges after   every case            ports         case
 release
-everything returns to reset values             top_reset          apb, image    case
-writes in flight abandoned, subordinate reset  top_reset          axi           case
+everything returns to reset values             top_reset             apb, image    case
+writes in flight abandoned, subordinate reset  top_reset             axi           case
 with the block
-access in the first cycle after reset held,    top_reset          apb           case
+access in the first cycle after reset held,    top_reset             apb           case
 then completes
-front end never waits                          every case         ports,        case
-                                                                  figure
-a chirp is lost only by a drop at open         top_long_stall     log           case
-=============================================  =================  ============  ======
+front end never waits                          every case            ports,        case
+                                                                     figure
+a chirp is lost only by a drop at open         top_long_stall        log           case
+reset between a chirp's close and its fit      top_est_reset         image, apb    case
+decision
+=============================================  ====================  ============  ======
 
 4 Corner Cases
 ==============
 
 The corner cases below are named in the requirements.
 
-=============================================  =================  ============  ======
-corner case                                    case               check         status
-=============================================  =================  ============  ======
-interference burst straddling the chirp        none               image         waits
+=============================================  ====================  ============  ======
+corner case                                    case                  check         status
+=============================================  ====================  ============  ======
+interference burst straddling the chirp        none                  image         waits
 boundary
-interference burst straddling the chirp        top_interference   image         case
+interference burst straddling the chirp        top_interference      image         case
 boundary, mitigation wired at the top
-phase wrap of the reference in the same        none               image         waits
+phase wrap of the reference in the same        top_est_wrap_burst    image         case
 samples as a burst on the reference channel
-chirp-length change through shadow registers   top_sizes          image         case
+chirp-length change through shadow registers   top_sizes             image         case
 mid-frame
-reference saturated for several consecutive    none               image, log    waits
+reference saturated for several consecutive    top_est_robust        image, log    case
 chirps
-reset during a DMA burst                       top_reset          axi, image    case
-=============================================  =================  ============  ======
+reset during a DMA burst                       top_reset             axi, image    case
+=============================================  ====================  ============  ======
 
-The first three that wait need the reference extractor, the mitigation and
-the estimator to be driven by a case. The mitigation and the reference
-extractor have RTL, but no top-level case enables them yet.
+The reference extractor and the estimator are driven at the top level by
+the top_est cases and top_lin_fitted. They fail against an ``hrs_top`` that
+does not apply the fit yet and are listed in ``dv/known_failing.txt`` until
+it does.
 
 5 Invariants
 ============
@@ -321,14 +360,16 @@ once in the FFT input order                    S < N in top_sizes, SHORT in
                                                top_flags
 no chirp is corrected with coefficients from   one E per chirp in the model,      case
 two different fits                             bit-exact image of
-                                               top_basic_large and top_sqnr
+                                               top_basic_large, top_sqnr,
+                                               top_est_basic_large and
+                                               top_est_robust
 the block exponents never let a stage          full-scale data in top_sqnr,       case
 overflow                                       image and SQNR figure
 =============================================  =================================  ======
 
-While the estimator is not built every chirp uses its profile's seed
-coefficients, so the second invariant is checked only for that case. A fit
-that changes between the blocks of one chirp needs the estimator.
+The model fixes one E for every chirp at its decision, and the image of the
+top_est cases checks every block of every chirp against it while the fits
+change from chirp to chirp.
 
 6 Targets
 =========
@@ -346,11 +387,15 @@ dropped samples                 top_throughput      0
 peak sidelobe ratio vs ideal    top_linearization   within 1 dB
 ISLR vs ideal                   top_linearization   within 1 dB
 peak position error             top_linearization   within 0.05 bin
+PSLR vs ideal, fitted E         top_lin_fitted      within 1 dB
+ISLR vs ideal, fitted E         top_lin_fitted      within 1 dB
+peak position, fitted E         top_lin_fitted      within 0.05 bin
 ==============================  ==================  =======================
 
-The linearization figures use seed coefficients computed from the injected
-error, because the estimator is not built. The cases top_linearization_wide
-and top_deskew_sign are measured against the same three targets. The SNR
+The figures of top_linearization use seed coefficients computed from the
+injected error, and top_linearization_wide and top_deskew_sign are measured
+against the same three targets. top_lin_fitted measures them with the
+estimator's fit of the case's own reference. The SNR
 loss of top_interference is measured against the 1 dB target of the
 requirements.
 

@@ -69,6 +69,9 @@ simulators.
 | peak sidelobe change, 100 MHz sweep (host-seeded coefficients) | <= 1 dB | 1.181 dB (missed) | `make test TESTS=top_linearization_wide` |
 | integrated sidelobe change, 100 MHz sweep | <= 1 dB | 0.915 dB | `make test TESTS=top_linearization_wide` |
 | peak position error, 100 MHz sweep | <= 0.05 bin | 0.0151 bin | `make test TESTS=top_linearization_wide` |
+| peak sidelobe change, orders 3 to 7, 2 rad, 100 MHz sweep over S = 768 of N = 1,024 (fitted coefficients) | <= 1 dB | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
+| integrated sidelobe change, same (fitted coefficients) | <= 1 dB | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
+| peak position error, same (fitted coefficients) | <= 0.05 bin | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
 | target SNR loss, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | target SNR loss, same, interpolation repair | <= 1 dB | 18.06 dB (missed) | `make test TESTS=top_interference` |
 | worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +64 ps | `make synth` |
