@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from hrsmodel import regs as R                                   # noqa: E402
 from hrsmodel.case import Case                                   # noqa: E402
+from hrsmodel.floatmodel import float_chain                      # noqa: E402
 from hrsmodel.phase import coef_from_poly                        # noqa: E402
 from hrsmodel.top import TopModel                                # noqa: E402
 from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, OPEN_TO_FIRST_BEAT,  # noqa: E402
@@ -652,6 +653,131 @@ def top_deskew_sign(seed):
     return _linearization("top_deskew_sign", seed, 1e9, mirror=True)
 
 
+# ----------------------------------------------------------------------------
+# Linearization with zero padding (S < N)
+# ----------------------------------------------------------------------------
+
+def _padded_error_poly(rng, samples, n, peak_rad=2.0):
+    """Phase error of orders 3 to 7 in turns, e(n) = sum poly[k] (n / N)^k,
+    scaled to peak_rad over the sampled part 0 .. S-1 of the chirp."""
+    poly = [0.0, 0.0, 0.0] + list(rng.uniform(-1, 1, 5))
+    x = np.arange(samples) / n
+    peak = np.abs(np.polyval(poly[::-1], x)).max()
+    return [p * (peak_rad / (2 * math.pi)) / peak for p in poly]
+
+
+def _delay_line_beat(poly, count, n, delay, beat, amplitude=0.5 * 32767):
+    """Beat of a delay line of the given delay (samples) under the error poly:
+    exp(j 2 pi (beat m + e(m) - e(m - delay))), the reference lane's input.
+    Returns the complex samples and REF_PHASE_STEP (2^-32 turns a sample)."""
+    m = np.arange(count)
+    error = np.polyval(poly[::-1], m / n) - np.polyval(poly[::-1], (m - delay) / n)
+    lane = amplitude * np.exp(2j * np.pi * (beat * m + error))
+    return lane, int(round(beat * 2 ** 32)) & 0xFFFFFFFF
+
+
+def _padded_ideal_hook(case, model, result, out):
+    """Ideal tone through the same chain, zero from sample S on like the chirp."""
+    lin = case.info["linearization"]
+    folder = os.path.join(out, "expected")
+    cond = X.float_condition_all(model, case, result)
+    for rec in result["chirps"]:
+        if "image" not in rec:
+            continue
+        buf = X.float_buffer(case, rec, cond)
+        sample = np.arange(1 << rec["log2n"])
+        ideal = 0.5 * 32767 * np.exp(1j * (2 * np.pi * lin["beat"] * sample[None, :]
+                                           + np.angle(buf[:, :1])))
+        ideal[:, rec["samples"]:] = 0
+        bins = float_chain(ideal, [0] * 9, rec["log2n"], rec["curvature"], rec["window"],
+                           rec["bin_first"], rec["kept"])
+        np.save(os.path.join(folder, f"ideal_{rec['index']}.npy"), bins)
+
+
+def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients="seed",
+                          ref_delay=40.0):
+    """Point target near maximum range, S < N, window zero from sample S on.
+
+    The chirp sweeps bandwidth in N / fs, as in top_linearization_wide, and
+    the first S samples are kept, so the slope, the deskew curvature and the
+    target's delay are those of that case. S is chosen so that the delay at
+    fs/2, D = fs^2 / (2k) samples, fits in the N - S padded samples.
+
+    coefficients selects where E comes from: "seed" writes the seed
+    coefficients of the injected error; "fit" is reserved for the on-chip fit
+    from the reference lane, which top_lin_fitted in fit_cases.py covers. The
+    case builder keeps lane 4 of stream 0 silent here, because no basis bank
+    is loaded and a live reference would be fitted over unwritten RAM.
+    PROF_REF_STEP still holds the nominal step of a delay line of ref_delay
+    samples.
+    """
+    if coefficients not in ("seed", "fit"):
+        raise ValueError(f"coefficients must be 'seed' or 'fit', not {coefficients!r}")
+    if coefficients == "fit":
+        raise NotImplementedError("the fitted variant is top_lin_fitted in fit_cases.py")
+    rng = np.random.default_rng(seed)
+    case = Case(name, seed, "large")
+    n, log2n = 1024, 10
+    ramp_s = n / 25e6
+    slope = bandwidth / ramp_s
+    d_turns = 25e6 ** 2 / (2 * slope)
+    if d_turns > n - samples:
+        raise ValueError(f"the delay at fs/2 ({d_turns:.1f} samples) does not fit in "
+                         f"{n - samples} padded samples")
+    beat = -(0.9 * 0.5 - 0.37 / n)
+    curvature = int(round(d_turns * 2 ** 16))
+    delay = 2 * d_turns * abs(beat)
+    poly = _padded_error_poly(rng, samples, n)
+    coef = coef_from_poly(poly, log2n)
+    k = np.arange(n)
+    hann = np.round((1 << 17) * 0.5 * (1 - np.cos(2 * np.pi * k / samples)))
+    window = np.where(k < samples, hann, 0).astype(np.int64)
+    ref_beat = -ref_delay / (2 * d_turns)
+    reference, ref_step = _delay_line_beat(poly, samples, n, ref_delay, ref_beat)
+
+    write_profile(case, 0, samples, log2n, curvature=curvature)
+    case.write(R.PROFILE_BASE + 0x08, ref_step, label="PROF_REF_STEP0")
+    write_seed(case, 0, coef)
+    load_window(case, 0, window)
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x30000000, cstride, hstride, 2)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    sample = np.arange(samples)
+    error = np.polyval(poly[::-1], sample / n) - np.polyval(poly[::-1], (sample - delay) / n)
+    plan = []
+    for chirp in range(2):
+        data = []
+        for x_stream in range(4):
+            phase0 = rng.uniform(0, 2 * np.pi, 5)
+            sig = 0.5 * 32767 * np.exp(1j * (2 * np.pi * (beat * sample[:, None]
+                                                          + error[:, None]) + phase0))
+            if x_stream == 0:
+                sig[:, 4] = reference
+            data.append((np.round(sig.real).astype(np.int64),
+                         np.round(sig.imag).astype(np.int64)))
+        plan.append(dict(samples=samples, log2n=log2n, frame=(chirp == 0), data=data))
+    end = chirp_train(case, rng, t, plan, period=8)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["figures"] = ["linearization"]
+    case.info["linearization"] = dict(beat=beat, delay=delay, poly=poly, d_turns=d_turns,
+                                      bandwidth=bandwidth, curvature=curvature,
+                                      samples=samples, log2n=log2n, coef=coef,
+                                      window=window.tolist(), coefficients=coefficients,
+                                      ref_delay=ref_delay, uncorrected_must_miss=True)
+    case.after_expected = [_padded_ideal_hook]
+    return case
+
+
+def top_linearization_padded(seed):
+    return _linearization_padded("top_linearization_padded", seed)
+
+
 def _interferer(rng, length, amplitude):
     """A fast frequency sweep, as another radar crossing the band."""
     k = np.arange(length)
@@ -744,10 +870,208 @@ def top_interference(seed):
     return case
 
 
+# ----------------------------------------------------------------------------
+# Robustness under interference (Harar-RSP Interference Mitigation, section
+# on measurement)
+# ----------------------------------------------------------------------------
+
+ROB_SIGMA = 60.0                      # thermal noise, LSB rms per part
+ROB_FULL_SCALE = 32000.0              # largest burst amplitude
+ROB_LOW = 2.0 * ROB_SIGMA * math.sqrt(2)   # smallest: twice the noise rms
+ROB_SHARE = 0.05                      # burst samples per chirp and channel
+ROB_LENGTHS = (8, 128)
+ROB_EDGE = 64                         # bursts keep this far from chirp edges
+ROB_STRADDLE = (6, 1, 64, 64)         # channel, chirp, samples before, after
+
+
+def _rob_amplitude(n, snr_db):
+    """Tone amplitude whose Hann-windowed range bin lies snr_db over the floor."""
+    return ROB_SIGMA * math.sqrt(3.0 * 10 ** (snr_db / 10) / n)
+
+
+def _rob_bins(rng, n, count, taken, guard=24):
+    """count distinct bins (signed, -N/2 < k < N/2) at least guard from taken ones."""
+    out = []
+    while len(out) < count:
+        k = int(rng.integers(-n // 2 + guard, n // 2 - guard))
+        if all(abs(k - t) > guard for t in taken + out):
+            out.append(k)
+    return out
+
+
+def _rob_scene(rng, n, chirps, channels, targets):
+    """Clean chirps: targets is per channel a list of (bin, amplitude)."""
+    sample = np.arange(n)
+    out = []
+    for _ in range(chirps):
+        data = np.zeros((channels + 1, n), dtype=complex)
+        for c in range(channels):
+            for k, amplitude in targets[c]:
+                data[c] += amplitude * np.exp(1j * (2 * np.pi * k * sample / n
+                                                    + rng.uniform(0, 2 * np.pi)))
+        data += ROB_SIGMA * (rng.standard_normal(data.shape)
+                             + 1j * rng.standard_normal(data.shape))
+        out.append(data)
+    return out
+
+
+def _rob_bursts(rng, clean, straddle=None):
+    """Bursty copy of the clean chirps and the list of bursts.
+
+    Each channel of each chirp gets bursts of 8 to 128 samples (log-uniform,
+    cut to what is left) until ROB_SHARE of its samples are used, with
+    amplitudes log-uniform from ROB_LOW to ROB_FULL_SCALE. straddle =
+    (channel, chirp, before, after) puts one burst over the end of that chirp
+    and the start of the next, counted in both budgets.
+    """
+    dirty = [d.copy() for d in clean]
+    channels = clean[0].shape[0] - 1
+    n = clean[0].shape[1]
+    budget = int(ROB_SHARE * n)
+    bursts = []
+    for k in range(len(clean)):
+        for c in range(channels):
+            used = []
+            if straddle is not None and c == straddle[0] and k in (straddle[1], straddle[1] + 1):
+                length = straddle[2] + straddle[3]
+                burst = _interferer(rng, length, 0.6 * ROB_FULL_SCALE)
+                if k == straddle[1]:
+                    dirty[k][c, n - straddle[2]:] += burst[:straddle[2]]
+                    used.append((n - straddle[2], straddle[2]))
+                else:
+                    dirty[k][c, :straddle[3]] += burst[straddle[2]:]
+                    used.append((0, straddle[3]))
+                bursts.append(dict(chirp=k, channel=c, start=used[-1][0], length=used[-1][1],
+                                   amplitude=0.6 * ROB_FULL_SCALE, straddle=True))
+            while True:
+                left = budget - sum(length for _, length in used)
+                if left < ROB_LENGTHS[0]:
+                    break
+                length = int(round(math.exp(rng.uniform(math.log(ROB_LENGTHS[0]),
+                                                        math.log(ROB_LENGTHS[1])))))
+                length = min(length, left)
+                amplitude = math.exp(rng.uniform(math.log(ROB_LOW), math.log(ROB_FULL_SCALE)))
+                for _ in range(100):
+                    start = int(rng.integers(ROB_EDGE, n - ROB_EDGE - length))
+                    if all(start + length + 24 <= s or s + ln + 24 <= start for s, ln in used):
+                        break
+                else:
+                    break
+                dirty[k][c, start:start + length] += _interferer(rng, length, amplitude)
+                used.append((start, length))
+                bursts.append(dict(chirp=k, channel=c, start=start, length=length,
+                                   amplitude=round(amplitude, 1), straddle=False))
+    return dirty, bursts
+
+
+def _rob_beats(data, channels):
+    i = np.clip(np.round(data.real), -32766, 32766).astype(np.int64)
+    q = np.clip(np.round(data.imag), -32766, 32766).astype(np.int64)
+    out = []
+    for x in range(channels // 4):
+        lanes = list(range(4 * x, 4 * x + 4)) + [channels]
+        out.append((i[lanes].T.copy(), q[lanes].T.copy()))
+    return out
+
+
+def _rob_scenes(rng, n, channels, chirps_a, chirps_b, snrs_a):
+    """Scene A (weak targets) and scene B (strong near, weak far), clean and bursty."""
+    targets_a, targets_b = [], []
+    for c in range(channels):
+        bins = _rob_bins(rng, n, len(snrs_a), [0])
+        targets_a.append([(k, _rob_amplitude(n, s)) for k, s in zip(bins, snrs_a)])
+        near = int(rng.integers(20, 60)) * int(rng.choice([-1, 1]))
+        far = int(rng.integers(int(0.35 * n), int(0.45 * n))) * int(rng.choice([-1, 1]))
+        targets_b.append([(near, 1500.0), (far, _rob_amplitude(n, 20.0))])
+    clean_a = _rob_scene(rng, n, chirps_a, channels, targets_a)
+    clean_b = _rob_scene(rng, n, chirps_b, channels, targets_b)
+    dirty_a, bursts_a = _rob_bursts(rng, clean_a, straddle=ROB_STRADDLE)
+    dirty_b, bursts_b = _rob_bursts(rng, clean_b)
+    return dict(targets_a=targets_a, targets_b=targets_b, clean_a=clean_a, clean_b=clean_b,
+                dirty_a=dirty_a, dirty_b=dirty_b, bursts_a=bursts_a, bursts_b=bursts_b)
+
+
+def top_robustness(seed):
+    """Weak targets (clean SNR 10 to 30 dB) under sweeping bursts, per repair mode.
+
+    Frames: 0 clean without mitigation, 1 bursts with taper repair, 2 the
+    same bursts with interpolation, 3 the same bursts without mitigation.
+    Each frame holds the chirps of scene A (three weak targets on every
+    channel) and then those of scene B (a strong near target beside a weak
+    far one). Frames 0 to 2 of scene A give the figures; frame 3 and scene B
+    are reported only.
+    """
+    rng = np.random.default_rng(seed)
+    case = Case("top_robustness", seed, "large")
+    n, log2n = 2048, 11
+    channels = case.build["channels"]
+    chirps_a, chirps_b = 4, 2
+    snrs_a = (13.0, 20.0, 27.0)
+
+    scenes = _rob_scenes(rng, n, channels, chirps_a, chirps_b, snrs_a)
+    targets_a, targets_b = scenes["targets_a"], scenes["targets_b"]
+    clean_a, clean_b = scenes["clean_a"], scenes["clean_b"]
+    dirty_a, dirty_b = scenes["dirty_a"], scenes["dirty_b"]
+    bursts_a, bursts_b = scenes["bursts_a"], scenes["bursts_b"]
+
+    # mitigation settings as in top_interference: threshold factor 4, level
+    # seed from the mean absolute difference of the clean data
+    diff = (np.abs(np.diff(clean_a[0].real, axis=1)) + np.abs(np.diff(clean_a[0].imag, axis=1)))
+    level_seed = int(round(diff[:channels].mean()))
+    threshold = 4 << 4
+    for profile, mode in ((0, 0), (1, 1)):
+        write_profile(case, profile, n, log2n)
+        base = R.PROFILE_BASE + 0x40 * profile
+        case.write(base + 0x10, 1 | (mode << 1) | (threshold << 8), label=f"PROF_MIT{profile}")
+        case.write(base + 0x14, level_seed, label=f"PROF_MIT_SEED{profile}")
+    write_profile(case, 2, n, log2n)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(channels, n)
+    frames = (("clean", 2, clean_a, clean_b), ("taper", 0, dirty_a, dirty_b),
+              ("interpolate", 1, dirty_a, dirty_b), ("off", 2, dirty_a, dirty_b))
+    per_frame = chirps_a + chirps_b
+    for frame in range(len(frames)):
+        push_desc(case, 0x40000000 + 0x1000000 * frame, cstride, hstride, per_frame)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    plan = []
+    for _, profile, scene_a, scene_b in frames:
+        for k, data in enumerate(scene_a + scene_b):
+            plan.append(dict(samples=n, log2n=log2n, profile=profile, frame=(k == 0),
+                             data=_rob_beats(data, channels)))
+    end = chirp_train(case, rng, t, plan, period=4)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME + k for k in range(len(frames))])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    share = max(sum(b["length"] for b in bursts if b["chirp"] == k and b["channel"] == c) / n
+                for bursts, chirps in ((bursts_a, chirps_a), (bursts_b, chirps_b))
+                for k in range(chirps) for c in range(channels))
+    assert share <= ROB_SHARE, f"bursts cover {share:.3f} of a chirp"
+    case.info["figures"] = ["robustness"]
+    case.info["robustness"] = dict(
+        frames={name: index for index, (name, _, _, _) in enumerate(frames)},
+        measured=["taper", "interpolate"], reported=["off"],
+        scene_a=dict(chirps=list(range(chirps_a)),
+                     targets=[[k % n for k, _ in t] for t in targets_a],
+                     snr_design_db=list(snrs_a)),
+        scene_b=dict(chirps=list(range(chirps_a, per_frame)),
+                     targets=[[k % n for k, _ in t] for t in targets_b],
+                     weak=[t[1][0] % n for t in targets_b]),
+        exclude_bins=8, clean_snr_db=[10.0, 30.0], noise_sigma=ROB_SIGMA,
+        level_seed=level_seed, threshold=threshold / 16,
+        bursts_a=len(bursts_a), bursts_b=len(bursts_b), burst_share_max=share)
+    case.info["robustness"]["bursts"] = bursts_a
+    return case
+
+
 CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, top_small_sizes,
                                   top_flags, top_regs, top_mem_errors, top_long_stall,
                                   top_reset, top_throughput, top_sqnr, top_linearization,
-                                  top_linearization_wide, top_deskew_sign, top_interference)}
+                                  top_linearization_wide, top_deskew_sign, top_interference,
+                                  top_linearization_padded, top_robustness)}
 CASES.update(fit_cases.CASES)
 
 
@@ -776,6 +1100,8 @@ def generate(name, seed, out, extension=True):
     case.max_cycles = int(end * 1.3) + 50000
     case.write_files(out)
     X.write_expected(case, model, result, out)
+    for step in getattr(case, "after_expected", ()):
+        step(case, model, result, out)
     return case, result
 
 
