@@ -396,3 +396,28 @@ def test_basis_reproduces_phase():
     # costs about one percent of this phase.
     fit = np.polyfit(n, wanted - error, 1)
     assert np.abs(wanted - error - np.polyval(fit, n)).max() < 2e-2 * size
+
+
+@pytest.mark.parametrize("after_close, refused", [(100, True), (400, False)])
+def test_decision_window_refuses_a_counter_read(after_close, refused):
+    from hrsmodel import regs as R
+    from hrsmodel.case import Case
+    from hrsmodel.top import Hazard, TopModel
+    from scenario import GUARD, OPEN_TO_FIRST_BEAT, add_chirp, enable
+    rng = np.random.default_rng(5)
+    case = Case("window", 1, "small")
+    enable(case)
+    start = 200
+    case.pulse(start, 1, 1, 0)
+    last = add_chirp(case, rng, start, 1024, period=1)
+    assert last == start + OPEN_TO_FIRST_BEAT + 1023
+    case.wait(last + GUARD + after_close)
+    case.read(R.COUNTER_OFFSET["CNT_FIT_REJECT"], label="CNT_FIT_REJECT")
+    case.end()
+    case.finish()
+    case.retime()
+    if refused:
+        with pytest.raises(Hazard, match="may meet the decision"):
+            TopModel(case).run(with_data=False)
+    else:
+        TopModel(case).run(with_data=False)
