@@ -274,8 +274,7 @@ class Checker:
         if not gone:
             return value, mask
         addr = exp["addr"]
-        names = {R.CNT_BASE + 4 * i: n for i, n in enumerate(R.COUNTERS)}
-        name = names.get(addr)
+        name = R.COUNTER_AT.get(addr)
         if name == "CNT_WRITTEN":
             return value - len(gone), mask
         if name == "CNT_DROPPED":
@@ -483,13 +482,14 @@ class Checker:
                                        ideal))
             sources["uncorrected"].append(
                 (np.load(os.path.join(exp, f"uncorrected_{chirp['index']}.npy")), ideal))
-        tag = "seed_coefficients_no_estimator"
+        stem = lin.get("stem", "lin")
+        tag = "" if "stem" in lin else "_seed_coefficients_no_estimator"
         targets = (1.0, 1.0, 0.05)
         for source, pairs in sources.items():
             worst = worst_deltas(pairs)
             prefix = {"run": "", "float64": "float64_", "uncorrected": "uncorrected_"}[source]
-            names = (f"{prefix}lin_pslr_delta_db_{tag}", f"{prefix}lin_islr_delta_db_{tag}",
-                     f"{prefix}lin_peak_position_error_bins_{tag}")
+            names = (f"{prefix}{stem}_pslr_delta_db{tag}", f"{prefix}{stem}_islr_delta_db{tag}",
+                     f"{prefix}{stem}_peak_position_error_bins{tag}")
             values = (f"{worst[0]:.3f}", f"{worst[1]:.3f}", f"{worst[2]:.4f}")
             if source != "uncorrected":
                 for name, value, limit, raw in zip(names, values, targets, worst):

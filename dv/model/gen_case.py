@@ -16,62 +16,14 @@ from hrsmodel import regs as R                                   # noqa: E402
 from hrsmodel.case import Case                                   # noqa: E402
 from hrsmodel.floatmodel import float_chain                      # noqa: E402
 from hrsmodel.phase import coef_from_poly                        # noqa: E402
-from hrsmodel.top import TopModel, drain_cycles                  # noqa: E402
-from scenario import (BEAT_PERIOD, OPEN_TO_FIRST_BEAT, add_chirp, hann_window,  # noqa: E402
-                      layout, load_window, push_desc, random_cond, rect_window,
-                      tone_samples, write_cond, write_profile, write_seed)
+from hrsmodel.top import TopModel                                # noqa: E402
+from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, OPEN_TO_FIRST_BEAT,  # noqa: E402
+                      POLL_MAX, add_chirp, backend_cycles, chirp_train, drain_completions,
+                      enable, hann_window, layout, load_window, push_desc, random_cond,
+                      read_counters, rect_window, tone_samples, write_cond, write_profile,
+                      write_seed)
 import expected as X                                             # noqa: E402
-
-FIRST_FRAME = 0
-POLL_MAX = 400000
-GUARD = 32
-
-
-def backend_cycles(case, log2n):
-    groups = case.build["channels"] // case.build["lanes"]
-    return int(groups * (1 << log2n) * 1.25) + 800
-
-
-def enable(case):
-    case.write(R.CTRL, 1, label="CTRL.ENABLE")
-
-
-def read_counters(case):
-    for index, name in enumerate(R.COUNTERS):
-        case.read(R.CNT_BASE + 4 * index, label=name)
-    case.read(R.FRAME_NUMBER, label="FRAME_NUMBER")
-    case.read(R.IRQ_STATUS, label="IRQ_STATUS")
-    case.read(R.ERR_STATUS, label="ERR_STATUS")
-
-
-def drain_completions(case, frames):
-    for frame in frames:
-        case.poll(R.STATUS, 0x400, 0x400, POLL_MAX, 0, label=f"completion of frame {frame}")
-        case.read(R.CPL_FRAME, label="CPL_FRAME")
-        case.read(R.CPL_COUNTS, label="CPL_COUNTS")
-        case.read(R.CPL_ERRORS, label="CPL_ERRORS")
-        case.write(R.CPL_POP, 1, label="CPL_POP")
-
-
-def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
-    """Pulses and beats of a list of chirps; returns the cycle after the last."""
-    t = start
-    for item in plan:
-        frame = item.get("frame", False)
-        case.pulse(t, int(frame), 1, item.get("profile", 0))
-        samples = item["samples"]
-        last = add_chirp(case, rng, t, samples, period=item.get("period", period),
-                         data=item.get("data"), skew=item.get("skew"))
-        after = max(last + GUARD + gap, t + backend_cycles(case, item["log2n"]))
-
-        # a change of N waits for the previous chirp to leave the range FFT
-        previous = getattr(case, "last_log2n", None)
-        if previous is not None and previous != item["log2n"]:
-            after += drain_cycles(1 << previous)
-        case.last_log2n = item["log2n"]
-        t = after if "next" not in item else t + item["next"]
-    return t
-
+import fit_cases                                                 # noqa: E402
 
 # ============================================================================
 # Cases
@@ -228,16 +180,23 @@ def top_flags(seed):
           tlast_at=[samples - 1, None, samples - 1, samples - 1])   # 1 short
     chirp(extra=2, period=12)                             # 2 uniformly long
     chirp(skew=[0, 0, 0, 40])                             # 3 skew
+
+    # every chirp also logs a rejected fit, so the log is emptied twice
+    case.wait(t - 200)
+    case.drain_marker()
     chirp(tlast_at=[samples - 2] + [samples - 1] * 3)     # 4 tlast
     chirp(start_delay=400)                                # 5 late
     case.wait(t - 200)
     case.drain_marker()
 
-    # 6 clipped samples on channel 5 and the reference lane
+    # 6 clipped samples on channel 5 and the reference lane, which is
+    # otherwise silent
     data = [tone_samples(rng, samples, 5) for _ in range(4)]
     data[1][0][[10, 50, 51], 1] = 32767
+    data[0][0][:, 4] = 0
+    data[0][1][:, 4] = 0
     data[0][1][77, 4] = -32768
-    chirp(data=data)
+    chirp(data=data, reference=True)
     chirp()                                               # 7 over COUNT
 
     # frame without a descriptor
@@ -281,7 +240,8 @@ def top_regs(seed, extension=True):
             case.read(reg.offset, label=f"{reg.name} unchanged")
 
     # write and read back, then restore
-    skip = {R.CTRL, R.IRQ_STATUS, R.ERR_STATUS, R.WIN_ADDR, R.WIN_DATA}
+    skip = {R.CTRL, R.IRQ_STATUS, R.ERR_STATUS, R.WIN_ADDR, R.WIN_DATA, R.BASIS_ADDR,
+            R.BASIS_DATA}
     for reg in regmap:
         if reg.access not in ("RW", "SH") or reg.offset in skip:
             continue
@@ -404,7 +364,7 @@ def top_regs(seed, extension=True):
     case.wait(t + 100)
     case.wait_irq(1, 1000, 0)
     for k in range(18):
-        t += 200
+        t += 400
         case.pulse(t, 0, 1, 1)
         add_chirp(case, rng, t, samples, period=1)
     t += 400
@@ -744,18 +704,17 @@ def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients
     fs/2, D = fs^2 / (2k) samples, fits in the N - S padded samples.
 
     coefficients selects where E comes from: "seed" writes the seed
-    coefficients of the injected error (the only source while the estimator
-    is not in the model); "fit" is reserved for the on-chip fit from the
-    reference lane. Either way lane 4 of stream 0 carries the beat of a delay
-    line of ref_delay samples under the same injected error, and
-    PROF_REF_STEP holds that beat's nominal step.
+    coefficients of the injected error; "fit" is reserved for the on-chip fit
+    from the reference lane, which top_lin_fitted in fit_cases.py covers. The
+    case builder keeps lane 4 of stream 0 silent here, because no basis bank
+    is loaded and a live reference would be fitted over unwritten RAM.
+    PROF_REF_STEP still holds the nominal step of a delay line of ref_delay
+    samples.
     """
     if coefficients not in ("seed", "fit"):
         raise ValueError(f"coefficients must be 'seed' or 'fit', not {coefficients!r}")
     if coefficients == "fit":
-        raise NotImplementedError("the fitted variant needs the estimator in the model: "
-                                  "program the basis bank, PROF_FIT and PROF_SCALE here "
-                                  "instead of write_seed")
+        raise NotImplementedError("the fitted variant is top_lin_fitted in fit_cases.py")
     rng = np.random.default_rng(seed)
     case = Case(name, seed, "large")
     n, log2n = 1024, 10
@@ -1113,6 +1072,7 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_reset, top_throughput, top_sqnr, top_linearization,
                                   top_linearization_wide, top_deskew_sign, top_interference,
                                   top_linearization_padded, top_robustness)}
+CASES.update(fit_cases.CASES)
 
 
 # ============================================================================
@@ -1134,6 +1094,8 @@ def generate(name, seed, out, extension=True):
         case.expand_drains({marker: first["drains"][marker]}, only=marker)
     model = TopModel(case)
     result = model.run()
+    if getattr(case, "self_check", None):
+        case.self_check(result)
     end = result["apb_times"][len(case.apb) - 1]
     case.max_cycles = int(end * 1.3) + 50000
     case.write_files(out)

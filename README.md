@@ -72,6 +72,9 @@ simulators.
 | peak sidelobe change, 100 MHz sweep, S = 896 of N = 1,024, window zero from S on (host-seeded coefficients) | <= 1 dB | 0.021 dB | `make test TESTS=top_linearization_padded` |
 | integrated sidelobe change, same | <= 1 dB | 0.025 dB | `make test TESTS=top_linearization_padded` |
 | peak position error, same | <= 0.05 bin | 0.0001 bin | `make test TESTS=top_linearization_padded` |
+| peak sidelobe change, orders 3 to 7, 2 rad, 100 MHz sweep over S = 768 of N = 1,024 (fitted coefficients) | <= 1 dB | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
+| integrated sidelobe change, same (fitted coefficients) | <= 1 dB | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
+| peak position error, same (fitted coefficients) | <= 0.05 bin | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
 | target SNR loss, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | target SNR loss, same, interpolation repair | <= 1 dB | 18.06 dB (missed) | `make test TESTS=top_interference` |
 | SNR loss of targets at 10 to 30 dB clean SNR, bursts from the noise to full scale on up to 5% of each chirp, 16 channels, taper repair | <= 1 dB | 0.96 dB | `make test TESTS=top_robustness` |
