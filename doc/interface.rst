@@ -236,6 +236,14 @@ rejected, or of the profile's seed coefficients (registers SEED p, zero
 after reset, which gives e(n) = 0) while the profile has no accepted fit.
 The decision, the fit status and E are fixed once for the chirp.
 
+A chirp whose basis bank has not been written by the host since reset is
+not fitted, because the bank holds no basis. Its decision is SEED with
+rejection cause bit 7 (NO_BASIS) set in header word 7, it applies its
+profile's seed coefficients, and it changes no profile state, counter or
+error log. A block that never loads a basis therefore corrects every chirp
+with the host's seed coefficients. A bank counts as written from the first
+host write of any word of its basis or matrix table.
+
 Every fit has an identity. The estimator numbers accepted fits from 1 in
 the order they are decided, over all profiles, and wraps from 65535 to 1.
 A chirp carries the identity of the fit whose coefficients it applies, or 0
