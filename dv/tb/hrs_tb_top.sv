@@ -53,18 +53,25 @@ module hrs_tb_top
   // Case parameters
   // ==========================================================================
 
+  // A reset marked bvalid waits from its cycle for the first cycle after one
+  // with m_axi_bvalid high, and fails the run when none comes in time.
+  localparam int BVALID_WAIT_LIMIT = 20000;
+
   longint max_cycles;
   int     drain_cycles;
-  int     reset_start  [$];
-  int     reset_length [$];
+  int     reset_start   [$];
+  int     reset_length  [$];
+  bit     reset_placed  [$];
 
   initial begin
     int    fd;
     int    line_number;
     int    start_value;
     int    length_value;
+    int    fields;
     string line;
     string build;
+    string trigger;
 
     max_cycles = param_value("max_cycles", 0, 1'b1, NAME);
     build      = param_word("build", NAME);
@@ -82,14 +89,20 @@ module hrs_tb_top
       while ($fgets(line, fd) > 0) begin
         line_number++;
         if (skip_line(line)) continue;
-        if ($sscanf(line, "%d %d", start_value, length_value) != 2 || start_value < 1 ||
-            length_value < 1) begin
+        trigger = "";
+        fields  = count_words(line);
+        if (fields == 3) fields = $sscanf(line, "%d %d %s", start_value, length_value, trigger);
+        else if (fields == 2) fields = $sscanf(line, "%d %d", start_value, length_value) + 1;
+        else fields = 0;
+        if (fields != 3 || start_value < 1 || length_value < 1 ||
+            (trigger != "" && trigger != "bvalid")) begin
           tb_error(NAME, $sformatf("resets.txt line %0d cannot be parsed: %s", line_number,
                                    trim(line)));
           continue;
         end
         reset_start.push_back(start_value);
         reset_length.push_back(length_value);
+        reset_placed.push_back(trigger != "bvalid");
       end
       $fclose(fd);
     end
@@ -106,18 +119,11 @@ module hrs_tb_top
   function automatic bit reset_due(int at_cycle);
     if (at_cycle < 0) return 1'b1;
     foreach (reset_start[i])
-      if (at_cycle >= reset_start[i] && at_cycle < reset_start[i] + reset_length[i])
+      if (reset_placed[i] && at_cycle >= reset_start[i] &&
+          at_cycle < reset_start[i] + reset_length[i])
         return 1'b1;
     return 1'b0;
   endfunction
-
-  // rst_n falls before the first edge, so the block sees an asynchronous
-  // reset from the start. Later it moves just after an edge, so a reset of
-  // cycle c is low at edge c.
-  initial begin
-    #(HALF_PERIOD / 2) rst_n = 1'b0;
-    forever @(posedge clk) rst_n <= !reset_due(cycle + 1);
-  end
 
   // ==========================================================================
   // Block under test
@@ -159,6 +165,36 @@ module hrs_tb_top
   logic                                  m_axi_bvalid;
   logic                                  m_axi_bready;
   logic                                  irq;
+
+  // Called on the edge before at_cycle, where m_axi_bvalid still holds the
+  // value sampled on that edge
+  function automatic void place_triggered(int at_cycle);
+    foreach (reset_start[i]) begin
+      if (reset_placed[i] || at_cycle < reset_start[i]) continue;
+      if (m_axi_bvalid === 1'b1) begin
+        reset_start[i]  = at_cycle;
+        reset_placed[i] = 1'b1;
+        tb_note(NAME, $sformatf("reset %0d placed in cycle %0d, after bvalid", i, at_cycle));
+      end else if (at_cycle >= reset_start[i] + BVALID_WAIT_LIMIT) begin
+        tb_error(NAME, $sformatf("reset %0d saw no bvalid in %0d cycles", i,
+                                 BVALID_WAIT_LIMIT));
+        reset_start[i]  = at_cycle;
+        reset_placed[i] = 1'b1;
+      end
+    end
+  endfunction
+
+  // rst_n falls before the first edge, so the block sees an asynchronous
+  // reset from the start. Later it moves just after an edge, so a reset of
+  // cycle c is low at edge c.
+  initial begin
+    #(HALF_PERIOD / 2) rst_n = 1'b0;
+    forever begin
+      @(posedge clk);
+      place_triggered(cycle + 1);
+      rst_n <= !reset_due(cycle + 1);
+    end
+  end
 
   hrs_top #(
       .N_CHANNELS(N_CHANNELS),
@@ -330,6 +366,7 @@ module hrs_tb_top
       $fdisplay(fd, "input_wait_%0d %0d", stream, input_wait[stream]);
       $fdisplay(fd, "beats_sent_%0d %0d", stream, beats_sent[stream]);
     end
+    foreach (reset_start[i]) $fdisplay(fd, "reset_%0d %0d", i, reset_start[i]);
     $fdisplay(fd, "axi_protocol_errors %0d", axi_protocol_errors);
     $fdisplay(fd, "irq_cycles %0d", irq_cycles);
     $fclose(fd);
