@@ -52,6 +52,8 @@ class Checker:
             self.chirps = json.load(f)
         with open(os.path.join(exp, "apb.json")) as f:
             self.apb_exp = json.load(f)
+        with open(os.path.join(exp, "records.json")) as f:
+            self.records = json.load(f)
         image = np.load(os.path.join(exp, "image.npz"))
         self.exp_addr = image["addr"].astype(np.int64)
         self.exp_data = image["data"]
@@ -60,6 +62,7 @@ class Checker:
         self.apb_cmds = self._read_lines(os.path.join(self.case_dir, "apb.txt"))
         self.writes = self._mem_writes()
         self.apb_log = self._apb_log()
+        self.abandoned = self._abandoned()
         try:
             self.stats = self._stats()
         except OSError as error:
@@ -87,6 +90,16 @@ class Checker:
                 raise ValueError(f"apb_log.txt line {n + 1}: {' '.join(parts)}")
             rows.append(dict(cycle=int(parts[0]), kind=parts[1], addr=int(parts[2], 16),
                              data=int(parts[3], 16), err=int(parts[4], 16)))
+        return rows
+
+    def _abandoned(self):
+        """Accesses that the APB model logged as cut by a reset: (cycle, kind, addr)."""
+        rows = []
+        with open(os.path.join(self.run_dir, "apb_log.txt")) as f:
+            for line in f:
+                parts = line.split()
+                if len(parts) == 5 and parts[0] == "#" and parts[4] == "abandoned":
+                    rows.append((int(parts[1]), parts[2], int(parts[3], 16)))
         return rows
 
     def _stats(self):
@@ -137,6 +150,7 @@ class Checker:
 
         # per chirp
         self.absent = []
+        self.missing = []
         mismatches = 0
         last_generation = max([c["generation"] for c in self.chirps] or [0])
         for chirp in self.chirps:
@@ -150,6 +164,8 @@ class Checker:
             if len(got) == 0 and chirp["may_drop"]:
                 self.absent.append(chirp)
                 continue
+            if len(got) == 0 and not partial_ok:
+                self.missing.append(chirp)
             if len(got) < len(beats) and not partial_ok:
                 self.fail("memory", f"{name}: {len(beats) - len(got)} of {len(beats)} beats "
                                     f"missing")
@@ -188,11 +204,22 @@ class Checker:
     def check_apb(self):
         log = self.apb_log
         pos = 0
+        self.scanned = []
+        cut = [(index, parts) for index, parts in enumerate(self.apb_cmds)
+               if self.apb_exp[index].get("cut")]
+        if len(cut) != len(self.abandoned):
+            self.fail("apb", f"{len(cut)} accesses are to be cut by a reset, the run cut "
+                             f"{len(self.abandoned)}")
+        for (index, parts), (cycle, kind, addr) in zip(cut, self.abandoned):
+            want = "W" if parts[0] in ("W", "WE", "WEP") else "R"
+            if (want, int(parts[1], 16)) != (kind, addr):
+                self.fail("apb", f"line {index} ({' '.join(parts)}) is to be cut by a reset, "
+                                 f"the run cut {kind} {addr:03x} at cycle {cycle}")
         edges = sorted([p[0] for p in self.meta["pulses"]] + [r[0] for r in self.meta["resets"]])
         for index, parts in enumerate(self.apb_cmds):
             op = parts[0]
             exp = self.apb_exp[index]
-            if op in ("WAITC", "IRQ", "END"):
+            if op in ("WAITC", "IRQ", "END") or exp.get("cut"):
                 continue
             addr = int(parts[1], 16)
             kind = "W" if op in ("W", "WE", "WEP") else "R"
@@ -228,10 +255,14 @@ class Checker:
                 if row["data"] & mask != expected & mask:
                     self.fail("apb", f"line {index} R {addr:03x}: expected {expected:08x} mask "
                                      f"{mask:08x}, read {row['data']:08x}")
-            if op in ("D", "R") and "value" in exp:
+            if exp.get("scan"):
+                self.scanned.append((index, addr, row["data"]))
+            elif op in ("D", "R") and "value" in exp:
                 self._compare_read(index, exp, row)
 
     def _timeline(self, index, exp, row, edges):
+        if exp.get("loose"):
+            return
         if exp.get("exact") is not None:
             if row["cycle"] != exp["exact"]:
                 self.fail("timeline", f"line {index} ({exp['label']}) completed in cycle "
@@ -294,9 +325,65 @@ class Checker:
                 first = min(gone, key=lambda c: c["open"])
                 head = (R.ERR_CODES["DROPPED"] | ((first["frame"] & 0xFFF) << 4)
                         | ((first["chirp"] & 0xFFF) << 16))
-                return (head if addr == R.ERR_HEAD else 0), mask
+                if addr == R.ERR_HEAD:
+                    return head, mask
+
+                # detail 0 for a drop at open, 1 for an overrun
+                return 0, mask & ~1
             return value, 0
         return value, mask
+
+    def check_log_scan(self):
+        """Records read by scan reads against the model's record order.
+
+        Which records chirp timing loses when its record queue is full depends
+        on how fast the records reach the log, which the datasheet leaves
+        open. Only what it decides is checked: the records read are a run of
+        the model's records in order (records lost in between), and the log
+        starts with the records of the first four closes up to its depth,
+        because the queue and the log start empty.
+        """
+        if not getattr(self, "scanned", None):
+            return
+        pairs = []
+        for k in range(0, len(self.scanned) - 1, 2):
+            (index, addr, head), (_, addr2, detail) = self.scanned[k], self.scanned[k + 1]
+            if (addr, addr2) != (R.ERR_HEAD, R.ERR_DETAIL):
+                self.fail("log", f"line {index}: scan reads are not ERR_HEAD, ERR_DETAIL pairs")
+                return
+            pairs.append((index, head, detail))
+        if len(self.scanned) % 2:
+            self.fail("log", "odd number of scan reads")
+
+        def matches(rec, head, detail):
+            return (not (rec["head"] ^ head) & rec["head_mask"]
+                    and not (rec["detail"] ^ detail) & rec["detail_mask"])
+
+        position = 0
+        for index, head, detail in pairs:
+            start = position
+            while position < len(self.records) and not matches(self.records[position], head,
+                                                                detail):
+                position += 1
+            if position == len(self.records):
+                self.fail("log", f"line {index}: record {head:08x} {detail:08x} is not in the "
+                                 f"model's order after record {start}")
+                return
+            position += 1
+
+        times = []
+        for rec in self.records:
+            if rec["time"] not in times:
+                times.append(rec["time"])
+        first = [rec for rec in self.records if rec["time"] in times[:4]][:R.LOG_DEPTH]
+        for k, rec in enumerate(first):
+            if k >= len(pairs) or not matches(rec, pairs[k][1], pairs[k][2]):
+                got = f"{pairs[k][1]:08x} {pairs[k][2]:08x}" if k < len(pairs) else "nothing"
+                self.fail("log", f"scan read {k}: expected the model's record {k} "
+                                 f"({rec['name']} {rec['head']:08x} {rec['detail']:08x}), read "
+                                 f"{got}")
+                return
+        self.note(f"{len(pairs)} records read by scan, of {len(self.records)} in the model")
 
     # ========================================================================
     # Stats and figures
@@ -313,6 +400,14 @@ class Checker:
                 self.fail("stats", f"stats.txt has no {key}")
         if self.stats.get("axi_protocol_errors", 1):
             self.fail("stats", f"axi_protocol_errors {self.stats.get('axi_protocol_errors')}")
+        for k, (cycle, length) in enumerate(self.meta["resets"]):
+            got = self.stats.get(f"reset_{k}")
+            slack = self.meta.get("reset_slack", {}).get(str(cycle), 0)
+            if got is None:
+                self.fail("stats", f"stats.txt has no reset_{k}")
+            elif not cycle <= got <= cycle + slack:
+                self.fail("stats", f"reset {k} started in cycle {got}, the case allows "
+                                   f"{cycle} to {cycle + slack}")
         wait = sum(self.stats.get(f"input_wait_{x}", 0) for x in range(streams))
         sent = [self.stats.get(f"beats_sent_{x}", -1) for x in range(streams)]
         for x in range(streams):
@@ -320,13 +415,17 @@ class Checker:
                 self.fail("stats", f"stream {x} sent {sent[x]} beats of "
                                    f"{self.meta['beats'][x]}")
         unsent = sum(max(0, self.meta["beats"][x] - sent[x]) for x in range(streams))
-        lost = sum(c["samples"] for c in self.absent) * self.meta["build"]["channels"]
-        self.figure("input_wait_cycles", wait, "0", wait == 0)
+        lost = sum(c["samples"] for c in self.absent + self.missing) \
+            * self.meta["build"]["channels"]
+        held = len(self.meta.get("input_waits", []))
+        self.figure("input_wait_cycles", wait, str(held), wait == held)
         self.figure("dropped_samples", lost + 4 * unsent,
                     "0" if not self.meta["drop_windows"] else "any (drops allowed)",
                     lost + 4 * unsent == 0 or bool(self.meta["drop_windows"]) and unsent == 0)
         if self.meta["drop_windows"]:
             self.figure("chirps_dropped_in_stall", len(self.absent), ">=1", len(self.absent) >= 1)
+        else:
+            self.figure("chirps_dropped", len(self.missing), "0", not self.missing)
 
     def bins_from_run(self, chirp):
         index = chirp["index"]
@@ -433,7 +532,8 @@ class Checker:
         except (OSError, ValueError, KeyError) as error:
             self.fail("input", str(error))
             return self.report()
-        for step in (self.check_memory, self.check_apb, self.check_stats, self.check_figures):
+        for step in (self.check_memory, self.check_apb, self.check_log_scan, self.check_stats,
+                     self.check_figures):
             try:
                 step()
             except Exception as error:                    # noqa: BLE001

@@ -11,6 +11,7 @@ from hrsmodel.case import save_json
 from hrsmodel.floatmodel import float_chain, float_condition
 from hrsmodel.frontend import LANES, REF_LANE
 from hrsmodel import regs as R
+from hrsmodel.top import err_head
 
 
 def chirp_summary(rec):
@@ -65,13 +66,19 @@ def write_expected(case, model, result, out):
             entry.update(mask=cmd["mask"], value=cmd["value"])
         if cmd.get("exact") is not None:
             entry["exact"] = cmd["exact"]
+        for flag in ("scan", "cut", "loose"):
+            if cmd.get(flag):
+                entry[flag] = True
         apb.append(entry)
 
     records = [dict(name=r["name"], code=r["code"], frame=r["frame"], chirp=r["chirp"],
                     source=r["source"], detail=r["detail"], time=r["time"],
-                    lost=bool(r.get("lost"))) for r in result["records"]]
+                    lost=bool(r.get("lost")), head=err_head(r), head_mask=r["head_mask"],
+                    detail_mask=r["detail_mask"]) for r in result["records"]]
     meta = dict(generator=gen, name=case.name, seed=case.seed, build=case.build,
                 pulses=case.pulses, resets=case.resets, mem=case.mem,
+                reset_slack={str(k): v for k, v in case.reset_slack.items()},
+                input_waits=case.input_waits,
                 drop_windows=case.drop_windows, allow_partial_before=case.allow_partial_before,
                 info=case.info, beats=[int(len(s["cycle"])) for s in case.streams],
                 first_beat=[int(s["cycle"][0]) if len(s["cycle"]) else None

@@ -178,6 +178,63 @@ def test_chain_speed_large_frame():
 
 
 # ============================================================================
+# Chirp-buffer pool
+# ============================================================================
+
+def pool_sequence(sizes, chirps=16, holds=()):
+    """Peak samples held and longest wait before read of a steady chirp train.
+
+    Chirps of S = N arrive at 25 Msps (12.8 cycles a beat) with a 2 us gap,
+    the first beat 24 cycles after the open and the close CLOSE_GUARD (32)
+    cycles after the last beat.
+    """
+    from types import SimpleNamespace
+    from hrsmodel.pool import PoolEstimate
+    from hrsmodel.regs import BUILDS
+    pool = PoolEstimate(BUILDS["large"], list(holds))
+    start = 1000.0
+    peaks, waits = [], []
+    for k in range(chirps):
+        n = sizes[k % len(sizes)]
+        opened = int(np.floor(start))
+        cycles = (opened + 24 + np.floor(np.arange(n) * 12.8)).astype(np.int64)
+        streams = [dict(cycle=cycles)] * 4
+        rec = dict(open=opened, close=int(cycles[-1]) + 32, samples=n, log2n=n.bit_length() - 1,
+                   kept=n, capture=SimpleNamespace(beat_index=[np.arange(n)] * 4))
+        assert pool.store(rec, streams, False) == []
+        peaks.append(rec["pool_peak"])
+        waits.append(rec["read_wait"])
+        start += n * 12.8 + 640
+    return max(peaks), max(waits)
+
+
+# Samples held from the Interface Datasheet, section 4.1, and waits before
+# read from the Architecture, section 4.3. The model counts beats at whole
+# cycles, so it may differ by a sample or a cycle.
+@pytest.mark.parametrize("sizes, held, wait", [
+    ([1024], 1637, 0),
+    ([1024, 512], 1587, 2534),
+    ([2048, 256], 3251, 17843),
+    ([2048, 512], 3250, 13798),
+    ([256], 389, 0),
+])
+def test_pool_supported_sequences(sizes, held, wait):
+    got_held, got_wait = pool_sequence(sizes)
+    assert abs(got_held - held) <= 2
+    assert abs(got_wait - wait) <= 2
+
+
+def test_pool_hold_freezes_reads():
+    from hrsmodel.pool import PoolEstimate
+    from hrsmodel.regs import BUILDS
+    pool = PoolEstimate(BUILDS["large"], [(1000, 500), (3000, 100)])
+    assert pool.advance(0, 900) == 900
+    assert pool.advance(0, 1100) == 1600
+    assert pool.advance(1200, 2000) == 3600
+    assert pool.advance(4000, 10) == 4010
+
+
+# ============================================================================
 # Generator and checker loopback
 # ============================================================================
 
@@ -197,7 +254,9 @@ def loopback_run(case_dir, run_dir):
     with open(os.path.join(run_dir, "apb_log.txt"), "w") as f:
         for entry in apb:
             op, addr, time = entry["op"], entry["addr"], entry["model_time"]
-            if op in ("W", "WE", "WEP"):
+            if entry.get("cut"):
+                f.write(f"# {time} {'W' if op in ('W', 'WE') else 'R'} {addr:03x} abandoned\n")
+            elif op in ("W", "WE", "WEP"):
                 f.write(f"{time} W {addr:x} 0 {int(op != 'W')}\n")
             elif op in ("R", "D"):
                 f.write(f"{time} R {addr:x} {entry['value']:x} 0\n")
@@ -209,10 +268,15 @@ def loopback_run(case_dir, run_dir):
     with open(os.path.join(run_dir, "stats.txt"), "w") as f:
         f.write("cycles 1\naxi_protocol_errors 0\nirq_cycles 0\n")
         for x, beats in enumerate(meta["beats"]):
-            f.write(f"input_wait_{x} 0\nbeats_sent_{x} {beats}\n")
+            held = sum(1 for stream, _ in meta["input_waits"] if stream == x)
+            f.write(f"input_wait_{x} {held}\nbeats_sent_{x} {beats}\n")
+        for k, (cycle, _) in enumerate(meta["resets"]):
+            f.write(f"reset_{k} {cycle}\n")
 
 
-@pytest.mark.parametrize("name", ["top_basic_small", "top_flags", "top_regs"])
+@pytest.mark.parametrize("name", ["top_basic_small", "top_flags", "top_regs", "top_flag_storm",
+                                  "top_input_wait", "top_reset_waits",
+                                  "top_small_length_change"])
 def test_loopback(tmp_path, name):
     import check_case
     import gen_case

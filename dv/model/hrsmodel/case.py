@@ -26,6 +26,8 @@ class Case:
         self.apb = []
         self.pulses = []
         self.resets = []
+        self.reset_slack = {}
+        self.input_waits = []
         self.streams = [dict(cycle=[], tlast=[], i=[], q=[])
                         for _ in range(self.build["streams"])]
         self.mem = dict(stall=(0, 0, 0), holds=[], errs=[])
@@ -46,9 +48,14 @@ class Case:
         self.apb.append(cmd)
         return cmd
 
-    def drain_marker(self, final=False):
-        """Placeholder for popping every record the log holds at this point."""
-        self.apb.append(dict(op="DRAIN", final=final, t_lo=self.t_lo, t_hi=self.t_hi))
+    def drain_marker(self, final=False, scan=False):
+        """Placeholder for popping every record the log holds at this point.
+
+        With scan set, the records read are judged as a run of the model's
+        record order rather than one by one against the model's log.
+        """
+        self.apb.append(dict(op="DRAIN", final=final, scan=scan, t_lo=self.t_lo,
+                             t_hi=self.t_hi))
 
     def retime(self):
         """Recompute the lower and upper time bounds of every command."""
@@ -75,9 +82,11 @@ class Case:
             if cmd["op"] != "DRAIN" or (only is not None and index != only):
                 out.append(cmd)
                 continue
+            scan = cmd.get("scan", False)
             for _ in range(counts.get(index, 0)):
-                out.append(dict(op="D", addr=0x060, mask=0xFFFFFFFF, label="ERR_HEAD"))
-                out.append(dict(op="D", addr=0x064, mask=0xFFFFFFFF, label="ERR_DETAIL"))
+                out.append(dict(op="D", addr=0x060, mask=0xFFFFFFFF, label="ERR_HEAD", scan=scan))
+                out.append(dict(op="D", addr=0x064, mask=0xFFFFFFFF, label="ERR_DETAIL",
+                                scan=scan))
                 out.append(dict(op="W", addr=0x068, data=1, label="ERR_POP"))
             if cmd["final"]:
                 out.append(dict(op="D", addr=0x06C, mask=0xFFFFFFFF, label="ERR_STATUS"))
@@ -85,16 +94,22 @@ class Case:
         self.apb = out
         self.retime()
 
-    def write(self, addr, data, refused=False, label=""):
+    def write(self, addr, data, refused=False, label="", **extra):
         return self._push("WE" if refused else "W", addr=addr, data=data & 0xFFFFFFFF,
-                          label=label)
+                          label=label, **extra)
 
     def write_strobe(self, addr, data, strobe, label=""):
         return self._push("WEP", addr=addr, data=data & 0xFFFFFFFF, strobe=strobe, label=label)
 
-    def read(self, addr, mask=0xFFFFFFFF, label="", table=False):
+    def read(self, addr, mask=0xFFFFFFFF, label="", table=False, **extra):
         return self._push("D", hi=TABLE_READ_HI if table else ACCESS_HI, addr=addr, mask=mask,
-                          label=label, table=table)
+                          label=label, table=table, **extra)
+
+    def pop_scan(self, label="", **extra):
+        """Read the log head and pop it, judged as part of the record order."""
+        self.read(0x060, label=f"ERR_HEAD {label}".strip(), scan=True, **extra)
+        self.read(0x064, label=f"ERR_DETAIL {label}".strip(), scan=True, **extra)
+        self.write(0x068, 1, label=f"ERR_POP {label}".strip(), **extra)
 
     def read_check(self, addr, expected, mask=0xFFFFFFFF, label="", first=False):
         return self._push("R", addr=addr, expected=expected, mask=mask, label=label, first=first)
@@ -140,8 +155,19 @@ class Case:
     def pulse(self, cycle, frame, chirp, profile=0):
         self.pulses.append((int(cycle), int(frame), int(chirp), int(profile)))
 
-    def reset(self, cycle, length):
+    def reset(self, cycle, length, on_bvalid_within=None):
+        """A reset from cycle, or from the first cycle after a bvalid within the given slack."""
         self.resets.append((int(cycle), int(length)))
+        if on_bvalid_within is not None:
+            self.reset_slack[int(cycle)] = int(on_bvalid_within)
+
+    def model_resets(self):
+        """Resets as the model sees them, a triggered one covering its whole slack."""
+        return [(cycle, length + self.reset_slack.get(cycle, 0)) for cycle, length in self.resets]
+
+    def input_wait(self, stream, cycle):
+        """Declare that the beat of stream in cycle is held one cycle by tready low."""
+        self.input_waits.append((int(stream), int(cycle)))
 
     def beats(self, stream, cycles, data_i, data_q, tlast):
         s = self.streams[stream]
@@ -192,7 +218,8 @@ class Case:
                 lines = []
                 for k in range(len(s["cycle"])):
                     word = pack_beat(s["i"][k], s["q"][k])
-                    lines.append(f"{s['cycle'][k]} {int(s['tlast'][k])} {word:040x}\n")
+                    cycle = s["cycle"][k] - self.slip(x, s["cycle"][k])
+                    lines.append(f"{cycle} {int(s['tlast'][k])} {word:040x}\n")
                 f.writelines(lines)
         with open(os.path.join(out, "apb.txt"), "w") as f:
             f.write(gen)
@@ -202,7 +229,8 @@ class Case:
             with open(os.path.join(out, "resets.txt"), "w") as f:
                 f.write(gen)
                 for cycle, length in self.resets:
-                    f.write(f"{cycle} {length}\n")
+                    trigger = " bvalid" if cycle in self.reset_slack else ""
+                    f.write(f"{cycle} {length}{trigger}\n")
         with open(os.path.join(out, "mem.txt"), "w") as f:
             f.write(gen)
             f.write("STALL {} {} {}\n".format(*self.mem["stall"]))
@@ -210,6 +238,15 @@ class Case:
                 f.write(f"HOLD {start} {length}\n")
             for lo, hi, resp in self.mem["errs"]:
                 f.write(f"ERR {lo:x} {hi:x} {resp:x}\n")
+
+
+    def slip(self, stream, cycle):
+        """Cycles the testbench adds to a beat of stream taken in cycle.
+
+        A held beat and every later beat of its stream move by one cycle per
+        hold, so the file gives them one cycle earlier than they are taken.
+        """
+        return sum(1 for x, held in self.input_waits if x == stream and held < cycle)
 
 
 def apb_line(cmd):

@@ -12,6 +12,7 @@ from .chain import effective_count, exp_of_peak, run_chirp
 from .frontend import LANES, REF_LANE, CondConfig, capture, condition, signed18
 from .mitigation import mitigate_chirp
 from .output import chirp_address, chirp_image, header_words, min_bursts
+from .pool import ENTRIES, PoolEstimate
 
 # Event order within one cycle: reset, close, frame pulse, chirp pulse, APB,
 # back end, stray.
@@ -19,7 +20,6 @@ P_RESET, P_CLOSE, P_FRAME, P_CHIRP, P_APB, P_BACKEND, P_STRAY = range(7)
 
 REG_OPS = ("W", "WE", "WEP", "R", "RE", "D", "POLL", "IRQ", "DRAIN")
 HAZARD_MARGIN = 2
-BANK_MARGIN = 500
 FRAMES_AWAITING = 8
 
 
@@ -31,16 +31,6 @@ def sign48(lo, hi):
 def err_head(rec):
     return ((rec["code"] & 0xF) | ((rec["frame"] & 0xFFF) << 4) | ((rec["chirp"] & 0xFFF) << 16)
             | ((rec["source"] & 0xF) << 28))
-
-
-def drain_cycles(n):
-    """Cycles from the last group read to the chirp leaving the range FFT.
-
-    Estimate above the engine latencies (about 2N each for A, B and C) plus the
-    N cycles of the last block leaving, so that a chirp whose N differs from the
-    one before it is not read early in the model.
-    """
-    return 7 * n + 600
 
 
 class Hazard(Exception):
@@ -100,10 +90,7 @@ class TopModel:
         st["win_bank"] = 0
         st["frame"] = self._new_frame(0, None, time)
         st["open"] = None
-        st["banks_busy_until"] = [-1, -1]
-        st["backend_free"] = time
-        st["range_fft_free"] = time
-        st["last_log2n"] = None
+        st["pool"].reset(time)
         st["generation"] = st.get("generation", -1) + 1
 
     def _new_frame(self, number, desc, time):
@@ -122,6 +109,7 @@ class TopModel:
         nmax = 1 << self.nmax_log2
         st["win"] = [np.zeros(nmax, dtype=np.int64), np.zeros(nmax, dtype=np.int64)]
         st["win_written"] = [np.zeros(nmax, dtype=bool), np.zeros(nmax, dtype=bool)]
+        st["pool"] = PoolEstimate(self.build, case.mem["holds"])
         self._reset_state(st, -1)
         st["frames"].append(st["frame"])
         self.clip_info = clip_info
@@ -136,8 +124,10 @@ class TopModel:
             seq += 1
 
         self._push = push
-        for cycle, length in case.resets:
+        for cycle, length in case.model_resets():
             push(cycle, P_RESET, "reset", (cycle, length))
+        for stream, cycle in case.input_waits:
+            push(cycle, P_STRAY, "input_wait", (stream, cycle))
         for cycle, frame, chirp, profile in case.pulses:
             if frame:
                 push(cycle, P_FRAME, "frame", cycle)
@@ -150,6 +140,7 @@ class TopModel:
 
         self.pulse_times = sorted(c for c, *_ in case.pulses)
         self.reset_times = sorted(c for c, _ in case.resets)
+        self.reset_ends = [0] + sorted(c + length for c, length in case.model_resets())
         self.heap = heap
 
         while heap:
@@ -172,10 +163,19 @@ class TopModel:
         cmd = apb[index]
         time = earliest
         if cmd.get("first"):
-            cycle, length = max((r for r in self.case.resets if r[0] <= cmd["t_hi"]),
+            cycle, length = max((r for r in self.case.model_resets() if r[0] <= cmd["t_hi"]),
                                 default=(0, 0))
             time = max(time, cycle + length + 4)
-        for cycle, length in self.case.resets:
+
+        # An access placed to be cut by a reset keeps its time and is not
+        # carried out. Every other access waits for the end of a reset.
+        if cmd.get("cut"):
+            if time + 1 not in self.reset_times:
+                self.hazard(f"APB command {index} is to be cut by a reset, but none starts "
+                            f"in cycle {time + 1}")
+            self._push(time, P_APB, "apb", index)
+            return
+        for cycle, length in self.case.model_resets():
             if cycle - 1 <= time < cycle + length + 3:
                 time = cycle + length + 3
 
@@ -192,7 +192,7 @@ class TopModel:
             if cmd["op"] not in REG_OPS or cmd.get("loose") or cmd["op"] in ("POLL", "IRQ",
                                                                               "DRAIN"):
                 continue
-            if cmd.get("exact") is not None:
+            if cmd.get("exact") is not None or cmd.get("cut"):
                 continue
             model_time = self.st["apb_times"].get(index, cmd["t_hi"])
             lo, hi = cmd["t_lo"] - HAZARD_MARGIN, model_time + HAZARD_MARGIN
@@ -293,31 +293,6 @@ class TopModel:
                        for j in range(R.N_FD)]
         rec["kept"] = effective_count(rec["bin_first"], rec["bin_count"], log2n)
 
-        # drops at open
-        desc = frame["desc"]
-        if desc is None or frame.get("end_cause") == "disable":
-            rec["drop"] = "NO_DESC"
-        elif number >= desc["count"]:
-            rec["drop"] = "OVER_COUNT"
-        else:
-            frame["opened_below"] += 1
-            frame["pending"] += 1
-            # The release times are estimates, so a bank counts as busy until
-            # BANK_MARGIN cycles past its estimate.
-            busy = [t for t in st["banks_busy_until"] if t > cycle - BANK_MARGIN]
-            in_window = any(lo <= cycle <= hi for lo, hi in self.case.drop_windows)
-            if in_window:
-                rec["may_drop"] = True
-            elif len(busy) >= 2:
-                self.hazard(f"chirp {number} of frame {frame['number']} may find no free bank")
-        frame["chirps"].append(rec)
-
-        # window table at open
-        bank = rec["window_bank"]
-        rec["window"] = st["win"][bank].copy()
-        if rec["drop"] is None and not st["win_written"][bank][:1 << log2n].all():
-            self.hazard(f"window bank {bank} used before it was loaded")
-
         # close
         limit, cause = 1 << 62, "end"
         later = [t for t in self.pulse_times if t > cycle]
@@ -332,27 +307,48 @@ class TopModel:
         rec["capture"] = cap
         rec["close"] = cap.close_cycle
         rec["close_cause"] = cap.close_cause
+
+        # drops at open
+        maybe_late = 0
+        desc = frame["desc"]
+        name = f"chirp {number} of frame {frame['number']}"
+        if desc is None or frame.get("end_cause") == "disable":
+            rec["drop"] = "NO_DESC"
+        elif number >= desc["count"]:
+            rec["drop"] = "OVER_COUNT"
+        else:
+            frame["opened_below"] += 1
+            rec["may_drop"] = any(lo <= cap.close_cycle and cycle <= hi
+                                  for lo, hi in self.case.drop_windows)
+            sure, maybe = st["pool"].entries_held(cycle)
+            maybe_late = st["pool"].entries_held(cycle, margin=0)[1]
+            if sure >= ENTRIES:
+                rec["drop"] = "DROPPED"
+                rec["drop_detail"] = 0
+            else:
+                if maybe >= ENTRIES and not rec["may_drop"]:
+                    self.hazard(f"{name} may find no free chirp-buffer entry")
+                frame["pending"] += 1
+        frame["chirps"].append(rec)
+
+        # window table at open
+        bank = rec["window_bank"]
+        rec["window"] = st["win"][bank].copy()
+        if rec["drop"] is None and not st["win_written"][bank][:1 << log2n].all():
+            self.hazard(f"window bank {bank} used before it was loaded")
+
         st["chirps"].append(rec)
         st["open"] = rec
         if cap.close_cause != "reset":
             self._push(cap.close_cycle, P_CLOSE, "close", rec)
 
-        # bank and back end estimate
-        if rec["drop"] is None:
-            n = 1 << log2n
-            start = max(cap.close_cycle + 16, st["backend_free"])
-            if st["last_log2n"] is not None and st["last_log2n"] != log2n:
-                start = max(start, st["range_fft_free"])
-            read_end = start + self.groups * n
-            leave = read_end + drain_cycles(n)
-            st["backend_free"] = read_end
-            st["range_fft_free"] = leave
-            st["last_log2n"] = log2n
-            free = min(range(2), key=lambda b: st["banks_busy_until"][b])
-            st["banks_busy_until"][free] = read_end + 32
-            rec["read_end"] = read_end
-            rec["done_estimate"] = (leave + 1500
-                                    + self.build["channels"] * ((rec["kept"] + 3) // 4))
+        # pool, entries and back-end estimate. A chirp that may be dropped
+        # and finds every entry held in the late schedule is left out of it.
+        if rec["drop"] is None and rec["may_drop"] and maybe_late >= ENTRIES:
+            st["pool"].skip(rec)
+        elif rec["drop"] is None:
+            for text in st["pool"].store(rec, self.case.streams, rec["may_drop"]):
+                self.hazard(f"{name}: {text}")
 
         if desc is not None and number + 1 == desc["count"]:
             self._end_frame(cycle)
@@ -411,7 +407,7 @@ class TopModel:
         if flags["clip"] or flags["ref_clip"]:
             log("CLIP", 0, flags["clip"] | (int(flags["ref_clip"]) << 16))
         if rec["drop"] == "DROPPED":
-            log("DROPPED")
+            log("DROPPED", 0, rec.get("drop_detail", 0))
         elif rec["drop"] == "NO_DESC":
             log("NO_DESC")
         elif rec["drop"] == "OVER_COUNT":
@@ -504,6 +500,26 @@ class TopModel:
                            detail_mask=0xFFFFFFFF, name="CPL_OVF"))
 
     # ------------------------------------------------------------------------
+    # Input wait
+    # ------------------------------------------------------------------------
+
+    def _on_input_wait(self, payload):
+        """A beat in the one cycle out of reset before tready has risen.
+
+        The block leaves reset on the second edge after rst_n rises and raises
+        tready on the next edge, so a beat in that edge's cycle is not taken.
+        """
+        stream, cycle = payload
+        st = self.st
+        if cycle - 2 not in self.reset_ends:
+            self.hazard(f"input wait of stream {stream} in cycle {cycle} is not the third "
+                        f"cycle after a reset")
+        st["counters"]["CNT_INPUT_WAIT"] += 1
+        self._log(dict(code=R.ERR_CODES["INPUT_WAIT"], frame=st["frame"]["number"],
+                       chirp=st["frame"]["pulses"], source=stream, detail=0, time=self.now,
+                       head_mask=0xFFFFFFFF, detail_mask=0xFFFFFFFF, name="INPUT_WAIT"))
+
+    # ------------------------------------------------------------------------
     # Stray beats
     # ------------------------------------------------------------------------
 
@@ -527,7 +543,7 @@ class TopModel:
             for time, level in enable:
                 on[np.searchsorted(cycles, time, side="right"):] = level
             stray = ~inside & on
-            for reset_cycle, length in self.case.resets:
+            for reset_cycle, length in self.case.model_resets():
                 stray &= ~((cycles >= reset_cycle) & (cycles < reset_cycle + length + 8))
             index = np.flatnonzero(stray)
             if not len(index):
@@ -584,6 +600,9 @@ class TopModel:
         if op == "DRAIN":
             st["drains"][index] = len(st["log"])
             self._next_apb(index + 1, self.now)
+            return
+        if cmd.get("cut"):
+            self._next_apb(index + 1, self.now + 2)
             return
         if op in ("POLL", "IRQ") and not self._wait_done(cmd):
             later = [t for t, prio, _, kind, _ in self.heap if kind != "apb"]
