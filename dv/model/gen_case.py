@@ -15,7 +15,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from hrsmodel import regs as R                                   # noqa: E402
 from hrsmodel.case import Case                                   # noqa: E402
 from hrsmodel.phase import coef_from_poly                        # noqa: E402
-from hrsmodel.top import TopModel, drain_cycles                  # noqa: E402
+from hrsmodel.pool import pipeline_cycles                        # noqa: E402
+from hrsmodel.top import TopModel                                # noqa: E402
 from scenario import (BEAT_PERIOD, OPEN_TO_FIRST_BEAT, add_chirp, hann_window,  # noqa: E402
                       layout, load_window, push_desc, random_cond, rect_window,
                       tone_samples, write_cond, write_profile, write_seed)
@@ -52,6 +53,16 @@ def drain_completions(case, frames):
         case.write(R.CPL_POP, 1, label="CPL_POP")
 
 
+def size_change_spacing(n):
+    """Room left after a chirp of n samples when the next one has another N.
+
+    It keeps the older cases clear of the range FFT at a size change, so they
+    hold whether the back end drains at a size change or keeps the gap of
+    3 (N1 - N2) advances.
+    """
+    return 7 * n + 600
+
+
 def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
     """Pulses and beats of a list of chirps; returns the cycle after the last."""
     t = start
@@ -63,10 +74,10 @@ def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
                          data=item.get("data"), skew=item.get("skew"))
         after = max(last + GUARD + gap, t + backend_cycles(case, item["log2n"]))
 
-        # a change of N waits for the previous chirp to leave the range FFT
+        # spacing at a change of N
         previous = getattr(case, "last_log2n", None)
         if previous is not None and previous != item["log2n"]:
-            after += drain_cycles(1 << previous)
+            after += size_change_spacing(1 << previous)
         case.last_log2n = item["log2n"]
         t = after if "next" not in item else t + item["next"]
     return t
@@ -366,7 +377,10 @@ def top_regs(seed, extension=True):
     case.read(R.IRQ_STATUS, label="IRQ_STATUS frame done")
     case.write(R.IRQ_STATUS, R.IRQ["FRAME_DONE"], label="IRQ_STATUS W1C")
     case.wait_irq(0, 100, 0)
-    t = max(t, case.t_hi) + 8000
+
+    # A chirp of small N still passes the FFT delay lines of N_MAX, so its
+    # frame completes long after its read.
+    t = max(t, case.t_hi) + 8000 + pipeline_cycles(1 << log2n, 1 << case.build["log2_nmax"])
 
     # frames 1 to 4, window bank in use during frame 1, shadow write in the
     # cycle of the frame 2 pulse
@@ -783,10 +797,295 @@ def top_interference(seed):
     return case
 
 
+# ============================================================================
+# Chirp sizes at the full input rate
+# ============================================================================
+
+GAP_CYCLES = 2e-6 * 320e6
+
+
+def _size_frame(name, seed, sizes, base):
+    """One 32-chirp frame at 25 Msps with 2 us gaps, cycling through sizes (S = N)."""
+    rng = np.random.default_rng(seed)
+    case = Case(name, seed, "large")
+    for profile, n in enumerate(sizes):
+        log2n = n.bit_length() - 1
+        curvature = int(round(12.8 * n / 1024 * 2 ** 16))
+        write_profile(case, profile, n, log2n, curvature=curvature, window_bank=profile)
+        write_seed(case, profile, coef_from_poly([0, 0.03, -0.1, 0.08], log2n))
+        load_window(case, profile, hann_window(n))
+    random_cond(case, rng, 16)
+    cstride, hstride = layout(16, max(sizes))
+    push_desc(case, base, cstride, hstride, 32, irq=True)
+    case.mem["stall"] = (20, 20, 10)
+    enable(case)
+    t0 = case.t_hi + 200
+    case.wait(t0 - 100)
+    start = float(t0)
+    for k in range(32):
+        profile = k % len(sizes)
+        n = sizes[profile]
+        opened = int(math.floor(start))
+        case.pulse(opened, int(k == 0), 1, profile)
+        add_chirp(case, rng, opened, n, period=BEAT_PERIOD, skew=[0, 1, 3, 2])
+        start += n * BEAT_PERIOD + GAP_CYCLES
+    case.wait(int(start))
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["figures"] = ["throughput"]
+    return case
+
+
+def top_size_alternate(seed):
+    return _size_frame("top_size_alternate", seed, [1024, 512], 0x20000000)
+
+
+def top_size_mix(seed):
+    return _size_frame("top_size_mix", seed, [2048, 256], 0x28000000)
+
+
+def top_small_length_change(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_small_length_change", seed, "small")
+    write_profile(case, 0, 1024, 10, curvature=int(6.4 * 2 ** 16))
+    write_profile(case, 1, 200, 8, first=8, count=128, curvature=int(1.6 * 2 ** 16),
+                  window_bank=1)
+    write_profile(case, 2, 1, 8, window_bank=1)
+    write_seed(case, 0, coef_from_poly([0, 0.02, -0.05, 0.04], 10))
+    random_cond(case, rng, 4)
+    load_window(case, 0, hann_window(1024))
+    load_window(case, 1, hann_window(256))
+    cstride, hstride = layout(4, 1024)
+    push_desc(case, 0x00800000, cstride, hstride, 6)
+    push_desc(case, 0x00900000, cstride, hstride, 4)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    def chirp(profile, samples, frame=False):
+        nonlocal t
+        case.pulse(t, int(frame), 1, profile)
+        last = add_chirp(case, rng, t, samples, period=BEAT_PERIOD)
+        t = int(math.ceil(max(last + GUARD, t) + GAP_CYCLES))
+
+    # frame 0: sizes change from chirp to chirp through the profiles
+    chirp(0, 1024, frame=True)
+    chirp(1, 200)
+    chirp(0, 1024)
+
+    # new length for profile 0, held in its shadow until the next frame pulse
+    case.wait(t - 400)
+    write_profile(case, 0, 480, 9, first=16, count=400, curvature=int(3.2 * 2 ** 16))
+    case.read(R.PROFILE_BASE, label="PROF_SIZE0 shadow")
+    chirp(2, 1)
+    chirp(1, 200)
+    chirp(0, 1024)
+
+    # frame 1 takes the new length
+    chirp(0, 480, frame=True)
+    chirp(2, 1)
+    chirp(0, 480)
+    chirp(1, 200)
+    case.wait(t)
+    drain_completions(case, [FIRST_FRAME, FIRST_FRAME + 1])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
+# ============================================================================
+# Error log under load
+# ============================================================================
+
+def top_flag_storm(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_flag_storm", seed, "large")
+    n, log2n = 256, 8
+    write_profile(case, 0, 1, log2n)
+    load_window(case, 0, hann_window(n))
+
+    # Each chirp closes on CLOSE_TIMEOUT eight cycles after its open, and the
+    # next pulse comes three cycles later. Stream 0 sends nothing (SHORT), the
+    # others two beats without tlast (LONG and MISALIGNED), the first beat of
+    # stream 3 is clipped, and all four streams are LATE. That is 13 or 14
+    # records in 11 cycles, more than chirp timing can log.
+    late, timeout, period = 1, 8, 11
+    case.write(R.TIMING0, (16 << 16) | late, label="TIMING0 late 1 skew 16")
+    case.write(R.TIMING1, timeout, label="TIMING1 timeout 8")
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x54000000, cstride, hstride, 6)
+    case.write(R.IRQ_ENABLE, 0x7F)
+    enable(case)
+    start = case.t_hi + 200
+    case.wait(start - 100)
+    chirps, second_frame = 300, 150
+    for k in range(chirps):
+        t = start + period * k
+        case.pulse(t, int(k in (0, second_frame)), 1, 0)
+        for x in (1, 2, 3):
+            i, q = tone_samples(rng, 2, 5)
+            if x == 3:
+                i[0, 0] = 32767
+            case.beats(x, [t + 4, t + 5], i, q, [False, False])
+    end = start + period * chirps
+
+    # W1C clears that meet the events of the storm, then a slow pop. The pop
+    # comes last, so the record that takes its place raises ERROR again.
+    for k in range(1, (end - start) // 300):
+        case.wait(start + 300 * k)
+        for _ in range(4):
+            case.write(R.IRQ_STATUS, R.IRQ["ERROR"] | R.IRQ["LOG_OVF"] | R.IRQ["DROPPED"],
+                       label="IRQ_STATUS W1C in the storm", loose=True)
+        case.pop_scan(label=f"storm {k}", loose=True)
+    case.wait(end + 200)
+    case.read(R.ERR_STATUS, label="ERR_STATUS after the storm")
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS after the storm")
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True, scan=True)
+    case.write(R.ERR_STATUS, 0x100, label="ERR_STATUS overflow W1C")
+    case.read(R.ERR_STATUS, label="ERR_STATUS cleared")
+    case.end()
+    return case
+
+
+# ============================================================================
+# Bus corners
+# ============================================================================
+
+def top_slow_response(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_slow_response", seed, "large")
+    n, log2n = 256, 8
+    write_profile(case, 0, n, log2n, curvature=int(3.1 * 2 ** 16))
+    random_cond(case, rng, 16)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x5C000000, cstride, hstride, 3)
+
+    # write responses on three cycles in a hundred fill the eight bursts
+    case.mem["stall"] = (0, 0, 97)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    plan = [dict(samples=n, log2n=log2n, frame=(k == 0), next=12000) for k in range(3)]
+    end = chirp_train(case, rng, t, plan, period=2)
+    case.wait(end + 20000)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
+def top_reset_waits(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_reset_waits", seed, "large")
+    n, log2n = 256, 8
+
+    def configure(base, count):
+        write_profile(case, 0, n, log2n, curvature=int(4.2 * 2 ** 16))
+        random_cond(case, rng, 16)
+        load_window(case, 0, hann_window(n))
+        cstride, hstride = layout(16, n)
+        push_desc(case, base, cstride, hstride, count)
+        enable(case)
+
+    # slow responses keep bvalid coming while the writes of chirp 1 go out
+    case.mem["stall"] = (0, 0, 90)
+    configure(0x15000000, 2)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    t = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
+                                   for k in range(2)], period=2)
+
+    # The reset waits for a cycle after bvalid, which may come up to slack
+    # cycles after its nominal cycle, so nothing else happens in that time.
+    nominal = t - backend_cycles(case, log2n) + 2 * n + 24 + GUARD + 500
+    slack = 15000
+    case.reset(nominal, 20, on_bvalid_within=slack)
+    case.wait(nominal + slack + 60)
+
+    # an access cut by a reset in its access phase
+    configure(0x16000000, 2)
+    cut = case.t_hi + 200
+    case.wait(cut)
+    case.read(R.ID, label="ID cut by reset", cut=True)
+    case.reset(cut + 1, 10)
+    case.wait(cut + 60)
+
+    # clean frame
+    configure(0x17000000, 2)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    end = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
+                                     for k in range(2)], period=2)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
+def top_input_wait(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_input_wait", seed, "small")
+
+    # A beat in the third cycle after a reset meets tready still low, once
+    # after the first reset and once after a later one.
+    def held_beat(released):
+        i, q = tone_samples(rng, 1, 5)
+        case.input_wait(0, released + 2)
+        case.beats(0, [released + 3], i, q, [False])
+
+    def read_wait(label):
+        case.read(R.CNT_BASE + 4 * R.COUNTERS.index("CNT_INPUT_WAIT"),
+                  label=f"CNT_INPUT_WAIT {label}")
+        case.read(R.ERR_STATUS, label=f"ERR_STATUS {label}")
+        case.read(R.ERR_HEAD, label=f"ERR_HEAD {label}")
+        case.read(R.ERR_DETAIL, label=f"ERR_DETAIL {label}")
+        case.read(R.IRQ_STATUS, label=f"IRQ_STATUS {label}")
+        case.read(R.CNT_BASE + 4 * R.COUNTERS.index("CNT_STRAY"), label=f"CNT_STRAY {label}")
+
+    held_beat(0)
+    case.wait(100)
+    read_wait("after the first reset")
+    released = 2000
+    case.reset(released - 10, 10)
+    held_beat(released)
+    case.wait(released + 100)
+    read_wait("after the second reset")
+
+    # a clean frame after it
+    n, log2n = 256, 8
+    write_profile(case, 0, n, log2n)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(4, n)
+    push_desc(case, 0x00A00000, cstride, hstride, 2)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    end = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
+                                     for k in range(2)], period=3)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
 CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, top_small_sizes,
                                   top_flags, top_regs, top_mem_errors, top_long_stall,
                                   top_reset, top_throughput, top_sqnr, top_linearization,
-                                  top_linearization_wide, top_deskew_sign, top_interference)}
+                                  top_linearization_wide, top_deskew_sign, top_interference,
+                                  top_size_alternate, top_size_mix, top_small_length_change,
+                                  top_flag_storm, top_slow_response, top_reset_waits,
+                                  top_input_wait)}
 
 
 # ============================================================================
