@@ -174,7 +174,10 @@ The cases of the second review are listed below.
      - Not fixed. A finer drain rule (each engine admits the new size once
        the old size has left it) is needed, and a third bank alone does not
        cure it.
-     - None yet. Listed in the known issues.
+     - top_size_alternate (S = N = 1,024 and 512 alternating at the full
+       rate), top_size_mix (2,048 and 256) and top_small_length_change
+       (small build, three sizes in a frame). They drop chirps on the
+       two-bank RTL and are listed as known failing.
    * - S6
      - Coasting on the last single-sample increment after a burst slips the
        unwrapped phase by 2 pi.

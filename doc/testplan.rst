@@ -42,6 +42,8 @@ axi          the memory checker and model (burst shape, handshakes, outstanding
              bursts, ``wlast``, strobes)
 ports        the port checker (reset rules, ``tready`` high out of reset)
 figure       a measured figure against its target
+cover        a cover statement counted by ``make coverage``, for an event
+             whose cycle the model cannot place
 ===========  =================================================================
 
 2 Cases
@@ -50,49 +52,67 @@ figure       a measured figure against its target
 The top-level cases are listed below. Each runs on the build named, from
 seed 1, in both simulators.
 
-======================  =====  ==============================================
-case                    build  contents
-======================  =====  ==============================================
-top_basic_small         small  one frame of four chirps, S = N = 256,
-                               rectangular window through WIN_ADDR and
-                               WIN_DATA, identity correction
-top_small_sizes         small  N = 256 and 1024 interleaved, S < N
-top_basic_large         large  two frames of three chirps, S = N = 1024, Hann
-                               window, random conditioner, seed coefficients
-                               of a third-order phase error, curvature
-top_sizes               large  N = 256 and 2048 in one frame from two
-                               profiles, S < N, a SAMPLES and LOG2N change in
-                               a shadow mid-frame
-top_flags               large  short, long, misaligned (skew and ``tlast``),
-                               late and stray beats, clipped samples, a chirp
-                               over COUNT, a frame without descriptor
-top_regs                large  reset values and access types, refused
-                               writes, shadows, queues full and empty,
-                               error-log overflow, IRQ_STATUS and ``irq``
-top_mem_errors          large  error responses by address range, strides
-                               that split bursts at 4 KB, CTRL.ENABLE cleared
-                               mid-frame
-top_long_stall          large  a memory hold that fills both chirp-buffer
-                               banks
-top_reset               large  resets in traffic and during a DMA burst,
-                               an access in the first cycle after reset, a
-                               clean frame after reconfiguration
-top_throughput          large  one 32-chirp frame at the full sample rate
-                               with 2 us gaps and random memory stalls
-top_sqnr                large  N = 1024 and 2048, full-scale random data,
-                               non-zero E and curvature
-top_linearization       large  a point target near maximum range with a
-                               phase error of orders 3 to 7 corrected through
-                               the seed coefficients
-top_linearization_wide  large  the same target and error with a 100 MHz
-                               chirp, where the uncorrected spectrum misses
-                               the targets
-top_deskew_sign         large  the same target and error with the beat at
-                               f = +kT and DESKEW_CURVATURE negative
-top_interference        large  clean chirps, then the same data with bursts
-                               on six channels in taper and interpolate
-                               mode, one burst straddling two chirps
-======================  =====  ==============================================
+=======================  =====  ==============================================
+case                     build  contents
+=======================  =====  ==============================================
+top_basic_small          small  one frame of four chirps, S = N = 256,
+                                rectangular window through WIN_ADDR and
+                                WIN_DATA, identity correction
+top_small_sizes          small  N = 256 and 1024 interleaved, S < N
+top_basic_large          large  two frames of three chirps, S = N = 1024, Hann
+                                window, random conditioner, seed coefficients
+                                of a third-order phase error, curvature
+top_sizes                large  N = 256 and 2048 in one frame from two
+                                profiles, S < N, a SAMPLES and LOG2N change in
+                                a shadow mid-frame
+top_flags                large  short, long, misaligned (skew and ``tlast``),
+                                late and stray beats, clipped samples, a chirp
+                                over COUNT, a frame without descriptor
+top_regs                 large  reset values and access types, refused
+                                writes, shadows, queues full and empty,
+                                error-log overflow, IRQ_STATUS and ``irq``
+top_mem_errors           large  error responses by address range, strides
+                                that split bursts at 4 KB, CTRL.ENABLE cleared
+                                mid-frame
+top_long_stall           large  a memory hold that fills every chirp-buffer
+                                entry
+top_reset                large  resets in traffic and during a DMA burst,
+                                an access in the first cycle after reset, a
+                                clean frame after reconfiguration
+top_throughput           large  one 32-chirp frame at the full sample rate
+                                with 2 us gaps and random memory stalls
+top_sqnr                 large  N = 1024 and 2048, full-scale random data,
+                                non-zero E and curvature
+top_linearization        large  a point target near maximum range with a
+                                phase error of orders 3 to 7 corrected through
+                                the seed coefficients
+top_linearization_wide   large  the same target and error with a 100 MHz
+                                chirp, where the uncorrected spectrum misses
+                                the targets
+top_deskew_sign          large  the same target and error with the beat at
+                                f = +kT and DESKEW_CURVATURE negative
+top_interference         large  clean chirps, then the same data with bursts
+                                on six channels in taper and interpolate
+                                mode, one burst straddling two chirps
+top_size_alternate       large  one 32-chirp frame alternating S = N = 1024
+                                and 512 at the full sample rate with 2 us
+                                gaps and random memory stalls
+top_size_mix             large  the same frame alternating S = N = 2048 and
+                                256
+top_small_length_change  small  N = 1024, 256 and 512 from three profiles in
+                                one frame, S = 1, a PROF_SIZE shadow write
+                                mid-frame
+top_flag_storm           large  300 chirps of S = 1 eleven cycles apart, each
+                                with SHORT, LONG, MISALIGNED, LATE, CLIP and
+                                TIMEOUT, slow log pops, W1C clears during
+                                the storm
+top_slow_response        large  write responses on 3 % of the cycles, eight
+                                bursts outstanding
+top_reset_waits          large  a reset in a cycle after ``bvalid``, a reset
+                                in the access phase of an APB read
+top_input_wait           small  a beat in the cycle out of reset before
+                                ``tready`` rises, after two resets
+=======================  =====  ==============================================
 
 3 Features
 ==========
@@ -127,24 +147,30 @@ case checks the last row.
 
 The chirp timing features and flags are listed below.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-chirp record captured at open, later writes    top_sizes,         image         case
+=============================================  ========================  ============  ======
+feature                                        case                      check         status
+=============================================  ========================  ============  ======
+chirp record captured at open, later writes    top_sizes,                image         case
 do not reach it                                top_regs
-close on S beats plus CLOSE_GUARD              top_basic_large    image         case
-close on next pulse                            top_flags          image, log    case
-close on CLOSE_TIMEOUT, flag TIMEOUT           top_flags          log           case
-SHORT, missing samples read as zero            top_flags          image, log    case
-LONG, uniform long chirp flagged by the guard  top_flags          image, log    case
-MISALIGNED by skew and by ``tlast``            top_flags          log           case
-LATE, late beats stored                        top_flags          image, log    case
-STRAY beats, one record per run                top_flags          log           case
-CLIP[c] and REF_CLIP, CNT_CLIP                 top_flags          image, log    case
-drop at open: NO_DESC, OVER_COUNT              top_flags          log           case
-drop at open: DROPPED (no free bank)           top_long_stall     log           case
-dropped chirp still timed and flagged          top_long_stall     log           case
-=============================================  =================  ============  ======
+close on S beats plus CLOSE_GUARD              top_basic_large           image         case
+close on next pulse                            top_flags                 image, log    case
+close on CLOSE_TIMEOUT, flag TIMEOUT           top_flags                 log           case
+SHORT, missing samples read as zero            top_flags                 image, log    case
+LONG, uniform long chirp flagged by the guard  top_flags                 image, log    case
+MISALIGNED by skew and by ``tlast``            top_flags                 log           case
+LATE, late beats stored                        top_flags                 image, log    case
+STRAY beats, one record per run                top_flags                 log           case
+CLIP[c] and REF_CLIP, CNT_CLIP                 top_flags                 image, log    case
+drop at open: NO_DESC, OVER_COUNT              top_flags                 log           case
+S = 1, one stored sample                       top_small_length_change,  image         case
+                                               top_flag_storm
+drop at open: DROPPED detail 0 (no free        top_long_stall,           log           case
+entry)                                         top_flag_storm
+drop by overrun of the chirp buffer,           none                      log           gap
+DROPPED detail 1
+dropped chirp still timed and flagged          top_long_stall,           log           case
+                                               top_flag_storm
+=============================================  ========================  ============  ======
 
 3.3 Back end and numerics
 -------------------------
@@ -152,36 +178,40 @@ dropped chirp still timed and flagged          top_long_stall     log           
 The processing features are listed below. The arithmetic itself is checked
 bit-exact through the memory image.
 
-=============================================  =================  ============  ======
-feature                                        case               check         status
-=============================================  =================  ============  ======
-conditioner, reset values pass samples         top_basic_small    image         case
-conditioner, random IQ, gain, DC removal       top_basic_large    image         case
-conditioner coefficients change at the frame   top_flags          image         case
+=============================================  =======================  ============  ======
+feature                                        case                     check         status
+=============================================  =======================  ============  ======
+conditioner, reset values pass samples         top_basic_small          image         case
+conditioner, random IQ, gain, DC removal       top_basic_large          image         case
+conditioner coefficients change at the frame   top_flags                image         case
 pulse
-chirp exponent and normalization               top_basic_large    image         case
-phase synthesizer from seed coefficients E     top_basic_large,   image         case
+chirp exponent and normalization               top_basic_large          image         case
+phase synthesizer from seed coefficients E     top_basic_large,         image         case
                                                top_sqnr
-identity correction with E zero                top_basic_small    image         case
-deskew curvature                               top_basic_large,   image         case
+identity correction with E zero                top_basic_small          image         case
+deskew curvature                               top_basic_large,         image         case
                                                top_sqnr
-negative deskew curvature                      none               image         gap
-negative deskew curvature, beat at f = +kT     top_deskew_sign    image,        case
-                                                                  figure
-FFT sizes 256 to 2048, odd and even LOG2N      top_sizes,         image         case
+negative deskew curvature                      none                     image         gap
+negative deskew curvature, beat at f = +kT     top_deskew_sign          image,        case
+                                                                        figure
+FFT sizes 256 to 2048, odd and even LOG2N      top_sizes,               image         case
                                                top_small_sizes
-block floating point of engines A and B        top_sqnr           image         case
-fixed mode of engine C, header e_out           top_basic_large    image         case
-window banks, table load, bank in use          top_basic_small,   image, apb    case
+block floating point of engines A and B        top_sqnr                 image         case
+fixed mode of engine C, header e_out           top_basic_large          image         case
+window banks, table load, bank in use          top_basic_small,         image, apb    case
 refused                                        top_regs
-bin selection, BIN_COUNT truncated at N-1      top_sizes          image         case
-N change waits for the FFT to drain            top_sizes          image         case
-fit decision, residual, hold count, jumps in   none               image         waits
+bin selection, BIN_COUNT truncated at N-1      top_sizes                image         case
+smaller N after a larger one, 3 (N1 - N2)      top_size_alternate,      image         case
+advances later, no drain                       top_size_mix,
+                                               top_small_length_change
+sizes alternating at the full sample rate      top_size_alternate,      image, log    case
+without a drop                                 top_size_mix
+fit decision, residual, hold count, jumps in   none                     image         waits
 the header
-interference mitigation, burst counts          none               image         waits
-interference mitigation, both repair modes,    top_interference   image,        case
-burst counts in header words 8 to 11                              figure
-=============================================  =================  ============  ======
+interference mitigation, burst counts          none                     image         waits
+interference mitigation, both repair modes,    top_interference         image,        case
+burst counts in header words 8 to 11                                    figure
+=============================================  =======================  ============  ======
 
 3.4 Output memory
 -----------------
@@ -196,7 +226,8 @@ chirp and channel strides                      top_mem_errors     image         
 addresses wrap at 2^32                         none               image         gap
 bursts INCR, at most 16 beats, all strobes     every case         axi           case
 no 4 KB crossing                               top_mem_errors     axi           case
-at most eight bursts outstanding               top_throughput     axi           case
+at most eight bursts outstanding               top_throughput,    axi           case
+                                               top_slow_response
 header after every bin burst of its chirp      top_basic_large    image         case
 error response counted, logged, frame still    top_mem_errors     log           case
 completes
@@ -255,10 +286,13 @@ feature                                        case               check         
 =============================================  =================  ============  ======
 ``irq`` is IRQ_STATUS & IRQ_ENABLE             top_regs           apb           case
 W1C                                            top_regs           apb           case
-an event beside a clearing write stays set     none               apb           gap
+an event beside a clearing write stays set     top_flag_storm     cover         case
 FRAME_DONE, ERROR, BRESP, DROPPED, DESC_EMPTY  top_regs,          log           case
                                                top_mem_errors
-LOG_OVF and ERR_STATUS overflow (17 records)   top_regs           log           case
+LOG_OVF and ERR_STATUS overflow (17 records)   top_regs,          log           case
+                                               top_flag_storm
+records lost by chirp timing's record          top_flag_storm     log           case
+queue count as log overflow
 records of one chirp in code order             top_flags          log           case
 FIT_REJECT and STALE records, STALE irq        none               log           waits
 =============================================  =================  ============  ======
@@ -274,13 +308,19 @@ feature                                        case               check         
 outputs low in reset and for two edges after   every case         ports         case
 release
 everything returns to reset values             top_reset          apb, image    case
-writes in flight abandoned, subordinate reset  top_reset          axi           case
+writes in flight abandoned, subordinate reset  top_reset,         axi           case
+                                               top_reset_waits
+reset while ``bvalid`` is high                 top_reset_waits    axi, image    case
+reset in the access phase of an APB access     top_reset_waits    apb           case
+beat in the cycle before ``tready`` rises,     top_input_wait     log, ports    case
+INPUT_WAIT record and CNT_INPUT_WAIT
 with the block
 access in the first cycle after reset held,    top_reset          apb           case
 then completes
 front end never waits                          every case         ports,        case
                                                                   figure
-a chirp is lost only by a drop at open         top_long_stall     log           case
+a chirp is lost only whole, at open or by      top_long_stall     log           case
+overrun
 =============================================  =================  ============  ======
 
 4 Corner Cases
@@ -288,21 +328,22 @@ a chirp is lost only by a drop at open         top_long_stall     log           
 
 The corner cases below are named in the requirements.
 
-=============================================  =================  ============  ======
-corner case                                    case               check         status
-=============================================  =================  ============  ======
-interference burst straddling the chirp        none               image         waits
+=============================================  =======================  ============  ======
+corner case                                    case                     check         status
+=============================================  =======================  ============  ======
+interference burst straddling the chirp        none                     image         waits
 boundary
-interference burst straddling the chirp        top_interference   image         case
+interference burst straddling the chirp        top_interference         image         case
 boundary, mitigation wired at the top
-phase wrap of the reference in the same        none               image         waits
+phase wrap of the reference in the same        none                     image         waits
 samples as a burst on the reference channel
-chirp-length change through shadow registers   top_sizes          image         case
+chirp-length change through shadow registers   top_sizes,               image         case
+                                               top_small_length_change
 mid-frame
-reference saturated for several consecutive    none               image, log    waits
+reference saturated for several consecutive    none                     image, log    waits
 chirps
-reset during a DMA burst                       top_reset          axi, image    case
-=============================================  =================  ============  ======
+reset during a DMA burst                       top_reset                axi, image    case
+=============================================  =======================  ============  ======
 
 The first three that wait need the reference extractor, the mitigation and
 the estimator to be driven by a case. The mitigation and the reference
@@ -336,17 +377,23 @@ that changes between the blocks of one chirp needs the estimator.
 The figures of merit are measured by the checker in the cases below. Their
 targets are those of the requirements.
 
-==============================  ==================  =======================
-figure                          case                target
-==============================  ==================  =======================
-SQNR against float64            top_sqnr            70 dB or more
-input wait cycles               top_throughput,     0
-                                top_long_stall
-dropped samples                 top_throughput      0
-peak sidelobe ratio vs ideal    top_linearization   within 1 dB
-ISLR vs ideal                   top_linearization   within 1 dB
-peak position error             top_linearization   within 0.05 bin
-==============================  ==================  =======================
+==============================  ===================  =======================
+figure                          case                 target
+==============================  ===================  =======================
+SQNR against float64            top_sqnr             70 dB or more
+input wait cycles               top_throughput,      0
+                                top_long_stall,
+                                top_size_alternate,
+                                top_size_mix
+dropped samples                 top_throughput,      0
+                                top_size_alternate,
+                                top_size_mix
+dropped chirps                  top_size_alternate,  0
+                                top_size_mix
+peak sidelobe ratio vs ideal    top_linearization    within 1 dB
+ISLR vs ideal                   top_linearization    within 1 dB
+peak position error             top_linearization    within 0.05 bin
+==============================  ===================  =======================
 
 The linearization figures use seed coefficients computed from the injected
 error, because the estimator is not built. The cases top_linearization_wide
@@ -358,7 +405,11 @@ requirements.
 ==============
 
 The events below should each be seen at least once over the top-level
-cases. No coverage is collected yet, so they are a list to measure against.
+cases, and ``make coverage`` counts them. S = 1 is aimed at by
+top_small_length_change and top_flag_storm, INPUT_WAIT by top_input_wait,
+eight bursts outstanding by top_slow_response, the resets while ``bvalid``
+is high and during an APB access by top_reset_waits, and an event beside a
+W1C clear by top_flag_storm. FIT_REJECT and STALE need the estimator cases.
 
 * a beat held by ``tready`` low (must never happen)
 * frame and chirp pulse in one cycle

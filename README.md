@@ -62,6 +62,10 @@ simulators.
 |---|---|---|---|
 | input backpressure cycles, 32-chirp frame, 16 channels, S = N = 1,024, 2 us gap | 0 | 0 | `make test TESTS=top_throughput` |
 | dropped samples, same frame | 0 | 0 | `make test TESTS=top_throughput` |
+| input backpressure cycles, 32-chirp frame, 16 channels, S = N = 1,024 and 512 alternating, 2 us gap | 0 | 0 | `make test TESTS=top_size_alternate` |
+| dropped chirps, same frame | 0 | 8 of 32 (missed) | `make test TESTS=top_size_alternate` |
+| input backpressure cycles, 32-chirp frame, 16 channels, S = N = 2,048 and 256 alternating, 2 us gap | 0 | 0 | `make test TESTS=top_size_mix` |
+| dropped chirps, same frame | 0 | 8 of 32 (missed) | `make test TESTS=top_size_mix` |
 | SQNR against the float64 model of the same correction | >= 70 dB | 87.95 dB | `make test TESTS=top_sqnr` |
 | peak sidelobe change against an ideal chirp, orders 3 to 7, 2 rad, 1 GHz sweep (host-seeded coefficients) | <= 1 dB | 0.006 dB | `make test TESTS=top_linearization` |
 | integrated sidelobe change, same | <= 1 dB | 0.007 dB | `make test TESTS=top_linearization` |
@@ -78,6 +82,11 @@ simulators.
 | branch coverage, same | >= 90% | 98.5% | `make coverage` |
 | test plan cover points hit | all 18 | 13 (missed) | `make coverage` |
 | properties proved, FIFO, skid and chirp-buffer control (not yet in CI) | all | 110 of 110, unbounded | `make formal` |
+
+The size frames were measured on the RTL with the two-bank chirp buffer,
+before the chirp-buffer pool. The testbench stops those runs at its first
+error, so the dropped chirps are the CNT_DROPPED read in the run's APB log,
+and the input wait is the testbench's count.
 
 The synthesis estimate includes wires and the clock tree as the synthesis
 tool predicts them for layout; the ideal-clock report times the same netlist
@@ -111,7 +120,9 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   spreads part of its energy into the noise floor. Listed as known failing.
 - Profiles that alternate chirp lengths at the full input rate drop chirps,
   because a chirp whose N differs from the previous one waits until the
-  back end has drained (design review, case S5). No test covers it yet.
+  back end has drained (design review, case S5). `top_size_alternate`,
+  `top_size_mix` and `top_small_length_change` fail on it and are listed as
+  known failing until the chirp-buffer pool replaces the two banks.
 - `make pnr` is not set up, and the layout, hold, fast-corner and
   equivalence steps of a release have not been run.
 - The 1 GHz linearization case does not tell a corrected chirp from an
@@ -119,7 +130,8 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 - Every test runs one fixed seed.
 - Chirp timing queues the error records of at most four closing chirps; more
   chirps with records closing while earlier ones are still being logged lose
-  records, and a checker assertion fires.
+  records, and a checker assertion fires. `top_flag_storm` drives it and is
+  listed as known failing.
 - The FFT engines carry an 8-bit exponent that wraps without a check, and
   the span-1,024 delay line is tiled from 23 small one-port macros, which
   costs area.
