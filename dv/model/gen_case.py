@@ -896,6 +896,49 @@ def top_small_length_change(seed):
     return case
 
 
+def top_overrun(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_overrun", seed, "large")
+    write_profile(case, 0, 2048, 11, curvature=int(25.6 * 2 ** 16))
+    write_profile(case, 1, 1500, 11, curvature=int(25.6 * 2 ** 16))
+    random_cond(case, rng, 16)
+    load_window(case, 0, hann_window(2048))
+    cstride, hstride = layout(16, 2048)
+    push_desc(case, 0x5A000000, cstride, hstride, 5)
+    case.write(R.IRQ_ENABLE, R.IRQ["DROPPED"])
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    # Chirps 0 and 1 fill 3,548 of the 4,096 samples per channel while chirp
+    # 0 waits for its read, which takes 16,384 cycles, so chirp 2 overruns the
+    # pool near its sample 548. Chirps 3 and 4 come after chirp 0's read.
+    def chirp(profile, samples, frame=False):
+        nonlocal t
+        case.pulse(t, int(frame), 1, profile)
+        last = add_chirp(case, rng, t, samples, period=1)
+        t = last + GUARD + 200
+
+    chirp(0, 2048, frame=True)
+    chirp(1, 1500)
+    overrun = t
+    chirp(0, 2048)
+    t = overrun + 20000
+    case.wait(t - 100)
+    case.read(R.CNT_BASE + 4 * R.COUNTERS.index("CNT_DROPPED"), label="CNT_DROPPED after overrun")
+    case.read(R.ERR_HEAD, label="ERR_HEAD after overrun")
+    case.read(R.ERR_DETAIL, label="ERR_DETAIL after overrun")
+    chirp(0, 2048)
+    t += 16384 + 2000
+    chirp(1, 1500)
+    case.wait(t)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
 # ============================================================================
 # Error log under load
 # ============================================================================
@@ -1084,8 +1127,8 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_reset, top_throughput, top_sqnr, top_linearization,
                                   top_linearization_wide, top_deskew_sign, top_interference,
                                   top_size_alternate, top_size_mix, top_small_length_change,
-                                  top_flag_storm, top_slow_response, top_reset_waits,
-                                  top_input_wait)}
+                                  top_overrun, top_flag_storm, top_slow_response,
+                                  top_reset_waits, top_input_wait)}
 
 
 # ============================================================================

@@ -113,13 +113,34 @@ class PoolEstimate:
         start = max(rec["close"] + DECISION_WAIT, self.late_free)
         rec["read_end"], rec["done_estimate"] = self.written_after(start, rec)
 
+    def sure_overrun(self, arrival):
+        """True when some sample must find the pool full, even in the early schedule."""
+        held = [c for c in self.chirps if not c["may_drop"] and c["room"]]
+        for index, time in enumerate(arrival):
+            mine = 2 * ((index + 2) // 2)
+            kept = sum(c["room"] for c in held if c["early_end"] > time + SURE_MARGIN)
+            if kept + mine > self.capacity:
+                return True
+        return False
+
     def store(self, rec, streams, may_drop):
-        """Account a stored chirp. Returns (hazards, peak samples held without margin)."""
+        """Account a chirp that found an entry. Returns the hazards it raises.
+
+        A chirp that surely overruns the pool is marked so and keeps its entry
+        only until its fit decision, without room or a read.
+        """
         hazards = []
         arrival = self.arrivals(rec, streams)
         stored = len(arrival)
         room = 2 * ((stored + 1) // 2)
         open_cycle, close = rec["open"], rec["close"]
+        if not may_drop and self.sure_overrun(arrival):
+            self.chirps.append(dict(open=open_cycle, close=close, room=0, may_drop=False,
+                                    early_end=close, late_end=close + DECISION_WAIT))
+            rec["overrun"] = True
+            rec["read_end"] = close
+            rec["done_estimate"] = close + DECISION_WAIT
+            return hazards
 
         def occupancy(time, margin, rounded):
             count = int(np.searchsorted(arrival, time, side="right"))

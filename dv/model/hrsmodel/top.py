@@ -349,6 +349,10 @@ class TopModel:
         elif rec["drop"] is None:
             for text in st["pool"].store(rec, self.case.streams, rec["may_drop"]):
                 self.hazard(f"{name}: {text}")
+            if rec.get("overrun"):
+                rec["drop"] = "DROPPED"
+                rec["drop_detail"] = 1
+                frame["pending"] -= 1
 
         if desc is not None and number + 1 == desc["count"]:
             self._end_frame(cycle)
