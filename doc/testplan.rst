@@ -102,6 +102,8 @@ top_size_mix             large  the same frame alternating S = N = 2048 and
 top_small_length_change  small  N = 1024, 256 and 512 from three profiles in
                                 one frame, S = 1, a PROF_SIZE shadow write
                                 mid-frame
+top_overrun              large  S = N = 2048 chirps at one beat a cycle, so
+                                the third overruns the chirp buffer
 top_flag_storm           large  300 chirps of S = 1 eleven cycles apart, each
                                 with SHORT, LONG, MISALIGNED, LATE, CLIP and
                                 TIMEOUT, slow log pops, W1C clears during
@@ -166,7 +168,7 @@ S = 1, one stored sample                       top_small_length_change,  image  
                                                top_flag_storm
 drop at open: DROPPED detail 0 (no free        top_long_stall,           log           case
 entry)                                         top_flag_storm
-drop by overrun of the chirp buffer,           none                      log           gap
+drop by overrun of the chirp buffer,           top_overrun               log, image    case
 DROPPED detail 1
 dropped chirp still timed and flagged          top_long_stall,           log           case
                                                top_flag_storm
@@ -319,7 +321,8 @@ access in the first cycle after reset held,    top_reset          apb           
 then completes
 front end never waits                          every case         ports,        case
                                                                   figure
-a chirp is lost only whole, at open or by      top_long_stall     log           case
+a chirp is lost only whole, at open or by      top_long_stall,    log           case
+                                               top_overrun
 overrun
 =============================================  =================  ============  ======
 
