@@ -995,6 +995,75 @@ def top_flag_storm(seed):
     return case
 
 
+def top_irq_clear(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_irq_clear", seed, "small")
+    write_profile(case, 0, 1, 8)
+
+    # Chirps eleven cycles apart in a frame without descriptor, each with six
+    # records (LONG, MISALIGNED, LATE, CLIP, NO_DESC, TIMEOUT). Once the log
+    # is full, LOG_OVF and DROPPED are raised in most cycles, and the W1C
+    # clears meet them.
+    late, timeout, period = 1, 8, 11
+    case.write(R.TIMING0, (16 << 16) | late, label="TIMING0 late 1 skew 16")
+    case.write(R.TIMING1, timeout, label="TIMING1 timeout 8")
+    case.write(R.IRQ_ENABLE, 0x7F)
+    enable(case)
+    start = case.t_hi + 200
+    case.wait(start - 100)
+    chirps = 200
+    for k in range(chirps):
+        t = start + period * k
+        case.pulse(t, int(k == 0), 1, 0)
+        i, q = tone_samples(rng, 2, 5)
+        i[0, 0] = 32767
+        case.beats(0, [t + 4, t + 5], i, q, [False, False])
+    end = start + period * chirps
+    case.wait(start + 20 * period)
+    mask = R.IRQ["ERROR"] | R.IRQ["LOG_OVF"] | R.IRQ["DROPPED"]
+    for _ in range(60):
+        case.write(R.IRQ_STATUS, mask, label="IRQ_STATUS W1C beside events", loose=True)
+    if case.t_hi > end - 300:
+        raise ValueError("the clears must end well before the chirps")
+    case.wait(end + 200)
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS after the chirps")
+    case.read(R.ERR_STATUS, label="ERR_STATUS after the chirps")
+    read_counters(case)
+    case.drain_marker(final=True, scan=True)
+    case.write(R.ERR_STATUS, 0x100, label="ERR_STATUS overflow W1C")
+    case.read(R.ERR_STATUS, label="ERR_STATUS cleared")
+    case.end()
+    return case
+
+
+def top_single_sample(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_single_sample", seed, "small")
+    write_profile(case, 0, 1, 8, curvature=int(1.6 * 2 ** 16))
+    write_profile(case, 1, 1, 10, window_bank=1)
+    write_profile(case, 2, 2, 9, first=4, count=64)
+    write_seed(case, 1, coef_from_poly([0, 0.02, -0.05, 0.04], 10))
+    random_cond(case, rng, 4)
+    load_window(case, 0, hann_window(512))
+    load_window(case, 1, hann_window(1024))
+    cstride, hstride = layout(4, 1024)
+    push_desc(case, 0x00C00000, cstride, hstride, 4)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    plan = [dict(samples=1, log2n=8, profile=0, frame=True),
+            dict(samples=1, log2n=10, profile=1),
+            dict(samples=2, log2n=9, profile=2),
+            dict(samples=1, log2n=8, profile=0)]
+    end = chirp_train(case, rng, t, plan, period=3)
+    case.wait(end)
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    return case
+
+
 # ============================================================================
 # Bus corners
 # ============================================================================
@@ -1127,8 +1196,9 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_reset, top_throughput, top_sqnr, top_linearization,
                                   top_linearization_wide, top_deskew_sign, top_interference,
                                   top_size_alternate, top_size_mix, top_small_length_change,
-                                  top_overrun, top_flag_storm, top_slow_response,
-                                  top_reset_waits, top_input_wait)}
+                                  top_overrun, top_flag_storm, top_irq_clear,
+                                  top_single_sample, top_slow_response, top_reset_waits,
+                                  top_input_wait)}
 
 
 # ============================================================================

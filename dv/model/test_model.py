@@ -276,7 +276,8 @@ def loopback_run(case_dir, run_dir):
 
 @pytest.mark.parametrize("name", ["top_basic_small", "top_flags", "top_regs", "top_flag_storm",
                                   "top_input_wait", "top_reset_waits",
-                                  "top_small_length_change", "top_overrun"])
+                                  "top_small_length_change", "top_overrun",
+                                  "top_irq_clear", "top_single_sample"])
 def test_loopback(tmp_path, name):
     import check_case
     import gen_case
