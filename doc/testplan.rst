@@ -108,6 +108,11 @@ top_flag_storm           large  300 chirps of S = 1 eleven cycles apart, each
                                 with SHORT, LONG, MISALIGNED, LATE, CLIP and
                                 TIMEOUT, slow log pops, W1C clears during
                                 the storm
+top_irq_clear            small  200 chirps in a frame without descriptor, six
+                                records each, W1C clears of IRQ_STATUS while
+                                the full log loses records
+top_single_sample        small  S = 1 at N = 256 and 1024, S = 2 at N = 512
+                                from three profiles
 top_slow_response        large  write responses on 3 % of the cycles, eight
                                 bursts outstanding
 top_reset_waits          large  a reset in a cycle after ``bvalid``, a reset
@@ -164,7 +169,8 @@ LATE, late beats stored                        top_flags                 image, 
 STRAY beats, one record per run                top_flags                 log           case
 CLIP[c] and REF_CLIP, CNT_CLIP                 top_flags                 image, log    case
 drop at open: NO_DESC, OVER_COUNT              top_flags                 log           case
-S = 1, one stored sample                       top_small_length_change,  image         case
+S = 1, one stored sample                       top_single_sample,        image         case
+                                               top_small_length_change,
                                                top_flag_storm
 drop at open: DROPPED detail 0 (no free        top_long_stall,           log           case
 entry)                                         top_flag_storm
@@ -288,7 +294,8 @@ feature                                        case               check         
 =============================================  =================  ============  ======
 ``irq`` is IRQ_STATUS & IRQ_ENABLE             top_regs           apb           case
 W1C                                            top_regs           apb           case
-an event beside a clearing write stays set     top_flag_storm     cover         case
+an event beside a clearing write stays set     top_irq_clear,     cover         case
+                                               top_flag_storm
 FRAME_DONE, ERROR, BRESP, DROPPED, DESC_EMPTY  top_regs,          log           case
                                                top_mem_errors
 LOG_OVF and ERR_STATUS overflow (17 records)   top_regs,          log           case
@@ -409,10 +416,10 @@ requirements.
 
 The events below should each be seen at least once over the top-level
 cases, and ``make coverage`` counts them. S = 1 is aimed at by
-top_small_length_change and top_flag_storm, INPUT_WAIT by top_input_wait,
-eight bursts outstanding by top_slow_response, the resets while ``bvalid``
-is high and during an APB access by top_reset_waits, and an event beside a
-W1C clear by top_flag_storm. FIT_REJECT and STALE need the estimator cases.
+top_single_sample, INPUT_WAIT by top_input_wait, eight bursts outstanding by
+top_slow_response, the resets while ``bvalid`` is high and during an APB
+access by top_reset_waits, and an event beside a W1C clear by top_irq_clear.
+FIT_REJECT and STALE need the estimator cases.
 
 * a beat held by ``tready`` low (must never happen)
 * frame and chirp pulse in one cycle
