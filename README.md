@@ -104,11 +104,15 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   injected error, not fitted ones.
 - Coverage and formal proofs run outside CI (`make coverage`, `make formal`)
   and join it with the estimator's wiring, when every unit runs at the top
-  level. Five of the test plan's 18 cover points are never hit: S = 1, the
-  FIT_REJECT, STALE and INPUT_WAIT error codes, eight bursts outstanding,
-  resets while `bvalid` waits and during an APB access, and an event beside
-  a W1C clear, so `make coverage` fails. The output DMA's burst rules and
-  the register queues have no proofs yet.
+  level. At the last full `make coverage`, five of the test plan's 18 cover
+  points were never hit: S = 1, the FIT_REJECT, STALE and INPUT_WAIT error
+  codes, eight bursts outstanding, resets while `bvalid` waits and during an
+  APB access, and an event beside a W1C clear, so `make coverage` fails.
+  `top_single_sample`, `top_input_wait`, `top_slow_response`,
+  `top_reset_waits` and `top_irq_clear` were added for all but FIT_REJECT
+  and STALE, and a coverage run of those cases alone hit their cover
+  statements. The full `make coverage` has not been rerun since. The output
+  DMA's burst rules and the register queues have no proofs yet.
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep, where the uncorrected spectrum misses by
   3.5 dB. The float64 model of the same three-step correction gives 1.180 dB,
@@ -121,8 +125,10 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 - Profiles that alternate chirp lengths at the full input rate drop chirps,
   because a chirp whose N differs from the previous one waits until the
   back end has drained (design review, case S5). `top_size_alternate`,
-  `top_size_mix` and `top_small_length_change` fail on it and are listed as
-  known failing until the chirp-buffer pool replaces the two banks.
+  `top_size_mix` and `top_small_length_change` fail on it, and `top_overrun`
+  finds a drop at open where the pool design drops by overrun. They are
+  listed as known failing until the chirp-buffer pool replaces the two
+  banks.
 - `make pnr` is not set up, and the layout, hold, fast-corner and
   equivalence steps of a release have not been run.
 - The 1 GHz linearization case does not tell a corrected chirp from an
