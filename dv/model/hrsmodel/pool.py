@@ -26,7 +26,7 @@ class PoolEstimate:
 
     Two schedules are kept. The early one takes no decision wait and no memory
     hold, and decides only what is certain (a chirp that surely finds every
-    entry held). The late one takes the full decision wait and freezes the
+    entry held, or surely overruns the pool). The late one takes the full decision wait and freezes the
     back end through every memory hold, and every hazard is judged against it
     with POOL_MARGIN to spare. Back-end slots are not modelled.
     """
