@@ -171,11 +171,13 @@ The cases of the second review are listed below.
        drop chirps, because a full drain at every size change takes longer
        than a chirp pair lasts.
      - medium
-     - Not fixed. A finer drain rule (each engine admits the new size once
-       the old size has left it) is needed, and a third bank alone does not
-       cure it.
-     - The drain was replaced by a fixed gap and the two banks by a sample
-       pool with four entries (third review).
+     - Fixed by the third review's design: the drain became a fixed gap of
+       3 (N1 - N2) advances and the two banks a sample pool with four
+       chirp entries.
+     - top_size_alternate (S = N = 1,024 and 512 alternating at the full
+       rate), top_size_mix (2,048 and 256) and top_small_length_change
+       (small build, three sizes in a frame). They drop chirps on the
+       two-bank RTL and are listed as known failing.
    * - S6
      - Coasting on the last single-sample increment after a burst slips the
        unwrapped phase by 2 pi.

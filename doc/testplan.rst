@@ -29,20 +29,22 @@ failures in ``dv/known_failing.txt`` give that.
 
 The checks are named as below.
 
-===========  =================================================================
-check        meaning
-===========  =================================================================
-image        every expected chirp is in memory bit-exact (header and bins),
-             nothing is written outside the expected regions
-apb          reads match the model under their mask, refused accesses give
-             ``pslverr``, wait states as specified
-log          error-log records, completion records and counters read over APB
-             match the model
-axi          the memory checker and model (burst shape, handshakes, outstanding
-             bursts, ``wlast``, strobes)
-ports        the port checker (reset rules, ``tready`` high out of reset)
-figure       a measured figure against its target
-===========  =================================================================
+======  ==================================================================
+check   meaning
+======  ==================================================================
+image   every expected chirp is in memory bit-exact (header and bins),
+        nothing is written outside the expected regions
+apb     reads match the model under their mask, refused accesses give
+        ``pslverr``, wait states as specified
+log     error-log records, completion records and counters read over APB
+        match the model
+axi     the memory checker and model (burst shape, handshakes, outstanding
+        bursts, ``wlast``, strobes)
+ports   the port checker (reset rules, ``tready`` high out of reset)
+figure  a measured figure against its target
+cover   a cover statement counted by ``make coverage``, for an event
+        whose cycle the model cannot place
+======  ==================================================================
 
 2 Cases
 =======
@@ -50,73 +52,98 @@ figure       a measured figure against its target
 The top-level cases are listed below. Each runs on the build named, from
 seed 1, in both simulators.
 
-======================  =====  ==============================================
-case                    build  contents
-======================  =====  ==============================================
-top_basic_small         small  one frame of four chirps, S = N = 256,
-                               rectangular window through WIN_ADDR and
-                               WIN_DATA, identity correction
-top_small_sizes         small  N = 256 and 1024 interleaved, S < N
-top_basic_large         large  two frames of three chirps, S = N = 1024, Hann
-                               window, random conditioner, seed coefficients
-                               of a third-order phase error, curvature
-top_sizes               large  N = 256 and 2048 in one frame from two
-                               profiles, S < N, a SAMPLES and LOG2N change in
-                               a shadow mid-frame
-top_flags               large  short, long, misaligned (skew and ``tlast``),
-                               late and stray beats, clipped samples, a chirp
-                               over COUNT, a frame without descriptor
-top_regs                large  reset values and access types, refused
-                               writes, shadows, queues full and empty,
-                               error-log overflow, IRQ_STATUS and ``irq``
-top_mem_errors          large  error responses by address range, strides
-                               that split bursts at 4 KB, CTRL.ENABLE cleared
-                               mid-frame
-top_long_stall          large  a memory hold that fills both chirp-buffer
-                               banks
-top_reset               large  resets in traffic and during a DMA burst,
-                               an access in the first cycle after reset, a
-                               clean frame after reconfiguration
-top_throughput          large  one 32-chirp frame at the full sample rate
-                               with 2 us gaps and random memory stalls
-top_sqnr                large  N = 1024 and 2048, full-scale random data,
-                               non-zero E and curvature
-top_linearization       large  a point target near maximum range with a
-                               phase error of orders 3 to 7 corrected through
-                               the seed coefficients
-top_linearization_wide  large  the same target and error with a 100 MHz
-                               chirp, where the uncorrected spectrum misses
-                               the targets
-top_deskew_sign         large  the same target and error with the beat at
-                               f = +kT and DESKEW_CURVATURE negative
-top_interference        large  clean chirps, then the same data with bursts
-                               on six channels in taper and interpolate
-                               mode, one burst straddling two chirps
-top_est_basic_large     large  a frame fitted at order 7 from a delay-line
-                               reference with an error of orders 3 to 7 and
-                               2 rad, every chirp accepted
-top_est_basic_small     small  the same at order 6, S < N, basis bank 1
-top_lin_fitted          large  a point target near maximum range, 100 MHz
-                               sweep, S = 768 of N = 1024, corrected by the
-                               fitted coefficients
-top_est_robust          large  reference burst, clipped, SHORT, LONG,
-                               MISALIGNED and saturated references, held
-                               fit, STALE, recovery
-top_est_wrap_burst      large  reference bursts where its phase crosses the
-                               branch cut and the half turn
-top_est_review          large  reference start phase, changes of K, basis
-                               bank and S, basis table refusals, RESET_FIT
-top_est_reset           large  resets between a chirp's close and its fit
-                               decision, accesses in the first cycle after
-                               them
-======================  =====  ==============================================
+=======================  =====  ==============================================
+case                     build  contents
+=======================  =====  ==============================================
+top_basic_small          small  one frame of four chirps, S = N = 256,
+                                rectangular window through WIN_ADDR and
+                                WIN_DATA, identity correction
+top_small_sizes          small  N = 256 and 1024 interleaved, S < N
+top_basic_large          large  two frames of three chirps, S = N = 1024, Hann
+                                window, random conditioner, seed coefficients
+                                of a third-order phase error, curvature
+top_sizes                large  N = 256 and 2048 in one frame from two
+                                profiles, S < N, a SAMPLES and LOG2N change in
+                                a shadow mid-frame
+top_flags                large  short, long, misaligned (skew and ``tlast``),
+                                late and stray beats, clipped samples, a chirp
+                                over COUNT, a frame without descriptor
+top_regs                 large  reset values and access types, refused
+                                writes, shadows, queues full and empty,
+                                error-log overflow, IRQ_STATUS and ``irq``
+top_mem_errors           large  error responses by address range, strides
+                                that split bursts at 4 KB, CTRL.ENABLE cleared
+                                mid-frame
+top_long_stall           large  a memory hold that fills every chirp-buffer
+                                entry
+top_reset                large  resets in traffic and during a DMA burst,
+                                an access in the first cycle after reset, a
+                                clean frame after reconfiguration
+top_throughput           large  one 32-chirp frame at the full sample rate
+                                with 2 us gaps and random memory stalls
+top_sqnr                 large  N = 1024 and 2048, full-scale random data,
+                                non-zero E and curvature
+top_linearization        large  a point target near maximum range with a
+                                phase error of orders 3 to 7 corrected through
+                                the seed coefficients
+top_linearization_wide   large  the same target and error with a 100 MHz
+                                chirp, where the uncorrected spectrum misses
+                                the targets
+top_deskew_sign          large  the same target and error with the beat at
+                                f = +kT and DESKEW_CURVATURE negative
+top_interference         large  clean chirps, then the same data with bursts
+                                on six channels in taper and interpolate
+                                mode, one burst straddling two chirps
+top_est_basic_large      large  a frame fitted at order 7 from a delay-line
+                                reference with an error of orders 3 to 7 and
+                                2 rad, every chirp accepted
+top_est_basic_small      small  the same at order 6, S < N, basis bank 1
+top_lin_fitted           large  a point target near maximum range, 100 MHz
+                                sweep, S = 768 of N = 1024, corrected by the
+                                fitted coefficients
+top_est_robust           large  reference burst, clipped, SHORT, LONG,
+                                MISALIGNED and saturated references, held
+                                fit, STALE, recovery
+top_est_wrap_burst       large  reference bursts where its phase crosses the
+                                branch cut and the half turn
+top_est_review           large  reference start phase, changes of K, basis
+                                bank and S, basis table refusals, RESET_FIT
+top_est_reset            large  resets between a chirp's close and its fit
+                                decision, accesses in the first cycle after
+                                them
+top_size_alternate       large  one 32-chirp frame alternating S = N = 1024
+                                and 512 at the full sample rate with 2 us
+                                gaps and random memory stalls
+top_size_mix             large  the same frame alternating S = N = 2048 and
+                                256
+top_small_length_change  small  N = 1024, 256 and 512 from three profiles in
+                                one frame, S = 1, a PROF_SIZE shadow write
+                                mid-frame
+top_overrun              large  S = N = 2048 chirps at one beat a cycle, so
+                                the third overruns the chirp buffer
+top_flag_storm           large  300 chirps of S = 1 eleven cycles apart, each
+                                with SHORT, LONG, MISALIGNED, LATE, CLIP and
+                                TIMEOUT, slow log pops, W1C clears during
+                                the storm
+top_irq_clear            small  200 chirps in a frame without descriptor, six
+                                records each, W1C clears of IRQ_STATUS while
+                                the full log loses records
+top_single_sample        small  S = 1 at N = 256 and 1024, S = 2 at N = 512
+                                from three profiles
+top_slow_response        large  write responses on 3 % of the cycles, eight
+                                bursts outstanding
+top_reset_waits          large  a reset in a cycle after ``bvalid``, a reset
+                                in the access phase of an APB read
+top_input_wait           small  a beat in the cycle out of reset before
+                                ``tready`` rises, after two resets
+=======================  =====  ==============================================
 
 The cases below measure the linearization at long delays and the
 robustness under interference.
 
-========================  =====  ============================================
+========================  =====  ===========================================
 case                      build  contents
-========================  =====  ============================================
+========================  =====  ===========================================
 top_linearization_padded  large  the target and error of
                                  top_linearization_wide with S = 896 of
                                  N = 1024 and the window zero from sample S
@@ -130,7 +157,7 @@ top_robustness            large  weak targets (clean SNR 10 to 30 dB) on all
                                  strong near target beside a weak far one
                                  (Harar-RSP Interference Mitigation,
                                  robustness measurement)
-========================  =====  ============================================
+========================  =====  ===========================================
 
 3 Features
 ==========
@@ -140,22 +167,22 @@ top_robustness            large  weak targets (clean SNR 10 to 30 dB) on all
 
 The stream and pulse features are listed below.
 
-=============================================  ====================  ============  ======
-feature                                        case                  check         status
-=============================================  ====================  ============  ======
-beat format, lanes 0 to 3 to channels 4x+l     top_basic_large       image         case
-lane 4 of stream 0 as reference, others        top_est_basic_large   image         case
+============================================  ===================  ==========  ======
+feature                                       case                 check       status
+============================================  ===================  ==========  ======
+beat format, lanes 0 to 3 to channels 4x+l    top_basic_large      image       case
+lane 4 of stream 0 as reference, others       top_est_basic_large  image       case
 ignored
-one beat per clock accepted, ``tready`` high   every case            ports         case
-``tlast`` checked, never ends a chirp          top_flags             image, log    case
-pulses in one cycle handled in order (close,   top_flags,            image, log    case
-frame, chirp)                                  top_regs
-chirp pulse before the first frame pulse       top_regs              log           case
+one beat per clock accepted, ``tready`` high  every case           ports       case
+``tlast`` checked, never ends a chirp         top_flags            image, log  case
+pulses in one cycle handled in order (close,  top_flags,           image, log  case
+frame, chirp)                                 top_regs
+chirp pulse before the first frame pulse      top_regs             log         case
 (frame 0, NO_DESC)
-chirp pulse with CTRL.ENABLE clear ignored     top_regs,             log           case
-                                               top_mem_errors
-``seq_profile`` sampled only with the pulse    every case            image         case
-=============================================  ====================  ============  ======
+chirp pulse with CTRL.ENABLE clear ignored    top_regs,            log         case
+                                              top_mem_errors
+``seq_profile`` sampled only with the pulse   every case           image       case
+============================================  ===================  ==========  ======
 
 The sequencer model drives a random profile outside chirp pulses, so every
 case checks the last row.
@@ -165,24 +192,31 @@ case checks the last row.
 
 The chirp timing features and flags are listed below.
 
-=============================================  ====================  ============  ======
-feature                                        case                  check         status
-=============================================  ====================  ============  ======
-chirp record captured at open, later writes    top_sizes,            image         case
+=============================================  ========================  ==========  ======
+feature                                        case                      check       status
+=============================================  ========================  ==========  ======
+chirp record captured at open, later writes    top_sizes,                image       case
 do not reach it                                top_regs
-close on S beats plus CLOSE_GUARD              top_basic_large       image         case
-close on next pulse                            top_flags             image, log    case
-close on CLOSE_TIMEOUT, flag TIMEOUT           top_flags             log           case
-SHORT, missing samples read as zero            top_flags             image, log    case
-LONG, uniform long chirp flagged by the guard  top_flags             image, log    case
-MISALIGNED by skew and by ``tlast``            top_flags             log           case
-LATE, late beats stored                        top_flags             image, log    case
-STRAY beats, one record per run                top_flags             log           case
-CLIP[c] and REF_CLIP, CNT_CLIP                 top_flags             image, log    case
-drop at open: NO_DESC, OVER_COUNT              top_flags             log           case
-drop at open: DROPPED (no free bank)           top_long_stall        log           case
-dropped chirp still timed and flagged          top_long_stall        log           case
-=============================================  ====================  ============  ======
+close on S beats plus CLOSE_GUARD              top_basic_large           image       case
+close on next pulse                            top_flags                 image, log  case
+close on CLOSE_TIMEOUT, flag TIMEOUT           top_flags                 log         case
+SHORT, missing samples read as zero            top_flags                 image, log  case
+LONG, uniform long chirp flagged by the guard  top_flags                 image, log  case
+MISALIGNED by skew and by ``tlast``            top_flags                 log         case
+LATE, late beats stored                        top_flags                 image, log  case
+STRAY beats, one record per run                top_flags                 log         case
+CLIP[c] and REF_CLIP, CNT_CLIP                 top_flags                 image, log  case
+drop at open: NO_DESC, OVER_COUNT              top_flags                 log         case
+S = 1, one stored sample                       top_single_sample,        image       case
+                                               top_small_length_change,
+                                               top_flag_storm
+drop at open: DROPPED detail 0 (no free        top_long_stall,           log         case
+entry)                                         top_flag_storm
+drop by overrun of the chirp buffer,           top_overrun               log, image  case
+DROPPED detail 1
+dropped chirp still timed and flagged          top_long_stall,           log         case
+                                               top_flag_storm
+=============================================  ========================  ==========  ======
 
 3.3 Back end and numerics
 -------------------------
@@ -190,181 +224,198 @@ dropped chirp still timed and flagged          top_long_stall        log        
 The processing features are listed below. The arithmetic itself is checked
 bit-exact through the memory image.
 
-=============================================  ====================  ============  ======
-feature                                        case                  check         status
-=============================================  ====================  ============  ======
-conditioner, reset values pass samples         top_basic_small       image         case
-conditioner, random IQ, gain, DC removal       top_basic_large       image         case
-conditioner coefficients change at the frame   top_flags             image         case
+=============================================  =======================  ==========  ======
+feature                                        case                     check       status
+=============================================  =======================  ==========  ======
+conditioner, reset values pass samples         top_basic_small          image       case
+conditioner, random IQ, gain, DC removal       top_basic_large          image       case
+conditioner coefficients change at the frame   top_flags                image       case
 pulse
-chirp exponent and normalization               top_basic_large       image         case
-phase synthesizer from seed coefficients E     top_basic_large,      image         case
+chirp exponent and normalization               top_basic_large          image       case
+phase synthesizer from seed coefficients E     top_basic_large,         image       case
                                                top_sqnr
-identity correction with E zero                top_basic_small       image         case
-deskew curvature                               top_basic_large,      image         case
+identity correction with E zero                top_basic_small          image       case
+deskew curvature                               top_basic_large,         image       case
                                                top_sqnr
-negative deskew curvature                      none                  image         gap
-negative deskew curvature, beat at f = +kT     top_deskew_sign       image,        case
-                                                                     figure
-FFT sizes 256 to 2048, odd and even LOG2N      top_sizes,            image         case
+negative deskew curvature                      none                     image       gap
+negative deskew curvature, beat at f = +kT     top_deskew_sign          image,      case
+                                                                        figure
+FFT sizes 256 to 2048, odd and even LOG2N      top_sizes,               image       case
                                                top_small_sizes
-block floating point of engines A and B        top_sqnr              image         case
-fixed mode of engine C, header e_out           top_basic_large       image         case
-window banks, table load, bank in use          top_basic_small,      image, apb    case
+block floating point of engines A and B        top_sqnr                 image       case
+fixed mode of engine C, header e_out           top_basic_large          image       case
+window banks, table load, bank in use          top_basic_small,         image, apb  case
 refused                                        top_regs
-bin selection, BIN_COUNT truncated at N-1      top_sizes             image         case
-N change waits for the FFT to drain            top_sizes             image         case
-fit decision, residual, hold count, jumps in   top_est_robust,       image         case
+bin selection, BIN_COUNT truncated at N-1      top_sizes                image       case
+smaller N after a larger one, 3 (N1 - N2)      top_size_alternate,      image       case
+advances later, no drain                       top_size_mix,
+                                               top_small_length_change
+sizes alternating at the full sample rate      top_size_alternate,      image, log  case
+without a drop                                 top_size_mix
+fit decision, residual, hold count, jumps in   top_est_robust,          image       case
 the header                                     top_est_basic_large
-residual RMS and energy, header words 5 and    top_est_basic_large   image         case
+residual RMS and energy, header words 5 and    top_est_basic_large      image       case
 12
-fit identity, header word 7                    top_est_basic_large,  image         case
+fit identity, header word 7                    top_est_basic_large,     image       case
                                                top_est_reset
-phase synthesizer from fitted coefficients E   top_est_basic_large,  image,        case
-                                               top_lin_fitted        figure
-reference unwrapped across the branch cut and  top_est_wrap_burst    image         case
+phase synthesizer from fitted coefficients E   top_est_basic_large,     image,      case
+                                               top_lin_fitted           figure
+reference unwrapped across the branch cut and  top_est_wrap_burst       image       case
 the half turn
-reference start phase kept out of E            top_est_review        image         case
-gate, hold count, held fit, STALE and          top_est_robust        image, log    case
+reference start phase kept out of E            top_est_review           image       case
+gate, hold count, held fit, STALE and          top_est_robust           image, log  case
 recovery
-profile restarted by a change of S, K or       top_est_review        image         case
+profile restarted by a change of S, K or       top_est_review           image       case
 basis bank
-interference mitigation, burst counts          none                  image         waits
-interference mitigation, both repair modes,    top_interference      image,        case
-burst counts in header words 8 to 11                                 figure
-interference mitigation on all 16 channels,    top_robustness        image,        case
-bursts from the noise to full scale, 8 to                            figure
+interference mitigation, burst counts          none                     image       waits
+interference mitigation, both repair modes,    top_interference         image,      case
+burst counts in header words 8 to 11                                    figure
+interference mitigation on all 16 channels,    top_robustness           image,      case
+bursts from the noise to full scale, 8 to                               figure
 128 samples
-=============================================  ====================  ============  ======
+=============================================  =======================  ==========  ======
 
 3.4 Output memory
 -----------------
 
 The output DMA features are listed below.
 
-=============================================  ====================  ============  ======
-feature                                        case                  check         status
-=============================================  ====================  ============  ======
-header layout and reserved words zero          top_basic_large       image         case
-chirp and channel strides                      top_mem_errors        image         case
-addresses wrap at 2^32                         none                  image         gap
-bursts INCR, at most 16 beats, all strobes     every case            axi           case
-no 4 KB crossing                               top_mem_errors        axi           case
-at most eight bursts outstanding               top_throughput        axi           case
-header after every bin burst of its chirp      top_basic_large       image         case
-error response counted, logged, frame still    top_mem_errors        log           case
+============================================  =================  ==========  ======
+feature                                       case               check       status
+============================================  =================  ==========  ======
+header layout and reserved words zero         top_basic_large    image       case
+chirp and channel strides                     top_mem_errors     image       case
+addresses wrap at 2^32                        none               image       gap
+bursts INCR, at most 16 beats, all strobes    every case         axi         case
+no 4 KB crossing                              top_mem_errors     axi         case
+at most eight bursts outstanding              top_throughput,    axi         case
+                                              top_slow_response
+header after every bin burst of its chirp     top_basic_large    image       case
+error response counted, logged, frame still   top_mem_errors     log         case
 completes
-memory backpressure stalls without loss        top_long_stall,       image, log    case
-                                               top_throughput
-descriptor queue of four, DESC_EMPTY           top_regs              log           case
-completion record, order, queue full           top_regs              log           case
-completion lost on a full queue, CPL_OVF       none                  log           gap
-frame end on COUNT, next pulse, ENABLE clear   top_flags,            log           case
-                                               top_mem_errors
-=============================================  ====================  ============  ======
+memory backpressure stalls without loss       top_long_stall,    image, log  case
+                                              top_throughput
+descriptor queue of four, DESC_EMPTY          top_regs           log         case
+completion record, order, queue full          top_regs           log         case
+completion lost on a full queue, CPL_OVF      none               log         gap
+frame end on COUNT, next pulse, ENABLE clear  top_flags,         log         case
+                                              top_mem_errors
+============================================  =================  ==========  ======
 
 3.5 Registers
 -------------
 
 The register features are listed below.
 
-=============================================  ====================  ============  ======
-feature                                        case                  check         status
-=============================================  ====================  ============  ======
-reset value of every register                  top_regs              apb           case
-RW, RO, W1C, WO and SH access types            top_regs              apb           case
-refused writes: pstrb, RO, unmapped, bad       top_regs              apb           case
+=============================================  ==================  ==========  ======
+feature                                        case                check       status
+=============================================  ==================  ==========  ======
+reset value of every register                  top_regs            apb         case
+RW, RO, W1C, WO and SH access types            top_regs            apb         case
+refused writes: pstrb, RO, unmapped, bad       top_regs            apb         case
 PROF_SIZE
-no wait state, one for table reads             every case            apb           case
-shadow write mid-frame, active at the next     top_regs,             image         case
+no wait state, one for table reads             every case          apb         case
+shadow write mid-frame, active at the next     top_regs,           image       case
 frame pulse                                    top_sizes
-shadow write in the cycle of a frame pulse     none                  image         gap
+shadow write in the cycle of a frame pulse     none                image       gap
 reaches the following frame
-shadow write completing in the cycle of a      top_regs              image, apb    case
+shadow write completing in the cycle of a      top_regs            image, apb  case
 frame pulse, placed with WAITC
-PROF_SIZE and PROF_BINS writes refused for an  top_regs              apb           case
+PROF_SIZE and PROF_BINS writes refused for an  top_regs            apb         case
 empty bin span
-WIN_DATA read refused while its bank is in     top_regs              apb           case
+WIN_DATA read refused while its bank is in     top_regs            apb         case
 use
-frame pulse with CTRL.ENABLE clear ignored     top_regs              apb, log      case
-chirp after a frame ended by CTRL.ENABLE       top_mem_errors        log           case
+frame pulse with CTRL.ENABLE clear ignored     top_regs            apb, log    case
+chirp after a frame ended by CTRL.ENABLE       top_mem_errors      log         case
 dropped with NO_DESC
-BUILD of each build                            top_regs,             apb           case
+BUILD of each build                            top_regs,           apb         case
                                                top_basic_small
-CNT_CLEAR                                      top_regs              log           case
-counters wrap                                  none                  log           gap
-basis and matrix load, auto-increment, reads   every top_est case    apb, image    case
+CNT_CLEAR                                      top_regs            log         case
+counters wrap                                  none                log         gap
+basis and matrix load, auto-increment, reads   every top_est case  apb, image  case
 with one wait state
-BASIS_DATA refused for a bank in use and for   top_est_review        apb           case
+BASIS_DATA refused for a bank in use and for   top_est_review      apb         case
 matrix index 72
-CTRL.RESET_FIT, of the profile and of another  top_est_review        image, apb    case
-CNT_FIT_REJECT, CNT_FIT_ACCEPT, CNT_STALE      top_est_robust        log           case
-PROF_REF_STEP, PROF_FIT0 to PROF_FIT3 and      top_est_robust,       image         case
+CTRL.RESET_FIT, of the profile and of another  top_est_review      image, apb  case
+CNT_FIT_REJECT, CNT_FIT_ACCEPT, CNT_STALE      top_est_robust      log         case
+PROF_REF_STEP, PROF_FIT0 to PROF_FIT3 and      top_est_robust,     image       case
 PROF_SCALE act on the fit                      top_est_review
-PROF_MIT and PROF_MIT_SEED act on the          top_interference      image         case
+PROF_MIT and PROF_MIT_SEED act on the          top_interference    image       case
 mitigation
-=============================================  ====================  ============  ======
+=============================================  ==================  ==========  ======
 
 3.6 Interrupts and error log
 ----------------------------
 
 The interrupt and error-log features are listed below.
 
-=============================================  ====================  ============  ======
-feature                                        case                  check         status
-=============================================  ====================  ============  ======
-``irq`` is IRQ_STATUS & IRQ_ENABLE             top_regs              apb           case
-W1C                                            top_regs              apb           case
-an event beside a clearing write stays set     none                  apb           gap
-FRAME_DONE, ERROR, BRESP, DROPPED, DESC_EMPTY  top_regs,             log           case
+=============================================  ==============  =====  ======
+feature                                        case            check  status
+=============================================  ==============  =====  ======
+``irq`` is IRQ_STATUS & IRQ_ENABLE             top_regs        apb    case
+W1C                                            top_regs        apb    case
+an event beside a clearing write stays set     top_irq_clear,  cover  case
+                                               top_flag_storm
+FRAME_DONE, ERROR, BRESP, DROPPED, DESC_EMPTY  top_regs,       log    case
                                                top_mem_errors
-LOG_OVF and ERR_STATUS overflow (17 records)   top_regs              log           case
-records of one chirp in code order             top_flags             log           case
-FIT_REJECT and STALE records, STALE irq        top_est_robust        log           case
-=============================================  ====================  ============  ======
+LOG_OVF and ERR_STATUS overflow (17 records)   top_regs,       log    case
+                                               top_flag_storm
+records lost by chirp timing's record          top_flag_storm  log    case
+queue count as log overflow
+records of one chirp in code order             top_flags       log    case
+FIT_REJECT and STALE records, STALE irq        top_est_robust  log    case
+=============================================  ==============  =====  ======
 
 3.7 Reset and flow control
 --------------------------
 
 The reset and flow-control rules are listed below.
 
-=============================================  ====================  ============  ======
-feature                                        case                  check         status
-=============================================  ====================  ============  ======
-outputs low in reset and for two edges after   every case            ports         case
+=============================================  ===============  ==========  ======
+feature                                        case             check       status
+=============================================  ===============  ==========  ======
+outputs low in reset and for two edges after   every case       ports       case
 release
-everything returns to reset values             top_reset             apb, image    case
-writes in flight abandoned, subordinate reset  top_reset             axi           case
+everything returns to reset values             top_reset        apb, image  case
+writes in flight abandoned, subordinate reset  top_reset,       axi         case
+                                               top_reset_waits
+reset while ``bvalid`` is high                 top_reset_waits  axi, image  case
+reset in the access phase of an APB access     top_reset_waits  apb         case
+beat in the cycle before ``tready`` rises,     top_input_wait   log, ports  case
+INPUT_WAIT record and CNT_INPUT_WAIT
 with the block
-access in the first cycle after reset held,    top_reset             apb           case
+access in the first cycle after reset held,    top_reset        apb         case
 then completes
-front end never waits                          every case            ports,        case
-                                                                     figure
-a chirp is lost only by a drop at open         top_long_stall        log           case
-reset between a chirp's close and its fit      top_est_reset         image, apb    case
+front end never waits                          every case       ports,      case
+                                                                figure
+a chirp is lost only whole, at open or by      top_long_stall,  log         case
+                                               top_overrun
+overrun
+reset between a chirp's close and its fit      top_est_reset    image, apb  case
 decision
-=============================================  ====================  ============  ======
+=============================================  ===============  ==========  ======
 
 4 Corner Cases
 ==============
 
 The corner cases below are named in the requirements.
 
-=============================================  ====================  ============  ======
-corner case                                    case                  check         status
-=============================================  ====================  ============  ======
-interference burst straddling the chirp        none                  image         waits
+============================================  =======================  ==========  ======
+corner case                                   case                     check       status
+============================================  =======================  ==========  ======
+interference burst straddling the chirp       top_interference,        image       case
 boundary
-interference burst straddling the chirp        top_interference,     image         case
-boundary, mitigation wired at the top          top_robustness
-phase wrap of the reference in the same        top_est_wrap_burst    image         case
+interference burst straddling the chirp       top_interference         image       case
+boundary, mitigation wired at the top         top_robustness
+phase wrap of the reference in the same       top_est_wrap_burst       image       case
 samples as a burst on the reference channel
-chirp-length change through shadow registers   top_sizes             image         case
+chirp-length change through shadow registers  top_sizes,               image       case
+                                              top_small_length_change
 mid-frame
-reference saturated for several consecutive    top_est_robust        image, log    case
+reference saturated for several consecutive   top_est_robust           image, log  case
 chirps
-reset during a DMA burst                       top_reset             axi, image    case
-=============================================  ====================  ============  ======
+reset during a DMA burst                      top_reset                axi, image  case
+============================================  =======================  ==========  ======
 
 The reference extractor and the estimator are driven at the top level by
 the top_est cases and top_lin_fitted. They fail against an ``hrs_top`` that
@@ -376,20 +427,20 @@ it does.
 
 The invariants below hold for every chirp of every case.
 
-=============================================  =================================  ======
-invariant                                      how it is checked                  status
-=============================================  =================================  ======
-every input sample of a chirp appears exactly  bit-exact image of every case,     case
+=============================================  ==============================  ======
+invariant                                      how it is checked               status
+=============================================  ==============================  ======
+every input sample of a chirp appears exactly  bit-exact image of every case,  case
 once in the FFT input order                    S < N in top_sizes, SHORT in
                                                top_flags
-no chirp is corrected with coefficients from   one E per chirp in the model,      case
+no chirp is corrected with coefficients from   one E per chirp in the model,   case
 two different fits                             bit-exact image of
                                                top_basic_large, top_sqnr,
                                                top_est_basic_large and
                                                top_est_robust
-the block exponents never let a stage          full-scale data in top_sqnr,       case
+the block exponents never let a stage          full-scale data in top_sqnr,    case
 overflow                                       image and SQNR figure
-=============================================  =================================  ======
+=============================================  ==============================  ======
 
 The model fixes one E for every chirp at its decision, and the image of the
 top_est cases checks every block of every chirp against it while the fits
@@ -401,41 +452,45 @@ change from chirp to chirp.
 The figures of merit are measured by the checker in the cases below. Their
 targets are those of the requirements.
 
-==============================  ========================  =======================
-figure                          case                      target
-==============================  ========================  =======================
-SQNR against float64            top_sqnr                  70 dB or more
-input wait cycles               top_throughput,           0
-                                top_long_stall
-dropped samples                 top_throughput            0
-peak sidelobe ratio vs ideal    top_linearization         within 1 dB
-ISLR vs ideal                   top_linearization         within 1 dB
-peak position error             top_linearization         within 0.05 bin
-the same three, S < N           top_linearization_padded  as above
-target SNR loss, targets of     top_robustness            1 dB or less per
-10 to 30 dB clean SNR                                     repair mode
-PSLR vs ideal, fitted E         top_lin_fitted            within 1 dB
-ISLR vs ideal, fitted E         top_lin_fitted            within 1 dB
-peak position, fitted E         top_lin_fitted            within 0.05 bin
-==============================  ========================  =======================
+============================  ========================  ================
+figure                        case                      target
+============================  ========================  ================
+SQNR against float64          top_sqnr                  70 dB or more
+input wait cycles             top_throughput,           0
+                              top_long_stall,
+                              top_size_alternate,
+                              top_size_mix
+dropped samples               top_throughput,           0
+                              top_size_alternate,
+                              top_size_mix
+dropped chirps                top_size_alternate,       0
+                              top_size_mix
+peak sidelobe ratio vs ideal  top_linearization         within 1 dB
+ISLR vs ideal                 top_linearization         within 1 dB
+peak position error           top_linearization         within 0.05 bin
+the same three, S < N         top_linearization_padded  as above
+target SNR loss, targets of   top_robustness            1 dB or less per
+10 to 30 dB clean SNR                                   repair mode
+PSLR vs ideal, fitted E       top_lin_fitted            within 1 dB
+ISLR vs ideal, fitted E       top_lin_fitted            within 1 dB
+peak position, fitted E       top_lin_fitted            within 0.05 bin
+============================  ========================  ================
 
-The figures of top_linearization use seed coefficients computed from the
-injected error, and top_linearization_wide and top_deskew_sign are measured
-against the same three targets. top_lin_fitted measures them with the
-estimator's fit of the case's own reference. The SNR loss of
-top_interference is measured against the 1 dB target of the requirements.
-top_linearization_padded is measured against the three linearization
-targets at the delay of top_linearization_wide with S < N, and fails when
-its uncorrected spectrum meets all three. top_robustness measures the
-robustness target as the mitigation document defines it, on targets where
-detection is decided, and reports the scene without mitigation and a weak
-target beside a strong one with no target.
+The linearization figures use seed coefficients computed from the injected
+error, because the estimator is not built. The cases top_linearization_wide
+and top_deskew_sign are measured against the same three targets. The SNR
+loss of top_interference is measured against the 1 dB target of the
+requirements.
 
 7 Cover Points
 ==============
 
 The events below should each be seen at least once over the top-level
-cases. No coverage is collected yet, so they are a list to measure against.
+cases, and ``make coverage`` counts them. S = 1 is aimed at by
+top_single_sample, INPUT_WAIT by top_input_wait, eight bursts outstanding by
+top_slow_response, the resets while ``bvalid`` is high and during an APB
+access by top_reset_waits, and an event beside a W1C clear by top_irq_clear.
+FIT_REJECT and STALE need the estimator cases.
 
 * a beat held by ``tready`` low (must never happen)
 * frame and chirp pulse in one cycle

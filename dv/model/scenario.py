@@ -9,7 +9,6 @@ import numpy as np
 from hrsmodel import regs as R
 from hrsmodel.basis import basis_tables, phase_scale
 from hrsmodel.frontend import LANES, REF_LANE
-from hrsmodel.top import drain_cycles
 
 CLK_HZ = 320e6
 FS_HZ = 25e6
@@ -197,6 +196,16 @@ def drain_completions(case, frames):
         case.write(R.CPL_POP, 1, label="CPL_POP")
 
 
+def size_change_spacing(n):
+    """Room left after a chirp of n samples when the next one has another N.
+
+    It keeps the older cases clear of the range FFT at a size change, so they
+    hold whether the back end drains at a size change or keeps the gap of
+    3 (N1 - N2) advances.
+    """
+    return 7 * n + 600
+
+
 def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
     """Pulses and beats of a list of chirps; returns the cycle after the last."""
     t = start
@@ -212,10 +221,10 @@ def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
         item["last"] = last
         after = max(last + GUARD + gap, t + backend_cycles(case, item["log2n"]))
 
-        # a change of N waits for the previous chirp to leave the range FFT
+        # spacing at a change of N
         previous = getattr(case, "last_log2n", None)
         if previous is not None and previous != item["log2n"]:
-            after += drain_cycles(1 << previous)
+            after += size_change_spacing(1 << previous)
         case.last_log2n = item["log2n"]
         t = after if "next" not in item else t + item["next"]
     return t
