@@ -20,13 +20,14 @@ closed and the next chirp's reference fills the other buffer, from the same
 cycle on if need be.
 
 A sequencer then decides the closed chirp in a bounded number of cycles. It
-reads the accumulators, forms the coefficients c_0 to c_7 and the residual
-energy, compares the fit with the profile's tracking filter, accepts or
-rejects it, updates the profile and computes E with one shared multiplier.
-The fit status and E go to the chirp buffer through its estimator port. A
-dropped chirp has no chirp-buffer bank, so nothing is sent for it, but its
-decision updates the profile, the counters and the error log like any other.
-The estimator never waits for the back end.
+reads the accumulators, forms the coefficients c_0 to c_7, the residual
+energy and its RMS, compares the fit with the profile's tracking filter,
+accepts or rejects it, numbers an accepted fit, updates the profile and
+computes E with one shared multiplier. The fit status and E go to the
+chirp-buffer entry of the chirp through the buffer's estimator port. A
+dropped chirp has no chirp-buffer entry, so nothing is sent for it, but its
+decision updates the profile, the fit identity, the counters and the error
+log like any other. The estimator never waits for the back end.
 
 The units of the estimator are listed below.
 
@@ -36,7 +37,8 @@ module                 job
 hrs_estimator          chirp queues, basis banks in use, error records
 hrs_est_tables         basis and matrix RAMs, host port, row staging
 hrs_est_project        basis read, products, double-buffered accumulators
-hrs_est_decide         coefficients, residual, gate, decision, profile state
+hrs_est_decide         coefficients, residual and RMS, gate, decision, fit
+                       identity, profile state
 hrs_est_coef           PHASE_SCALE and matrix products, E
 hrs_est_mult           two-stage signed multiplier
 =====================  ======================================================
@@ -53,8 +55,8 @@ port                     dir    width      description
 clk                      in     1          clock
 rst_n                    in     1          asynchronous reset, active low
 timing_est_open          in     1          chirp opened, one cycle
-timing_est_open_dropped  in     1          the chirp has no chirp-buffer bank
-timing_est_open_bank     in     1          chirp-buffer bank of the chirp
+timing_est_open_dropped  in     1          the chirp has no chirp-buffer entry
+timing_est_open_entry    in     2          chirp-buffer entry of the chirp
 timing_est_open_rec      in     record     chirp record (hrs_chirp_rec_t)
 timing_est_open_profile  in     record     profile at open (hrs_profile_t)
 timing_est_open_seed     in     9 x 48     profile's seed E at open
@@ -78,10 +80,11 @@ est_regs_basis_busy      out    2          basis banks in use here
 est_regs_err_valid       out    1          error record valid
 est_regs_err             out    record     error record (hrs_err_rec_t)
 regs_est_err_ready       in     1          record taken
+est_regs_fit_accept      out    1          accepted fit, one cycle
 est_regs_fit_reject      out    1          rejected fit, one cycle
 est_regs_irq_stale       out    1          a profile became stale, one cycle
-est_cbuf_fit_valid       out    1          fit of a chirp with a bank
-est_cbuf_fit_bank        out    1          its chirp-buffer bank
+est_cbuf_fit_valid       out    1          fit of a chirp with an entry
+est_cbuf_fit_entry       out    2          its chirp-buffer entry
 est_cbuf_fit             out    record     fit status (hrs_fit_status_t)
 est_cbuf_coef            out    9 x 48     coefficients E
 =======================  =====  =========  ===================================
@@ -100,7 +103,7 @@ timing_est_open            one cycle after the open, when the chirp's active
                            registers have settled (as ``timing_cbuf_open``,
                            but also for a dropped chirp)
 timing_est_open_dropped    the chirp was dropped at open
-timing_est_open_bank       its chirp-buffer bank
+timing_est_open_entry      its chirp-buffer entry
 timing_est_open_rec        its record
 timing_est_open_profile    its profile's active registers
 timing_est_open_seed       its profile's active seed coefficients
@@ -221,8 +224,9 @@ is stale, all after the tag check of 2.6::
 
 A profile becomes stale when T' is set and T was not. That raises
 ``est_regs_irq_stale`` and logs STALE. Every rejection pulses
-``est_regs_fit_reject`` and logs FIT_REJECT. The status sent is the
-decision, the causes, the residual, the new h and the implausible count.
+``est_regs_fit_reject`` and logs FIT_REJECT, and every acceptance pulses
+``est_regs_fit_accept``. The status sent is the decision, the fit identity,
+the causes, the residual, its RMS, the new h and the implausible count.
 
 2.6 Profile state
 -----------------
@@ -240,13 +244,35 @@ accepted fit also updates, for k = 1..K::
     x_k = x_k + (d_k >>> track_shift), modulo 2^48    otherwise
     g_k = c_k
 
-A rejected fit leaves x and g unchanged.
+A rejected fit leaves x, g and the profile's fit identity unchanged.
 
-2.7 Phase coefficients E
+2.7 Fit identity
+----------------
+
+The estimator counts accepted fits over all profiles in a 16-bit register
+I, zero after reset. An accepted decision sets I to I + 1, or to 1 when I is
+65535, stores the new I as the profile's fit identity and reports it. HELD
+and STALE report the profile's stored identity, which names the fit whose g
+the chirp applies, and SEED reports 0. A dropped chirp's decision advances
+I like any other.
+
+2.8 Residual RMS
+----------------
+
+The residual RMS, in 2^-16 turns, is::
+
+    rms = floor(sqrt(floor(residual / S)))
+
+with the 32-bit residual of 2.3 and the chirp's S. It is 16 bits and does
+not take part in the decision. The sequencer computes it with a restoring
+divider that gives one quotient bit a cycle (32 cycles) and then a
+restoring square root that gives one root bit a cycle (16 cycles).
+
+2.9 Phase coefficients E
 ------------------------
 
 A chirp decided SEED takes its profile's seed coefficients as captured at
-open. Every other chirp with a chirp-buffer bank applies a_k = g_k (the
+open. Every other chirp with a chirp-buffer entry applies a_k = g_k (the
 accepted fit itself, or the last good one), for k = 1..K::
 
     s_k = sat(rnd(a_k * PHASE_SCALE, 16), 32)
@@ -259,8 +285,8 @@ shift. The host computes M so that E holds the forward differences of the
 phase error e(n) scaled as the phase synthesizer expects (Harar-RSP Numeric
 Format, phase synthesizer). With e(n) = PHASE_SCALE x the sum of r(m) over
 m < n, entry M_jk is 2^(F_j - 16) N^j times the j-th forward difference at
-n = 0 of the running sum of p_k, times 2^SH_j and rounded. Nothing is
-inverted or divided on chip.
+n = 0 of the running sum of p_k, times 2^SH_j and rounded. The matrix is
+never inverted on chip.
 
 3 Timing
 ========
@@ -273,18 +299,21 @@ path                                        cycles
 ==========================================  ==================================
 residual to its accumulation                4
 reference complete to buffer closed         4
-decision, closed buffer to fit output       at most 28 + 2K + (K+2)(K+1),
-                                            114 for K = 7, below 256
+decision, closed buffer to fit output       at most 76 + 2K + (K+2)(K+1),
+                                            162 for K = 7
 ==========================================  ==================================
 
-The decision time for K = 7 was measured in ``est_orders`` (114 cycles). A
-buffer is freed 10 cycles after its decision starts, when its accumulators
-have been read. The decision of a chirp can wait for the one before it, so
-two consecutive chirps' references (reference-complete to
-reference-complete) must together take longer than the decision time plus 10
-cycles, 124 cycles for K = 7. A shorter pair makes a third reference start in
-a buffer that is still closed. The checker flags that case, and it cannot
-occur with S of 8 or more at 25 Msps.
+The datasheet bounds the decision at 220 cycles for K = 7 (Harar-RSP
+Interface Datasheet, section 4.2), and ``hrs_estimator_checker`` asserts
+that bound on every decision. The testbench prints the longest decision of
+each run, and ``est_orders`` gave 162 cycles for K = 7. A buffer is freed 10
+cycles after its decision starts, when its accumulators have been read. The
+decision of a chirp can wait for the one before it, so two consecutive
+chirps' references (reference-complete to reference-complete) must together
+take longer than the decision time plus 10 cycles, 172 cycles for K = 7. A
+shorter pair makes a third reference start in a buffer that is still
+closed. The checker flags that case, and it cannot occur with S of 8 or
+more at 25 Msps.
 
 The basis banks in use (``est_regs_basis_busy``) count the chirps of each
 bank from ``timing_est_open`` to the end of their decision. The register
@@ -294,55 +323,19 @@ buffer, so the estimator and the host never meet on a table port.
 4 Registers
 ===========
 
-The text below is proposed as the replacement of the CTRL, BASIS_ADDR
-and BASIS_DATA rows of the register map (Harar-RSP Interface Datasheet,
-register map), of the sentence after the map on BASIS_ADDR and BASIS_DATA,
-and of the PROF_SCALE row of the profile table, and as a new paragraph of
-its section on tables. L is LOG2_NMAX.
-
-=======  ===============  ====  ==========  ===================================
-offset   name             type  reset       fields
-=======  ===============  ====  ==========  ===================================
-0x008    CTRL             RW    0x0         0 ENABLE, 11:8 RESET_FIT (write
-                                            one, reads zero)
-0x078    BASIS_ADDR       RW    0x0         L+2:0 index, 16 bank, 20 MATRIX
-0x07C    BASIS_DATA       RW    0x0         17:0 table value, signed
-=======  ===============  ====  ==========  ===================================
-
-The profile row is listed below.
-
-======  ==============  ==========  ==========================================
-offset  name            reset       fields
-======  ==============  ==========  ==========================================
-0x28    PROF_SCALE      0x0         PHASE_SCALE, signed, 1.0 = 2^16
-======  ==============  ==========  ==========================================
-
-A write of one to CTRL.RESET_FIT bit 8 + p returns profile p to having no
-accepted fit. It takes effect at the profile's next decision, and ENABLE
-takes the written bit 0 as usual.
-
-The basis table has two banks of 2^LOG2_NMAX samples with eight values each,
-p_0(n) to p_7(n), with 1.0 = 2^17. The matrix table has two banks of 72
-words: word 8j holds SH_j in bits 5:0 (signed) and word 8j + k holds M_jk
-(k = 1 to 7), for j = 0 to 8. BASIS_ADDR selects the table (MATRIX), the
-bank and the first word. The basis word index is 8n + k for value p_k(n).
-Each access of BASIS_DATA reads or writes that word and then increments
-the index, which wraps within its field. A basis sample is written when its
-row 7 is written, with the rows 0 to 6 written before it, so the host writes
-all eight rows of every sample in order. An access of BASIS_DATA to a bank
-in use (STATUS bits 5:4) is refused, as is a matrix access at index 72 or
-above, and the index does not advance. Reads that are carried out take one
-wait state. A bank is in use while a chirp that names it is open, waits for
-its fit or in the chirp buffer, or is in the back end.
+The estimator's registers (CTRL.RESET_FIT, BASIS_ADDR, BASIS_DATA,
+PROF_FIT0 to PROF_FIT3, PROF_SCALE, CNT_FIT_REJECT and CNT_FIT_ACCEPT) and
+the layout of the basis and matrix tables are given in the register map of
+the datasheet (Harar-RSP Interface Datasheet, sections 6.2, 6.3 and 6.7).
 
 5 Verification
 ==============
 
 The testbench ``dv/unit/est/tb_est.sv`` drives the estimator from a
-cycle-by-cycle stimulus file and compares every fit status, every E, every
-error record and the counts of rejections, stale events and fits bit for bit
-with the model ``dv/unit/est/est_ref.py``, which was written from this
-document. The host tables are loaded through the host port with bases from
+cycle-by-cycle stimulus file and compares every fit status (fit identity and
+residual RMS included), every E, every error record and the counts of
+rejections, acceptances, stale events and fits bit for bit with the model
+``dv/unit/est/est_ref.py``, which was written from this document. The host tables are loaded through the host port with bases from
 a NumPy QR of the powers of n over S samples, quantized, and some words are
 read back. The record port is stalled at random. The tests are declared in
 ``dv/unit/est/est.mk`` and listed below. Each generator also checks the
@@ -369,7 +362,14 @@ est_dropped            dropped chirps that accept and reject, and a later fit
                        that passes the gate only from the dropped fit
 est_back_to_back       six chirps whose references follow each other with
                        no idle cycle, sample 0 in the end cycle
+est_fit_id_wrap        fit identity from 65533 across the wrap to 1 on two
+                       profiles, with held chirps naming each profile's own
+                       last fit
 =====================  ======================================================
+
+The identity counter of ``est_fit_id_wrap`` starts at 65533. The testbench
+forces the counter to that value for one cycle after reset and releases it,
+because reaching the wrap from zero would take 65,533 decisions.
 
 The register window is tested in ``ctrl_regs`` and ``ctrl_regs_small``
 (auto-increment, wrap, wait state, refusal for a bank in use in the chirp

@@ -5,57 +5,58 @@
 module hrs_est_decide
   import hrs_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // Closed accumulator buffers
-    input  logic             [           1:0]       proj_dec_closed,
-    input  logic             [           1:0][15:0] proj_dec_jumps,
-    output logic                                    dec_proj_read_buffer,
-    output logic             [           3:0]       dec_proj_read_row,
-    input  logic signed      [          63:0]       proj_dec_read_value,
-    output logic                                    dec_proj_release,
-    output logic                                    dec_proj_release_buffer,
+    input  logic             [             1:0]       proj_dec_closed,
+    input  logic             [             1:0][15:0] proj_dec_jumps,
+    output logic                                      dec_proj_read_buffer,
+    output logic             [             3:0]       dec_proj_read_row,
+    input  logic signed      [            63:0]       proj_dec_read_value,
+    output logic                                      dec_proj_release,
+    output logic                                      dec_proj_release_buffer,
     // Oldest undecided chirp
-    input  logic                                    queue_dec_valid,
-    input  logic                                    queue_dec_dropped,
-    input  logic                                    queue_dec_bank,
-    input  logic             [          11:0]       queue_dec_frame,
-    input  logic             [          11:0]       queue_dec_chirp,
-    input  logic             [ PROFILE_W-1:0]       queue_dec_profile,
-    input  logic             [  SAMPLE_W-1:0]       queue_dec_samples,
-    input  logic             [           2:0]       queue_dec_order,
-    input  logic                                    queue_dec_basis_bank,
-    input  logic             [          15:0]       queue_dec_jump_limit,
-    input  logic             [          15:0]       queue_dec_hold_limit,
-    input  logic             [          31:0]       queue_dec_residual_limit,
-    input  logic             [          31:0]       queue_dec_gate_limit,
-    input  logic             [           3:0]       queue_dec_track_shift,
-    input  logic signed      [          31:0]       queue_dec_phase_scale,
-    input  hrs_coef_t                               queue_dec_seed,
-    input  hrs_chirp_flags_t                        queue_dec_flags,
-    output logic                                    dec_queue_pop,
+    input  logic                                      queue_dec_valid,
+    input  logic                                      queue_dec_dropped,
+    input  logic             [CBUF_ENTRY_W-1:0]       queue_dec_entry,
+    input  logic             [            11:0]       queue_dec_frame,
+    input  logic             [            11:0]       queue_dec_chirp,
+    input  logic             [   PROFILE_W-1:0]       queue_dec_profile,
+    input  logic             [    SAMPLE_W-1:0]       queue_dec_samples,
+    input  logic             [             2:0]       queue_dec_order,
+    input  logic                                      queue_dec_basis_bank,
+    input  logic             [            15:0]       queue_dec_jump_limit,
+    input  logic             [            15:0]       queue_dec_hold_limit,
+    input  logic             [            31:0]       queue_dec_residual_limit,
+    input  logic             [            31:0]       queue_dec_gate_limit,
+    input  logic             [             3:0]       queue_dec_track_shift,
+    input  logic signed      [            31:0]       queue_dec_phase_scale,
+    input  hrs_coef_t                                 queue_dec_seed,
+    input  hrs_chirp_flags_t                          queue_dec_flags,
+    output logic                                      dec_queue_pop,
     // Host profile resets
-    input  logic             [N_PROFILES-1:0]       regs_est_profile_reset,
+    input  logic             [  N_PROFILES-1:0]       regs_est_profile_reset,
     // Coefficient unit
-    output logic                                    dec_coef_start,
-    output logic             [           2:0]       dec_coef_order,
-    output logic                                    dec_coef_bank,
-    output logic signed      [          31:0]       dec_coef_scale,
-    output logic signed      [           6:0][31:0] dec_coef_applied,
-    input  logic                                    coef_dec_done,
-    input  hrs_coef_t                               coef_dec_value,
+    output logic                                      dec_coef_start,
+    output logic             [             2:0]       dec_coef_order,
+    output logic                                      dec_coef_bank,
+    output logic signed      [            31:0]       dec_coef_scale,
+    output logic signed      [             6:0][31:0] dec_coef_applied,
+    input  logic                                      coef_dec_done,
+    input  hrs_coef_t                                 coef_dec_value,
     // Results
-    output logic                                    est_cbuf_fit_valid,
-    output logic                                    est_cbuf_fit_bank,
-    output hrs_fit_status_t                         est_cbuf_fit,
-    output hrs_coef_t                               est_cbuf_coef,
-    output logic                                    dec_err_valid,
-    output hrs_err_rec_t                            dec_err,
-    output logic                                    dec_fit_reject,
-    output logic                                    dec_irq_stale,
-    output logic                                    dec_done,
-    output logic                                    dec_done_basis_bank,
-    output logic                                    dec_busy
+    output logic                                      est_cbuf_fit_valid,
+    output logic             [CBUF_ENTRY_W-1:0]       est_cbuf_fit_entry,
+    output hrs_fit_status_t                           est_cbuf_fit,
+    output hrs_coef_t                                 est_cbuf_coef,
+    output logic                                      dec_err_valid,
+    output hrs_err_rec_t                              dec_err,
+    output logic                                      dec_fit_reject,
+    output logic                                      dec_fit_accept,
+    output logic                                      dec_irq_stale,
+    output logic                                      dec_done,
+    output logic                                      dec_done_basis_bank,
+    output logic                                      dec_busy
 );
 
   localparam int N_TRACK = 7;
@@ -68,7 +69,15 @@ module hrs_est_decide
   localparam int SUM_W = 66;
   localparam int COEF_SHIFT = 25;
   localparam int DRAIN_CYCLES = 6;
+  localparam int RESIDUAL_W = 32;
+  localparam int RMS_W = 16;
+  localparam int DIVIDE_STEPS = RESIDUAL_W;
+  localparam int ROOT_STEPS = RMS_W;
+  localparam int PARTIAL_W = RMS_W + 1;
+  localparam int ROOT_REM_W = PARTIAL_W + 2;
+  localparam int STEP_W = $clog2(DIVIDE_STEPS);
   localparam logic [15:0] HOLD_MAX = '1;
+  localparam logic [FIT_ID_W-1:0] FIT_ID_LAST = '1;
   localparam logic signed [COEF_W-1:0] COEF_MAX = COEF_W'(32'h7FFF_FFFF);
 
   typedef enum logic [3:0] {
@@ -76,12 +85,14 @@ module hrs_est_decide
     S_READ     = 4'd1,
     S_DRAIN    = 4'd2,
     S_RESIDUAL = 4'd3,
-    S_JUDGE    = 4'd4,
-    S_UPDATE   = 4'd5,
-    S_COEF     = 4'd6,
-    S_WAIT     = 4'd7,
-    S_SEND     = 4'd8,
-    S_STALE    = 4'd9
+    S_DIVIDE   = 4'd4,
+    S_ROOT     = 4'd5,
+    S_JUDGE    = 4'd6,
+    S_UPDATE   = 4'd7,
+    S_COEF     = 4'd8,
+    S_WAIT     = 4'd9,
+    S_SEND     = 4'd10,
+    S_STALE    = 4'd11
   } state_e;
 
   state_e                         state_q;
@@ -102,30 +113,30 @@ module hrs_est_decide
   // Chirp of the decision
   // ==========================================================================
 
-  logic                             dropped_q;
-  logic                             bank_q;
-  logic             [         11:0] frame_q;
-  logic             [         11:0] chirp_q;
-  logic             [PROFILE_W-1:0] profile_q;
-  logic             [          2:0] order_q;
-  logic                             basis_bank_q;
-  logic             [         15:0] jump_limit_q;
-  logic             [         15:0] hold_limit_q;
-  logic             [         31:0] residual_limit_q;
-  logic             [         31:0] gate_limit_q;
-  logic             [          3:0] track_shift_q;
-  logic signed      [         31:0] phase_scale_q;
-  hrs_coef_t                        seed_q;
+  logic                                dropped_q;
+  logic             [CBUF_ENTRY_W-1:0] entry_q;
+  logic             [            11:0] frame_q;
+  logic             [            11:0] chirp_q;
+  logic             [   PROFILE_W-1:0] profile_q;
+  logic             [             2:0] order_q;
+  logic                                basis_bank_q;
+  logic             [            15:0] jump_limit_q;
+  logic             [            15:0] hold_limit_q;
+  logic             [            31:0] residual_limit_q;
+  logic             [            31:0] gate_limit_q;
+  logic             [             3:0] track_shift_q;
+  logic signed      [            31:0] phase_scale_q;
+  hrs_coef_t                           seed_q;
   // Only the stream 0 flags and REF_CLIP reject a fit
   /* verilator lint_off UNUSEDSIGNAL */
-  hrs_chirp_flags_t                 flags_q;
+  hrs_chirp_flags_t                    flags_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [         15:0] jumps_q;
+  logic             [            15:0] jumps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dropped_q        <= 1'b0;
-      bank_q           <= 1'b0;
+      entry_q          <= '0;
       frame_q          <= '0;
       chirp_q          <= '0;
       profile_q        <= '0;
@@ -142,7 +153,7 @@ module hrs_est_decide
       jumps_q          <= '0;
     end else if (start) begin
       dropped_q        <= queue_dec_dropped;
-      bank_q           <= queue_dec_bank;
+      entry_q          <= queue_dec_entry;
       frame_q          <= queue_dec_frame;
       chirp_q          <= queue_dec_chirp;
       profile_q        <= queue_dec_profile;
@@ -217,12 +228,13 @@ module hrs_est_decide
   // Sequencer
   // ==========================================================================
 
-  logic [3:0] row_q;
-  logic [2:0] drain_q;
-  logic [2:0] track_index_q;
-  logic       reseed_q;
-  logic       new_stale_q;
-  logic       reject_q;
+  logic [       3:0] row_q;
+  logic [       2:0] drain_q;
+  logic [STEP_W-1:0] step_q;
+  logic [       2:0] track_index_q;
+  logic              reseed_q;
+  logic              new_stale_q;
+  logic              reject_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,6 +242,7 @@ module hrs_est_decide
       buffer_q      <= 1'b0;
       row_q         <= '0;
       drain_q       <= '0;
+      step_q        <= '0;
       track_index_q <= '0;
     end else begin
       unique case (state_q)
@@ -252,7 +265,23 @@ module hrs_est_decide
             state_q <= S_RESIDUAL;
           end
         end
-        S_RESIDUAL: state_q <= S_JUDGE;
+        S_RESIDUAL: begin
+          state_q <= S_DIVIDE;
+          step_q  <= STEP_W'(DIVIDE_STEPS - 1);
+        end
+        S_DIVIDE: begin
+          step_q <= step_q - 1'b1;
+          if (step_q == '0) begin
+            state_q <= S_ROOT;
+            step_q  <= STEP_W'(ROOT_STEPS - 1);
+          end
+        end
+        S_ROOT: begin
+          step_q <= step_q - 1'b1;
+          if (step_q == '0) begin
+            state_q <= S_JUDGE;
+          end
+        end
         S_JUDGE: begin
           track_index_q <= '0;
           state_q       <= judge_accept ? S_UPDATE : S_COEF;
@@ -275,7 +304,7 @@ module hrs_est_decide
           buffer_q <= ~buffer_q;
           state_q  <= new_stale_q ? S_STALE : S_IDLE;
         end
-        default:    state_q <= S_IDLE;
+        default: state_q <= S_IDLE;
       endcase
     end
   end
@@ -425,25 +454,85 @@ module hrs_est_decide
   // Residual and decision
   // ==========================================================================
 
-  logic signed [SUM_W:0] residual_wide;
-  logic        [   31:0] residual_q;
-  logic        [   31:0] distance_q;
+  logic signed [       SUM_W:0] residual_wide;
+  logic        [RESIDUAL_W-1:0] residual_clamped;
+  logic        [RESIDUAL_W-1:0] residual_q;
+  logic        [          31:0] distance_q;
 
   assign residual_wide = $signed({1'b0, SUM_W'(energy_q)}) - $signed({1'b0, square_sum_q});
+
+  always_comb begin
+    if (residual_wide < 0) begin
+      residual_clamped = '0;
+    end else if (residual_wide > (SUM_W + 1)'(33'h0_FFFF_FFFF)) begin
+      residual_clamped = '1;
+    end else begin
+      residual_clamped = residual_wide[RESIDUAL_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       residual_q <= '0;
       distance_q <= '0;
     end else if (state_q == S_RESIDUAL) begin
-      if (residual_wide < 0) begin
-        residual_q <= '0;
-      end else if (residual_wide > (SUM_W + 1)'(33'h0_FFFF_FFFF)) begin
-        residual_q <= '1;
-      end else begin
-        residual_q <= residual_wide[31:0];
-      end
+      residual_q <= residual_clamped;
       distance_q <= distance_max_q[DIFF_W-2:TRACK_FRAC];
+    end
+  end
+
+  // ==========================================================================
+  // Residual RMS, floor(sqrt(floor(residual / S)))
+  // ==========================================================================
+
+  // Restoring division, one quotient bit a cycle. The dividend shifts out of
+  // the top of work_q while the quotient shifts in at the bottom.
+  logic [RESIDUAL_W-1:0] work_q;
+  logic [ PARTIAL_W-1:0] partial_q;
+  logic [     RMS_W-1:0] root_q;
+  logic [    SAMPLE_W:0] divide_shifted;
+  logic [    SAMPLE_W:0] divide_trial;
+  logic                  divide_fits;
+
+  assign divide_shifted = {partial_q[SAMPLE_W-1:0], work_q[RESIDUAL_W-1]};
+  assign divide_trial   = divide_shifted - {1'b0, queue_samples_q};
+  assign divide_fits    = divide_shifted >= {1'b0, queue_samples_q};
+
+  // Restoring square root, one root bit a cycle from two radicand bits
+  logic [ROOT_REM_W-1:0] root_shifted;
+  logic [ROOT_REM_W-1:0] root_trial;
+  logic                  root_fits;
+
+  assign root_shifted = {partial_q, work_q[RESIDUAL_W-1-:2]};
+  assign root_trial   = ROOT_REM_W'({root_q, 2'b01});
+  assign root_fits    = root_shifted >= root_trial;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_q    <= '0;
+      partial_q <= '0;
+      root_q    <= '0;
+    end else begin
+      unique case (state_q)
+        S_RESIDUAL: begin
+          work_q    <= residual_clamped;
+          partial_q <= '0;
+        end
+        S_DIVIDE: begin
+          work_q    <= {work_q[RESIDUAL_W-2:0], divide_fits};
+          partial_q <= PARTIAL_W'(divide_fits ? divide_trial : divide_shifted);
+          if (step_q == '0) begin
+            partial_q <= '0;
+            root_q    <= '0;
+          end
+        end
+        S_ROOT: begin
+          work_q    <= {work_q[RESIDUAL_W-3:0], 2'b00};
+          partial_q <= PARTIAL_W'(root_fits ? root_shifted - root_trial : root_shifted);
+          root_q    <= {root_q[RMS_W-2:0], root_fits};
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -473,6 +562,36 @@ module hrs_est_decide
     end
   end
 
+  // ==========================================================================
+  // Fit identity
+  // ==========================================================================
+
+  // Accepted fits are numbered over all profiles, wrapping past 0
+  logic [  FIT_ID_W-1:0]               fit_count_q;
+  logic [N_PROFILES-1:0][FIT_ID_W-1:0] good_id_q;
+  logic [  FIT_ID_W-1:0]               fit_id_next;
+  logic [  FIT_ID_W-1:0]               judge_fit_id;
+
+  assign fit_id_next = fit_count_q == FIT_ID_LAST ? FIT_ID_W'(1) : fit_count_q + 1'b1;
+
+  always_comb begin
+    unique case (judge_decision)
+      FIT_ACCEPTED:        judge_fit_id = fit_id_next;
+      FIT_HELD, FIT_STALE: judge_fit_id = good_id_q[profile_q];
+      default:             judge_fit_id = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_count_q <= '0;
+      good_id_q   <= '0;
+    end else if (state_q == S_JUDGE && judge_accept) begin
+      fit_count_q          <= fit_id_next;
+      good_id_q[profile_q] <= fit_id_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       est_fit_q   <= '0;
@@ -481,8 +600,10 @@ module hrs_est_decide
       reject_q    <= 1'b0;
     end else if (state_q == S_JUDGE) begin
       est_fit_q.decision     <= judge_decision;
+      est_fit_q.fit_id       <= judge_fit_id;
       est_fit_q.reject_cause <= judge_causes;
       est_fit_q.residual     <= residual_q;
+      est_fit_q.rms          <= root_q;
       est_fit_q.hold_count   <= judge_hold;
       est_fit_q.jumps        <= jumps_q;
       reseed_q               <= !judge_gate;
@@ -589,12 +710,13 @@ module hrs_est_decide
   end
 
   assign est_cbuf_fit_valid  = state_q == S_SEND && !dropped_q;
-  assign est_cbuf_fit_bank   = bank_q;
+  assign est_cbuf_fit_entry  = entry_q;
   assign est_cbuf_fit        = est_fit_q;
   assign est_cbuf_coef       = coef_result_q;
   assign dec_err_valid       = (state_q == S_SEND && reject_q) || state_q == S_STALE;
   assign dec_err             = state_q == S_STALE ? stale_record : reject_record;
   assign dec_fit_reject      = state_q == S_SEND && reject_q;
+  assign dec_fit_accept      = state_q == S_SEND && !reject_q;
   assign dec_irq_stale       = state_q == S_SEND && new_stale_q;
   assign dec_done            = state_q == S_SEND;
   assign dec_done_basis_bank = basis_bank_q;

@@ -7,51 +7,52 @@ module hrs_estimator
 #(
     parameter int LOG2_NMAX = 11
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // Chirp events from chirp timing
-    input  logic                              timing_est_open,
-    input  logic                              timing_est_open_dropped,
-    input  logic                              timing_est_open_bank,
+    input  logic                                timing_est_open,
+    input  logic                                timing_est_open_dropped,
+    input  logic             [CBUF_ENTRY_W-1:0] timing_est_open_entry,
     // verilator lint_off UNUSEDSIGNAL
     // The record and profile are shared types, of which only the fit
     // fields are read here.
-    input  hrs_chirp_rec_t                    timing_est_open_rec,
-    input  hrs_profile_t                      timing_est_open_profile,
+    input  hrs_chirp_rec_t                      timing_est_open_rec,
+    input  hrs_profile_t                        timing_est_open_profile,
     // verilator lint_on UNUSEDSIGNAL
-    input  hrs_coef_t                         timing_est_open_seed,
-    input  logic                              timing_est_close,
-    input  hrs_chirp_flags_t                  timing_est_close_flags,
+    input  hrs_coef_t                           timing_est_open_seed,
+    input  logic                                timing_est_close,
+    input  hrs_chirp_flags_t                    timing_est_close_flags,
     // Residuals from the reference extractor
-    input  logic                              ref_est_valid,
+    input  logic                                ref_est_valid,
     // verilator lint_off UNUSEDSIGNAL
     // The small build uses the low LOG2_NMAX bits of the index
-    input  logic             [   INDEX_W-1:0] ref_est_index,
+    input  logic             [     INDEX_W-1:0] ref_est_index,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic signed      [          31:0] ref_est_residual,
-    input  logic                              ref_est_implausible,
-    input  logic                              ref_est_done,
-    input  logic             [          15:0] ref_est_jumps,
+    input  logic signed      [            31:0] ref_est_residual,
+    input  logic                                ref_est_implausible,
+    input  logic                                ref_est_done,
+    input  logic             [            15:0] ref_est_jumps,
     // Register file
-    input  logic             [N_PROFILES-1:0] regs_est_profile_reset,
-    input  logic                              regs_basis_en,
-    input  logic                              regs_basis_we,
-    input  logic                              regs_basis_matrix,
-    input  logic                              regs_basis_bank,
-    input  logic             [ LOG2_NMAX+2:0] regs_basis_addr,
-    input  logic             [          17:0] regs_basis_wdata,
-    output logic             [          17:0] est_regs_basis_rdata,
-    output logic             [           1:0] est_regs_basis_busy,
-    output logic                              est_regs_err_valid,
-    output hrs_err_rec_t                      est_regs_err,
-    input  logic                              regs_est_err_ready,
-    output logic                              est_regs_fit_reject,
-    output logic                              est_regs_irq_stale,
+    input  logic             [  N_PROFILES-1:0] regs_est_profile_reset,
+    input  logic                                regs_basis_en,
+    input  logic                                regs_basis_we,
+    input  logic                                regs_basis_matrix,
+    input  logic                                regs_basis_bank,
+    input  logic             [   LOG2_NMAX+2:0] regs_basis_addr,
+    input  logic             [            17:0] regs_basis_wdata,
+    output logic             [            17:0] est_regs_basis_rdata,
+    output logic             [             1:0] est_regs_basis_busy,
+    output logic                                est_regs_err_valid,
+    output hrs_err_rec_t                        est_regs_err,
+    input  logic                                regs_est_err_ready,
+    output logic                                est_regs_fit_accept,
+    output logic                                est_regs_fit_reject,
+    output logic                                est_regs_irq_stale,
     // Chirp buffer
-    output logic                              est_cbuf_fit_valid,
-    output logic                              est_cbuf_fit_bank,
-    output hrs_fit_status_t                   est_cbuf_fit,
-    output hrs_coef_t                         est_cbuf_coef
+    output logic                                est_cbuf_fit_valid,
+    output logic             [CBUF_ENTRY_W-1:0] est_cbuf_fit_entry,
+    output hrs_fit_status_t                     est_cbuf_fit,
+    output hrs_coef_t                           est_cbuf_coef
 );
 
   localparam int QUEUE_DEPTH = 4;
@@ -67,21 +68,21 @@ module hrs_estimator
   // ==========================================================================
 
   typedef struct packed {
-    logic                 dropped;
-    logic                 bank;
-    logic [11:0]          frame;
-    logic [11:0]          chirp;
-    logic [PROFILE_W-1:0] profile;
-    logic [SAMPLE_W-1:0]  samples;
-    logic [2:0]           order;
-    logic                 basis_bank;
-    logic [15:0]          jump_limit;
-    logic [15:0]          hold_limit;
-    logic [31:0]          residual_limit;
-    logic [31:0]          gate_limit;
-    logic [3:0]           track_shift;
-    logic [31:0]          phase_scale;
-    hrs_coef_t            seed;
+    logic                    dropped;
+    logic [CBUF_ENTRY_W-1:0] entry;
+    logic [11:0]             frame;
+    logic [11:0]             chirp;
+    logic [PROFILE_W-1:0]    profile;
+    logic [SAMPLE_W-1:0]     samples;
+    logic [2:0]              order;
+    logic                    basis_bank;
+    logic [15:0]             jump_limit;
+    logic [15:0]             hold_limit;
+    logic [31:0]             residual_limit;
+    logic [31:0]             gate_limit;
+    logic [3:0]              track_shift;
+    logic [31:0]             phase_scale;
+    hrs_coef_t               seed;
   } chirp_info_t;
 
   chirp_info_t                                  open_info;
@@ -103,7 +104,7 @@ module hrs_estimator
   always_comb begin
     open_info                = '0;
     open_info.dropped        = timing_est_open_dropped;
-    open_info.bank           = timing_est_open_bank;
+    open_info.entry          = timing_est_open_entry;
     open_info.frame          = timing_est_open_rec.frame[11:0];
     open_info.chirp          = timing_est_open_rec.chirp[11:0];
     open_info.profile        = timing_est_open_rec.profile;
@@ -292,7 +293,7 @@ module hrs_estimator
       .dec_proj_release_buffer (dec_proj_release_buffer),
       .queue_dec_valid         (!info_empty && !flags_empty),
       .queue_dec_dropped       (head_info.dropped),
-      .queue_dec_bank          (head_info.bank),
+      .queue_dec_entry         (head_info.entry),
       .queue_dec_frame         (head_info.frame),
       .queue_dec_chirp         (head_info.chirp),
       .queue_dec_profile       (head_info.profile),
@@ -317,12 +318,13 @@ module hrs_estimator
       .coef_dec_done           (coef_dec_done),
       .coef_dec_value          (coef_dec_value),
       .est_cbuf_fit_valid      (est_cbuf_fit_valid),
-      .est_cbuf_fit_bank       (est_cbuf_fit_bank),
+      .est_cbuf_fit_entry      (est_cbuf_fit_entry),
       .est_cbuf_fit            (est_cbuf_fit),
       .est_cbuf_coef           (est_cbuf_coef),
       .dec_err_valid           (dec_err_valid),
       .dec_err                 (dec_err),
       .dec_fit_reject          (est_regs_fit_reject),
+      .dec_fit_accept          (est_regs_fit_accept),
       .dec_irq_stale           (est_regs_irq_stale),
       .dec_done                (dec_done),
       .dec_done_basis_bank     (dec_done_basis_bank),

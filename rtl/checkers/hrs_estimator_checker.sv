@@ -2,34 +2,37 @@
 // hrs_estimator_checker.sv : estimator assertions
 // ----------------------------------------------------------------------------
 
-module hrs_estimator_checker (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  timing_est_open,
-    input logic                  timing_est_open_dropped,
-    input logic                  timing_est_open_bank,
-    input logic                  timing_est_close,
-    input logic                  ref_est_done,
-    input logic                  dec_busy,
-    input logic                  dec_done,
-    input logic [1:0]            proj_dec_closed,
-    input logic                  proj_fill_buffer,
-    input logic [1:0][8:0][31:0] acc_low,
-    input logic [1:0][8:0][31:0] acc_high,
-    input logic [1:0][8:0]       acc_carry,
-    input logic                  est_cbuf_fit_valid,
-    input logic                  est_cbuf_fit_bank,
-    input logic                  regs_basis_en,
-    input logic                  regs_basis_we,
-    input logic                  regs_basis_bank,
-    input logic [1:0]            est_regs_basis_busy,
-    input logic                  info_full,
-    input logic                  flags_full,
-    input logic                  record_full,
-    input logic                  dec_err_valid
+module hrs_estimator_checker
+  import hrs_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               timing_est_open,
+    input logic                               timing_est_open_dropped,
+    input logic [CBUF_ENTRY_W-1:0]            timing_est_open_entry,
+    input logic                               timing_est_close,
+    input logic                               ref_est_done,
+    input logic                               dec_busy,
+    input logic                               dec_done,
+    input logic [             1:0]            proj_dec_closed,
+    input logic                               proj_fill_buffer,
+    input logic [             1:0][8:0][31:0] acc_low,
+    input logic [             1:0][8:0][31:0] acc_high,
+    input logic [             1:0][8:0]       acc_carry,
+    input logic                               est_cbuf_fit_valid,
+    input logic [CBUF_ENTRY_W-1:0]            est_cbuf_fit_entry,
+    input logic                               regs_basis_en,
+    input logic                               regs_basis_we,
+    input logic                               regs_basis_bank,
+    input logic [             1:0]            est_regs_basis_busy,
+    input logic                               info_full,
+    input logic                               flags_full,
+    input logic                               record_full,
+    input logic                               dec_err_valid
 );
 
-  localparam int DECIDE_LIMIT = 256;
+  // Decision of order 7 with the residual RMS, datasheet cycle budget
+  localparam int DECIDE_LIMIT = 220;
   localparam int N_ACC = 9;
   localparam int ENERGY = 8;
 
@@ -48,8 +51,8 @@ module hrs_estimator_checker (
   end
 
   decide_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles < DECIDE_LIMIT)
-  else $error("%m: decision still busy after %0d cycles", busy_cycles);
+  assert property (@(posedge clk) disable iff (!rst_n) dec_busy |-> busy_cycles < DECIDE_LIMIT)
+  else $error("%m: decision busy for more than %0d cycles", DECIDE_LIMIT);
 
   // ==========================================================================
   // Accumulator range
@@ -124,17 +127,18 @@ module hrs_estimator_checker (
   // One E for each chirp-buffer chirp
   // ==========================================================================
 
-  logic [1:0] written_q;
+  logic [CBUF_ENTRIES-1:0] written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (timing_est_open && !timing_est_open_dropped && timing_est_open_bank == b[0]) begin
-          written_q[b] <= 1'b0;
-        end else if (est_cbuf_fit_valid && est_cbuf_fit_bank == b[0]) begin
-          written_q[b] <= 1'b1;
+      for (int e = 0; e < CBUF_ENTRIES; e++) begin
+        if (timing_est_open && !timing_est_open_dropped
+            && timing_est_open_entry == CBUF_ENTRY_W'(e)) begin
+          written_q[e] <= 1'b0;
+        end else if (est_cbuf_fit_valid && est_cbuf_fit_entry == CBUF_ENTRY_W'(e)) begin
+          written_q[e] <= 1'b1;
         end
       end
     end
@@ -142,8 +146,8 @@ module hrs_estimator_checker (
 
   fit_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) est_cbuf_fit_valid |->
-                   !written_q[est_cbuf_fit_bank])
-  else $error("%m: second fit for chirp-buffer bank %0d", est_cbuf_fit_bank);
+                   !written_q[est_cbuf_fit_entry])
+  else $error("%m: second fit for chirp-buffer entry %0d", est_cbuf_fit_entry);
 
   // ==========================================================================
   // Tables and queues
@@ -170,7 +174,7 @@ bind hrs_estimator hrs_estimator_checker estimator_checker (
     .rst_n                  (rst_n),
     .timing_est_open        (timing_est_open),
     .timing_est_open_dropped(timing_est_open_dropped),
-    .timing_est_open_bank   (timing_est_open_bank),
+    .timing_est_open_entry  (timing_est_open_entry),
     .timing_est_close       (timing_est_close),
     .ref_est_done           (ref_est_done),
     .dec_busy               (dec_busy),
@@ -181,7 +185,7 @@ bind hrs_estimator hrs_estimator_checker estimator_checker (
     .acc_high               (u_project.acc_high_q),
     .acc_carry              (u_project.acc_carry_q),
     .est_cbuf_fit_valid     (est_cbuf_fit_valid),
-    .est_cbuf_fit_bank      (est_cbuf_fit_bank),
+    .est_cbuf_fit_entry     (est_cbuf_fit_entry),
     .regs_basis_en          (regs_basis_en),
     .regs_basis_we          (regs_basis_we),
     .regs_basis_bank        (regs_basis_bank),

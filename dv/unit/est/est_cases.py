@@ -3,7 +3,7 @@
 # est_cases.py : estimator test scenarios, stimulus and expected fits
 # ----------------------------------------------------------------------------
 
-"""Writes stim.txt, seeds.txt and the expected files of one estimator test."""
+"""Writes stim.txt, seeds.txt, fit_start.txt and the expected files of one estimator test."""
 
 import argparse
 import math
@@ -20,6 +20,7 @@ LEAD = 40
 CLOSE_AHEAD = 35
 DRAIN = 400
 TURN = 1 << 24
+CBUF_ENTRIES = 4
 
 # ============================================================================
 # Host tables
@@ -66,7 +67,7 @@ def matrix_for(q, log2n):
 class Schedule:
     """Cycle-by-cycle stimulus of the estimator ports."""
 
-    COLUMNS = ['open', 'dropped', 'bank', 'profile', 'samples', 'order', 'bbank', 'jlim', 'hlim',
+    COLUMNS = ['open', 'dropped', 'entry', 'profile', 'samples', 'order', 'bbank', 'jlim', 'hlim',
                'rlim', 'glim', 'shift', 'scale', 'frame', 'chirp', 'close', 'short', 'long',
                'mis', 'clip', 'valid', 'index', 'residual', 'done', 'jumps', 'reset', 'tw',
                'tr', 'tmatrix', 'tbank', 'taddr', 'tdata']
@@ -96,16 +97,17 @@ class Schedule:
 # ============================================================================
 
 class Builder:
-    def __init__(self, seed):
+    def __init__(self, seed, fit_start=0):
         self.rng = np.random.default_rng(seed)
         self.tables = est_ref.Tables(NMAX)
-        self.model = est_ref.Estimator(self.tables)
+        self.fit_start = fit_start
+        self.model = est_ref.Estimator(self.tables, fit_count=fit_start)
         self.schedule = Schedule()
         self.seeds = [[int(self.rng.integers(-2 ** 40, 2 ** 40)) for _ in range(9)]
                       for _ in range(4)]
         self.bases = {}
         self.chirp_number = 0
-        self.cbuf_bank = 0
+        self.cbuf_entry = 0
         self.accuracy = []
 
     # Tables -----------------------------------------------------------------
@@ -169,7 +171,7 @@ class Builder:
         for i, spec in enumerate(specs):
             bank_info = self.bases[spec['bbank']]
             chirp = dict(
-                dropped=spec.get('dropped', 0), bank=self.cbuf_bank, profile=spec['profile'],
+                dropped=spec.get('dropped', 0), entry=self.cbuf_entry, profile=spec['profile'],
                 samples=bank_info[0], order=spec['order'], basis_bank=spec['bbank'],
                 jump_limit=spec.get('jump_limit', 64), hold_limit=spec.get('hold_limit', 16),
                 residual_limit=spec.get('residual_limit', 0xFFFFFFFF),
@@ -181,14 +183,14 @@ class Builder:
                            misaligned=spec.get('misaligned', 0),
                            ref_clip=spec.get('ref_clip', 0)))
             if not chirp['dropped']:
-                self.cbuf_bank ^= 1
+                self.cbuf_entry = (self.cbuf_entry + 1) % CBUF_ENTRIES
             self.chirp_number += 1
             residuals = spec['residuals']
             delivered = spec.get('delivered', len(residuals))
             samples = [(n, residuals[n]) for n in range(delivered)]
             # Open
             c = sched.at(open_cycle)
-            c.update(open=1, dropped=chirp['dropped'], bank=chirp['bank'],
+            c.update(open=1, dropped=chirp['dropped'], entry=chirp['entry'],
                      profile=chirp['profile'], samples=chirp['samples'], order=chirp['order'],
                      bbank=chirp['basis_bank'], jlim=chirp['jump_limit'],
                      hlim=chirp['hold_limit'], rlim=chirp['residual_limit'],
@@ -243,15 +245,18 @@ class Builder:
         with open(os.path.join(folder, 'seeds.txt'), 'w') as f:
             for seeds in self.seeds:
                 f.write(' '.join(str(v) for v in seeds) + '\n')
+        with open(os.path.join(folder, 'fit_start.txt'), 'w') as f:
+            f.write(f'{self.fit_start}\n')
         with open(os.path.join(folder, 'expect_fits.txt'), 'w') as f:
-            for bank, decision, causes, residual, hold, jumps, e in self.model.fits:
-                f.write(f'{bank} {decision} {causes} {residual} {hold} {jumps} '
+            for entry, decision, causes, residual, rms, fit_id, hold, jumps, e in self.model.fits:
+                f.write(f'{entry} {decision} {causes} {residual} {rms} {fit_id} {hold} {jumps} '
                         + ' '.join(str(v) for v in e) + '\n')
         with open(os.path.join(folder, 'expect_records.txt'), 'w') as f:
             for code, source, frame, chirp, detail in self.model.records:
                 f.write(f'{code} {source} {frame} {chirp} {detail}\n')
         with open(os.path.join(folder, 'expect_counts.txt'), 'w') as f:
-            f.write(f'{self.model.rejects} {self.model.stales} {len(self.model.fits)}\n')
+            f.write(f'{self.model.rejects} {self.model.stales} {len(self.model.fits)} '
+                    f'{self.model.accepts}\n')
 
 
 # ============================================================================
@@ -332,6 +337,8 @@ def scenario_stale(b):
     kinds = [d['decision'] for d in decisions]
     expect(kinds == [1, 2, 2, 3, 3, 1, 1], f'stale sequence {kinds}')
     expect([d['hold'] for d in decisions] == [0, 1, 2, 3, 4, 0, 0], 'hold counts')
+    ids = [d['fit_id'] for d in decisions]
+    expect(ids == [1, 1, 1, 1, 1, 2, 3], f'fit identities {ids}')
     expect(b.model.stales == 1, 'one stale event')
 
 
@@ -356,6 +363,7 @@ def scenario_tag(b):
     b.reset(1 << 2)
     d = b.chirps([chirp(1, 3, ref_clip=1)])
     expect(d[0]['decision'] == est_ref.FIT_SEED, 'reset bit does not return to seed')
+    expect(d[0]['fit_id'] == 0, 'seed decision with a fit identity')
     d = b.chirps([chirp(1, 3)])
     expect(d[0]['decision'] == 1, 'first fit after reset')
     b.reset(1 << 3)
@@ -392,6 +400,8 @@ def scenario_dropped(b):
                   dict(base, residuals=further)])
     expect(d[1]['decision'] == 1 and d[2]['decision'] == 1, 'dropped fit not accepted')
     expect(d[3]['decision'] == est_ref.FIT_HELD, 'dropped reject')
+    ids = [x['fit_id'] for x in d]
+    expect(ids == [1, 2, 3, 3, 4], f'fit identities with dropped chirps {ids}')
 
 
 def scenario_back_to_back(b):
@@ -405,6 +415,21 @@ def scenario_back_to_back(b):
     b.chirps(specs, back_to_back=True)
 
 
+def scenario_fit_id_wrap(b):
+    """Fit identity from 65533 past the wrap to 1, on two profiles."""
+    b.load_bank(0, 256, 8)
+    base = dict(order=2, bbank=0, hold_limit=3)
+
+    def chirp(profile, **changes):
+        residuals, _ = b.polynomial(0, 2, 0.7, noise=0.0005)
+        return dict(base, profile=profile, residuals=residuals, **changes)
+
+    d = b.chirps([chirp(0), chirp(1), chirp(0), chirp(1, ref_clip=1), chirp(0, ref_clip=1),
+                  chirp(1), chirp(1, ref_clip=1)])
+    ids = [x['fit_id'] for x in d]
+    expect(ids == [65534, 65535, 1, 65535, 1, 2, 2], f'fit identities across the wrap {ids}')
+
+
 SCENARIOS = {
     'orders': scenario_orders,
     'causes': scenario_causes,
@@ -413,7 +438,12 @@ SCENARIOS = {
     'corrupt': scenario_corrupt,
     'dropped': scenario_dropped,
     'back_to_back': scenario_back_to_back,
+    'fit_id_wrap': scenario_fit_id_wrap,
 }
+
+# Fit identity of the last accepted fit before the first chirp, preset by
+# the testbench
+FIT_START = {'fit_id_wrap': 65533}
 
 
 def main():
@@ -422,7 +452,7 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--out', required=True)
     args = parser.parse_args()
-    builder = Builder(args.seed)
+    builder = Builder(args.seed, FIT_START.get(args.scenario, 0))
     SCENARIOS[args.scenario](builder)
     builder.write(args.out)
     if builder.accuracy:

@@ -4,6 +4,8 @@
 
 """Reference model of the polynomial estimator (Harar-RSP Estimator)."""
 
+import math
+
 N_BASIS = 8
 N_FD = 9
 W_FD = 48
@@ -17,6 +19,7 @@ FIT_SEED, FIT_ACCEPTED, FIT_HELD, FIT_STALE = 0, 1, 2, 3
 REJ_SHORT, REJ_LONG, REJ_CLIP, REJ_JUMPS = 0, 1, 2, 3
 REJ_RESIDUAL, REJ_GATE, REJ_MISALIGNED = 4, 5, 6
 ERR_FIT_REJECT, ERR_STALE = 12, 13
+FIT_ID_LAST = 0xFFFF
 
 
 # ============================================================================
@@ -68,17 +71,20 @@ class Profile:
         self.tag = (0, 0, 0)
         self.track = [0] * 7
         self.good = [0] * 7
+        self.fit_id = 0
         self.reset_pending = False
 
 
 class Estimator:
-    def __init__(self, tables):
+    def __init__(self, tables, fit_count=0):
         self.tables = tables
         self.profiles = [Profile() for _ in range(4)]
         self.fits = []        # fits sent to the chirp buffer
         self.records = []     # error records
         self.rejects = 0
+        self.accepts = 0
         self.stales = 0
+        self.fit_count = fit_count  # identity of the last accepted fit
         self.decisions = []   # every decision, dropped chirps included
 
     def reset_profile(self, p):
@@ -133,6 +139,19 @@ class Estimator:
         else:
             decision = FIT_HELD
 
+        # Fit identity
+        if accept:
+            self.fit_count = 1 if self.fit_count == FIT_ID_LAST else self.fit_count + 1
+            prof.fit_id = self.fit_count
+            fit_id = self.fit_count
+        elif decision == FIT_SEED:
+            fit_id = 0
+        else:
+            fit_id = prof.fit_id
+
+        # Residual RMS in 2^-16 turns
+        rms = math.isqrt(residual // chirp['samples'])
+
         prof.has_fit = has_fit or accept
         prof.stale = new_stale
         prof.hold = new_hold
@@ -150,12 +169,15 @@ class Estimator:
         else:
             e = self.phase_coefficients(prof.good, order, bb, chirp['phase_scale'])
 
-        status = dict(decision=decision, causes=causes, residual=residual,
-                      hold=new_hold, jumps=jumps, coef=coef, distance=distance)
+        status = dict(decision=decision, causes=causes, residual=residual, rms=rms,
+                      fit_id=fit_id, hold=new_hold, jumps=jumps, coef=coef, distance=distance)
         self.decisions.append(status)
         if not chirp['dropped']:
-            self.fits.append((chirp['bank'], decision, causes, residual, new_hold, jumps, e))
-        if not accept:
+            self.fits.append((chirp['entry'], decision, causes, residual, rms, fit_id, new_hold,
+                              jumps, e))
+        if accept:
+            self.accepts += 1
+        else:
             self.rejects += 1
             self.records.append((ERR_FIT_REJECT, chirp['profile'], chirp['frame'] & 0xFFF,
                                  chirp['chirp'] & 0xFFF, causes))

@@ -9,39 +9,40 @@ module tb_est;
   localparam int MAX_CYCLES = 400_000;
   localparam int N_COLUMNS = 32;
 
-  logic                              clk;
-  logic                              rst_n;
-  logic                              timing_est_open;
-  logic                              timing_est_open_dropped;
-  logic                              timing_est_open_bank;
-  hrs_chirp_rec_t                    timing_est_open_rec;
-  hrs_profile_t                      timing_est_open_profile;
-  hrs_coef_t                         timing_est_open_seed;
-  logic                              timing_est_close;
-  hrs_chirp_flags_t                  timing_est_close_flags;
-  logic                              ref_est_valid;
-  logic             [   INDEX_W-1:0] ref_est_index;
-  logic signed      [          31:0] ref_est_residual;
-  logic                              ref_est_done;
-  logic             [          15:0] ref_est_jumps;
-  logic             [N_PROFILES-1:0] regs_est_profile_reset;
-  logic                              regs_basis_en;
-  logic                              regs_basis_we;
-  logic                              regs_basis_matrix;
-  logic                              regs_basis_bank;
-  logic             [ LOG2_NMAX+2:0] regs_basis_addr;
-  logic             [          17:0] regs_basis_wdata;
-  logic             [          17:0] est_regs_basis_rdata;
-  logic             [           1:0] est_regs_basis_busy;
-  logic                              est_regs_err_valid;
-  hrs_err_rec_t                      est_regs_err;
-  logic                              regs_est_err_ready;
-  logic                              est_regs_fit_reject;
-  logic                              est_regs_irq_stale;
-  logic                              est_cbuf_fit_valid;
-  logic                              est_cbuf_fit_bank;
-  hrs_fit_status_t                   est_cbuf_fit;
-  hrs_coef_t                         est_cbuf_coef;
+  logic                                clk;
+  logic                                rst_n;
+  logic                                timing_est_open;
+  logic                                timing_est_open_dropped;
+  logic             [CBUF_ENTRY_W-1:0] timing_est_open_entry;
+  hrs_chirp_rec_t                      timing_est_open_rec;
+  hrs_profile_t                        timing_est_open_profile;
+  hrs_coef_t                           timing_est_open_seed;
+  logic                                timing_est_close;
+  hrs_chirp_flags_t                    timing_est_close_flags;
+  logic                                ref_est_valid;
+  logic             [     INDEX_W-1:0] ref_est_index;
+  logic signed      [            31:0] ref_est_residual;
+  logic                                ref_est_done;
+  logic             [            15:0] ref_est_jumps;
+  logic             [  N_PROFILES-1:0] regs_est_profile_reset;
+  logic                                regs_basis_en;
+  logic                                regs_basis_we;
+  logic                                regs_basis_matrix;
+  logic                                regs_basis_bank;
+  logic             [   LOG2_NMAX+2:0] regs_basis_addr;
+  logic             [            17:0] regs_basis_wdata;
+  logic             [            17:0] est_regs_basis_rdata;
+  logic             [             1:0] est_regs_basis_busy;
+  logic                                est_regs_err_valid;
+  hrs_err_rec_t                        est_regs_err;
+  logic                                regs_est_err_ready;
+  logic                                est_regs_fit_accept;
+  logic                                est_regs_fit_reject;
+  logic                                est_regs_irq_stale;
+  logic                                est_cbuf_fit_valid;
+  logic             [CBUF_ENTRY_W-1:0] est_cbuf_fit_entry;
+  hrs_fit_status_t                     est_cbuf_fit;
+  hrs_coef_t                           est_cbuf_coef;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -53,7 +54,7 @@ module tb_est;
       .rst_n                  (rst_n),
       .timing_est_open        (timing_est_open),
       .timing_est_open_dropped(timing_est_open_dropped),
-      .timing_est_open_bank   (timing_est_open_bank),
+      .timing_est_open_entry  (timing_est_open_entry),
       .timing_est_open_rec    (timing_est_open_rec),
       .timing_est_open_profile(timing_est_open_profile),
       .timing_est_open_seed   (timing_est_open_seed),
@@ -77,10 +78,11 @@ module tb_est;
       .est_regs_err_valid     (est_regs_err_valid),
       .est_regs_err           (est_regs_err),
       .regs_est_err_ready     (regs_est_err_ready),
+      .est_regs_fit_accept    (est_regs_fit_accept),
       .est_regs_fit_reject    (est_regs_fit_reject),
       .est_regs_irq_stale     (est_regs_irq_stale),
       .est_cbuf_fit_valid     (est_cbuf_fit_valid),
-      .est_cbuf_fit_bank      (est_cbuf_fit_bank),
+      .est_cbuf_fit_entry     (est_cbuf_fit_entry),
       .est_cbuf_fit           (est_cbuf_fit),
       .est_cbuf_coef          (est_cbuf_coef)
   );
@@ -90,10 +92,12 @@ module tb_est;
   // ==========================================================================
 
   typedef struct {
-    int     bank;
+    int     entry;
     int     decision;
     int     causes;
     longint residual;
+    int     rms;
+    int     fit_id;
     int     hold;
     int     jumps;
     longint coef[N_FD];
@@ -113,10 +117,14 @@ module tb_est;
   int      want_rejects;
   int      want_stales;
   int      want_fits;
+  int      want_accepts;
   int      errors;
   int      seen_fits;
   int      seen_rejects;
   int      seen_stales;
+  int      seen_accepts;
+  int      busy_run;
+  int      busy_longest;
   string   folder;
 
   task automatic load_expected();
@@ -132,15 +140,17 @@ module tb_est;
     )) begin
       got = $fscanf(
           fd,
-          "%d %d %d %d %d %d",
-          fit.bank,
+          "%d %d %d %d %d %d %d %d",
+          fit.entry,
           fit.decision,
           fit.causes,
           fit.residual,
+          fit.rms,
+          fit.fit_id,
           fit.hold,
           fit.jumps
       );
-      if (got != 6) break;
+      if (got != 8) break;
       for (int j = 0; j < N_FD; j++) begin
         got = $fscanf(fd, "%d", fit.coef[j]);
         if (got != 1) $fatal(1, "bad fit line in %s", folder);
@@ -162,8 +172,8 @@ module tb_est;
 
     fd = $fopen({folder, "/expect_counts.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open expected counts in %s", folder);
-    got = $fscanf(fd, "%d %d %d", want_rejects, want_stales, want_fits);
-    if (got != 3) $fatal(1, "bad counts in %s", folder);
+    got = $fscanf(fd, "%d %d %d %d", want_rejects, want_stales, want_fits, want_accepts);
+    if (got != 4) $fatal(1, "bad counts in %s", folder);
     $fclose(fd);
 
     fd = $fopen({folder, "/seeds.txt"}, "r");
@@ -186,15 +196,16 @@ module tb_est;
     bit                     bad;
     logic signed [W_FD-1:0] coef [N_FD];
     if (fits.size() == 0) begin
-      $error("unexpected fit for bank %0d", est_cbuf_fit_bank);
+      $error("unexpected fit for entry %0d", est_cbuf_fit_entry);
       errors++;
       return;
     end
     want = fits.pop_front();
     seen_fits++;
-    bad = est_cbuf_fit_bank != want.bank[0] || int'(est_cbuf_fit.decision) != want.decision
+    bad = int'(est_cbuf_fit_entry) != want.entry || int'(est_cbuf_fit.decision) != want.decision
         || int'(est_cbuf_fit.reject_cause) != want.causes
         || longint'(est_cbuf_fit.residual) != want.residual
+        || int'(est_cbuf_fit.rms) != want.rms || int'(est_cbuf_fit.fit_id) != want.fit_id
         || int'(est_cbuf_fit.hold_count) != want.hold || int'(est_cbuf_fit.jumps) != want.jumps;
     for (int j = 0; j < N_FD; j++) begin
       coef[j] = est_cbuf_coef[j];
@@ -206,10 +217,11 @@ module tb_est;
         $display("fit %0d: E%0d %0d, expected %0d", seen_fits, j, coef[j], want.coef[j]);
       end
       $error(
-          "fit %0d: bank %0d decision %0d causes %02h residual %0d hold %0d jumps %0d, expected %0d %0d %02h %0d %0d %0d",
-          seen_fits, est_cbuf_fit_bank, est_cbuf_fit.decision, est_cbuf_fit.reject_cause,
-          est_cbuf_fit.residual, est_cbuf_fit.hold_count, est_cbuf_fit.jumps, want.bank,
-          want.decision, want.causes, want.residual, want.hold, want.jumps);
+          "fit %0d: entry %0d decision %0d causes %02h residual %0d rms %0d id %0d hold %0d jumps %0d, expected %0d %0d %02h %0d %0d %0d %0d %0d",
+          seen_fits, est_cbuf_fit_entry, est_cbuf_fit.decision, est_cbuf_fit.reject_cause,
+          est_cbuf_fit.residual, est_cbuf_fit.rms, est_cbuf_fit.fit_id, est_cbuf_fit.hold_count,
+          est_cbuf_fit.jumps, want.entry, want.decision, want.causes, want.residual, want.rms,
+          want.fit_id, want.hold, want.jumps);
     end
   endtask
 
@@ -241,7 +253,18 @@ module tb_est;
     if (rst_n) begin
       if (est_cbuf_fit_valid) check_fit();
       if (est_regs_fit_reject) seen_rejects++;
+      if (est_regs_fit_accept) seen_accepts++;
       if (est_regs_irq_stale) seen_stales++;
+    end
+  end
+
+  // Longest decision, for the timing table of the estimator document
+  always @(negedge clk) begin
+    if (rst_n && dut.u_decide.dec_busy) begin
+      busy_run++;
+      if (busy_run > busy_longest) busy_longest = busy_run;
+    end else begin
+      busy_run = 0;
     end
   end
 
@@ -276,7 +299,7 @@ module tb_est;
   task automatic idle_inputs();
     timing_est_open         = 1'b0;
     timing_est_open_dropped = 1'b0;
-    timing_est_open_bank    = 1'b0;
+    timing_est_open_entry   = '0;
     timing_est_close        = 1'b0;
     ref_est_valid           = 1'b0;
     ref_est_done            = 1'b0;
@@ -290,8 +313,9 @@ module tb_est;
     int     fd;
     int     got;
     int     cycles;
-    longint v      [N_COLUMNS];
+    longint v         [N_COLUMNS];
     int     seed;
+    int     fit_start;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -300,6 +324,9 @@ module tb_est;
     seen_fits = 0;
     seen_rejects = 0;
     seen_stales = 0;
+    seen_accepts = 0;
+    busy_run = 0;
+    busy_longest = 0;
     load_expected();
 
     idle_inputs();
@@ -323,6 +350,19 @@ module tb_est;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    // Fit identity preset, so that a case can reach the wrap
+    fd = $fopen({folder, "/fit_start.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open fit start in %s", folder);
+    got = $fscanf(fd, "%d", fit_start);
+    if (got != 1) $fatal(1, "bad fit start in %s", folder);
+    $fclose(fd);
+    if (fit_start != 0) begin
+      force dut.u_decide.fit_count_q = FIT_ID_W'(fit_start);
+      @(negedge clk);
+      release dut.u_decide.fit_count_q;
+      @(negedge clk);
+    end
+
     fd = $fopen({folder, "/stim.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open stimulus in %s", folder);
     cycles = 0;
@@ -339,7 +379,7 @@ module tb_est;
       if (v[0] != 0) begin
         timing_est_open                        = 1'b1;
         timing_est_open_dropped                = v[1][0];
-        timing_est_open_bank                   = v[2][0];
+        timing_est_open_entry                  = CBUF_ENTRY_W'(v[2]);
         timing_est_open_rec                    = '0;
         timing_est_open_rec.profile            = PROFILE_W'(v[3]);
         timing_est_open_rec.samples            = SAMPLE_W'(v[4]);
@@ -410,11 +450,14 @@ module tb_est;
       $error("%0d records never came", records.size());
       errors++;
     end
-    if (seen_rejects != want_rejects || seen_stales != want_stales || seen_fits != want_fits) begin
-      $error("counts: %0d rejects %0d stale %0d fits, expected %0d %0d %0d", seen_rejects,
-             seen_stales, seen_fits, want_rejects, want_stales, want_fits);
+    if (seen_rejects != want_rejects || seen_stales != want_stales || seen_fits != want_fits
+        || seen_accepts != want_accepts) begin
+      $error("counts: %0d rejects %0d stale %0d fits %0d accepts, expected %0d %0d %0d %0d",
+             seen_rejects, seen_stales, seen_fits, seen_accepts, want_rejects, want_stales,
+             want_fits, want_accepts);
       errors++;
     end
+    $display("longest decision %0d cycles", busy_longest);
     if (errors == 0) begin
       $display("TEST PASSED %0d cycles, %0d fits", cycles, seen_fits);
     end else begin
