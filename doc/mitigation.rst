@@ -51,8 +51,8 @@ mit_in_sb           in     21          block sideband (hrs_block_sb_t)
 mit_out_valid       out    1           output sample valid
 mit_out_data        out    P x 37      repaired words, clip bit unchanged
 mit_out_sb          out    21          block sideband, delayed
-mit_out_bursts      out    P x 8       bursts of the lane's channel in the
-                                       block, with the block's last sample
+mit_dma_bursts      out    4 x 16 x 8  burst counts per slot and channel,
+                                       for the chirp header
 ==================  =====  ==========  =======================================
 
 The settings of a block are those of slot ``mit_in_sb.slot``: S, enable,
@@ -65,7 +65,8 @@ unchanged and leaves its channel's table entry untouched.
 The delay line is one ``hrs_ram_1r1w`` of 128 words of 37P + 21 bits (the
 lanes and the sideband), written and read on every enabled cycle. Its valid
 bits are held in flops with a reset. The channel table (C/P entries a lane of
-60 bits) and the burst queue (12 entries a lane) are flops.
+60 bits), the burst queue (12 entries a lane) and the burst-count table
+(N_SLOTS x 16 counts of 8 bits) are flops.
 
 2 Detection
 ===========
@@ -192,9 +193,13 @@ gain   1976    7666    16384   27078   38458   49152   57870   63560
 3.3 Burst count
 ---------------
 
-``mit_out_bursts`` of a lane carries, with the block's last sample, the bursts
-counted in section 2.3 for that channel and chirp. A burst carried into the
-next chirp is counted again there. The value goes to the chirp header.
+The bursts counted in section 2.3 for a channel and chirp are written into
+the burst-count table, at the block's slot and channel, in the cycle that
+the block's last sample leaves the unit. Every channel group of a chirp
+leaves before its header is built, so each chirp overwrites all of its
+slot's counts, and the output DMA reads the table for the header
+(``mit_dma_bursts``). Channels at or above C stay zero. A burst carried
+into the next chirp is counted again there.
 
 4 Timing Rules
 ==============
@@ -213,8 +218,8 @@ queue never overflows.
 
 The testbench ``dv/unit/refmit/tb_mitigate.sv`` drives the large build
 (16 channels, 2 lanes) from block files, with random ``be_en`` stalls and
-random gaps between blocks, and compares every output word, burst count and
-sideband field bit for bit with the model ``dv/unit/refmit/refmit_ref.py``,
+random gaps between blocks, and compares every output word, every burst
+count in the table and every sideband field bit for bit with the model ``dv/unit/refmit/refmit_ref.py``,
 which was written from this document. The checker ``hrs_mitigate_checker``
 asserts the fixed latency, the hold under a low enable, valid contiguity and
 a constant sideband inside output blocks, and the queue bound. The tests are

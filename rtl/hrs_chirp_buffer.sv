@@ -489,7 +489,6 @@ module hrs_chirp_buffer
       slot_q[free_slot].fit       <= bank_fit_q[read_head];
       slot_q[free_slot].exp_chirp <= head_exp;
       slot_q[free_slot].coef      <= bank_coef_q[read_head];
-      slot_q[free_slot].bursts    <= '0;
     end
   end
 

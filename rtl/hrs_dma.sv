@@ -12,55 +12,56 @@ module hrs_dma
     parameter int N_LANES    = 2,
     parameter int LOG2_NMAX  = 11
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          be_en,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    be_en,
     // Bin-select output
-    input  logic                                          bs_dma_valid,
-    input  logic            [   N_LANES-1:0][2*W_OUT-1:0] bs_dma_data,
-    input  hrs_block_sb_t                                 bs_dma_sb,
-    input  logic            [   INDEX_W-1:0]              bs_dma_bin,
+    input  logic                                                    bs_dma_valid,
+    input  logic            [   N_LANES-1:0][     2*W_OUT-1:0]      bs_dma_data,
+    input  hrs_block_sb_t                                           bs_dma_sb,
+    input  logic            [   INDEX_W-1:0]                        bs_dma_bin,
     // Slots
-    input  hrs_slot_t       [   N_SLOTS-1:0]              cbuf_be_slots,
-    output logic                                          dma_cbuf_release,
-    output logic            [    SLOT_W-1:0]              dma_cbuf_release_slot,
+    input  hrs_slot_t       [   N_SLOTS-1:0]                        cbuf_be_slots,
+    input  logic            [   N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts,
+    output logic                                                    dma_cbuf_release,
+    output logic            [    SLOT_W-1:0]                        dma_cbuf_release_slot,
     // Frames
-    input  logic                                          timing_frame_start,
-    input  logic            [          31:0]              timing_frame_number,
-    input  logic                                          regs_desc_empty,
-    input  hrs_desc_t                                     regs_desc_head,
-    input  logic                                          timing_dma_frame_end,
-    input  hrs_frame_end_t                                timing_dma_frame_end_info,
+    input  logic                                                    timing_frame_start,
+    input  logic            [          31:0]                        timing_frame_number,
+    input  logic                                                    regs_desc_empty,
+    input  hrs_desc_t                                               regs_desc_head,
+    input  logic                                                    timing_dma_frame_end,
+    input  hrs_frame_end_t                                          timing_dma_frame_end_info,
     // AXI4 write manager
-    output logic            [  AXI_ID_W-1:0]              m_axi_awid,
-    output logic            [AXI_ADDR_W-1:0]              m_axi_awaddr,
-    output logic            [           7:0]              m_axi_awlen,
-    output logic            [           2:0]              m_axi_awsize,
-    output logic            [           1:0]              m_axi_awburst,
-    output logic            [           3:0]              m_axi_awcache,
-    output logic            [           2:0]              m_axi_awprot,
-    output logic                                          m_axi_awvalid,
-    input  logic                                          m_axi_awready,
-    output logic            [AXI_DATA_W-1:0]              m_axi_wdata,
-    output logic            [AXI_STRB_W-1:0]              m_axi_wstrb,
-    output logic                                          m_axi_wlast,
-    output logic                                          m_axi_wvalid,
-    input  logic                                          m_axi_wready,
-    input  logic            [  AXI_ID_W-1:0]              m_axi_bid,
-    input  logic            [           1:0]              m_axi_bresp,
-    input  logic                                          m_axi_bvalid,
-    output logic                                          m_axi_bready,
+    output logic            [  AXI_ID_W-1:0]                        m_axi_awid,
+    output logic            [AXI_ADDR_W-1:0]                        m_axi_awaddr,
+    output logic            [           7:0]                        m_axi_awlen,
+    output logic            [           2:0]                        m_axi_awsize,
+    output logic            [           1:0]                        m_axi_awburst,
+    output logic            [           3:0]                        m_axi_awcache,
+    output logic            [           2:0]                        m_axi_awprot,
+    output logic                                                    m_axi_awvalid,
+    input  logic                                                    m_axi_awready,
+    output logic            [AXI_DATA_W-1:0]                        m_axi_wdata,
+    output logic            [AXI_STRB_W-1:0]                        m_axi_wstrb,
+    output logic                                                    m_axi_wlast,
+    output logic                                                    m_axi_wvalid,
+    input  logic                                                    m_axi_wready,
+    input  logic            [  AXI_ID_W-1:0]                        m_axi_bid,
+    input  logic            [           1:0]                        m_axi_bresp,
+    input  logic                                                    m_axi_bvalid,
+    output logic                                                    m_axi_bready,
     // Flow control
-    output logic                                          dma_be_en,
+    output logic                                                    dma_be_en,
     // Registers
-    output logic                                          dma_regs_cpl_valid,
-    output hrs_completion_t                               dma_regs_cpl,
-    output logic                                          dma_regs_cpl_irq,
-    output logic                                          dma_regs_err_valid,
-    output hrs_err_rec_t                                  dma_regs_err,
-    input  logic                                          regs_dma_err_ready,
-    output hrs_count_evt_t                                dma_regs_count,
-    output logic                                          dma_regs_irq_bresp
+    output logic                                                    dma_regs_cpl_valid,
+    output hrs_completion_t                                         dma_regs_cpl,
+    output logic                                                    dma_regs_cpl_irq,
+    output logic                                                    dma_regs_err_valid,
+    output hrs_err_rec_t                                            dma_regs_err,
+    input  logic                                                    regs_dma_err_ready,
+    output hrs_count_evt_t                                          dma_regs_count,
+    output logic                                                    dma_regs_irq_bresp
 );
 
   logic unused_almost_full_1;
@@ -344,6 +345,7 @@ module hrs_dma
       .header_frame_index   (frame_index_s5),
       .header_chirp         (chirp_s5),
       .cbuf_be_slots        (cbuf_be_slots),
+      .mit_dma_bursts       (mit_dma_bursts),
       .dma_cbuf_release     (dma_cbuf_release),
       .dma_cbuf_release_slot(dma_cbuf_release_slot),
       .m_axi_awid           (m_axi_awid),
@@ -443,7 +445,8 @@ module hrs_dma
 
   // Flags watched by the checker, and fields the DMA has no use for
   logic unused_ok;
-  assign unused_ok = ^{m_axi_bid, bs_dma_sb.log2n, bs_dma_sb.exponent, bs_dma_bin[INDEX_W-1:2],
-                       in_rec, lookup_found, desc_s2, frames_full, resp_frame, err_count};
+  assign unused_ok = ^{m_axi_bid, bs_dma_sb.log2n, bs_dma_sb.exponent, bs_dma_sb.fit_id,
+                       bs_dma_bin[INDEX_W-1:2], in_rec, lookup_found, desc_s2, frames_full,
+                       resp_frame, err_count};
 
 endmodule

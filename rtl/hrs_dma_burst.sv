@@ -10,51 +10,52 @@ module hrs_dma_burst
     parameter int FRAME_W   = 3,
     parameter int BURST_W   = 46
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
     // Lanes
-    input  logic      [   N_LANES-1:0]                 lane_burst_push,
-    input  logic      [   N_LANES-1:0][   BURST_W-1:0] lane_burst_data,
-    input  logic      [   N_LANES-1:0]                 lane_burst_empty,
-    output logic      [   N_LANES-1:0]                 lane_burst_pop,
-    input  logic      [   N_LANES-1:0][AXI_DATA_W-1:0] lane_beat_data,
-    input  logic      [   N_LANES-1:0]                 lane_beat_empty,
-    output logic      [   N_LANES-1:0]                 lane_beat_pop,
+    input  logic      [   N_LANES-1:0]                        lane_burst_push,
+    input  logic      [   N_LANES-1:0][     BURST_W-1:0]      lane_burst_data,
+    input  logic      [   N_LANES-1:0]                        lane_burst_empty,
+    output logic      [   N_LANES-1:0]                        lane_burst_pop,
+    input  logic      [   N_LANES-1:0][  AXI_DATA_W-1:0]      lane_beat_data,
+    input  logic      [   N_LANES-1:0]                        lane_beat_empty,
+    output logic      [   N_LANES-1:0]                        lane_beat_pop,
     // Headers
-    input  logic                                       header_push,
-    input  logic      [AXI_ADDR_W-1:0]                 header_addr,
-    input  logic      [    SLOT_W-1:0]                 header_slot,
-    input  logic      [   FRAME_W-1:0]                 header_frame_index,
-    input  logic      [          11:0]                 header_chirp,
-    input  hrs_slot_t [   N_SLOTS-1:0]                 cbuf_be_slots,
-    output logic                                       dma_cbuf_release,
-    output logic      [    SLOT_W-1:0]                 dma_cbuf_release_slot,
+    input  logic                                              header_push,
+    input  logic      [AXI_ADDR_W-1:0]                        header_addr,
+    input  logic      [    SLOT_W-1:0]                        header_slot,
+    input  logic      [   FRAME_W-1:0]                        header_frame_index,
+    input  logic      [          11:0]                        header_chirp,
+    input  hrs_slot_t [   N_SLOTS-1:0]                        cbuf_be_slots,
+    input  logic      [   N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts,
+    output logic                                              dma_cbuf_release,
+    output logic      [    SLOT_W-1:0]                        dma_cbuf_release_slot,
     // AXI4 write manager
-    output logic      [  AXI_ID_W-1:0]                 m_axi_awid,
-    output logic      [AXI_ADDR_W-1:0]                 m_axi_awaddr,
-    output logic      [           7:0]                 m_axi_awlen,
-    output logic      [           2:0]                 m_axi_awsize,
-    output logic      [           1:0]                 m_axi_awburst,
-    output logic      [           3:0]                 m_axi_awcache,
-    output logic      [           2:0]                 m_axi_awprot,
-    output logic                                       m_axi_awvalid,
-    input  logic                                       m_axi_awready,
-    output logic      [AXI_DATA_W-1:0]                 m_axi_wdata,
-    output logic      [AXI_STRB_W-1:0]                 m_axi_wstrb,
-    output logic                                       m_axi_wlast,
-    output logic                                       m_axi_wvalid,
-    input  logic                                       m_axi_wready,
-    input  logic      [           1:0]                 m_axi_bresp,
-    input  logic                                       m_axi_bvalid,
-    output logic                                       m_axi_bready,
+    output logic      [  AXI_ID_W-1:0]                        m_axi_awid,
+    output logic      [AXI_ADDR_W-1:0]                        m_axi_awaddr,
+    output logic      [           7:0]                        m_axi_awlen,
+    output logic      [           2:0]                        m_axi_awsize,
+    output logic      [           1:0]                        m_axi_awburst,
+    output logic      [           3:0]                        m_axi_awcache,
+    output logic      [           2:0]                        m_axi_awprot,
+    output logic                                              m_axi_awvalid,
+    input  logic                                              m_axi_awready,
+    output logic      [AXI_DATA_W-1:0]                        m_axi_wdata,
+    output logic      [AXI_STRB_W-1:0]                        m_axi_wstrb,
+    output logic                                              m_axi_wlast,
+    output logic                                              m_axi_wvalid,
+    input  logic                                              m_axi_wready,
+    input  logic      [           1:0]                        m_axi_bresp,
+    input  logic                                              m_axi_bvalid,
+    output logic                                              m_axi_bready,
     // Responses
-    input  logic                                       resp_hold,
-    output logic                                       resp_valid,
-    output logic                                       resp_header,
-    output logic                                       resp_error,
-    output logic      [   FRAME_W-1:0]                 resp_frame_index,
-    output logic      [          11:0]                 resp_chirp,
-    output logic      [AXI_ADDR_W-1:0]                 resp_addr
+    input  logic                                              resp_hold,
+    output logic                                              resp_valid,
+    output logic                                              resp_header,
+    output logic                                              resp_error,
+    output logic      [   FRAME_W-1:0]                        resp_frame_index,
+    output logic      [          11:0]                        resp_chirp,
+    output logic      [AXI_ADDR_W-1:0]                        resp_addr
 );
 
   logic unused_almost_full_1;
@@ -317,9 +318,10 @@ module hrs_dma_burst
   hrs_dma_header #(
       .LOG2_NMAX(LOG2_NMAX)
   ) header (
-      .header_slot(cbuf_be_slots[job_head.slot]),
-      .header_beat(beat_q[0]),
-      .header_data(header_beat)
+      .header_slot  (cbuf_be_slots[job_head.slot]),
+      .header_bursts(mit_dma_bursts[job_head.slot]),
+      .header_beat  (beat_q[0]),
+      .header_data  (header_beat)
   );
 
   assign m_axi_wvalid = !job_empty && (job_head.header || !lane_beat_empty[job_head.lane]);

@@ -7,9 +7,10 @@ module hrs_dma_header
 #(
     parameter int LOG2_NMAX = 11
 ) (
-    input  hrs_slot_t                  header_slot,
-    input  logic                       header_beat,
-    output logic      [AXI_DATA_W-1:0] header_data
+    input  hrs_slot_t                         header_slot,
+    input  logic      [MAX_CHANNELS-1:0][7:0] header_bursts,
+    input  logic                              header_beat,
+    output logic      [  AXI_DATA_W-1:0]      header_data
 );
 
   localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
@@ -66,7 +67,7 @@ module hrs_dma_header
       words[7][7:0]   = header_slot.fit.reject_cause;
     end else begin
       for (int w = 0; w < MAX_CHANNELS / 4; w++) begin
-        words[w] = header_slot.bursts[4*w+:4];
+        words[w] = header_bursts[4*w+:4];
       end
     end
   end

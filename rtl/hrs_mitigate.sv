@@ -8,24 +8,24 @@ module hrs_mitigate
     parameter int N_CHANNELS = 16,
     parameter int N_LANES    = 2
 ) (
-    input  logic                              clk,
+    input  logic                                                clk,
     // verilator lint_off SYNCASYNCNET
     // The bound checker samples the reset in its disable conditions, which
     // counts as a synchronous use beside the asynchronous flop resets.
-    input  logic                              rst_n,
+    input  logic                                                rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                              be_en,
+    input  logic                                                be_en,
     // verilator lint_off UNUSEDSIGNAL
     // Only the chirp length and the mitigation settings of a slot are read.
-    input  hrs_slot_t      [N_SLOTS-1:0]      mit_in_slots,
+    input  hrs_slot_t      [N_SLOTS-1:0]                        mit_in_slots,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                              mit_in_valid,
-    input  hrs_cbuf_word_t [N_LANES-1:0]      mit_in_data,
-    input  hrs_block_sb_t                     mit_in_sb,
-    output logic                              mit_out_valid,
-    output hrs_cbuf_word_t [N_LANES-1:0]      mit_out_data,
-    output hrs_block_sb_t                     mit_out_sb,
-    output logic           [N_LANES-1:0][7:0] mit_out_bursts
+    input  logic                                                mit_in_valid,
+    input  hrs_cbuf_word_t [N_LANES-1:0]                        mit_in_data,
+    input  hrs_block_sb_t                                       mit_in_sb,
+    output logic                                                mit_out_valid,
+    output hrs_cbuf_word_t [N_LANES-1:0]                        mit_out_data,
+    output hrs_block_sb_t                                       mit_out_sb,
+    output logic           [N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts
 );
 
   // ==========================================================================
@@ -194,6 +194,7 @@ module hrs_mitigate
   // Read only by the bound checker, which asserts that no burst is lost
   logic [N_LANES-1:0] queue_full;
   // verilator lint_on UNUSEDSIGNAL
+  logic [N_LANES-1:0][7:0] repair_bursts;
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_repair
     hrs_mit_repair u_repair (
@@ -216,7 +217,7 @@ module hrs_mitigate
         .det_in_close_right (detect_close_right[lane]),
         .rep_out_full       (queue_full[lane]),
         .rep_out_word       (mit_out_data[lane]),
-        .rep_out_bursts     (mit_out_bursts[lane])
+        .rep_out_bursts     (repair_bursts[lane])
     );
   end
 
@@ -251,5 +252,28 @@ module hrs_mitigate
 
   assign mit_out_valid = valid_o[REPAIR_STAGES+1];
   assign mit_out_sb = sb_o[REPAIR_STAGES+1];
+
+  // ==========================================================================
+  // Burst counts per slot and channel
+  // ==========================================================================
+
+  // Every channel group of a chirp leaves here before the DMA builds its
+  // header, so each chirp overwrites all of its slot's counts.
+  logic [N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] bursts_q;
+  logic                                      block_end;
+
+  assign block_end = be_en && mit_out_valid && mit_out_sb.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_q <= '0;
+    end else if (block_end) begin
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        bursts_q[mit_out_sb.slot][int'(mit_out_sb.group)*N_LANES+lane] <= repair_bursts[lane];
+      end
+    end
+  end
+
+  assign mit_dma_bursts = bursts_q;
 
 endmodule

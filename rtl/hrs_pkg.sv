@@ -192,7 +192,6 @@ package hrs_pkg;
     hrs_chirp_flags_t       flags;
     hrs_fit_status_t        fit;
     logic signed [W_EXP-1:0] exp_chirp;
-    logic [MAX_CHANNELS-1:0][7:0] bursts; // interference bursts per channel
     hrs_coef_t              coef;
   } hrs_slot_t;
 

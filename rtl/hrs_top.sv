@@ -86,126 +86,125 @@ module hrs_top
   // Registers
   // ==========================================================================
 
-  logic                                              regs_enable;
-  hrs_timing_cfg_t                                   regs_timing_cfg;
-  hrs_profile_t     [N_PROFILES-1:0]                 regs_profiles;
-  hrs_coef_t        [N_PROFILES-1:0]                 regs_seeds;
-  hrs_cond_cfg_t    [           1:0][N_COND_CFG-1:0] regs_cond_cfg;
-  logic                                              regs_cond_parity;
-  logic                                              regs_desc_empty;
-  hrs_desc_t                                         regs_desc_head;
-  logic                                              regs_timing_err_ready;
-  logic                                              regs_dma_err_ready;
-  logic                                              regs_est_err_ready;
-  logic                                              regs_win_en;
-  logic                                              regs_win_we;
-  logic                                              regs_win_bank;
-  logic             [ LOG2_NMAX-1:0]                 regs_win_addr;
-  logic             [   W_WCOEF-1:0]                 regs_win_wdata;
-  logic             [   W_WCOEF-1:0]                 win_regs_rdata;
+  logic                                                     regs_enable;
+  hrs_timing_cfg_t                                          regs_timing_cfg;
+  hrs_profile_t     [N_PROFILES-1:0]                        regs_profiles;
+  hrs_coef_t        [N_PROFILES-1:0]                        regs_seeds;
+  hrs_cond_cfg_t    [           1:0][  N_COND_CFG-1:0]      regs_cond_cfg;
+  logic                                                     regs_cond_parity;
+  logic                                                     regs_desc_empty;
+  hrs_desc_t                                                regs_desc_head;
+  logic                                                     regs_timing_err_ready;
+  logic                                                     regs_dma_err_ready;
+  logic                                                     regs_est_err_ready;
+  logic                                                     regs_win_en;
+  logic                                                     regs_win_we;
+  logic                                                     regs_win_bank;
+  logic             [ LOG2_NMAX-1:0]                        regs_win_addr;
+  logic             [   W_WCOEF-1:0]                        regs_win_wdata;
+  logic             [   W_WCOEF-1:0]                        win_regs_rdata;
 
   // Front end
-  logic             [ N_STREAMS-1:0]                 ingest_timing_valid;
-  logic             [ N_STREAMS-1:0]                 ingest_timing_last;
-  logic             [ N_STREAMS-1:0]                 ingest_timing_wait;
-  logic             [ N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip;
-  hrs_raw_sample_t  [ N_STREAMS-1:0][COND_LANES-1:0] ingest_cond_data;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                 timing_cond_tag;
-  logic                                              timing_frame_start;
-  logic             [          31:0]                 timing_frame_number;
-  logic                                              timing_cbuf_open;
-  logic                                              timing_cbuf_open_bank;
-  hrs_chirp_rec_t                                    timing_cbuf_open_rec;
-  hrs_coef_t                                         timing_cbuf_open_coef;
-  logic                                              timing_cbuf_close;
-  logic                                              timing_cbuf_close_bank;
-  hrs_chirp_flags_t                                  timing_cbuf_close_flags;
-  logic                                              timing_dma_frame_end;
-  hrs_frame_end_t                                    timing_dma_frame_end_info;
-  logic                                              timing_regs_err_valid;
-  hrs_err_rec_t                                      timing_regs_err;
-  hrs_count_evt_t                                    timing_regs_count;
-  logic                                              timing_regs_irq_dropped;
-  logic                                              timing_regs_irq_desc_empty;
-  logic                                              timing_regs_chirp_open;
-  logic                                              cbuf_timing_free;
-  logic                                              cbuf_timing_free_bank;
-  logic             [ N_STREAMS-1:0]                 cond_cbuf_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0][           3:0] cond_cbuf_data;
-  logic             [ N_STREAMS-1:0][           3:0] cond_cbuf_clip;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                 cond_cbuf_tag;
-  logic             [ N_STREAMS-1:0]                 cond_ref_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0]                 cond_ref_data;
-  logic             [ N_STREAMS-1:0]                 cond_ref_clip;
-  logic             [           1:0]                 cbuf_regs_banks_busy;
-  logic             [           1:0]                 cbuf_regs_window_busy;
-  logic             [           1:0]                 cbuf_regs_basis_busy;
-  logic                                              cbuf_regs_be_busy;
+  logic             [ N_STREAMS-1:0]                        ingest_timing_valid;
+  logic             [ N_STREAMS-1:0]                        ingest_timing_last;
+  logic             [ N_STREAMS-1:0]                        ingest_timing_wait;
+  logic             [ N_STREAMS-1:0][  COND_LANES-1:0]      ingest_timing_clip;
+  hrs_raw_sample_t  [ N_STREAMS-1:0][  COND_LANES-1:0]      ingest_cond_data;
+  hrs_beat_tag_t    [ N_STREAMS-1:0]                        timing_cond_tag;
+  logic                                                     timing_frame_start;
+  logic             [          31:0]                        timing_frame_number;
+  logic                                                     timing_cbuf_open;
+  logic                                                     timing_cbuf_open_bank;
+  hrs_chirp_rec_t                                           timing_cbuf_open_rec;
+  hrs_coef_t                                                timing_cbuf_open_coef;
+  logic                                                     timing_cbuf_close;
+  logic                                                     timing_cbuf_close_bank;
+  hrs_chirp_flags_t                                         timing_cbuf_close_flags;
+  logic                                                     timing_dma_frame_end;
+  hrs_frame_end_t                                           timing_dma_frame_end_info;
+  logic                                                     timing_regs_err_valid;
+  hrs_err_rec_t                                             timing_regs_err;
+  hrs_count_evt_t                                           timing_regs_count;
+  logic                                                     timing_regs_irq_dropped;
+  logic                                                     timing_regs_irq_desc_empty;
+  logic                                                     timing_regs_chirp_open;
+  logic                                                     cbuf_timing_free;
+  logic                                                     cbuf_timing_free_bank;
+  logic             [ N_STREAMS-1:0]                        cond_cbuf_valid;
+  hrs_cond_sample_t [ N_STREAMS-1:0][             3:0]      cond_cbuf_data;
+  logic             [ N_STREAMS-1:0][             3:0]      cond_cbuf_clip;
+  hrs_beat_tag_t    [ N_STREAMS-1:0]                        cond_cbuf_tag;
+  logic             [ N_STREAMS-1:0]                        cond_ref_valid;
+  hrs_cond_sample_t [ N_STREAMS-1:0]                        cond_ref_data;
+  logic             [ N_STREAMS-1:0]                        cond_ref_clip;
+  logic             [           1:0]                        cbuf_regs_banks_busy;
+  logic             [           1:0]                        cbuf_regs_window_busy;
+  logic             [           1:0]                        cbuf_regs_basis_busy;
+  logic                                                     cbuf_regs_be_busy;
 
   // Back end
-  logic                                              be_en;
-  logic                                              be_cbuf_drained;
-  hrs_slot_t        [   N_SLOTS-1:0]                 cbuf_be_slots;
-  logic             [   N_SLOTS-1:0]                 cbuf_be_slot_valid;
-  logic                                              cbuf_be_valid;
-  hrs_cond_sample_t [   N_LANES-1:0]                 cbuf_be_data;
-  logic             [   N_LANES-1:0]                 cbuf_be_clip;
-  hrs_block_sb_t                                     cbuf_be_sb;
-  hrs_cbuf_word_t   [   N_LANES-1:0]                 cbuf_mit_data;
-  logic                                              mit_comp1_valid;
-  hrs_cbuf_word_t   [   N_LANES-1:0]                 mit_comp1_words;
-  hrs_cond_sample_t [   N_LANES-1:0]                 mit_comp1_data;
-  hrs_block_sb_t                                     mit_comp1_sb;
-  logic             [   N_LANES-1:0][           7:0] mit_slot_bursts;
-  hrs_slot_t        [   N_SLOTS-1:0]                 dma_slots;
-  logic                                              comp1_ffta_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 comp1_ffta_data;
-  hrs_block_sb_t                                     comp1_ffta_sb;
-  logic                                              ffta_dsk_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 ffta_dsk_data;
-  hrs_block_sb_t                                     ffta_dsk_sb;
-  logic                                              ffta_empty;
-  logic                                              dsk_fftb_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 dsk_fftb_data;
-  hrs_block_sb_t                                     dsk_fftb_sb;
-  logic                                              fftb_comp3_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 fftb_comp3_data;
-  hrs_block_sb_t                                     fftb_comp3_sb;
-  logic                                              fftb_empty;
-  logic                                              comp3_win_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 comp3_win_data;
-  hrs_block_sb_t                                     comp3_win_sb;
-  logic                                              win_fftc_valid;
-  hrs_win_sample_t  [   N_LANES-1:0]                 win_fftc_data;
-  hrs_block_sb_t                                     win_fftc_sb;
-  logic                                              fftc_bs_valid;
-  hrs_out_sample_t  [   N_LANES-1:0]                 fftc_bs_data;
-  hrs_block_sb_t                                     fftc_bs_sb;
-  logic                                              fftc_empty;
-  logic                                              bs_dma_valid;
-  hrs_out_sample_t  [   N_LANES-1:0]                 bs_dma_data;
-  hrs_block_sb_t                                     bs_dma_sb;
-  logic             [   INDEX_W-1:0]                 bs_dma_bin;
+  logic                                                     be_en;
+  logic                                                     be_cbuf_drained;
+  hrs_slot_t        [   N_SLOTS-1:0]                        cbuf_be_slots;
+  logic             [   N_SLOTS-1:0]                        cbuf_be_slot_valid;
+  logic                                                     cbuf_be_valid;
+  hrs_cond_sample_t [   N_LANES-1:0]                        cbuf_be_data;
+  logic             [   N_LANES-1:0]                        cbuf_be_clip;
+  hrs_block_sb_t                                            cbuf_be_sb;
+  hrs_cbuf_word_t   [   N_LANES-1:0]                        cbuf_mit_data;
+  logic                                                     mit_comp1_valid;
+  hrs_cbuf_word_t   [   N_LANES-1:0]                        mit_comp1_words;
+  hrs_cond_sample_t [   N_LANES-1:0]                        mit_comp1_data;
+  hrs_block_sb_t                                            mit_comp1_sb;
+  logic             [   N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts;
+  logic                                                     comp1_ffta_valid;
+  hrs_be_sample_t   [   N_LANES-1:0]                        comp1_ffta_data;
+  hrs_block_sb_t                                            comp1_ffta_sb;
+  logic                                                     ffta_dsk_valid;
+  hrs_be_sample_t   [   N_LANES-1:0]                        ffta_dsk_data;
+  hrs_block_sb_t                                            ffta_dsk_sb;
+  logic                                                     ffta_empty;
+  logic                                                     dsk_fftb_valid;
+  hrs_be_sample_t   [   N_LANES-1:0]                        dsk_fftb_data;
+  hrs_block_sb_t                                            dsk_fftb_sb;
+  logic                                                     fftb_comp3_valid;
+  hrs_be_sample_t   [   N_LANES-1:0]                        fftb_comp3_data;
+  hrs_block_sb_t                                            fftb_comp3_sb;
+  logic                                                     fftb_empty;
+  logic                                                     comp3_win_valid;
+  hrs_be_sample_t   [   N_LANES-1:0]                        comp3_win_data;
+  hrs_block_sb_t                                            comp3_win_sb;
+  logic                                                     win_fftc_valid;
+  hrs_win_sample_t  [   N_LANES-1:0]                        win_fftc_data;
+  hrs_block_sb_t                                            win_fftc_sb;
+  logic                                                     fftc_bs_valid;
+  hrs_out_sample_t  [   N_LANES-1:0]                        fftc_bs_data;
+  hrs_block_sb_t                                            fftc_bs_sb;
+  logic                                                     fftc_empty;
+  logic                                                     bs_dma_valid;
+  hrs_out_sample_t  [   N_LANES-1:0]                        bs_dma_data;
+  hrs_block_sb_t                                            bs_dma_sb;
+  logic             [   INDEX_W-1:0]                        bs_dma_bin;
 
   // Output DMA
-  logic                                              dma_be_en;
-  logic                                              dma_cbuf_release;
-  logic             [    SLOT_W-1:0]                 dma_cbuf_release_slot;
-  logic                                              dma_regs_cpl_valid;
-  hrs_completion_t                                   dma_regs_cpl;
-  logic                                              dma_regs_cpl_irq;
-  logic                                              dma_regs_err_valid;
-  hrs_err_rec_t                                      dma_regs_err;
-  hrs_count_evt_t                                    dma_regs_count;
-  logic                                              dma_regs_irq_bresp;
+  logic                                                     dma_be_en;
+  logic                                                     dma_cbuf_release;
+  logic             [    SLOT_W-1:0]                        dma_cbuf_release_slot;
+  logic                                                     dma_regs_cpl_valid;
+  hrs_completion_t                                          dma_regs_cpl;
+  logic                                                     dma_regs_cpl_irq;
+  logic                                                     dma_regs_err_valid;
+  hrs_err_rec_t                                             dma_regs_err;
+  hrs_count_evt_t                                           dma_regs_count;
+  logic                                                     dma_regs_irq_bresp;
 
   // Slot table views
-  hrs_coef_t        [   N_SLOTS-1:0]                 slot_coef;
-  logic signed      [   N_SLOTS-1:0][    W_CURV-1:0] slot_curvature;
-  logic             [   N_SLOTS-1:0]                 slot_window_bank;
-  logic signed      [   N_SLOTS-1:0][     W_EXP-1:0] slot_exp_chirp;
-  logic             [   N_SLOTS-1:0][   INDEX_W-1:0] slot_bin_first;
-  logic             [   N_SLOTS-1:0][  SAMPLE_W-1:0] slot_bin_count;
+  hrs_coef_t        [   N_SLOTS-1:0]                        slot_coef;
+  logic signed      [   N_SLOTS-1:0][      W_CURV-1:0]      slot_curvature;
+  logic             [   N_SLOTS-1:0]                        slot_window_bank;
+  logic signed      [   N_SLOTS-1:0][       W_EXP-1:0]      slot_exp_chirp;
+  logic             [   N_SLOTS-1:0][     INDEX_W-1:0]      slot_bin_first;
+  logic             [   N_SLOTS-1:0][    SAMPLE_W-1:0]      slot_bin_count;
 
   hrs_regs #(
       .N_CHANNELS(N_CHANNELS),
@@ -473,33 +472,8 @@ module hrs_top
       .mit_out_valid (mit_comp1_valid),
       .mit_out_data  (mit_comp1_words),
       .mit_out_sb    (mit_comp1_sb),
-      .mit_out_bursts(mit_slot_bursts)
+      .mit_dma_bursts(mit_dma_bursts)
   );
-
-  // Burst counts per slot and channel, for the chirp header. Every channel
-  // group of a chirp passes here before its header is built, so each chirp
-  // overwrites all of its slot's counts.
-  logic [N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] slot_bursts_q;
-  logic                                      mit_block_end;
-
-  assign mit_block_end = be_en && mit_comp1_valid && mit_comp1_sb.last;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      slot_bursts_q <= '0;
-    end else if (mit_block_end) begin
-      for (int l = 0; l < N_LANES; l++) begin
-        slot_bursts_q[mit_comp1_sb.slot][int'(mit_comp1_sb.group)*N_LANES+l] <= mit_slot_bursts[l];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < N_SLOTS; s++) begin
-      dma_slots[s]        = cbuf_be_slots[s];
-      dma_slots[s].bursts = slot_bursts_q[s];
-    end
-  end
 
   // ==========================================================================
   // Step 1, forward FFT, deskew, inverse FFT, step 3
@@ -679,7 +653,8 @@ module hrs_top
       .bs_dma_data              (bs_dma_data),
       .bs_dma_sb                (bs_dma_sb),
       .bs_dma_bin               (bs_dma_bin),
-      .cbuf_be_slots            (dma_slots),
+      .cbuf_be_slots            (cbuf_be_slots),
+      .mit_dma_bursts           (mit_dma_bursts),
       .dma_cbuf_release         (dma_cbuf_release),
       .dma_cbuf_release_slot    (dma_cbuf_release_slot),
       .timing_frame_start       (timing_frame_start),

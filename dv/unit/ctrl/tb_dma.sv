@@ -26,46 +26,47 @@ module tb_dma
   logic rst_n;
   always #1 clk = ~clk;
 
-  logic                                          bs_dma_valid;
-  logic            [   N_LANES-1:0][2*W_OUT-1:0] bs_dma_data;
-  hrs_block_sb_t                                 bs_dma_sb;
-  logic            [   INDEX_W-1:0]              bs_dma_bin;
-  hrs_slot_t       [   N_SLOTS-1:0]              cbuf_be_slots;
-  logic                                          dma_cbuf_release;
-  logic            [    SLOT_W-1:0]              dma_cbuf_release_slot;
-  logic                                          timing_frame_start;
-  logic            [          31:0]              timing_frame_number;
-  logic                                          regs_desc_empty;
-  hrs_desc_t                                     regs_desc_head;
-  logic                                          timing_dma_frame_end;
-  hrs_frame_end_t                                timing_dma_frame_end_info;
-  logic            [  AXI_ID_W-1:0]              m_axi_awid;
-  logic            [AXI_ADDR_W-1:0]              m_axi_awaddr;
-  logic            [           7:0]              m_axi_awlen;
-  logic            [           2:0]              m_axi_awsize;
-  logic            [           1:0]              m_axi_awburst;
-  logic            [           3:0]              m_axi_awcache;
-  logic            [           2:0]              m_axi_awprot;
-  logic                                          m_axi_awvalid;
-  logic                                          m_axi_awready;
-  logic            [AXI_DATA_W-1:0]              m_axi_wdata;
-  logic            [AXI_STRB_W-1:0]              m_axi_wstrb;
-  logic                                          m_axi_wlast;
-  logic                                          m_axi_wvalid;
-  logic                                          m_axi_wready;
-  logic            [  AXI_ID_W-1:0]              m_axi_bid;
-  logic            [           1:0]              m_axi_bresp;
-  logic                                          m_axi_bvalid;
-  logic                                          m_axi_bready;
-  logic                                          dma_be_en;
-  logic                                          dma_regs_cpl_valid;
-  hrs_completion_t                               dma_regs_cpl;
-  logic                                          dma_regs_cpl_irq;
-  logic                                          dma_regs_err_valid;
-  hrs_err_rec_t                                  dma_regs_err;
-  logic                                          regs_dma_err_ready;
-  hrs_count_evt_t                                dma_regs_count;
-  logic                                          dma_regs_irq_bresp;
+  logic                                                    bs_dma_valid;
+  logic            [   N_LANES-1:0][     2*W_OUT-1:0]      bs_dma_data;
+  hrs_block_sb_t                                           bs_dma_sb;
+  logic            [   INDEX_W-1:0]                        bs_dma_bin;
+  hrs_slot_t       [   N_SLOTS-1:0]                        cbuf_be_slots;
+  logic            [   N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts;
+  logic                                                    dma_cbuf_release;
+  logic            [    SLOT_W-1:0]                        dma_cbuf_release_slot;
+  logic                                                    timing_frame_start;
+  logic            [          31:0]                        timing_frame_number;
+  logic                                                    regs_desc_empty;
+  hrs_desc_t                                               regs_desc_head;
+  logic                                                    timing_dma_frame_end;
+  hrs_frame_end_t                                          timing_dma_frame_end_info;
+  logic            [  AXI_ID_W-1:0]                        m_axi_awid;
+  logic            [AXI_ADDR_W-1:0]                        m_axi_awaddr;
+  logic            [           7:0]                        m_axi_awlen;
+  logic            [           2:0]                        m_axi_awsize;
+  logic            [           1:0]                        m_axi_awburst;
+  logic            [           3:0]                        m_axi_awcache;
+  logic            [           2:0]                        m_axi_awprot;
+  logic                                                    m_axi_awvalid;
+  logic                                                    m_axi_awready;
+  logic            [AXI_DATA_W-1:0]                        m_axi_wdata;
+  logic            [AXI_STRB_W-1:0]                        m_axi_wstrb;
+  logic                                                    m_axi_wlast;
+  logic                                                    m_axi_wvalid;
+  logic                                                    m_axi_wready;
+  logic            [  AXI_ID_W-1:0]                        m_axi_bid;
+  logic            [           1:0]                        m_axi_bresp;
+  logic                                                    m_axi_bvalid;
+  logic                                                    m_axi_bready;
+  logic                                                    dma_be_en;
+  logic                                                    dma_regs_cpl_valid;
+  hrs_completion_t                                         dma_regs_cpl;
+  logic                                                    dma_regs_cpl_irq;
+  logic                                                    dma_regs_err_valid;
+  hrs_err_rec_t                                            dma_regs_err;
+  logic                                                    regs_dma_err_ready;
+  hrs_count_evt_t                                          dma_regs_count;
+  logic                                                    dma_regs_irq_bresp;
 
   hrs_dma #(
       .N_CHANNELS(N_CHANNELS),
@@ -80,6 +81,7 @@ module tb_dma
       .bs_dma_sb                (bs_dma_sb),
       .bs_dma_bin               (bs_dma_bin),
       .cbuf_be_slots            (cbuf_be_slots),
+      .mit_dma_bursts           (mit_dma_bursts),
       .dma_cbuf_release         (dma_cbuf_release),
       .dma_cbuf_release_slot    (dma_cbuf_release_slot),
       .timing_frame_start       (timing_frame_start),
@@ -338,10 +340,14 @@ module tb_dma
           fail($sformatf("error record detail %h is no beat of a chirp", dma_regs_err.detail));
         else if (dma_regs_err.chirp != 12'(number_of_chirp[beat_chirp[dma_regs_err.detail>>5]]) ||
                  dma_regs_err.frame != 12'(frame_of_chirp[beat_chirp[dma_regs_err.detail>>5]]))
-          fail($sformatf("error record frame %0d chirp %0d, burst at %h belongs to frame %0d chirp %0d",
-                         dma_regs_err.frame, dma_regs_err.chirp, dma_regs_err.detail,
-                         frame_of_chirp[beat_chirp[dma_regs_err.detail>>5]],
-                         number_of_chirp[beat_chirp[dma_regs_err.detail>>5]]));
+          fail($sformatf(
+               "error record frame %0d chirp %0d, burst at %h belongs to frame %0d chirp %0d",
+               dma_regs_err.frame,
+               dma_regs_err.chirp,
+               dma_regs_err.detail,
+               frame_of_chirp[beat_chirp[dma_regs_err.detail>>5]],
+               number_of_chirp[beat_chirp[dma_regs_err.detail>>5]]
+               ));
       end
       if (dma_regs_cpl_valid) begin
         hrs_completion_t want;
@@ -363,7 +369,9 @@ module tb_dma
   // Stimulus
   // ==========================================================================
 
-  function automatic logic [31:0] header_word(input hrs_slot_t slot, input int w, input int kept);
+  function automatic logic [31:0] header_word(input hrs_slot_t slot,
+                                              input logic [MAX_CHANNELS-1:0][7:0] bursts,
+                                              input int w, input int kept);
     hrs_chirp_rec_t rec;
     logic [31:0] word;
     rec  = slot.rec;
@@ -387,7 +395,7 @@ module tb_dma
       5: word = slot.fit.residual;
       6: word = {slot.fit.jumps, slot.fit.hold_count};
       7: word = {24'h0, slot.fit.reject_cause};
-      8, 9, 10, 11: word = slot.bursts[4*(w-8)+:4];
+      8, 9, 10, 11: word = bursts[4*(w-8)+:4];
       default: word = '0;
     endcase
     return word;
@@ -417,6 +425,7 @@ module tb_dma
 
   task automatic send_chirp(input int frame, input int chirp, input hrs_desc_t desc);
     hrs_slot_t slot;
+    logic [MAX_CHANNELS-1:0][7:0] bursts;
     int slot_index;
     int log2n, n, first, count, kept, beats;
     logic [31:0] a;
@@ -449,6 +458,7 @@ module tb_dma
     slot.rec.bin_first = INDEX_W'(first);
     slot.rec.bin_count = SAMPLE_W'(count);
     slot.exp_chirp = -W_EXP'(3 + $urandom % 18);
+    for (int c = 0; c < MAX_CHANNELS; c++) bursts[c] = 8'($urandom);
 
     // Expected image
     a = {desc.base[31:6], 6'b0} + 32'(chirp) * {desc.chirp_stride[31:6], 6'b0};
@@ -460,7 +470,7 @@ module tb_dma
     number_of_chirp[chirp_id] = chirp;
     for (int w = 0; w < 16; w++) header[32*(w%8)+:32] = 0;
     for (int h = 0; h < 2; h++) begin
-      for (int w = 0; w < 8; w++) header[32*w+:32] = header_word(slot, 8 * h + w, kept);
+      for (int w = 0; w < 8; w++) header[32*w+:32] = header_word(slot, bursts, 8 * h + w, kept);
       expect_mem[((a>>5)+h)&BEAT_MASK] = header;
       beat_chirp[((a>>5)+h)&BEAT_MASK] = chirp_id;
       beat_is_header[((a>>5)+h)&BEAT_MASK] = 1'b1;
@@ -469,6 +479,7 @@ module tb_dma
     slot_busy[slot_index] = 1'b1;
     slot_chirp[slot_index] = chirp_id;
     cbuf_be_slots[slot_index] = slot;
+    mit_dma_bursts[slot_index] = bursts;
 
     // Blocks, groups in order
     for (int g = 0; g < GROUPS; g++) begin
@@ -540,6 +551,7 @@ module tb_dma
     m_axi_bresp               = '0;
     m_axi_bid                 = '0;
     cbuf_be_slots             = '0;
+    mit_dma_bursts            = '0;
     stall_percent             = 30;
     for (int s = 0; s < N_SLOTS; s++) slot_busy[s] = 1'b0;
     repeat (4) @(negedge clk);

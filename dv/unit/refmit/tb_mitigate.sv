@@ -10,17 +10,17 @@ module tb_mitigate;
   localparam int MAX_CYCLES = 2000000;
   localparam int DRAIN_CYCLES = 400;
 
-  logic                              clk;
-  logic                              rst_n;
-  logic                              be_en;
-  hrs_slot_t      [N_SLOTS-1:0]      mit_in_slots;
-  logic                              mit_in_valid;
-  hrs_cbuf_word_t [N_LANES-1:0]      mit_in_data;
-  hrs_block_sb_t                     mit_in_sb;
-  logic                              mit_out_valid;
-  hrs_cbuf_word_t [N_LANES-1:0]      mit_out_data;
-  hrs_block_sb_t                     mit_out_sb;
-  logic           [N_LANES-1:0][7:0] mit_out_bursts;
+  logic                                                clk;
+  logic                                                rst_n;
+  logic                                                be_en;
+  hrs_slot_t      [N_SLOTS-1:0]                        mit_in_slots;
+  logic                                                mit_in_valid;
+  hrs_cbuf_word_t [N_LANES-1:0]                        mit_in_data;
+  hrs_block_sb_t                                       mit_in_sb;
+  logic                                                mit_out_valid;
+  hrs_cbuf_word_t [N_LANES-1:0]                        mit_out_data;
+  hrs_block_sb_t                                       mit_out_sb;
+  logic           [N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -39,7 +39,7 @@ module tb_mitigate;
       .mit_out_valid (mit_out_valid),
       .mit_out_data  (mit_out_data),
       .mit_out_sb    (mit_out_sb),
-      .mit_out_bursts(mit_out_bursts)
+      .mit_dma_bursts(mit_dma_bursts)
   );
 
   // ==========================================================================
@@ -120,6 +120,26 @@ module tb_mitigate;
   // Output check
   // ==========================================================================
 
+  // The burst counts of a block reach the table on the edge that takes its
+  // last sample, so they are compared one edge later.
+  bit    table_pending;
+  beat_t table_beat;
+
+  always @(posedge clk) begin
+    if (rst_n && table_pending) begin
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        int channel;
+        channel = table_beat.group * N_LANES + lane;
+        if (int'(mit_dma_bursts[table_beat.slot][channel]) != table_beat.bursts[lane]) begin
+          $error("slot %0d channel %0d: %0d bursts in the table, expected %0d", table_beat.slot,
+                 channel, mit_dma_bursts[table_beat.slot][channel], table_beat.bursts[lane]);
+          errors++;
+        end
+      end
+      table_pending <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     beat_t beat;
     if (rst_n && be_en && mit_out_valid) begin
@@ -130,16 +150,18 @@ module tb_mitigate;
         beat = expected.pop_front();
         checked++;
         for (int lane = 0; lane < N_LANES; lane++) begin
-          if (mit_out_data[lane] !== beat.data[lane]
-              || int'(mit_out_bursts[lane]) != beat.bursts[lane]) begin
+          if (mit_out_data[lane] !== beat.data[lane]) begin
             if (errors < 20) begin
-              $error("beat %0d lane %0d: %h %h %h bursts %0d, expected %h %h %h bursts %0d",
-                     checked, lane, mit_out_data[lane].i, mit_out_data[lane].q,
-                     mit_out_data[lane].clip, mit_out_bursts[lane], beat.data[lane].i,
-                     beat.data[lane].q, beat.data[lane].clip, beat.bursts[lane]);
+              $error("beat %0d lane %0d: %h %h %h, expected %h %h %h", checked, lane,
+                     mit_out_data[lane].i, mit_out_data[lane].q, mit_out_data[lane].clip,
+                     beat.data[lane].i, beat.data[lane].q, beat.data[lane].clip);
             end
             errors++;
           end
+        end
+        if (beat.last) begin
+          table_beat    <= beat;
+          table_pending <= 1'b1;
         end
         if (mit_out_sb.first != beat.first || mit_out_sb.last != beat.last
             || int'(mit_out_sb.group) != beat.group || int'(mit_out_sb.slot) != beat.slot) begin
