@@ -14,6 +14,7 @@ module hrs_dma_header
 );
 
   localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
+  localparam int RESIDUAL_WORD = 12 - WORDS_PER_BEAT;
   localparam logic signed [W_EXP-1:0] R_C = W_EXP'(W_WIN + LOG2_NMAX - W_OUT);
 
   hrs_chirp_rec_t                            rec;
@@ -38,7 +39,8 @@ module hrs_dma_header
     end
   end
 
-  // Words 8 to 11 hold the interference burst counts, four channels a word
+  // Words 8 to 11 hold the interference burst counts, four channels a word,
+  // and word 12 the residual energy
   always_comb begin
     words = '0;
     if (!header_beat) begin
@@ -61,14 +63,16 @@ module hrs_dma_header
       words[4][10]    = header_slot.flags.timeout;
       words[4][11]    = header_slot.flags.ref_clip;
       words[4][31:16] = header_slot.flags.clip;
-      words[5]        = header_slot.fit.residual;
+      words[5][15:0]  = header_slot.fit.rms;
       words[6][15:0]  = header_slot.fit.hold_count;
       words[6][31:16] = header_slot.fit.jumps;
       words[7][7:0]   = header_slot.fit.reject_cause;
+      words[7][31:16] = header_slot.fit.fit_id;
     end else begin
       for (int w = 0; w < MAX_CHANNELS / 4; w++) begin
         words[w] = header_bursts[4*w+:4];
       end
+      words[RESIDUAL_WORD] = header_slot.fit.residual;
     end
   end
 

@@ -273,10 +273,11 @@
 #define HRS_HDR_SIZE                2u
 #define HRS_HDR_BINS                3u
 #define HRS_HDR_FLAGS               4u
-#define HRS_HDR_RESIDUAL            5u
+#define HRS_HDR_RMS                 5u
 #define HRS_HDR_HOLD                6u
 #define HRS_HDR_REJECT              7u
 #define HRS_HDR_BURSTS              8u
+#define HRS_HDR_ENERGY              12u
 
 /* Word 1 */
 #define HRS_HDR_CHIRP_NUMBER_SHIFT  0u
@@ -316,12 +317,17 @@
 #define HRS_HDR_CLIP_SHIFT          16u
 #define HRS_HDR_CLIP_MASK           0xFFFFu
 
+/* Word 5, residual RMS in 2^-16 turns */
+#define HRS_HDR_RMS_MASK            0xFFFFu
+
 /* Word 6 and word 7 */
 #define HRS_HDR_HOLD_COUNT_SHIFT    0u
 #define HRS_HDR_HOLD_COUNT_MASK     0xFFFFu
 #define HRS_HDR_JUMPS_SHIFT         16u
 #define HRS_HDR_JUMPS_MASK          0xFFFFu
 #define HRS_HDR_REJECT_MASK         0xFFu
+#define HRS_HDR_FIT_ID_SHIFT        16u
+#define HRS_HDR_FIT_ID_MASK         0xFFFFu
 
 /* Fit decisions */
 #define HRS_FIT_SEED                0u
