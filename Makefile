@@ -95,21 +95,12 @@ help:
 	@echo "targets: lint test elab mutants coverage formal synth synth-unit"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
-# Units that ship but are not in hrs_top yet, linted on their own
-LINT_UNITS := hrs_ref_extract hrs_estimator
-hrs_ref_extract_CHECKER := rtl/checkers/hrs_ref_extract_checker.sv
-hrs_estimator_CHECKER   := rtl/checkers/hrs_estimator_checker.sv
-
 # Lint of both builds with the checkers
 lint:
 	@$(foreach b,$(BUILDS),echo "lint  verilator $(b)" && \
 	  $(call lint_verilator,-f $(DESIGN_F) -f $(CHECKERS_F),$(TOP),$($(b)_PARAMS)) && \
 	  echo "lint  slang $(b)" && \
 	  $(call lint_slang,-f $(DESIGN_F) -f $(CHECKERS_F),$(TOP),$($(b)_PARAMS)) && ) true
-	@$(foreach u,$(LINT_UNITS),echo "lint  verilator $(u)" && \
-	  $(call lint_verilator,-f $(DESIGN_F) -f $(CHECKERS_F) $($(u)_CHECKER),$(u),) && \
-	  echo "lint  slang $(u)" && \
-	  $(call lint_slang,-f $(DESIGN_F) -f $(CHECKERS_F) $($(u)_CHECKER),$(u),) && ) true
 	@echo "lint passed"
 
 # Tests, in parallel, then one summary

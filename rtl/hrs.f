@@ -53,15 +53,14 @@ rtl/hrs_chirp_records.sv
 rtl/hrs_chirp_timing.sv
 rtl/hrs_chirp_buffer.sv
 
-// Interference mitigation and reference extraction (the extractor is not
-// yet in hrs_top)
+// Interference mitigation and reference extraction
 rtl/hrs_mit_detect.sv
 rtl/hrs_mit_repair.sv
 rtl/hrs_mitigate.sv
 rtl/hrs_cordic_vec.sv
 rtl/hrs_ref_extract.sv
 
-// Polynomial estimator, not yet in hrs_top
+// Polynomial estimator
 rtl/hrs_est_mult.sv
 rtl/hrs_est_tables.sv
 rtl/hrs_est_project.sv

@@ -15,6 +15,8 @@ rtl/checkers/hrs_ram_checker.sv
 rtl/checkers/hrs_block_checker.sv
 rtl/checkers/hrs_ingest_checker.sv
 rtl/checkers/hrs_mitigate_checker.sv
+rtl/checkers/hrs_ref_extract_checker.sv
+rtl/checkers/hrs_estimator_checker.sv
 rtl/checkers/hrs_chirp_timing_checker.sv
 rtl/checkers/hrs_chirp_buffer_checker.sv
 rtl/checkers/hrs_compensate_checker.sv

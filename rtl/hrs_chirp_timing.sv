@@ -9,43 +9,53 @@ module hrs_chirp_timing
     parameter int N_CHANNELS = 16,
     parameter int LOG2_NMAX  = 11
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              seq_frame_pulse,
-    input  logic                                              seq_chirp_pulse,
-    input  logic             [           1:0]                 seq_profile,
-    input  logic                                              regs_timing_enable,
-    input  hrs_timing_cfg_t                                   regs_timing_cfg,
-    input  hrs_profile_t     [N_PROFILES-1:0]                 regs_timing_profiles,
-    input  hrs_coef_t        [N_PROFILES-1:0]                 regs_timing_seeds,
-    input  logic                                              regs_timing_parity,
-    input  logic                                              regs_timing_desc_empty,
-    input  logic             [          15:0]                 regs_timing_desc_count,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_valid,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_last,
-    input  logic             [ N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_wait,
-    output hrs_beat_tag_t    [ N_STREAMS-1:0]                 timing_cond_tag,
-    output logic                                              timing_frame_start,
-    output logic             [          31:0]                 timing_frame_number,
-    input  logic                                              cbuf_timing_free,
-    input  logic                                              cbuf_timing_free_bank,
-    output logic                                              timing_cbuf_open,
-    output logic                                              timing_cbuf_open_bank,
-    output hrs_chirp_rec_t                                    timing_cbuf_open_rec,
-    output hrs_coef_t                                         timing_cbuf_open_coef,
-    output logic                                              timing_cbuf_close,
-    output logic                                              timing_cbuf_close_bank,
-    output hrs_chirp_flags_t                                  timing_cbuf_close_flags,
-    output logic                                              timing_dma_frame_end,
-    output hrs_frame_end_t                                    timing_dma_frame_end_info,
-    output logic                                              timing_regs_err_valid,
-    output hrs_err_rec_t                                      timing_regs_err,
-    input  logic                                              regs_timing_err_ready,
-    output hrs_count_evt_t                                    timing_regs_count,
-    output logic                                              timing_regs_irq_dropped,
-    output logic                                              timing_regs_irq_desc_empty,
-    output logic                                              timing_regs_chirp_open
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                seq_frame_pulse,
+    input  logic                                                seq_chirp_pulse,
+    input  logic             [             1:0]                 seq_profile,
+    input  logic                                                regs_timing_enable,
+    input  hrs_timing_cfg_t                                     regs_timing_cfg,
+    input  hrs_profile_t     [  N_PROFILES-1:0]                 regs_timing_profiles,
+    input  hrs_coef_t        [  N_PROFILES-1:0]                 regs_timing_seeds,
+    input  logic                                                regs_timing_parity,
+    input  logic                                                regs_timing_desc_empty,
+    input  logic             [            15:0]                 regs_timing_desc_count,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_valid,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_last,
+    input  logic             [   N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_wait,
+    output hrs_beat_tag_t    [   N_STREAMS-1:0]                 timing_cond_tag,
+    output logic                                                timing_frame_start,
+    output logic             [            31:0]                 timing_frame_number,
+    input  logic                                                cbuf_timing_free,
+    input  logic                                                cbuf_timing_free_bank,
+    output logic                                                timing_cbuf_open,
+    output logic                                                timing_cbuf_open_bank,
+    output hrs_chirp_rec_t                                      timing_cbuf_open_rec,
+    output hrs_coef_t                                           timing_cbuf_open_coef,
+    output logic                                                timing_cbuf_close,
+    output logic                                                timing_cbuf_close_bank,
+    output hrs_chirp_flags_t                                    timing_cbuf_close_flags,
+    input  logic                                                cbuf_timing_overrun,
+    output logic                                                timing_est_open,
+    output logic                                                timing_est_open_dropped,
+    output logic             [CBUF_ENTRY_W-1:0]                 timing_est_open_entry,
+    output hrs_chirp_rec_t                                      timing_est_open_rec,
+    output hrs_profile_t                                        timing_est_open_profile,
+    output hrs_coef_t                                           timing_est_open_seed,
+    output logic                                                timing_est_close,
+    output hrs_chirp_flags_t                                    timing_est_close_flags,
+    output logic                                                timing_dma_frame_end,
+    output hrs_frame_end_t                                      timing_dma_frame_end_info,
+    output logic                                                timing_regs_err_lost,
+    output logic                                                timing_regs_err_valid,
+    output hrs_err_rec_t                                        timing_regs_err,
+    input  logic                                                regs_timing_err_ready,
+    output hrs_count_evt_t                                      timing_regs_count,
+    output logic                                                timing_regs_irq_dropped,
+    output logic                                                timing_regs_irq_desc_empty,
+    output logic                                                timing_regs_chirp_open
 );
 
   localparam int BEAT_W = 16;
@@ -546,6 +556,32 @@ module hrs_chirp_timing
   end
 
   // ==========================================================================
+  // Estimator chirp events
+  // ==========================================================================
+
+  // Every chirp, dropped ones included, with the open and close timing of
+  // the chirp-buffer events
+  assign timing_est_open         = open_pending_q;
+  assign timing_est_open_dropped = chirp_dropped_q;
+  assign timing_est_open_entry   = CBUF_ENTRY_W'(chirp_bank_q);
+  assign timing_est_open_rec     = timing_cbuf_open_rec;
+  assign timing_est_open_profile = open_profile;
+  assign timing_est_open_seed    = timing_cbuf_open_coef;
+  assign timing_est_close_flags  = timing_cbuf_close_flags;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_est_close <= 1'b0;
+    end else begin
+      timing_est_close <= close_now;
+    end
+  end
+
+  // Overrun drops belong to the chirp-buffer pool, not built yet
+  logic unused_overrun;
+  assign unused_overrun = cbuf_timing_overrun;
+
+  // ==========================================================================
   // Error records
   // ==========================================================================
 
@@ -554,10 +590,7 @@ module hrs_chirp_timing
   logic [N_STREAMS-1:0] stray_start;
   logic [N_STREAMS-1:0] wait_start;
   logic [N_STREAMS-1:0] close_misaligned;
-  // Watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                 records_lost;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign stray_start      = beat_stray & ~stray_run_q;
   assign wait_start       = ingest_timing_wait & ~wait_run_q;
@@ -645,5 +678,6 @@ module hrs_chirp_timing
   end
 
   assign timing_regs_chirp_open = chirp_open_q;
+  assign timing_regs_err_lost   = records_lost;
 
 endmodule

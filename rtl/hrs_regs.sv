@@ -60,19 +60,34 @@ module hrs_regs
     input  logic                                             timing_regs_irq_desc_empty,
     input  logic                                             dma_regs_irq_bresp,
     input  logic                                             est_regs_irq_stale,
+    // Estimator and chirp-timing events
+    input  logic                                             est_regs_fit_accept,
+    input  logic                                             est_regs_fit_reject,
+    input  logic                                             timing_regs_err_lost,
+    output logic            [N_PROFILES-1:0]                 regs_est_profile_reset,
     // Status
     input  logic                                             timing_regs_chirp_open,
     input  logic            [           1:0]                 cbuf_regs_banks_busy,
     input  logic            [           1:0]                 cbuf_regs_window_busy,
     input  logic            [           1:0]                 cbuf_regs_basis_busy,
     input  logic                                             cbuf_regs_be_busy,
+    input  logic            [           2:0]                 cbuf_regs_entries_used,
     // Window table host port
     output logic                                             regs_win_en,
     output logic                                             regs_win_we,
     output logic                                             regs_win_bank,
     output logic            [ LOG2_NMAX-1:0]                 regs_win_addr,
     output logic            [   W_WCOEF-1:0]                 regs_win_wdata,
-    input  logic            [   W_WCOEF-1:0]                 win_regs_rdata
+    input  logic            [   W_WCOEF-1:0]                 win_regs_rdata,
+    // Basis and matrix table host port
+    output logic                                             regs_basis_en,
+    output logic                                             regs_basis_we,
+    output logic                                             regs_basis_matrix,
+    output logic                                             regs_basis_bank,
+    output logic            [ LOG2_NMAX+2:0]                 regs_basis_addr,
+    output logic            [          17:0]                 regs_basis_wdata,
+    input  logic            [          17:0]                 est_regs_basis_rdata,
+    input  logic            [           1:0]                 est_regs_basis_busy
 );
 
   // ==========================================================================
@@ -553,5 +568,21 @@ module hrs_regs
   // pprot is accepted and ignored
   logic unused_pprot;
   assign unused_pprot = ^apb_pprot;
+
+  // The basis window, RESET_FIT and the estimator counters are not in this
+  // register file yet, so its estimator ports are tied off.
+  assign regs_est_profile_reset = '0;
+  assign regs_basis_en = 1'b0;
+  assign regs_basis_we = 1'b0;
+  assign regs_basis_matrix = 1'b0;
+  assign regs_basis_bank = 1'b0;
+  assign regs_basis_addr = '0;
+  assign regs_basis_wdata = '0;
+
+  logic unused_estimator;
+  assign unused_estimator = ^{est_regs_fit_accept, est_regs_fit_reject, timing_regs_err_lost,
+                              cbuf_regs_entries_used, est_regs_basis_rdata, est_regs_basis_busy,
+                              timing_regs_count.fit_accept, timing_regs_count.stale,
+                              dma_regs_count.fit_accept, dma_regs_count.stale};
 
 endmodule

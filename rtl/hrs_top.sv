@@ -86,125 +86,164 @@ module hrs_top
   // Registers
   // ==========================================================================
 
-  logic                                                     regs_enable;
-  hrs_timing_cfg_t                                          regs_timing_cfg;
-  hrs_profile_t     [N_PROFILES-1:0]                        regs_profiles;
-  hrs_coef_t        [N_PROFILES-1:0]                        regs_seeds;
-  hrs_cond_cfg_t    [           1:0][  N_COND_CFG-1:0]      regs_cond_cfg;
-  logic                                                     regs_cond_parity;
-  logic                                                     regs_desc_empty;
-  hrs_desc_t                                                regs_desc_head;
-  logic                                                     regs_timing_err_ready;
-  logic                                                     regs_dma_err_ready;
-  logic                                                     regs_est_err_ready;
-  logic                                                     regs_win_en;
-  logic                                                     regs_win_we;
-  logic                                                     regs_win_bank;
-  logic             [ LOG2_NMAX-1:0]                        regs_win_addr;
-  logic             [   W_WCOEF-1:0]                        regs_win_wdata;
-  logic             [   W_WCOEF-1:0]                        win_regs_rdata;
+  logic                                                       regs_enable;
+  hrs_timing_cfg_t                                            regs_timing_cfg;
+  hrs_profile_t     [  N_PROFILES-1:0]                        regs_profiles;
+  hrs_coef_t        [  N_PROFILES-1:0]                        regs_seeds;
+  hrs_cond_cfg_t    [             1:0][  N_COND_CFG-1:0]      regs_cond_cfg;
+  logic                                                       regs_cond_parity;
+  logic                                                       regs_desc_empty;
+  hrs_desc_t                                                  regs_desc_head;
+  logic                                                       regs_timing_err_ready;
+  logic                                                       regs_dma_err_ready;
+  logic                                                       regs_est_err_ready;
+  logic                                                       regs_win_en;
+  logic                                                       regs_win_we;
+  logic                                                       regs_win_bank;
+  logic             [   LOG2_NMAX-1:0]                        regs_win_addr;
+  logic             [     W_WCOEF-1:0]                        regs_win_wdata;
+  logic             [     W_WCOEF-1:0]                        win_regs_rdata;
+  logic                                                       regs_basis_en;
+  logic                                                       regs_basis_we;
+  logic                                                       regs_basis_matrix;
+  logic                                                       regs_basis_bank;
+  logic             [   LOG2_NMAX+2:0]                        regs_basis_addr;
+  logic             [            17:0]                        regs_basis_wdata;
+  logic             [            17:0]                        est_regs_basis_rdata;
+  logic             [             1:0]                        est_regs_basis_busy;
+  logic             [  N_PROFILES-1:0]                        regs_est_profile_reset;
+  logic                                                       est_regs_err_valid;
+  hrs_err_rec_t                                               est_regs_err;
+  logic                                                       est_regs_fit_accept;
+  logic                                                       est_regs_fit_reject;
+  logic                                                       est_regs_irq_stale;
+  logic                                                       timing_regs_err_lost;
+  logic             [             2:0]                        cbuf_regs_entries_used;
 
   // Front end
-  logic             [ N_STREAMS-1:0]                        ingest_timing_valid;
-  logic             [ N_STREAMS-1:0]                        ingest_timing_last;
-  logic             [ N_STREAMS-1:0]                        ingest_timing_wait;
-  logic             [ N_STREAMS-1:0][  COND_LANES-1:0]      ingest_timing_clip;
-  hrs_raw_sample_t  [ N_STREAMS-1:0][  COND_LANES-1:0]      ingest_cond_data;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                        timing_cond_tag;
-  logic                                                     timing_frame_start;
-  logic             [          31:0]                        timing_frame_number;
-  logic                                                     timing_cbuf_open;
-  logic                                                     timing_cbuf_open_bank;
-  hrs_chirp_rec_t                                           timing_cbuf_open_rec;
-  hrs_coef_t                                                timing_cbuf_open_coef;
-  logic                                                     timing_cbuf_close;
-  logic                                                     timing_cbuf_close_bank;
-  hrs_chirp_flags_t                                         timing_cbuf_close_flags;
-  logic                                                     timing_dma_frame_end;
-  hrs_frame_end_t                                           timing_dma_frame_end_info;
-  logic                                                     timing_regs_err_valid;
-  hrs_err_rec_t                                             timing_regs_err;
-  hrs_count_evt_t                                           timing_regs_count;
-  logic                                                     timing_regs_irq_dropped;
-  logic                                                     timing_regs_irq_desc_empty;
-  logic                                                     timing_regs_chirp_open;
-  logic                                                     cbuf_timing_free;
-  logic                                                     cbuf_timing_free_bank;
-  logic             [ N_STREAMS-1:0]                        cond_cbuf_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0][             3:0]      cond_cbuf_data;
-  logic             [ N_STREAMS-1:0][             3:0]      cond_cbuf_clip;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                        cond_cbuf_tag;
-  logic             [ N_STREAMS-1:0]                        cond_ref_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0]                        cond_ref_data;
-  logic             [ N_STREAMS-1:0]                        cond_ref_clip;
-  logic             [           1:0]                        cbuf_regs_banks_busy;
-  logic             [           1:0]                        cbuf_regs_window_busy;
-  logic             [           1:0]                        cbuf_regs_basis_busy;
-  logic                                                     cbuf_regs_be_busy;
+  logic             [   N_STREAMS-1:0]                        ingest_timing_valid;
+  logic             [   N_STREAMS-1:0]                        ingest_timing_last;
+  logic             [   N_STREAMS-1:0]                        ingest_timing_wait;
+  logic             [   N_STREAMS-1:0][  COND_LANES-1:0]      ingest_timing_clip;
+  hrs_raw_sample_t  [   N_STREAMS-1:0][  COND_LANES-1:0]      ingest_cond_data;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                        timing_cond_tag;
+  logic                                                       timing_frame_start;
+  logic             [            31:0]                        timing_frame_number;
+  logic                                                       timing_cbuf_open;
+  logic                                                       timing_cbuf_open_bank;
+  hrs_chirp_rec_t                                             timing_cbuf_open_rec;
+  hrs_coef_t                                                  timing_cbuf_open_coef;
+  logic                                                       timing_cbuf_close;
+  logic                                                       timing_cbuf_close_bank;
+  hrs_chirp_flags_t                                           timing_cbuf_close_flags;
+  logic                                                       timing_est_open;
+  logic                                                       timing_est_open_dropped;
+  logic             [CBUF_ENTRY_W-1:0]                        timing_est_open_entry;
+  hrs_chirp_rec_t                                             timing_est_open_rec;
+  hrs_profile_t                                               timing_est_open_profile;
+  hrs_coef_t                                                  timing_est_open_seed;
+  logic                                                       timing_est_close;
+  hrs_chirp_flags_t                                           timing_est_close_flags;
+  logic                                                       timing_dma_frame_end;
+  hrs_frame_end_t                                             timing_dma_frame_end_info;
+  logic                                                       timing_regs_err_valid;
+  hrs_err_rec_t                                               timing_regs_err;
+  hrs_count_evt_t                                             timing_regs_count;
+  logic                                                       timing_regs_irq_dropped;
+  logic                                                       timing_regs_irq_desc_empty;
+  logic                                                       timing_regs_chirp_open;
+  logic                                                       cbuf_timing_free;
+  logic                                                       cbuf_timing_free_bank;
+  logic             [   N_STREAMS-1:0]                        cond_cbuf_valid;
+  hrs_cond_sample_t [   N_STREAMS-1:0][             3:0]      cond_cbuf_data;
+  logic             [   N_STREAMS-1:0][             3:0]      cond_cbuf_clip;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                        cond_cbuf_tag;
+  logic             [   N_STREAMS-1:0]                        cond_ref_valid;
+  hrs_cond_sample_t [   N_STREAMS-1:0]                        cond_ref_data;
+  logic             [   N_STREAMS-1:0]                        cond_ref_clip;
+  logic             [             1:0]                        cbuf_regs_banks_busy;
+  logic             [             1:0]                        cbuf_regs_window_busy;
+  logic             [             1:0]                        cbuf_regs_basis_busy;
+  logic                                                       cbuf_regs_be_busy;
+
+  // Reference lane and estimator
+  logic                                                       timing_ref_open;
+  logic                                                       timing_ref_close;
+  hrs_profile_t                                               timing_ref_profile;
+  logic                                                       ref_est_valid;
+  logic             [     INDEX_W-1:0]                        ref_est_index;
+  logic signed      [            31:0]                        ref_est_residual;
+  logic                                                       ref_est_implausible;
+  logic                                                       ref_est_done;
+  logic             [            15:0]                        ref_est_jumps;
+  logic                                                       est_cbuf_fit_valid;
+  logic             [CBUF_ENTRY_W-1:0]                        est_cbuf_fit_entry;
+  hrs_fit_status_t                                            est_cbuf_fit;
+  hrs_coef_t                                                  est_cbuf_coef;
 
   // Back end
-  logic                                                     be_en;
-  logic                                                     be_cbuf_drained;
-  hrs_slot_t        [   N_SLOTS-1:0]                        cbuf_be_slots;
-  logic             [   N_SLOTS-1:0]                        cbuf_be_slot_valid;
-  logic                                                     cbuf_be_valid;
-  hrs_cond_sample_t [   N_LANES-1:0]                        cbuf_be_data;
-  logic             [   N_LANES-1:0]                        cbuf_be_clip;
-  hrs_block_sb_t                                            cbuf_be_sb;
-  hrs_cbuf_word_t   [   N_LANES-1:0]                        cbuf_mit_data;
-  logic                                                     mit_comp1_valid;
-  hrs_cbuf_word_t   [   N_LANES-1:0]                        mit_comp1_words;
-  hrs_cond_sample_t [   N_LANES-1:0]                        mit_comp1_data;
-  hrs_block_sb_t                                            mit_comp1_sb;
-  logic             [   N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts;
-  logic                                                     comp1_ffta_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                        comp1_ffta_data;
-  hrs_block_sb_t                                            comp1_ffta_sb;
-  logic                                                     ffta_dsk_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                        ffta_dsk_data;
-  hrs_block_sb_t                                            ffta_dsk_sb;
-  logic                                                     ffta_empty;
-  logic                                                     dsk_fftb_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                        dsk_fftb_data;
-  hrs_block_sb_t                                            dsk_fftb_sb;
-  logic                                                     fftb_comp3_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                        fftb_comp3_data;
-  hrs_block_sb_t                                            fftb_comp3_sb;
-  logic                                                     fftb_empty;
-  logic                                                     comp3_win_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                        comp3_win_data;
-  hrs_block_sb_t                                            comp3_win_sb;
-  logic                                                     win_fftc_valid;
-  hrs_win_sample_t  [   N_LANES-1:0]                        win_fftc_data;
-  hrs_block_sb_t                                            win_fftc_sb;
-  logic                                                     fftc_bs_valid;
-  hrs_out_sample_t  [   N_LANES-1:0]                        fftc_bs_data;
-  hrs_block_sb_t                                            fftc_bs_sb;
-  logic                                                     fftc_empty;
-  logic                                                     bs_dma_valid;
-  hrs_out_sample_t  [   N_LANES-1:0]                        bs_dma_data;
-  hrs_block_sb_t                                            bs_dma_sb;
-  logic             [   INDEX_W-1:0]                        bs_dma_bin;
+  logic                                                       be_en;
+  logic                                                       be_cbuf_drained;
+  hrs_slot_t        [     N_SLOTS-1:0]                        cbuf_be_slots;
+  logic             [     N_SLOTS-1:0]                        cbuf_be_slot_valid;
+  logic                                                       cbuf_be_valid;
+  hrs_cond_sample_t [     N_LANES-1:0]                        cbuf_be_data;
+  logic             [     N_LANES-1:0]                        cbuf_be_clip;
+  hrs_block_sb_t                                              cbuf_be_sb;
+  hrs_cbuf_word_t   [     N_LANES-1:0]                        cbuf_mit_data;
+  logic                                                       mit_comp1_valid;
+  hrs_cbuf_word_t   [     N_LANES-1:0]                        mit_comp1_words;
+  hrs_cond_sample_t [     N_LANES-1:0]                        mit_comp1_data;
+  hrs_block_sb_t                                              mit_comp1_sb;
+  logic             [     N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts;
+  logic                                                       comp1_ffta_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                        comp1_ffta_data;
+  hrs_block_sb_t                                              comp1_ffta_sb;
+  logic                                                       ffta_dsk_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                        ffta_dsk_data;
+  hrs_block_sb_t                                              ffta_dsk_sb;
+  logic                                                       ffta_empty;
+  logic                                                       dsk_fftb_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                        dsk_fftb_data;
+  hrs_block_sb_t                                              dsk_fftb_sb;
+  logic                                                       fftb_comp3_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                        fftb_comp3_data;
+  hrs_block_sb_t                                              fftb_comp3_sb;
+  logic                                                       fftb_empty;
+  logic                                                       comp3_win_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                        comp3_win_data;
+  hrs_block_sb_t                                              comp3_win_sb;
+  logic                                                       win_fftc_valid;
+  hrs_win_sample_t  [     N_LANES-1:0]                        win_fftc_data;
+  hrs_block_sb_t                                              win_fftc_sb;
+  logic                                                       fftc_bs_valid;
+  hrs_out_sample_t  [     N_LANES-1:0]                        fftc_bs_data;
+  hrs_block_sb_t                                              fftc_bs_sb;
+  logic                                                       fftc_empty;
+  logic                                                       bs_dma_valid;
+  hrs_out_sample_t  [     N_LANES-1:0]                        bs_dma_data;
+  hrs_block_sb_t                                              bs_dma_sb;
+  logic             [     INDEX_W-1:0]                        bs_dma_bin;
 
   // Output DMA
-  logic                                                     dma_be_en;
-  logic                                                     dma_cbuf_release;
-  logic             [    SLOT_W-1:0]                        dma_cbuf_release_slot;
-  logic                                                     dma_regs_cpl_valid;
-  hrs_completion_t                                          dma_regs_cpl;
-  logic                                                     dma_regs_cpl_irq;
-  logic                                                     dma_regs_err_valid;
-  hrs_err_rec_t                                             dma_regs_err;
-  hrs_count_evt_t                                           dma_regs_count;
-  logic                                                     dma_regs_irq_bresp;
+  logic                                                       dma_be_en;
+  logic                                                       dma_cbuf_release;
+  logic             [      SLOT_W-1:0]                        dma_cbuf_release_slot;
+  logic                                                       dma_regs_cpl_valid;
+  hrs_completion_t                                            dma_regs_cpl;
+  logic                                                       dma_regs_cpl_irq;
+  logic                                                       dma_regs_err_valid;
+  hrs_err_rec_t                                               dma_regs_err;
+  hrs_count_evt_t                                             dma_regs_count;
+  logic                                                       dma_regs_irq_bresp;
 
   // Slot table views
-  hrs_coef_t        [   N_SLOTS-1:0]                        slot_coef;
-  logic signed      [   N_SLOTS-1:0][      W_CURV-1:0]      slot_curvature;
-  logic             [   N_SLOTS-1:0]                        slot_window_bank;
-  logic signed      [   N_SLOTS-1:0][       W_EXP-1:0]      slot_exp_chirp;
-  logic             [   N_SLOTS-1:0][     INDEX_W-1:0]      slot_bin_first;
-  logic             [   N_SLOTS-1:0][    SAMPLE_W-1:0]      slot_bin_count;
+  hrs_coef_t        [     N_SLOTS-1:0]                        slot_coef;
+  logic signed      [     N_SLOTS-1:0][      W_CURV-1:0]      slot_curvature;
+  logic             [     N_SLOTS-1:0]                        slot_window_bank;
+  logic signed      [     N_SLOTS-1:0][       W_EXP-1:0]      slot_exp_chirp;
+  logic             [     N_SLOTS-1:0][     INDEX_W-1:0]      slot_bin_first;
+  logic             [     N_SLOTS-1:0][    SAMPLE_W-1:0]      slot_bin_count;
 
   hrs_regs #(
       .N_CHANNELS(N_CHANNELS),
@@ -245,8 +284,8 @@ module hrs_top
       .dma_regs_err_valid        (dma_regs_err_valid),
       .dma_regs_err              (dma_regs_err),
       .regs_dma_err_ready        (regs_dma_err_ready),
-      .est_regs_err_valid        (1'b0),
-      .est_regs_err              ('0),
+      .est_regs_err_valid        (est_regs_err_valid),
+      .est_regs_err              (est_regs_err),
       .regs_est_err_ready        (regs_est_err_ready),
       .timing_regs_count         (timing_regs_count),
       .dma_regs_count            (dma_regs_count),
@@ -254,18 +293,31 @@ module hrs_top
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
       .dma_regs_irq_bresp        (dma_regs_irq_bresp),
-      .est_regs_irq_stale        (1'b0),
+      .est_regs_irq_stale        (est_regs_irq_stale),
+      .est_regs_fit_accept       (est_regs_fit_accept),
+      .est_regs_fit_reject       (est_regs_fit_reject),
+      .timing_regs_err_lost      (timing_regs_err_lost),
+      .regs_est_profile_reset    (regs_est_profile_reset),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
       .cbuf_regs_banks_busy      (cbuf_regs_banks_busy),
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy      (cbuf_regs_basis_busy),
       .cbuf_regs_be_busy         (cbuf_regs_be_busy),
+      .cbuf_regs_entries_used    (cbuf_regs_entries_used),
       .regs_win_en               (regs_win_en),
       .regs_win_we               (regs_win_we),
       .regs_win_bank             (regs_win_bank),
       .regs_win_addr             (regs_win_addr),
       .regs_win_wdata            (regs_win_wdata),
-      .win_regs_rdata            (win_regs_rdata)
+      .win_regs_rdata            (win_regs_rdata),
+      .regs_basis_en             (regs_basis_en),
+      .regs_basis_we             (regs_basis_we),
+      .regs_basis_matrix         (regs_basis_matrix),
+      .regs_basis_bank           (regs_basis_bank),
+      .regs_basis_addr           (regs_basis_addr),
+      .regs_basis_wdata          (regs_basis_wdata),
+      .est_regs_basis_rdata      (est_regs_basis_rdata),
+      .est_regs_basis_busy       (est_regs_basis_busy)
   );
 
   // ==========================================================================
@@ -317,6 +369,12 @@ module hrs_top
         .cond_ref_data (cond_ref_data[x]),
         .cond_ref_clip (cond_ref_clip[x])
     );
+
+    // Only stream 0 carries the reference lane
+    if (x != 0) begin : g_no_ref
+      logic unused_ref;
+      assign unused_ref = ^{cond_ref_valid[x], cond_ref_data[x], cond_ref_clip[x]};
+    end
   end
 
   // ==========================================================================
@@ -356,8 +414,18 @@ module hrs_top
       .timing_cbuf_close         (timing_cbuf_close),
       .timing_cbuf_close_bank    (timing_cbuf_close_bank),
       .timing_cbuf_close_flags   (timing_cbuf_close_flags),
+      .cbuf_timing_overrun       (1'b0),
+      .timing_est_open           (timing_est_open),
+      .timing_est_open_dropped   (timing_est_open_dropped),
+      .timing_est_open_entry     (timing_est_open_entry),
+      .timing_est_open_rec       (timing_est_open_rec),
+      .timing_est_open_profile   (timing_est_open_profile),
+      .timing_est_open_seed      (timing_est_open_seed),
+      .timing_est_close          (timing_est_close),
+      .timing_est_close_flags    (timing_est_close_flags),
       .timing_dma_frame_end      (timing_dma_frame_end),
       .timing_dma_frame_end_info (timing_dma_frame_end_info),
+      .timing_regs_err_lost      (timing_regs_err_lost),
       .timing_regs_err_valid     (timing_regs_err_valid),
       .timing_regs_err           (timing_regs_err),
       .regs_timing_err_ready     (regs_timing_err_ready),
@@ -372,7 +440,7 @@ module hrs_top
       .N_STREAMS    (N_STREAMS),
       .N_LANES      (N_LANES),
       .LOG2_NMAX    (LOG2_NMAX),
-      .HAS_ESTIMATOR(1'b0)
+      .HAS_ESTIMATOR(1'b1)
   ) u_chirp_buffer (
       .clk                    (clk),
       .rst_n                  (core_rst_n),
@@ -389,10 +457,10 @@ module hrs_top
       .timing_cbuf_close_flags(timing_cbuf_close_flags),
       .cbuf_timing_free       (cbuf_timing_free),
       .cbuf_timing_free_bank  (cbuf_timing_free_bank),
-      .est_cbuf_fit_valid     (1'b0),
-      .est_cbuf_fit_bank      (1'b0),
-      .est_cbuf_fit           ('0),
-      .est_cbuf_coef          ('0),
+      .est_cbuf_fit_valid     (est_cbuf_fit_valid),
+      .est_cbuf_fit_bank      (est_cbuf_fit_entry[0]),
+      .est_cbuf_fit           (est_cbuf_fit),
+      .est_cbuf_coef          (est_cbuf_coef),
       .be_en                  (be_en),
       .be_cbuf_drained        (be_cbuf_drained),
       .cbuf_be_valid          (cbuf_be_valid),
@@ -407,6 +475,117 @@ module hrs_top
       .cbuf_regs_window_busy  (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy   (cbuf_regs_basis_busy),
       .cbuf_regs_be_busy      (cbuf_regs_be_busy)
+  );
+
+  // Entries in use, while the buffer has two banks
+  assign cbuf_regs_entries_used = 3'(cbuf_regs_banks_busy[0]) + 3'(cbuf_regs_banks_busy[1]);
+
+  // ==========================================================================
+  // Reference extractor and estimator
+  // ==========================================================================
+
+  // The extractor takes the chirp events with the reference beats of their
+  // chirp. A beat of the open cycle leaves the conditioner COND_LATENCY
+  // cycles after the open, and the estimator events already lag the open
+  // and close by one cycle, so they are delayed by the rest. A close and an
+  // open in one cycle then meet the new chirp's sample 0 in that cycle, and
+  // a closing chirp never has a beat in its close cycle.
+  localparam int REF_DELAY = COND_LATENCY - 1;
+
+  logic        [REF_DELAY:1]       ref_open_d;
+  logic        [REF_DELAY:1]       ref_close_d;
+  logic signed [REF_DELAY:1][31:0] ref_step_d;
+  logic        [REF_DELAY:1][ 7:0] ref_plaus_d;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ref_open_d  <= '0;
+      ref_close_d <= '0;
+    end else begin
+      ref_open_d  <= {ref_open_d[REF_DELAY-1:1], timing_est_open};
+      ref_close_d <= {ref_close_d[REF_DELAY-1:1], timing_est_close};
+    end
+  end
+
+  // Settings of the chirp, moved with its open
+  always_ff @(posedge clk) begin
+    if (timing_est_open) begin
+      ref_step_d[1]  <= timing_est_open_profile.ref_step;
+      ref_plaus_d[1] <= timing_est_open_profile.plaus_limit;
+    end
+    for (int stage = 2; stage <= REF_DELAY; stage++) begin
+      if (ref_open_d[stage-1]) begin
+        ref_step_d[stage]  <= ref_step_d[stage-1];
+        ref_plaus_d[stage] <= ref_plaus_d[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    timing_ref_profile             = '0;
+    timing_ref_profile.ref_step    = ref_step_d[REF_DELAY];
+    timing_ref_profile.plaus_limit = ref_plaus_d[REF_DELAY];
+  end
+
+  assign timing_ref_open  = ref_open_d[REF_DELAY];
+  assign timing_ref_close = ref_close_d[REF_DELAY];
+
+  hrs_ref_extract u_ref_extract (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .ref_in_valid       (cond_ref_valid[0]),
+      .ref_in_sample      (cond_ref_data[0]),
+      .ref_in_clip        (cond_ref_clip[0]),
+      .ref_in_tag         (cond_cbuf_tag[0]),
+      .ref_in_open        (timing_ref_open),
+      .ref_in_close       (timing_ref_close),
+      .ref_in_profile     (timing_ref_profile),
+      .ref_out_valid      (ref_est_valid),
+      .ref_out_index      (ref_est_index),
+      .ref_out_residual   (ref_est_residual),
+      .ref_out_implausible(ref_est_implausible),
+      .ref_out_done       (ref_est_done),
+      .ref_out_jumps      (ref_est_jumps)
+  );
+
+  hrs_estimator #(
+      .LOG2_NMAX(LOG2_NMAX)
+  ) u_estimator (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .timing_est_open        (timing_est_open),
+      .timing_est_open_dropped(timing_est_open_dropped),
+      .timing_est_open_entry  (timing_est_open_entry),
+      .timing_est_open_rec    (timing_est_open_rec),
+      .timing_est_open_profile(timing_est_open_profile),
+      .timing_est_open_seed   (timing_est_open_seed),
+      .timing_est_close       (timing_est_close),
+      .timing_est_close_flags (timing_est_close_flags),
+      .ref_est_valid          (ref_est_valid),
+      .ref_est_index          (ref_est_index),
+      .ref_est_residual       (ref_est_residual),
+      .ref_est_implausible    (ref_est_implausible),
+      .ref_est_done           (ref_est_done),
+      .ref_est_jumps          (ref_est_jumps),
+      .regs_est_profile_reset (regs_est_profile_reset),
+      .regs_basis_en          (regs_basis_en),
+      .regs_basis_we          (regs_basis_we),
+      .regs_basis_matrix      (regs_basis_matrix),
+      .regs_basis_bank        (regs_basis_bank),
+      .regs_basis_addr        (regs_basis_addr),
+      .regs_basis_wdata       (regs_basis_wdata),
+      .est_regs_basis_rdata   (est_regs_basis_rdata),
+      .est_regs_basis_busy    (est_regs_basis_busy),
+      .est_regs_err_valid     (est_regs_err_valid),
+      .est_regs_err           (est_regs_err),
+      .regs_est_err_ready     (regs_est_err_ready),
+      .est_regs_fit_accept    (est_regs_fit_accept),
+      .est_regs_fit_reject    (est_regs_fit_reject),
+      .est_regs_irq_stale     (est_regs_irq_stale),
+      .est_cbuf_fit_valid     (est_cbuf_fit_valid),
+      .est_cbuf_fit_entry     (est_cbuf_fit_entry),
+      .est_cbuf_fit           (est_cbuf_fit),
+      .est_cbuf_coef          (est_cbuf_coef)
   );
 
   // ==========================================================================
@@ -693,14 +872,13 @@ module hrs_top
   );
 
   // ==========================================================================
-  // Outputs kept for units not built yet
+  // Outputs without a reader
   // ==========================================================================
 
-  // The reference lane feeds the estimator, which is not in this build, so
-  // lint sees it unused. The clip bit leaves mitigation unchanged and unused.
+  // The clip bit leaves mitigation unchanged. The chirp buffer takes the
+  // entry's low bit as its bank until it holds four entries.
   logic unused_ok;
-  assign unused_ok = ^{mit_comp1_words, cond_ref_valid, cond_ref_data, cond_ref_clip,
-                       cbuf_be_slot_valid, ffta_empty, fftb_empty, fftc_empty,
-                       regs_est_err_ready};
+  assign unused_ok = ^{mit_comp1_words, cbuf_be_slot_valid, ffta_empty, fftb_empty, fftc_empty,
+                       est_cbuf_fit_entry[CBUF_ENTRY_W-1:1]};
 
 endmodule

@@ -131,7 +131,20 @@ module tb_regs
       .regs_win_bank             (regs_win_bank),
       .regs_win_addr             (regs_win_addr),
       .regs_win_wdata            (regs_win_wdata),
-      .win_regs_rdata            (win_regs_rdata)
+      .win_regs_rdata            (win_regs_rdata),
+      .est_regs_fit_accept       (1'b0),
+      .est_regs_fit_reject       (1'b0),
+      .timing_regs_err_lost      (1'b0),
+      .regs_est_profile_reset    (),
+      .cbuf_regs_entries_used    (3'd0),
+      .regs_basis_en             (),
+      .regs_basis_we             (),
+      .regs_basis_matrix         (),
+      .regs_basis_bank           (),
+      .regs_basis_addr           (),
+      .regs_basis_wdata          (),
+      .est_regs_basis_rdata      (18'd0),
+      .est_regs_basis_busy       (2'd0)
   );
 
   // Window table model, one-clock read latency
@@ -451,11 +464,11 @@ module tb_regs
 
     // A write completing in the cycle of the frame start, one cycle after the
     // pulse, also waits for the following pulse
-    apb_psel   = 1'b1;
+    apb_psel = 1'b1;
     apb_pwrite = 1'b1;
-    apb_paddr  = 12'h020;
+    apb_paddr = 12'h020;
     apb_pwdata = 32'h0077_0088;
-    apb_pstrb  = 4'hF;
+    apb_pstrb = 4'hF;
     seq_frame_pulse = 1'b1;
     @(negedge clk);
     apb_penable        = 1'b1;
@@ -466,9 +479,11 @@ module tb_regs
     apb_psel           = 1'b0;
     apb_penable        = 1'b0;
     timing_frame_start = 1'b0;
-    if (regs_timing_cfg.late_window != 16'h0066) fail("write in the frame-start cycle copied at once");
+    if (regs_timing_cfg.late_window != 16'h0066)
+      fail("write in the frame-start cycle copied at once");
     frame_pulse();
-    if (regs_timing_cfg.late_window != 16'h0088) fail("write in the frame-start cycle never copied");
+    if (regs_timing_cfg.late_window != 16'h0088)
+      fail("write in the frame-start cycle never copied");
 
     // Profile, seed and conditioner sets
     profile = regs_profiles[1];

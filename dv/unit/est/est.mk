@@ -2,9 +2,7 @@
 # est.mk : polynomial estimator unit tests
 # ----------------------------------------------------------------------------
 
-# The estimator is not in hrs_top yet, so its checker is bound here only
-EST_RTL   := rtl/checkers/hrs_estimator_checker.sv
-EST_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f $(EST_RTL) dv/unit/est/tb_est.sv
+EST_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f dv/unit/est/tb_est.sv
 EST_CASES := python3 dv/unit/est/est_cases.py
 
 define est_test

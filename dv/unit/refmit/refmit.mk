@@ -2,9 +2,7 @@
 # refmit.mk : reference extractor and mitigation unit tests
 # ----------------------------------------------------------------------------
 
-# The extractor is not in hrs_top yet, so its checker is bound here only
-REFMIT_RTL   := rtl/checkers/hrs_ref_extract_checker.sv
-REFMIT_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f $(REFMIT_RTL)
+REFMIT_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f
 REFMIT_CASES := python3 dv/unit/refmit/refmit_cases.py
 
 # ============================================================================
