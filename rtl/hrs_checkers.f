@@ -26,3 +26,4 @@ rtl/checkers/hrs_bin_select_checker.sv
 rtl/checkers/hrs_fft_checker.sv
 rtl/checkers/hrs_dma_checker.sv
 rtl/checkers/hrs_regs_checker.sv
+rtl/checkers/hrs_top_checker.sv

@@ -549,6 +549,7 @@ module hrs_chirp_buffer
         out_sb_q.last       <= read_block_end;
         out_sb_q.chirp_last <= read_group_q == GROUP_W'(N_GROUPS - 1);
         out_sb_q.slot       <= read_slot_q;
+        out_sb_q.fit_id     <= slot_q[read_slot_q].fit.fit_id;
         out_sb_q.group      <= CHANNEL_W'(read_group_q);
         out_sb_q.log2n      <= read_log2n_q;
         out_sb_q.exponent   <= read_exp_q;

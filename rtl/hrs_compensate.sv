@@ -14,16 +14,20 @@ module hrs_compensate
     parameter bit STEP3     = 1'b0,
     parameter bit NORMALIZE = 1'b0
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    be_en,
-    input  hrs_coef_t     [N_SLOTS-1:0]             slot_coef,
-    input  logic                                    comp_in_valid,
-    input  logic          [N_LANES-1:0][2*W_IN-1:0] comp_in_data,
-    input  hrs_block_sb_t                           comp_in_sb,
-    output logic                                    comp_out_valid,
-    output logic          [N_LANES-1:0][2*W_BE-1:0] comp_out_data,
-    output hrs_block_sb_t                           comp_out_sb
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      be_en,
+    input  hrs_coef_t     [N_SLOTS-1:0]               slot_coef,
+    // verilator lint_off UNUSEDSIGNAL
+    // Read only by the bound checker, which matches it to the block's fit
+    input  logic          [N_SLOTS-1:0][FIT_ID_W-1:0] slot_fit_id,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                      comp_in_valid,
+    input  logic          [N_LANES-1:0][  2*W_IN-1:0] comp_in_data,
+    input  hrs_block_sb_t                             comp_in_sb,
+    output logic                                      comp_out_valid,
+    output logic          [N_LANES-1:0][  2*W_BE-1:0] comp_out_data,
+    output hrs_block_sb_t                             comp_out_sb
 );
 
   // ==========================================================================

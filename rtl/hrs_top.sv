@@ -239,6 +239,7 @@ module hrs_top
 
   // Slot table views
   hrs_coef_t        [     N_SLOTS-1:0]                        slot_coef;
+  logic             [     N_SLOTS-1:0][    FIT_ID_W-1:0]      slot_fit_id;
   logic signed      [     N_SLOTS-1:0][      W_CURV-1:0]      slot_curvature;
   logic             [     N_SLOTS-1:0]                        slot_window_bank;
   logic signed      [     N_SLOTS-1:0][       W_EXP-1:0]      slot_exp_chirp;
@@ -484,51 +485,48 @@ module hrs_top
   // Reference extractor and estimator
   // ==========================================================================
 
-  // The extractor takes the chirp events with the reference beats of their
-  // chirp. A beat of the open cycle leaves the conditioner COND_LATENCY
-  // cycles after the open, and the estimator events already lag the open
-  // and close by one cycle, so they are delayed by the rest. A close and an
-  // open in one cycle then meet the new chirp's sample 0 in that cycle, and
-  // a closing chirp never has a beat in its close cycle.
+  // The open and close must reach the extractor with the reference beats of
+  // their chirp. The beats take COND_LATENCY cycles through the conditioner,
+  // and the estimator events already lag the open and close by one cycle.
   localparam int REF_DELAY = COND_LATENCY - 1;
 
-  logic        [REF_DELAY:1]       ref_open_d;
-  logic        [REF_DELAY:1]       ref_close_d;
-  logic signed [REF_DELAY:1][31:0] ref_step_d;
-  logic        [REF_DELAY:1][ 7:0] ref_plaus_d;
+  logic        [REF_DELAY:1]       timing_ref_open_d;
+  logic        [REF_DELAY:1]       timing_ref_close_d;
+  logic signed [REF_DELAY:1][31:0] timing_ref_step_d;
+  logic        [REF_DELAY:1][ 7:0] timing_ref_plaus_d;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      ref_open_d  <= '0;
-      ref_close_d <= '0;
+      timing_ref_open_d  <= '0;
+      timing_ref_close_d <= '0;
     end else begin
-      ref_open_d  <= {ref_open_d[REF_DELAY-1:1], timing_est_open};
-      ref_close_d <= {ref_close_d[REF_DELAY-1:1], timing_est_close};
+      timing_ref_open_d  <= {timing_ref_open_d[REF_DELAY-1:1], timing_est_open};
+      timing_ref_close_d <= {timing_ref_close_d[REF_DELAY-1:1], timing_est_close};
     end
   end
 
   // Settings of the chirp, moved with its open
   always_ff @(posedge clk) begin
     if (timing_est_open) begin
-      ref_step_d[1]  <= timing_est_open_profile.ref_step;
-      ref_plaus_d[1] <= timing_est_open_profile.plaus_limit;
+      timing_ref_step_d[1]  <= timing_est_open_profile.ref_step;
+      timing_ref_plaus_d[1] <= timing_est_open_profile.plaus_limit;
     end
     for (int stage = 2; stage <= REF_DELAY; stage++) begin
-      if (ref_open_d[stage-1]) begin
-        ref_step_d[stage]  <= ref_step_d[stage-1];
-        ref_plaus_d[stage] <= ref_plaus_d[stage-1];
+      if (timing_ref_open_d[stage-1]) begin
+        timing_ref_step_d[stage]  <= timing_ref_step_d[stage-1];
+        timing_ref_plaus_d[stage] <= timing_ref_plaus_d[stage-1];
       end
     end
   end
 
   always_comb begin
     timing_ref_profile             = '0;
-    timing_ref_profile.ref_step    = ref_step_d[REF_DELAY];
-    timing_ref_profile.plaus_limit = ref_plaus_d[REF_DELAY];
+    timing_ref_profile.ref_step    = timing_ref_step_d[REF_DELAY];
+    timing_ref_profile.plaus_limit = timing_ref_plaus_d[REF_DELAY];
   end
 
-  assign timing_ref_open  = ref_open_d[REF_DELAY];
-  assign timing_ref_close = ref_close_d[REF_DELAY];
+  assign timing_ref_open  = timing_ref_open_d[REF_DELAY];
+  assign timing_ref_close = timing_ref_close_d[REF_DELAY];
 
   hrs_ref_extract u_ref_extract (
       .clk                (clk),
@@ -621,6 +619,7 @@ module hrs_top
 
   for (genvar s = 0; s < N_SLOTS; s++) begin : g_slot
     assign slot_coef[s]        = cbuf_be_slots[s].coef;
+    assign slot_fit_id[s]      = cbuf_be_slots[s].fit.fit_id;
     assign slot_curvature[s]   = cbuf_be_slots[s].rec.curvature;
     assign slot_window_bank[s] = cbuf_be_slots[s].rec.window_bank;
     assign slot_exp_chirp[s]   = cbuf_be_slots[s].exp_chirp;
@@ -668,6 +667,7 @@ module hrs_top
       .rst_n         (core_rst_n),
       .be_en         (be_en),
       .slot_coef     (slot_coef),
+      .slot_fit_id   (slot_fit_id),
       .comp_in_valid (mit_comp1_valid),
       .comp_in_data  (mit_comp1_data),
       .comp_in_sb    (mit_comp1_sb),
@@ -742,6 +742,7 @@ module hrs_top
       .rst_n         (core_rst_n),
       .be_en         (be_en),
       .slot_coef     (slot_coef),
+      .slot_fit_id   (slot_fit_id),
       .comp_in_valid (fftb_comp3_valid),
       .comp_in_data  (fftb_comp3_data),
       .comp_in_sb    (fftb_comp3_sb),

@@ -25,6 +25,7 @@ module hrs_chirp_buffer_checker
     input logic                                                           read_head,
     input logic             [          1:0]                               order_count_q,
     input logic             [  N_SLOTS-1:0]                               slot_valid_q,
+    input hrs_slot_t        [  N_SLOTS-1:0]                               slot_q,
     input logic             [   SLOT_W-1:0]                               free_slot,
     input logic                                                           reading_q,
     input logic             [   SLOT_W-1:0]                               read_slot_q,
@@ -121,6 +122,31 @@ module hrs_chirp_buffer_checker
       cbuf_be_valid |-> slot_valid_q[cbuf_be_sb.slot])
   else $error("%m: block names slot %0d, which is free", cbuf_be_sb.slot);
 
+  // A held slot keeps its coefficients and fit, so every block of its chirp
+  // applies one fit
+  for (genvar slot = 0; slot < N_SLOTS; slot++) begin : g_slot
+    slot_fit_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_valid_q[slot] && $past(
+        slot_valid_q[slot]
+    ) |-> $stable(
+        slot_q[slot].coef
+    ) && $stable(
+        slot_q[slot].fit
+    ))
+    else $error("%m: slot %0d changed its coefficients or fit while held", slot);
+  end
+
+  block_fit_id_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbuf_be_valid |-> cbuf_be_sb.fit_id == slot_q[cbuf_be_sb.slot].fit.fit_id)
+  else
+    $error(
+        "%m: block of slot %0d carries fit %0d, the slot holds fit %0d",
+        cbuf_be_sb.slot,
+        cbuf_be_sb.fit_id,
+        slot_q[cbuf_be_sb.slot].fit.fit_id
+    );
+
   // Slot of the chirp leaving the read side
   logic              out_chirp_q;
   logic [SLOT_W-1:0] out_chirp_slot_q;
@@ -188,6 +214,7 @@ bind hrs_chirp_buffer hrs_chirp_buffer_checker #(
     .read_head            (read_head),
     .order_count_q        (order_count_q),
     .slot_valid_q         (slot_valid_q),
+    .slot_q               (slot_q),
     .free_slot            (free_slot),
     .reading_q            (reading_q),
     .read_slot_q          (read_slot_q),

@@ -12,6 +12,7 @@ module hrs_compensate_checker
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      be_en,
+    input logic          [N_SLOTS-1:0][FIT_ID_W-1:0] slot_fit_id,
     input logic                                      comp_in_valid,
     // verilator lint_off UNUSEDSIGNAL
     // A normalizing instance has no range rule on its raw input.
@@ -42,6 +43,18 @@ module hrs_compensate_checker
       .valid(comp_out_valid),
       .sb   (comp_out_sb)
   );
+
+  // The coefficients read for a block are those of the block's own fit
+  block_fit_id_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && comp_in_valid |-> slot_fit_id[comp_in_sb.slot] == comp_in_sb.fit_id)
+  else
+    $error(
+        "%m: block of fit %0d reads slot %0d, which holds fit %0d",
+        comp_in_sb.fit_id,
+        comp_in_sb.slot,
+        slot_fit_id[comp_in_sb.slot]
+    );
 
   log2n_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,6 +112,7 @@ bind hrs_compensate hrs_compensate_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .be_en         (be_en),
+    .slot_fit_id   (slot_fit_id),
     .comp_in_valid (comp_in_valid),
     .comp_in_data  (comp_in_data),
     .comp_in_sb    (comp_in_sb),

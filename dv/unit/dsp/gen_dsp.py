@@ -6,7 +6,8 @@
 own accuracy against float64 on the same stimulus.
 
 in.hex lines:  0 SB DATA          sample
-               1 SLOT FIELD VALUE  slot table entry
+               1 SLOT FIELD VALUE  slot table entry (compensator: fields 0 to 8
+                                   are E, field 9 is the fit identity)
                2 BANK ADDR VALUE   window table write through the host port
                3 BANK ADDR VALUE   window table read, value expected
                4 MASK              window bank busy flags
@@ -23,15 +24,21 @@ from fractions import Fraction
 import dsp_ref as ref
 
 MIN_LOG2N = 8
+FIT_FIELD = 9
 
 
 # ============================================================================
 # Packing
 # ============================================================================
 
-def pack_sb(first, last, chirp_last, slot, group, log2n, exponent):
-    return (first << 20 | last << 19 | chirp_last << 18 | slot << 16
+def pack_sb(first, last, chirp_last, slot, group, log2n, exponent, fit_id=0):
+    return (first << 36 | last << 35 | chirp_last << 34 | slot << 32 | fit_id << 16
             | group << 12 | log2n << 8 | ref.to_unsigned(exponent, 8))
+
+
+def chirp_fit_id(index):
+    """Fit identity of chirp index, varied without drawing from the generator."""
+    return (index * 40503 + 1) & 0xFFFF
 
 
 def pack_lanes(sample, width):
@@ -155,6 +162,8 @@ def gen_compensate(args, rng, out):
         orders.add(order)
         for j, c in enumerate(coef):
             out.slot(slot, j, c, ref.W_FD)
+        fit_id = chirp_fit_id(index)
+        out.slot(slot, FIT_FIELD, fit_id, 16)
 
         # Model phase against float64
         phases = ref.synth_phases(coef, log2n)
@@ -187,7 +196,7 @@ def gen_compensate(args, rng, out):
                                     exponent if args.normalize else None)
             for n, (sample, rotated) in enumerate(zip(block, result)):
                 sb = pack_sb(n == 0, n == n_points - 1, group == groups - 1,
-                             slot, group, log2n, exponent)
+                             slot, group, log2n, exponent, fit_id)
                 out.sample(sb, pack_lanes(sample, width_in))
                 out.result(sb, pack_lanes(rotated, 22))
                 for i, q in rotated:
@@ -230,7 +239,7 @@ def gen_deskew(args, rng, out):
             result = ref.deskew(block, curvature, log2n, args.log2_nmax)
             for n, (sample, rotated) in enumerate(zip(block, result)):
                 sb = pack_sb(n == 0, n == n_points - 1, group == groups - 1,
-                             slot, group, log2n, exponent)
+                             slot, group, log2n, exponent, chirp_fit_id(index))
                 out.sample(sb, pack_lanes(sample, 22))
                 out.result(sb, pack_lanes(rotated, 22))
     print(f'deskew: worst phase error {worst:.3e} turns '
@@ -288,8 +297,9 @@ def gen_window(args, rng, out):
             for n, (sample, windowed) in enumerate(zip(block, result)):
                 flags = (n == 0, n == n_points - 1, group == groups - 1,
                          slot, group, log2n)
-                out.sample(pack_sb(*flags, exp_block), pack_lanes(sample, 22))
-                out.result(pack_sb(*flags, exp_chirp), pack_lanes(windowed, 29))
+                fit_id = chirp_fit_id(index)
+                out.sample(pack_sb(*flags, exp_block, fit_id), pack_lanes(sample, 22))
+                out.result(pack_sb(*flags, exp_chirp, fit_id), pack_lanes(windowed, 29))
         out.busy(0)
     print(f'window: alignment shifts t = {sorted(shifts)}, {saturated} saturated values')
     return True
@@ -322,11 +332,11 @@ def gen_bin_select(args, rng, out):
             block = [random_lanes(rng, args.lanes, 2 ** 31 - 1) for _ in range(n_points)]
             for n, sample in enumerate(block):
                 sb = pack_sb(n == 0, n == n_points - 1, group == groups - 1,
-                             slot, group, log2n, exponent)
+                             slot, group, log2n, exponent, chirp_fit_id(index))
                 out.sample(sb, pack_lanes(sample, 32))
             for n in kept:
                 sb = pack_sb(n == kept[0], n == kept[-1], group == groups - 1,
-                             slot, group, log2n, exponent)
+                             slot, group, log2n, exponent, chirp_fit_id(index))
                 out.result(sb, n, pack_lanes(block[n], 32))
     return True
 

@@ -11,6 +11,7 @@ module tb_dsp_compensate
 );
 
   localparam int W_DATA = NORMALIZE ? W_COND : W_BE;
+  localparam int FIT_FIELD = 9;
 
   // ==========================================================================
   // Harness and unit
@@ -20,6 +21,7 @@ module tb_dsp_compensate
   logic                                      rst_n;
   logic                                      be_en;
   hrs_coef_t     [N_SLOTS-1:0]               slot_coef;
+  logic          [N_SLOTS-1:0][FIT_ID_W-1:0] slot_fit_id;
   logic                                      in_valid;
   logic          [N_LANES-1:0][2*W_DATA-1:0] in_data;
   hrs_block_sb_t                             in_sb;
@@ -54,6 +56,7 @@ module tb_dsp_compensate
       .rst_n         (rst_n),
       .be_en         (be_en),
       .slot_coef     (slot_coef),
+      .slot_fit_id   (slot_fit_id),
       .comp_in_valid (in_valid),
       .comp_in_data  (in_data),
       .comp_in_sb    (in_sb),
@@ -72,7 +75,8 @@ module tb_dsp_compensate
     int field;
     logic [W_FD-1:0] value;
 
-    slot_coef = '0;
+    slot_coef   = '0;
+    slot_fit_id = '0;
     harness.start();
 
     for (command = harness.next_command(); command >= 0; command = harness.next_command()) begin
@@ -80,7 +84,8 @@ module tb_dsp_compensate
         harness.send_sample();
       end else if (command == 1) begin
         harness.read_setting("slot", slot, field, value);
-        slot_coef[slot][field] = value;
+        if (field == FIT_FIELD) slot_fit_id[slot] = FIT_ID_W'(value);
+        else slot_coef[slot][field] = value;
       end else begin
         $fatal(1, "unknown command %0d", command);
       end
