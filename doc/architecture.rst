@@ -42,16 +42,19 @@ module                 instances    job
 =====================  ===========  ===========================================
 hrs_ingest             X            AXI4-Stream sink, clip flags
 hrs_chirp_timing       1            pulses, chirp open and close, flags,
-                                    chirp record, beat tags, error records
+                                    chirp record, beat tags, error records,
+                                    chirp events of the estimator
 hrs_condition          X            DC removal, IQ matrix, gain and phase,
                                     one beat per clock
 hrs_chirp_buffer       1            sample pool and chirp entries, chirp peak
                                     and exponent, read in channel order,
                                     back-end slot table
 hrs_ref_extract        1            CORDIC, unwrap, residual phase
-hrs_estimator          1            projection, decision, tracking, E
+hrs_estimator          1            projection, decision, tracking, fit
+                                    identity, residual RMS, E
 hrs_mitigate           1            interference detection and repair, one
-                                    detector per lane
+                                    detector per lane, burst counts per
+                                    slot and channel
 hrs_compensate         2            phase synthesizer, sine and cosine,
                                     rotation (steps 1 and 3)
 hrs_fft                3            radix-2^2 SDF, block floating point or
@@ -66,7 +69,13 @@ hrs_regs               1            APB4 registers and host queues
 
 The reference extractor and the estimator see every chirp, dropped ones
 included, and send the decision and E of every chirp that has a
-chirp-buffer entry to that entry.
+chirp-buffer entry to that entry. The extractor takes stream 0's reference
+lane at the conditioner's output. Chirp timing gives the estimator each
+open and close one cycle after the event, and the top delays them by a
+further COND_LATENCY - 1 cycles for the extractor, so they reach it with
+the reference beats of their own chirp. A chirp is read from the chirp
+buffer only once its fit has arrived, and its fit identity travels in the
+sideband of every block.
 
 3 Flow Control
 ==============

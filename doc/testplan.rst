@@ -41,6 +41,7 @@ log          error-log records, completion records and counters read over APB
 axi          the memory checker and model (burst shape, handshakes, outstanding
              bursts, ``wlast``, strobes)
 ports        the port checker (reset rules, ``tready`` high out of reset)
+bound        the bound assertion checkers of the units and of ``hrs_top``
 figure       a measured figure against its target
 ===========  =================================================================
 
@@ -108,6 +109,9 @@ feature                                        case               check         
 beat format, lanes 0 to 3 to channels 4x+l     top_basic_large    image         case
 lane 4 of stream 0 as reference, others        top_basic_large    image         waits
 ignored
+reference samples reach the extractor in       every case         bound         case
+order, between their own chirp's open and
+close
 one beat per clock accepted, ``tready`` high   every case         ports         case
 ``tlast`` checked, never ends a chirp          top_flags          image, log    case
 pulses in one cycle handled in order (close,   top_flags,         image, log    case
@@ -176,8 +180,10 @@ window banks, table load, bank in use          top_basic_small,   image, apb    
 refused                                        top_regs
 bin selection, BIN_COUNT truncated at N-1      top_sizes          image         case
 N change waits for the FFT to drain            top_sizes          image         case
-fit decision, residual, hold count, jumps in   none               image         waits
-the header
+fit decision, fit identity, residual RMS and   every case         image         waits
+energy, hold count, jumps in the header
+fit identity of the header equal to that of    every case         bound         case
+every block of its chirp
 interference mitigation, burst counts          none               image         waits
 interference mitigation, both repair modes,    top_interference   image,        case
 burst counts in header words 8 to 11                              figure
@@ -260,7 +266,8 @@ FRAME_DONE, ERROR, BRESP, DROPPED, DESC_EMPTY  top_regs,          log           
                                                top_mem_errors
 LOG_OVF and ERR_STATUS overflow (17 records)   top_regs           log           case
 records of one chirp in code order             top_flags          log           case
-FIT_REJECT and STALE records, STALE irq        none               log           waits
+FIT_REJECT records                             every case         log           waits
+STALE records, STALE irq                       none               log           waits
 =============================================  =================  ============  ======
 
 3.7 Reset and flow control
@@ -305,8 +312,9 @@ reset during a DMA burst                       top_reset          axi, image    
 =============================================  =================  ============  ======
 
 The first three that wait need the reference extractor, the mitigation and
-the estimator to be driven by a case. The mitigation and the reference
-extractor have RTL, but no top-level case enables them yet.
+the estimator to be driven by a case and modelled. The extractor and the
+estimator are in ``hrs_top``, but no case loads a basis or drives a clean
+reference, and the model does not cover them yet.
 
 5 Invariants
 ============
@@ -319,16 +327,20 @@ invariant                                      how it is checked                
 every input sample of a chirp appears exactly  bit-exact image of every case,     case
 once in the FFT input order                    S < N in top_sizes, SHORT in
                                                top_flags
-no chirp is corrected with coefficients from   one E per chirp in the model,      case
-two different fits                             bit-exact image of
-                                               top_basic_large and top_sqnr
+no chirp is corrected with coefficients from   bound checkers in every case:      case
+two different fits                             a held slot keeps its E and fit,
+                                               steps 1 and 3 read the block's
+                                               own fit, every block of a chirp
+                                               and its header carry one fit
+                                               identity
 the block exponents never let a stage          full-scale data in top_sqnr,       case
 overflow                                       image and SQNR figure
 =============================================  =================================  ======
 
-While the estimator is not built every chirp uses its profile's seed
-coefficients, so the second invariant is checked only for that case. A fit
-that changes between the blocks of one chirp needs the estimator.
+The assertions of the second invariant run in every case. In the cases run
+since the estimator joined the top, every fit was rejected or was accepted
+with E zero (PHASE_SCALE at its reset value), so no case yet changes E from
+one chirp to the next while the chirp before is still in the back end.
 
 6 Targets
 =========
@@ -349,7 +361,8 @@ peak position error             top_linearization   within 0.05 bin
 ==============================  ==================  =======================
 
 The linearization figures use seed coefficients computed from the injected
-error, because the estimator is not built. The cases top_linearization_wide
+error. The estimator rejects the fits of that case (JUMPS), so its chirps
+apply their seeds. The cases top_linearization_wide
 and top_deskew_sign are measured against the same three targets. The SNR
 loss of top_interference is measured against the 1 dB target of the
 requirements.

@@ -98,6 +98,7 @@ hrs_bin_select                                 884       755          1285    18
 hrs_dma                                        84        175          29393   6328
 hrs_regs                                       18        -82          48307   8154
 hrs_ref_extract                                3         -67          9266    1552
+hrs_estimator                                  54        -141         61994   34758
 =============================================  ========  ===========  ======  =========
 
 Every unit meets the clock by the estimate. The latest path of each unit by
@@ -121,6 +122,7 @@ hrs_bin_select      bs_in_sb to span_stop_s1                    b  s_in_sb to sp
 hrs_dma             cbuf_be_slots to m_axi_wdata                frame_index_s2 to chirp_low_s3
 hrs_regs            apb_paddr to apb_prdata                     a  pb_paddr to counter_q
 hrs_ref_extract     sample_s4 to residual                       s  ample_s4 to residual
+hrs_estimator       squarer partial product to product          the same (decision squarer)
 ==================  ==========================================  ==========================================
 
 Most of the worst paths by the ideal clock start at a port that is a
@@ -132,24 +134,31 @@ fan-out (the delay-line ``phase_q``, the table outputs ``rom_cos`` and
 4 Top
 =====
 
-The whole top was synthesized with ``make synth`` in the large build. It
-took 80 s on the machine's threads. Its figures are listed below.
+The whole top was synthesized with ``make synth`` in the large build, with
+the reference extractor and the estimator in it. It took 349 s on two
+threads. Its figures are listed below.
 
 =====================  ============
 item                   value
 =====================  ============
-estimate slack         +64 ps
-ideal-clock slack      -499 ps
-cells                  635,018
-registers              118,399
-area                   305,598 um2
+estimate slack         +58 ps
+ideal-clock slack      -502 ps
+cells                  702,380
+registers              135,190
+area                   342,049 um2
 =====================  ============
 
 The top meets the clock by the estimate. The latest path by the estimate
-runs from the sine table of engine C's last twiddle stage to its product
-registers. The worst path by the ideal clock is the same product
-(``rom_cos`` to ``i_cos_hi_s4``, -499 ps), a table output of high fan-out
-that layout is expected to buffer. A first run of the top missed by 27 ps
+runs from a product register of engine C's last twiddle stage to the next
+(``data_s3`` to ``i_sin_lo_s4``). The worst path by the ideal clock ends at
+the same register (``rom_sin`` to ``i_sin_lo_s4``, -502 ps), from a table
+output of high fan-out that layout is expected to buffer. The worst
+ideal-clock slacks of the other units among the 200 worst ends are those of
+the conditioner (``tag_s`` to ``dc_i_q``, -359 ps) and of the estimator's
+decision squarer (``coef_s2`` to ``high_part_s1``, -215 ps). The extractor
+has no end among them. The top grew by 16,791 registers and 36,451 um2
+against the previous run. The estimator alone has 14,003 registers and
+34,758 um2 in its own run, and the extractor 3,223 registers. A first run of the top missed by 27 ps
 by the estimate, from ``apb_penable`` through the register read path to
 ``apb_prdata``. The read data now follows ``apb_psel``, which is held from
 the setup phase, so the enable left that path. A run before the APB
@@ -209,3 +218,9 @@ The items below were not run or are not closed.
   layout can settle which figure holds.
 - The per-unit figures of ``hrs_chirp_timing`` and ``hrs_regs`` were taken
   while those units were still changing and were not run again.
+- The estimator's squarer misses the ideal clock in the top by 215 ps. On a
+  copy of the tree, its first stage was split into 9-bit partial products
+  with one more register stage. ``make synth-unit UNIT=hrs_estimator`` then
+  still gave -82 ps on that stage and -149 ps for the unit, because
+  synthesis sizes the shorter path down as well, so the change was not
+  kept. The estimator meets the clock by the estimate.

@@ -24,7 +24,9 @@ and an AXI4 memory with random and windowed stalls, error responses by
 address and reset. It checks the port protocols and the reset rules with
 concurrent assertions and ends a hung run on a cycle watchdog. Every test
 runs on the team simulator and on Verilator, from random initial state, with
-the bound checkers of every unit on.
+the bound checkers of every unit on. The checker bound to ``hrs_top`` holds
+the fit identity of each chirp's header to that of its blocks, and the
+reference samples at the extractor to the order of their own chirp.
 
 The hardest units also have testbenches of their own, in ``dv/unit``, whose
 expected values come from Python implementations of the specification or
@@ -48,13 +50,18 @@ rotation units      10     sine and cosine, compensator, deskew, window, bins
 control             4      registers, queues, output DMA with memory stalls
 mitigation and      8      review cases, wrap with a burst, saturation, SNR
 reference
-estimator           7      fits, every rejection cause, stale, tags
+estimator           8      fits, every rejection cause, stale, tags, fit
+                           identity across its wrap
 primitives          3      FIFO, skid, every RAM tiling
 ==================  =====  ====================================================
 
 Two top-level cases are known failing on a figure of merit and are listed
 with their reasons in ``dv/known_failing.txt``: they run, and their failure
-does not fail ``make test``.
+does not fail ``make test``. The top-level model does not cover the
+estimator yet. The eight top-level cases run since the estimator joined
+``hrs_top`` match it in every bin but differ in the header's fit words and
+in the estimator's error records, so they fail until the model covers the
+estimator. They are not listed as known failing.
 
 3 Mutants
 =========
@@ -145,9 +152,11 @@ when an exclusion matches nothing. Cover points count only hits under the
 top-level testbench ``hrs_tb_top``, while lines and branches count every
 test.
 
-The figures below were measured by ``make coverage`` over 57 tests. Two of
-the runs are known failing on a figure of merit (top_linearization_wide and
-top_interference). They finish their simulation and are merged.
+The figures below were measured by ``make coverage`` over 57 tests, before
+the estimator and the extractor joined ``hrs_top``, and were not measured
+again since. Two of the runs are known failing on a figure of merit
+(top_linearization_wide and top_interference). They finish their simulation
+and are merged.
 
 .. table:: Coverage of the design
 
@@ -197,8 +206,8 @@ hit, as the plan requires.
    an event beside a W1C clear                    ``event_beside_clear_c``
    =============================================  ==========================================
 
-FIT_REJECT and STALE need the estimator, which is not in ``hrs_top``.
-INPUT_WAIT needs a beat held by ``tready``, which the block never does.
+FIT_REJECT and STALE needed the estimator, which was not in ``hrs_top``
+then. INPUT_WAIT needs a beat held by ``tready``, which the block never does.
 
 The target therefore fails on the missed cover points. Toggle and
 expression coverage were not collected, and the simulator used by

@@ -11,6 +11,7 @@ targets ASAP7.
 
 ```
  AXIS x4 ──> ingest ──> conditioner ──> chirp buffer (2 banks) ──┐
+ stream 0 lane 4 ──> reference extractor ──> estimator (fit, E) ──┤
  sequencer ─> chirp timing (record, flags, tags) ─────────────────┤
                                                                   v
    step 1 rotation ──> FFT A ──> deskew ──> FFT B (inverse) ──> step 3 rotation
@@ -28,6 +29,10 @@ targets ASAP7.
 - Per-chirp timing with SHORT, LONG, MISALIGNED, LATE, TIMEOUT, STRAY, CLIP
   and DROPPED reporting, chirp records captured at open, four profiles.
 - Per-channel DC removal, 2x2 IQ matrix and complex gain.
+- Per-chirp phase-error estimation from the reference lane: CORDIC phase
+  extraction with unwrapping and plausibility limits, a polynomial fit of
+  order 1 to 7 against a host-loaded basis, a tracking gate, held and stale
+  fits, and a fit identity and residual RMS in every chirp header.
 - Phase-error correction from nine forward-difference coefficients per
   chirp, quadratic-phase deskew by a second-order recurrence, block floating
   point radix-2^2 SDF FFTs at run-time sizes 256 to 2,048.
@@ -71,8 +76,8 @@ simulators.
 | peak position error, 100 MHz sweep | <= 0.05 bin | 0.0151 bin | `make test TESTS=top_linearization_wide` |
 | target SNR loss, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | target SNR loss, same, interpolation repair | <= 1 dB | 18.06 dB (missed) | `make test TESTS=top_interference` |
-| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +64 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | -499 ps | `make synth` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +58 ps | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | -502 ps | `make synth` |
 | mutants killed, of 30 drawn | all but at most two waived | 29 killed, 1 waived | `make mutants` |
 | line coverage of the design RTL, all tests (not yet in CI) | >= 90% | 98.9% | `make coverage` |
 | branch coverage, same | >= 90% | 98.5% | `make coverage` |
@@ -86,16 +91,23 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 
 ## Known issues
 
-- The polynomial estimator (`hrs_estimator`) and the reference extractor
-  (`hrs_ref_extract`) are built and pass their own tests, but are not wired
-  into `hrs_top`. Every chirp is corrected with its profile's host-loaded
-  seed coefficients, the fit fields of the chirp header are zero, and the
-  basis-table window (BASIS_ADDR, BASIS_DATA) is reserved. The
-  linearization figures above use seed coefficients computed from the
-  injected error, not fitted ones.
-- Coverage and formal proofs run outside CI (`make coverage`, `make formal`)
-  and join it with the estimator's wiring, when every unit runs at the top
-  level. Five of the test plan's 18 cover points are never hit: S = 1, the
+- The register file does not yet have the basis-table window
+  (BASIS_ADDR, BASIS_DATA), CTRL.RESET_FIT or the estimator counters, so
+  the host cannot load a basis, and the estimator projects every chirp on
+  table contents that were never written. With the reset value of
+  PHASE_SCALE (zero) an accepted fit gives E = 0, but the residual and RMS
+  words of the header are then undefined. The linearization figures above
+  use seed coefficients computed from the injected error, not fitted ones.
+- The top-level model does not model the estimator yet. The eight
+  top-level cases run since the estimator joined the top (`top_basic_small`,
+  `top_basic_large`, `top_sizes`, `top_flags`, `top_regs`, `top_reset`,
+  `top_sqnr`, `top_linearization`) match the model in every bin, but differ
+  from it in header words 6 and 7 (and 1, 5 and 12 where a fit is accepted
+  or the residual is not zero) and in the FIT_REJECT records of the error
+  log, so they fail their check. The other cases were not run.
+- Coverage and formal proofs run outside CI (`make coverage`, `make formal`).
+  Coverage was not rerun after the estimator joined the top. Five of the
+  test plan's 18 cover points were never hit in the last run: S = 1, the
   FIT_REJECT, STALE and INPUT_WAIT error codes, eight bursts outstanding,
   resets while `bvalid` waits and during an APB access, and an event beside
   a W1C clear, so `make coverage` fails. The output DMA's burst rules and
