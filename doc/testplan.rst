@@ -112,6 +112,8 @@ ignored
 reference samples reach the extractor in       every case         bound         case
 order, between their own chirp's open and
 close
+reference sample 0 in the cycle where one      none               bound         gap
+chirp closes and the next opens
 one beat per clock accepted, ``tready`` high   every case         ports         case
 ``tlast`` checked, never ends a chirp          top_flags          image, log    case
 pulses in one cycle handled in order (close,   top_flags,         image, log    case
