@@ -43,6 +43,7 @@ axi     the memory checker and model (burst shape, handshakes, outstanding
 ports   the port checker (reset rules, ``tready`` high out of reset)
 figure  a measured figure against its target
 cover   a cover statement counted by ``make coverage``, for an event
+bound   the bound assertion checkers of the units and of ``hrs_top``
         whose cycle the model cannot place
 ======  ==================================================================
 
@@ -173,6 +174,11 @@ feature                                       case                 check       s
 beat format, lanes 0 to 3 to channels 4x+l    top_basic_large      image       case
 lane 4 of stream 0 as reference, others       top_est_basic_large  image       case
 ignored
+reference samples reach the extractor in      every case           bound       case
+order, between their own chirp's open and
+close
+reference sample 0 in the cycle where one     none                 bound       gap
+chirp closes and the next opens
 one beat per clock accepted, ``tready`` high  every case           ports       case
 ``tlast`` checked, never ends a chirp         top_flags            image, log  case
 pulses in one cycle handled in order (close,  top_flags,           image, log  case
@@ -273,6 +279,8 @@ burst counts in header words 8 to 11                                    figure
 interference mitigation on all 16 channels,    top_robustness           image,      case
 bursts from the noise to full scale, 8 to                               figure
 128 samples
+fit identity of the header equal to that of    every case               bound       case
+every block of its chirp
 =============================================  =======================  ==========  ======
 
 3.4 Output memory
@@ -427,24 +435,27 @@ it does.
 
 The invariants below hold for every chirp of every case.
 
-=============================================  ==============================  ======
-invariant                                      how it is checked               status
-=============================================  ==============================  ======
-every input sample of a chirp appears exactly  bit-exact image of every case,  case
+=============================================  ================================  ======
+invariant                                      how it is checked                 status
+=============================================  ================================  ======
+every input sample of a chirp appears exactly  bit-exact image of every case,    case
 once in the FFT input order                    S < N in top_sizes, SHORT in
                                                top_flags
-no chirp is corrected with coefficients from   one E per chirp in the model,   case
-two different fits                             bit-exact image of
-                                               top_basic_large, top_sqnr,
-                                               top_est_basic_large and
-                                               top_est_robust
-the block exponents never let a stage          full-scale data in top_sqnr,    case
+no chirp is corrected with coefficients from   bound checkers in every case:     case
+two different fits                             a held slot keeps its E and fit,
+                                               steps 1 and 3 read the block's
+                                               own fit, every block of a chirp
+                                               and its header carry one fit
+                                               identity
+the block exponents never let a stage          full-scale data in top_sqnr,      case
 overflow                                       image and SQNR figure
-=============================================  ==============================  ======
+=============================================  ================================  ======
 
 The model fixes one E for every chirp at its decision, and the image of the
 top_est cases checks every block of every chirp against it while the fits
 change from chirp to chirp.
+
+The assertions of the second invariant run in every case. In the cases run
 
 6 Targets
 =========
@@ -477,7 +488,8 @@ peak position, fitted E       top_lin_fitted            within 0.05 bin
 ============================  ========================  ================
 
 The linearization figures use seed coefficients computed from the injected
-error, because the estimator is not built. The cases top_linearization_wide
+error. The estimator rejects the fits of that case (JUMPS), so its chirps
+apply their seeds. The cases top_linearization_wide
 and top_deskew_sign are measured against the same three targets. The SNR
 loss of top_interference is measured against the 1 dB target of the
 requirements.

@@ -16,6 +16,8 @@ rtl/checkers/hrs_block_checker.sv
 rtl/checkers/hrs_ingest_checker.sv
 rtl/checkers/hrs_mitigate_checker.sv
 rtl/checkers/hrs_chirp_records_checker.sv
+rtl/checkers/hrs_ref_extract_checker.sv
+rtl/checkers/hrs_estimator_checker.sv
 rtl/checkers/hrs_chirp_timing_checker.sv
 rtl/checkers/hrs_chirp_buffer_checker.sv
 rtl/checkers/hrs_compensate_checker.sv
@@ -25,3 +27,4 @@ rtl/checkers/hrs_bin_select_checker.sv
 rtl/checkers/hrs_fft_checker.sv
 rtl/checkers/hrs_dma_checker.sv
 rtl/checkers/hrs_regs_checker.sv
+rtl/checkers/hrs_top_checker.sv

@@ -299,7 +299,7 @@
 #define HRS_HDR_SIZE                2u
 #define HRS_HDR_BINS                3u
 #define HRS_HDR_FLAGS               4u
-#define HRS_HDR_RESIDUAL            5u
+#define HRS_HDR_RMS                 5u
 #define HRS_HDR_HOLD                6u
 #define HRS_HDR_REJECT              7u
 #define HRS_HDR_BURSTS              8u
