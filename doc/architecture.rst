@@ -161,7 +161,7 @@ gaps and a decision wait of 256 cycles, with the back end never stalled by
 memory.
 
 =====================  ===========  ============  ==============  ===========
-sequence (S = N)       pair period  back-end     most samples    most wait
+sequence (S = N)       pair period  back-end      most samples    most wait
                                     time a pair   held, channel   before read
 =====================  ===========  ============  ==============  ===========
 1,024 only             13,747       8,192         1,637           0

@@ -300,7 +300,6 @@ module hrs_top
       .timing_regs_err_lost      (timing_regs_err_lost),
       .regs_est_profile_reset    (regs_est_profile_reset),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
-      .cbuf_regs_banks_busy      (cbuf_regs_banks_busy),
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy      (cbuf_regs_basis_busy),
       .cbuf_regs_be_busy         (cbuf_regs_be_busy),
