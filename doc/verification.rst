@@ -209,50 +209,159 @@ selects is absent from the figure rather than counted as missed.
 5 Formal
 ========
 
-The FIFO, the skid buffer and the chirp buffer's bank and slot control are
-proved with SymbiYosys at small sizes. Each unit has a wrapper in
-``dv/formal/`` (``hrs_<unit>_formal.sv``) that instantiates it, drives its
-inputs from free signals or from a small model of its neighbours, and states
-every property as a clocked assertion of one expression. The wrappers hold no
-assumption. Reset is asserted in the first cycle only.
+The FIFO, the skid buffer, the chirp buffer's bank and slot control, the
+output DMA's burst rules and the register file's queues are proved with
+SymbiYosys. Each unit has a wrapper in ``dv/formal/``
+(``hrs_<unit>_formal.sv``) that instantiates it, drives its inputs from free
+signals or from a small model of its neighbours, and states every property as
+a clocked assertion of one expression. Reset is asserted in the first cycle
+only. The FIFO, skid buffer and chirp buffer wrappers hold no assumption; the
+DMA and register wrappers state the rules of their neighbours as assumptions
+(table Environment assumptions) and nothing else.
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal/`` and
-prints one line per property with its result, its bound and the engine. A
-failed, undecided or timed-out proof fails the target, and each task is
-stopped after 1,800 s. The target is not part of CI.
+prints one line per property with its result, its bound and the engine, then
+the number of property runs proved and of cover points reached. A failed,
+undecided or timed-out proof and a cover point not reached fail the target,
+and each task is stopped after 1,800 s. The target is not part of CI yet;
+``.ci/run`` holds its step, commented out. With two jobs (``make formal
+JOBS=2``) three runs of the whole target took 3 min 31 s, 4 min 9 s and
+5 min 26 s of wall time (6 min 40 s to 7 min 32 s of CPU) on a machine
+shared with other work, which leaves room under the 10 minutes that CI
+allows it. The DMA and queue tasks take about one minute of CPU of that, and
+the six FIFO data-bit tasks most of the rest.
 
-Order, loss and duplication are proved by following one word. A free input
-picks one accepted word, the wrapper keeps its value and counts down the words
-ahead of it, and the word popped when the count reaches zero must be the kept
-word. The pick is free, so the property holds for every word. The chirp
+Two kinds of unbounded proof are used. ``abc pdr`` finds its own inductive
+invariant. ``smtbmc`` with yices proves by k-induction: the properties hold in
+the first k cycles from reset, and any k cycles in which they all hold are
+followed by a cycle in which they hold. The engine column gives k. For
+k-induction the wrappers add lemmas (properties named ``*_lemma_*``) that
+state how the unit's queue storage and the wrapper's counts agree; each
+lemma is proved with the rest, and together they make the properties
+inductive. ``abc pdr`` left the DMA order proofs and the 16-entry error log
+order proof undecided after 6 minutes, and k-induction decides each of
+these tasks in under 30 s. The lemmas name the storage of ``hrs_fifo`` and
+the registers of ``hrs_dma_lane`` and ``hrs_dma_burst``, so a change of those
+internals needs the same change in the wrapper.
+
+A wrapper with assumptions could be satisfied vacuously, by assumptions that
+rule out the very cases the proofs are about. Each such wrapper therefore has
+a cover task (mode cover, ``smtbmc`` with bitwuzla, bounded by its depth)
+whose cover points must all be reached under the same assumptions: eight
+bursts outstanding, a 16-beat burst written, a burst's data written before
+its AW handshake, a response matched while later bursts wait, a burst cut at
+a 4 KB boundary, a full burst queue, a push refused by a full descriptor
+queue, a lost completion logged, a record lost by the full error log.
+
+Order, loss and duplication are proved by following one entry. A free input
+picks one accepted entry (a word, a burst, a descriptor, a record); the
+wrapper keeps its value and counts down the entries ahead of it as they
+leave, and the entry that leaves when the count reaches zero must be the kept
+one. The pick is free, so the property holds for every entry. The chirp
 buffer is driven by a model of chirp timing (a request closes the open chirp
 and opens the next, which is dropped when no bank is free), beat tags delayed
 by the conditioner latency, and a DMA that releases a slot only after the last
 block of its chirp has left the read side. Its RAMs are cut, so their read
 data is free and the proofs cover control only.
 
-The tasks are listed in the table below. Every property was proved by
-``abc pdr`` without a bound, and the last ``make formal`` passed all 110
-property runs.
+5.1 Output DMA
+--------------
+
+The burst rules are proved on the two modules that own them, each with its
+neighbours free under their documented rules, rather than on ``hrs_dma``
+whole. ``abc pdr`` left the whole of ``hrs_dma`` (1,691 state bits after the
+address arithmetic was cut) undecided after 10 minutes.
+
+- ``dma_lane`` proves one ``hrs_dma_lane`` at its full size (64-beat staging
+  on RAM, 16-entry burst queue). Its bins arrive as at stage s5 of
+  ``hrs_dma``: free valid, data, positions, gaps and channel addresses, with
+  one rule, that a block's first bin comes only between blocks. The staging
+  RAM is cut, so the proofs look at the pushes into staging and into the
+  burst queue, and at the queue heads. They show that every burst closes by
+  its sixteenth beat, on the block's last beat at the latest, covers exactly
+  the beats staged for it at consecutive addresses from its queued address,
+  never crosses a 4 KB boundary, and that every burst held in the queue (so
+  the head the arbiter sees) keeps to the page. A staged beat stays shown
+  until it is popped.
+- ``dma_burst`` proves ``hrs_dma_burst`` (header queue, arbitration, AW, W and
+  B channels) with two lanes (large build) and with one (small build), at its
+  full limits: eight bursts outstanding, an 8-entry W job queue and response
+  queue, four headers. The lanes are free under the two guarantees that
+  ``dma_lane`` proves (their burst queue head keeps to its page, a staged
+  beat stays shown until popped), and so are the headers, the slots and the
+  error queue's hold on ``bready``. The AXI subordinate is free under the
+  AXI4 rules below. The proofs show the AW rules (at most 16 beats, no 4 KB
+  crossing, size 32 bytes, INCR, aligned, held until accepted), at most eight
+  bursts outstanding, W data never ahead of its AW, held until accepted, with
+  ``wlast`` exactly on beat AWLEN + 1 of every burst, and that every
+  response taken is counted against the oldest burst without one, at that
+  burst's address, with every issued burst in the response queue until then.
+
+5.2 Register queues
+-------------------
+
+- ``regs_log`` proves ``hrs_regs_log`` with every input free, at its full
+  depths (4 descriptors, 4 completions, 16 records) and full widths. The
+  wrapper keeps each queue's level as the datasheet states it (a push that
+  finds the queue full and a pop that finds it empty change nothing, a
+  completion that finds its queue full is lost) and builds each record as
+  the datasheet orders them (a lost completion as CPL_OVF in the next cycle,
+  then chirp timing, output DMA, estimator). The proofs show that count,
+  full, empty, lost, written and overflow agree with that model, that each
+  queue's head is its oldest entry kept (order kept, nothing lost or
+  doubled) and holds until popped, and that each unit's ready follows the
+  record order.
+- ``regs`` proves ``hrs_regs`` (small build parameters, which leave the queues
+  unchanged) under an APB4 manager. It shows that a push of a fifth
+  descriptor or of COUNT zero and a pop of an empty completion queue or
+  error log complete with ``pslverr`` and change nothing, that the same
+  accesses with room or an entry are taken, that nothing else pushes or pops,
+  that a pushed descriptor is the staged one with the written COUNT and IRQ,
+  that only a write of ERR_STATUS bit 8 clears the overflow flag, and that
+  STATUS and ERR_STATUS show the queues as they are.
+
+5.3 Tasks, properties and assumptions
+-------------------------------------
+
+The tasks are listed in the table below. The last ``make formal`` passed all
+194 property runs and reached all 14 cover points.
 
 .. table:: Formal tasks
 
-   =====================  ==================================  ==========  =========  ======
-   Task                   Unit and size                       Engine      Bound      Result
-   =====================  ==================================  ==========  =========  ======
-   fifo_flops_4           hrs_fifo, DEPTH 4, WIDTH 8          abc pdr     unbounded  pass
-   fifo_flops_5           hrs_fifo, DEPTH 5, WIDTH 8          abc pdr     unbounded  pass
-   fifo_ram_16            hrs_fifo on RAM, DEPTH 16,          abc pdr     unbounded  pass
+   =====================  ==================================  ==============  =========  ======
+   Task                   Unit and size                       Engine          Bound      Result
+   =====================  ==================================  ==============  =========  ======
+   fifo_flops_4           hrs_fifo, DEPTH 4, WIDTH 8          abc pdr         unbounded  pass
+   fifo_flops_5           hrs_fifo, DEPTH 5, WIDTH 8          abc pdr         unbounded  pass
+   fifo_ram_16            hrs_fifo on RAM, DEPTH 16,          abc pdr         unbounded  pass
                           WIDTH 257, control only
-   fifo_ram_16_bit<b>     as above, data bit b compared       abc pdr     unbounded  pass
+   fifo_ram_16_bit<b>     as above, data bit b compared       abc pdr         unbounded  pass
                           (b = 0, 46, 92, 138, 184, 230)
-   skid_width_8           hrs_skid, WIDTH 8                   abc pdr     unbounded  pass
-   chirp_buffer_small_8   hrs_chirp_buffer, 4 channels,       abc pdr     unbounded  pass
+   skid_width_8           hrs_skid, WIDTH 8                   abc pdr         unbounded  pass
+   chirp_buffer_small_8   hrs_chirp_buffer, 4 channels,       abc pdr         unbounded  pass
                           1 stream, 1 lane, LOG2_NMAX 8
-   =====================  ==================================  ==========  =========  ======
+   dma_lane_full          hrs_dma_lane, STAGE_DEPTH 64,       k-induction     unbounded  pass
+                          BURST_DEPTH 16, staging RAM cut     k = 3, yices
+   dma_lane_cover         as above, cover points              bitwuzla        20 cycles  pass
+   dma_burst_lanes_2      hrs_dma_burst, 2 lanes,             k-induction     unbounded  pass
+                          LOG2_NMAX 11                        k = 4, yices
+   dma_burst_lanes_1      hrs_dma_burst, 1 lane,              k-induction     unbounded  pass
+                          LOG2_NMAX 10                        k = 4, yices
+   dma_burst_cover_2      as lanes_2, cover points            bitwuzla        20 cycles  pass
+   regs_log_full          hrs_regs_log, full depths and       k-induction     unbounded  pass
+                          widths                              k = 3, yices
+   regs_log_cover         as above, cover points              bitwuzla        20 cycles  pass
+   regs_small             hrs_regs, 4 channels, 1 stream,     abc pdr         unbounded  pass
+                          1 lane, LOG2_NMAX 10
+   regs_cover             as above, cover points              bitwuzla        14 cycles  pass
+   =====================  ==================================  ==============  =========  ======
 
 The properties and their concurrent twins in the bound checkers are listed in
 the table below. The twins run in every simulation that elaborates the unit.
+The twins of the DMA and queue proofs are in ``hrs_dma_checker``,
+``hrs_dma_lane_checker``, ``hrs_dma_burst_checker``, ``hrs_regs_checker`` and
+``hrs_regs_log_checker``; where the proof follows one entry, the twin keeps a
+model queue of every entry and compares each one.
 
 .. table:: Formal properties
 
@@ -294,20 +403,133 @@ the table below. The twins run in every simulation that elaborates the unit.
    cbuf_block_slot_open_a       no block names a slot whose chirp has left         none
    cbuf_done_slot_valid_a       a slot whose chirp has left stays valid until      none
                                 released
+   lane_close_beat_a            a burst is queued only with a staged beat          close_beat_a
+   lane_close_last_a            the last beat of a block closes its burst          close_last_a
+   lane_burst_len_a             at most 16 beats are staged for one burst          burst_len_a
+   lane_burst_beats_a           the queued length counts the beats staged for      burst_beats_a
+                                the burst
+   lane_burst_addr_a            the queued address is that of the first beat       burst_addr_a
+   lane_beat_contiguous_a       beat k of a burst is staged for its address        beat_contiguous_a
+                                plus 32k bytes
+   lane_burst_page_a            no queued burst crosses a 4 KB boundary            burst_page_a
+   lane_head_page_a             the burst queue head keeps to its page             head_page_a
+   lane_beat_held_a             a staged beat stays shown until popped             head_stable_a (staging
+                                                                                   FIFO)
+   lane_lemma_open_a,           lemmas: the open burst and every queued burst      none
+   lane_lemma_queue_a           keep to a page, queue pointers agree with the
+                                count
+   dma_aw_len_a                 AWLEN at most 15                                   aw_length_a
+   dma_aw_page_a                no burst crosses a 4 KB boundary                   aw_page_a
+   dma_aw_fixed_a               32-byte beats, INCR, aligned address               aw_fixed_a
+   dma_aw_held_a                AW valid, address and length held until ready      aw_held_a
+   dma_outstanding_a            at most eight bursts accepted and not answered     outstanding_a
+   dma_resp_counted_a           every response taken is counted against a burst    resp_counted_a
+   dma_resp_queue_a             the response queue holds exactly the bursts        resp_queue_a
+                                issued and not answered
+   dma_resp_order_a             the followed burst's response is counted at its    resp_order_a
+                                address, in its turn
+   dma_w_jobs_a                 the W job queue holds exactly the bursts shown     w_jobs_a
+                                and not fully written
+   dma_w_after_aw_a             no W beat before its burst's AW is shown           w_after_aw_a
+   dma_w_held_a                 W valid and WLAST held until ready                 w_held_a
+   dma_wlast_a                  WLAST exactly on beat AWLEN + 1 of the followed    wlast_a, wlast_length_a
+                                burst
+   dma_w_beats_a                no burst has more than AWLEN + 1 W beats           w_beats_a
+   dma_lemma_counts_a,          lemmas: the wrapper's channel counts agree, the    none
+   dma_lemma_w_queue_a,         queues' pointers and flags agree with their
+   dma_lemma_w_followed_a,      counts, and the followed burst's W job and
+   dma_lemma_b_queue_a,         response entry sit the bursts ahead of it past
+   dma_lemma_b_followed_a       the queue heads
+   log_desc_count_a             descriptor count as the datasheet's queue          desc_count_a
+   log_desc_full_a              full exactly at four descriptors                   desc_flags_a
+   log_desc_empty_a             empty exactly at none; a frame pulse then pops     desc_flags_a
+                                nothing
+   log_desc_order_a             the followed descriptor leaves in its turn,        desc_head_a
+                                unchanged
+   log_desc_kept_a              the followed descriptor stays until popped         desc_head_a
+   log_desc_head_stable_a       an unpopped head keeps its value                   desc_head_a
+   log_cpl_count_a              completion count as the datasheet's queue          cpl_count_a
+   log_cpl_empty_a              empty exactly at none                              cpl_flags_a
+   log_cpl_lost_a               a completion is lost exactly when it finds four    cpl_flags_a
+   log_cpl_order_a,             as for descriptors                                 cpl_head_a
+   log_cpl_kept_a,
+   log_cpl_head_stable_a
+   log_err_ready_a              records are taken in the order CPL_OVF, chirp      err_ready_a
+                                timing, output DMA, estimator
+   log_err_count_a              record count as the datasheet's log                err_count_a
+   log_err_empty_a              empty exactly at none                              err_count_a
+   log_err_written_a            a record is written, or lost exactly when it       err_written_a
+                                finds sixteen
+   log_err_overflow_a           a lost record sets the overflow flag, which        err_overflow_a
+                                only a clear without a loss clears
+   log_err_order_a,             records leave in arrival order, unchanged, and     err_head_a
+   log_err_kept_a,              the head holds until popped
+   log_err_head_stable_a
+   log_lemma_desc_a,            lemmas: queue pointers and flags agree with the    none
+   log_lemma_cpl_a,             count, the followed entry sits its count of
+   log_lemma_err_a              entries past the head
+   regs_desc_push_refused_a     a push to a full queue, or of COUNT zero, ends     desc_push_refused_a
+                                with pslverr and pushes nothing
+   regs_desc_push_taken_a       a push with room is taken                          desc_push_taken_a
+   regs_desc_push_only_a        nothing but a DESC_PUSH write pushes               desc_push_only_a
+   regs_desc_staged_a           staged fields hold the last writes                 desc_staged_a
+   regs_desc_push_data_a        the pushed descriptor is the staged one with the   desc_push_data_a
+                                written COUNT and IRQ
+   regs_cpl_pop_refused_a,      a pop of an empty queue ends with pslverr and      cpl_pop_refused_a,
+   regs_err_pop_refused_a       pops nothing                                       err_pop_refused_a
+   regs_cpl_pop_taken_a,        a pop of a queue with an entry is taken            cpl_pop_taken_a,
+   regs_err_pop_taken_a                                                            err_pop_taken_a
+   regs_cpl_pop_only_a,         nothing but a CPL_POP or ERR_POP write pops        cpl_pop_only_a,
+   regs_err_pop_only_a                                                             err_pop_only_a
+   regs_ovf_clear_a             only a write of ERR_STATUS bit 8 clears overflow   ovf_clear_a
+   regs_status_queues_a         STATUS shows the queues' full, empty and counts    status_queues_a
+   regs_err_status_a            ERR_STATUS shows the overflow flag and the count   err_status_a
    ===========================  =================================================  ==========================
 
-The last two properties name the wrapper's release model, so they have no
-twin. They serve as lemmas, and without them ``cbuf_block_slot_valid_a`` was
-still undecided after 320 s. Note that the FIFO on RAM reads its words through
-the register-file models, which sit behind ```ifndef SYNTHESIS``, so the
-sources are read with ``--no-synthesis-define``.
+The assumptions are listed below. Each is checked in simulation too, by the
+twin named, so that the tests would show a neighbour that breaks it.
+
+.. table:: Environment assumptions
+
+   ===========================  =========  ================================================  ========================
+   Assumption                   Task       Statement                                         Checked in simulation by
+   ===========================  =========  ================================================  ========================
+   lane_first_between_blocks_m  dma_lane   a block's first bin comes only between blocks     first_between_blocks_a
+                                           (Rotation and Output Units, checkers)
+   dma_lane_head_page_m         dma_burst  a lane's burst queue head keeps to its page       lane_head_page_a
+                                           (proved by dma_lane)
+   dma_lane_beat_held_m         dma_burst  a staged beat stays shown until popped (proved    head_stable_a (staging
+                                           by dma_lane)                                      FIFO)
+   dma_b_after_aw_w_m           dma_burst  a response only for a burst whose address and     b_after_aw_w_a
+                                           last W beat were accepted in an earlier cycle,
+                                           in order (AXI4, one ID); awready, wready and
+                                           bresp free
+   dma_b_held_m                 dma_burst  bvalid held until taken (AXI4)                    a_b_held (memory model
+                                                                                             checker)
+   regs_apb_access_m            regs       an access phase follows a setup phase or a        access_after_setup_a,
+                                           wait state of the same transfer, signals held     master_holds_a
+                                           (APB4)
+   ===========================  =========  ================================================  ========================
 
 The following was not proved:
 
-- The output DMA's burst rules (AWLEN at most 15, no 4 KB crossing, at most
-  eight bursts outstanding, WLAST on the last beat) and the register unit's
-  descriptor, completion and error-log queues have no formal task yet. Their
-  checkers cover them in simulation only.
+- ``hrs_dma`` as a whole: its input pipeline, block address arithmetic,
+  frame table, completion records, error queue and back-end enable are
+  outside the proofs. The DMA proofs meet at the lane's burst queue head and
+  staging head, which ``dma_lane`` proves and ``dma_burst`` assumes, so the
+  split holds only as wired in ``hrs_dma``, which the tests cover.
+- Data: which staged beat leaves on which W beat, the header beats, and the
+  frame, chirp and kind carried with a burst. The response proof compares the
+  burst address only.
+- Progress: that every burst is issued and every response arrives. The
+  proofs show that nothing is lost or miscounted while the subordinate takes
+  its time, not that it ever answers. Reset is asserted only in the first
+  cycle, so a reset with writes in flight is not proved.
+- The header order rule (a chirp's header after all its bin bursts) and the
+  back-end enable's margins.
+- The register proofs cover the queue registers only; the other registers,
+  counters, interrupts and the window port are not proved. ``regs`` runs at
+  the small build, whose queues are those of the large build.
 - The data compare of the FIFO on RAM takes one bit per task, one in each
   register-file column. A proof of seven bits at once with ``abc pdr`` was
   still open after 2 minutes, and a bounded run with ``smtbmc`` reached 18
@@ -315,5 +537,7 @@ The following was not proved:
   therefore not covered.
 - Progress of the chirp buffer (a closed chirp starts its read within a bound)
   is not stated, and its data path and RAM contents are outside the proofs.
-- The proofs run at the sizes in the task table only, and the large build is
-  not proved.
+- The proofs run at the sizes in the task table only. No size was cut to
+  meet the time limit: the DMA proofs run at its full limits (16 beats,
+  eight bursts, 64-beat staging, 16-burst queue) and the queues at their full
+  depths and widths.

@@ -23,4 +23,7 @@ rtl/checkers/hrs_window_checker.sv
 rtl/checkers/hrs_bin_select_checker.sv
 rtl/checkers/hrs_fft_checker.sv
 rtl/checkers/hrs_dma_checker.sv
+rtl/checkers/hrs_dma_lane_checker.sv
+rtl/checkers/hrs_dma_burst_checker.sv
 rtl/checkers/hrs_regs_checker.sv
+rtl/checkers/hrs_regs_log_checker.sv

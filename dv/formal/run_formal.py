@@ -41,7 +41,7 @@ def task_options(sby_file, task):
         elif line and section == "[options]":
             key, _, value = line.partition(" ")
             options[key] = value.strip()
-        elif line and section == "[engines]":
+        elif line and not line.startswith("#") and section == "[engines]":
             engines.append(line)
     return options, engines
 
@@ -51,10 +51,21 @@ def run_task(sby_file, task, build):
     folder = build / name
     options, engines = task_options(sby_file, task)
     mode = options.get("mode", "")
+    depth = options.get("depth", "20")
+    engine = " ".join(engines)
+    # A proof is unbounded: abc pdr, or k-induction by smtbmc, whose depth is
+    # both the base case and the induction length. A bounded check or a
+    # cover run states its depth.
+    kind = "ASSERT"
     if mode == "prove":
         bound = "unbounded"
+        if engine.startswith("smtbmc"):
+            engine += f", k-induction k={depth}"
     elif mode == "bmc":
-        bound = f"depth {options.get('depth', '20')}"
+        bound = f"depth {depth}"
+    elif mode == "cover":
+        bound = f"cover {depth}"
+        kind = "COVER"
     else:
         bound = f"mode {mode}"
     log = build / f"{name}.log"
@@ -70,16 +81,17 @@ def run_task(sby_file, task, build):
     rows = []
     database = folder / "status.sqlite"
     if database.exists():
-        # Every assertion of the model, with its latest status or none
+        # Every assertion of the model (every cover point of a cover task),
+        # with its latest status or none. A cover point passes when reached.
         query = """
             select p.hdlname, (select s.status from task_property_status s
                                where s.task_property = p.id order by s.id desc limit 1)
-            from task_property p where p.kind = 'ASSERT'"""
+            from task_property p where p.kind = ?"""
         with sqlite3.connect(database) as connection:
-            for hdlname, status in connection.execute(query):
+            for hdlname, status in connection.execute(query, (kind,)):
                 prop = hdlname.split(".", 1)[-1].replace("\\", "")
                 rows.append((prop, status or "UNKNOWN"))
-    return name, " ".join(engines), bound, returncode, rows, log
+    return name, engine, bound, kind, returncode, rows, log
 
 
 def main():
@@ -100,10 +112,12 @@ def main():
 
     passed = 0
     failed = 0
+    # Runs of assertions and of cover points, and how many of each passed
+    runs = {"ASSERT": [0, 0], "COVER": [0, 0]}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_task, sby_file, task, build) for sby_file, task in jobs]
         for future in futures:
-            name, engine, bound, returncode, rows, log = future.result()
+            name, engine, bound, kind, returncode, rows, log = future.result()
             if not rows:
                 failed += 1
                 print(f"FAIL  {name:24s} no property status, see {log}")
@@ -113,10 +127,14 @@ def main():
                 ok = status == "PASS" and returncode == 0
                 passed += ok
                 failed += not ok
+                runs[kind][0] += ok
+                runs[kind][1] += 1
                 verdict = "PASS" if ok else status if status != "PASS" else "ERROR"
                 print(f"{verdict:6s}{name:24s} {prop:40s} {bound:10s} {engine}")
             if returncode != 0:
                 print(f"FAIL  {name:24s} task ended with code {returncode}, see {log}")
+    print(f"{runs['ASSERT'][0]} of {runs['ASSERT'][1]} property runs proved, "
+          f"{runs['COVER'][0]} of {runs['COVER'][1]} cover points reached")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hrs_regs_checker.sv : APB protocol and register file assertions
+// hrs_regs_checker.sv : APB protocol, register file and queue assertions
 // ----------------------------------------------------------------------------
 
 module hrs_regs_checker
@@ -37,7 +37,16 @@ module hrs_regs_checker
     input logic                           dma_regs_cpl_valid,
     input hrs_err_code_e                  timing_err_code,
     input hrs_err_code_e                  dma_err_code,
-    input hrs_err_code_e                  est_err_code
+    input hrs_err_code_e                  est_err_code,
+    input logic          [APB_DATA_W-1:0] apb_pwdata,
+    input logic          [           3:0] apb_pstrb,
+    input logic                           desc_push,
+    input hrs_desc_t                      desc_push_data,
+    input hrs_desc_t                      desc_staged,
+    input logic                           cpl_pop,
+    input logic                           err_pop,
+    input logic                           ovf_clear,
+    input logic                           err_overflow
 );
 
   // ==========================================================================
@@ -117,6 +126,149 @@ module hrs_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_count <= 3'd4 && cpl_count <= 3'd4 && err_count <= 5'd16)
   else $error("%m: queue over its depth");
+
+  // ==========================================================================
+  // Queue accesses (twins of the regs proofs)
+  // ==========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] STATUS_OFFSET = 'h00C;
+  localparam logic [APB_ADDR_W-1:0] DESC_BASE_OFFSET = 'h040;
+  localparam logic [APB_ADDR_W-1:0] DESC_CSTRIDE_OFFSET = 'h044;
+  localparam logic [APB_ADDR_W-1:0] DESC_HSTRIDE_OFFSET = 'h048;
+  localparam logic [APB_ADDR_W-1:0] DESC_PUSH_OFFSET = 'h04C;
+  localparam logic [APB_ADDR_W-1:0] CPL_POP_OFFSET = 'h05C;
+  localparam logic [APB_ADDR_W-1:0] ERR_POP_OFFSET = 'h068;
+  localparam logic [APB_ADDR_W-1:0] ERR_STATUS_OFFSET = 'h06C;
+
+  logic        access_done;
+  logic        access_write;
+  logic        access_write_ok;
+  logic        access_read;
+  logic        psel_q;
+  logic        access_done_q;
+  logic [31:0] base_model;
+  logic [31:0] chirp_stride_model;
+  logic [31:0] channel_stride_model;
+
+  assign access_done     = apb_psel && apb_penable && apb_pready;
+  assign access_write    = access_done && apb_pwrite;
+  assign access_write_ok = access_write && !apb_pslverr;
+  assign access_read     = apb_psel && !apb_pwrite;
+
+  // COUNT and IRQ are not staged
+  logic unused_ok;
+  assign unused_ok = ^{desc_staged.chirp_count, desc_staged.irq_enable};
+
+  // Sampled through reset too, so that an access started in reset is seen
+  always @(posedge clk) begin
+    psel_q        <= apb_psel;
+    access_done_q <= access_done;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_model           <= '0;
+      chirp_stride_model   <= '0;
+      channel_stride_model <= '0;
+    end else begin
+      if (access_write_ok && apb_paddr == DESC_BASE_OFFSET) begin
+        base_model <= apb_pwdata;
+      end
+      if (access_write_ok && apb_paddr == DESC_CSTRIDE_OFFSET) begin
+        chirp_stride_model <= apb_pwdata;
+      end
+      if (access_write_ok && apb_paddr == DESC_HSTRIDE_OFFSET) begin
+        channel_stride_model <= apb_pwdata;
+      end
+    end
+  end
+
+  // The manager rule the proofs assume: an access phase follows a setup
+  // phase or a wait state of the same transfer (held by master_holds_a)
+  access_after_setup_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_penable |-> apb_psel && psel_q && !access_done_q)
+  else $error("%m: access phase without its setup phase");
+
+  desc_push_refused_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == DESC_PUSH_OFFSET &&
+      (desc_count == 3'd4 || apb_pwdata[15:0] == '0) |-> apb_pslverr && !desc_push)
+  else $error("%m: descriptor push to a full queue or of COUNT zero not refused");
+
+  desc_push_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == DESC_PUSH_OFFSET && apb_pstrb == 4'hF &&
+      desc_count != 3'd4 && apb_pwdata[15:0] != '0 |-> !apb_pslverr && desc_push)
+  else $error("%m: descriptor push with room refused");
+
+  desc_push_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_push |-> access_write_ok && apb_paddr == DESC_PUSH_OFFSET)
+  else $error("%m: descriptor pushed without a write of DESC_PUSH");
+
+  desc_staged_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_staged.base == base_model && desc_staged.chirp_stride == chirp_stride_model &&
+      desc_staged.channel_stride == channel_stride_model)
+  else $error("%m: staged descriptor differs from the last writes");
+
+  desc_push_data_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_push |-> desc_push_data == {base_model, chirp_stride_model, channel_stride_model,
+                                       apb_pwdata[15:0], apb_pwdata[16]})
+  else $error("%m: pushed descriptor is not the staged one with the written COUNT and IRQ");
+
+  cpl_pop_refused_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == CPL_POP_OFFSET && cpl_count == '0 |-> apb_pslverr && !cpl_pop)
+  else $error("%m: pop of an empty completion queue not refused");
+
+  cpl_pop_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == CPL_POP_OFFSET && apb_pstrb == 4'hF && cpl_count != '0
+      |-> !apb_pslverr && cpl_pop)
+  else $error("%m: pop of a completion refused");
+
+  cpl_pop_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_pop |-> access_write_ok && apb_paddr == CPL_POP_OFFSET)
+  else $error("%m: completion popped without a write of CPL_POP");
+
+  err_pop_refused_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == ERR_POP_OFFSET && err_count == '0 |-> apb_pslverr && !err_pop)
+  else $error("%m: pop of an empty error log not refused");
+
+  err_pop_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == ERR_POP_OFFSET && apb_pstrb == 4'hF && err_count != '0
+      |-> !apb_pslverr && err_pop)
+  else $error("%m: pop of an error record refused");
+
+  err_pop_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_pop |-> access_write_ok && apb_paddr == ERR_POP_OFFSET)
+  else $error("%m: error record popped without a write of ERR_POP");
+
+  ovf_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ovf_clear == (access_write_ok && apb_paddr == ERR_STATUS_OFFSET && apb_pwdata[8]))
+  else $error("%m: overflow flag cleared without a write of ERR_STATUS bit 8");
+
+  status_queues_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_read && apb_paddr == STATUS_OFFSET |->
+      apb_prdata[8] == (desc_count == 3'd4) && apb_prdata[9] == (desc_count == '0) &&
+      apb_prdata[10] == (cpl_count != '0) && apb_prdata[11] == (err_count != '0) &&
+      apb_prdata[18:16] == desc_count && apb_prdata[22:20] == cpl_count)
+  else $error("%m: STATUS queue fields disagree with the queues");
+
+  err_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_read && apb_paddr == ERR_STATUS_OFFSET |->
+      apb_prdata == {23'h0, err_overflow, 3'h0, err_count})
+  else $error("%m: ERR_STATUS disagrees with the log");
 
   // ==========================================================================
   // Coverage
@@ -291,5 +443,14 @@ bind hrs_regs hrs_regs_checker regs_checker (
     .dma_regs_cpl_valid   (dma_regs_cpl_valid),
     .timing_err_code      (timing_regs_err.code),
     .dma_err_code         (dma_regs_err.code),
-    .est_err_code         (est_regs_err.code)
+    .est_err_code         (est_regs_err.code),
+    .apb_pwdata           (apb_pwdata),
+    .apb_pstrb            (apb_pstrb),
+    .desc_push            (log.log_desc_push),
+    .desc_push_data       (log.log_desc_data),
+    .desc_staged          (desc_staged_q),
+    .cpl_pop              (log.log_cpl_pop),
+    .err_pop              (log.log_err_pop),
+    .ovf_clear            (log.log_ovf_clear),
+    .err_overflow         (err_overflow)
 );

@@ -1,0 +1,26 @@
+# ----------------------------------------------------------------------------
+# hrs_regs.sby : queue accesses of the register file over APB
+# ----------------------------------------------------------------------------
+
+[tasks]
+small prove
+cover cover
+
+[options]
+timeout 1800
+prove: mode prove
+cover: mode cover
+cover: depth 14
+
+[engines]
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang --no-synthesis-define -f rtl/hrs.f -G N_CHANNELS=4 -G N_STREAMS=1 -G N_LANES=1 -G LOG2_NMAX=10 --top hrs_regs_formal hrs_regs_formal.sv
+prep -top hrs_regs_formal
+memory_map
+
+[files]
+rtl ../../rtl
+hrs_regs_formal.sv

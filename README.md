@@ -77,7 +77,7 @@ simulators.
 | line coverage of the design RTL, all tests (not yet in CI) | >= 90% | 98.9% | `make coverage` |
 | branch coverage, same | >= 90% | 98.5% | `make coverage` |
 | test plan cover points hit | all 18 | 13 (missed) | `make coverage` |
-| properties proved, FIFO, skid and chirp-buffer control (not yet in CI) | all | 110 of 110, unbounded | `make formal` |
+| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues (not yet in CI) | all, every cover point reached, under 10 min on 2 cores | 194 of 194, unbounded; 14 of 14 cover points reached; 3 min 31 s to 5 min 26 s with `JOBS=2` | `make formal` |
 
 The synthesis estimate includes wires and the clock tree as the synthesis
 tool predicts them for layout; the ideal-clock report times the same netlist
@@ -98,8 +98,9 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   level. Five of the test plan's 18 cover points are never hit: S = 1, the
   FIT_REJECT, STALE and INPUT_WAIT error codes, eight bursts outstanding,
   resets while `bvalid` waits and during an APB access, and an event beside
-  a W1C clear, so `make coverage` fails. The output DMA's burst rules and
-  the register queues have no proofs yet.
+  a W1C clear, so `make coverage` fails. The DMA proofs cover its lane and
+  burst modules, not the whole of `hrs_dma` (Harar-RSP Verification Sheet,
+  section 5).
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep, where the uncorrected spectrum misses by
   3.5 dB. The float64 model of the same three-step correction gives 1.180 dB,
