@@ -94,7 +94,7 @@ simulators.
 | line coverage of the design RTL, all tests (not yet in CI) | >= 90% | 98.9% | `make coverage` |
 | branch coverage, same | >= 90% | 98.5% | `make coverage` |
 | test plan cover points hit | all 18 | 13 (missed) | `make coverage` |
-| properties proved, FIFO, skid and chirp-buffer control (not yet in CI) | all | 110 of 110, unbounded | `make formal` |
+| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues (not yet in CI) | all, every cover point reached, under 10 min on 2 cores | 194 of 194, unbounded; 14 of 14 cover points reached; 3 min 31 s to 5 min 26 s with `JOBS=2` | `make formal` |
 
 The size frames were measured on the RTL with the two-bank chirp buffer,
 before the chirp-buffer pool. The testbench stops those runs at its first
@@ -117,8 +117,9 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   `top_single_sample`, `top_input_wait`, `top_slow_response`,
   `top_reset_waits` and `top_irq_clear` were added for all but FIT_REJECT
   and STALE, and a coverage run of those cases alone hit their cover
-  statements. The full `make coverage` has not been rerun since. The output
-  DMA's burst rules and the register queues have no proofs yet.
+  statements. The full `make coverage` has not been rerun since. The DMA proofs
+  cover its lane and burst modules, not the whole of `hrs_dma` (Harar-RSP
+  Verification Sheet, section 5).
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep with S = N, where the target is 115 samples
   away. The deskew advances the target by its delay circularly, so the part
