@@ -1068,6 +1068,9 @@ def top_robustness(seed):
         level_seed=level_seed, threshold=threshold / 16,
         bursts_a=len(bursts_a), bursts_b=len(bursts_b), burst_share_max=share)
     case.info["robustness"]["bursts"] = bursts_a
+    return case
+
+
 # ============================================================================
 # Chirp sizes at the full input rate
 # ============================================================================
