@@ -15,7 +15,8 @@ SEED, ACCEPTED, HELD, STALE = 0, 1, 2, 3
 DECISION_NAMES = ("SEED", "ACCEPTED", "HELD", "STALE")
 
 # rejection causes, bits of header word 7
-CAUSE_BITS = dict(SHORT=0, LONG=1, CLIP=2, JUMPS=3, RESIDUAL=4, GATE=5, MISALIGNED=6)
+CAUSE_BITS = dict(SHORT=0, LONG=1, CLIP=2, JUMPS=3, RESIDUAL=4, GATE=5, MISALIGNED=6,
+                  NO_BASIS=7)
 
 
 def _rnd(x, k):
@@ -47,7 +48,11 @@ class Unknown(Exception):
 # ============================================================================
 
 class Tables:
-    """Both banks of the basis and matrix RAMs, as the host loaded them."""
+    """Both banks of the basis and matrix RAMs, as the host loaded them.
+
+    The RAM contents survive a reset. The row staging and the written flag of
+    each bank do not, so reset() clears them.
+    """
 
     def __init__(self, log2_nmax):
         nmax = 1 << log2_nmax
@@ -55,13 +60,16 @@ class Tables:
         self.basis_known = np.zeros((2, nmax), dtype=bool)
         self.matrix = np.zeros((2, MATRIX_WORDS), dtype=np.int64)
         self.matrix_known = np.zeros((2, MATRIX_WORDS), dtype=bool)
-        self.reset_staging()
+        self.reset()
 
-    def reset_staging(self):
+    def reset(self):
         self.staging = [0] * (N_BASIS - 1)
         self.staging_known = [False] * (N_BASIS - 1)
+        self.written = [False, False]
 
     def write(self, matrix, bank, index, value):
+        """A host write that was carried out. Any word marks its bank written."""
+        self.written[bank] = True
         value &= 0x3FFFF
         if matrix:
             self.matrix[bank, index] = value
@@ -163,9 +171,26 @@ class Estimator:
     def reset_profile(self, profile):
         self.profiles[profile].reset_pending = True
 
+    @staticmethod
+    def unfitted(chirp):
+        """Status of a chirp whose basis bank the host has not written since reset.
+
+        Nothing of the chirp reaches the profile, the identities, the counters
+        or the log, and it applies its seed coefficients.
+        """
+        return dict(decision=SEED, causes=1 << CAUSE_BITS["NO_BASIS"], residual=0, hold=0,
+                    jumps=0, coef=[0] * N_BASIS, distance=0, gate=False, rms=0,
+                    became_stale=False, identity=0, applied=list(chirp["seed"]), fitted=False)
+
     def decide(self, chirp, residuals, jumps, tables, with_coef=True):
-        """Decision of one chirp from its record (dict) and its residuals."""
+        """Decision of one chirp from its record (dict) and its residuals.
+
+        chirp["basis_written"] is the bank's written flag as the caller
+        sampled it. Without it the flag of the tables is taken as it stands.
+        """
         bank = chirp["basis_bank"]
+        if not chirp.get("basis_written", tables.written[bank]):
+            return self.unfitted(chirp)
         order = chirp["order"]
         coef, residual = project(residuals, tables, bank, order)
         prof = self.profiles[chirp["profile"]]
@@ -223,7 +248,8 @@ class Estimator:
 
         status = dict(decision=decision, causes=causes, residual=residual, hold=hold,
                       jumps=jumps, coef=coef, distance=distance, gate=gate,
-                      rms=rms(residual, chirp["samples"]), became_stale=stale and not was_stale)
+                      rms=rms(residual, chirp["samples"]), became_stale=stale and not was_stale,
+                      fitted=True)
         if decision == SEED:
             status["identity"] = 0
             status["applied"] = list(chirp["seed"])

@@ -104,7 +104,7 @@ class TopModel:
         st["basis_bank"] = 0
         st["basis_matrix"] = 0
         st["estimator"] = Estimator()
-        st["tables"].reset_staging()
+        st["tables"].reset()
         st["frame"] = self._new_frame(0, None, time)
         st["open"] = None
         st["pool"].reset(time)
@@ -349,6 +349,10 @@ class TopModel:
             phase_scale=self._signed32(act[base + 0x28]))
         rec["kept"] = effective_count(rec["bin_first"], rec["bin_count"], log2n)
 
+        # The bank is in use from the open to the decision, so no host write
+        # can reach it in between and the flag at the open is the one decided.
+        rec["basis_written"] = st["tables"].written[rec["basis_bank"]]
+
         # close
         limit, cause = 1 << 62, "end"
         later = [t for t in self.pulse_times if t > cycle]
@@ -490,6 +494,8 @@ class TopModel:
             self._push(max(rec["done_estimate"], self.now + 1), P_BACKEND, "written", rec)
         if self.cond is not None:
             self._push(self.now + DECISION_WAIT, P_BACKEND, "decide", rec)
+            if not rec["basis_written"]:
+                return
             resets = [t for t in self.reset_times if t >= self.now]
             rec["decision_window"] = dict(index=rec["index"], close=self.now,
                                           end=min([self.now + DECISION_WAIT] + resets),
@@ -512,10 +518,14 @@ class TopModel:
         st = self.st
         if rec.get("abandoned") or rec["generation"] != st["generation"]:
             return
+        bank = rec["basis_bank"]
+        if st["tables"].written[bank] != rec["basis_written"]:
+            self.hazard(f"basis bank {bank} was written between the open and the decision "
+                        f"of {self._name(rec)}")
         residuals, _, jumps = self._reference(rec)
         chirp = dict(rec["fit_regs"], profile=rec["profile"], samples=rec["samples"],
-                     order=rec["order"], basis_bank=rec["basis_bank"], flags=rec["flags"],
-                     seed=rec["coef"])
+                     order=rec["order"], basis_bank=bank, flags=rec["flags"],
+                     seed=rec["coef"], basis_written=rec["basis_written"])
         try:
             status = st["estimator"].decide(chirp, residuals, jumps, st["tables"],
                                             with_coef=rec["drop"] is None)
@@ -524,9 +534,11 @@ class TopModel:
                         f"which the host never wrote")
             status = dict(decision=SEED, causes=0, residual=0, hold=0, jumps=jumps, coef=[0] * 8,
                           distance=0, gate=False, rms=0, became_stale=False, identity=0,
-                          applied=list(rec["coef"]))
+                          applied=list(rec["coef"]), fitted=True)
         status["time"] = self.now
         rec["fit"] = status
+        if not status["fitted"]:
+            return
         count = st["counters"]
 
         def log(code, detail):
