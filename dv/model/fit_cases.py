@@ -10,10 +10,10 @@ from hrsmodel import regs as R
 from hrsmodel.case import Case
 from hrsmodel.estimator import ACCEPTED, CAUSE_BITS, HELD, SEED, STALE
 from hrsmodel.phase import coef_from_poly, phase_turns
-from scenario import (FIRST_FRAME, GUARD, Scene, chirp_train, drain_completions, enable,
-                      hann_window, layout, load_basis, load_window, prof_bins, push_desc,
-                      random_cond, read_counters, window_padded, write_cond, write_fit,
-                      write_seed, write_size)
+from scenario import (FIRST_FRAME, GUARD, Scene, bank_release_cycles, chirp_train,
+                      drain_completions, enable, hann_window, layout, load_basis, load_window,
+                      prof_bins, push_desc, random_cond, read_counters, window_padded,
+                      write_cond, write_fit, write_seed, write_size)
 
 REF_DELAY = 1.5
 FIT_TOLERANCE_RAD = 0.03
@@ -459,7 +459,7 @@ def top_est_review(seed):
 
     # bank 0 reads once every chirp has left it, then frame 3 with S from 256
     # to 200 in the reloaded bank 1
-    case.wait(plan2[-1]["open"] + 14000)
+    case.wait(plan2[-1]["last"] + bank_release_cycles(case, log2n))
     case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | 70, label="BASIS_ADDR matrix 70")
     case.read(R.BASIS_DATA, label="M_86 of bank 0", table=True)
     case.read(R.BASIS_DATA, label="M_87 of bank 0", table=True)
@@ -547,8 +547,10 @@ def top_est_reset(seed):
                              data=ref_chirp(scene, rng, n, channels, reference=reference)))
         return plan
 
-    # the tables are loaded once, because RAM contents survive a reset
-    load_basis(case, 0, n, log2n)
+    # The tables are loaded once, because RAM contents survive a reset. The
+    # reset clears the bank's written flag, so one word is written again
+    # after each reset, with the value the RAM still holds.
+    _, matrix, shifts = load_basis(case, 0, n, log2n)
     load_window(case, 0, hann_window(n))
     configure(0x21000000, 3)
     t = case.t_hi + 200
@@ -562,6 +564,8 @@ def top_est_reset(seed):
     case.wait(reset1 + 2)
     case.first_after_reset("R", R.COUNTER_OFFSET["CNT_FIT_ACCEPT"], expected=0,
                            label="CNT_FIT_ACCEPT first cycle after reset")
+    case.write(R.BASIS_ADDR, 1 << R.BASIS_MATRIX_BIT, label="BASIS_ADDR matrix 0")
+    case.write(R.BASIS_DATA, shifts[0] & 0x3F, label="SH_0 rewritten after reset")
 
     # reset in the decision of a rejected fit
     configure(0x22000000, 3)
@@ -576,6 +580,7 @@ def top_est_reset(seed):
                            label="BASIS_ADDR first cycle after reset")
     case.read(R.BASIS_ADDR, label="BASIS_ADDR after the first write")
     case.read(R.BASIS_DATA, label="M_11 kept through the reset", table=True)
+    case.write(R.BASIS_DATA, matrix[1][2] & 0x3FFFF, label="M_12 rewritten after reset")
 
     # clean frame
     configure(0x23000000, 3)

@@ -9,6 +9,8 @@ import numpy as np
 from hrsmodel import regs as R
 from hrsmodel.basis import basis_tables, phase_scale
 from hrsmodel.frontend import LANES, REF_LANE
+from hrsmodel.pool import DECISION_WAIT, DMA_EXTRA, pipeline_cycles
+from hrsmodel.top import RELEASE_SLACK
 
 CLK_HZ = 320e6
 FS_HZ = 25e6
@@ -194,6 +196,20 @@ def drain_completions(case, frames):
         case.read(R.CPL_COUNTS, label="CPL_COUNTS")
         case.read(R.CPL_ERRORS, label="CPL_ERRORS")
         case.write(R.CPL_POP, 1, label="CPL_POP")
+
+
+def bank_release_cycles(case, log2n):
+    """Cycles after a chirp's last beat until its table banks are surely free.
+
+    The chirp is taken to wait for no other, and the time is the model's
+    latest estimate of its header write with the slack the model allows.
+    """
+    n = 1 << log2n
+    nmax = 1 << case.build["log2_nmax"]
+    groups = case.build["channels"] // case.build["lanes"]
+    header = (GUARD + DECISION_WAIT + groups * n + pipeline_cycles(n, nmax) + DMA_EXTRA
+              + case.build["channels"] * n // 4)
+    return header + RELEASE_SLACK + 500
 
 
 def size_change_spacing(n):

@@ -24,6 +24,7 @@ REG_OPS = ("W", "WE", "WEP", "R", "RE", "D", "POLL", "IRQ", "DRAIN")
 HAZARD_MARGIN = 2
 FRAMES_AWAITING = 8
 DECISION_WAIT = 256
+RELEASE_SLACK = 2000
 
 # Accesses whose outcome a pending fit decision can change
 FIT_READS = {R.COUNTER_OFFSET["CNT_FIT_REJECT"], R.COUNTER_OFFSET["CNT_FIT_ACCEPT"],
@@ -887,7 +888,7 @@ class TopModel:
                 continue
             if rec["drop"] is None:
                 surely = rec["close"] + self.groups * (1 << rec["log2n"])
-                maybe = rec["done_estimate"] + 2000
+                maybe = rec["done_estimate"] + RELEASE_SLACK
             elif field == "basis_bank":
                 # a dropped chirp holds its basis bank until its decision
                 surely = rec["close"]
