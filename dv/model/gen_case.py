@@ -181,10 +181,6 @@ def top_flags(seed):
           tlast_at=[samples - 1, None, samples - 1, samples - 1])   # 1 short
     chirp(extra=2, period=12)                             # 2 uniformly long
     chirp(skew=[0, 0, 0, 40])                             # 3 skew
-
-    # every chirp also logs a rejected fit, so the log is emptied twice
-    case.wait(t - 200)
-    case.drain_marker()
     chirp(tlast_at=[samples - 2] + [samples - 1] * 3)     # 4 tlast
     chirp(start_delay=400)                                # 5 late
     case.wait(t - 200)
@@ -368,7 +364,7 @@ def top_regs(seed, extension=True):
     case.wait(t + 100)
     case.wait_irq(1, 1000, 0)
     for k in range(18):
-        t += 400
+        t += 200
         case.pulse(t, 0, 1, 1)
         add_chirp(case, rng, t, samples, period=1)
     t += 400
