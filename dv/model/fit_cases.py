@@ -608,6 +608,109 @@ def top_est_reset(seed):
     return case
 
 
+# ============================================================================
+# Chirps of a basis bank never written since reset
+# ============================================================================
+
+def top_est_no_basis(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_est_no_basis", seed, "small")
+    channels = case.build["channels"]
+    n, log2n, order, profile = 256, 8, 4, 2
+    scene = Scene(200e6, n, REF_DELAY, log2n)
+    scene.random_error(rng, 1.5, n)
+    seed_coef = coef_from_poly([0, 0.01, -0.03, 0.02], log2n)
+    release = bank_release_cycles(case, log2n)
+
+    # A hold limit of 1 makes the profile stale at the first rejection after
+    # a fit, so a chirp wrongly counted as rejected raises STALE.
+    limits = dict(jump_limit=16, hold_limit=1, residual_limit=200000, gate_limit=1000)
+
+    def configure(bank, frames):
+        setup_profile(case, profile, scene, n, log2n, order, bank, **limits)
+        write_seed(case, profile, seed_coef)
+        cstride, hstride = layout(channels, n)
+        for base, count in frames:
+            push_desc(case, base, cstride, hstride, count)
+        case.write(R.IRQ_ENABLE, R.IRQ["STALE"], label="IRQ_ENABLE STALE")
+        enable(case)
+
+    def chirp(frame=False):
+        return dict(samples=n, log2n=log2n, profile=profile, frame=frame, reference=True,
+                    data=ref_chirp(scene, rng, n, channels))
+
+    def train(plan):
+        start = max(case.t_hi + 200, getattr(case, "next_chirp", 0))
+        case.wait(start - 100)
+        case.next_chirp = chirp_train(case, rng, start, plan, period=4)
+        return plan[-1]["last"]
+
+    # chirps before any table write, and after a refused one
+    load_window(case, 0, hann_window(n))
+    configure(0, [(0x31000000, 4), (0x32000000, 1), (0x33000000, 1)])
+    last = train([chirp(frame=True)])
+    case.wait(last + release)
+    case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | 72, label="BASIS_ADDR matrix 72")
+    case.write(R.BASIS_DATA, 0x5, refused=True, label="BASIS_DATA matrix index 72")
+    case.read(R.BASIS_ADDR, label="BASIS_ADDR held at 72")
+    last = train([chirp()])
+
+    # bank 0 loaded, two fits, then one chirp of the never written bank 1
+    case.wait(last + release)
+    _, _, shifts = load_basis(case, 0, n, log2n)
+    last = train([chirp(), chirp()])
+    case.wait(last - 1000)
+    write_size(case, profile, n, log2n, order, 1)
+    last = train([chirp(frame=True)])
+    case.wait(last - 1000)
+    write_size(case, profile, n, log2n, order, 0)
+    last = train([chirp(frame=True)])
+    case.wait(last + release)
+    drain_completions(case, [FIRST_FRAME + k for k in range(3)])
+    for name in ("CNT_FIT_REJECT", "CNT_FIT_ACCEPT", "CNT_STALE"):
+        case.read(R.COUNTER_OFFSET[name], label=f"{name} before the reset")
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS before the reset")
+    case.read(R.ERR_STATUS, label="ERR_STATUS before the reset")
+
+    # The reset clears the written flags but not the RAM, so one word written
+    # back with its own value makes bank 0 fit again.
+    quiet = case.t_hi + 200
+    case.wait(quiet)
+    case.reset(quiet + 20, 10)
+    case.wait(quiet + 80)
+    configure(0, [(0x34000000, 2)])
+    last = train([chirp(frame=True)])
+    case.wait(last + release)
+    case.write(R.BASIS_ADDR, 1 << R.BASIS_MATRIX_BIT, label="BASIS_ADDR matrix 0")
+    case.write(R.BASIS_DATA, shifts[0] & 0x3F, label="SH_0 written back")
+    last = train([chirp()])
+    case.wait(case.next_chirp)
+    finish(case, [FIRST_FRAME])
+
+    def check(result):
+        decided = fits(result)
+        unfitted = (0, 1, 4, 6)
+        expect(len(decided) == 8, "eight decisions")
+        for k in unfitted:
+            fit = decided[k]["fit"]
+            expect(fit["decision"] == SEED and fit["causes"] == cause("NO_BASIS"),
+                   f"chirp {k} fitted")
+            expect(fit["applied"] == seed_coef and fit["identity"] == 0,
+                   f"chirp {k} without seed coefficients")
+            expect(fit["hold"] == fit["jumps"] == fit["residual"] == fit["rms"] == 0,
+                   f"chirp {k} reports a fit")
+        fitted = [decided[k]["fit"] for k in range(8) if k not in unfitted]
+        expect([fit["decision"] for fit in fitted] == [ACCEPTED] * 4, "fits accepted")
+        expect([fit["identity"] for fit in fitted] == [1, 2, 3, 1], "fit identities")
+        expect([fit["gate"] for fit in fitted] == [False, True, True, False],
+               "gate kept across the chirp of bank 1")
+        names = {rec["name"] for rec in result["records"]}
+        expect(not names & {"FIT_REJECT", "STALE"}, f"estimator records {sorted(names)}")
+
+    case.self_check = check
+    return case
+
+
 CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted,
                                   top_est_robust, top_est_wrap_burst, top_est_review,
-                                  top_est_reset)}
+                                  top_est_reset, top_est_no_basis)}

@@ -275,7 +275,8 @@ def loopback_run(case_dir, run_dir):
 
 
 @pytest.mark.parametrize("name", ["top_basic_small", "top_flags", "top_regs", "top_est_robust",
-                                  "top_est_review", "top_est_reset", "top_lin_fitted",
+                                  "top_est_review", "top_est_reset", "top_est_no_basis",
+                                  "top_lin_fitted",
                                   "top_flag_storm", "top_input_wait", "top_reset_waits",
                                   "top_small_length_change", "top_overrun",
                                   "top_irq_clear", "top_single_sample"])
