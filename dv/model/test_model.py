@@ -464,14 +464,20 @@ def test_basis_reproduces_phase():
     assert np.abs(wanted - error - np.polyval(fit, n)).max() < 2e-2 * size
 
 
-@pytest.mark.parametrize("after_close, refused", [(100, True), (400, False)])
-def test_decision_window_refuses_a_counter_read(after_close, refused):
+@pytest.mark.parametrize("after_close, basis, refused",
+                         [(100, True, True), (400, True, False), (100, False, False)])
+def test_decision_window_refuses_a_counter_read(after_close, basis, refused):
     from hrsmodel import regs as R
     from hrsmodel.case import Case
     from hrsmodel.top import Hazard, TopModel
     from scenario import GUARD, OPEN_TO_FIRST_BEAT, add_chirp, enable
     rng = np.random.default_rng(5)
     case = Case("window", 1, "small")
+
+    # An unfitted chirp has no decision window.
+    if basis:
+        case.write(R.BASIS_ADDR, 1 << R.BASIS_MATRIX_BIT)
+        case.write(R.BASIS_DATA, 0)
     enable(case)
     start = 200
     case.pulse(start, 1, 1, 0)
@@ -487,3 +493,83 @@ def test_decision_window_refuses_a_counter_read(after_close, refused):
             TopModel(case).run(with_data=False)
     else:
         TopModel(case).run(with_data=False)
+
+
+# ============================================================================
+# Basis banks never written since reset
+# ============================================================================
+
+def test_estimator_no_basis():
+    import copy
+    from hrsmodel import estimator
+    tables = estimator.Tables(10)
+    ours = estimator.Estimator()
+    seed = list(range(1, 10))
+    flags = dict(short=0, long=0, misaligned=0, ref_clip=0)
+    chirp = dict(profile=1, samples=64, order=3, basis_bank=0, jump_limit=64, hold_limit=1,
+                 residual_limit=2 ** 32 - 1, gate_limit=2 ** 32 - 1, track_shift=2,
+                 phase_scale=1 << 16, flags=flags, seed=seed)
+    ours.reset_profile(1)
+    before = copy.deepcopy(vars(ours.profiles[1]))
+    status = ours.decide(chirp, [5] * 64, 3, tables)
+    assert not status["fitted"]
+    assert (status["decision"], status["causes"], status["identity"]) == (estimator.SEED, 0x80, 0)
+    assert status["applied"] == seed
+    assert status["hold"] == status["jumps"] == status["residual"] == status["rms"] == 0
+    assert vars(ours.profiles[1]) == before and ours.identity == 0
+
+    # a word of the other bank leaves bank 0 unfitted, a staged row of bank 0 fits it
+    tables.write(1, 1, 0, 0)
+    assert ours.decide(chirp, [5] * 64, 3, tables)["causes"] == 0x80
+    tables.write(0, 0, 3, 0)
+    status = ours.decide(chirp, [0] * 64, 0, tables)
+    assert status["fitted"] and status["decision"] == estimator.ACCEPTED
+    assert status["identity"] == 1 and not ours.profiles[1].reset_pending
+
+    # a reset clears the flags and keeps the RAM
+    tables.reset()
+    assert tables.matrix_known[1, 0]
+    assert ours.decide(chirp, [0] * 64, 0, tables)["causes"] == 0x80
+
+
+def test_top_no_basis_flags():
+    from hrsmodel import regs as R
+    from hrsmodel.case import Case
+    from hrsmodel.top import TopModel
+    from scenario import add_chirp, enable, write_profile
+    rng = np.random.default_rng(6)
+    case = Case("no_basis", 1, "small")
+    samples, spacing = 100, 3000
+    write_profile(case, 0, samples, 8)
+    enable(case)
+    opens = [400 + spacing * k for k in range(4)]
+
+    def chirp(k):
+        case.pulse(opens[k], 1, 1, 0)
+        add_chirp(case, rng, opens[k], samples, period=2)
+        case.wait(opens[k] + 1000)
+
+    # Every chirp is dropped for lack of a descriptor, and its silent
+    # reference gives a JUMPS rejection once it is fitted.
+    chirp(0)
+    case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | 72)
+    case.write(R.BASIS_DATA, 1, refused=True)
+    case.write(R.BASIS_ADDR, 1 << R.BASIS_BANK_BIT)
+    case.write(R.BASIS_DATA, 1)
+    chirp(1)
+    case.write(R.BASIS_ADDR, 8 * 3 + 7)
+    case.write(R.BASIS_DATA, 1)
+    chirp(2)
+    case.reset(opens[2] + 1500, 10)
+    case.wait(opens[2] + 1600)
+    enable(case)
+    chirp(3)
+    case.end()
+    case.finish()
+    case.retime()
+    st = TopModel(case).run(with_data=False)
+    fits = [rec["fit"] for rec in st["chirps"]]
+    assert [fit["causes"] for fit in fits] == [0x80, 0x80, 1 << 3, 0x80]
+    assert [fit["fitted"] for fit in fits] == [False, False, True, False]
+    assert [rec["name"] for rec in st["records"]].count("FIT_REJECT") == 1
+    assert sum(1 for d in st["decisions"] if d["index"] == 2) == 1 and len(st["decisions"]) == 1
