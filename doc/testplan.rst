@@ -110,7 +110,11 @@ top_est_review           large  reference start phase, changes of K, basis
                                 bank and S, basis table refusals, RESET_FIT
 top_est_reset            large  resets between a chirp's close and its fit
                                 decision, accesses in the first cycle after
-                                them
+                                them, one table word written back after each
+top_est_no_basis         small  chirps of a basis bank not written since
+                                reset, before and after a refused write and
+                                after a reset that keeps the RAM, then one
+                                written word that makes the bank fit
 top_size_alternate       large  one 32-chirp frame alternating S = N = 1024
                                 and 512 at the full sample rate with 2 us
                                 gaps and random memory stalls
@@ -267,6 +271,9 @@ gate, hold count, held fit, STALE and          top_est_robust           image, l
 recovery
 profile restarted by a change of S, K or       top_est_review           image       case
 basis bank
+chirp of a basis bank not written since        top_est_no_basis,        image, log  case
+reset left unfitted, with cause NO_BASIS,      every case without a
+seed E and no profile, counter or log change   basis
 interference mitigation, burst counts          none                     image       waits
 interference mitigation, both repair modes,    top_interference         image,      case
 burst counts in header words 8 to 11                                    figure
