@@ -705,11 +705,10 @@ def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients
 
     coefficients selects where E comes from: "seed" writes the seed
     coefficients of the injected error; "fit" is reserved for the on-chip fit
-    from the reference lane, which top_lin_fitted in fit_cases.py covers. The
-    case builder keeps lane 4 of stream 0 silent here, because no basis bank
-    is loaded and a live reference would be fitted over unwritten RAM.
-    PROF_REF_STEP still holds the nominal step of a delay line of ref_delay
-    samples.
+    from the reference lane, which top_lin_fitted in fit_cases.py covers.
+    Lane 4 of stream 0 carries the delay-line beat, and no basis bank is
+    loaded, so its chirps are not fitted. PROF_REF_STEP holds the nominal
+    step of a delay line of ref_delay samples.
     """
     if coefficients not in ("seed", "fit"):
         raise ValueError(f"coefficients must be 'seed' or 'fit', not {coefficients!r}")
@@ -757,7 +756,8 @@ def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients
                 sig[:, 4] = reference
             data.append((np.round(sig.real).astype(np.int64),
                          np.round(sig.imag).astype(np.int64)))
-        plan.append(dict(samples=samples, log2n=log2n, frame=(chirp == 0), data=data))
+        plan.append(dict(samples=samples, log2n=log2n, frame=(chirp == 0), data=data,
+                         reference=True))
     end = chirp_train(case, rng, t, plan, period=8)
     case.wait(end)
     drain_completions(case, [FIRST_FRAME])

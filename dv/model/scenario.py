@@ -135,8 +135,8 @@ def add_chirp(case, rng, open_cycle, samples, period=BEAT_PERIOD, skew=None, dat
               reference=False):
     """Beats of one chirp on every stream. Returns the cycle of the last beat.
 
-    The reference lane is silent unless reference is set, because a fit over a
-    basis bank that the host never loaded depends on the RAM's start values.
+    The reference lane is silent unless reference is set, because a fit over
+    basis words that the host never wrote depends on the RAM's start values.
     """
     last = 0
     streams = case.build["streams"]
