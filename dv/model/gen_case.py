@@ -181,10 +181,6 @@ def top_flags(seed):
           tlast_at=[samples - 1, None, samples - 1, samples - 1])   # 1 short
     chirp(extra=2, period=12)                             # 2 uniformly long
     chirp(skew=[0, 0, 0, 40])                             # 3 skew
-
-    # every chirp also logs a rejected fit, so the log is emptied twice
-    case.wait(t - 200)
-    case.drain_marker()
     chirp(tlast_at=[samples - 2] + [samples - 1] * 3)     # 4 tlast
     chirp(start_delay=400)                                # 5 late
     case.wait(t - 200)
@@ -368,7 +364,7 @@ def top_regs(seed, extension=True):
     case.wait(t + 100)
     case.wait_irq(1, 1000, 0)
     for k in range(18):
-        t += 400
+        t += 200
         case.pulse(t, 0, 1, 1)
         add_chirp(case, rng, t, samples, period=1)
     t += 400
@@ -709,11 +705,10 @@ def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients
 
     coefficients selects where E comes from: "seed" writes the seed
     coefficients of the injected error; "fit" is reserved for the on-chip fit
-    from the reference lane, which top_lin_fitted in fit_cases.py covers. The
-    case builder keeps lane 4 of stream 0 silent here, because no basis bank
-    is loaded and a live reference would be fitted over unwritten RAM.
-    PROF_REF_STEP still holds the nominal step of a delay line of ref_delay
-    samples.
+    from the reference lane, which top_lin_fitted in fit_cases.py covers.
+    Lane 4 of stream 0 carries the delay-line beat, and no basis bank is
+    loaded, so its chirps are not fitted. PROF_REF_STEP holds the nominal
+    step of a delay line of ref_delay samples.
     """
     if coefficients not in ("seed", "fit"):
         raise ValueError(f"coefficients must be 'seed' or 'fit', not {coefficients!r}")
@@ -761,7 +756,8 @@ def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients
                 sig[:, 4] = reference
             data.append((np.round(sig.real).astype(np.int64),
                          np.round(sig.imag).astype(np.int64)))
-        plan.append(dict(samples=samples, log2n=log2n, frame=(chirp == 0), data=data))
+        plan.append(dict(samples=samples, log2n=log2n, frame=(chirp == 0), data=data,
+                         reference=True))
     end = chirp_train(case, rng, t, plan, period=8)
     case.wait(end)
     drain_completions(case, [FIRST_FRAME])
@@ -1068,6 +1064,9 @@ def top_robustness(seed):
         level_seed=level_seed, threshold=threshold / 16,
         bursts_a=len(bursts_a), bursts_b=len(bursts_b), burst_share_max=share)
     case.info["robustness"]["bursts"] = bursts_a
+    return case
+
+
 # ============================================================================
 # Chirp sizes at the full input rate
 # ============================================================================
