@@ -157,21 +157,31 @@ and is delayed to the same latency.
 =====  ========================================================================
 stage  work
 =====  ========================================================================
-s1     input register, DC_SHIFT selected by the beat's parity
-s2     y0 and the DC state update
-s3     IQ matrix products, A to D and the gain selected by parity
+s1     input register, coefficient set selected by the beat's parity
+s2     y0 and the DC state update, coefficients registered
+s3     IQ matrix partial products
 s4     IQ matrix sums, rounding and saturation
-s5     gain products
+s5     gain partial products
 s6     gain sums, rounding and saturation, output register
 =====  ========================================================================
 
-The DC update is a loop of one cycle. It is computed as
-``dc + x * 2^(16-s) + ((~dc) >>> s) + c``, where c is 1 when the low s bits
-of dc are zero. This equals ``dc + ((x * 2^16 - dc) >>> s)`` for s in 1 to
-15 and needs one three-input add. The gain coefficients are read with the
-matrix in s2 and carried to s5, because a coefficient set can be reloaded two
-cycles after a beat enters when frame pulses come in three consecutive
-cycles.
+The DC update is a loop of one cycle. The state is held in two parts,
+``dc = high * 2^17 + low``, where ``low`` is a signed 19-bit word whose two
+upper bits are a carry not yet added into ``high``. Both parts are advanced
+from the old state, so the loop holds two sums of at most 19 bits instead of
+one of 34 bits, and the result equals ``dc + ((x * 2^16 - dc) >>> s)`` for s
+in 1 to 15. The state lies between its old value and ``x * 2^16``, so it
+never leaves the range of 2^31 and ``high`` never wraps. y0 is formed from
+both parts as ``x - 2 * (high + carry) - low[16] - low[15]``.
+
+DC_SHIFT must be read in s1, because the set of a beat's parity can be
+reloaded at the end of the cycle in which the beat enters. The matrix and gain
+coefficients are read in the same cycle and carried to s3 and s5. This is
+exact because a set is not reloaded again until two frame pulses later, so
+the values in s1 equal those of s2, even when frame pulses come in three
+consecutive cycles. Each coefficient is split into a signed upper and an
+unsigned lower half of 9 bits, so every product is 18 x 10 bits, and each sum
+stage adds four partial products with the rounding constant.
 
 2.5 Chirp buffer
 ----------------

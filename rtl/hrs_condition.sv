@@ -27,52 +27,82 @@ module hrs_condition
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int USED_LANES = HAS_REF ? COND_LANES : REF_LANE;
-  localparam int PROD_W = 2 * W_COND;
-  localparam int SUM_W = PROD_W + 1;
+  localparam int SUM_W = 2 * W_COND + 1;
   localparam int RND_W = SUM_W - 16;
   localparam int SHIFT_W = 4;
   localparam logic signed [W_COND-1:0] SAT_MAX = (W_COND)'((1 << (W_COND - 1)) - 1);
   localparam logic signed [W_COND-1:0] SAT_MIN = -SAT_MAX;
 
+  // Coefficients are split into a signed upper and an unsigned lower part
+  localparam int SPLIT = W_COEF / 2;
+  localparam int PART_W = W_COND + SPLIT;
+  localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1 << 15);
+
+  // Split of the DC state
+  localparam int DC_SPLIT = 17;
+  localparam int DC_HIGH_W = W_DC - DC_SPLIT;
+  localparam int DC_LOW_W = DC_SPLIT + 2;
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
 
-  function automatic logic signed [W_COND-1:0] dc_remove(input logic signed [W_IN-1:0] x,
-                                                         input logic signed [W_DC-1:0] dc,
-                                                         input logic [SHIFT_W-1:0] shift);
-    logic signed [W_COND-1:0] offset;
-    offset = W_COND'((dc + W_DC'(1 << 15)) >>> 16);
+  // The DC state is kept as dc = high * 2^17 + low, where low is a signed
+  // 19-bit word whose upper two bits (-2 to 1) are a carry not yet added into
+  // high. Both parts advance from the old state alone, so the one-cycle loop
+  // holds two short sums instead of a 34-bit one. The state lies between its
+  // old value and x * 2^16, so it stays within 2^31 and high never wraps.
+  typedef struct packed {
+    logic signed [DC_HIGH_W-1:0] high;
+    logic signed [DC_LOW_W-1:0]  low;
+  } dc_state_t;
+
+  // x - rnd(dc, 16) = x - 2 * (high + carry) - low[16] - low[15]
+  function automatic logic signed [W_COND-1:0] dc_remove(
+      input logic signed [W_IN-1:0] x, input dc_state_t dc, input logic [SHIFT_W-1:0] shift);
     if (shift == '0) begin
       return W_COND'(x);
     end
-    return W_COND'(x) - offset;
+    return W_COND'(x) - W_COND'({dc.high, 1'b0}) - W_COND'($signed(
+        {dc.low[DC_LOW_W-1:DC_SPLIT], 1'b0}
+    )) - W_COND'(dc.low[DC_SPLIT-1]) - W_COND'(dc.low[DC_SPLIT-2]);
   endfunction
 
-  // The update (x * 2^16 - dc) >>> s is split as x * 2^(16-s) + ((~dc) >>> s)
-  // plus a carry of one when the low s bits of dc are zero. This leaves a
-  // single three-input add in the loop, and is exact for s in 1..15.
-  function automatic logic signed [W_DC-1:0] dc_update(input logic signed [W_IN-1:0] x,
-                                                       input logic signed [W_DC-1:0] dc,
-                                                       input logic [SHIFT_W-1:0] shift);
-    logic signed [W_DC-1:0] x_term;
-    logic signed [W_DC-1:0] dc_term;
-    logic        [    14:0] low_mask;
-    logic                   carry;
-    x_term   = W_DC'(x) <<< (5'd16 - 5'(shift));
-    dc_term  = (~dc) >>> shift;
-    low_mask = ~(15'h7fff << shift);
-    carry    = (dc[14:0] & low_mask) == '0;
+  // dc + ((x * 2^16 - dc) >>> s) for s in 1..15, part by part. With
+  // dc = a * 2^17 + l, a = high + carry and l in 0..2^17-1, the update is
+  // a * 2^17 - a * 2^(17-s) + x * 2^(16-s) + l - ceil(l / 2^s), and each
+  // shifted word splits exactly at bit 17.
+  function automatic dc_state_t dc_update(input logic signed [W_IN-1:0] x, input dc_state_t dc,
+                                          input logic [SHIFT_W-1:0] shift);
+    logic signed [         1:0] carry;
+    logic        [DC_SPLIT-1:0] low_bits;
+    logic        [DC_SPLIT-1:0] low_mask;
+    logic signed [    W_DC-1:0] high_word;
+    logic signed [DC_LOW_W-1:0] carry_word;
+    logic signed [    W_DC-1:0] x_word;
+    dc_state_t                  next;
+
+    carry = dc.low[DC_LOW_W-1:DC_SPLIT];
+    low_bits = dc.low[DC_SPLIT-1:0];
+    low_mask = ~({DC_SPLIT{1'b1}} << shift);
+    high_word = $signed({dc.high, DC_SPLIT'(0)}) >>> shift;
+    carry_word = $signed({carry, DC_SPLIT'(0)}) >>> shift;
+    x_word = (W_DC'(x) <<< 16) >>> shift;
+
+    next.high = dc.high + DC_HIGH_W'(carry) - high_word[W_DC-1:DC_SPLIT] -
+        DC_HIGH_W'($signed(carry_word[DC_LOW_W-1:DC_SPLIT])) + x_word[W_DC-1:DC_SPLIT];
+    next.low = DC_LOW_W'(low_bits) + DC_LOW_W'(x_word[DC_SPLIT-1:0]) -
+        DC_LOW_W'(high_word[DC_SPLIT-1:0]) - DC_LOW_W'(carry_word[DC_SPLIT-1:0]) -
+        DC_LOW_W'(low_bits >> shift) - DC_LOW_W'((low_bits & low_mask) != '0);
+
     if (shift == '0) begin
       return '0;
     end
-    return dc + x_term + dc_term + W_DC'(carry);
+    return next;
   endfunction
 
-  function automatic logic signed [W_COND-1:0] round_sat(input logic signed [SUM_W-1:0] sum);
-    logic signed [SUM_W-1:0] rounded;
+  function automatic logic signed [W_COND-1:0] round_sat(input logic signed [SUM_W-1:0] rounded);
     logic signed [RND_W-1:0] shifted;
-    rounded = sum + SUM_W'(1 << 15);
     shifted = RND_W'(rounded >>> 16);
     if (shifted > RND_W'(SAT_MAX)) begin
       return SAT_MAX;
@@ -80,6 +110,16 @@ module hrs_condition
       return SAT_MIN;
     end
     return W_COND'(shifted);
+  endfunction
+
+  // Signed upper and unsigned lower part of a coefficient
+  function automatic logic signed [W_COEF-SPLIT-1:0] coef_high(
+      input logic [W_COEF-SPLIT-1:0] coef_bits);
+    return coef_bits;
+  endfunction
+
+  function automatic logic signed [SPLIT:0] coef_low(input logic [SPLIT-1:0] coef_bits);
+    return {1'b0, coef_bits};
   endfunction
 
   // ==========================================================================
@@ -130,9 +170,10 @@ module hrs_condition
       logic                          clip_s3;
       logic                          clip_s4;
       logic                          clip_s5;
-      // The shift was taken a stage earlier
+      hrs_cond_cfg_t                 cfg_s1;
+      // The shift is read in s1 only
       /* verilator lint_off UNUSEDSIGNAL */
-      hrs_cond_cfg_t                 cfg_iq_s2;
+      hrs_cond_cfg_t                 cfg_s2;
       /* verilator lint_on UNUSEDSIGNAL */
       logic signed     [ W_COEF-1:0] gain_re_s3;
       logic signed     [ W_COEF-1:0] gain_im_s3;
@@ -142,18 +183,22 @@ module hrs_condition
       logic signed     [ W_COEF-1:0] gain_im_s4;
       /* verilator lint_on UNUSEDSIGNAL */
       logic            [SHIFT_W-1:0] dc_shift_s1;
-      logic signed     [   W_DC-1:0] dc_i_q;
-      logic signed     [   W_DC-1:0] dc_q_q;
-      logic signed     [   W_DC-1:0] dc_i_next;
-      logic signed     [   W_DC-1:0] dc_q_next;
+      dc_state_t                     dc_i_q;
+      dc_state_t                     dc_q_q;
+      dc_state_t                     dc_i_next;
+      dc_state_t                     dc_q_next;
       logic signed     [ W_COND-1:0] y0_i_next;
       logic signed     [ W_COND-1:0] y0_q_next;
       logic signed     [ W_COND-1:0] y0_i_s2;
       logic signed     [ W_COND-1:0] y0_q_s2;
-      logic signed     [ PROD_W-1:0] prod_ai_s3;
-      logic signed     [ PROD_W-1:0] prod_bq_s3;
-      logic signed     [ PROD_W-1:0] prod_ci_s3;
-      logic signed     [ PROD_W-1:0] prod_dq_s3;
+      logic signed     [ PART_W-1:0] prod_ai_high_s3;
+      logic signed     [ PART_W-1:0] prod_ai_low_s3;
+      logic signed     [ PART_W-1:0] prod_bq_high_s3;
+      logic signed     [ PART_W-1:0] prod_bq_low_s3;
+      logic signed     [ PART_W-1:0] prod_ci_high_s3;
+      logic signed     [ PART_W-1:0] prod_ci_low_s3;
+      logic signed     [ PART_W-1:0] prod_dq_high_s3;
+      logic signed     [ PART_W-1:0] prod_dq_low_s3;
       logic signed     [ W_COND-1:0] y1_i_s4;
       logic signed     [ W_COND-1:0] y1_q_s4;
 
@@ -165,12 +210,13 @@ module hrs_condition
         end
       end
 
-      assign cfg_iq_s2   = regs_cond_cfg[tag_s[2].parity][lane];
-      assign dc_shift_s1 = regs_cond_cfg[tag_s[1].parity][lane].dc_shift;
+      assign cfg_s1      = regs_cond_cfg[tag_s[1].parity][lane];
+      assign dc_shift_s1 = cfg_s1.dc_shift;
 
       // Stage s2: DC removal
       assign y0_i_next   = dc_remove(x_s1.i, dc_i_q, dc_shift_s1);
       assign y0_q_next   = dc_remove(x_s1.q, dc_q_q, dc_shift_s1);
+
       assign dc_i_next   = dc_update(x_s1.i, dc_i_q, dc_shift_s1);
       assign dc_q_next   = dc_update(x_s1.q, dc_q_q, dc_shift_s1);
 
@@ -186,71 +232,91 @@ module hrs_condition
         end
       end
 
+      // The matrix and gain are read in s1 with the shift. A set is reloaded
+      // at the end of a cycle whose beats take its parity, and not again
+      // until two frame pulses later, so s1 sees the values s2 would see.
       always_ff @(posedge clk) begin
         if (valid_s[1]) begin
           y0_i_s2 <= y0_i_next;
           y0_q_s2 <= y0_q_next;
           clip_s2 <= clip_s1;
+          cfg_s2  <= cfg_s1;
         end
       end
 
-      // Stage s3: IQ matrix products
+      // Stage s3: IQ matrix partial products
       always_ff @(posedge clk) begin
         if (valid_s[2]) begin
-          prod_ai_s3 <= cfg_iq_s2.a * y0_i_s2;
-          prod_bq_s3 <= cfg_iq_s2.b * y0_q_s2;
-          prod_ci_s3 <= cfg_iq_s2.c * y0_i_s2;
-          prod_dq_s3 <= cfg_iq_s2.d * y0_q_s2;
-          clip_s3    <= clip_s2;
-        end
-      end
-
-      // The gain is taken with the matrix and carried along. A set can be
-      // reloaded two cycles after a beat enters, when frame pulses come in
-      // three consecutive cycles.
-      always_ff @(posedge clk) begin
-        if (valid_s[2]) begin
-          gain_re_s3 <= cfg_iq_s2.gr;
-          gain_im_s3 <= cfg_iq_s2.gi;
-        end
-        if (valid_s[3]) begin
-          gain_re_s4 <= gain_re_s3;
-          gain_im_s4 <= gain_im_s3;
+          prod_ai_high_s3 <= y0_i_s2 * coef_high(cfg_s2.a[W_COEF-1:SPLIT]);
+          prod_ai_low_s3  <= y0_i_s2 * coef_low(cfg_s2.a[SPLIT-1:0]);
+          prod_bq_high_s3 <= y0_q_s2 * coef_high(cfg_s2.b[W_COEF-1:SPLIT]);
+          prod_bq_low_s3  <= y0_q_s2 * coef_low(cfg_s2.b[SPLIT-1:0]);
+          prod_ci_high_s3 <= y0_i_s2 * coef_high(cfg_s2.c[W_COEF-1:SPLIT]);
+          prod_ci_low_s3  <= y0_i_s2 * coef_low(cfg_s2.c[SPLIT-1:0]);
+          prod_dq_high_s3 <= y0_q_s2 * coef_high(cfg_s2.d[W_COEF-1:SPLIT]);
+          prod_dq_low_s3  <= y0_q_s2 * coef_low(cfg_s2.d[SPLIT-1:0]);
+          clip_s3         <= clip_s2;
+          gain_re_s3      <= cfg_s2.gr;
+          gain_im_s3      <= cfg_s2.gi;
         end
       end
 
       // Stage s4: IQ matrix sums
       always_ff @(posedge clk) begin
         if (valid_s[3]) begin
-          y1_i_s4 <= round_sat(SUM_W'(prod_ai_s3) + SUM_W'(prod_bq_s3));
-          y1_q_s4 <= round_sat(SUM_W'(prod_ci_s3) + SUM_W'(prod_dq_s3));
+          y1_i_s4 <= round_sat(
+              (SUM_W'(prod_ai_high_s3) <<< SPLIT) + (SUM_W'(prod_bq_high_s3) <<< SPLIT)
+              + SUM_W'(prod_ai_low_s3) + SUM_W'(prod_bq_low_s3) + HALF
+          );
+          y1_q_s4 <= round_sat(
+              (SUM_W'(prod_ci_high_s3) <<< SPLIT) + (SUM_W'(prod_dq_high_s3) <<< SPLIT)
+              + SUM_W'(prod_ci_low_s3) + SUM_W'(prod_dq_low_s3) + HALF
+          );
           clip_s4 <= clip_s3;
+          gain_re_s4 <= gain_re_s3;
+          gain_im_s4 <= gain_im_s3;
         end
       end
 
       if (HAS_GAIN) begin : g_gain
-        logic signed [PROD_W-1:0] prod_ri_s5;
-        logic signed [PROD_W-1:0] prod_iq_s5;
-        logic signed [PROD_W-1:0] prod_rq_s5;
-        logic signed [PROD_W-1:0] prod_ii_s5;
+        logic signed [PART_W-1:0] prod_ri_high_s5;
+        logic signed [PART_W-1:0] prod_ri_low_s5;
+        logic signed [PART_W-1:0] prod_iq_high_s5;
+        logic signed [PART_W-1:0] prod_iq_low_s5;
+        logic signed [PART_W-1:0] prod_rq_high_s5;
+        logic signed [PART_W-1:0] prod_rq_low_s5;
+        logic signed [PART_W-1:0] prod_ii_high_s5;
+        logic signed [PART_W-1:0] prod_ii_low_s5;
 
-        // Stage s5: gain products
+        // Stage s5: gain partial products
         always_ff @(posedge clk) begin
           if (valid_s[4]) begin
-            prod_ri_s5 <= gain_re_s4 * y1_i_s4;
-            prod_iq_s5 <= gain_im_s4 * y1_q_s4;
-            prod_rq_s5 <= gain_re_s4 * y1_q_s4;
-            prod_ii_s5 <= gain_im_s4 * y1_i_s4;
-            clip_s5    <= clip_s4;
+            prod_ri_high_s5 <= y1_i_s4 * coef_high(gain_re_s4[W_COEF-1:SPLIT]);
+            prod_ri_low_s5  <= y1_i_s4 * coef_low(gain_re_s4[SPLIT-1:0]);
+            prod_iq_high_s5 <= y1_q_s4 * coef_high(gain_im_s4[W_COEF-1:SPLIT]);
+            prod_iq_low_s5  <= y1_q_s4 * coef_low(gain_im_s4[SPLIT-1:0]);
+            prod_rq_high_s5 <= y1_q_s4 * coef_high(gain_re_s4[W_COEF-1:SPLIT]);
+            prod_rq_low_s5  <= y1_q_s4 * coef_low(gain_re_s4[SPLIT-1:0]);
+            prod_ii_high_s5 <= y1_i_s4 * coef_high(gain_im_s4[W_COEF-1:SPLIT]);
+            prod_ii_low_s5  <= y1_i_s4 * coef_low(gain_im_s4[SPLIT-1:0]);
+            clip_s5         <= clip_s4;
           end
         end
 
         // Stage s6: gain sums
         always_ff @(posedge clk) begin
           if (valid_s[5]) begin
-            lane_out_s6[lane].i <= round_sat(SUM_W'(prod_ri_s5) - SUM_W'(prod_iq_s5));
-            lane_out_s6[lane].q <= round_sat(SUM_W'(prod_rq_s5) + SUM_W'(prod_ii_s5));
-            lane_clip_s6[lane]  <= clip_s5;
+            lane_out_s6[lane].i <= round_sat(
+                (SUM_W'(prod_ri_high_s5) <<< SPLIT)
+                - (SUM_W'(prod_iq_high_s5) <<< SPLIT) + SUM_W'(prod_ri_low_s5)
+                - SUM_W'(prod_iq_low_s5) + HALF
+            );
+            lane_out_s6[lane].q <= round_sat(
+                (SUM_W'(prod_rq_high_s5) <<< SPLIT)
+                + (SUM_W'(prod_ii_high_s5) <<< SPLIT) + SUM_W'(prod_rq_low_s5)
+                + SUM_W'(prod_ii_low_s5) + HALF
+            );
+            lane_clip_s6[lane] <= clip_s5;
           end
         end
       end else begin : g_no_gain
