@@ -150,14 +150,27 @@ while the checker expects the chirp exponent range of -20 to -3.
 4.2 Phase synthesizer
 ---------------------
 
-The nine forward-difference registers are 48 bits wide. On the first sample
+The nine forward-difference registers hold 48-bit values. On the first sample
 of a block they are loaded from ``slot_coef[sb.slot]``, and on every later
 sample each register adds its successor shifted right by
-log2n + F_(j+1) - F_j. The shift is a 4-way select on a per-block copy of
-log2n, so every register sees one select and one 48-bit add a cycle. The
-register then holds the phase of the sample just taken and drives the phase
-rotator, which rounds its bits 39 to 19 into the 20-bit generator phase. The
-normalized samples enter the rotator directly.
+k = log2n + F_(j+1) - F_j, which lies in 3 to 11. The shift is a 4-way select
+on a per-block copy of log2n.
+
+Each register is held as ``(high + carry) * 2^24 + low``, with a 24-bit
+``high``, a 24-bit ``low`` and a carry of 0 to 3 above ``low`` that has not
+yet been added into ``high``. An advance adds ``high``, the own carry and the
+upper half of the shifted successor, and apart from that adds ``low``, the
+lower half of the shifted successor and the successor's carry shifted by k.
+No carry crosses bit 24 within the cycle, so the loop holds sums of 24 and
+26 bits instead of one of 48 bits. The shifted successor is filled with the
+sign of its ``high + carry``, which differs from the sign of ``high`` when the
+carry wraps ``high`` past its largest value. The result equals the 48-bit
+recurrence of the numeric format bit for bit, wrap included.
+
+The phase of the sample just taken is ``high + carry`` of d_0 joined to its
+``low``, and it drives the phase rotator, which rounds its bits 39 to 19 into
+the 20-bit generator phase. The normalized samples enter the rotator
+directly.
 
 4.3 Ports
 ---------

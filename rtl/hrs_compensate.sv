@@ -50,10 +50,43 @@ module hrs_compensate
   // Phase synthesizer
   // ==========================================================================
 
-  hrs_coef_t                 coef_in;
-  logic signed [   W_FD-1:0] diff_s1     [  N_FD];
-  logic signed [   W_FD-1:0] diff_step   [N_FD-1];
-  logic        [LOG2N_W-1:0] block_log2n;
+  // Each register d_j is kept as (high + carry) * 2^24 + low, where the
+  // carry (0 to 3) sits in the two upper bits of the low word and is added
+  // into high one advance later. Both parts advance from the old state alone,
+  // so no sum in the loop is wider than 26 bits.
+  localparam int FD_SPLIT = 24;
+  localparam int FD_HIGH_W = W_FD - FD_SPLIT;
+  localparam int FD_LOW_W = FD_SPLIT + 2;
+
+  typedef struct packed {
+    logic signed [FD_HIGH_W-1:0] high;
+    logic [FD_LOW_W-1:0]         low;
+  } fd_state_t;
+
+  // The shift of an order is 3 to 11, below the split, so d >>> k is the
+  // word {high, low} shifted by k plus the carry shifted by k, which lands
+  // below the split. The fill takes the sign of high + carry, which is
+  // negative also when the carry makes high wrap past its largest value.
+  function automatic logic [W_FD-1:0] fd_shifted(input fd_state_t upper, input int shift);
+    logic [1:0] carry;
+    logic       sign;
+    carry = upper.low[FD_LOW_W-1:FD_SPLIT];
+    sign  = upper.high[FD_HIGH_W-1] || ((&upper.high[FD_HIGH_W-2:2]) &&
+        ({1'b0, upper.high[1:0]} + {1'b0, carry} >= 3'd4));
+    return W_FD'($signed({sign, upper.high, upper.low[FD_SPLIT-1:0]}) >>> shift);
+  endfunction
+
+  function automatic logic [FD_LOW_W-1:0] fd_carry(input logic [1:0] carry, input int shift);
+    return FD_LOW_W'(carry) << (FD_SPLIT - shift);
+  endfunction
+
+  hrs_coef_t                  coef_in;
+  fd_state_t                  diff_s1     [  N_FD];
+  fd_state_t                  diff_step   [N_FD-1];
+  logic        [    W_FD-1:0] step_shifted[N_FD-1];
+  logic        [FD_LOW_W-1:0] step_carry  [N_FD-1];
+  logic        [ LOG2N_W-1:0] block_log2n;
+  logic signed [    W_FD-1:0] phase_s1;
 
   assign coef_in = slot_coef[comp_in_sb.slot];
 
@@ -61,12 +94,20 @@ module hrs_compensate
   // that the select comes from a register.
   always_comb begin
     for (int j = 0; j < N_FD - 1; j++) begin
-      diff_step[j] = diff_s1[j+1] >>> (MAX_LOG2N + FD_FRAC[j+1] - FD_FRAC[j]);
+      step_shifted[j] = fd_shifted(diff_s1[j+1], MAX_LOG2N + FD_FRAC[j+1] - FD_FRAC[j]);
+      step_carry[j] =
+          fd_carry(diff_s1[j+1].low[FD_LOW_W-1:FD_SPLIT], MAX_LOG2N + FD_FRAC[j+1] - FD_FRAC[j]);
       for (int n = MIN_LOG2N; n < MAX_LOG2N; n++) begin
         if (block_log2n == LOG2N_W'(n)) begin
-          diff_step[j] = diff_s1[j+1] >>> (n + FD_FRAC[j+1] - FD_FRAC[j]);
+          step_shifted[j] = fd_shifted(diff_s1[j+1], n + FD_FRAC[j+1] - FD_FRAC[j]);
+          step_carry[j] =
+              fd_carry(diff_s1[j+1].low[FD_LOW_W-1:FD_SPLIT], n + FD_FRAC[j+1] - FD_FRAC[j]);
         end
       end
+      diff_step[j].high = diff_s1[j].high + FD_HIGH_W'(diff_s1[j].low[FD_LOW_W-1:FD_SPLIT]) +
+          step_shifted[j][W_FD-1:FD_SPLIT];
+      diff_step[j].low = FD_LOW_W'(diff_s1[j].low[FD_SPLIT-1:0]) +
+          FD_LOW_W'(step_shifted[j][FD_SPLIT-1:0]) + step_carry[j];
     end
   end
 
@@ -82,13 +123,19 @@ module hrs_compensate
     if (accept) begin
       for (int j = 0; j < N_FD; j++) begin
         if (comp_in_sb.first) begin
-          diff_s1[j] <= $signed(coef_in[j]);
+          diff_s1[j].high <= coef_in[j][W_FD-1:FD_SPLIT];
+          diff_s1[j].low  <= FD_LOW_W'(coef_in[j][FD_SPLIT-1:0]);
         end else if (j < N_FD - 1) begin
-          diff_s1[j] <= diff_s1[j] + diff_step[j];
+          diff_s1[j] <= diff_step[j];
         end
       end
     end
   end
+
+  // Phase of the sample, with the carry of d_0 added in
+  assign phase_s1 = {
+    diff_s1[0].high + FD_HIGH_W'(diff_s1[0].low[FD_LOW_W-1:FD_SPLIT]), diff_s1[0].low[FD_SPLIT-1:0]
+  };
 
   // ==========================================================================
   // Normalization
@@ -140,7 +187,7 @@ module hrs_compensate
       .pr_in_valid   (comp_in_valid),
       .pr_in_data    (rotate_in_data),
       .pr_in_sb      (comp_in_sb),
-      .pr_in_phase_s1(diff_s1[0]),
+      .pr_in_phase_s1(phase_s1),
       .pr_out_valid  (comp_out_valid),
       .pr_out_data   (comp_out_data),
       .pr_out_sb     (comp_out_sb)
