@@ -74,11 +74,13 @@ Port                   Width      Description
 -----------------
 
 ``hrs_rotate`` forms rot_neg, or rot_pos when ``POSITIVE`` is set, for one
-lane of width W. Each trig value is split into a signed upper and an unsigned
-lower half of 9 bits, so the first stage holds eight W x 9 products. The second
-stage adds the cross terms of each half, with the rounding constant on the
-lower sums. The third stage merges the halves with one add of W + 20 bits and
-registers bits 16 to W + 15. No saturation is applied, because a normalized
+lane of width W. Each sample component is split into a signed upper and an
+unsigned lower part of W/2 bits, and each trig value into a signed upper and
+an unsigned lower half of 9 bits, so the first stage holds sixteen products of
+at most 12 x 10 bits. The second stage adds, for the upper and the lower part
+of the sample, the partial products of the whole trig value and the cross
+terms, with the rounding constant on the lower sums. The third stage merges
+the two parts with one add of W + 20 bits and registers bits 16 to W + 15. No saturation is applied, because a normalized
 input keeps the result inside 21 bits of magnitude. The bound checkers of the
 users watch that bound.
 

@@ -25,13 +25,13 @@ module hrs_rotate
   // Widths
   // ==========================================================================
 
-  // Each 18-bit trig value is split into a signed upper and an unsigned
-  // lower part of SPLIT bits, so that the multipliers are W x 9.
-  localparam int SPLIT = W_TRIG / 2;
-  localparam int W_HI = W + W_TRIG - SPLIT;
-  localparam int W_LO = W + SPLIT + 1;
-  localparam int W_HI_SUM = W_HI + 1;
-  localparam int W_LO_SUM = W_LO + 2;
+  // Each sample and each trig value is split into a signed upper and an
+  // unsigned lower part, so that every multiplier is at most 12 x 10.
+  localparam int DATA_SPLIT = W / 2;
+  localparam int TRIG_SPLIT = W_TRIG / 2;
+  localparam int W_PART = DATA_SPLIT + TRIG_SPLIT + 2;
+  localparam int W_HI_SUM = W - DATA_SPLIT + W_TRIG + 2;
+  localparam int W_LO_SUM = DATA_SPLIT + W_TRIG + 3;
   localparam int W_SUM = W + W_TRIG + 2;
   localparam int FRAC = 16;
 
@@ -45,45 +45,83 @@ module hrs_rotate
   // Partial products
   // ==========================================================================
 
-  logic signed [W-1:0] in_i;
-  logic signed [W-1:0] in_q;
-  logic signed [W_TRIG-SPLIT-1:0] cos_hi;
-  logic signed [W_TRIG-SPLIT-1:0] sin_hi;
-  logic signed [SPLIT:0] cos_lo;
-  logic signed [SPLIT:0] sin_lo;
+  typedef struct packed {
+    logic signed [W_PART-1:0] hi_hi;
+    logic signed [W_PART-1:0] hi_lo;
+    logic signed [W_PART-1:0] lo_hi;
+    logic signed [W_PART-1:0] lo_lo;
+  } part_products_t;
 
-  assign in_i   = rot_in_data[W-1:0];
-  assign in_q   = rot_in_data[2*W-1:W];
-  assign cos_hi = rot_in_trig.c[W_TRIG-1:SPLIT];
-  assign sin_hi = rot_in_trig.s[W_TRIG-1:SPLIT];
-  assign cos_lo = {1'b0, rot_in_trig.c[SPLIT-1:0]};
-  assign sin_lo = {1'b0, rot_in_trig.s[SPLIT-1:0]};
+  function automatic part_products_t part_products(input logic signed [W-1:0] data,
+                                                   input logic signed [W_TRIG-1:0] trig);
+    logic signed [W-DATA_SPLIT-1:0] data_hi;
+    logic signed [DATA_SPLIT:0] data_lo;
+    logic signed [W_TRIG-TRIG_SPLIT-1:0] trig_hi;
+    logic signed [TRIG_SPLIT:0] trig_lo;
+    part_products_t products;
+    data_hi = data[W-1:DATA_SPLIT];
+    data_lo = {1'b0, data[DATA_SPLIT-1:0]};
+    trig_hi = trig[W_TRIG-1:TRIG_SPLIT];
+    trig_lo = {1'b0, trig[TRIG_SPLIT-1:0]};
+    products.hi_hi = data_hi * trig_hi;
+    products.hi_lo = data_hi * trig_lo;
+    products.lo_hi = data_lo * trig_hi;
+    products.lo_lo = data_lo * trig_lo;
+    return products;
+  endfunction
 
-  logic signed [W_HI-1:0] ic_hi_s1;
-  logic signed [W_HI-1:0] is_hi_s1;
-  logic signed [W_HI-1:0] qc_hi_s1;
-  logic signed [W_HI-1:0] qs_hi_s1;
-  logic signed [W_LO-1:0] ic_lo_s1;
-  logic signed [W_LO-1:0] is_lo_s1;
-  logic signed [W_LO-1:0] qc_lo_s1;
-  logic signed [W_LO-1:0] qs_lo_s1;
+  // Upper and lower data part of one product, each over the whole trig value
+  function automatic logic signed [W_HI_SUM-1:0] upper_sum(
+      input logic signed [W_PART-1:0] by_trig_hi, input logic signed [W_PART-1:0] by_trig_lo);
+    return (W_HI_SUM'(by_trig_hi) <<< TRIG_SPLIT) + W_HI_SUM'(by_trig_lo);
+  endfunction
+
+  function automatic logic signed [W_LO_SUM-1:0] lower_sum(
+      input logic signed [W_PART-1:0] by_trig_hi, input logic signed [W_PART-1:0] by_trig_lo);
+    return (W_LO_SUM'(by_trig_hi) <<< TRIG_SPLIT) + W_LO_SUM'(by_trig_lo);
+  endfunction
+
+  logic signed    [W-1:0] in_i;
+  logic signed    [W-1:0] in_q;
+  part_products_t         ic_s1;
+  part_products_t         is_s1;
+  part_products_t         qc_s1;
+  part_products_t         qs_s1;
+
+  assign in_i = rot_in_data[W-1:0];
+  assign in_q = rot_in_data[2*W-1:W];
 
   always_ff @(posedge clk) begin
     if (en) begin
-      ic_hi_s1 <= in_i * cos_hi;
-      is_hi_s1 <= in_i * sin_hi;
-      qc_hi_s1 <= in_q * cos_hi;
-      qs_hi_s1 <= in_q * sin_hi;
-      ic_lo_s1 <= in_i * cos_lo;
-      is_lo_s1 <= in_i * sin_lo;
-      qc_lo_s1 <= in_q * cos_lo;
-      qs_lo_s1 <= in_q * sin_lo;
+      ic_s1 <= part_products(in_i, rot_in_trig.c);
+      is_s1 <= part_products(in_i, rot_in_trig.s);
+      qc_s1 <= part_products(in_q, rot_in_trig.c);
+      qs_s1 <= part_products(in_q, rot_in_trig.s);
     end
   end
 
   // ==========================================================================
   // Cross sums
   // ==========================================================================
+
+  // Upper and lower data part of each product
+  logic signed [W_HI_SUM-1:0] ic_hi;
+  logic signed [W_HI_SUM-1:0] is_hi;
+  logic signed [W_HI_SUM-1:0] qc_hi;
+  logic signed [W_HI_SUM-1:0] qs_hi;
+  logic signed [W_LO_SUM-1:0] ic_lo;
+  logic signed [W_LO_SUM-1:0] is_lo;
+  logic signed [W_LO_SUM-1:0] qc_lo;
+  logic signed [W_LO_SUM-1:0] qs_lo;
+
+  assign ic_hi = upper_sum(ic_s1.hi_hi, ic_s1.hi_lo);
+  assign is_hi = upper_sum(is_s1.hi_hi, is_s1.hi_lo);
+  assign qc_hi = upper_sum(qc_s1.hi_hi, qc_s1.hi_lo);
+  assign qs_hi = upper_sum(qs_s1.hi_hi, qs_s1.hi_lo);
+  assign ic_lo = lower_sum(ic_s1.lo_hi, ic_s1.lo_lo);
+  assign is_lo = lower_sum(is_s1.lo_hi, is_s1.lo_lo);
+  assign qc_lo = lower_sum(qc_s1.lo_hi, qc_s1.lo_lo);
+  assign qs_lo = lower_sum(qs_s1.lo_hi, qs_s1.lo_lo);
 
   // The rounding constant rides on the lower sums
   logic signed [W_HI_SUM-1:0] out_i_hi_s2;
@@ -94,15 +132,15 @@ module hrs_rotate
   always_ff @(posedge clk) begin
     if (en) begin
       if (POSITIVE) begin
-        out_i_hi_s2 <= W_HI_SUM'(ic_hi_s1) - W_HI_SUM'(qs_hi_s1);
-        out_q_hi_s2 <= W_HI_SUM'(qc_hi_s1) + W_HI_SUM'(is_hi_s1);
-        out_i_lo_s2 <= W_LO_SUM'(ic_lo_s1) - W_LO_SUM'(qs_lo_s1) + HALF;
-        out_q_lo_s2 <= W_LO_SUM'(qc_lo_s1) + W_LO_SUM'(is_lo_s1) + HALF;
+        out_i_hi_s2 <= ic_hi - qs_hi;
+        out_q_hi_s2 <= qc_hi + is_hi;
+        out_i_lo_s2 <= ic_lo - qs_lo + HALF;
+        out_q_lo_s2 <= qc_lo + is_lo + HALF;
       end else begin
-        out_i_hi_s2 <= W_HI_SUM'(ic_hi_s1) + W_HI_SUM'(qs_hi_s1);
-        out_q_hi_s2 <= W_HI_SUM'(qc_hi_s1) - W_HI_SUM'(is_hi_s1);
-        out_i_lo_s2 <= W_LO_SUM'(ic_lo_s1) + W_LO_SUM'(qs_lo_s1) + HALF;
-        out_q_lo_s2 <= W_LO_SUM'(qc_lo_s1) - W_LO_SUM'(is_lo_s1) + HALF;
+        out_i_hi_s2 <= ic_hi + qs_hi;
+        out_q_hi_s2 <= qc_hi - is_hi;
+        out_i_lo_s2 <= ic_lo + qs_lo + HALF;
+        out_q_lo_s2 <= qc_lo - is_lo + HALF;
       end
     end
   end
@@ -114,8 +152,8 @@ module hrs_rotate
   logic signed [W_SUM-1:0] out_i_sum;
   logic signed [W_SUM-1:0] out_q_sum;
 
-  assign out_i_sum = (W_SUM'(out_i_hi_s2) <<< SPLIT) + W_SUM'(out_i_lo_s2);
-  assign out_q_sum = (W_SUM'(out_q_hi_s2) <<< SPLIT) + W_SUM'(out_q_lo_s2);
+  assign out_i_sum = (W_SUM'(out_i_hi_s2) <<< DATA_SPLIT) + W_SUM'(out_i_lo_s2);
+  assign out_q_sum = (W_SUM'(out_q_hi_s2) <<< DATA_SPLIT) + W_SUM'(out_q_lo_s2);
 
   // The result fits W bits for normalized inputs, so the upper bits are
   // dropped without a check here.
