@@ -195,10 +195,10 @@ stage  work
 =====  =======================================================================
 s1     slot record read (frame and chirp number), group captured
 s2     frame table lookup by frame number
-s3     chirp x CHIRP_STRIDE as two 8 x 32 products, channel x CHANNEL_STRIDE,
+s3     descriptor of the frame read from the table and registered
+s4     chirp x CHIRP_STRIDE as two 8 x 32 products, channel x CHANNEL_STRIDE,
        BASE + 64
-s4     chirp offset summed, channel base summed
-s5     chirp address A and channel addresses, bins reach the lanes
+s5     chirp address A and channel addresses summed, bins reach the lanes
 =====  =======================================================================
 
 The beat position of a bin is its index less BIN_FIRST, modulo four, so bin

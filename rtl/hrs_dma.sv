@@ -150,17 +150,18 @@ module hrs_dma
   logic      [         15:0]       chirp_s2;
   logic      [CHANNEL_W-1:0]       group_s2;
   logic      [  FRAME_W-1:0]       frame_index_s3;
-  logic      [         11:0]       chirp_s3;
-  logic      [         31:0]       chirp_low_s3;
-  logic      [         23:0]       chirp_high_s3;
-  logic      [         31:0]       base_s3;
-  logic      [         31:0]       base_after_header_s3;
-  logic      [  N_LANES-1:0][31:0] channel_offset_s3;
+  logic      [         15:0]       chirp_s3;
+  logic      [CHANNEL_W-1:0]       group_s3;
+  logic      [         31:6]       chirp_stride_s3;
+  logic      [         31:5]       channel_stride_s3;
+  logic      [         31:6]       base_s3;
   logic      [  FRAME_W-1:0]       frame_index_s4;
   logic      [         11:0]       chirp_s4;
-  logic      [         31:0]       chirp_offset_s4;
+  logic      [         31:0]       chirp_low_s4;
+  logic      [         23:0]       chirp_high_s4;
   logic      [         31:0]       base_s4;
-  logic      [  N_LANES-1:0][31:0] channel_base_s4;
+  logic      [         31:0]       base_after_header_s4;
+  logic      [  N_LANES-1:0][31:0] channel_offset_s4;
   logic      [  FRAME_W-1:0]       frame_index_s5;
   logic      [         11:0]       chirp_s5;
   logic      [         31:0]       chirp_addr_s5;
@@ -169,8 +170,6 @@ module hrs_dma
   logic                            lookup_found;
   logic      [  FRAME_W-1:0]       lookup_index;
   hrs_desc_t                       desc_s2;
-  logic      [         31:0]       chirp_stride_s2;
-  logic      [         31:0]       channel_stride_s2;
 
   always_ff @(posedge clk) begin
     if (in_first) begin
@@ -188,33 +187,32 @@ module hrs_dma
     end
   end
 
-  // Stride bits below the alignment are ignored
-  assign chirp_stride_s2   = {desc_s2.chirp_stride[31:6], 6'b000000};
-  assign channel_stride_s2 = {desc_s2.channel_stride[31:5], 5'b00000};
-
-  // The chirp product is split in two 8 x 32 halves, summed one stage later
+  // The descriptor is registered before the products, so the table read and
+  // the multipliers fall in different cycles. Stride bits below the
+  // alignment are ignored.
   always_ff @(posedge clk) begin
     if (valid_q[2] && tag_q[2].first) begin
-      frame_index_s3       <= frame_index_s2;
-      chirp_s3             <= chirp_s2[11:0];
-      chirp_low_s3         <= 32'(chirp_s2[7:0] * chirp_stride_s2);
-      chirp_high_s3        <= 24'(chirp_s2[15:8] * chirp_stride_s2[23:0]);
-      base_s3              <= {desc_s2.base[31:6], 6'b000000};
-      base_after_header_s3 <= {desc_s2.base[31:6] + 26'd1, 6'b000000};
-      for (int l = 0; l < N_LANES; l++) begin
-        channel_offset_s3[l] <= 32'((CHANNEL_W + 1)'(group_s2 * N_LANES + l) * channel_stride_s2);
-      end
+      frame_index_s3    <= frame_index_s2;
+      chirp_s3          <= chirp_s2;
+      group_s3          <= group_s2;
+      chirp_stride_s3   <= desc_s2.chirp_stride[31:6];
+      channel_stride_s3 <= desc_s2.channel_stride[31:5];
+      base_s3           <= desc_s2.base[31:6];
     end
   end
 
+  // The chirp product is split in two 8 x 32 halves, summed one stage later
   always_ff @(posedge clk) begin
     if (valid_q[3] && tag_q[3].first) begin
-      frame_index_s4  <= frame_index_s3;
-      chirp_s4        <= chirp_s3;
-      chirp_offset_s4 <= chirp_low_s3 + {chirp_high_s3, 8'h00};
-      base_s4         <= base_s3;
+      frame_index_s4       <= frame_index_s3;
+      chirp_s4             <= chirp_s3[11:0];
+      chirp_low_s4         <= 32'(chirp_s3[7:0] * {chirp_stride_s3, 6'b000000});
+      chirp_high_s4        <= 24'(chirp_s3[15:8] * {chirp_stride_s3[23:6], 6'b000000});
+      base_s4              <= {base_s3, 6'b000000};
+      base_after_header_s4 <= {base_s3 + 26'd1, 6'b000000};
       for (int l = 0; l < N_LANES; l++) begin
-        channel_base_s4[l] <= base_after_header_s3 + channel_offset_s3[l];
+        channel_offset_s4[l] <= 32'((CHANNEL_W + 1)'(group_s3 * N_LANES + l) *
+                                    {channel_stride_s3, 5'b00000});
       end
     end
   end
@@ -223,9 +221,10 @@ module hrs_dma
     if (valid_q[4] && tag_q[4].first) begin
       frame_index_s5 <= frame_index_s4;
       chirp_s5       <= chirp_s4;
-      chirp_addr_s5  <= chirp_offset_s4 + base_s4;
+      chirp_addr_s5  <= chirp_low_s4 + {chirp_high_s4, 8'h00} + base_s4;
       for (int l = 0; l < N_LANES; l++) begin
-        channel_addr_s5[l] <= chirp_offset_s4 + channel_base_s4[l];
+        channel_addr_s5[l] <= chirp_low_s4 + {chirp_high_s4, 8'h00} + base_after_header_s4 +
+            channel_offset_s4[l];
       end
     end
   end
