@@ -36,6 +36,13 @@ reset, so an access started during reset or in the first cycle after it
 waits and then completes normally. ``apb_prdata`` is zero outside a
 completing read and on every refused access.
 
+The write data is registered in the setup phase (``apb_psel`` high and
+``apb_penable`` low), and the access phase takes every write, the refusal of
+a DESC_PUSH with COUNT zero included, from that copy. APB4 holds
+``apb_pwdata`` from the setup phase to the end of the transfer, so the copy
+equals the input, and the bound checker asserts it for every write. The
+window and basis table ports take their write data from the input directly.
+
 1.2 Refusals
 ------------
 

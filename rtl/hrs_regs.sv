@@ -186,6 +186,21 @@ module hrs_regs
   end
 
   // ==========================================================================
+  // Write data
+  // ==========================================================================
+
+  // APB holds the write data from the setup phase to the end of the access,
+  // so the access phase reads a copy taken in the setup phase. This keeps the
+  // late data input off the write enables and the refusal of DESC_PUSH.
+  logic [APB_DATA_W-1:0] setup_wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (apb_psel && !apb_penable) begin
+      setup_wdata_q <= apb_pwdata;
+    end
+  end
+
+  // ==========================================================================
   // Window table port
   // ==========================================================================
 
@@ -227,8 +242,8 @@ module hrs_regs
       win_index_q <= '0;
       win_bank_q  <= 1'b0;
     end else if (write_commit && addr == WIN_ADDR) begin
-      win_index_q <= apb_pwdata[LOG2_NMAX-1:0];
-      win_bank_q  <= apb_pwdata[12];
+      win_index_q <= setup_wdata_q[LOG2_NMAX-1:0];
+      win_bank_q  <= setup_wdata_q[12];
     end else if (win_advance) begin
       win_index_q <= win_index_q + LOG2_NMAX'(1);
     end
@@ -282,9 +297,9 @@ module hrs_regs
       basis_bank_q   <= 1'b0;
       basis_matrix_q <= 1'b0;
     end else if (write_commit && addr == BASIS_ADDR) begin
-      basis_index_q  <= apb_pwdata[BASIS_INDEX_W-1:0];
-      basis_bank_q   <= apb_pwdata[16];
-      basis_matrix_q <= apb_pwdata[20];
+      basis_index_q  <= setup_wdata_q[BASIS_INDEX_W-1:0];
+      basis_bank_q   <= setup_wdata_q[16];
+      basis_matrix_q <= setup_wdata_q[20];
     end else if (basis_advance) begin
       basis_index_q <= basis_index_q + BASIS_INDEX_W'(1);
     end
@@ -321,13 +336,13 @@ module hrs_regs
   always_ff @(posedge clk) begin
     if (write_commit && seq_frame_pulse) begin
       cfg_defer_addr_q <= addr;
-      cfg_defer_data_q <= apb_pwdata;
+      cfg_defer_data_q <= setup_wdata_q;
     end
   end
 
   assign cfg_write = (write_commit && !seq_frame_pulse) || cfg_defer_q;
   assign cfg_addr  = cfg_defer_q ? cfg_defer_addr_q : addr;
-  assign cfg_wdata = cfg_defer_q ? cfg_defer_data_q : apb_pwdata;
+  assign cfg_wdata = cfg_defer_q ? cfg_defer_data_q : setup_wdata_q;
 
   hrs_regs_cfg #(
       .N_CHANNELS(N_CHANNELS),
@@ -371,8 +386,8 @@ module hrs_regs
 
   always_comb begin
     desc_push_data             = desc_staged_q;
-    desc_push_data.chirp_count = apb_pwdata[15:0];
-    desc_push_data.irq_enable  = apb_pwdata[16];
+    desc_push_data.chirp_count = setup_wdata_q[15:0];
+    desc_push_data.irq_enable  = setup_wdata_q[16];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -380,13 +395,13 @@ module hrs_regs
       desc_staged_q <= '0;
     end else if (write_commit) begin
       if (addr == DESC_BASE) begin
-        desc_staged_q.base <= apb_pwdata;
+        desc_staged_q.base <= setup_wdata_q;
       end
       if (addr == DESC_CSTRIDE) begin
-        desc_staged_q.chirp_stride <= apb_pwdata;
+        desc_staged_q.chirp_stride <= setup_wdata_q;
       end
       if (addr == DESC_HSTRIDE) begin
-        desc_staged_q.channel_stride <= apb_pwdata;
+        desc_staged_q.channel_stride <= setup_wdata_q;
       end
     end
   end
@@ -419,7 +434,7 @@ module hrs_regs
       .est_regs_err         (est_regs_err),
       .regs_est_err_ready   (regs_est_err_ready),
       .log_err_pop          (write_commit && addr == ERR_POP),
-      .log_ovf_clear        (write_commit && addr == ERR_STATUS && apb_pwdata[8]),
+      .log_ovf_clear        (write_commit && addr == ERR_STATUS && setup_wdata_q[8]),
       .log_err_head         (err_head),
       .log_err_empty        (err_empty),
       .log_err_count        (err_count),
@@ -441,7 +456,7 @@ module hrs_regs
     if (!rst_n) begin
       regs_enable <= 1'b0;
     end else if (write_commit && addr == CTRL) begin
-      regs_enable <= apb_pwdata[0];
+      regs_enable <= setup_wdata_q[0];
     end
   end
 
@@ -450,7 +465,7 @@ module hrs_regs
     if (!rst_n) begin
       regs_est_profile_reset <= '0;
     end else begin
-      regs_est_profile_reset <= write_commit && addr == CTRL ? apb_pwdata[8+:N_PROFILES] : '0;
+      regs_est_profile_reset <= write_commit && addr == CTRL ? setup_wdata_q[8+:N_PROFILES] : '0;
     end
   end
 
@@ -468,7 +483,7 @@ module hrs_regs
     irq_event[IRQ_DESC_EMPTY] = timing_regs_irq_desc_empty;
   end
 
-  assign irq_clear = write_commit && addr == IRQ_STATUS ? apb_pwdata[N_IRQ-1:0] : '0;
+  assign irq_clear = write_commit && addr == IRQ_STATUS ? setup_wdata_q[N_IRQ-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,7 +497,7 @@ module hrs_regs
     if (!rst_n) begin
       irq_enable_q <= '0;
     end else if (write_commit && addr == IRQ_ENABLE) begin
-      irq_enable_q <= apb_pwdata[N_IRQ-1:0];
+      irq_enable_q <= setup_wdata_q[N_IRQ-1:0];
     end
   end
 
@@ -628,7 +643,7 @@ module hrs_regs
       if (apb_pstrb != 4'hF || read_only || cfg_refuse) begin
         refuse = 1'b1;
       end
-      if (addr == DESC_PUSH && (desc_full || apb_pwdata[15:0] == '0)) begin
+      if (addr == DESC_PUSH && (desc_full || setup_wdata_q[15:0] == '0)) begin
         refuse = 1'b1;
       end
       if ((addr == CPL_POP && cpl_empty) || (addr == ERR_POP && err_empty)) begin

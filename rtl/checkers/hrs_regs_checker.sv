@@ -13,6 +13,7 @@ module hrs_regs_checker
     input logic                           apb_penable,
     input logic                           apb_pwrite,
     input logic          [APB_ADDR_W-1:0] apb_paddr,
+    input logic          [APB_DATA_W-1:0] apb_pwdata,
     input logic                           apb_pready,
     input logic                           apb_pslverr,
     input logic          [APB_DATA_W-1:0] apb_prdata,
@@ -84,6 +85,14 @@ module hrs_regs_checker
       apb_pwrite
   ))
   else $error("%m: access changed while waiting");
+
+  // A write's access phase reads the data taken in its setup phase
+  write_data_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable && apb_pwrite ##1 apb_psel && apb_penable |-> $stable(
+      apb_pwdata
+  ))
+  else $error("%m: write data changed from the setup phase to the access phase");
 
   table_read_wait_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -297,6 +306,7 @@ bind hrs_regs hrs_regs_checker #(
     .apb_penable          (apb_penable),
     .apb_pwrite           (apb_pwrite),
     .apb_paddr            (apb_paddr),
+    .apb_pwdata           (apb_pwdata),
     .apb_pready           (apb_pready),
     .apb_pslverr          (apb_pslverr),
     .apb_prdata           (apb_prdata),
