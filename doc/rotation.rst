@@ -252,17 +252,20 @@ the following table.
 Stage    Operation
 =======  ========================================================================
 s1       table word from the RAM, shift amount registered
-s2       two 22 x 10 partial products
-s3       40-bit product
-s4       product placed 32 bits up and shifted right by t - 1 + 32, clamped to
+s2       table word selected by bank and registered
+s3       four partial products of at most 12 x 10 bits, the sample and the
+         table word each split into a signed upper and an unsigned lower part
+s4       40-bit product
+s5       product placed 32 bits up and shifted right by t - 1 + 32, clamped to
          0 to 72
-s5       ``(y + 1) >>> 1`` on the low 32 bits, with a flag for a value beyond
-         them
-s6       saturation to 29 bits
+s6       ``(y + 1) >>> 1`` on the low 32 bits and saturation to 29 bits
 =======  ========================================================================
 
 A left shift beyond 32 bits and a right shift beyond the product give the
-same result as the clamped shift, a saturated value or zero. The output
+same result as the clamped shift, a saturated value or zero. In s6 the
+saturation bounds are compared on y before rounding, where a rounded value
+above 2^28 - 1 is y >= 2^29 - 1 and one below -(2^28 - 1) is y <= -2^29, so
+the compares run beside the rounding add. The output
 sideband carries ``exp_chirp`` as its exponent.
 
 7 Bin Selection

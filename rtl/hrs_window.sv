@@ -35,13 +35,16 @@ module hrs_window
   // Pipeline layout
   // ==========================================================================
 
-  // s1: table read, s2: partial products, s3: product, s4: alignment shift,
-  // s5: rounding, s6: saturation
+  // s1: table read, s2: table value, s3: partial products, s4: product,
+  // s5: alignment shift, s6: rounding and saturation
   localparam int OUT_STAGE = 6;
 
   localparam int DEPTH = 2 ** LOG2_NMAX;
+  // The table value and the sample are each split into two parts, so that
+  // every product is at most 12 x 10 bits
   localparam int SPLIT = W_WCOEF / 2;
-  localparam int W_PART = W_BE + SPLIT + 1;
+  localparam int VALUE_SPLIT = W_BE / 2;
+  localparam int W_PART = VALUE_SPLIT + SPLIT + 2;
   localparam int W_PROD = W_BE + W_WCOEF;
 
   // The product is placed LEFT_MAX bits up and shifted right by t - 1 +
@@ -57,6 +60,10 @@ module hrs_window
   // Above W_NARROW bits the rounded value always saturates
   localparam int W_NARROW = 32;
   localparam logic signed [W_NARROW:0] OUT_MAX = (W_NARROW + 1)'(2 ** (W_WIN - 1) - 1);
+
+  // Rounded values above OUT_MAX or below -OUT_MAX, before rounding
+  localparam logic signed [W_NARROW-1:0] ROUND_HIGH = W_NARROW'(2 * OUT_MAX + 1);
+  localparam logic signed [W_NARROW-1:0] ROUND_LOW = W_NARROW'(-2 * OUT_MAX - 2);
 
   logic accept;
 
@@ -124,6 +131,7 @@ module hrs_window
   logic        [    W_SHIFT-1:0] shift_s1;
   logic        [    W_SHIFT-1:0] shift_s2;
   logic        [    W_SHIFT-1:0] shift_s3;
+  logic        [    W_SHIFT-1:0] shift_s4;
   logic                          bank_s1;
 
   assign exp_chirp_in = slot_exp_chirp[win_in_sb.slot];
@@ -144,6 +152,7 @@ module hrs_window
       bank_s1  <= read_bank;
       shift_s2 <= shift_s1;
       shift_s3 <= shift_s2;
+      shift_s4 <= shift_s3;
     end
   end
 
@@ -189,71 +198,83 @@ module hrs_window
   // Lanes
   // ==========================================================================
 
-  logic [W_WCOEF-1:0]    window;
-  logic signed [SPLIT:0] window_hi;
-  logic signed [SPLIT:0] window_lo;
+  // The table value is registered before the products, away from the RAM
+  // output select
+  logic        [W_WCOEF-1:0] window_s2;
+  logic signed [    SPLIT:0] window_hi;
+  logic signed [    SPLIT:0] window_lo;
 
-  assign window = bank_rdata[bank_s1];
-  assign window_hi = {1'b0, window[W_WCOEF-1:SPLIT]};
-  assign window_lo = {1'b0, window[SPLIT-1:0]};
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      window_s2 <= bank_rdata[bank_s1];
+    end
+  end
+
+  assign window_hi = {1'b0, window_s2[W_WCOEF-1:SPLIT]};
+  assign window_lo = {1'b0, window_s2[SPLIT-1:0]};
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     for (genvar part = 0; part < 2; part++) begin : g_part
-      logic signed [  W_BE-1:0] value_s1;
-      logic signed [W_PART-1:0] product_hi_s2;
-      logic signed [W_PART-1:0] product_lo_s2;
-      logic signed [W_PROD-1:0] product_s3;
-      logic signed [W_WIDE-1:0] aligned;
-      logic signed [W_WIDE-1:0] aligned_s4;
-      logic signed [W_NARROW:0] rounded;
-      logic signed [W_NARROW:0] rounded_s5;
-      logic                     over_s5;
-      logic                     negative_s5;
-      logic signed [ W_WIN-1:0] out_s6;
+      logic signed [            W_BE-1:0] value_s1;
+      logic signed [            W_BE-1:0] value_s2;
+      logic signed [W_BE-VALUE_SPLIT-1:0] value_hi;
+      logic signed [       VALUE_SPLIT:0] value_lo;
+      logic signed [          W_PART-1:0] product_hh_s3;
+      logic signed [          W_PART-1:0] product_hl_s3;
+      logic signed [          W_PART-1:0] product_lh_s3;
+      logic signed [          W_PART-1:0] product_ll_s3;
+      logic signed [          W_PROD-1:0] product_s4;
+      logic signed [          W_WIDE-1:0] aligned;
+      logic signed [          W_WIDE-1:0] aligned_s5;
+      logic signed [        W_NARROW-1:0] narrow;
+      logic signed [           W_WIN-1:0] rounded;
+      logic                               over;
+      logic signed [           W_WIN-1:0] out_s6;
+
+      assign value_hi = value_s2[W_BE-1:VALUE_SPLIT];
+      assign value_lo = {1'b0, value_s2[VALUE_SPLIT-1:0]};
 
       // Multiply
       always_ff @(posedge clk) begin
         if (be_en) begin
           value_s1 <= win_in_data[lane][part*W_BE+:W_BE];
-          product_hi_s2 <= value_s1 * window_hi;
-          product_lo_s2 <= value_s1 * window_lo;
-          product_s3 <= (W_PROD'(product_hi_s2) <<< SPLIT) + W_PROD'(product_lo_s2);
+          value_s2 <= value_s1;
+          product_hh_s3 <= value_hi * window_hi;
+          product_hl_s3 <= value_hi * window_lo;
+          product_lh_s3 <= value_lo * window_hi;
+          product_ll_s3 <= value_lo * window_lo;
+          product_s4 <= (W_PROD'(product_hh_s3) <<< (VALUE_SPLIT + SPLIT)) +
+              (W_PROD'(product_hl_s3) <<< VALUE_SPLIT) + (W_PROD'(product_lh_s3) <<< SPLIT) +
+              W_PROD'(product_ll_s3);
         end
       end
 
       // Shift
-      assign aligned = $signed({product_s3, LEFT_MAX'(0)}) >>> shift_s3;
+      assign aligned = $signed({product_s4, LEFT_MAX'(0)}) >>> shift_s4;
 
       always_ff @(posedge clk) begin
         if (be_en) begin
-          aligned_s4 <= aligned;
+          aligned_s5 <= aligned;
         end
       end
 
       // Round, (y + 1) >>> 1 after a shift by t - 1
-      assign rounded = ((W_NARROW + 1)'($signed(
-          aligned_s4[W_NARROW-1:0]
-      )) + (W_NARROW + 1)'(1)) >>> 1;
+      assign narrow = aligned_s5[W_NARROW-1:0];
+      assign rounded = W_WIN'(((W_NARROW + 1)'(narrow) + (W_NARROW + 1)'(1)) >>> 1);
+      assign over = aligned_s5[W_WIDE-1:W_NARROW-1] != '0 && aligned_s5[W_WIDE-1:W_NARROW-1] != '1;
 
+      // Saturate. The limits are compared on the value before rounding, so
+      // the compares run beside the add.
       always_ff @(posedge clk) begin
         if (be_en) begin
-          rounded_s5 <= rounded;
-          negative_s5 <= aligned_s4[W_WIDE-1];
-          over_s5 <= aligned_s4[W_WIDE-1:W_NARROW-1] != '0 && aligned_s4[W_WIDE-1:W_NARROW-1] != '1;
-        end
-      end
-
-      // Saturate
-      always_ff @(posedge clk) begin
-        if (be_en) begin
-          if (over_s5) begin
-            out_s6 <= negative_s5 ? W_WIN'(-OUT_MAX) : W_WIN'(OUT_MAX);
-          end else if (rounded_s5 > OUT_MAX) begin
+          if (over) begin
+            out_s6 <= aligned_s5[W_WIDE-1] ? W_WIN'(-OUT_MAX) : W_WIN'(OUT_MAX);
+          end else if (narrow >= ROUND_HIGH) begin
             out_s6 <= W_WIN'(OUT_MAX);
-          end else if (rounded_s5 < -OUT_MAX) begin
+          end else if (narrow <= ROUND_LOW) begin
             out_s6 <= W_WIN'(-OUT_MAX);
           end else begin
-            out_s6 <= W_WIN'(rounded_s5);
+            out_s6 <= rounded;
           end
         end
       end
