@@ -181,7 +181,10 @@ exact because a set is not reloaded again until two frame pulses later, so
 the values in s1 equal those of s2, even when frame pulses come in three
 consecutive cycles. Each coefficient is split into a signed upper and an
 unsigned lower half of 9 bits, so every product is 18 x 10 bits, and each sum
-stage adds four partial products with the rounding constant.
+stage adds four partial products with the rounding constant. The gain
+products of the q sample take -GR and -GI, registered at 19 bits in s4 and
+subtracted in s6, so that each coefficient register feeds the products of one
+sample only.
 
 2.5 Chirp buffer
 ----------------

@@ -122,6 +122,12 @@ module hrs_condition
     return {1'b0, coef_bits};
   endfunction
 
+  // Upper part of a negated coefficient, one bit wider
+  function automatic logic signed [W_COEF-SPLIT:0] coef_neg_high(
+      input logic [W_COEF-SPLIT:0] coef_bits);
+    return coef_bits;
+  endfunction
+
   // ==========================================================================
   // Valid and tag pipeline
   // ==========================================================================
@@ -180,6 +186,8 @@ module hrs_condition
       // The reference lane has no gain step and leaves these unread
       /* verilator lint_off UNUSEDSIGNAL */
       logic signed     [ W_COEF-1:0] gain_re_s4;
+      logic signed     [   W_COEF:0] gain_re_neg_s4;
+      logic signed     [   W_COEF:0] gain_im_neg_s4;
       logic signed     [ W_COEF-1:0] gain_im_s4;
       /* verilator lint_on UNUSEDSIGNAL */
       logic            [SHIFT_W-1:0] dc_shift_s1;
@@ -275,28 +283,33 @@ module hrs_condition
           clip_s4 <= clip_s3;
           gain_re_s4 <= gain_re_s3;
           gain_im_s4 <= gain_im_s3;
+          gain_re_neg_s4 <= -(W_COEF + 1)'(gain_re_s3);
+          gain_im_neg_s4 <= -(W_COEF + 1)'(gain_im_s3);
         end
       end
 
       if (HAS_GAIN) begin : g_gain
         logic signed [PART_W-1:0] prod_ri_high_s5;
         logic signed [PART_W-1:0] prod_ri_low_s5;
-        logic signed [PART_W-1:0] prod_iq_high_s5;
+        logic signed [  PART_W:0] prod_iq_high_s5;
         logic signed [PART_W-1:0] prod_iq_low_s5;
-        logic signed [PART_W-1:0] prod_rq_high_s5;
+        logic signed [  PART_W:0] prod_rq_high_s5;
         logic signed [PART_W-1:0] prod_rq_low_s5;
         logic signed [PART_W-1:0] prod_ii_high_s5;
         logic signed [PART_W-1:0] prod_ii_low_s5;
 
-        // Stage s5: gain partial products
+        // Stage s5: gain partial products. The q-sample products take -GR and
+        // -GI, so that each coefficient register feeds one sample. Synthesis
+        // joins registers of equal value, so plain copies would not split
+        // the load.
         always_ff @(posedge clk) begin
           if (valid_s[4]) begin
             prod_ri_high_s5 <= y1_i_s4 * coef_high(gain_re_s4[W_COEF-1:SPLIT]);
             prod_ri_low_s5  <= y1_i_s4 * coef_low(gain_re_s4[SPLIT-1:0]);
-            prod_iq_high_s5 <= y1_q_s4 * coef_high(gain_im_s4[W_COEF-1:SPLIT]);
-            prod_iq_low_s5  <= y1_q_s4 * coef_low(gain_im_s4[SPLIT-1:0]);
-            prod_rq_high_s5 <= y1_q_s4 * coef_high(gain_re_s4[W_COEF-1:SPLIT]);
-            prod_rq_low_s5  <= y1_q_s4 * coef_low(gain_re_s4[SPLIT-1:0]);
+            prod_iq_high_s5 <= y1_q_s4 * coef_neg_high(gain_im_neg_s4[W_COEF:SPLIT]);
+            prod_iq_low_s5  <= y1_q_s4 * coef_low(gain_im_neg_s4[SPLIT-1:0]);
+            prod_rq_high_s5 <= y1_q_s4 * coef_neg_high(gain_re_neg_s4[W_COEF:SPLIT]);
+            prod_rq_low_s5  <= y1_q_s4 * coef_low(gain_re_neg_s4[SPLIT-1:0]);
             prod_ii_high_s5 <= y1_i_s4 * coef_high(gain_im_s4[W_COEF-1:SPLIT]);
             prod_ii_low_s5  <= y1_i_s4 * coef_low(gain_im_s4[SPLIT-1:0]);
             clip_s5         <= clip_s4;
@@ -308,12 +321,12 @@ module hrs_condition
           if (valid_s[5]) begin
             lane_out_s6[lane].i <= round_sat(
                 (SUM_W'(prod_ri_high_s5) <<< SPLIT)
-                - (SUM_W'(prod_iq_high_s5) <<< SPLIT) + SUM_W'(prod_ri_low_s5)
-                - SUM_W'(prod_iq_low_s5) + HALF
+                + (SUM_W'(prod_iq_high_s5) <<< SPLIT) + SUM_W'(prod_ri_low_s5)
+                + SUM_W'(prod_iq_low_s5) + HALF
             );
             lane_out_s6[lane].q <= round_sat(
-                (SUM_W'(prod_rq_high_s5) <<< SPLIT)
-                + (SUM_W'(prod_ii_high_s5) <<< SPLIT) + SUM_W'(prod_rq_low_s5)
+                - (SUM_W'(prod_rq_high_s5) <<< SPLIT)
+                + (SUM_W'(prod_ii_high_s5) <<< SPLIT) - SUM_W'(prod_rq_low_s5)
                 + SUM_W'(prod_ii_low_s5) + HALF
             );
             lane_clip_s6[lane] <= clip_s5;
