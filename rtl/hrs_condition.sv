@@ -71,13 +71,14 @@ module hrs_condition
   // dc + ((x * 2^16 - dc) >>> s) for s in 1..15, part by part. With
   // dc = a * 2^17 + l, a = high + carry and l in 0..2^17-1, the update is
   // a * 2^17 - a * 2^(17-s) + x * 2^(16-s) + l - ceil(l / 2^s), and each
-  // shifted word splits exactly at bit 17.
+  // shifted word splits exactly at bit 17. {high, l} is shifted as one word,
+  // whose lower part holds the bits shifted out of high beside l >> s.
   function automatic dc_state_t dc_update(input logic signed [W_IN-1:0] x, input dc_state_t dc,
                                           input logic [SHIFT_W-1:0] shift);
     logic signed [         1:0] carry;
     logic        [DC_SPLIT-1:0] low_bits;
     logic        [DC_SPLIT-1:0] low_mask;
-    logic signed [    W_DC-1:0] high_word;
+    logic signed [    W_DC-1:0] state_word;
     logic signed [DC_LOW_W-1:0] carry_word;
     logic signed [    W_DC-1:0] x_word;
     dc_state_t                  next;
@@ -85,15 +86,15 @@ module hrs_condition
     carry = dc.low[DC_LOW_W-1:DC_SPLIT];
     low_bits = dc.low[DC_SPLIT-1:0];
     low_mask = ~({DC_SPLIT{1'b1}} << shift);
-    high_word = $signed({dc.high, DC_SPLIT'(0)}) >>> shift;
+    state_word = $signed({dc.high, low_bits}) >>> shift;
     carry_word = $signed({carry, DC_SPLIT'(0)}) >>> shift;
     x_word = (W_DC'(x) <<< 16) >>> shift;
 
-    next.high = dc.high + DC_HIGH_W'(carry) - high_word[W_DC-1:DC_SPLIT] -
+    next.high = dc.high + DC_HIGH_W'(carry) - state_word[W_DC-1:DC_SPLIT] -
         DC_HIGH_W'($signed(carry_word[DC_LOW_W-1:DC_SPLIT])) + x_word[W_DC-1:DC_SPLIT];
     next.low = DC_LOW_W'(low_bits) + DC_LOW_W'(x_word[DC_SPLIT-1:0]) -
-        DC_LOW_W'(high_word[DC_SPLIT-1:0]) - DC_LOW_W'(carry_word[DC_SPLIT-1:0]) -
-        DC_LOW_W'(low_bits >> shift) - DC_LOW_W'((low_bits & low_mask) != '0);
+        DC_LOW_W'(state_word[DC_SPLIT-1:0]) - DC_LOW_W'(carry_word[DC_SPLIT-1:0]) -
+        DC_LOW_W'((low_bits & low_mask) != '0);
 
     if (shift == '0) begin
       return '0;
