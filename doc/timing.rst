@@ -76,27 +76,30 @@ when its estimate slack is zero or more. ``make synth`` and
 =======
 
 Every unit was synthesized on its own with ``make synth-unit UNIT=<unit>``,
-with ``PARAMS`` where the table names parameters, after the changes of
-section 5. The figures are listed below.
+with ``PARAMS`` where the table names parameters. The rows of
+``hrs_condition``, ``hrs_compensate``, ``hrs_deskew``, ``hrs_window``,
+``hrs_dma`` and ``hrs_regs`` were run after the changes of section 5.2. The
+other rows are from the runs after the changes of section 5.1 and were not
+run again. The figures are listed below.
 
 =============================================  ========  ===========  ======  =========
 unit (parameters)                              estimate  ideal        cells   area
                                                (ps)      clock (ps)           (um2)
 =============================================  ========  ===========  ======  =========
 hrs_ingest                                     1083      1035         869     115
-hrs_condition                                  12        -269         28570   3969
+hrs_condition                                  295       42           34286   4779
 hrs_chirp_timing                               2         59           8394    1213
 hrs_chirp_buffer                               4         -444         22913   110498
 hrs_mitigate                                   8         -131         35213   5664
-hrs_compensate (W_IN=18 NORMALIZE=1)           30        -161         24189   3516
-hrs_compensate (W_IN=22 STEP3=1)               7         -165         24022   3520
+hrs_compensate (W_IN=18 NORMALIZE=1)           338       306          26941   3878
+hrs_compensate (W_IN=22 STEP3=1)               143       39           26826   3879
 hrs_fft, engine A (W_IN=22 W_OUT=22)           9         -351         102629  46180
 hrs_fft, engine C (W_IN=29 W_OUT=32 FIXED=1)   1         -334         114059  49605
-hrs_deskew                                     16        -260         21714   3182
-hrs_window                                     16        49           8074    5254
+hrs_deskew                                     13        -228         23950   3497
+hrs_window                                     252       481          8770    5358
 hrs_bin_select                                 884       755          1285    186
-hrs_dma                                        84        175          29393   6328
-hrs_regs                                       18        -82          48307   8154
+hrs_dma                                        98        128          29243   6301
+hrs_regs                                       58        79           49296   8279
 hrs_ref_extract                                3         -67          9266    1552
 =============================================  ========  ===========  ======  =========
 
@@ -108,26 +111,27 @@ the register tags of the netlist left out.
 unit                latest path, estimate                       worst path, ideal clock
 ==================  ==========================================  ==========================================
 hrs_ingest          cfg_clip_level to ingest_cond_clip          the same
-hrs_condition       regs_cond_cfg to dc_q_q (DC loop)           regs_cond_cfg to dc_i_q (DC loop)
+hrs_condition       regs_cond_cfg to dc_i_q (DC loop)           the same
 hrs_chirp_timing    regs_timing_enable to timing_cond_tag       regs_timing_enable to frame_active_q
-hrs_chirp_buffer    cond_cbuf_clip to peak_s1                   c  ond_cbuf_clip to peak_s1
+hrs_chirp_buffer    cond_cbuf_clip to peak_s1                   cond_cbuf_clip to peak_s1
 hrs_mitigate        read_ptr to acc_i (repair)                  ctrl_s to product_high (detect)
-hrs_compensate      be_en to diff_s1                            b  e_en to diff_s1
+hrs_compensate      sincos_out_trig to a rotation product       the same
 hrs_fft, A          be_en to a delay-line register              phase_q to addr_q (RAM delay line)
 hrs_fft, C          rom_cos to q_cos_lo_s4 (twiddle)            rom_cos to i_cos_lo_s4 (twiddle)
-hrs_deskew          be_en to bin_step                           b  e_en to bin_phase_s1
-hrs_window          table read_q to product_hi_s2               table read_q to product_hi_s2
-hrs_bin_select      bs_in_sb to span_stop_s1                    b  s_in_sb to span_stop_s1
-hrs_dma             cbuf_be_slots to m_axi_wdata                frame_index_s2 to chirp_low_s3
-hrs_regs            apb_paddr to apb_prdata                     a  pb_paddr to counter_q
-hrs_ref_extract     sample_s4 to residual                       s  ample_s4 to residual
+hrs_deskew          be_en to bin_phase_s1                       the same
+hrs_window          window_s2 to a product                      the same
+hrs_bin_select      bs_in_sb to span_stop_s1                    bs_in_sb to span_stop_s1
+hrs_dma             cbuf_be_slots to m_axi_wdata                the same
+hrs_regs            apb_paddr to apb_prdata                     the same
+hrs_ref_extract     sample_s4 to residual                       sample_s4 to residual
 ==================  ==========================================  ==========================================
 
-Most of the worst paths by the ideal clock start at a port that is a
-register in the top (``regs_cond_cfg``, ``be_en``, ``cond_cbuf_clip``) and
-carry the unit's input budget of 781 ps, or start at a register of high
+Most of the worst paths by the ideal clock that remain start at a port of
+the unit and carry its input budget of 781 ps (``be_en``,
+``cond_cbuf_clip``, ``regs_cond_cfg``), or start at a register of high
 fan-out (the delay-line ``phase_q``, the table outputs ``rom_cos`` and
-``rom_sin``, the sine and cosine register of ``hrs_sincos``).
+``rom_sin``, the sine and cosine register of ``hrs_sincos``). In the top,
+``regs_cond_cfg`` and ``be_en`` leave registers.
 
 4 Top
 =====
@@ -159,9 +163,14 @@ multicycle path was added missed by 449 ps, on ``apb_paddr`` to
 5 Changes for timing
 ====================
 
-The changes below were made to shorten the paths named. Both keep the
-behaviour at the unit's ports and its latency. The slacks are those of
-``make synth-unit`` before and after the change.
+Every change below keeps the behaviour at the unit's ports bit for bit and
+keeps the unit's latency.
+
+5.1 Twiddle multiplier and chirp buffer
+---------------------------------------
+
+The changes below were made to shorten the paths named. The slacks are
+those of ``make synth-unit`` before and after the change.
 
 =========================  ==================================  ==============  ==============
 file                       path                                estimate (ps)   ideal (ps)
@@ -192,6 +201,105 @@ The FFT unit tests (``fft_fwd_large``, ``fft_inv_large``,
 front-end tests (``fe_frontend``, ``fe_condition``) passed on both
 simulators after the changes.
 
+5.2 Front end, compensator, rotation, window, DMA and registers
+---------------------------------------------------------------
+
+The changes below were made to shorten the paths named. The slacks are
+those of ``make synth-unit`` with the parameters of section 3, run before
+the changes on the same tree and again after them.
+
+================================  ======================================  ==============  ==============
+unit (file)                       path                                    estimate (ps)   ideal (ps)
+================================  ======================================  ==============  ==============
+hrs_condition                     parity and shift to the DC state        12 to 295       -269 to 42
+hrs_compensate, step 1            log2n to the forward differences        0 to 338        -200 to 306
+hrs_compensate, step 3            log2n to the forward differences        3 to 143        -104 to 39
+hrs_deskew (hrs_rotate.sv)        sine and cosine to the products         17 to 13        -248 to -228
+hrs_window                        table word to the products              8 to 252        52 to 481
+hrs_dma                           frame index to the chirp product        50 to 98        30 to 128
+hrs_regs                          write data to the enables               36 to 58        147 to 79
+================================  ======================================  ==============  ==============
+
+The ideal figure of ``hrs_deskew`` is that of its ``be_en`` input to its
+own phase accumulator, which the change did not touch. Its rotation
+products no longer appear among its failing ends. The ideal figure of
+``hrs_regs`` is that of ``apb_paddr`` to ``apb_prdata``, which the unit
+constraints time in one cycle and the top in two.
+
+The whole top was synthesized with ``make synth`` on the same tree before
+the changes and again after them. The figures are listed below.
+
+===================================  ===================  ===================
+item                                 before               after
+===================================  ===================  ===================
+estimate slack                       +43 ps               +67 ps
+ideal-clock slack                    -411 ps              -383 ps
+failing ends, ideal clock            1,722                1,537
+cells                                633,690              661,454
+registers                            118,453              123,614
+area                                 305,634 um2          309,186 um2
+===================================  ===================  ===================
+
+After the changes every failing end of the top lies in ``u_fft_a``,
+``u_fft_b``, ``u_fft_c`` and ``u_mitigate``. The worst end of each unit of
+this section in the list of 5,000 worst ends is given below. A unit that is
+not in the list has more slack than its last end (+349 ps after).
+
+=====================  ==================  ==================
+instance               before (ps)         after (ps)
+=====================  ==================  ==================
+u_condition (any)      -299                +146
+u_step1                +42                 not listed
+u_step3                -64                 +262
+u_deskew               +37                 +330
+u_window               +3                  +307
+u_dma                  -66                 not listed
+u_regs                 -12                 +91
+=====================  ==================  ==================
+
+Synthesis sizes every path down until it just meets its estimate, so a
+path only keeps ideal-clock slack when even its smallest build is short.
+The changes therefore remove long carry chains and high fan-out from the
+paths rather than adding margin to them. Synthesis also joins registers
+that hold equal values, so plain register copies in the RTL do not split a
+load.
+
+The conditioner's DC update was one 34-bit sum behind a variable shift in a
+loop of one cycle. The state is now held as ``high * 2^17 + low``, where
+``low`` carries a pending carry of -2 to 1 in its two upper bits, and both
+parts advance from the old state, so the loop holds sums of at most 19 bits.
+The coefficients are read with the shift in s1 and registered, each is split
+into two halves of 9 bits, and the gain products of the q sample take -GR
+and -GI from registers of their own, so each coefficient register feeds the
+products of one sample. The area of the unit grew by 20% and its registers
+from 2,392 to 3,568 (Harar-RSP Front End, section 2.4).
+
+The compensator's nine forward-difference registers are held in the same
+way, as a 24-bit upper part, a 24-bit lower part and a pending carry of 0 to
+3, and the shifted successor takes the sign of its upper part plus carry, so
+the 48-bit wrap stays exact (Harar-RSP Rotation and Output Units, section
+4.2). ``hrs_rotate`` splits the sample as well as the trig value, so its
+first stage holds sixteen products of at most 12 x 10 bits. The window
+registers the table word in s2, splits its products the same way, and rounds
+and saturates in one stage with the bounds compared before rounding. The DMA
+registers the frame descriptor in s3, forms the stride products in s4 and
+adds them in s5. The register file takes ``apb_pwdata`` in the setup phase
+(Harar-RSP Control and Output, section 1.1), so the late input no longer
+reaches the write enables through the refusal of a DESC_PUSH with COUNT
+zero.
+
+The unit tests ``fe_condition``, ``fe_frontend``, ``ctrl_regs``,
+``ctrl_regs_small``, ``ctrl_dma_large``, ``ctrl_dma_small``,
+``dsp_compensate_step1``, ``dsp_compensate_step3``,
+``dsp_compensate_small``, ``dsp_deskew_large``, ``dsp_deskew_small``,
+``dsp_sincos``, ``dsp_window_large`` and ``dsp_window_small``, and the top
+cases ``top_basic_large``, ``top_sqnr`` and ``top_regs``, passed on both
+simulators after the changes. The ``dsp_`` tests were run with the block
+sideband of their vector generator widened by the ``fit_id`` field, a change
+that is not part of this tree. Without it they fail before and after these
+changes on ``starts_with_first_a``, because the generator packs the
+sideband without that field.
+
 6 Not run and open items
 ========================
 
@@ -201,11 +309,24 @@ The items below were not run or are not closed.
   wires or repair. The two slacks of section 2 bracket what layout may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis.
-- The ideal-clock misses of section 3 were not chased further. Those on
-  nets of high fan-out (``be_en``, the delay-line ``phase_q``, the sine and
-  cosine registers) are left to the buffering of layout.
-- The top meets the clock by the estimate only (section 4). The
-  ideal-clock report of the same netlist misses by up to 499 ps, and only
-  layout can settle which figure holds.
-- The per-unit figures of ``hrs_chirp_timing`` and ``hrs_regs`` were taken
-  while those units were still changing and were not run again.
+- The top meets the clock by the estimate only (section 5.2). The
+  ideal-clock report of the same netlist misses by up to 383 ps, in the FFT
+  engines and the interference repair only, which are being changed apart
+  from this work.
+- The ideal-clock misses of section 3 that start at unit ports (``be_en``
+  to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
+  were not chased further, because those ports leave registers in the top.
+- The ideal-clock figures of one unit in the top move when another unit
+  changes. Two builds of this work that differed only in the conditioner's
+  DC shifter gave -484 ps and -351 ps for the worst end of ``u_fft_c``. The
+  slacks of section 5.2 are those of one run each.
+- The conditioner reads its matrix and gain coefficients in s1. This is
+  exact only while the register file reloads a set at the end of a cycle
+  whose beats take its parity and not again before two more frame pulses,
+  as ``hrs_regs_cfg`` does and the ``fe_condition`` testbench models.
+- The register file takes the write data of every write from the setup
+  phase. A manager that changes ``apb_pwdata`` between the setup and the
+  access phase breaks APB4 and would see the setup value used. The bound
+  checker flags it.
+- The per-unit figures of ``hrs_chirp_timing`` were taken while that unit
+  was still changing and were not run again.
