@@ -36,6 +36,13 @@ reset, so an access started during reset or in the first cycle after it
 waits and then completes normally. ``apb_prdata`` is zero outside a
 completing read and on every refused access.
 
+The write data is registered in the setup phase (``apb_psel`` high and
+``apb_penable`` low), and the access phase takes every write, the refusal of
+a DESC_PUSH with COUNT zero included, from that copy. APB4 holds
+``apb_pwdata`` from the setup phase to the end of the transfer, so the copy
+equals the input, and the bound checker asserts it for every write. The
+window and basis table ports take their write data from the input directly.
+
 1.2 Refusals
 ------------
 
@@ -195,10 +202,10 @@ stage  work
 =====  =======================================================================
 s1     slot record read (frame and chirp number), group captured
 s2     frame table lookup by frame number
-s3     chirp x CHIRP_STRIDE as two 8 x 32 products, channel x CHANNEL_STRIDE,
+s3     descriptor of the frame read from the table and registered
+s4     chirp x CHIRP_STRIDE as two 8 x 32 products, channel x CHANNEL_STRIDE,
        BASE + 64
-s4     chirp offset summed, channel base summed
-s5     chirp address A and channel addresses, bins reach the lanes
+s5     chirp address A and channel addresses summed, bins reach the lanes
 =====  =======================================================================
 
 The beat position of a bin is its index less BIN_FIRST, modulo four, so bin

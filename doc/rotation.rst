@@ -74,11 +74,13 @@ Port                   Width      Description
 -----------------
 
 ``hrs_rotate`` forms rot_neg, or rot_pos when ``POSITIVE`` is set, for one
-lane of width W. Each trig value is split into a signed upper and an unsigned
-lower half of 9 bits, so the first stage holds eight W x 9 products. The second
-stage adds the cross terms of each half, with the rounding constant on the
-lower sums. The third stage merges the halves with one add of W + 20 bits and
-registers bits 16 to W + 15. No saturation is applied, because a normalized
+lane of width W. Each sample component is split into a signed upper and an
+unsigned lower part of W/2 bits, and each trig value into a signed upper and
+an unsigned lower half of 9 bits, so the first stage holds sixteen products of
+at most 12 x 10 bits. The second stage adds, for the upper and the lower part
+of the sample, the partial products of the whole trig value and the cross
+terms, with the rounding constant on the lower sums. The third stage merges
+the two parts with one add of W + 20 bits and registers bits 16 to W + 15. No saturation is applied, because a normalized
 input keeps the result inside 21 bits of magnitude. The bound checkers of the
 users watch that bound.
 
@@ -150,14 +152,27 @@ while the checker expects the chirp exponent range of -20 to -3.
 4.2 Phase synthesizer
 ---------------------
 
-The nine forward-difference registers are 48 bits wide. On the first sample
+The nine forward-difference registers hold 48-bit values. On the first sample
 of a block they are loaded from ``slot_coef[sb.slot]``, and on every later
 sample each register adds its successor shifted right by
-log2n + F_(j+1) - F_j. The shift is a 4-way select on a per-block copy of
-log2n, so every register sees one select and one 48-bit add a cycle. The
-register then holds the phase of the sample just taken and drives the phase
-rotator, which rounds its bits 39 to 19 into the 20-bit generator phase. The
-normalized samples enter the rotator directly.
+k = log2n + F_(j+1) - F_j, which lies in 3 to 11. The shift is a 4-way select
+on a per-block copy of log2n.
+
+Each register is held as ``(high + carry) * 2^24 + low``, with a 24-bit
+``high``, a 24-bit ``low`` and a carry of 0 to 3 above ``low`` that has not
+yet been added into ``high``. An advance adds ``high``, the own carry and the
+upper half of the shifted successor, and apart from that adds ``low``, the
+lower half of the shifted successor and the successor's carry shifted by k.
+No carry crosses bit 24 within the cycle, so the loop holds sums of 24 and
+26 bits instead of one of 48 bits. The shifted successor is filled with the
+sign of its ``high + carry``, which differs from the sign of ``high`` when the
+carry wraps ``high`` past its largest value. The result equals the 48-bit
+recurrence of the numeric format bit for bit, wrap included.
+
+The phase of the sample just taken is ``high + carry`` of d_0 joined to its
+``low``, and it drives the phase rotator, which rounds its bits 39 to 19 into
+the 20-bit generator phase. The normalized samples enter the rotator
+directly.
 
 4.3 Ports
 ---------
@@ -237,17 +252,20 @@ the following table.
 Stage    Operation
 =======  ========================================================================
 s1       table word from the RAM, shift amount registered
-s2       two 22 x 10 partial products
-s3       40-bit product
-s4       product placed 32 bits up and shifted right by t - 1 + 32, clamped to
+s2       table word selected by bank and registered
+s3       four partial products of at most 12 x 10 bits, the sample and the
+         table word each split into a signed upper and an unsigned lower part
+s4       40-bit product
+s5       product placed 32 bits up and shifted right by t - 1 + 32, clamped to
          0 to 72
-s5       ``(y + 1) >>> 1`` on the low 32 bits, with a flag for a value beyond
-         them
-s6       saturation to 29 bits
+s6       ``(y + 1) >>> 1`` on the low 32 bits and saturation to 29 bits
 =======  ========================================================================
 
 A left shift beyond 32 bits and a right shift beyond the product give the
-same result as the clamped shift, a saturated value or zero. The output
+same result as the clamped shift, a saturated value or zero. In s6 the
+saturation bounds are compared on y before rounding, where a rounded value
+above 2^28 - 1 is y >= 2^29 - 1 and one below -(2^28 - 1) is y <= -2^29, so
+the compares run beside the rounding add. The output
 sideband carries ``exp_chirp`` as its exponent.
 
 7 Bin Selection
