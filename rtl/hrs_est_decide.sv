@@ -25,6 +25,7 @@ module hrs_est_decide
     input  logic             [    SAMPLE_W-1:0]       queue_dec_samples,
     input  logic             [             2:0]       queue_dec_order,
     input  logic                                      queue_dec_basis_bank,
+    input  logic                                      queue_dec_basis_written,
     input  logic             [            15:0]       queue_dec_jump_limit,
     input  logic             [            15:0]       queue_dec_hold_limit,
     input  logic             [            31:0]       queue_dec_residual_limit,
@@ -120,6 +121,7 @@ module hrs_est_decide
   logic             [   PROFILE_W-1:0] profile_q;
   logic             [             2:0] order_q;
   logic                                basis_bank_q;
+  logic                                basis_written_q;
   logic             [            15:0] jump_limit_q;
   logic             [            15:0] hold_limit_q;
   logic             [            31:0] residual_limit_q;
@@ -142,6 +144,7 @@ module hrs_est_decide
       profile_q        <= '0;
       order_q          <= 3'd1;
       basis_bank_q     <= 1'b0;
+      basis_written_q  <= 1'b0;
       jump_limit_q     <= '0;
       hold_limit_q     <= '0;
       residual_limit_q <= '0;
@@ -159,6 +162,7 @@ module hrs_est_decide
       profile_q        <= queue_dec_profile;
       order_q          <= queue_dec_order;
       basis_bank_q     <= queue_dec_basis_bank;
+      basis_written_q  <= queue_dec_basis_written;
       jump_limit_q     <= queue_dec_jump_limit;
       hold_limit_q     <= queue_dec_hold_limit;
       residual_limit_q <= queue_dec_residual_limit;
@@ -217,7 +221,7 @@ module hrs_est_decide
       for (int p = 0; p < N_PROFILES; p++) begin
         if (regs_est_profile_reset[p]) begin
           reset_pending_q[p] <= 1'b1;
-        end else if (start && queue_dec_profile == PROFILE_W'(p)) begin
+        end else if (start && queue_dec_basis_written && queue_dec_profile == PROFILE_W'(p)) begin
           reset_pending_q[p] <= 1'b0;
         end
       end
@@ -235,6 +239,7 @@ module hrs_est_decide
   logic              reseed_q;
   logic              new_stale_q;
   logic              reject_q;
+  logic              accept_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,6 +544,8 @@ module hrs_est_decide
 
   assign judge_gate = has_fit_w && !stale_w;
 
+  // A chirp whose bank held no basis is not fitted and leaves the profile as
+  // it was, a pending host reset included.
   always_comb begin
     judge_causes = '0;
     judge_causes[REJ_SHORT] = flags_q.short_flag[0];
@@ -551,9 +558,16 @@ module hrs_est_decide
     judge_accept = judge_causes == '0;
     judge_hold = judge_accept ? '0 : hold_w == HOLD_MAX ? hold_w : hold_w + 16'd1;
     judge_stale = !judge_accept && has_fit_w && (stale_w || judge_hold >= hold_limit_q);
+    if (!basis_written_q) begin
+      judge_causes = '0;
+      judge_causes[REJ_NO_BASIS] = 1'b1;
+      judge_accept = 1'b0;
+      judge_hold = '0;
+      judge_stale = 1'b0;
+    end
     if (judge_accept) begin
       judge_decision = FIT_ACCEPTED;
-    end else if (!has_fit_w) begin
+    end else if (!has_fit_w || !basis_written_q) begin
       judge_decision = FIT_SEED;
     end else if (judge_stale) begin
       judge_decision = FIT_STALE;
@@ -598,17 +612,19 @@ module hrs_est_decide
       reseed_q    <= 1'b0;
       new_stale_q <= 1'b0;
       reject_q    <= 1'b0;
+      accept_q    <= 1'b0;
     end else if (state_q == S_JUDGE) begin
       est_fit_q.decision     <= judge_decision;
       est_fit_q.fit_id       <= judge_fit_id;
       est_fit_q.reject_cause <= judge_causes;
-      est_fit_q.residual     <= residual_q;
-      est_fit_q.rms          <= root_q;
+      est_fit_q.residual     <= basis_written_q ? residual_q : '0;
+      est_fit_q.rms          <= basis_written_q ? root_q : '0;
       est_fit_q.hold_count   <= judge_hold;
-      est_fit_q.jumps        <= jumps_q;
+      est_fit_q.jumps        <= basis_written_q ? jumps_q : '0;
       reseed_q               <= !judge_gate;
       new_stale_q            <= judge_stale && !stale_w;
-      reject_q               <= !judge_accept;
+      reject_q               <= !judge_accept && basis_written_q;
+      accept_q               <= judge_accept;
     end
   end
 
@@ -634,7 +650,7 @@ module hrs_est_decide
       tag_samples_q <= '0;
       tag_order_q   <= '0;
       tag_bank_q    <= '0;
-    end else if (state_q == S_JUDGE) begin
+    end else if (state_q == S_JUDGE && basis_written_q) begin
       has_fit_q[profile_q]     <= has_fit_w || judge_accept;
       stale_q[profile_q]       <= judge_stale;
       hold_q[profile_q]        <= judge_hold;
@@ -716,7 +732,7 @@ module hrs_est_decide
   assign dec_err_valid       = (state_q == S_SEND && reject_q) || state_q == S_STALE;
   assign dec_err             = state_q == S_STALE ? stale_record : reject_record;
   assign dec_fit_reject      = state_q == S_SEND && reject_q;
-  assign dec_fit_accept      = state_q == S_SEND && !reject_q;
+  assign dec_fit_accept      = state_q == S_SEND && accept_q;
   assign dec_irq_stale       = state_q == S_SEND && new_stale_q;
   assign dec_done            = state_q == S_SEND;
   assign dec_done_basis_bank = basis_bank_q;

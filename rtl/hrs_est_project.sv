@@ -13,9 +13,12 @@ module hrs_est_project #(
     input  logic signed [         31:0]       ref_est_residual,
     input  logic                              ref_est_done,
     input  logic        [         15:0]       ref_est_jumps,
-    // Basis bank of the filling chirp and of the one after it
+    // Basis bank of the filling chirp and of the one after it, and whether
+    // the bank had been written at the chirp's open
     input  logic                              queue_proj_bank,
     input  logic                              queue_proj_bank_next,
+    input  logic                              queue_proj_written,
+    input  logic                              queue_proj_written_next,
     // Basis table
     output logic                              proj_basis_rd_en,
     output logic                              proj_basis_rd_bank,
@@ -57,7 +60,9 @@ module hrs_est_project #(
   assign to_next = ref_est_done && ref_est_valid && ref_est_index == '0;
   assign sample_buffer = to_next ? ~fill_q : fill_q;
 
-  assign proj_basis_rd_en = ref_est_valid;
+  // A chirp without a basis reads no basis word, so its products are zero
+  assign proj_basis_rd_en = ref_est_valid
+                         && (to_next ? queue_proj_written_next : queue_proj_written);
   assign proj_basis_rd_bank = to_next ? queue_proj_bank_next : queue_proj_bank;
   assign proj_basis_rd_addr = ref_est_index;
 

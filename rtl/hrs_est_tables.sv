@@ -15,6 +15,7 @@ module hrs_est_tables #(
     input  logic        [LOG2_NMAX+2:0]       regs_basis_addr,
     input  logic        [         17:0]       regs_basis_wdata,
     output logic        [         17:0]       est_regs_basis_rdata,
+    output logic        [          1:0]       tables_bank_written,
     // Basis read, one sample a cycle
     input  logic                              proj_basis_rd_en,
     input  logic                              proj_basis_rd_bank,
@@ -67,10 +68,31 @@ module hrs_est_tables #(
   end
 
   // ==========================================================================
+  // Banks written since reset
+  // ==========================================================================
+
+  // The register file raises the enable only for a write it carried out, so
+  // a refused write leaves the flag clear.
+  logic [N_BANKS-1:0] written_q;
+
+  for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_written
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        written_q[bank] <= 1'b0;
+      end else if (regs_basis_en && regs_basis_we && regs_basis_bank == bank[0]) begin
+        written_q[bank] <= 1'b1;
+      end
+    end
+  end
+
+  assign tables_bank_written = written_q;
+
+  // ==========================================================================
   // Basis RAMs, one per bank
   // ==========================================================================
 
   logic [N_BANKS-1:0][WORD_W-1:0] basis_rdata;
+  logic [N_BANKS-1:0]             proj_read_q;
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_basis
     logic                 proj_read;
@@ -98,6 +120,14 @@ module hrs_est_tables #(
         .ram_wdata({regs_basis_wdata, stage_q}),
         .ram_rdata(basis_rdata[bank])
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        proj_read_q[bank] <= 1'b0;
+      end else begin
+        proj_read_q[bank] <= proj_read;
+      end
+    end
   end
 
   // ==========================================================================
@@ -135,19 +165,10 @@ module hrs_est_tables #(
   // Read data
   // ==========================================================================
 
-  logic       proj_bank_q;
   logic       coef_bank_q;
   logic       host_bank_q;
   logic       host_matrix_q;
   logic [2:0] host_row_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      proj_bank_q <= 1'b0;
-    end else if (proj_basis_rd_en) begin
-      proj_bank_q <= proj_basis_rd_bank;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,7 +192,17 @@ module hrs_est_tables #(
 
   logic [WORD_W-1:0] host_word;
 
-  assign tables_proj_basis = basis_rdata[proj_bank_q];
+  // Projection word, zero after a cycle without a projection read. A chirp
+  // without a basis reads nothing, so no RAM value reaches its products.
+  always_comb begin
+    tables_proj_basis = '0;
+    for (int bank = 0; bank < N_BANKS; bank++) begin
+      if (proj_read_q[bank]) begin
+        tables_proj_basis = tables_proj_basis | basis_rdata[bank];
+      end
+    end
+  end
+
   assign tables_coef_matrix = matrix_rdata[coef_bank_q];
   assign host_word = basis_rdata[host_bank_q];
   assign est_regs_basis_rdata = host_matrix_q ? matrix_rdata[host_bank_q]

@@ -76,6 +76,7 @@ module hrs_estimator
     logic [SAMPLE_W-1:0]     samples;
     logic [2:0]              order;
     logic                    basis_bank;
+    logic                    basis_written;
     logic [15:0]             jump_limit;
     logic [15:0]             hold_limit;
     logic [31:0]             residual_limit;
@@ -86,6 +87,7 @@ module hrs_estimator
   } chirp_info_t;
 
   chirp_info_t                                  open_info;
+  logic             [                      1:0] tables_bank_written;
   chirp_info_t                                  head_info;
   hrs_chirp_flags_t                             head_flags;
   logic                                         info_empty;
@@ -111,6 +113,7 @@ module hrs_estimator
     open_info.samples        = timing_est_open_rec.samples;
     open_info.order          = timing_est_open_rec.order;
     open_info.basis_bank     = timing_est_open_rec.basis_bank;
+    open_info.basis_written  = tables_bank_written[timing_est_open_rec.basis_bank];
     open_info.jump_limit     = timing_est_open_profile.jump_limit;
     open_info.hold_limit     = timing_est_open_profile.hold_limit;
     open_info.residual_limit = timing_est_open_profile.residual_limit;
@@ -157,30 +160,37 @@ module hrs_estimator
   // ==========================================================================
 
   logic [          QUEUE_DEPTH-1:0] bank_queue_q;
+  logic [          QUEUE_DEPTH-1:0] written_queue_q;
   logic [$clog2(QUEUE_DEPTH+1)-1:0] bank_count_q;
   logic [$clog2(QUEUE_DEPTH+1)-1:0] bank_count_next;
   logic [          QUEUE_DEPTH-1:0] bank_queue_next;
+  logic [          QUEUE_DEPTH-1:0] written_queue_next;
 
   always_comb begin
-    bank_queue_next = bank_queue_q;
-    bank_count_next = bank_count_q;
+    bank_queue_next    = bank_queue_q;
+    written_queue_next = written_queue_q;
+    bank_count_next    = bank_count_q;
     if (ref_est_done && bank_count_next != '0) begin
-      bank_queue_next = bank_queue_next >> 1;
-      bank_count_next = bank_count_next - 1'b1;
+      bank_queue_next    = bank_queue_next >> 1;
+      written_queue_next = written_queue_next >> 1;
+      bank_count_next    = bank_count_next - 1'b1;
     end
     if (timing_est_open && 32'(bank_count_next) != QUEUE_DEPTH) begin
-      bank_queue_next[bank_count_next[$clog2(QUEUE_DEPTH)-1:0]] = timing_est_open_rec.basis_bank;
+      bank_queue_next[bank_count_next[$clog2(QUEUE_DEPTH)-1:0]]    = open_info.basis_bank;
+      written_queue_next[bank_count_next[$clog2(QUEUE_DEPTH)-1:0]] = open_info.basis_written;
       bank_count_next = bank_count_next + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_queue_q <= '0;
-      bank_count_q <= '0;
+      bank_queue_q    <= '0;
+      written_queue_q <= '0;
+      bank_count_q    <= '0;
     end else if (ref_est_done || timing_est_open) begin
-      bank_queue_q <= bank_queue_next;
-      bank_count_q <= bank_count_next;
+      bank_queue_q    <= bank_queue_next;
+      written_queue_q <= written_queue_next;
+      bank_count_q    <= bank_count_next;
     end
   end
 
@@ -209,6 +219,7 @@ module hrs_estimator
       .regs_basis_addr     (regs_basis_addr),
       .regs_basis_wdata    (regs_basis_wdata),
       .est_regs_basis_rdata(est_regs_basis_rdata),
+      .tables_bank_written (tables_bank_written),
       .proj_basis_rd_en    (proj_basis_rd_en),
       .proj_basis_rd_bank  (proj_basis_rd_bank),
       .proj_basis_rd_addr  (proj_basis_rd_addr),
@@ -247,6 +258,8 @@ module hrs_estimator
       .ref_est_jumps          (ref_est_jumps),
       .queue_proj_bank        (bank_queue_q[0]),
       .queue_proj_bank_next   (bank_queue_q[1]),
+      .queue_proj_written     (written_queue_q[0]),
+      .queue_proj_written_next(written_queue_q[1]),
       .proj_basis_rd_en       (proj_basis_rd_en),
       .proj_basis_rd_bank     (proj_basis_rd_bank),
       .proj_basis_rd_addr     (proj_basis_rd_addr),
@@ -300,6 +313,7 @@ module hrs_estimator
       .queue_dec_samples       (head_info.samples),
       .queue_dec_order         (head_info.order),
       .queue_dec_basis_bank    (head_info.basis_bank),
+      .queue_dec_basis_written (head_info.basis_written),
       .queue_dec_jump_limit    (head_info.jump_limit),
       .queue_dec_hold_limit    (head_info.hold_limit),
       .queue_dec_residual_limit(head_info.residual_limit),

@@ -183,7 +183,8 @@ package hrs_pkg;
     REJ_JUMPS      = 3,
     REJ_RESIDUAL   = 4,
     REJ_GATE       = 5,
-    REJ_MISALIGNED = 6
+    REJ_MISALIGNED = 6,
+    REJ_NO_BASIS   = 7
   } hrs_reject_e;
 
   // One chirp slot of the back end: record, fit and coefficients

@@ -25,6 +25,13 @@ module hrs_estimator_checker
     input logic                               regs_basis_we,
     input logic                               regs_basis_bank,
     input logic [             1:0]            est_regs_basis_busy,
+    input logic [             1:0]            tables_bank_written,
+    input logic                               proj_basis_rd_en,
+    input logic                               proj_basis_rd_bank,
+    input logic                               dec_basis_written,
+    input logic                               est_regs_fit_accept,
+    input logic                               est_regs_fit_reject,
+    input logic                               est_regs_irq_stale,
     input logic                               info_full,
     input logic                               flags_full,
     input logic                               record_full,
@@ -158,6 +165,19 @@ module hrs_estimator_checker
                    !est_regs_basis_busy[regs_basis_bank])
   else $error("%m: host write to basis bank %0d in use", regs_basis_bank);
 
+  // RAM contents are not reset, so a bank is read only once written
+  basis_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) proj_basis_rd_en |->
+                   tables_bank_written[proj_basis_rd_bank])
+  else $error("%m: projection read of basis bank %0d never written", proj_basis_rd_bank);
+
+  // A chirp without a basis touches no counter and logs nothing
+  no_basis_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_done && !dec_basis_written |->
+                   !est_regs_fit_accept && !est_regs_fit_reject && !est_regs_irq_stale
+                   && !dec_err_valid ##1 !dec_err_valid)
+  else $error("%m: decision without a basis reached a counter or the error log");
+
   queue_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(timing_est_open && info_full) && !(timing_est_close && flags_full))
@@ -190,6 +210,13 @@ bind hrs_estimator hrs_estimator_checker estimator_checker (
     .regs_basis_we          (regs_basis_we),
     .regs_basis_bank        (regs_basis_bank),
     .est_regs_basis_busy    (est_regs_basis_busy),
+    .tables_bank_written    (tables_bank_written),
+    .proj_basis_rd_en       (proj_basis_rd_en),
+    .proj_basis_rd_bank     (proj_basis_rd_bank),
+    .dec_basis_written      (u_decide.basis_written_q),
+    .est_regs_fit_accept    (est_regs_fit_accept),
+    .est_regs_fit_reject    (est_regs_fit_reject),
+    .est_regs_irq_stale     (est_regs_irq_stale),
     .info_full              (info_full),
     .flags_full             (flags_full),
     .record_full            (record_full),
