@@ -70,7 +70,7 @@ class Schedule:
     COLUMNS = ['open', 'dropped', 'entry', 'profile', 'samples', 'order', 'bbank', 'jlim', 'hlim',
                'rlim', 'glim', 'shift', 'scale', 'frame', 'chirp', 'close', 'short', 'long',
                'mis', 'clip', 'valid', 'index', 'residual', 'done', 'jumps', 'reset', 'tw',
-               'tr', 'tmatrix', 'tbank', 'taddr', 'tdata']
+               'tr', 'tmatrix', 'tbank', 'taddr', 'tdata', 'trefused', 'rst']
 
     def __init__(self):
         self.cycles = []
@@ -117,6 +117,7 @@ class Builder:
         p = quantize_basis(q)
         rows, shifts = matrix_for(q, log2n)
         self.bases[bank] = (samples, log2n, q)
+        self.tables.written[bank] = True
         for n in range(samples):
             for k in range(8):
                 value = int(p[n][k])
@@ -147,10 +148,42 @@ class Builder:
             self.schedule.idle(2)
         self.schedule.idle(4)
 
+    def write_matrix_word(self, bank, addr, value):
+        """One matrix write that the register file carries out."""
+        j, w = addr >> 3, addr & 7
+        if w == 0:
+            self.tables.shift[bank][j] = est_ref.wrap(value & 0x3F, 6)
+        else:
+            self.tables.matrix[bank][j][w] = est_ref.wrap(value & 0x3FFFF, 18)
+        self.tables.written[bank] = True
+        c = self.schedule.at(self.schedule.now())
+        c.update(tw=1, tmatrix=1, tbank=bank, taddr=addr, tdata=value & 0x3FFFF)
+        self.schedule.idle(4)
+
+    def refused_write(self, bank, matrix, addr, value):
+        """A write the register file refused: the bus values without the enable."""
+        c = self.schedule.at(self.schedule.now())
+        c.update(trefused=1, tmatrix=matrix, tbank=bank, taddr=addr, tdata=value & 0x3FFFF)
+        self.schedule.idle(4)
+
+    def unchecked_read(self, bank, matrix, addr):
+        """A host read whose value is not compared, of a bank never written."""
+        c = self.schedule.at(self.schedule.now())
+        c.update(tr=2, tmatrix=matrix, tbank=bank, taddr=addr)
+        self.schedule.idle(4)
+
+    def block_reset(self):
+        self.model.reset()
+        self.schedule.at(self.schedule.now()).update(rst=1)
+        self.schedule.idle(8)
+
     # Residuals --------------------------------------------------------------
 
-    def polynomial(self, bank, order, amplitude, noise=0.0, coefficients=None):
-        samples, _, q = self.bases[bank]
+    def polynomial(self, bank, order, amplitude, noise=0.0, coefficients=None, samples=None):
+        if samples is None:
+            samples, _, q = self.bases[bank]
+        else:
+            q = orthonormal_basis(samples)
         if coefficients is None:
             coefficients = self.rng.normal(size=order + 1)
         coefficients = np.asarray(coefficients, dtype=float)
@@ -169,10 +202,11 @@ class Builder:
         open_cycle = sched.now()
         pending = []
         for i, spec in enumerate(specs):
-            bank_info = self.bases[spec['bbank']]
+            samples_of_chirp = spec.get('samples') or self.bases[spec['bbank']][0]
             chirp = dict(
                 dropped=spec.get('dropped', 0), entry=self.cbuf_entry, profile=spec['profile'],
-                samples=bank_info[0], order=spec['order'], basis_bank=spec['bbank'],
+                samples=samples_of_chirp, order=spec['order'], basis_bank=spec['bbank'],
+                basis_written=self.tables.written[spec['bbank']],
                 jump_limit=spec.get('jump_limit', 64), hold_limit=spec.get('hold_limit', 16),
                 residual_limit=spec.get('residual_limit', 0xFFFFFFFF),
                 gate_limit=spec.get('gate_limit', 0xFFFFFFFF),
@@ -430,6 +464,78 @@ def scenario_fit_id_wrap(b):
     expect(ids == [65534, 65535, 1, 65535, 1, 2, 2], f'fit identities across the wrap {ids}')
 
 
+def scenario_no_basis(b):
+    """Chirps on banks never written, the first write of a bank, refusal and reset."""
+    base = dict(order=3, hold_limit=3, jump_limit=10, gate_limit=4000, track_shift=1)
+    shape = [0.1, 1.0, -0.4, 0.25]
+
+    def chirp(bank, profile, samples=512, **changes):
+        residuals, _ = b.polynomial(bank, 3, 1.0, noise=0.0005, coefficients=shape,
+                                    samples=samples)
+        return dict(base, profile=profile, bbank=bank, samples=samples, residuals=residuals,
+                    **changes)
+
+    def unfitted(d):
+        return (d['decision'] == est_ref.FIT_SEED and d['causes'] == 1 << est_ref.REJ_NO_BASIS
+                and d['fit_id'] == 0 and d['residual'] == 0 and d['rms'] == 0
+                and d['hold'] == 0 and d['jumps'] == 0)
+
+    def kinds(decisions):
+        return [(d['decision'], d['fit_id']) for d in decisions]
+
+    # No bank written since reset, dropped chirps and would-be rejects included
+    d = b.chirps([chirp(0, 0), chirp(1, 1, dropped=1), chirp(0, 2, ref_clip=1),
+                  chirp(1, 3, samples=300, jumps=100)])
+    expect(all(unfitted(x) for x in d), 'chirp without a basis fitted')
+    expect(b.model.rejects == 0 and b.model.accepts == 0 and not b.model.records,
+           'chirp without a basis counted or logged')
+
+    # Refused writes and a read leave both banks unwritten
+    b.refused_write(0, 1, 0, 5)
+    b.refused_write(0, 0, 7, 1000)
+    b.refused_write(1, 1, 9, 77)
+    b.unchecked_read(1, 1, 3)
+    d = b.chirps([chirp(0, 0), chirp(1, 1, samples=300)])
+    expect(all(unfitted(x) for x in d), 'refused write or read marked a bank')
+
+    # Bank 0 loaded; chirps on bank 1 leave the profile alone
+    b.load_bank(0, 512, 9)
+    d = b.chirps([chirp(0, 0), chirp(0, 0, ref_clip=1), chirp(1, 0, samples=300),
+                  chirp(0, 0, ref_clip=1), chirp(1, 1, dropped=1), chirp(0, 0)])
+    expect(kinds(d) == [(1, 1), (2, 1), (0, 0), (2, 1), (0, 0), (1, 2)],
+           f'bank 0 loaded, bank 1 not {kinds(d)}')
+    expect(unfitted(d[2]) and unfitted(d[4]), 'bank 1 fitted')
+    expect([x['hold'] for x in d] == [0, 1, 0, 2, 0, 0],
+           'hold count moved by a chirp without a basis')
+
+    # A host reset waits for the profile's next chirp with a basis
+    b.reset(1 << 0)
+    d = b.chirps([chirp(1, 0, samples=300), chirp(0, 0, ref_clip=1), chirp(0, 0)])
+    expect(unfitted(d[0]), 'bank 1 fitted after a host reset')
+    expect(d[1]['decision'] == est_ref.FIT_SEED and d[1]['causes'] == 1 << est_ref.REJ_CLIP,
+           'host reset taken by a chirp without a basis')
+    expect(kinds(d)[2] == (1, 3), 'first fit after the host reset')
+
+    # Block reset: the RAM keeps the basis, the mark is gone
+    b.block_reset()
+    d = b.chirps([chirp(0, 0), chirp(0, 1, dropped=1)])
+    expect(all(unfitted(x) for x in d), 'bank 0 still marked after reset')
+
+    # One matrix word marks bank 0 only
+    b.write_matrix_word(0, 9, b.tables.matrix[0][1][1])
+    d = b.chirps([chirp(0, 0), chirp(1, 1, samples=300), chirp(1, 2, dropped=1), chirp(0, 1)])
+    expect(kinds(d) == [(1, 1), (0, 0), (0, 0), (1, 2)], f'after one matrix word {kinds(d)}')
+    expect(unfitted(d[1]) and unfitted(d[2]), 'bank 1 fitted after a bank 0 write')
+
+    # References back to back, alternating a bank with and without a basis
+    specs = [chirp(i % 2, 2 + i % 2) for i in range(6)]
+    d = b.chirps(specs, back_to_back=True)
+    expect(all(unfitted(x) == bool(i % 2) for i, x in enumerate(d)),
+           'back-to-back chirps on two banks')
+    expect(all(x['decision'] == est_ref.FIT_ACCEPTED for x in d[::2]),
+           'back-to-back fits on bank 0')
+
+
 SCENARIOS = {
     'orders': scenario_orders,
     'causes': scenario_causes,
@@ -439,6 +545,7 @@ SCENARIOS = {
     'dropped': scenario_dropped,
     'back_to_back': scenario_back_to_back,
     'fit_id_wrap': scenario_fit_id_wrap,
+    'no_basis': scenario_no_basis,
 }
 
 # Fit identity of the last accepted fit before the first chirp, preset by

@@ -17,7 +17,7 @@ FD_FRAC = [40, 40, 36, 31, 27, 24, 21, 19, 18]
 
 FIT_SEED, FIT_ACCEPTED, FIT_HELD, FIT_STALE = 0, 1, 2, 3
 REJ_SHORT, REJ_LONG, REJ_CLIP, REJ_JUMPS = 0, 1, 2, 3
-REJ_RESIDUAL, REJ_GATE, REJ_MISALIGNED = 4, 5, 6
+REJ_RESIDUAL, REJ_GATE, REJ_MISALIGNED, REJ_NO_BASIS = 4, 5, 6, 7
 ERR_FIT_REJECT, ERR_STALE = 12, 13
 FIT_ID_LAST = 0xFFFF
 
@@ -51,12 +51,20 @@ def level(r):
 # ============================================================================
 
 class Tables:
-    """Basis P[bank][n][k] and matrix M[bank][j][k], shift SH[bank][j]."""
+    """Basis P[bank][n][k] and matrix M[bank][j][k], shift SH[bank][j].
+
+    written[bank] is set by any host write carried out to the bank and
+    cleared by reset, which leaves the RAM contents alone.
+    """
 
     def __init__(self, nmax):
         self.basis = [[[0] * N_BASIS for _ in range(nmax)] for _ in range(2)]
         self.matrix = [[[0] * 8 for _ in range(9)] for _ in range(2)]
         self.shift = [[0] * 9 for _ in range(2)]
+        self.written = [False, False]
+
+    def reset(self):
+        self.written = [False, False]
 
 
 # ============================================================================
@@ -90,8 +98,27 @@ class Estimator:
     def reset_profile(self, p):
         self.profiles[p].reset_pending = True
 
+    def reset(self):
+        """Block reset: profiles, fit identity and bank marks, not the tables."""
+        self.profiles = [Profile() for _ in range(4)]
+        self.fit_count = 0
+        self.tables.reset()
+
+    def decide_without_basis(self, chirp):
+        """Chirp whose bank was not written at open: seed E, nothing changes."""
+        causes = 1 << REJ_NO_BASIS
+        status = dict(decision=FIT_SEED, causes=causes, residual=0, rms=0, fit_id=0, hold=0,
+                      jumps=0, coef=[0] * N_BASIS, distance=0)
+        self.decisions.append(status)
+        if not chirp['dropped']:
+            self.fits.append((chirp['entry'], FIT_SEED, causes, 0, 0, 0, 0, 0,
+                              list(chirp['seed'])))
+        return status
+
     def decide(self, chirp, samples, jumps):
         """chirp: dict of the open record and profile, samples: (n, r) list."""
+        if not chirp['basis_written']:
+            return self.decide_without_basis(chirp)
         tables = self.tables
         bb = chirp['basis_bank']
         order = chirp['order']

@@ -7,7 +7,7 @@ module tb_est;
 
   localparam int LOG2_NMAX = 11;
   localparam int MAX_CYCLES = 400_000;
-  localparam int N_COLUMNS = 32;
+  localparam int N_COLUMNS = 34;
 
   logic                                clk;
   logic                                rst_n;
@@ -424,7 +424,7 @@ module tb_est;
         ref_est_jumps = 16'(v[24]);
       end
       regs_est_profile_reset = N_PROFILES'(v[25]);
-      // Host tables
+      // Host tables; a read of 2 is not compared
       if (v[26] != 0 || v[27] != 0) begin
         regs_basis_en     = 1'b1;
         regs_basis_we     = v[26] != 0;
@@ -432,9 +432,19 @@ module tb_est;
         regs_basis_bank   = v[29][0];
         regs_basis_addr   = (LOG2_NMAX + 3)'(v[30]);
         regs_basis_wdata  = 18'(v[31]);
-        read_pending      = v[27] != 0;
+        read_pending      = v[27] == 1;
         read_want         = 18'(v[31]);
       end
+      // Refused write, as the register file presents it
+      if (v[32] != 0) begin
+        regs_basis_we     = 1'b1;
+        regs_basis_matrix = v[28][0];
+        regs_basis_bank   = v[29][0];
+        regs_basis_addr   = (LOG2_NMAX + 3)'(v[30]);
+        regs_basis_wdata  = 18'(v[31]);
+      end
+      // Block reset for one cycle
+      rst_n = v[33] == 0;
       @(negedge clk);
       cycles++;
     end
