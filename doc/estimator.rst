@@ -27,7 +27,9 @@ computes E with one shared multiplier. The fit status and E go to the
 chirp-buffer entry of the chirp through the buffer's estimator port. A
 dropped chirp has no chirp-buffer entry, so nothing is sent for it, but its
 decision updates the profile, the fit identity, the counters and the error
-log like any other. The estimator never waits for the back end.
+log like any other. A chirp whose basis bank holds no basis yet is not
+fitted and takes its profile's seed coefficients (2.5). The estimator never
+waits for the back end.
 
 The units of the estimator are listed below.
 
@@ -170,7 +172,9 @@ For every residual of a chirp, with v = sat(rnd(r, 8), 24)::
 
 The accumulators of a buffer start at zero. Implausible samples enter the
 sums with the residual that the extractor gave them (the coasted
-prediction), and the jump limit rejects a chirp with too many of them.
+prediction), and the jump limit rejects a chirp with too many of them. A
+chirp without a basis (2.5) reads no basis word, and its p_k(n) are taken as
+zero.
 
 2.3 Coefficients and residual
 -----------------------------
@@ -201,17 +205,19 @@ The gate is active when the profile has an accepted fit and is not stale.
 The rejection causes are the bits of ``hrs_reject_e``, set as listed below.
 Flags are the chirp's flags at close.
 
-============  ===============================================================
-cause         set when
-============  ===============================================================
-SHORT         SHORT of stream 0
-LONG          LONG of stream 0
-CLIP          REF_CLIP
-MISALIGNED    MISALIGNED
-JUMPS         implausible samples > jump limit
-RESIDUAL      residual > residual limit
-GATE          the gate is active and distance > gate limit
-============  ===============================================================
+============  ===  ==========================================================
+cause         bit  set when
+============  ===  ==========================================================
+SHORT         0    SHORT of stream 0
+LONG          1    LONG of stream 0
+CLIP          2    REF_CLIP
+JUMPS         3    implausible samples > jump limit
+RESIDUAL      4    residual > residual limit
+GATE          5    the gate is active and distance > gate limit
+MISALIGNED    6    MISALIGNED
+NO_BASIS      7    the chirp's basis bank had not been written at its open
+                   (no other bit is then set)
+============  ===  ==========================================================
 
 The fit is accepted when no cause is set. With h the profile's hold count,
 H the hold limit, F whether the profile has an accepted fit and T whether it
@@ -228,6 +234,19 @@ A profile becomes stale when T' is set and T was not. That raises
 ``est_regs_fit_accept``. The status sent is the decision, the fit identity,
 the causes, the residual, its RMS, the new h and the implausible count.
 
+A bank counts as written from the first host write of any word of its basis
+or matrix table that the register file carries out, and reset clears the
+mark. The mark of the chirp's bank is taken in the cycle of
+``timing_est_open``, so a write carried out in that cycle counts only for
+later chirps. A chirp whose bank was not written at its open is not fitted.
+Its decision is SEED with the causes 0x80 (NO_BASIS alone), and its fit
+identity, residual, RMS, hold count and implausible count are zero. Its E
+are the profile's seed coefficients. It leaves the profile state of 2.6, a
+pending host reset included, and the fit identity as they were. It pulses
+neither ``est_regs_fit_reject`` nor ``est_regs_fit_accept`` nor
+``est_regs_irq_stale`` and logs nothing. A dropped chirp follows the same
+rule.
+
 2.6 Profile state
 -----------------
 
@@ -235,7 +254,8 @@ Each profile keeps F, T, h, a tag (S, K, basis bank), x_1..x_7 and
 g_1..g_7, all zero after reset. Before a decision the profile is cleared
 (F, T and h to zero) when the chirp's S, K or basis bank differs from the
 tag or when a host reset of the profile is pending. The tag then takes the
-chirp's values. A host reset is held until the next decision of its profile.
+chirp's values. A host reset is held until its profile next decides a
+chirp with a basis.
 
 After the decision, F = F or accepted, T = T' and the new h are stored. An
 accepted fit also updates, for k = 1..K::
@@ -335,9 +355,12 @@ The testbench ``dv/unit/est/tb_est.sv`` drives the estimator from a
 cycle-by-cycle stimulus file and compares every fit status (fit identity and
 residual RMS included), every E, every error record and the counts of
 rejections, acceptances, stale events and fits bit for bit with the model
-``dv/unit/est/est_ref.py``, which was written from this document. The host tables are loaded through the host port with bases from
-a NumPy QR of the powers of n over S samples, quantized, and some words are
-read back. The record port is stalled at random. The tests are declared in
+``dv/unit/est/est_ref.py``, which was written from this document. The host
+tables are loaded through the host port with bases from a NumPy QR of the
+powers of n over S samples, quantized, and some words are read back. The
+record port is stalled at random. A refused host write is driven as the
+register file presents it, with the write strobe and no enable, and a block
+reset holds ``rst_n`` low for one cycle. The tests are declared in
 ``dv/unit/est/est.mk`` and listed below. Each generator also checks the
 scenario's expected decisions, so a model change that loses a case fails
 the pre-step.
@@ -365,6 +388,13 @@ est_back_to_back       six chirps whose references follow each other with
 est_fit_id_wrap        fit identity from 65533 across the wrap to 1 on two
                        profiles, with held chirps naming each profile's own
                        last fit
+est_no_basis           chirps on banks never written (dropped ones and
+                       would-be rejects included), after refused writes and
+                       a host read, between fits on the other bank, and
+                       across a host profile reset and a block reset. One
+                       matrix word then marks bank 0 only, and six
+                       back-to-back chirps alternate a marked and an
+                       unmarked bank.
 =====================  ======================================================
 
 The identity counter of ``est_fit_id_wrap`` starts at 65533. The testbench
@@ -388,6 +418,11 @@ rejects good fits.
 The phase coefficients saturate when PHASE_SCALE x r exceeds what E can
 hold (Harar-RSP Numeric Format, phase synthesizer). The host keeps
 PHASE_SCALE within that range.
+
+A bank is marked by its first write, so a chirp that opens while the host
+is part way through loading that bank is fitted from the RAM as it stands,
+words never written included. The host must load a bank completely before it
+opens chirps that name it.
 
 The pairing of open records, close flags and reference-complete events
 assumes that the extractor sees every chirp's open and close exactly once.
