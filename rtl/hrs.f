@@ -62,6 +62,7 @@ rtl/hrs_ref_extract.sv
 
 // Polynomial estimator
 rtl/hrs_est_mult.sv
+rtl/hrs_est_mult_wide.sv
 rtl/hrs_est_tables.sv
 rtl/hrs_est_project.sv
 rtl/hrs_est_decide.sv

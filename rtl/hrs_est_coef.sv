@@ -24,11 +24,14 @@ module hrs_est_coef
   localparam int MATRIX_W = 18;
   localparam int PRODUCT_W = 64;
   localparam int ROW_W = 56;
+  localparam int ROW_HALF_W = ROW_W / 2;
   localparam int SCALE_FRAC = 16;
   localparam int SHIFT_W = 6;
   localparam int WIDE_W = ROW_W + 1 + 32;
+  localparam int COUNT_W = 4;
   localparam int GAP_CYCLES = 3;
-  localparam int DRAIN_CYCLES = 6;
+  localparam int DRAIN_CYCLES = 10;
+  localparam int PRODUCT_STAGE = 5;
   localparam logic signed [VALUE_W-1:0] VALUE_MAX = VALUE_W'(32'h7FFF_FFFF);
   localparam logic signed [W_FD-1:0] FD_MAX = W_FD'(48'h7FFF_FFFF_FFFF);
 
@@ -46,17 +49,25 @@ module hrs_est_coef
     OP_MATRIX = 2'd2
   } op_e;
 
+  typedef struct packed {
+    op_e        op;
+    logic [3:0] row;
+    logic [2:0] column;
+    logic       first;
+    logic       last;
+  } tag_t;
+
   // ==========================================================================
   // Sequencer
   // ==========================================================================
 
-  state_e       state_q;
-  logic   [2:0] order_q;
-  logic         bank_q;
-  logic   [2:0] count_q;
-  logic   [3:0] row_q;
-  logic   [2:0] column_q;
-  logic   [3:0] last_row;
+  state_e               state_q;
+  logic   [        2:0] order_q;
+  logic                 bank_q;
+  logic   [COUNT_W-1:0] count_q;
+  logic   [        3:0] row_q;
+  logic   [        2:0] column_q;
+  logic   [        3:0] last_row;
 
   assign last_row = 4'(order_q) + 4'd1;
 
@@ -79,14 +90,14 @@ module hrs_est_coef
           end
         end
         C_SCALE: begin
-          count_q <= count_q + 3'd1;
-          if (count_q == order_q - 3'd1) begin
+          count_q <= count_q + 1'b1;
+          if (count_q == COUNT_W'(order_q - 3'd1)) begin
             state_q <= C_GAP;
-            count_q <= 3'(GAP_CYCLES - 1);
+            count_q <= COUNT_W'(GAP_CYCLES - 1);
           end
         end
         C_GAP: begin
-          count_q <= count_q - 3'd1;
+          count_q <= count_q - 1'b1;
           if (count_q == '0) begin
             state_q  <= C_MATRIX;
             row_q    <= '0;
@@ -99,14 +110,14 @@ module hrs_est_coef
             row_q    <= row_q + 4'd1;
             if (row_q == last_row) begin
               state_q <= C_DRAIN;
-              count_q <= 3'(DRAIN_CYCLES - 1);
+              count_q <= COUNT_W'(DRAIN_CYCLES - 1);
             end
           end else begin
             column_q <= column_q + 3'd1;
           end
         end
         C_DRAIN: begin
-          count_q <= count_q - 3'd1;
+          count_q <= count_q - 1'b1;
           if (count_q == '0) begin
             state_q <= C_IDLE;
           end
@@ -131,10 +142,7 @@ module hrs_est_coef
   logic                      matrix_last_s1;
   logic        [VALUE_W-1:0] scaled_q         [7];
   logic        [SHIFT_W-1:0] row_shift_q      [9];
-  op_e                       op_s0;
-  logic        [        3:0] tag_row_s0;
-  logic        [        2:0] tag_column_s0;
-  logic                      tag_last_s0;
+  tag_t                      tag_s0;
   logic signed [VALUE_W-1:0] operand_a;
   logic signed [VALUE_W-1:0] operand_b;
 
@@ -169,72 +177,67 @@ module hrs_est_coef
   assign matrix_value = tables_coef_matrix;
 
   always_comb begin
-    op_s0         = OP_NONE;
-    tag_row_s0    = matrix_row_s1;
-    tag_column_s0 = count_q;
-    tag_last_s0   = matrix_last_s1;
-    operand_a     = dec_coef_applied[count_q];
+    tag_s0        = '0;
+    tag_s0.op     = OP_NONE;
+    tag_s0.row    = matrix_row_s1;
+    tag_s0.column = count_q[2:0];
+    tag_s0.last   = matrix_last_s1;
+    operand_a     = dec_coef_applied[count_q[2:0]];
     operand_b     = dec_coef_scale;
     if (state_q == C_SCALE) begin
-      op_s0 = OP_SCALE;
+      tag_s0.op = OP_SCALE;
     end else if (matrix_valid_s1 && matrix_column_s1 != '0) begin
-      op_s0         = OP_MATRIX;
-      tag_column_s0 = matrix_column_s1 - 3'd1;
+      tag_s0.op     = OP_MATRIX;
+      tag_s0.column = matrix_column_s1 - 3'd1;
       operand_a     = scaled_q[matrix_column_s1-3'd1];
       operand_b     = VALUE_W'(matrix_value);
     end
+    tag_s0.first = tag_s0.column == '0;
   end
 
-  logic signed [PRODUCT_W-1:0] product_s2;
+  // ==========================================================================
+  // Multiply, with the operands registered first
+  // ==========================================================================
 
-  hrs_est_mult #(
-      .A_W(VALUE_W),
-      .B_W(VALUE_W)
-  ) u_mult (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .mult_en     (1'b1),
-      .mult_a      (operand_a),
-      .mult_b      (operand_b),
-      .mult_product(product_s2)
-  );
-
-  op_e        op_s1;
-  op_e        op_s2;
-  logic [3:0] tag_row_s1;
-  logic [3:0] tag_row_s2;
-  logic [2:0] tag_column_s1;
-  logic [2:0] tag_column_s2;
-  logic       tag_last_s1;
-  logic       tag_last_s2;
-  logic       tag_first_s1;
-  logic       tag_first_s2;
+  // The operand select reaches the multiplier through a register, so the
+  // select and the first partial products take a cycle each
+  logic signed [  VALUE_W-1:0] operand_a_s1;
+  logic signed [  VALUE_W-1:0] operand_b_s1;
+  logic signed [PRODUCT_W-1:0] product_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_s1         <= OP_NONE;
-      op_s2         <= OP_NONE;
-      tag_row_s1    <= '0;
-      tag_row_s2    <= '0;
-      tag_column_s1 <= '0;
-      tag_column_s2 <= '0;
-      tag_last_s1   <= 1'b0;
-      tag_last_s2   <= 1'b0;
-      tag_first_s1  <= 1'b0;
-      tag_first_s2  <= 1'b0;
+      operand_a_s1 <= '0;
+      operand_b_s1 <= '0;
     end else begin
-      op_s1         <= op_s0;
-      op_s2         <= op_s1;
-      tag_row_s1    <= tag_row_s0;
-      tag_row_s2    <= tag_row_s1;
-      tag_column_s1 <= tag_column_s0;
-      tag_column_s2 <= tag_column_s1;
-      tag_last_s1   <= tag_last_s0;
-      tag_last_s2   <= tag_last_s1;
-      tag_first_s1  <= tag_column_s0 == '0;
-      tag_first_s2  <= tag_first_s1;
+      operand_a_s1 <= operand_a;
+      operand_b_s1 <= operand_b;
     end
   end
+
+  hrs_est_mult_wide #(
+      .SQUARE(1'b0)
+  ) u_mult (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mult_a      (operand_a_s1),
+      .mult_b      (operand_b_s1),
+      .mult_product(product_s5)
+  );
+
+  // Tags, matched to the multiplier
+  tag_t [PRODUCT_STAGE:1] tag_q;
+  tag_t                   tag_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= {tag_q[PRODUCT_STAGE-1:1], tag_s0};
+    end
+  end
+
+  assign tag_s5 = tag_q[PRODUCT_STAGE];
 
   // ==========================================================================
   // Scaled coefficients, s = sat(rnd(a * PHASE_SCALE, 16), 32)
@@ -243,20 +246,20 @@ module hrs_est_coef
   logic signed [PRODUCT_W-SCALE_FRAC:0] scaled_wide;
 
   assign scaled_wide = (PRODUCT_W - SCALE_FRAC + 1)'(
-      (65'(product_s2) + 65'(2 ** (SCALE_FRAC - 1))) >>> SCALE_FRAC);
+      (65'(product_s5) + 65'(2 ** (SCALE_FRAC - 1))) >>> SCALE_FRAC);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < 7; k++) begin
         scaled_q[k] <= '0;
       end
-    end else if (op_s2 == OP_SCALE) begin
+    end else if (tag_s5.op == OP_SCALE) begin
       if (scaled_wide > (PRODUCT_W - SCALE_FRAC + 1)'(VALUE_MAX)) begin
-        scaled_q[tag_column_s2] <= VALUE_MAX;
+        scaled_q[tag_s5.column] <= VALUE_MAX;
       end else if (scaled_wide < -(PRODUCT_W - SCALE_FRAC + 1)'(VALUE_MAX)) begin
-        scaled_q[tag_column_s2] <= -VALUE_MAX;
+        scaled_q[tag_s5.column] <= -VALUE_MAX;
       end else begin
-        scaled_q[tag_column_s2] <= VALUE_W'(scaled_wide);
+        scaled_q[tag_s5.column] <= VALUE_W'(scaled_wide);
       end
     end
   end
@@ -265,52 +268,87 @@ module hrs_est_coef
   // Row sums, then E_j = sat(rnd(t_j, SH_j), 48)
   // ==========================================================================
 
-  logic signed [ROW_W-1:0] row_sum_q;
-  logic signed [ROW_W-1:0] row_sum_next;
-  logic                    row_done_s3;
-  logic        [      3:0] row_s3;
-  logic signed [ROW_W-1:0] row_total_s3;
+  // The row sum is kept in two halves. The upper half takes the lower half's
+  // carry one cycle later, in the idle cycle that the shift word of the next
+  // row leaves, so the sum of a row is whole one cycle after its last product.
+  logic        [      ROW_HALF_W-1:0] row_low_q;
+  logic                               row_carry_q;
+  logic        [ROW_W-ROW_HALF_W-1:0] row_high_q;
+  logic        [      ROW_HALF_W-1:0] row_low_base;
+  logic                               row_carry_base;
+  logic        [ROW_W-ROW_HALF_W-1:0] row_high_base;
+  logic        [        ROW_HALF_W:0] row_low_next;
+  logic                               row_add;
+  logic                               row_done_s6;
+  logic        [                 3:0] row_s6;
+  logic                               row_done_s7;
+  logic        [                 3:0] row_s7;
+  logic signed [           ROW_W-1:0] row_total_s7;
 
-  assign row_sum_next = (tag_first_s2 ? '0 : row_sum_q) + ROW_W'(product_s2);
+  assign row_add        = tag_s5.op == OP_MATRIX;
+  assign row_low_base   = tag_s5.first ? '0 : row_low_q;
+  assign row_carry_base = tag_s5.first ? 1'b0 : row_carry_q;
+  assign row_high_base  = tag_s5.first ? '0 : row_high_q;
+  assign row_low_next   = {1'b0, row_low_base} + {1'b0, product_s5[ROW_HALF_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_sum_q    <= '0;
-      row_done_s3  <= 1'b0;
-      row_s3       <= '0;
-      row_total_s3 <= '0;
+      row_low_q   <= '0;
+      row_carry_q <= 1'b0;
+      row_high_q  <= '0;
+    end else if (row_add) begin
+      row_low_q <= row_low_next[ROW_HALF_W-1:0];
+      row_carry_q <= row_low_next[ROW_HALF_W];
+      row_high_q  <= row_high_base + product_s5[ROW_W-1:ROW_HALF_W]
+                   + (ROW_W - ROW_HALF_W)'(row_carry_base);
     end else begin
-      row_done_s3 <= op_s2 == OP_MATRIX && tag_last_s2;
-      if (op_s2 == OP_MATRIX) begin
-        row_sum_q    <= row_sum_next;
-        row_s3       <= tag_row_s2;
-        row_total_s3 <= row_sum_next;
+      row_carry_q <= 1'b0;
+      row_high_q  <= row_high_q + (ROW_W - ROW_HALF_W)'(row_carry_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_done_s6  <= 1'b0;
+      row_s6       <= '0;
+      row_done_s7  <= 1'b0;
+      row_s7       <= '0;
+      row_total_s7 <= '0;
+    end else begin
+      row_done_s6 <= row_add && tag_s5.last;
+      row_done_s7 <= row_done_s6;
+      if (row_add) begin
+        row_s6 <= tag_s5.row;
+      end
+      if (row_done_s6) begin
+        row_s7       <= row_s6;
+        row_total_s7 <= {row_high_q + (ROW_W - ROW_HALF_W)'(row_carry_q), row_low_q};
       end
     end
   end
 
-  logic signed [SHIFT_W-1:0] shift_s3;
-  logic signed [    ROW_W:0] biased_s4;
-  logic signed [SHIFT_W-1:0] shift_s4;
-  logic                      row_done_s4;
-  logic        [        3:0] row_s4;
+  logic signed [SHIFT_W-1:0] shift_s7;
+  logic signed [    ROW_W:0] biased_s8;
+  logic signed [SHIFT_W-1:0] shift_s8;
+  logic                      row_done_s8;
+  logic        [        3:0] row_s8;
   logic signed [    ROW_W:0] bias;
 
-  assign shift_s3 = row_shift_q[row_s3];
-  assign bias = shift_s3 > 0 ? (ROW_W + 1)'(1) <<< (shift_s3 - SHIFT_W'(1)) : '0;
+  assign shift_s7 = row_shift_q[row_s7];
+  assign bias = shift_s7 > 0 ? (ROW_W + 1)'(1) <<< (shift_s7 - SHIFT_W'(1)) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      biased_s4   <= '0;
-      shift_s4    <= '0;
-      row_done_s4 <= 1'b0;
-      row_s4      <= '0;
+      biased_s8   <= '0;
+      shift_s8    <= '0;
+      row_done_s8 <= 1'b0;
+      row_s8      <= '0;
     end else begin
-      row_done_s4 <= row_done_s3;
-      if (row_done_s3) begin
-        biased_s4 <= (ROW_W + 1)'(row_total_s3) + bias;
-        shift_s4  <= shift_s3;
-        row_s4    <= row_s3;
+      row_done_s8 <= row_done_s7;
+      if (row_done_s7) begin
+        biased_s8 <= (ROW_W + 1)'(row_total_s7) + bias;
+        shift_s8  <= shift_s7;
+        row_s8    <= row_s7;
       end
     end
   end
@@ -318,10 +356,10 @@ module hrs_est_coef
   logic signed [WIDE_W-1:0] shifted;
 
   always_comb begin
-    if (shift_s4 >= 0) begin
-      shifted = WIDE_W'(biased_s4) >>> shift_s4;
+    if (shift_s8 >= 0) begin
+      shifted = WIDE_W'(biased_s8) >>> shift_s8;
     end else begin
-      shifted = WIDE_W'(biased_s4) <<< (-shift_s4);
+      shifted = WIDE_W'(biased_s8) <<< (-shift_s8);
     end
   end
 
@@ -330,13 +368,13 @@ module hrs_est_coef
       coef_dec_value <= '0;
     end else if (dec_coef_start) begin
       coef_dec_value <= '0;
-    end else if (row_done_s4) begin
+    end else if (row_done_s8) begin
       if (shifted > WIDE_W'(FD_MAX)) begin
-        coef_dec_value[row_s4] <= FD_MAX;
+        coef_dec_value[row_s8] <= FD_MAX;
       end else if (shifted < -WIDE_W'(FD_MAX)) begin
-        coef_dec_value[row_s4] <= -FD_MAX;
+        coef_dec_value[row_s8] <= -FD_MAX;
       end else begin
-        coef_dec_value[row_s4] <= W_FD'(shifted);
+        coef_dec_value[row_s8] <= W_FD'(shifted);
       end
     end
   end

@@ -68,6 +68,7 @@ module hrs_est_decide
   localparam int TRACK_FRAC = 16;
   localparam int DIFF_W = TRACK_W + 1;
   localparam int SUM_W = 66;
+  localparam int SUM_HALF_W = 32;
   localparam int COEF_SHIFT = 25;
   localparam int DRAIN_CYCLES = 6;
   localparam int RESIDUAL_W = 32;
@@ -331,9 +332,22 @@ module hrs_est_decide
   logic        [                2:0]             coef_row_s2;
   logic signed [         COEF_W-1:0]             coef_s2;
 
-  assign dec_proj_read_buffer    = buffer_q;
-  assign dec_proj_read_row       = row_q;
-  assign dec_proj_release        = state_q == S_DRAIN && drain_q == 3'(DRAIN_CYCLES - 1);
+  assign dec_proj_read_buffer = buffer_q;
+  assign dec_proj_read_row    = row_q;
+
+  // The release fans out to every accumulator of the buffer, so it leaves a
+  // flop, high in the first drain cycle
+  logic release_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= state_q == S_READ && row_q == 4'(N_READS - 1);
+    end
+  end
+
+  assign dec_proj_release        = release_q;
   assign dec_proj_release_buffer = buffer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -390,8 +404,9 @@ module hrs_est_decide
   logic                                  in_order_s2;
   logic                                  square_valid_s3;
   logic                                  square_valid_s4;
-  logic signed [       63:0]             square_s4;
-  logic        [  SUM_W-1:0]             square_sum_q;
+  logic                                  square_valid_s5;
+  logic signed [       63:0]             square_s5;
+  logic        [  SUM_W-1:0]             square_sum;
   logic                                  gate_valid_s3;
   logic signed [ DIFF_W-1:0]             diff_s3;
   logic        [N_TRACK-1:0][DIFF_W-1:0] diff_q;
@@ -405,28 +420,28 @@ module hrs_est_decide
   assign track_now   = track_q[profile_q][coef_row_s2-3'd1];
   assign diff_now    = (DIFF_W'(coef_s2) <<< TRACK_FRAC) - DIFF_W'(track_now);
 
-  hrs_est_mult #(
-      .A_W(COEF_W),
-      .B_W(COEF_W)
+  hrs_est_mult_wide #(
+      .SQUARE(1'b1)
   ) u_square (
       .clk         (clk),
       .rst_n       (rst_n),
-      .mult_en     (1'b1),
       .mult_a      (coef_s2),
       .mult_b      (coef_s2),
-      .mult_product(square_s4)
+      .mult_product(square_s5)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_valid_s3 <= 1'b0;
       square_valid_s4 <= 1'b0;
+      square_valid_s5 <= 1'b0;
       gate_valid_s3   <= 1'b0;
       diff_s3         <= '0;
       diff_q          <= '0;
     end else begin
       square_valid_s3 <= in_order_s2;
       square_valid_s4 <= square_valid_s3;
+      square_valid_s5 <= square_valid_s4;
       gate_valid_s3   <= in_order_s2 && coef_row_s2 != '0;
       if (in_order_s2 && coef_row_s2 != '0) begin
         diff_s3                  <= diff_now;
@@ -440,20 +455,44 @@ module hrs_est_decide
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_sum_q   <= '0;
       distance_max_q <= '0;
     end else if (start) begin
-      square_sum_q   <= '0;
       distance_max_q <= '0;
-    end else begin
-      if (square_valid_s4) begin
-        square_sum_q <= square_sum_q + SUM_W'($unsigned(square_s4));
-      end
-      if (gate_valid_s3 && magnitude_s3 > distance_max_q) begin
-        distance_max_q <= magnitude_s3;
-      end
+    end else if (gate_valid_s3 && magnitude_s3 > distance_max_q) begin
+      distance_max_q <= magnitude_s3;
     end
   end
+
+  // Sum of squares in two halves
+  // The upper half takes the lower half's carry one cycle later, so the sum
+  // is whole one cycle after the last square, well before the residual.
+  logic [      SUM_HALF_W-1:0] sum_low_q;
+  logic                        sum_carry_q;
+  logic [SUM_W-SUM_HALF_W-1:0] sum_high_q;
+  logic [                63:0] square_addend;
+  logic [        SUM_HALF_W:0] sum_low_next;
+
+  assign square_addend = square_valid_s5 ? $unsigned(square_s5) : '0;
+  assign sum_low_next  = {1'b0, sum_low_q} + {1'b0, square_addend[SUM_HALF_W-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_low_q   <= '0;
+      sum_carry_q <= 1'b0;
+      sum_high_q  <= '0;
+    end else if (start) begin
+      sum_low_q   <= '0;
+      sum_carry_q <= 1'b0;
+      sum_high_q  <= '0;
+    end else begin
+      sum_low_q <= sum_low_next[SUM_HALF_W-1:0];
+      sum_carry_q <= sum_low_next[SUM_HALF_W];
+      sum_high_q  <= sum_high_q + (SUM_W - SUM_HALF_W)'(square_addend[63:SUM_HALF_W])
+                   + (SUM_W - SUM_HALF_W)'(sum_carry_q);
+    end
+  end
+
+  assign square_sum = {sum_high_q, sum_low_q};
 
   // ==========================================================================
   // Residual and decision
@@ -464,7 +503,7 @@ module hrs_est_decide
   logic        [RESIDUAL_W-1:0] residual_q;
   logic        [          31:0] distance_q;
 
-  assign residual_wide = $signed({1'b0, SUM_W'(energy_q)}) - $signed({1'b0, square_sum_q});
+  assign residual_wide = $signed({1'b0, SUM_W'(energy_q)}) - $signed({1'b0, square_sum});
 
   always_comb begin
     if (residual_wide < 0) begin

@@ -12,7 +12,7 @@ est_$(1)_FILES   := $(EST_FILES)
 est_$(1)_ARGS    := +seed=$(2) +case=@TEST@
 est_$(1)_PRE     := $(EST_CASES) $(1) --seed $(2) --out @TEST@
 est_$(1)_DUT     := hrs_estimator hrs_est_tables hrs_est_project hrs_est_decide hrs_est_coef \
-                    hrs_est_mult hrs_ram_sp hrs_ram_1r1w hrs_fifo
+                    hrs_est_mult hrs_est_mult_wide hrs_ram_sp hrs_ram_1r1w hrs_fifo
 est_$(1)_TIMEOUT := 1200
 endef
 
