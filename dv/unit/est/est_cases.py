@@ -469,8 +469,8 @@ def scenario_no_basis(b):
     base = dict(order=3, hold_limit=3, jump_limit=10, gate_limit=4000, track_shift=1)
     shape = [0.1, 1.0, -0.4, 0.25]
 
-    def chirp(bank, profile, samples=512, **changes):
-        residuals, _ = b.polynomial(bank, 3, 1.0, noise=0.0005, coefficients=shape,
+    def chirp(bank, profile, samples=512, coefficients=shape, **changes):
+        residuals, _ = b.polynomial(bank, 3, 1.0, noise=0.0005, coefficients=coefficients,
                                     samples=samples)
         return dict(base, profile=profile, bbank=bank, samples=samples, residuals=residuals,
                     **changes)
@@ -521,10 +521,13 @@ def scenario_no_basis(b):
     d = b.chirps([chirp(0, 0), chirp(0, 1, dropped=1)])
     expect(all(unfitted(x) for x in d), 'bank 0 still marked after reset')
 
-    # One matrix word marks bank 0 only
-    b.write_matrix_word(0, 9, b.tables.matrix[0][1][1])
-    d = b.chirps([chirp(0, 0), chirp(1, 1, samples=300), chirp(1, 2, dropped=1), chirp(0, 1)])
-    expect(kinds(d) == [(1, 1), (0, 0), (0, 0), (1, 2)], f'after one matrix word {kinds(d)}')
+    # One matrix word marks bank 0 only. It is M_01, zero in a computed
+    # matrix, so E_0 also checks the first matrix row at order 1.
+    b.write_matrix_word(0, 1, 12345)
+    d = b.chirps([chirp(0, 0), chirp(1, 1, samples=300), chirp(1, 2, dropped=1), chirp(0, 1),
+                  chirp(0, 3, order=1, coefficients=[0.0, -0.6, 0.2, 0.1])])
+    expect(kinds(d) == [(1, 1), (0, 0), (0, 0), (1, 2), (1, 3)],
+           f'after one matrix word {kinds(d)}')
     expect(unfitted(d[1]) and unfitted(d[2]), 'bank 1 fitted after a bank 0 write')
 
     # References back to back, alternating a bank with and without a basis
