@@ -42,7 +42,9 @@ hrs_est_project        basis read, products, double-buffered accumulators
 hrs_est_decide         coefficients, residual and RMS, gate, decision, fit
                        identity, profile state
 hrs_est_coef           PHASE_SCALE and matrix products, E
-hrs_est_mult           two-stage signed multiplier
+hrs_est_mult           two-stage signed multiplier of the projection
+hrs_est_mult_wide      32 x 32 signed multiplier in four stages, or squarer
+                       in three
 =====================  ======================================================
 
 1.1 Ports
@@ -319,18 +321,18 @@ path                                        cycles
 ==========================================  ==================================
 residual to its accumulation                4
 reference complete to buffer closed         4
-decision, closed buffer to fit output       at most 76 + 2K + (K+2)(K+1),
-                                            162 for K = 7
+decision, closed buffer to fit output       at most 80 + 2K + (K+2)(K+1),
+                                            166 for K = 7
 ==========================================  ==================================
 
 The datasheet bounds the decision at 220 cycles for K = 7 (Harar-RSP
 Interface Datasheet, section 4.2), and ``hrs_estimator_checker`` asserts
 that bound on every decision. The testbench prints the longest decision of
-each run, and ``est_orders`` gave 162 cycles for K = 7. A buffer is freed 10
+each run, and ``est_orders`` gave 166 cycles for K = 7. A buffer is freed 10
 cycles after its decision starts, when its accumulators have been read. The
 decision of a chirp can wait for the one before it, so two consecutive
 chirps' references (reference-complete to reference-complete) must together
-take longer than the decision time plus 10 cycles, 172 cycles for K = 7. A
+take longer than the decision time plus 10 cycles, 176 cycles for K = 7. A
 shorter pair makes a third reference start in a buffer that is still
 closed. The checker flags that case, and it cannot occur with S of 8 or
 more at 25 Msps.
@@ -339,6 +341,40 @@ The basis banks in use (``est_regs_basis_busy``) count the chirps of each
 bank from ``timing_est_open`` to the end of their decision. The register
 file refuses host table accesses to a bank in use here or in the chirp
 buffer, so the estimator and the host never meet on a table port.
+
+3.1 Synthesis
+-------------
+
+The products of the decision and of E are pipelined so that no stage of
+them holds more than a 16 x 17 partial product or an add of about 34 bits. The decision
+squarer forms three half-word products of c_k and adds them in two more
+stages. The coefficient unit registers its operands and multiplies in four
+stages, with the four half-word products summed in the second. The sum of
+squares and each row sum of E are kept in two halves whose carry joins one
+cycle later, and the accumulator release leaves a flop. The unit tests of
+section 5 match the model bit for bit after the change. The coefficient
+unit's drain grew from 6 to 10 cycles, which is the growth of the decision
+time above. The sum of squares is whole one cycle before the residual reads
+it, so the squarer's extra stage costs no cycle.
+
+The figures of ``make synth-unit UNIT=hrs_estimator`` (large build, slow
+corner, 3.125 ns clock) are listed below.
+
+======================  ============================  ========================
+figure                  before the pipelining         after
+======================  ============================  ========================
+slack, estimate         +70 ps                        +105 ps
+slack, ideal clock      -131 ps (squarer stage 1)     +6 ps
+ends failing, ideal     31                            0
+cells                   62,871                        62,955
+registers               14,017                        14,436
+area                    34,859 um2                    34,928 um2
+======================  ============================  ========================
+
+The worst path by the ideal clock now runs from the read register of the
+basis RAM through the bank select to the first stage of the projection
+multipliers, which were not changed. Its margin is small, so a later change
+on that path should be checked with the same target.
 
 4 Registers
 ===========

@@ -50,8 +50,8 @@ rotation units      10     sine and cosine, compensator, deskew, window, bins
 control             4      registers, queues, output DMA with memory stalls
 mitigation and      8      review cases, wrap with a burst, saturation, SNR
 reference
-estimator           8      fits, every rejection cause, stale, tags, fit
-                           identity across its wrap
+estimator           9      fits, every rejection cause, stale, tags, fit
+                           identity across its wrap, banks without a basis
 primitives          3      FIFO, skid, every RAM tiling
 ==================  =====  ====================================================
 
