@@ -25,6 +25,7 @@ module hrs_est_decide
     input  logic             [    SAMPLE_W-1:0]       queue_dec_samples,
     input  logic             [             2:0]       queue_dec_order,
     input  logic                                      queue_dec_basis_bank,
+    input  logic                                      queue_dec_basis_written,
     input  logic             [            15:0]       queue_dec_jump_limit,
     input  logic             [            15:0]       queue_dec_hold_limit,
     input  logic             [            31:0]       queue_dec_residual_limit,
@@ -67,6 +68,7 @@ module hrs_est_decide
   localparam int TRACK_FRAC = 16;
   localparam int DIFF_W = TRACK_W + 1;
   localparam int SUM_W = 66;
+  localparam int SUM_HALF_W = 32;
   localparam int COEF_SHIFT = 25;
   localparam int DRAIN_CYCLES = 6;
   localparam int RESIDUAL_W = 32;
@@ -120,6 +122,7 @@ module hrs_est_decide
   logic             [   PROFILE_W-1:0] profile_q;
   logic             [             2:0] order_q;
   logic                                basis_bank_q;
+  logic                                basis_written_q;
   logic             [            15:0] jump_limit_q;
   logic             [            15:0] hold_limit_q;
   logic             [            31:0] residual_limit_q;
@@ -142,6 +145,7 @@ module hrs_est_decide
       profile_q        <= '0;
       order_q          <= 3'd1;
       basis_bank_q     <= 1'b0;
+      basis_written_q  <= 1'b0;
       jump_limit_q     <= '0;
       hold_limit_q     <= '0;
       residual_limit_q <= '0;
@@ -159,6 +163,7 @@ module hrs_est_decide
       profile_q        <= queue_dec_profile;
       order_q          <= queue_dec_order;
       basis_bank_q     <= queue_dec_basis_bank;
+      basis_written_q  <= queue_dec_basis_written;
       jump_limit_q     <= queue_dec_jump_limit;
       hold_limit_q     <= queue_dec_hold_limit;
       residual_limit_q <= queue_dec_residual_limit;
@@ -217,7 +222,7 @@ module hrs_est_decide
       for (int p = 0; p < N_PROFILES; p++) begin
         if (regs_est_profile_reset[p]) begin
           reset_pending_q[p] <= 1'b1;
-        end else if (start && queue_dec_profile == PROFILE_W'(p)) begin
+        end else if (start && queue_dec_basis_written && queue_dec_profile == PROFILE_W'(p)) begin
           reset_pending_q[p] <= 1'b0;
         end
       end
@@ -235,6 +240,7 @@ module hrs_est_decide
   logic              reseed_q;
   logic              new_stale_q;
   logic              reject_q;
+  logic              accept_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,9 +332,22 @@ module hrs_est_decide
   logic        [                2:0]             coef_row_s2;
   logic signed [         COEF_W-1:0]             coef_s2;
 
-  assign dec_proj_read_buffer    = buffer_q;
-  assign dec_proj_read_row       = row_q;
-  assign dec_proj_release        = state_q == S_DRAIN && drain_q == 3'(DRAIN_CYCLES - 1);
+  assign dec_proj_read_buffer = buffer_q;
+  assign dec_proj_read_row    = row_q;
+
+  // The release fans out to every accumulator of the buffer, so it leaves a
+  // flop, high in the first drain cycle
+  logic release_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= state_q == S_READ && row_q == 4'(N_READS - 1);
+    end
+  end
+
+  assign dec_proj_release        = release_q;
   assign dec_proj_release_buffer = buffer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -385,8 +404,9 @@ module hrs_est_decide
   logic                                  in_order_s2;
   logic                                  square_valid_s3;
   logic                                  square_valid_s4;
-  logic signed [       63:0]             square_s4;
-  logic        [  SUM_W-1:0]             square_sum_q;
+  logic                                  square_valid_s5;
+  logic signed [       63:0]             square_s5;
+  logic        [  SUM_W-1:0]             square_sum;
   logic                                  gate_valid_s3;
   logic signed [ DIFF_W-1:0]             diff_s3;
   logic        [N_TRACK-1:0][DIFF_W-1:0] diff_q;
@@ -400,28 +420,28 @@ module hrs_est_decide
   assign track_now   = track_q[profile_q][coef_row_s2-3'd1];
   assign diff_now    = (DIFF_W'(coef_s2) <<< TRACK_FRAC) - DIFF_W'(track_now);
 
-  hrs_est_mult #(
-      .A_W(COEF_W),
-      .B_W(COEF_W)
+  hrs_est_mult_wide #(
+      .SQUARE(1'b1)
   ) u_square (
       .clk         (clk),
       .rst_n       (rst_n),
-      .mult_en     (1'b1),
       .mult_a      (coef_s2),
       .mult_b      (coef_s2),
-      .mult_product(square_s4)
+      .mult_product(square_s5)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       square_valid_s3 <= 1'b0;
       square_valid_s4 <= 1'b0;
+      square_valid_s5 <= 1'b0;
       gate_valid_s3   <= 1'b0;
       diff_s3         <= '0;
       diff_q          <= '0;
     end else begin
       square_valid_s3 <= in_order_s2;
       square_valid_s4 <= square_valid_s3;
+      square_valid_s5 <= square_valid_s4;
       gate_valid_s3   <= in_order_s2 && coef_row_s2 != '0;
       if (in_order_s2 && coef_row_s2 != '0) begin
         diff_s3                  <= diff_now;
@@ -435,20 +455,44 @@ module hrs_est_decide
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_sum_q   <= '0;
       distance_max_q <= '0;
     end else if (start) begin
-      square_sum_q   <= '0;
       distance_max_q <= '0;
-    end else begin
-      if (square_valid_s4) begin
-        square_sum_q <= square_sum_q + SUM_W'($unsigned(square_s4));
-      end
-      if (gate_valid_s3 && magnitude_s3 > distance_max_q) begin
-        distance_max_q <= magnitude_s3;
-      end
+    end else if (gate_valid_s3 && magnitude_s3 > distance_max_q) begin
+      distance_max_q <= magnitude_s3;
     end
   end
+
+  // Sum of squares in two halves
+  // The upper half takes the lower half's carry one cycle later, so the sum
+  // is whole one cycle after the last square, well before the residual.
+  logic [      SUM_HALF_W-1:0] sum_low_q;
+  logic                        sum_carry_q;
+  logic [SUM_W-SUM_HALF_W-1:0] sum_high_q;
+  logic [                63:0] square_addend;
+  logic [        SUM_HALF_W:0] sum_low_next;
+
+  assign square_addend = square_valid_s5 ? $unsigned(square_s5) : '0;
+  assign sum_low_next  = {1'b0, sum_low_q} + {1'b0, square_addend[SUM_HALF_W-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_low_q   <= '0;
+      sum_carry_q <= 1'b0;
+      sum_high_q  <= '0;
+    end else if (start) begin
+      sum_low_q   <= '0;
+      sum_carry_q <= 1'b0;
+      sum_high_q  <= '0;
+    end else begin
+      sum_low_q <= sum_low_next[SUM_HALF_W-1:0];
+      sum_carry_q <= sum_low_next[SUM_HALF_W];
+      sum_high_q  <= sum_high_q + (SUM_W - SUM_HALF_W)'(square_addend[63:SUM_HALF_W])
+                   + (SUM_W - SUM_HALF_W)'(sum_carry_q);
+    end
+  end
+
+  assign square_sum = {sum_high_q, sum_low_q};
 
   // ==========================================================================
   // Residual and decision
@@ -459,7 +503,7 @@ module hrs_est_decide
   logic        [RESIDUAL_W-1:0] residual_q;
   logic        [          31:0] distance_q;
 
-  assign residual_wide = $signed({1'b0, SUM_W'(energy_q)}) - $signed({1'b0, square_sum_q});
+  assign residual_wide = $signed({1'b0, SUM_W'(energy_q)}) - $signed({1'b0, square_sum});
 
   always_comb begin
     if (residual_wide < 0) begin
@@ -539,6 +583,8 @@ module hrs_est_decide
 
   assign judge_gate = has_fit_w && !stale_w;
 
+  // A chirp whose bank held no basis is not fitted and leaves the profile as
+  // it was, a pending host reset included.
   always_comb begin
     judge_causes = '0;
     judge_causes[REJ_SHORT] = flags_q.short_flag[0];
@@ -551,9 +597,16 @@ module hrs_est_decide
     judge_accept = judge_causes == '0;
     judge_hold = judge_accept ? '0 : hold_w == HOLD_MAX ? hold_w : hold_w + 16'd1;
     judge_stale = !judge_accept && has_fit_w && (stale_w || judge_hold >= hold_limit_q);
+    if (!basis_written_q) begin
+      judge_causes = '0;
+      judge_causes[REJ_NO_BASIS] = 1'b1;
+      judge_accept = 1'b0;
+      judge_hold = '0;
+      judge_stale = 1'b0;
+    end
     if (judge_accept) begin
       judge_decision = FIT_ACCEPTED;
-    end else if (!has_fit_w) begin
+    end else if (!has_fit_w || !basis_written_q) begin
       judge_decision = FIT_SEED;
     end else if (judge_stale) begin
       judge_decision = FIT_STALE;
@@ -598,17 +651,19 @@ module hrs_est_decide
       reseed_q    <= 1'b0;
       new_stale_q <= 1'b0;
       reject_q    <= 1'b0;
+      accept_q    <= 1'b0;
     end else if (state_q == S_JUDGE) begin
       est_fit_q.decision     <= judge_decision;
       est_fit_q.fit_id       <= judge_fit_id;
       est_fit_q.reject_cause <= judge_causes;
-      est_fit_q.residual     <= residual_q;
-      est_fit_q.rms          <= root_q;
+      est_fit_q.residual     <= basis_written_q ? residual_q : '0;
+      est_fit_q.rms          <= basis_written_q ? root_q : '0;
       est_fit_q.hold_count   <= judge_hold;
-      est_fit_q.jumps        <= jumps_q;
+      est_fit_q.jumps        <= basis_written_q ? jumps_q : '0;
       reseed_q               <= !judge_gate;
       new_stale_q            <= judge_stale && !stale_w;
-      reject_q               <= !judge_accept;
+      reject_q               <= !judge_accept && basis_written_q;
+      accept_q               <= judge_accept;
     end
   end
 
@@ -634,7 +689,7 @@ module hrs_est_decide
       tag_samples_q <= '0;
       tag_order_q   <= '0;
       tag_bank_q    <= '0;
-    end else if (state_q == S_JUDGE) begin
+    end else if (state_q == S_JUDGE && basis_written_q) begin
       has_fit_q[profile_q]     <= has_fit_w || judge_accept;
       stale_q[profile_q]       <= judge_stale;
       hold_q[profile_q]        <= judge_hold;
@@ -716,7 +771,7 @@ module hrs_est_decide
   assign dec_err_valid       = (state_q == S_SEND && reject_q) || state_q == S_STALE;
   assign dec_err             = state_q == S_STALE ? stale_record : reject_record;
   assign dec_fit_reject      = state_q == S_SEND && reject_q;
-  assign dec_fit_accept      = state_q == S_SEND && !reject_q;
+  assign dec_fit_accept      = state_q == S_SEND && accept_q;
   assign dec_irq_stale       = state_q == S_SEND && new_stale_q;
   assign dec_done            = state_q == S_SEND;
   assign dec_done_basis_bank = basis_bank_q;
