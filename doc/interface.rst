@@ -556,8 +556,8 @@ offset  name            reset       fields
 0x08    PROF_REF_STEP   0x0         REF_PHASE_STEP, signed, 2^-32 turns
 0x0C    PROF_CURVATURE  0x0         DESKEW_CURVATURE, signed, 2^-16 turns
 0x10    PROF_MIT        0x00004000  0 enable, 1 mode (0 taper,
-                                    1 interpolate), 15:8 threshold factor
-                                    (4 fractional bits)
+                                    1 interpolate), 3:2 ANCHOR, 15:8
+                                    threshold factor (4 fractional bits)
 0x14    PROF_MIT_SEED   0x00000040  15:0 level seed
 0x18    PROF_FIT0       0x00100040  15:0 jump limit, 31:16 hold limit
 0x1C    PROF_FIT1       0xFFFFFFFF  residual limit
@@ -568,10 +568,15 @@ offset  name            reset       fields
 ======  ==============  ==========  ==========================================
 
 ORDER is the fit order K and BASIS_BANK the basis and matrix bank of the
-profile's chirps. PROF_FIT0 to PROF_FIT3 and PROF_SCALE set the estimator's
-jump limit, hold (stale) limit, residual limit, gate limit, tracking-filter
-shift, the extractor's plausibility limit and the scale from fitted
-coefficients to E, as defined in the estimator and extractor documents.
+profile's chirps. ANCHOR sets the number of samples averaged into each end
+point of an interpolated burst, 8 for the reset value 0 and then 4, 2 and 1
+for the values 1 to 3. Long anchors average the noise out of the end
+points, and short ones follow a strong low-frequency target more closely
+(Harar-RSP Interference Mitigation, section 5). PROF_FIT0 to PROF_FIT3 and
+PROF_SCALE set the estimator's jump limit, hold (stale) limit, residual
+limit, gate limit, tracking-filter shift, the extractor's plausibility limit
+and the scale from fitted coefficients to E, as defined in the estimator and
+extractor documents.
 
 A write of PROF_SIZE is refused when LOG2N is outside 8 to LOG2_NMAX, S is
 outside 1 to 2^LOG2N, or ORDER is 0. A write of PROF_SIZE or PROF_BINS is

@@ -15,10 +15,14 @@ own detector (``hrs_mit_detect``) and repair stage (``hrs_mit_repair``), and
 lane l of group g carries channel gP + l. The detector looks for bursts in
 the sample-to-sample difference of the received samples 0 to S-1 of each
 channel block, against a threshold that follows a running mean of the
-absolute difference. A look-ahead delay line of 128 samples holds the data,
-so that the repair knows a burst's extent before its first sample leaves.
-A burst is repaired by zeroing with a raised-cosine taper on both sides, or
-by linear interpolation between its neighbours.
+absolute difference. Two tests use that threshold. The difference test
+compares each difference with it and finds strong bursts to the sample. The
+window test compares the mean of the last eight differences with half of it
+and finds bursts that are only a few times the noise. A look-ahead delay line
+of 128 samples holds the data, so that the repair knows a burst's extent
+before its first sample leaves. A burst is repaired by zeroing with a
+raised-cosine taper on both sides, or by linear interpolation between the
+means of a few samples on each side (the anchors).
 
 Each channel keeps its level, its activity and its burst state in a table
 that is carried from chirp to chirp. The level starts from the programmed
@@ -56,8 +60,8 @@ mit_out_bursts      out    P x 8       bursts of the lane's channel in the
 ==================  =====  ==========  =======================================
 
 The settings of a block are those of slot ``mit_in_sb.slot``: S, enable,
-mode, threshold factor and level seed. A block whose enable is clear passes
-unchanged and leaves its channel's table entry untouched.
+mode, anchor length, threshold factor and level seed. A block whose enable
+is clear passes unchanged and leaves its channel's table entry untouched.
 
 1.2 Memories
 ------------
@@ -65,7 +69,8 @@ unchanged and leaves its channel's table entry untouched.
 The delay line is one ``hrs_ram_1r1w`` of 128 words of 37P + 21 bits (the
 lanes and the sideband), written and read on every enabled cycle. Its valid
 bits are held in flops with a reset. The channel table (C/P entries a lane of
-60 bits) and the burst queue (12 entries a lane) are flops.
+60 bits) and the burst queue (12 entries a lane) are flops. Each detector
+also holds its last 11 samples, 7 differences and 9 anchor means in flops.
 
 2 Detection
 ===========
@@ -84,12 +89,16 @@ name        value  meaning
 ==========  =====  ============================================================
 SHIFT       5      running mean shift
 LAG         3      samples from a level to the threshold that uses it
-SUSPEND     2      samples without the difference test after a limit end
+SUSPEND     2      samples without the tests after a limit end
 HANG        16     quiet samples that end a burst
-SPAN_MAX    128    longest burst
+SPAN_MAX    128    longest burst, counted from the sample that opened it
+WINDOW      8      differences in the window sum
 TAPER_LEN   8      taper length on each side
 INTERP_MAX  96     longest interpolated burst
 ==========  =====  ============================================================
+
+The anchor length K is 8, 4, 2 or 1 samples, for the values 0 to 3 of the
+ANCHOR field of PROF_MIT (Harar-RSP Interface Datasheet, section 6.3).
 
 2.2 Channel state
 -----------------
@@ -102,44 +111,56 @@ L = A = level_seed * 32 and the carry flag is clear.
 2.3 Per sample
 --------------
 
-For n >= 1 the difference magnitude is::
+For n >= 1 the difference magnitude m(n) and the window sum w(n) are::
 
-    m = |I[n] - I[n-1]| + |Q[n] - Q[n-1]|        (20 bits unsigned)
+    m(n) = |I[n] - I[n-1]| + |Q[n] - Q[n-1]|     (20 bits unsigned)
+    w(n) = m(n) + m(n-1) + ... + m(n-7)           (23 bits unsigned)
 
-A sample is a hit when it is clipped, or when n >= 1, no suspension is
-pending and::
+where m(k) = 0 for k < 1, so the window never reaches into the previous
+block. When n >= 1 and no suspension is pending, the two tests are::
 
-    m * 2^9 > threshold * L(n - LAG)
+    difference test   m(n) * 2^9 > threshold * L(n - LAG)
+    window test       w(n) * 2^7 > threshold * L(n - LAG)
 
 where L(k) is the level after sample k, and L(k) for k < 0 is the level the
 block started with. The threshold factor has four fractional bits and the
-level five, hence 2^9.
+level five, hence 2^9. The window test asks for a mean difference above half
+of the difference test's threshold.
+
+A sample is a hit when it is clipped or when either test passes. Its hit
+position p is n, except when the window test alone passes. Then p is the
+first sample of the window, max(n - 7, 1), because the window cannot tell
+where in its eight samples the burst lies.
 
 The burst state is open or closed, with a start, a last hit, a span and a
-quiet count. Each sample updates it as follows.
+quiet count equal to n less the last hit. F is the sample after the end of
+the block's previous burst, and 0 before the first. Each sample updates the
+state as follows.
 
-1. At n = 0 with the carry flag set, a burst opens at 0 with last hit 0,
-   quiet count 0 and span equal to the carried span plus 1.
-2. Otherwise, in an open burst, the span grows by 1. A hit sets the last hit
-   to n and clears the quiet count, and any other sample increments the quiet
-   count. The first quiet sample after a hit is kept as the right neighbour.
-   When the quiet count reaches HANG the burst ends at its last hit (an end
-   by hang). Otherwise, when the span reaches SPAN_MAX, it ends at n (an end
-   by limit).
-3. Otherwise a hit opens a burst at n, with span 1, and keeps sample n-1 as
-   the left neighbour (zero when n = 0).
+1. At n = 0 with the carry flag set, a burst opens at 0 with last hit 0 and
+   span equal to the carried span plus 1. It has no anchors.
+2. Otherwise, in an open burst, the span grows by 1. A hit whose position is
+   later than the last hit moves the last hit to it. When the quiet count
+   reaches K, the mean of samples n-K+1 to n (the K samples after the last
+   hit) is kept as the right anchor. When the quiet count reaches HANG the
+   burst ends at its last hit (an end by hang). Otherwise, when the span
+   reaches SPAN_MAX, it ends at n (an end by limit).
+3. Otherwise a hit opens a burst at max(p, F), with that sample as its last
+   hit and span 1. The burst has anchors when p >= F + K, and then the mean of
+   samples p-K to p-1 is kept as the left anchor.
 
-A burst that opens in steps 1 or 3 is counted, and the count saturates at
-255. The activity is then updated for n >= 1 when neither sample n nor
-sample n-1 is clipped, and the level for n >= 1 when no burst was open
-before the sample or opened on it::
+The mean of K samples x is rnd(x[1] + ... + x[K], log2 K), for I and Q
+apart. A burst that opens in steps 1 or 3 is counted, and the count
+saturates at 255. The activity is then updated for n >= 1 when neither
+sample n nor sample n-1 is clipped, and the level for n >= 1 when no burst
+was open before the sample or opened on it::
 
-    A = A - (A >> SHIFT) + m
-    L = L - (L >> SHIFT) + m
+    A = A - (A >> SHIFT) + m(n)
+    L = L - (L >> SHIFT) + m(n)
 
-An end by limit, also one in step 1, then sets L = A and suspends the
-difference test for the next SUSPEND samples, because their thresholds still
-come from the frozen level.
+An end by limit, also one in step 1, then sets L = A and suspends both tests
+for the next SUSPEND samples, because their thresholds still come from the
+frozen level.
 
 After sample S-1, a burst that is still open ends at S-1, and the channel's
 carry flag is set with its span. Otherwise the carry flag is cleared. L, A
@@ -148,10 +169,11 @@ and the carry are written back to the channel's entry.
 2.4 Repair kind
 ---------------
 
-A burst is interpolated when the mode is interpolate, it ended by hang, its
-start is 1 or more and its length (end - start + 1) is at most INTERP_MAX.
-Every other burst is zeroed. Bursts that touch a chirp edge, run past the
-delay line or are ended by the limit are therefore zeroed with a taper.
+A burst is interpolated when the mode is interpolate, it ended by hang, it
+has anchors and its length (end - start + 1) is at most INTERP_MAX. Every
+other burst is zeroed. Bursts that touch a chirp edge, start less than K
+samples after the previous burst, run past the delay line or are ended by
+the limit are therefore zeroed with a taper.
 
 3 Repair
 ========
@@ -159,15 +181,18 @@ delay line or are ended by the limit are therefore zeroed with a taper.
 3.1 Interpolation
 -----------------
 
-With xl the left and xr the right neighbour of a burst of length Len, each
-part (I and Q) of burst sample start + j - 1, for j = 1 to Len, is::
+The interpolation is a line through the two anchors, each placed at the
+centre of its K samples, so the line spans D = Len + K samples for a burst of
+length Len. With xl the left and xr the right anchor, each part (I and Q) of
+burst sample start + j - 1, for j = 1 to Len, is::
 
-    RECIP[Len] = floor((2^25 + Len + 1) / (2 (Len + 1)))    (2^24 / (Len + 1))
-    step       = (xr - xl) * RECIP[Len]
-    acc_j      = xl * 2^24 + j * step
-    value      = clamp(rnd(acc_j, 24), 18)
+    RECIP[D] = floor((2^25 + D) / (2 D))      (2^24 / D)
+    step     = (xr - xl) * RECIP[D]
+    acc_j    = xl * 2^25 + (2j + K - 1) * step
+    value    = clamp(rnd(acc_j, 25), 18)
 
-clamp limits to [-2^17, 2^17 - 1].
+clamp limits to [-2^17, 2^17 - 1]. With K = 1 this is the line between the
+two samples next to the burst.
 
 3.2 Taper
 ---------
@@ -200,13 +225,18 @@ next chirp is counted again there. The value goes to the chirp header.
 ==============
 
 The detector is 128 samples ahead of the repair inside a block, because
-valid is contiguous inside a block. A burst of at most INTERP_MAX samples
-that ends by hang is known, with its interpolation step, before the first
-tapered sample in front of it leaves. A burst that ends by limit is known
-when its first sample leaves. Bursts that follow each other in the repair's
-queue are at least HANG + 1 samples apart unless the first ended by limit,
-so at most 9 are queued at once. The checker asserts that the 12-entry
-queue never overflows.
+valid is contiguous inside a block. A window hit opens a burst at most 7
+samples before the sample that opened it, so an open burst is always known
+before its first sample leaves. A burst of at most INTERP_MAX samples that
+ends by hang is known, with its interpolation step, at least 17 samples
+before its first sample leaves. The repair starts the line's accumulator
+ceil(K/2) samples ahead of the burst at xl * 2^25 + step (xl * 2^25 when
+K = 1) and adds 2 step every sample. A burst that ends by limit is known when
+its first sample leaves. Bursts that follow each other in the repair's queue
+are at least HANG + 1 samples apart unless the first ended by limit, so at
+most 9 are queued at once. The checker asserts that the 12-entry queue never
+overflows, that the bursts of a block are closed in order without overlap,
+and that both anchors of an interpolated burst lie in the block.
 
 5 Verification
 ==============
