@@ -125,6 +125,7 @@ package hrs_pkg;
   typedef struct packed {
     logic                   enable;
     hrs_mit_mode_e          mode;
+    logic [1:0]             anchor;      // end-point length, 8 >> anchor
     logic [7:0]             threshold;   // factor, 4 fractional bits
     logic [15:0]            level_seed;
   } hrs_mit_cfg_t;

@@ -51,7 +51,13 @@ module hrs_regs_cfg
       bin_count: SAMPLE_W'(1024),
       ref_step: '0,
       curvature: '0,
-      mit: '{enable: 1'b0, mode: MIT_TAPER, threshold: 8'h40, level_seed: 16'h0040},
+      mit: '{
+          enable: 1'b0,
+          mode: MIT_TAPER,
+          anchor: 2'd0,
+          threshold: 8'h40,
+          level_seed: 16'h0040
+      },
       jump_limit: 16'h0040,
       hold_limit: 16'h0010,
       residual_limit: 32'hFFFF_FFFF,
@@ -234,6 +240,7 @@ module hrs_regs_cfg
           PROF_MIT: begin
             profile_shadow_q[p].mit.enable    <= cfg_wdata[0];
             profile_shadow_q[p].mit.mode      <= hrs_mit_mode_e'(cfg_wdata[1]);
+            profile_shadow_q[p].mit.anchor    <= cfg_wdata[3:2];
             profile_shadow_q[p].mit.threshold <= cfg_wdata[15:8];
           end
           PROF_MIT_SEED:  profile_shadow_q[p].mit.level_seed <= cfg_wdata[15:0];
@@ -387,7 +394,8 @@ module hrs_regs_cfg
         cfg_rdata = {
           16'h0000,
           profile_read.mit.threshold,
-          6'h00,
+          4'h0,
+          profile_read.mit.anchor,
           profile_read.mit.mode,
           profile_read.mit.enable
         };

@@ -282,7 +282,7 @@ module tb_regs
       add(b + 12'h04, SH, 32'h0400_0000, 32'h0FFC_07FF, "PROF_BINS");
       add(b + 12'h08, SH, 32'h0, 32'hFFFF_FFFF, "PROF_REF_STEP");
       add(b + 12'h0C, SH, 32'h0, 32'hFFFF_FFFF, "PROF_CURVATURE");
-      add(b + 12'h10, SH, 32'h0000_4000, 32'h0000_FF03, "PROF_MIT");
+      add(b + 12'h10, SH, 32'h0000_4000, 32'h0000_FF0F, "PROF_MIT");
       add(b + 12'h14, SH, 32'h0000_0040, 32'h0000_FFFF, "PROF_MIT_SEED");
       add(b + 12'h18, SH, 32'h0010_0040, 32'hFFFF_FFFF, "PROF_FIT0");
       add(b + 12'h1C, SH, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "PROF_FIT1");
