@@ -26,6 +26,7 @@ module hrs_mit_detect
     output logic             [        INDEX_W-1:0] det_out_close_start,
     output logic             [        INDEX_W-1:0] det_out_close_end,
     output logic                                   det_out_close_interp,
+    output logic             [                1:0] det_out_close_anchor,
     output hrs_cond_sample_t                       det_out_close_left,
     output hrs_cond_sample_t                       det_out_close_right
 );
@@ -48,6 +49,14 @@ module hrs_mit_detect
   localparam int INTERP_MAX = 96;
   localparam int W_SPAN = 8;
   localparam int W_QUIET = 5;
+  localparam int WINDOW = 8;
+  localparam int WINDOW_SHIFT = 7;
+  localparam int W_WINDOW = W_MAG + $clog2(WINDOW);
+  localparam int ANCHOR_MAX = 8;
+  localparam int W_ANCHOR = W_COND + $clog2(ANCHOR_MAX);
+
+  // Stage 4 reads samples n to n-7 for the anchor means
+  localparam int HISTORY = 4 + ANCHOR_MAX - 1;
 
   typedef struct packed {
     logic               first;
@@ -57,6 +66,7 @@ module hrs_mit_detect
     logic [INDEX_W-1:0] index;
     logic [ENTRY_W-1:0] entry;
     logic               interp;
+    logic [1:0]         anchor;
     logic [7:0]         threshold;
     logic [15:0]        seed;
   } det_ctrl_t;
@@ -76,6 +86,7 @@ module hrs_mit_detect
   assign ctrl_in.index = det_in_index;
   assign ctrl_in.entry = det_in_entry;
   assign ctrl_in.interp = det_in_cfg.mode == MIT_INTERP;
+  assign ctrl_in.anchor = det_in_cfg.anchor;
   assign ctrl_in.threshold = det_in_cfg.threshold;
   assign ctrl_in.seed = det_in_cfg.level_seed;
 
@@ -96,7 +107,7 @@ module hrs_mit_detect
   // Sample difference
   // ==========================================================================
 
-  hrs_cbuf_word_t              word_s       [1:6];
+  hrs_cbuf_word_t              word_s       [1:HISTORY];
   logic signed    [W_DIFF-1:0] diff_i_s2;
   logic signed    [W_DIFF-1:0] diff_q_s2;
   logic                        pair_clip_s2;
@@ -113,7 +124,7 @@ module hrs_mit_detect
   always_ff @(posedge clk) begin
     if (be_en) begin
       word_s[1] <= det_in_word;
-      for (int k = 2; k <= 6; k++) begin
+      for (int k = 2; k <= HISTORY; k++) begin
         word_s[k] <= word_s[k-1];
       end
       diff_i_s2 <= W_DIFF'(word_s[1].i) - W_DIFF'(word_s[2].i);
@@ -126,6 +137,66 @@ module hrs_mit_detect
       pair_clip_s4 <= pair_clip_s3;
       magnitude_s5 <= magnitude_s4;
       pair_clip_s5 <= pair_clip_s4;
+    end
+  end
+
+  // ==========================================================================
+  // Window sum and anchor means, registered into stage 5
+  // ==========================================================================
+
+  logic             [   W_MAG-1:0] magnitude_d[  1:WINDOW-1];
+  logic             [   W_MAG-1:0] window_term[      WINDOW];
+  logic             [W_WINDOW-1:0] window_sum;
+  logic             [W_WINDOW-1:0] window_s5;
+  logic signed      [W_ANCHOR-1:0] pair_sum   [           2] [4];
+  logic signed      [W_ANCHOR-1:0] quad_sum   [           2] [2];
+  logic signed      [W_ANCHOR-1:0] octet_sum  [           2];
+  logic signed      [  W_COND-1:0] anchor_mean[           2];
+  hrs_cond_sample_t                anchor_s   [0:ANCHOR_MAX];
+
+  // Differences from before the block, and that of sample 0, count as zero
+  always_comb begin
+    window_term[0] = ctrl_s[4].nonzero ? magnitude_s4 : '0;
+    for (int j = 1; j < WINDOW; j++) begin
+      window_term[j] = ctrl_s[4].index > INDEX_W'(j) ? magnitude_d[j] : '0;
+    end
+    window_sum = '0;
+    for (int j = 0; j < WINDOW; j++) begin
+      window_sum = window_sum + W_WINDOW'(window_term[j]);
+    end
+  end
+
+  // Means of the newest 8, 4, 2 and 1 samples, chosen by the anchor length
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      pair_sum[0][k] = W_ANCHOR'(word_s[4+2*k].i) + W_ANCHOR'(word_s[5+2*k].i);
+      pair_sum[1][k] = W_ANCHOR'(word_s[4+2*k].q) + W_ANCHOR'(word_s[5+2*k].q);
+    end
+    for (int part = 0; part < 2; part++) begin
+      quad_sum[part][0] = pair_sum[part][0] + pair_sum[part][1];
+      quad_sum[part][1] = pair_sum[part][2] + pair_sum[part][3];
+      octet_sum[part]   = quad_sum[part][0] + quad_sum[part][1];
+      case (ctrl_s[4].anchor)
+        2'd0: anchor_mean[part] = W_COND'((octet_sum[part] + W_ANCHOR'(4)) >>> 3);
+        2'd1: anchor_mean[part] = W_COND'((quad_sum[part][0] + W_ANCHOR'(2)) >>> 2);
+        2'd2: anchor_mean[part] = W_COND'((pair_sum[part][0] + W_ANCHOR'(1)) >>> 1);
+        default: anchor_mean[part] = part == 0 ? word_s[4].i : word_s[4].q;
+      endcase
+    end
+  end
+
+  // anchor_s[k] holds the mean of the K samples up to n-k of the stage 5 sample
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      magnitude_d[1] <= magnitude_s4;
+      for (int j = 2; j < WINDOW; j++) begin
+        magnitude_d[j] <= magnitude_d[j-1];
+      end
+      window_s5   <= window_sum;
+      anchor_s[0] <= '{q: anchor_mean[1], i: anchor_mean[0]};
+      for (int k = 1; k <= ANCHOR_MAX; k++) begin
+        anchor_s[k] <= anchor_s[k-1];
+      end
     end
   end
 
@@ -154,10 +225,16 @@ module hrs_mit_detect
   logic [W_LEVEL+3:0] product_high;
   logic [ W_PROD-1:0] product;
 
-  assign init_level_s4 = table_valid[ctrl_s[4].entry] ? table_level[ctrl_s[4].entry]
-      : W_LEVEL'({ctrl_s[4].seed, LEVEL_SHIFT'(0)});
-  assign init_level_s5 = table_valid[ctrl_s[5].entry] ? table_level[ctrl_s[5].entry]
-      : W_LEVEL'({ctrl_s[5].seed, LEVEL_SHIFT'(0)});
+  // The starting level is read while sample 0 is in stage 3. The table entry
+  // of a block is last written by a block at least two blocks earlier,
+  // because consecutive blocks belong to different groups.
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      init_level_s4 <= table_valid[ctrl_s[3].entry] ? table_level[ctrl_s[3].entry]
+          : W_LEVEL'({ctrl_s[3].seed, LEVEL_SHIFT'(0)});
+      init_level_s5 <= init_level_s4;
+    end
+  end
 
   // The first three samples of a block compare against the level the block
   // starts from, so the product input switches to it while sample 0 is in
@@ -184,6 +261,8 @@ module hrs_mit_detect
   logic             [W_QUIET-1:0] quiet_q;
   logic             [        1:0] suspend_q;
   logic             [W_LEVEL-1:0] activity_q;
+  logic             [INDEX_W-1:0] floor_q;
+  logic                           anchored_q;
   logic                           parity_q;
   hrs_cond_sample_t               left_q;
   hrs_cond_sample_t               right_q;
@@ -194,6 +273,7 @@ module hrs_mit_detect
   logic             [        1:0] suspend_e;
   logic             [W_LEVEL-1:0] level_e;
   logic             [W_LEVEL-1:0] activity_e;
+  logic             [INDEX_W-1:0] floor_e;
   logic                           carry_e;
   logic             [ W_SPAN-1:0] carry_span_e;
 
@@ -205,11 +285,25 @@ module hrs_mit_detect
   logic             [        1:0] suspend_n;
   logic             [W_LEVEL-1:0] level_n;
   logic             [W_LEVEL-1:0] activity_n;
+  logic             [INDEX_W-1:0] floor_n;
+  logic                           anchored_n;
   hrs_cond_sample_t               left_n;
   hrs_cond_sample_t               right_n;
 
+  logic                           testable;
   logic                           diff_hit;
+  logic                           window_hit;
+  logic                           sample_hit;
   logic                           hit;
+  logic             [INDEX_W-1:0] window_place;
+  logic             [W_QUIET-1:0] window_quiet;
+  logic                           window_later;
+  logic                           window_clear;
+  logic                           window_anchored;
+  logic             [W_QUIET-1:0] window_floor_quiet;
+  logic                           sample_anchored;
+  logic             [  INDEX_W:0] anchor_floor;
+  logic             [W_QUIET-1:0] anchor_length;
   logic                           frozen;
   logic                           forced;
   logic                           hang_close;
@@ -219,16 +313,12 @@ module hrs_mit_detect
   logic             [  INDEX_W:0] close_length;
   logic             [W_LEVEL-1:0] level_step;
   logic             [W_LEVEL-1:0] activity_step;
-  hrs_cond_sample_t               sample_s5;
-  hrs_cond_sample_t               previous_s5;
   // verilator lint_off UNUSEDSIGNAL
   // Stage 5 reads the shared control record, whose threshold is used earlier
   det_ctrl_t                      ctrl;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl = ctrl_s[5];
-  assign sample_s5 = '{q: word_s[5].q, i: word_s[5].i};
-  assign previous_s5 = '{q: word_s[6].q, i: word_s[6].i};
 
   // Start of a block
   assign open_e = ctrl.first ? 1'b0 : open_q;
@@ -238,6 +328,7 @@ module hrs_mit_detect
   assign level_e = ctrl.first ? init_level_s5 : level_q;
   assign activity_e = ctrl.first ? (table_valid[ctrl.entry] ? table_activity[ctrl.entry]
       : W_LEVEL'({ctrl.seed, LEVEL_SHIFT'(0)})) : activity_q;
+  assign floor_e = ctrl.first ? '0 : floor_q;
   assign carry_e = table_valid[ctrl.entry] && table_carry[ctrl.entry];
   assign carry_span_e = table_carry_span[ctrl.entry];
 
@@ -246,9 +337,24 @@ module hrs_mit_detect
   assign activity_step = activity_e - (activity_e >> LEVEL_SHIFT) + W_LEVEL'(magnitude_s5);
 
   // Detection
-  assign diff_hit = ctrl.nonzero && suspend_e == 2'd0
-      && ((W_PROD'(magnitude_s5) << THRESHOLD_SHIFT) > product);
-  assign hit = word_s[5].clip || diff_hit;
+  assign testable = ctrl.nonzero && suspend_e == 2'd0;
+  assign diff_hit = testable && ((W_PROD'(magnitude_s5) << THRESHOLD_SHIFT) > product);
+  assign window_hit = testable && ((W_PROD'(window_s5) << WINDOW_SHIFT) > product);
+  assign sample_hit = word_s[5].clip || diff_hit;
+  assign hit = sample_hit || window_hit;
+
+  // A window hit is placed on the first sample of its window. Both
+  // placements are worked out ahead of the tests, which only select.
+  assign window_place = ctrl.index >= INDEX_W'(WINDOW) ? ctrl.index - INDEX_W'(WINDOW - 1)
+      : INDEX_W'(1);
+  assign window_quiet = W_QUIET'(ctrl.index - window_place);
+  assign window_later = window_quiet <= quiet_e;
+  assign window_clear = window_place >= floor_e;
+  assign window_floor_quiet = W_QUIET'(ctrl.index - floor_e);
+  assign anchor_length = W_QUIET'(ANCHOR_MAX >> ctrl.anchor);
+  assign anchor_floor = (INDEX_W + 1)'(floor_e) + (INDEX_W + 1)'(anchor_length);
+  assign window_anchored = (INDEX_W + 1)'(window_place) >= anchor_floor;
+  assign sample_anchored = (INDEX_W + 1)'(ctrl.index) >= anchor_floor;
 
   always_comb begin
     open_n = open_e;
@@ -256,6 +362,7 @@ module hrs_mit_detect
     last_n = last_q;
     span_n = span_e;
     quiet_n = quiet_e;
+    anchored_n = anchored_q;
     left_n = left_q;
     right_n = right_q;
     frozen = open_e;
@@ -264,24 +371,27 @@ module hrs_mit_detect
     suspend_n = suspend_e != 2'd0 ? suspend_e - 2'd1 : 2'd0;
 
     if (ctrl.first && carry_e) begin
-      open_n  = 1'b1;
+      open_n = 1'b1;
       start_n = '0;
-      last_n  = '0;
-      span_n  = carry_span_e + 1'b1;
+      last_n = '0;
+      span_n = carry_span_e + 1'b1;
       quiet_n = '0;
-      left_n  = '0;
-      frozen  = 1'b1;
-      forced  = span_n >= W_SPAN'(SPAN_MAX);
+      anchored_n = 1'b0;
+      left_n = '0;
+      frozen = 1'b1;
+      forced = span_n >= W_SPAN'(SPAN_MAX);
     end else if (open_e) begin
-      span_n = span_e + 1'b1;
-      if (hit) begin
+      span_n  = span_e + 1'b1;
+      quiet_n = quiet_e + 1'b1;
+      if (sample_hit) begin
         last_n  = ctrl.index;
         quiet_n = '0;
-      end else begin
-        if (quiet_e == '0) begin
-          right_n = sample_s5;
-        end
-        quiet_n = quiet_e + 1'b1;
+      end else if (window_hit && window_later) begin
+        last_n  = window_place;
+        quiet_n = window_quiet;
+      end
+      if (quiet_n == anchor_length) begin
+        right_n = anchor_s[0];
       end
       if (quiet_n == W_QUIET'(HANG)) begin
         hang_close = 1'b1;
@@ -289,13 +399,21 @@ module hrs_mit_detect
         forced = 1'b1;
       end
     end else if (hit) begin
-      open_n  = 1'b1;
-      start_n = ctrl.index;
-      last_n  = ctrl.index;
-      span_n  = W_SPAN'(1);
-      quiet_n = '0;
-      left_n  = ctrl.nonzero ? previous_s5 : '0;
-      frozen  = 1'b1;
+      open_n = 1'b1;
+      span_n = W_SPAN'(1);
+      frozen = 1'b1;
+      if (sample_hit) begin
+        start_n = ctrl.index;
+        quiet_n = '0;
+        anchored_n = sample_anchored;
+        left_n = anchor_s[1];
+      end else begin
+        start_n = window_clear ? window_place : floor_e;
+        quiet_n = window_clear ? window_quiet : window_floor_quiet;
+        anchored_n = window_anchored;
+        left_n = anchor_s[ANCHOR_MAX];
+      end
+      last_n = start_n;
     end
 
     activity_n = (ctrl.nonzero && !pair_clip_s5) ? activity_step : activity_e;
@@ -316,6 +434,7 @@ module hrs_mit_detect
     if (edge_close) begin
       open_n = 1'b0;
     end
+    floor_n = close ? close_end + 1'b1 : floor_e;
   end
 
   assign close_length = (INDEX_W + 1)'(close_end) - (INDEX_W + 1)'(start_n) + 1'b1;
@@ -346,6 +465,7 @@ module hrs_mit_detect
     if (!rst_n) begin
       open_q    <= 1'b0;
       suspend_q <= '0;
+      floor_q   <= '0;
       parity_q  <= 1'b0;
     end else if (be_en) begin
       if (ctrl.first) begin
@@ -354,9 +474,11 @@ module hrs_mit_detect
       if (ctrl.active) begin
         open_q    <= open_n;
         suspend_q <= suspend_n;
+        floor_q   <= floor_n;
       end else if (ctrl.first) begin
         open_q    <= 1'b0;
         suspend_q <= '0;
+        floor_q   <= '0;
       end
     end
   end
@@ -367,6 +489,7 @@ module hrs_mit_detect
       last_q     <= last_n;
       span_q     <= span_n;
       quiet_q    <= quiet_n;
+      anchored_q <= anchored_n;
       level_q    <= level_n;
       activity_q <= activity_n;
       left_q     <= left_n;
@@ -391,8 +514,9 @@ module hrs_mit_detect
       det_out_close_parity <= ctrl.first ? !parity_q : parity_q;
       det_out_close_start <= start_n;
       det_out_close_end <= close_end;
-      det_out_close_interp <= ctrl.interp && hang_close && start_n != '0
+      det_out_close_interp <= ctrl.interp && hang_close && anchored_n
           && close_length <= (INDEX_W + 1)'(INTERP_MAX);
+      det_out_close_anchor <= ctrl.anchor;
       det_out_close_left <= left_n;
       det_out_close_right <= right_n;
     end

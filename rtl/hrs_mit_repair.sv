@@ -22,6 +22,7 @@ module hrs_mit_repair
     input  logic             [INDEX_W-1:0] det_in_close_start,
     input  logic             [INDEX_W-1:0] det_in_close_end,
     input  logic                           det_in_close_interp,
+    input  logic             [        1:0] det_in_close_anchor,
     input  hrs_cond_sample_t               det_in_close_left,
     input  hrs_cond_sample_t               det_in_close_right,
     output logic                           rep_out_full,
@@ -38,8 +39,11 @@ module hrs_mit_repair
   localparam int TAPER_LEN = 8;
   localparam int DIST_W = 4;
   localparam int INTERP_MAX = 96;
-  localparam int LENGTH_W = 7;
+  localparam int ANCHOR_MAX = 8;
+  localparam int SPAN_MAX = INTERP_MAX + ANCHOR_MAX;
+  localparam int SPAN_W = 7;
   localparam int RECIP_FRAC = 24;
+  localparam int LINE_FRAC = RECIP_FRAC + 1;
   localparam int W_RECIP = 24;
   localparam int W_DELTA = W_COND + 1;
   localparam int W_STEP = W_DELTA + W_RECIP;
@@ -61,26 +65,28 @@ module hrs_mit_repair
       16'd63560
   };
 
-  // 2^24 / (L + 1) rounded, for burst lengths L of 1 to INTERP_MAX
-  typedef logic [W_RECIP-1:0] recip_table_t[INTERP_MAX+1];
+  // 2^24 / D rounded, for line spans D of 1 to INTERP_MAX + ANCHOR_MAX
+  typedef logic [W_RECIP-1:0] recip_table_t[SPAN_MAX+1];
 
   function automatic recip_table_t recip_table();
     recip_table_t table_out;
     table_out[0] = '0;
-    for (int length = 1; length <= INTERP_MAX; length++) begin
-      table_out[length] = W_RECIP'(((64'd1 << (RECIP_FRAC + 1)) + 64'(length + 1))
-                                   / (64'(length + 1) * 2));
+    for (int span = 1; span <= SPAN_MAX; span++) begin
+      table_out[span] = W_RECIP'(((64'd1 << (RECIP_FRAC + 1)) + 64'(span)) / (64'(span) * 2));
     end
     return table_out;
   endfunction
 
   localparam recip_table_t RECIP = recip_table();
 
+  // The line's accumulator starts at lead, half an anchor ahead of the burst
   typedef struct packed {
     logic               parity;
     logic [INDEX_W-1:0] start;
     logic [INDEX_W-1:0] stop;
     logic               interp;
+    logic [INDEX_W-1:0] lead;
+    logic               single;
     hrs_cond_sample_t   left;
   } burst_t;
 
@@ -100,6 +106,28 @@ module hrs_mit_repair
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return ptr == PTR_W'(QUEUE_DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
+
+  burst_t close_burst;
+  logic [INDEX_W-1:0] close_ahead;
+
+  // Half the anchor length rounded up: 4, 2, 1 and 1 samples
+  always_comb begin
+    case (det_in_close_anchor)
+      2'd0: close_ahead = INDEX_W'(4);
+      2'd1: close_ahead = INDEX_W'(2);
+      default: close_ahead = INDEX_W'(1);
+    endcase
+  end
+
+  assign close_burst = '{
+          parity: det_in_close_parity,
+          start: det_in_close_start,
+          stop: det_in_close_end,
+          interp: det_in_close_interp,
+          lead: det_in_close_start - close_ahead,
+          single: det_in_close_anchor == 2'd3,
+          left: det_in_close_left
+      };
 
   assign push = be_en && det_in_close;
   assign rep_out_full = fill == COUNT_W'(QUEUE_DEPTH);
@@ -122,13 +150,7 @@ module hrs_mit_repair
 
   always_ff @(posedge clk) begin
     if (push) begin
-      queue_q[write_ptr] <= '{
-          parity: det_in_close_parity,
-          start: det_in_close_start,
-          stop: det_in_close_end,
-          interp: det_in_close_interp,
-          left: det_in_close_left
-      };
+      queue_q[write_ptr] <= close_burst;
     end
   end
 
@@ -136,20 +158,21 @@ module hrs_mit_repair
   // Interpolation step, three stages after the push
   // ==========================================================================
 
-  logic                       step_valid_s1;
-  logic                       step_valid_s2;
-  logic                       step_valid_s3;
-  logic        [   PTR_W-1:0] step_ptr_s1;
-  logic        [   PTR_W-1:0] step_ptr_s2;
-  logic        [   PTR_W-1:0] step_ptr_s3;
-  logic signed [ W_DELTA-1:0] delta_s1      [2];
-  logic        [ W_RECIP-1:0] recip_s1;
-  logic signed [W_DELTA+12:0] part_low_s2   [2];
-  logic signed [W_DELTA+12:0] part_high_s2  [2];
-  logic signed [  W_STEP-1:0] step_s3       [2];
-  logic        [LENGTH_W-1:0] close_length;
+  logic                      step_valid_s1;
+  logic                      step_valid_s2;
+  logic                      step_valid_s3;
+  logic        [  PTR_W-1:0] step_ptr_s1;
+  logic        [  PTR_W-1:0] step_ptr_s2;
+  logic        [  PTR_W-1:0] step_ptr_s3;
+  logic signed [W_DELTA-1:0] delta_s1      [2];
+  logic        [W_RECIP-1:0] recip_s1;
+  logic signed [W_DELTA+8:0] part_s2       [2] [3];
+  logic signed [ W_STEP-1:0] step_s3       [2];
+  logic        [ SPAN_W-1:0] close_span;
 
-  assign close_length = LENGTH_W'(det_in_close_end - det_in_close_start + 1'b1);
+  // The line spans the burst and half an anchor on each side
+  assign close_span = SPAN_W'(det_in_close_end - det_in_close_start + 1'b1)
+      + SPAN_W'(ANCHOR_MAX >> det_in_close_anchor);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,11 +193,14 @@ module hrs_mit_repair
       step_ptr_s3 <= step_ptr_s2;
       delta_s1[0] <= W_DELTA'(det_in_close_right.i) - W_DELTA'(det_in_close_left.i);
       delta_s1[1] <= W_DELTA'(det_in_close_right.q) - W_DELTA'(det_in_close_left.q);
-      recip_s1 <= close_length <= LENGTH_W'(INTERP_MAX) ? RECIP[close_length] : '0;
+      recip_s1 <= close_span <= SPAN_W'(SPAN_MAX) ? RECIP[close_span] : '0;
       for (int part = 0; part < 2; part++) begin
-        part_low_s2[part] <= (W_DELTA + 13)'(delta_s1[part]) * $signed({1'b0, recip_s1[11:0]});
-        part_high_s2[part] <= (W_DELTA + 13)'(delta_s1[part]) * $signed({1'b0, recip_s1[23:12]});
-        step_s3[part] <= W_STEP'(part_low_s2[part]) + (W_STEP'(part_high_s2[part]) <<< 12);
+        for (int slice = 0; slice < 3; slice++) begin
+          part_s2[part][slice] <= (W_DELTA + 9)'(delta_s1[part]) *
+              $signed({1'b0, recip_s1[8*slice+:8]});
+        end
+        step_s3[part] <= W_STEP'(part_s2[part][0]) + (W_STEP'(part_s2[part][1]) <<< 8)
+            + (W_STEP'(part_s2[part][2]) <<< 16);
       end
     end
   end
@@ -200,7 +226,10 @@ module hrs_mit_repair
   logic   [        7:0] count_eff;
   logic   [        7:0] count_next;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // The head and its copy for the line share one record, each reads only part
   burst_t               head;
+  // verilator lint_on UNUSEDSIGNAL
   logic                 head_valid;
   logic                 head_queued;
   logic                 in_burst;
@@ -223,13 +252,7 @@ module hrs_mit_repair
     // A burst closed in the last enabled cycle is pushed at the end of this
     // one, so it stands as the head meanwhile.
     if (!head_queued && det_in_close) begin
-      head = '{
-          parity: det_in_close_parity,
-          start: det_in_close_start,
-          stop: det_in_close_end,
-          interp: det_in_close_interp,
-          left: det_in_close_left
-      };
+      head = close_burst;
       head_valid = det_in_close_parity == block_parity;
     end else if (!head_queued) begin
       head = '{
@@ -237,6 +260,8 @@ module hrs_mit_repair
           start: det_in_open_start,
           stop: '1,
           interp: 1'b0,
+          lead: '0,
+          single: 1'b0,
           left: '0
       };
       head_valid = det_in_open && det_in_open_parity == block_parity;
@@ -267,21 +292,55 @@ module hrs_mit_repair
     end
   end
 
-  // Interpolation accumulator
+  // Interpolation accumulator, on the line at half-sample steps from the
+  // left anchor's centre. It runs from copies of the head burst and its step,
+  // loaded one cycle ahead, to keep the queue read out of the adder path.
+  // The copies trail a push into an empty queue by one cycle, which is
+  // harmless because the line starts at least 13 samples after the push.
+  // verilator lint_off UNUSEDSIGNAL
+  burst_t                  line_burst;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                    line_valid;
+  logic signed [W_ACC-1:0] line_step_i;
+  logic signed [W_ACC-1:0] line_step_q;
+  logic        [PTR_W-1:0] line_ptr;
+  logic                    line_run;
+  logic                    line_lead;
   logic signed [W_ACC-1:0] acc_i;
   logic signed [W_ACC-1:0] acc_q;
-  logic                    interp_start;
 
-  assign interp_start = index == head.start;
+  assign line_ptr = pop ? next_ptr(read_ptr) : read_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid <= 1'b0;
+    end else if (be_en) begin
+      line_valid <= fill + COUNT_W'(push) - COUNT_W'(pop) != '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (be_en && rep_in_valid && interp) begin
-      if (interp_start) begin
-        acc_i <= (W_ACC'(head.left.i) <<< RECIP_FRAC) + W_ACC'(step_i_q[read_ptr]);
-        acc_q <= (W_ACC'(head.left.q) <<< RECIP_FRAC) + W_ACC'(step_q_q[read_ptr]);
+    if (be_en) begin
+      line_burst  <= queue_q[line_ptr];
+      line_step_i <= W_ACC'(step_i_q[line_ptr]);
+      line_step_q <= W_ACC'(step_q_q[line_ptr]);
+    end
+  end
+
+  assign line_run = line_valid && line_burst.interp && line_burst.parity == block_parity
+      && index >= line_burst.lead;
+  assign line_lead = index == line_burst.lead;
+
+  always_ff @(posedge clk) begin
+    if (be_en && rep_in_valid && line_run) begin
+      if (line_lead) begin
+        acc_i <= (W_ACC'(line_burst.left.i) <<< LINE_FRAC)
+            + (line_burst.single ? W_ACC'(0) : line_step_i);
+        acc_q <= (W_ACC'(line_burst.left.q) <<< LINE_FRAC)
+            + (line_burst.single ? W_ACC'(0) : line_step_q);
       end else begin
-        acc_i <= acc_i + W_ACC'(step_i_q[read_ptr]);
-        acc_q <= acc_q + W_ACC'(step_q_q[read_ptr]);
+        acc_i <= acc_i + (line_step_i <<< 1);
+        acc_q <= acc_q + (line_step_q <<< 1);
       end
     end
   end
@@ -309,11 +368,11 @@ module hrs_mit_repair
   end
 
   function automatic logic signed [W_COND-1:0] interp_value(input logic signed [W_ACC-1:0] acc);
-    logic signed [W_ACC-RECIP_FRAC:0] rounded;
-    rounded = (W_ACC - RECIP_FRAC + 1)'((acc + (W_ACC'(1) <<< (RECIP_FRAC - 1))) >>> RECIP_FRAC);
-    if (rounded > (W_ACC - RECIP_FRAC + 1)'(2 ** (W_COND - 1) - 1)) begin
+    logic signed [W_ACC-LINE_FRAC:0] rounded;
+    rounded = (W_ACC - LINE_FRAC + 1)'((acc + (W_ACC'(1) <<< (LINE_FRAC - 1))) >>> LINE_FRAC);
+    if (rounded > (W_ACC - LINE_FRAC + 1)'(2 ** (W_COND - 1) - 1)) begin
       return W_COND'(2 ** (W_COND - 1) - 1);
-    end else if (rounded < -(W_ACC - RECIP_FRAC + 1)'(2 ** (W_COND - 1))) begin
+    end else if (rounded < -(W_ACC - LINE_FRAC + 1)'(2 ** (W_COND - 1))) begin
       return W_COND'(-(2 ** (W_COND - 1)));
     end
     return W_COND'(rounded);

@@ -112,6 +112,7 @@ module hrs_mitigate
   logic             [N_LANES-1:0][INDEX_W-1:0] detect_close_start;
   logic             [N_LANES-1:0][INDEX_W-1:0] detect_close_end;
   logic             [N_LANES-1:0]              detect_close_interp;
+  logic             [N_LANES-1:0][        1:0] detect_close_anchor;
   hrs_cond_sample_t [N_LANES-1:0]              detect_close_left;
   hrs_cond_sample_t [N_LANES-1:0]              detect_close_right;
 
@@ -138,6 +139,7 @@ module hrs_mitigate
         .det_out_close_start (detect_close_start[lane]),
         .det_out_close_end   (detect_close_end[lane]),
         .det_out_close_interp(detect_close_interp[lane]),
+        .det_out_close_anchor(detect_close_anchor[lane]),
         .det_out_close_left  (detect_close_left[lane]),
         .det_out_close_right (detect_close_right[lane])
     );
@@ -212,6 +214,7 @@ module hrs_mitigate
         .det_in_close_start (detect_close_start[lane]),
         .det_in_close_end   (detect_close_end[lane]),
         .det_in_close_interp(detect_close_interp[lane]),
+        .det_in_close_anchor(detect_close_anchor[lane]),
         .det_in_close_left  (detect_close_left[lane]),
         .det_in_close_right (detect_close_right[lane]),
         .rep_out_full       (queue_full[lane]),

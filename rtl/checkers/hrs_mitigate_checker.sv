@@ -7,19 +7,26 @@ module hrs_mitigate_checker
 #(
     parameter int N_LANES = 2
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         be_en,
-    input logic                         mit_in_valid,
-    input logic                         mit_out_valid,
-    input hrs_cbuf_word_t [N_LANES-1:0] mit_out_data,
-    input hrs_block_sb_t                mit_out_sb,
-    input logic           [N_LANES-1:0] queue_full,
-    input logic           [N_LANES-1:0] queue_push
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      be_en,
+    input logic                                      mit_in_valid,
+    input logic                                      mit_out_valid,
+    input hrs_cbuf_word_t [N_LANES-1:0]              mit_out_data,
+    input hrs_block_sb_t                             mit_out_sb,
+    input logic           [N_LANES-1:0]              queue_full,
+    input logic           [N_LANES-1:0]              queue_push,
+    input logic           [N_LANES-1:0]              open_parity,
+    input logic           [N_LANES-1:0][INDEX_W-1:0] close_start,
+    input logic           [N_LANES-1:0][INDEX_W-1:0] close_end,
+    input logic           [N_LANES-1:0]              close_interp,
+    input logic           [N_LANES-1:0][        1:0] close_anchor
 );
 
   // Detector stages, delay line and repair stages
   localparam int LATENCY = 5 + 128 + 4;
+  localparam int ANCHOR_MAX = 8;
+  localparam int INTERP_MAX = 96;
 
   // ==========================================================================
   // Fixed latency in enabled cycles
@@ -91,6 +98,58 @@ module hrs_mitigate_checker
   assert property (@(posedge clk) disable iff (!rst_n) be_en |-> (queue_full & queue_push) == '0)
   else $error("%m: burst queue overflow");
 
+  // ==========================================================================
+  // Burst extents
+  // ==========================================================================
+
+  // A toggle of the detector's block parity starts a new block
+  logic [N_LANES-1:0]              parity_prev_q;
+  logic [N_LANES-1:0]              parity_changed;
+  logic [N_LANES-1:0]              block_closed_q;
+  logic [N_LANES-1:0][INDEX_W-1:0] block_end_q;
+
+  assign parity_changed = open_parity ^ parity_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_prev_q  <= '0;
+      block_closed_q <= '0;
+    end else if (be_en) begin
+      parity_prev_q  <= open_parity;
+      block_closed_q <= queue_push | (block_closed_q & ~parity_changed);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      if (be_en && queue_push[lane]) begin
+        block_end_q[lane] <= close_end[lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_extent
+    extent_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        be_en && queue_push[lane] |-> close_start[lane] <= close_end[lane])
+    else $error("%m: lane %0d burst ends before it starts", lane);
+
+    // Bursts of one block are closed in order and never overlap
+    order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        be_en && queue_push[lane] && block_closed_q[lane] && !parity_changed[lane]
+        |-> close_start[lane] > block_end_q[lane])
+    else $error("%m: lane %0d burst overlaps the one before it", lane);
+
+    // Both interpolation anchors lie inside the block
+    interp_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        be_en && queue_push[lane] && close_interp[lane]
+        |-> close_start[lane] >= INDEX_W'(ANCHOR_MAX >> close_anchor[lane])
+        && close_end[lane] - close_start[lane] < INDEX_W'(INTERP_MAX))
+    else $error("%m: lane %0d interpolated burst out of bounds", lane);
+  end
+
 endmodule
 
 bind hrs_mitigate hrs_mitigate_checker #(
@@ -104,5 +163,10 @@ bind hrs_mitigate hrs_mitigate_checker #(
     .mit_out_data (mit_out_data),
     .mit_out_sb   (mit_out_sb),
     .queue_full   (queue_full),
-    .queue_push   (detect_close)
+    .queue_push   (detect_close),
+    .open_parity  (detect_open_parity),
+    .close_start  (detect_close_start),
+    .close_end    (detect_close_end),
+    .close_interp (detect_close_interp),
+    .close_anchor (detect_close_anchor)
 );
