@@ -141,10 +141,11 @@ state as follows.
    span equal to the carried span plus 1. It has no anchors.
 2. Otherwise, in an open burst, the span grows by 1. A hit whose position is
    later than the last hit moves the last hit to it. When the quiet count
-   reaches K, the mean of samples n-K+1 to n (the K samples after the last
-   hit) is kept as the right anchor. When the quiet count reaches HANG the
-   burst ends at its last hit (an end by hang). Otherwise, when the span
-   reaches SPAN_MAX, it ends at n (an end by limit).
+   reaches 8, the mean of the K samples after the last hit (samples n-7 to
+   n-8+K) is kept as the right anchor. The count is taken at 8 for every K
+   because a window hit sets it to 7 at once. When the quiet count reaches
+   HANG the burst ends at its last hit (an end by hang). Otherwise, when the
+   span reaches SPAN_MAX, it ends at n (an end by limit).
 3. Otherwise a hit opens a burst at max(p, F), with that sample as its last
    hit and span 1. The burst has anchors when p >= F + K, and then the mean of
    samples p-K to p-1 is kept as the left anchor.

@@ -54,6 +54,7 @@ module hrs_mit_detect
   localparam int W_WINDOW = W_MAG + $clog2(WINDOW);
   localparam int ANCHOR_MAX = 8;
   localparam int W_ANCHOR = W_COND + $clog2(ANCHOR_MAX);
+  localparam int TAP_W = $clog2(ANCHOR_MAX + 1);
 
   // Stage 4 reads samples n to n-7 for the anchor means
   localparam int HISTORY = 4 + ANCHOR_MAX - 1;
@@ -304,6 +305,7 @@ module hrs_mit_detect
   logic                           sample_anchored;
   logic             [  INDEX_W:0] anchor_floor;
   logic             [W_QUIET-1:0] anchor_length;
+  logic             [  TAP_W-1:0] right_tap;
   logic                           frozen;
   logic                           forced;
   logic                           hang_close;
@@ -352,6 +354,7 @@ module hrs_mit_detect
   assign window_clear = window_place >= floor_e;
   assign window_floor_quiet = W_QUIET'(ctrl.index - floor_e);
   assign anchor_length = W_QUIET'(ANCHOR_MAX >> ctrl.anchor);
+  assign right_tap = TAP_W'(ANCHOR_MAX) - TAP_W'(anchor_length);
   assign anchor_floor = (INDEX_W + 1)'(floor_e) + (INDEX_W + 1)'(anchor_length);
   assign window_anchored = (INDEX_W + 1)'(window_place) >= anchor_floor;
   assign sample_anchored = (INDEX_W + 1)'(ctrl.index) >= anchor_floor;
@@ -390,8 +393,8 @@ module hrs_mit_detect
         last_n  = window_place;
         quiet_n = window_quiet;
       end
-      if (quiet_n == anchor_length) begin
-        right_n = anchor_s[0];
+      if (quiet_n == W_QUIET'(ANCHOR_MAX)) begin
+        right_n = anchor_s[right_tap];
       end
       if (quiet_n == W_QUIET'(HANG)) begin
         hang_close = 1'b1;
