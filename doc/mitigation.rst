@@ -248,7 +248,8 @@ random gaps between blocks, and compares every output word, burst count and
 sideband field bit for bit with the model ``dv/unit/refmit/refmit_ref.py``,
 which was written from this document. The checker ``hrs_mitigate_checker``
 asserts the fixed latency, the hold under a low enable, valid contiguity and
-a constant sideband inside output blocks, and the queue bound. The tests are
+a constant sideband inside output blocks, the queue bound, the order of the
+bursts of a block and the bounds of interpolated bursts. The tests are
 listed below.
 
 ======================  ======================================================
@@ -259,15 +260,33 @@ refmit_mit_review       seed 100, threshold factor 4, tones whose differences
 refmit_mit_straddle     bursts on channels 3 and 10 straddling the edge
                         between a chirp of S = 900 and the next chirp
 refmit_mit_snr          bursts covering up to 5 % of every chirp, taper and
-                        interpolate modes, against the same chirps clean
-refmit_mit_stall        random settings, clipped bursts, S below N, 50 %
-                        enable stalls
+                        interpolate modes (anchors of 8 and 1), against the
+                        same chirps clean
+refmit_mit_stall        random settings, anchor lengths included, clipped
+                        bursts, S below N, 50 % enable stalls
+refmit_mit_weak         sweeps of 220 to 350 LSB, 40 to 90 samples long, in
+                        noise of 60 LSB rms a part, every mode and anchor 8,
+                        4 and 1, 30 % enable stalls
+refmit_mit_anchor       bursts at sample 4 and 8, after a limit end, 17
+                        samples after another burst, ending by hang on S-1,
+                        and of 96 and 97 samples, every anchor length
 ======================  ======================================================
 
 The review test expects exactly one burst (samples 1 to 128) on every
 channel in the first chirp and none afterwards, with the samples from 140 on
 unchanged. The straddle test expects the burst to be zeroed up to sample S-1
-of the first chirp and from sample 0 of the next.
+of the first chirp and from sample 0 of the next. The weak-burst test
+expects every sweep to be repaired on at least 60 % of its samples and on
+93 % on average, with at most 200 repaired samples more than 8 samples
+before or 16 after a sweep. ``make test TESTS=refmit_mit_weak`` (seed 35)
+printed a worst share of 0.85, a mean of 0.97 and 4 such samples in its
+``pre.log``. A copy of the model without the window test, run on the same
+stimulus outside the project's tests, left at least one sweep wholly
+unrepaired and repaired 91 % of the sweep samples on average. The anchor
+test expects the bursts of each block in order and apart, the burst at
+sample 4 interpolated only for anchors of 4 samples or fewer, the 97-sample
+burst zeroed, and the bursts at sample 8, after another burst, ending on S-1
+and of 96 samples interpolated.
 
 5.1 SNR loss
 ------------
@@ -281,12 +300,19 @@ over 48 channel blocks a mode. The figures below were measured by
 compares bit for bit with the design. No target
 for this figure is set in the requirements.
 
-=============  ========  ===========  =========  =========  ==========
-mode           clean     unrepaired   repaired   mean loss  worst loss
-=============  ========  ===========  =========  =========  ==========
-taper          71.4 dB   32.5 dB      45.1 dB    26.3 dB    33.2 dB
-interpolate    71.3 dB   36.5 dB      64.8 dB    6.6 dB     25.7 dB
-=============  ========  ===========  =========  =========  ==========
+=====================  ========  ===========  =========  =========  ==========
+mode                   clean     unrepaired   repaired   mean loss  worst loss
+=====================  ========  ===========  =========  =========  ==========
+taper                  71.4 dB   34.2 dB      46.4 dB    25.0 dB    32.5 dB
+interpolate, anchor 8  71.3 dB   35.5 dB      58.8 dB    12.6 dB    33.1 dB
+interpolate, anchor 1  71.3 dB   35.8 dB      62.5 dB    8.8 dB     30.8 dB
+=====================  ========  ===========  =========  =========  ==========
+
+The tone of this test is 8,000 LSB at 7 to 22 cycles a chirp over noise of
+40 LSB, so its curvature, not the noise, sets the error of the line. The
+line between anchors of 8 samples spans 7 samples more of that curve than
+the line between the samples next to the burst, which is why the
+single-sample anchor repairs it better.
 
 5.2 Robustness measurement
 --------------------------
@@ -340,51 +366,69 @@ mitigation disabled, and a second scene of two chirps per frame, in which
 every channel holds a strong near target (1,500 LSB, 20 to 60 bins from
 DC, about 56 dB) beside a weak far one (designed 20 dB, 0.35 N to 0.45 N),
 with bursts drawn the same way. For that scene the weak target's loss is
-reported, with the floor taken more than 8 bins from both targets. The
-results of ``make test TESTS=top_robustness`` are listed below, the same in
-both simulators.
+reported, with the floor taken more than 8 bins from both targets.
 
-===========================================  ===========  ==================
-figure                                       target       measured
-===========================================  ===========  ==================
-clean SNR of the 48 targets                  10 to 30 dB  11.89 to 27.40 dB
-SNR loss, taper (median)                     <= 1 dB      0.96 dB (0.37 dB)
-SNR loss, interpolation (median)             <= 1 dB      2.14 dB (0.78 dB),
-                                                          missed
-SNR loss, mitigation disabled                reported     31 of 48 targets
-                                                          below the floor
-weak beside strong, taper (median)           reported     13.61 dB (10.75 dB)
-weak beside strong, interpolation (median)   reported     17.02 dB (10.50 dB)
-weak beside strong, mitigation disabled      reported     20.94 dB median,
-                                                          some targets lost
-===========================================  ===========  ==================
+The figures of this design are predicted by the model study, not measured.
+They were computed by running the top-level model of the case with its
+mitigation replaced by the unit reference model
+(``dv/unit/refmit/refmit_ref.py``), which follows this document, for seeds
+1 to 5 and the reset value of ANCHOR (8 samples). ``make test
+TESTS=top_robustness`` measures them once the top-level model follows this
+document. Until then that case and ``top_interference`` fail their bit-exact
+comparison, because the top-level model still repairs as the design before
+the window test did. The predicted figures are listed below. A run of both
+cases on both simulators, in a copy of the tree whose top-level model called
+the unit reference model, matched the design bit for bit and printed the
+same seed 1 figures. That copy is not part of the project.
 
-The bit-exact model of the same case on seeds 1 to 5 gives 0.76 to
-1.34 dB for the taper repair and 1.60 to 2.18 dB for the interpolation
-(``python3 dv/model/rob_study.py --seeds 1 2 3 4 5``). The taper therefore
-meets the target on seed 1 with 0.04 dB to spare and misses it on seeds 3
-and 5. ``rob_study.py --why`` repairs scene A of seed 1 with the model's
-detector and repair under changed conditions, to find the causes listed
-below.
+===========================================  ===========  ===================  =================
+figure                                       target       predicted, seed 1    predicted,
+                                                                               seeds 1 to 5
+===========================================  ===========  ===================  =================
+clean SNR of the 48 targets                  10 to 30 dB  11.89 to 27.40 dB    11.14 to 27.44 dB
+SNR loss, taper (median)                     <= 1 dB      0.83 dB (0.34 dB)    0.60 to 0.87 dB
+SNR loss, interpolation (median)             <= 1 dB      0.74 dB (0.40 dB)    0.60 to 0.79 dB
+SNR loss, mitigation disabled                reported     31 of 48 targets     28 to 34 targets
+                                                          below the floor      below the floor
+weak beside strong, taper (median)           reported     14.17 dB (11.23 dB)  13.31 to 14.39 dB
+weak beside strong, interpolation (median)   reported     16.65 dB (12.97 dB)  15.03 to 18.58 dB
+weak beside strong, mitigation disabled      reported     7 of 16 targets      7 to 9 targets
+                                                          below the floor      below the floor
+===========================================  ===========  ===================  =================
 
-- Undetected bursts near the noise: at threshold factor 4 the difference
-  test opens no burst, or only parts of one, for bursts of a few hundred LSB
-  and less. The worst taper target of seed 1 shares its channel with an
-  85-sample burst at 178 LSB that is 88 % undetected. Without the bursts
-  below 400 LSB the taper figure is 0.85 dB.
-- Interpolation anchors that still hold the interferer: on bursts of a few
-  hundred LSB the detector opens one sample late or closes one or two
-  samples early. The neighbour that the interpolation starts or ends on
-  then carries the interferer, and the line carries it over the whole burst
-  (chirp 2 of channel 7, a 91-sample burst at 690 LSB, leaves a residue of
-  1.35 times the chirp's windowed noise energy). With the anchors one sample
-  further out the interpolation figure is 1.57 dB.
-- Interpolation across noise: with exact burst extents the interpolation
-  still loses 1.06 dB against 0.83 dB for the taper, because a line between
-  two noisy neighbours adds about two thirds of the removed noise energy
-  again.
+The design before the window test measured 0.96 dB (taper) and 2.14 dB
+(interpolation) on seed 1, and its model gave 0.76 to 1.34 dB and 1.60 to
+2.18 dB on seeds 1 to 5 (``python3 dv/model/rob_study.py --seeds 1 2 3 4
+5``, whose top-level model still holds that design). ``rob_study.py --why``
+traced its losses to three causes, which the window test and the anchor
+means answer as follows.
 
-A strong target beside a weak one costs the weak target about 10.5 dB
-(median) and up to 17 dB in either mode, because repairing 5 % of the
-strong tone's samples spreads part of its power over the floor. The same mechanism sets the losses of
-``top_interference``.
+- Undetected bursts near the noise. At threshold factor 4 the difference
+  test missed most samples of bursts of a few hundred LSB (an 85-sample
+  burst at 178 LSB on seed 1 was 88 % undetected). The window test asks for
+  a mean difference above half that threshold over eight samples, and the
+  sweeps of ``refmit_mit_weak`` are repaired on 97 % of their samples on
+  average.
+- Interpolation anchors that hold the interferer. The detector opened one
+  sample late or closed early on bursts of a few hundred LSB. A burst that
+  the window test opens starts at the first sample of its window, up to 7
+  samples early, and an anchor of 8 samples dilutes the residue that one
+  such sample holds by eight.
+- Interpolation across noise. A line between two single noisy samples adds
+  back about two thirds of the noise energy it removes. Anchors of 8
+  samples reduce the noise of the end points, and so the noise the line
+  adds back, by a factor of eight.
+
+Long anchors follow a strong low-frequency target less closely. On the weak
+beside strong scene the median loss of the interpolation rises from 10.50 dB
+to a predicted 12.97 dB on seed 1 while its worst loss falls from 17.02 dB
+to 16.65 dB, and section 5.1 shows the same effect on a clean tone. A
+profile whose channels are dominated by such a target can set ANCHOR to 3.
+
+A strong target beside a weak one costs the weak target 10 to 14 dB
+(median) and up to 19 dB in either mode, because repairing 5 % of the
+strong tone's samples spreads part of its power over the floor. The same
+mechanism sets the losses of ``top_interference``, for which the same
+model study predicts 15.55 dB (taper) and 14.77 dB (interpolation) on
+seed 1, against 15.55 dB and 18.06 dB measured for the design before the
+window test.

@@ -5,6 +5,7 @@
 through the mitigation model of refmit_ref and writes the files the
 testbench reads."""
 
+import copy
 import math
 import os
 
@@ -17,13 +18,14 @@ GROUPS = N_CHANNELS // N_LANES
 
 class Slot:
     def __init__(self, samples, log2n, enable=1, mode=ref.MODE_TAPER,
-                 threshold=64, seed=100):
+                 threshold=64, seed=100, anchor=0):
         self.samples = samples
         self.log2n = log2n
         self.enable = enable
         self.mode = mode
         self.threshold = threshold
         self.seed = seed
+        self.anchor = anchor
 
 
 class Stream:
@@ -51,7 +53,7 @@ class Stream:
                 clip = [c if n < cfg.samples else 0 for n, c in enumerate(clip)]
                 y, count = ref.mitigate_block(
                     self.channels[channel], x, clip, cfg.samples, cfg.enable,
-                    cfg.mode, cfg.threshold, cfg.seed)
+                    cfg.mode, cfg.threshold, cfg.seed, cfg.anchor)
                 lanes_in.append((x, clip))
                 lanes_out.append(y)
                 counts.append(count)
@@ -65,7 +67,7 @@ class Stream:
         with open(os.path.join(folder, "slots.txt"), "w") as f:
             for s in self.slots:
                 f.write(f"{s.samples} {s.log2n} {s.enable} {s.mode} "
-                        f"{s.threshold} {s.seed}\n")
+                        f"{s.threshold} {s.seed} {s.anchor}\n")
         with open(os.path.join(folder, "stall.txt"), "w") as f:
             f.write(f"{stall}\n")
         with open(os.path.join(folder, "blocks.txt"), "w") as fin, \
@@ -103,6 +105,39 @@ def add_burst(x, clip, start, length, amp, rng, clipped=False):
         else:
             x[n] = (max(-131071, min(131071, x[n][0] + round(rng.gauss(0, amp)))),
                     max(-131071, min(131071, x[n][1] + round(rng.gauss(0, amp)))))
+
+
+def add_sweep(x, start, length, amp, rng):
+    """A complex sweep from 0.3 to 0.45 cycles a sample, as a crossing radar."""
+    f0 = rng.uniform(0.3, 0.45) * rng.choice([-1, 1])
+    rate = rng.uniform(-0.1, 0.1) / length
+    phase = rng.uniform(0, 2 * math.pi)
+    for k in range(length):
+        a = 2 * math.pi * (f0 * k + 0.5 * rate * k * k) + phase
+        n = start + k
+        x[n] = (x[n][0] + round(amp * math.cos(a)), x[n][1] + round(amp * math.sin(a)))
+
+
+def bursts_of(stream, slot, signals):
+    """Bursts the model finds per channel, from a copy of the channel state."""
+    cfg = stream.slots[slot]
+    out = {}
+    for channel, (x, clip) in signals.items():
+        state = copy.deepcopy(stream.channels[channel])
+        if not state.valid:
+            state.valid = True
+            state.level = state.activity = cfg.seed << ref.MIT_LEVEL_SHIFT
+        out[channel], _ = ref.mit_detect(state, x, clip, cfg.samples, cfg.mode,
+                                         cfg.threshold, cfg.anchor)
+    return out
+
+
+def repaired(bursts, n_total):
+    hit = [False] * n_total
+    for start, end, *_ in bursts:
+        for k in range(start, end + 1):
+            hit[k] = True
+    return hit
 
 
 # ============================================================================
@@ -174,11 +209,12 @@ def case_mit_snr(rng):
     samples = 1024
     slots = [Slot(samples, 10, 1, ref.MODE_TAPER, 64, 64),
              Slot(samples, 10, 1, ref.MODE_INTERP, 64, 64),
-             Slot(samples, 10, 0), Slot(samples, 10)]
+             Slot(samples, 10, 0),
+             Slot(samples, 10, 1, ref.MODE_INTERP, 64, 64, anchor=3)]
     stream = Stream(slots)
     results = {}
-    for chirp in range(6):
-        slot = chirp % 2
+    for chirp in range(9):
+        slot = (0, 1, 3)[chirp % 3]
         clean = {}
         dirty = {}
         for c in range(N_CHANNELS):
@@ -202,7 +238,7 @@ def case_mit_snr(rng):
             results.setdefault(slot, []).append((s_clean, s_raw, s_mit))
     lines = []
     for slot, rows in sorted(results.items()):
-        mode = "taper" if slot == 0 else "interpolate"
+        mode = {0: "taper", 1: "interpolate", 3: "interpolate, anchor 1"}[slot]
         n = len(rows)
         clean = sum(r[0] for r in rows) / n
         raw = sum(r[1] for r in rows) / n
@@ -222,7 +258,8 @@ def case_mit_stall(rng):
         log2n = rng.choice([8, 9, 10])
         slots.append(Slot(rng.randint(100, 1 << log2n), log2n,
                           int(rng.random() < 0.85), rng.randrange(2),
-                          rng.choice([40, 64, 96]), rng.choice([16, 100, 400])))
+                          rng.choice([40, 64, 96]), rng.choice([16, 100, 400]),
+                          rng.randrange(4)))
     stream = Stream(slots)
     for chirp in range(8):
         slot = rng.randrange(4)
@@ -240,9 +277,116 @@ def case_mit_stall(rng):
     return stream, 0.5
 
 
+def case_mit_weak(rng):
+    # Sweeps of 220 to 350 LSB in noise of 60 LSB rms a part. The difference
+    # test at factor 4 alone leaves some of them whole.
+    samples = 1024
+    seed = 135
+    slots = [Slot(samples, 10, 1, ref.MODE_TAPER, 64, seed),
+             Slot(samples, 10, 1, ref.MODE_INTERP, 64, seed),
+             Slot(samples, 10, 1, ref.MODE_INTERP, 64, seed, anchor=3),
+             Slot(samples, 10, 1, ref.MODE_INTERP, 64, seed, anchor=1)]
+    stream = Stream(slots)
+    coverage = []
+    false_samples = 0
+    for chirp, slot in enumerate((0, 1, 2, 3, 0, 1)):
+        signals = {}
+        truth = {}
+        for c in range(N_CHANNELS):
+            x = tone(1024, 40, 11 + c, rng.uniform(0, 6), 60, rng)
+            spans = []
+            start = rng.randint(40, 120)
+            while start < samples - 160:
+                length = rng.randint(40, 90)
+                add_sweep(x, start, length, rng.uniform(220, 350), rng)
+                spans.append((start, length))
+                start += length + rng.randint(60, 200)
+            signals[c] = (x, [0] * 1024)
+            truth[c] = spans
+        found = bursts_of(stream, slot, signals)
+        stream.chirp(slot, lambda c: signals[c], rng, 4)
+        for c in range(N_CHANNELS):
+            hit = repaired(found[c], 1024)
+            near = [False] * 1024
+            for start, length in truth[c]:
+                coverage.append(sum(hit[start:start + length]) / length)
+                for k in range(max(0, start - 8), min(1024, start + length + 16)):
+                    near[k] = True
+            false_samples += sum(1 for k in range(1024) if hit[k] and not near[k])
+    worst = min(coverage)
+    mean = sum(coverage) / len(coverage)
+    lines = [f"weak bursts: {len(coverage)}, repaired share worst {worst:.2f} mean {mean:.2f}, "
+             f"repaired samples away from bursts {false_samples}"]
+    if worst < 0.6 or mean < 0.93 or false_samples > 200:
+        raise SystemExit("weak case: " + lines[0])
+    return stream, 0.3, lines
+
+
+def case_mit_anchor(rng):
+    # Interpolation anchors at the block start, after a limit end, between
+    # close bursts and at S-1, for every anchor length
+    samples = 1000
+    lines = []
+    slots = [Slot(samples, 10, 1, ref.MODE_INTERP, 64, 64, anchor=a) for a in range(4)]
+    stream = Stream(slots)
+
+    def make(c, chirp):
+        x = tone(1024, 3000, 3 + c, 0.4 * c + chirp, 20, rng)
+        clip = [0] * 1024
+        if chirp < 0:
+            return x, clip
+        plan = {
+            0: [(4, 20)],                      # starts inside the first anchor
+            1: [(8, 20)],                      # first anchor exactly fills 0 to 7
+            2: [(100, 128), (228, 32)],        # limit end, then a stronger tail
+            3: [(200, 30), (230 + 17, 25)],    # hang, then the next burst
+            4: [(samples - 17 - 30, 30)],      # hang ends on sample S-1
+            5: [(300, 95)],                    # found as 96, the longest interpolated
+            6: [(300, 96)],                    # found as 97, one sample too long
+            7: [(500, 40)],
+        }.get(c % 8, [])
+        for start, length in plan:
+            add_burst(x, clip, start, length, 2000 if c % 8 == 2 else 20000, rng)
+        if c % 8 == 2:
+            add_burst(x, clip, 228, 32, 6000, rng)
+        return x, clip
+
+    # A clean chirp first lets the levels settle on the tones
+    stream.chirp(0, lambda c: make(c, -1))
+    for chirp in range(8):
+        slot = chirp % 4
+        k_anchor = ref.anchor_length(slot)
+        signals = {c: make(c, chirp) for c in range(N_CHANNELS)}
+        found = bursts_of(stream, slot, signals)
+        stream.chirp(slot, lambda c: signals[c])
+        for c, bursts in found.items():
+            ends = -1
+            for start, end, interp, xl, xr in bursts:
+                if start <= ends:
+                    raise SystemExit(f"anchor case, channel {c}: bursts overlap")
+                if interp and (start < ends + 1 + k_anchor or start < k_anchor
+                               or end - start + 1 > ref.MIT_INTERP_MAX):
+                    raise SystemExit(f"anchor case, channel {c}: interpolated out of bounds")
+                ends = end
+            kinds = [b[2] for b in bursts]
+            if c % 8 == 0 and all(kinds) != (k_anchor <= 4):
+                raise SystemExit(f"anchor case, channel {c}, anchor {k_anchor}: burst at 4 "
+                                 f"interpolated {all(kinds)}")
+            if c % 8 in (1, 3, 4, 5, 7) and not all(kinds):
+                raise SystemExit(f"anchor case, channel {c}, anchor {k_anchor}: "
+                                 f"burst zeroed, {bursts}")
+            if c % 8 == 6 and any(kinds):
+                raise SystemExit(f"anchor case, channel {c}: 97 samples interpolated")
+        lines.append(f"anchor {k_anchor}: " + ", ".join(
+            f"ch{c} " + " ".join(f"{s}-{e}{'i' if i else 'z'}" for s, e, i, _, _ in found[c])
+            for c in range(8)))
+    return stream, 0.3, lines
+
+
 def write_case(name, rng, folder):
     result = {"mit_review": case_mit_review, "mit_straddle": case_mit_straddle,
-              "mit_snr": case_mit_snr, "mit_stall": case_mit_stall}[name](rng)
+              "mit_snr": case_mit_snr, "mit_stall": case_mit_stall,
+              "mit_weak": case_mit_weak, "mit_anchor": case_mit_anchor}[name](rng)
     stream, stall = result[0], result[1]
     stream.write(folder, stall)
     if len(result) > 2:

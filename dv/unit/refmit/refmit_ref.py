@@ -151,14 +151,17 @@ MIT_HANG = 16
 MIT_SPAN_MAX = 128
 MIT_TAPER_LEN = 8
 MIT_INTERP_MAX = 96
+MIT_WINDOW = 8
+MIT_ANCHOR_MAX = 8
 MIT_RECIP_FRAC = 24
 MIT_COUNT_MAX = 255
 MIT_LEVEL_W = 25
 
 TAPER = [rnd_away(2 ** 16 * 0.5 * (1 - math.cos(math.pi * (j + 1) / (MIT_TAPER_LEN + 1))))
          for j in range(MIT_TAPER_LEN)]
-RECIP = [0] + [rnd_away(2 ** MIT_RECIP_FRAC / (length + 1))
-               for length in range(1, MIT_INTERP_MAX + 1)]
+MIT_SPAN_D = MIT_INTERP_MAX + MIT_ANCHOR_MAX
+RECIP = [0] + [(2 ** (MIT_RECIP_FRAC + 1) + span) // (2 * span)
+               for span in range(1, MIT_SPAN_D + 1)]
 
 MODE_TAPER = 0
 MODE_INTERP = 1
@@ -179,92 +182,92 @@ def level_step(level, m):
     return level - (level >> MIT_LEVEL_SHIFT) + m
 
 
-def mitigate_block(chan, x, clip, samples, enable, mode, threshold, seed):
-    """Repair one channel block. x is a list of N complex (i, q) samples,
-    clip the clip bits; samples is S. Returns (output samples, bursts)."""
-    n_total = len(x)
-    if not enable:
-        return list(x), 0
+def anchor_length(code):
+    """Samples in each interpolation anchor for the ANCHOR field."""
+    return MIT_ANCHOR_MAX >> code
 
-    if not chan.valid:
-        chan.valid = True
-        chan.level = seed << MIT_LEVEL_SHIFT
-        chan.activity = seed << MIT_LEVEL_SHIFT
-        chan.carry = False
-        chan.carry_span = 0
 
+def anchor(x, first, length):
+    """Rounded mean of samples first to first + length - 1, per part."""
+    shift = length.bit_length() - 1
+    part = [sum(x[k][p] for k in range(first, first + length)) for p in (0, 1)]
+    return (rnd(part[0], shift), rnd(part[1], shift))
+
+
+def mit_detect(chan, x, clip, samples, mode, threshold, code=0):
+    """Bursts of one enabled channel block as (start, end, interp, left,
+    right), and the count. Updates the channel state."""
+    k_anchor = anchor_length(code)
     level = chan.level
     activity = chan.activity
     history = [level] * MIT_LAG          # level after samples n-3 .. n-1
+    mags = [0] * MIT_WINDOW              # m(n-7) .. m(n)
     suspend = 0
-    bursts = []                          # (start, end, kind)
+    bursts = []
     count = 0
     is_open = False
-    start = last = span = quiet = 0
+    start = last = span = 0
+    floor = 0
+    anchored = False
     x_left = x_right = (0, 0)
 
     def close(end, hang_closed):
-        nonlocal is_open
+        nonlocal is_open, floor
         length = end - start + 1
-        interp = (mode == MODE_INTERP and hang_closed and start >= 1
+        interp = (mode == MODE_INTERP and hang_closed and anchored
                   and length <= MIT_INTERP_MAX)
         bursts.append((start, end, interp, x_left, x_right))
+        floor = end + 1
         is_open = False
 
     for n in range(samples):
         xi, xq = x[n]
-        thr_level = history[0]
-        diff_hit = False
+        thr = threshold * history[0]
         m = 0
         pair_clip = True
         if n >= 1:
-            di = xi - x[n - 1][0]
-            dq = xq - x[n - 1][1]
-            m = abs(di) + abs(dq)
+            m = abs(xi - x[n - 1][0]) + abs(xq - x[n - 1][1])
             pair_clip = clip[n] or clip[n - 1]
-            if suspend == 0:
-                diff_hit = (m << 9) > threshold * thr_level
+        mags = mags[1:] + [m]
+        diff_hit = window_hit = False
+        if n >= 1 and suspend == 0:
+            diff_hit = (m << 9) > thr
+            window_hit = (sum(mags) << 7) > thr
         if suspend > 0:
             suspend -= 1
-        hit = bool(clip[n]) or diff_hit
+        hit = bool(clip[n]) or diff_hit or window_hit
+        place = n if (clip[n] or diff_hit) else max(n - (MIT_WINDOW - 1), 1)
 
         frozen = is_open
+        forced = False
         if n == 0 and chan.carry:
             is_open = True
             start = last = 0
             span = chan.carry_span + 1
-            quiet = 0
+            anchored = False
             x_left = (0, 0)
             count += 1
             frozen = True
-            if span >= MIT_SPAN_MAX:
-                forced = True
-            else:
-                forced = False
+            forced = span >= MIT_SPAN_MAX
         elif is_open:
             span += 1
-            if hit:
-                last = n
-                quiet = 0
-            else:
-                if quiet == 0:
-                    x_right = (xi, xq)
-                quiet += 1
-            forced = False
+            if hit and place > last:
+                last = place
+            quiet = n - last
+            if quiet == MIT_ANCHOR_MAX:
+                x_right = anchor(x, last + 1, k_anchor)
             if quiet == MIT_HANG:
                 close(last, True)
             elif span == MIT_SPAN_MAX:
                 forced = True
-        else:
-            forced = False
-            if hit:
-                is_open = True
-                start = last = n
-                span = 1
-                quiet = 0
-                x_left = x[n - 1] if n >= 1 else (0, 0)
-                count += 1
-                frozen = True
+        elif hit:
+            is_open = True
+            start = last = max(place, floor)
+            span = 1
+            anchored = place >= floor + k_anchor
+            x_left = anchor(x, start - k_anchor, k_anchor) if anchored else (0, 0)
+            count += 1
+            frozen = True
 
         if n >= 1 and not pair_clip:
             activity = level_step(activity, m)
@@ -285,19 +288,24 @@ def mitigate_block(chan, x, clip, samples, enable, mode, threshold, seed):
         chan.carry_span = 0
     chan.level = level
     chan.activity = activity
+    return bursts, min(count, MIT_COUNT_MAX)
 
-    # Repair
+
+def mit_repair(x, bursts, code=0):
+    """Repaired copy of one channel block of N samples."""
+    k_anchor = anchor_length(code)
+    n_total = len(x)
     out = list(x)
     zero = [False] * n_total
     for (b_start, b_end, interp, xl, xr) in bursts:
         length = b_end - b_start + 1
         if interp:
             for part in (0, 1):
-                step = (xr[part] - xl[part]) * RECIP[length]
-                acc = xl[part] << MIT_RECIP_FRAC
+                step = (xr[part] - xl[part]) * RECIP[length + k_anchor]
                 for k in range(b_start, b_end + 1):
-                    acc += step
-                    value = clamp(rnd(acc, MIT_RECIP_FRAC), 18)
+                    j = k - b_start + 1
+                    acc = (xl[part] << (MIT_RECIP_FRAC + 1)) + (2 * j + k_anchor - 1) * step
+                    value = clamp(rnd(acc, MIT_RECIP_FRAC + 1), 18)
                     if part == 0:
                         out[k] = (value, out[k][1])
                     else:
@@ -324,4 +332,22 @@ def mitigate_block(chan, x, clip, samples, enable, mode, threshold, seed):
             result.append((rnd(out[k][0] * w, 16), rnd(out[k][1] * w, 16)))
         else:
             result.append(out[k])
-    return result, min(count, MIT_COUNT_MAX)
+    return result
+
+
+def mitigate_block(chan, x, clip, samples, enable, mode, threshold, seed, code=0):
+    """Repair one channel block. x is a list of N complex (i, q) samples,
+    clip the clip bits; samples is S; code is the ANCHOR field. Returns
+    (output samples, bursts)."""
+    if not enable:
+        return list(x), 0
+
+    if not chan.valid:
+        chan.valid = True
+        chan.level = seed << MIT_LEVEL_SHIFT
+        chan.activity = seed << MIT_LEVEL_SHIFT
+        chan.carry = False
+        chan.carry_span = 0
+
+    bursts, count = mit_detect(chan, x, clip, samples, mode, threshold, code)
+    return mit_repair(x, bursts, code), count

@@ -183,6 +183,7 @@ module tb_mitigate;
     int mode;
     int threshold;
     int level_seed;
+    int anchor;
     string kind;
     int group;
     int slot;
@@ -213,14 +214,16 @@ module tb_mitigate;
     fd = $fopen({folder, "/slots.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open slots.txt in %s", folder);
     for (int s = 0; s < N_SLOTS; s++) begin
-      got = $fscanf(fd, "%d %d %d %d %d %d", samples, log2n, enable, mode, threshold, level_seed);
-      if (got != 6) $fatal(1, "bad slot %0d", s);
+      got = $fscanf(fd, "%d %d %d %d %d %d %d", samples, log2n, enable, mode, threshold, level_seed,
+                    anchor);
+      if (got != 7) $fatal(1, "bad slot %0d", s);
       mit_in_slots[s].rec.samples = SAMPLE_W'(samples);
       mit_in_slots[s].rec.log2n = LOG2N_W'(log2n);
       mit_in_slots[s].rec.mit.enable = enable[0];
       mit_in_slots[s].rec.mit.mode = hrs_mit_mode_e'(mode[0]);
       mit_in_slots[s].rec.mit.threshold = 8'(threshold);
       mit_in_slots[s].rec.mit.level_seed = 16'(level_seed);
+      mit_in_slots[s].rec.mit.anchor = 2'(anchor);
       log2n_of_slot[s] = log2n;
     end
     $fclose(fd);
