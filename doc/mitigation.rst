@@ -15,10 +15,14 @@ own detector (``hrs_mit_detect``) and repair stage (``hrs_mit_repair``), and
 lane l of group g carries channel gP + l. The detector looks for bursts in
 the sample-to-sample difference of the received samples 0 to S-1 of each
 channel block, against a threshold that follows a running mean of the
-absolute difference. A look-ahead delay line of 128 samples holds the data,
-so that the repair knows a burst's extent before its first sample leaves.
-A burst is repaired by zeroing with a raised-cosine taper on both sides, or
-by linear interpolation between its neighbours.
+absolute difference. Two tests use that threshold. The difference test
+compares each difference with it and finds strong bursts to the sample. The
+window test compares the mean of the last eight differences with half of it
+and finds bursts that are only a few times the noise. A look-ahead delay line
+of 128 samples holds the data, so that the repair knows a burst's extent
+before its first sample leaves. A burst is repaired by zeroing with a
+raised-cosine taper on both sides, or by linear interpolation between the
+means of a few samples on each side (the anchors).
 
 Each channel keeps its level, its activity and its burst state in a table
 that is carried from chirp to chirp. The level starts from the programmed
@@ -56,8 +60,8 @@ mit_dma_bursts      out    4 x 16 x 8  burst counts per slot and channel,
 ==================  =====  ==========  =======================================
 
 The settings of a block are those of slot ``mit_in_sb.slot``: S, enable,
-mode, threshold factor and level seed. A block whose enable is clear passes
-unchanged and leaves its channel's table entry untouched.
+mode, anchor length, threshold factor and level seed. A block whose enable
+is clear passes unchanged and leaves its channel's table entry untouched.
 
 1.2 Memories
 ------------
@@ -66,7 +70,8 @@ The delay line is one ``hrs_ram_1r1w`` of 128 words of 37P + 21 bits (the
 lanes and the sideband), written and read on every enabled cycle. Its valid
 bits are held in flops with a reset. The channel table (C/P entries a lane of
 60 bits), the burst queue (12 entries a lane) and the burst-count table
-(N_SLOTS x 16 counts of 8 bits) are flops.
+(N_SLOTS x 16 counts of 8 bits) are flops. Each detector also holds its last
+11 samples, 7 differences and 9 anchor means in flops.
 
 2 Detection
 ===========
@@ -85,12 +90,16 @@ name        value  meaning
 ==========  =====  ============================================================
 SHIFT       5      running mean shift
 LAG         3      samples from a level to the threshold that uses it
-SUSPEND     2      samples without the difference test after a limit end
+SUSPEND     2      samples without the tests after a limit end
 HANG        16     quiet samples that end a burst
-SPAN_MAX    128    longest burst
+SPAN_MAX    128    longest burst, counted from the sample that opened it
+WINDOW      8      differences in the window sum
 TAPER_LEN   8      taper length on each side
 INTERP_MAX  96     longest interpolated burst
 ==========  =====  ============================================================
+
+The anchor length K is 8, 4, 2 or 1 samples, for the values 0 to 3 of the
+ANCHOR field of PROF_MIT (Harar-RSP Interface Datasheet, section 6.3).
 
 2.2 Channel state
 -----------------
@@ -103,44 +112,57 @@ L = A = level_seed * 32 and the carry flag is clear.
 2.3 Per sample
 --------------
 
-For n >= 1 the difference magnitude is::
+For n >= 1 the difference magnitude m(n) and the window sum w(n) are::
 
-    m = |I[n] - I[n-1]| + |Q[n] - Q[n-1]|        (20 bits unsigned)
+    m(n) = |I[n] - I[n-1]| + |Q[n] - Q[n-1]|     (20 bits unsigned)
+    w(n) = m(n) + m(n-1) + ... + m(n-7)           (23 bits unsigned)
 
-A sample is a hit when it is clipped, or when n >= 1, no suspension is
-pending and::
+where m(k) = 0 for k < 1, so the window never reaches into the previous
+block. When n >= 1 and no suspension is pending, the two tests are::
 
-    m * 2^9 > threshold * L(n - LAG)
+    difference test   m(n) * 2^9 > threshold * L(n - LAG)
+    window test       w(n) * 2^7 > threshold * L(n - LAG)
 
 where L(k) is the level after sample k, and L(k) for k < 0 is the level the
 block started with. The threshold factor has four fractional bits and the
-level five, hence 2^9.
+level five, hence 2^9. The window test asks for a mean difference above half
+of the difference test's threshold.
+
+A sample is a hit when it is clipped or when either test passes. Its hit
+position p is n, except when the window test alone passes. Then p is the
+first sample of the window, max(n - 7, 1), because the window cannot tell
+where in its eight samples the burst lies.
 
 The burst state is open or closed, with a start, a last hit, a span and a
-quiet count. Each sample updates it as follows.
+quiet count equal to n less the last hit. F is the sample after the end of
+the block's previous burst, and 0 before the first. Each sample updates the
+state as follows.
 
-1. At n = 0 with the carry flag set, a burst opens at 0 with last hit 0,
-   quiet count 0 and span equal to the carried span plus 1.
-2. Otherwise, in an open burst, the span grows by 1. A hit sets the last hit
-   to n and clears the quiet count, and any other sample increments the quiet
-   count. The first quiet sample after a hit is kept as the right neighbour.
-   When the quiet count reaches HANG the burst ends at its last hit (an end
-   by hang). Otherwise, when the span reaches SPAN_MAX, it ends at n (an end
-   by limit).
-3. Otherwise a hit opens a burst at n, with span 1, and keeps sample n-1 as
-   the left neighbour (zero when n = 0).
+1. At n = 0 with the carry flag set, a burst opens at 0 with last hit 0 and
+   span equal to the carried span plus 1. It has no anchors.
+2. Otherwise, in an open burst, the span grows by 1. A hit whose position is
+   later than the last hit moves the last hit to it. When the quiet count
+   reaches 8, the mean of the K samples after the last hit (samples n-7 to
+   n-8+K) is kept as the right anchor. The count is taken at 8 for every K
+   because a window hit sets it to 7 at once. When the quiet count reaches
+   HANG the burst ends at its last hit (an end by hang). Otherwise, when the
+   span reaches SPAN_MAX, it ends at n (an end by limit).
+3. Otherwise a hit opens a burst at max(p, F), with that sample as its last
+   hit and span 1. The burst has anchors when p >= F + K, and then the mean of
+   samples p-K to p-1 is kept as the left anchor.
 
-A burst that opens in steps 1 or 3 is counted, and the count saturates at
-255. The activity is then updated for n >= 1 when neither sample n nor
-sample n-1 is clipped, and the level for n >= 1 when no burst was open
-before the sample or opened on it::
+The mean of K samples x is rnd(x[1] + ... + x[K], log2 K), for I and Q
+apart. A burst that opens in steps 1 or 3 is counted, and the count
+saturates at 255. The activity is then updated for n >= 1 when neither
+sample n nor sample n-1 is clipped, and the level for n >= 1 when no burst
+was open before the sample or opened on it::
 
-    A = A - (A >> SHIFT) + m
-    L = L - (L >> SHIFT) + m
+    A = A - (A >> SHIFT) + m(n)
+    L = L - (L >> SHIFT) + m(n)
 
-An end by limit, also one in step 1, then sets L = A and suspends the
-difference test for the next SUSPEND samples, because their thresholds still
-come from the frozen level.
+An end by limit, also one in step 1, then sets L = A and suspends both tests
+for the next SUSPEND samples, because their thresholds still come from the
+frozen level.
 
 After sample S-1, a burst that is still open ends at S-1, and the channel's
 carry flag is set with its span. Otherwise the carry flag is cleared. L, A
@@ -149,10 +171,11 @@ and the carry are written back to the channel's entry.
 2.4 Repair kind
 ---------------
 
-A burst is interpolated when the mode is interpolate, it ended by hang, its
-start is 1 or more and its length (end - start + 1) is at most INTERP_MAX.
-Every other burst is zeroed. Bursts that touch a chirp edge, run past the
-delay line or are ended by the limit are therefore zeroed with a taper.
+A burst is interpolated when the mode is interpolate, it ended by hang, it
+has anchors and its length (end - start + 1) is at most INTERP_MAX. Every
+other burst is zeroed. Bursts that touch a chirp edge, start less than K
+samples after the previous burst, run past the delay line or are ended by
+the limit are therefore zeroed with a taper.
 
 3 Repair
 ========
@@ -160,15 +183,18 @@ delay line or are ended by the limit are therefore zeroed with a taper.
 3.1 Interpolation
 -----------------
 
-With xl the left and xr the right neighbour of a burst of length Len, each
-part (I and Q) of burst sample start + j - 1, for j = 1 to Len, is::
+The interpolation is a line through the two anchors, each placed at the
+centre of its K samples, so the line spans D = Len + K samples for a burst of
+length Len. With xl the left and xr the right anchor, each part (I and Q) of
+burst sample start + j - 1, for j = 1 to Len, is::
 
-    RECIP[Len] = floor((2^25 + Len + 1) / (2 (Len + 1)))    (2^24 / (Len + 1))
-    step       = (xr - xl) * RECIP[Len]
-    acc_j      = xl * 2^24 + j * step
-    value      = clamp(rnd(acc_j, 24), 18)
+    RECIP[D] = floor((2^25 + D) / (2 D))      (2^24 / D)
+    step     = (xr - xl) * RECIP[D]
+    acc_j    = xl * 2^25 + (2j + K - 1) * step
+    value    = clamp(rnd(acc_j, 25), 18)
 
-clamp limits to [-2^17, 2^17 - 1].
+clamp limits to [-2^17, 2^17 - 1]. With K = 1 this is the line between the
+two samples next to the burst.
 
 3.2 Taper
 ---------
@@ -205,13 +231,18 @@ into the next chirp is counted again there.
 ==============
 
 The detector is 128 samples ahead of the repair inside a block, because
-valid is contiguous inside a block. A burst of at most INTERP_MAX samples
-that ends by hang is known, with its interpolation step, before the first
-tapered sample in front of it leaves. A burst that ends by limit is known
-when its first sample leaves. Bursts that follow each other in the repair's
-queue are at least HANG + 1 samples apart unless the first ended by limit,
-so at most 9 are queued at once. The checker asserts that the 12-entry
-queue never overflows.
+valid is contiguous inside a block. A window hit opens a burst at most 7
+samples before the sample that opened it, so an open burst is always known
+before its first sample leaves. A burst of at most INTERP_MAX samples that
+ends by hang is known, with its interpolation step, at least 17 samples
+before its first sample leaves. The repair starts the line's accumulator
+ceil(K/2) samples ahead of the burst at xl * 2^25 + step (xl * 2^25 when
+K = 1) and adds 2 step every sample. A burst that ends by limit is known when
+its first sample leaves. Bursts that follow each other in the repair's queue
+are at least HANG + 1 samples apart unless the first ended by limit, so at
+most 9 are queued at once. The checker asserts that the 12-entry queue never
+overflows, that the bursts of a block are closed in order without overlap,
+and that both anchors of an interpolated burst lie in the block.
 
 5 Verification
 ==============
@@ -222,7 +253,8 @@ random gaps between blocks, and compares every output word, every burst
 count in the table and every sideband field bit for bit with the model ``dv/unit/refmit/refmit_ref.py``,
 which was written from this document. The checker ``hrs_mitigate_checker``
 asserts the fixed latency, the hold under a low enable, valid contiguity and
-a constant sideband inside output blocks, and the queue bound. The tests are
+a constant sideband inside output blocks, the queue bound, the order of the
+bursts of a block and the bounds of interpolated bursts. The tests are
 listed below.
 
 ======================  ======================================================
@@ -233,15 +265,33 @@ refmit_mit_review       seed 100, threshold factor 4, tones whose differences
 refmit_mit_straddle     bursts on channels 3 and 10 straddling the edge
                         between a chirp of S = 900 and the next chirp
 refmit_mit_snr          bursts covering up to 5 % of every chirp, taper and
-                        interpolate modes, against the same chirps clean
-refmit_mit_stall        random settings, clipped bursts, S below N, 50 %
-                        enable stalls
+                        interpolate modes (anchors of 8 and 1), against the
+                        same chirps clean
+refmit_mit_stall        random settings, anchor lengths included, clipped
+                        bursts, S below N, 50 % enable stalls
+refmit_mit_weak         sweeps of 220 to 350 LSB, 40 to 90 samples long, in
+                        noise of 60 LSB rms a part, every mode and anchor 8,
+                        4 and 1, 30 % enable stalls
+refmit_mit_anchor       bursts at sample 4 and 8, after a limit end, 17
+                        samples after another burst, ending by hang on S-1,
+                        and of 96 and 97 samples, every anchor length
 ======================  ======================================================
 
 The review test expects exactly one burst (samples 1 to 128) on every
 channel in the first chirp and none afterwards, with the samples from 140 on
 unchanged. The straddle test expects the burst to be zeroed up to sample S-1
-of the first chirp and from sample 0 of the next.
+of the first chirp and from sample 0 of the next. The weak-burst test
+expects every sweep to be repaired on at least 60 % of its samples and on
+93 % on average, with at most 200 repaired samples more than 8 samples
+before or 16 after a sweep. ``make test TESTS=refmit_mit_weak`` (seed 35)
+printed a worst share of 0.85, a mean of 0.97 and 4 such samples in its
+``pre.log``. A copy of the model without the window test, run on the same
+stimulus outside the project's tests, left at least one sweep wholly
+unrepaired and repaired 91 % of the sweep samples on average. The anchor
+test expects the bursts of each block in order and apart, the burst at
+sample 4 interpolated only for anchors of 4 samples or fewer, the 97-sample
+burst zeroed, and the bursts at sample 8, after another burst, ending on S-1
+and of 96 samples interpolated.
 
 5.1 SNR loss
 ------------
@@ -255,12 +305,19 @@ over 48 channel blocks a mode. The figures below were measured by
 compares bit for bit with the design. No target
 for this figure is set in the requirements.
 
-=============  ========  ===========  =========  =========  ==========
-mode           clean     unrepaired   repaired   mean loss  worst loss
-=============  ========  ===========  =========  =========  ==========
-taper          71.4 dB   32.5 dB      45.1 dB    26.3 dB    33.2 dB
-interpolate    71.3 dB   36.5 dB      64.8 dB    6.6 dB     25.7 dB
-=============  ========  ===========  =========  =========  ==========
+=====================  ========  ===========  =========  =========  ==========
+mode                   clean     unrepaired   repaired   mean loss  worst loss
+=====================  ========  ===========  =========  =========  ==========
+taper                  71.4 dB   34.2 dB      46.4 dB    25.0 dB    32.5 dB
+interpolate, anchor 8  71.3 dB   35.5 dB      58.8 dB    12.6 dB    33.1 dB
+interpolate, anchor 1  71.3 dB   35.8 dB      62.5 dB    8.8 dB     30.8 dB
+=====================  ========  ===========  =========  =========  ==========
+
+The tone of this test is 8,000 LSB at 7 to 22 cycles a chirp over noise of
+40 LSB, so its curvature, not the noise, sets the error of the line. The
+line between anchors of 8 samples spans 7 samples more of that curve than
+the line between the samples next to the burst, which is why the
+single-sample anchor repairs it better.
 
 5.2 Robustness measurement
 --------------------------
@@ -314,51 +371,69 @@ mitigation disabled, and a second scene of two chirps per frame, in which
 every channel holds a strong near target (1,500 LSB, 20 to 60 bins from
 DC, about 56 dB) beside a weak far one (designed 20 dB, 0.35 N to 0.45 N),
 with bursts drawn the same way. For that scene the weak target's loss is
-reported, with the floor taken more than 8 bins from both targets. The
-results of ``make test TESTS=top_robustness`` are listed below, the same in
-both simulators.
+reported, with the floor taken more than 8 bins from both targets.
 
-===========================================  ===========  ==================
-figure                                       target       measured
-===========================================  ===========  ==================
-clean SNR of the 48 targets                  10 to 30 dB  11.89 to 27.40 dB
-SNR loss, taper (median)                     <= 1 dB      0.96 dB (0.37 dB)
-SNR loss, interpolation (median)             <= 1 dB      2.14 dB (0.78 dB),
-                                                          missed
-SNR loss, mitigation disabled                reported     31 of 48 targets
-                                                          below the floor
-weak beside strong, taper (median)           reported     13.61 dB (10.75 dB)
-weak beside strong, interpolation (median)   reported     17.02 dB (10.50 dB)
-weak beside strong, mitigation disabled      reported     20.94 dB median,
-                                                          some targets lost
-===========================================  ===========  ==================
+The figures of this design are predicted by the model study, not measured.
+They were computed by running the top-level model of the case with its
+mitigation replaced by the unit reference model
+(``dv/unit/refmit/refmit_ref.py``), which follows this document, for seeds
+1 to 5 and the reset value of ANCHOR (8 samples). ``make test
+TESTS=top_robustness`` measures them once the top-level model follows this
+document. Until then that case and ``top_interference`` fail their bit-exact
+comparison, because the top-level model still repairs as the design before
+the window test did. The predicted figures are listed below. A run of both
+cases on both simulators, in a copy of the tree whose top-level model called
+the unit reference model, matched the design bit for bit and printed the
+same seed 1 figures. That copy is not part of the project.
 
-The bit-exact model of the same case on seeds 1 to 5 gives 0.76 to
-1.34 dB for the taper repair and 1.60 to 2.18 dB for the interpolation
-(``python3 dv/model/rob_study.py --seeds 1 2 3 4 5``). The taper therefore
-meets the target on seed 1 with 0.04 dB to spare and misses it on seeds 3
-and 5. ``rob_study.py --why`` repairs scene A of seed 1 with the model's
-detector and repair under changed conditions, to find the causes listed
-below.
+===========================================  ===========  ===================  =================
+figure                                       target       predicted, seed 1    predicted,
+                                                                               seeds 1 to 5
+===========================================  ===========  ===================  =================
+clean SNR of the 48 targets                  10 to 30 dB  11.89 to 27.40 dB    11.14 to 27.44 dB
+SNR loss, taper (median)                     <= 1 dB      0.83 dB (0.34 dB)    0.60 to 0.87 dB
+SNR loss, interpolation (median)             <= 1 dB      0.74 dB (0.40 dB)    0.60 to 0.79 dB
+SNR loss, mitigation disabled                reported     31 of 48 targets     28 to 34 targets
+                                                          below the floor      below the floor
+weak beside strong, taper (median)           reported     14.17 dB (11.23 dB)  13.31 to 14.39 dB
+weak beside strong, interpolation (median)   reported     16.65 dB (12.97 dB)  15.03 to 18.58 dB
+weak beside strong, mitigation disabled      reported     7 of 16 targets      7 to 9 targets
+                                                          below the floor      below the floor
+===========================================  ===========  ===================  =================
 
-- Undetected bursts near the noise: at threshold factor 4 the difference
-  test opens no burst, or only parts of one, for bursts of a few hundred LSB
-  and less. The worst taper target of seed 1 shares its channel with an
-  85-sample burst at 178 LSB that is 88 % undetected. Without the bursts
-  below 400 LSB the taper figure is 0.85 dB.
-- Interpolation anchors that still hold the interferer: on bursts of a few
-  hundred LSB the detector opens one sample late or closes one or two
-  samples early. The neighbour that the interpolation starts or ends on
-  then carries the interferer, and the line carries it over the whole burst
-  (chirp 2 of channel 7, a 91-sample burst at 690 LSB, leaves a residue of
-  1.35 times the chirp's windowed noise energy). With the anchors one sample
-  further out the interpolation figure is 1.57 dB.
-- Interpolation across noise: with exact burst extents the interpolation
-  still loses 1.06 dB against 0.83 dB for the taper, because a line between
-  two noisy neighbours adds about two thirds of the removed noise energy
-  again.
+The design before the window test measured 0.96 dB (taper) and 2.14 dB
+(interpolation) on seed 1, and its model gave 0.76 to 1.34 dB and 1.60 to
+2.18 dB on seeds 1 to 5 (``python3 dv/model/rob_study.py --seeds 1 2 3 4
+5``, whose top-level model still holds that design). ``rob_study.py --why``
+traced its losses to three causes, which the window test and the anchor
+means answer as follows.
 
-A strong target beside a weak one costs the weak target about 10.5 dB
-(median) and up to 17 dB in either mode, because repairing 5 % of the
-strong tone's samples spreads part of its power over the floor. The same mechanism sets the losses of
-``top_interference``.
+- Undetected bursts near the noise. At threshold factor 4 the difference
+  test missed most samples of bursts of a few hundred LSB (an 85-sample
+  burst at 178 LSB on seed 1 was 88 % undetected). The window test asks for
+  a mean difference above half that threshold over eight samples, and the
+  sweeps of ``refmit_mit_weak`` are repaired on 97 % of their samples on
+  average.
+- Interpolation anchors that hold the interferer. The detector opened one
+  sample late or closed early on bursts of a few hundred LSB. A burst that
+  the window test opens starts at the first sample of its window, up to 7
+  samples early, and an anchor of 8 samples dilutes the residue that one
+  such sample holds by eight.
+- Interpolation across noise. A line between two single noisy samples adds
+  back about two thirds of the noise energy it removes. Anchors of 8
+  samples reduce the noise of the end points, and so the noise the line
+  adds back, by a factor of eight.
+
+Long anchors follow a strong low-frequency target less closely. On the weak
+beside strong scene the median loss of the interpolation rises from 10.50 dB
+to a predicted 12.97 dB on seed 1 while its worst loss falls from 17.02 dB
+to 16.65 dB, and section 5.1 shows the same effect on a clean tone. A
+profile whose channels are dominated by such a target can set ANCHOR to 3.
+
+A strong target beside a weak one costs the weak target 10 to 14 dB
+(median) and up to 19 dB in either mode, because repairing 5 % of the
+strong tone's samples spreads part of its power over the floor. The same
+mechanism sets the losses of ``top_interference``, for which the same
+model study predicts 15.55 dB (taper) and 14.77 dB (interpolation) on
+seed 1, against 15.55 dB and 18.06 dB measured for the design before the
+window test.
