@@ -412,7 +412,8 @@ def test_estimator_against_unit_model():
                                                                                  40000])),
                      gate_limit=int(rng.choice([2 ** 32 - 1, 400])), track_shift=2,
                      phase_scale=int(rng.integers(-2 ** 18, 2 ** 18)), flags=flags,
-                     seed=seeds[profile], frame=0, chirp=step, dropped=0, bank=0)
+                     seed=seeds[profile], frame=0, chirp=step, dropped=0, entry=0,
+                     basis_written=True)
         jumps = int(rng.integers(0, 14))
         if step in (20, 41):
             ours.reset_profile(profile)
@@ -422,7 +423,7 @@ def test_estimator_against_unit_model():
         for key in ("decision", "causes", "residual", "hold", "distance"):
             assert got[key] == want[key], (step, key)
         assert got["coef"] == want["coef"]
-        assert got["applied"] == model.fits[-1][6]
+        assert got["applied"] == model.fits[-1][-1]
 
 
 def test_basis_reproduces_phase():
