@@ -317,6 +317,80 @@ def test_mitigation_strong_tone_opens_one_limit_burst():
     assert counts == [0] and np.array_equal(out_re, re)
 
 
+def alternating(samples, weak, low=10, high=35):
+    """I of 0 on even samples and low on odd ones, high on the odd samples in weak."""
+    i = np.zeros(samples, dtype=np.int64)
+    i[1::2] = low
+    for n in weak:
+        i[n] = high
+    return i
+
+
+def test_mitigation_window_test_opens_weak_burst_early():
+    from hrsmodel.mitigation import ChannelState, detect
+
+    # Differences of 10 hold the level at 320, so the difference test asks
+    # for more than 40 and the window test for a sum above 160. The weak
+    # part (differences of 35 on samples 41 to 50) passes only the window
+    # test, first at sample 44, whose window starts at 37.
+    i = alternating(100, range(41, 50, 2))
+    q = np.zeros(100, dtype=np.int64)
+    clip = np.zeros(100, dtype=bool)
+    assert detect(i, q, clip, 100, 64, ChannelState(10), 8) == (
+        [(37, 46, "hang", (5, 0), (11, 0))], 1)
+    assert detect(i, q, clip, 100, 64, ChannelState(10), 1) == (
+        [(37, 46, "hang", (0, 0), (35, 0))], 1)
+
+
+def test_mitigation_window_hit_starts_after_previous_burst():
+    from hrsmodel.mitigation import ChannelState, detect
+
+    # Clipped samples 10 to 137 end by limit at 137. The window hit at 140
+    # points to sample 133, so its burst starts at 138 and has no anchors.
+    i = alternating(200, range(133, 140, 2))
+    q = np.zeros(200, dtype=np.int64)
+    clip = np.zeros(200, dtype=bool)
+    clip[10:138] = True
+    bursts, count = detect(i, q, clip, 200, 64, ChannelState(10), 8)
+    assert count == 2
+    assert [b[:4] for b in bursts] == [(10, 137, "limit", (5, 0)), (138, 138, "hang", None)]
+
+
+@pytest.mark.parametrize("register, left, values_i, values_q", [
+    (0, (5, -4), [38, 45, 52, 60, 67], [-3, -2, -2, -2, -1]),
+    (1, (7, -6), [33, 43, 53, 64, 74], [-4, -4, -3, -2, -2]),
+    (3, (8, -8), [23, 39, 54, 69, 85], [-7, -5, -4, -3, -1]),
+])
+def test_mitigation_anchor_means(register, left, values_i, values_q):
+    from hrsmodel.mitigation import ChannelState, anchor_length, detect, mitigate_chirp
+
+    # Ramps of 1 to 8 (I) and -1 to -8 (Q) before a burst on samples 20 to
+    # 24 and a step to 100 after it. The anchor means round halves up, and
+    # the line runs between the centres of the two anchor groups.
+    i = np.zeros(100, dtype=np.int64)
+    q = np.zeros(100, dtype=np.int64)
+    i[12:20] = np.arange(1, 9)
+    q[12:20] = -np.arange(1, 9)
+    i[20:24] = [5000, -5000, 5000, -5000]
+    i[24:] = 100
+    clip = np.zeros((1, 100), dtype=bool)
+    mit = 1 | 2 | (register << 2) | (64 << 8)
+    states = [None]
+    out_i, out_q, counts = mitigate_chirp(i[None, :].copy(), q[None, :].copy(), clip, 100, mit,
+                                          10, states)
+    assert counts == [1]
+    assert out_i[0, 20:25].tolist() == values_i
+    assert out_q[0, 20:25].tolist() == values_q
+    assert np.array_equal(out_i[0, :20], i[:20]) and np.array_equal(out_i[0, 25:], i[25:])
+    bursts, _ = detect(i, q, clip[0], 100, 64, ChannelState(10), anchor_length(mit))
+    assert bursts == [(20, 24, "hang", left, (100, 0))]
+
+
+def test_mitigation_anchor_reciprocal():
+    from hrsmodel.mitigation import recip
+    assert [recip(6), recip(9), recip(13)] == [2796203, 1864135, 1290555]
+
+
 # ============================================================================
 # Reference extractor and estimator against the unit models
 # ============================================================================
