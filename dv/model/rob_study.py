@@ -9,10 +9,11 @@
 #
 #   python3 dv/model/rob_study.py --seeds 1 2 3 4 5
 #
-# With --why it also repairs scene A of one seed outside the model, with the
-# model's own detect() and repair(), under changed conditions, to show where
-# the loss comes from. Those lines use a float64 Hann FFT in place of the
-# back end and are marked as such. No file is written.
+# With --why it also repairs scene A of one seed outside the top-level model,
+# with the mitigation model's own detect() and repair() (window test and
+# anchor means), under changed conditions, to show where the loss comes
+# from. Those lines use a float64 Hann FFT in place of the back end and are
+# marked as such. No file is written.
 
 import argparse
 import os
@@ -86,30 +87,20 @@ def why(seed):
                                         [k % N for k, _ in sc["targets_a"][c]], 8)
                          for c in range(CHANNELS)])
 
-    def oracle(k, c, i, q):
+    def oracle(k, c, i, q, anchor):
         out = []
         for b in sc["bursts_a"]:
             if b["chirp"] != k or b["channel"] != c:
                 continue
             s, e = b["start"], b["start"] + b["length"] - 1
             if b["straddle"]:
-                out.append((s, e, "edge", (0, 0), None))
+                out.append((s, e, "edge", None, None))
             else:
-                out.append((s, e, "hang", (int(i[s - 1]), int(q[s - 1])),
-                            (int(i[e + 1]), int(q[e + 1]))))
+                out.append((s, e, "hang", M.anchor_mean(i, q, s - anchor, anchor),
+                            M.anchor_mean(i, q, e + 1, anchor)))
         return sorted(out)
 
-    def widen(bursts, i, q):
-        out = []
-        for s, e, kind, left, right in bursts:
-            if kind == "hang" and s >= 2 and e + 2 < N:
-                out.append((s - 1, e + 1, kind, (int(i[s - 2]), int(q[s - 2])),
-                            (int(i[e + 2]), int(q[e + 2]))))
-            else:
-                out.append((s, e, kind, left, right))
-        return out
-
-    def repaired(dirty, interpolate, variant):
+    def repaired(dirty, interpolate, variant, anchor):
         # taper frame then interpolation frame, scene A then B, as in the case
         states = [M.ChannelState(level) for _ in range(CHANNELS)]
         rows = {}
@@ -119,12 +110,11 @@ def why(seed):
                 i, q = ints(data)
                 chirp = []
                 for c in range(CHANNELS):
-                    bursts, _ = M.detect(i[c], q[c], np.zeros(N, bool), N, 64, states[c])
+                    bursts, _ = M.detect(i[c], q[c], np.zeros(N, bool), N, 64, states[c],
+                                         anchor)
                     if variant == "oracle" and k < CHIRPS_A:
-                        bursts = oracle(k, c, i[c], q[c])
-                    if variant == "widen" and mode:
-                        bursts = widen(bursts, i[c], q[c])
-                    ri, rq = M.repair(i[c], q[c], bursts, mode)
+                        bursts = oracle(k, c, i[c], q[c], anchor)
+                    ri, rq = M.repair(i[c], q[c], bursts, mode, anchor)
                     chirp.append(np.fft.fft((ri + 1j * rq) * window))
                 out.append(chirp)
             rows[mode] = np.array(out[:CHIRPS_A])
@@ -138,15 +128,14 @@ def why(seed):
             quiet[b["chirp"]][b["channel"], seg] = sc["clean_a"][b["chirp"]][b["channel"], seg]
     print(f"seed {seed}, scene A repaired outside the model (float64 Hann FFT): worst and "
           f"median SNR loss over 48 targets")
-    for label, dirty, variant in (("as the model repairs", sc["dirty_a"], None),
-                                  ("bursts below 400 LSB left out", quiet, None),
-                                  ("interpolation anchors one sample further out",
-                                   sc["dirty_a"], "widen"),
-                                  ("exact burst extents (oracle detector)", sc["dirty_a"],
-                                   "oracle")):
+    for label, dirty, variant, anchor in (
+            ("as the model repairs (anchors of 8)", sc["dirty_a"], None, 8),
+            ("bursts below 400 LSB left out", quiet, None, 8),
+            ("anchors of 1 sample (ANCHOR 3)", sc["dirty_a"], None, 1),
+            ("exact burst extents (oracle detector)", sc["dirty_a"], "oracle", 8)):
         cells = []
         for interpolate in (False, True):
-            loss = clean - snr(repaired(dirty, interpolate, variant))
+            loss = clean - snr(repaired(dirty, interpolate, variant, anchor))
             cells.append(f"{loss.max():5.2f} / {np.median(loss):4.2f} dB")
         print(f"  {label:<46s} taper {cells[0]}   interpolate {cells[1]}")
 
