@@ -85,9 +85,9 @@ simulators.
 | integrated sidelobe change, same (fitted coefficients) | <= 1 dB | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
 | peak position error, same (fitted coefficients) | <= 0.05 bin | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
 | target SNR loss, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
-| target SNR loss, same, interpolation repair | <= 1 dB | 18.06 dB (missed) | `make test TESTS=top_interference` |
-| SNR loss of targets at 10 to 30 dB clean SNR, bursts from the noise to full scale on up to 5% of each chirp, 16 channels, taper repair | <= 1 dB | 0.96 dB | `make test TESTS=top_robustness` |
-| same, interpolation repair | <= 1 dB | 2.14 dB (missed) | `make test TESTS=top_robustness` |
+| target SNR loss, same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
+| SNR loss of targets at 10 to 30 dB clean SNR, bursts from the noise to full scale on up to 5% of each chirp, 16 channels, taper repair | <= 1 dB | 0.83 dB | `make test TESTS=top_robustness` |
+| same, interpolation repair (anchors of 8 samples) | <= 1 dB | 0.74 dB | `make test TESTS=top_robustness` |
 | worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +58 ps | `make synth` |
 | worst slack, same netlist, ideal-clock report | >= 0 | -502 ps | `make synth` |
 | mutants killed, of 30 drawn | all but at most two waived | 29 killed, 1 waived | `make mutants` |
@@ -132,20 +132,20 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   deskew delay range), which `top_linearization_padded` meets. Listed as
   known failing.
 - `top_interference` misses the robustness target by far: 15.55 dB (taper)
-  and 18.06 dB (interpolation) of target SNR loss against 1 dB, at a clean
-  target SNR of 53 dB. Discarding 5% of a strong tone's samples spreads
-  about 5% of its power over the spectrum, roughly 12 dB above the thermal
-  floor, so no repair that discards samples can hold such a target within
-  1 dB. Listed as known failing.
-- `top_robustness` measures the robustness target on targets of 10 to 30 dB
-  clean SNR (mitigation document, robustness measurement). Interpolation
-  misses it (2.14 dB): the detector opens bursts of a few hundred LSB a
-  sample late or closes them early, and the interpolation runs from a
-  neighbour that still holds the interferer across the whole burst. The
-  taper meets it with 0.04 dB to spare on seed 1 but misses on two of five
-  seeds in the model (0.76 to 1.34 dB, `python3 dv/model/rob_study.py`),
-  mostly from bursts near the noise that the detector does not see. Listed
-  as known failing.
+  and 14.77 dB (interpolation) of target SNR loss against 1 dB, at a clean
+  target SNR of about 53 dB (`make test TESTS=top_interference`). Discarding
+  5% of a strong tone's samples spreads about 5% of its power over the
+  spectrum, roughly 12 dB above the thermal floor, so no repair that
+  discards samples can hold such a target within 1 dB. Listed as known
+  failing.
+- `top_robustness` meets the robustness target on seed 1 with 0.17 dB
+  (taper) and 0.26 dB (interpolation) to spare
+  (`make test TESTS=top_robustness`). On seeds 1 to 5 the model gives
+  0.60 to 0.87 dB (taper) and 0.60 to 0.79 dB (interpolation)
+  (`python3 dv/model/rob_study.py --seeds 1 2 3 4 5`), and the test runs
+  seed 1 only. In its reported scene a strong target beside a weak one costs
+  the weak target up to 14.17 dB (taper) and 16.65 dB (interpolation), for
+  the same cause as `top_interference`.
 - Profiles that alternate chirp lengths at the full input rate drop chirps,
   because a chirp whose N differs from the previous one waits until the
   back end has drained (design review, case S5). `top_size_alternate`,
