@@ -41,23 +41,23 @@ stages, 128 delay-line cycles and 4 repair stages).
 
 The ports are listed below, for P lanes.
 
-==================  =====  ==========  =======================================
-port                dir    width       description
-==================  =====  ==========  =======================================
-clk                 in     1           clock
-rst_n               in     1           asynchronous reset, active low
-be_en               in     1           back-end enable
-mit_in_slots        in     N_SLOTS     slot table (hrs_slot_t), ``rec.samples``
-                                       and ``rec.mit`` are read
-mit_in_valid        in     1           input sample valid
-mit_in_data         in     P x 37      chirp-buffer words (hrs_cbuf_word_t)
-mit_in_sb           in     21          block sideband (hrs_block_sb_t)
-mit_out_valid       out    1           output sample valid
-mit_out_data        out    P x 37      repaired words, clip bit unchanged
-mit_out_sb          out    21          block sideband, delayed
-mit_dma_bursts      out    4 x 16 x 8  burst counts per slot and channel,
-                                       for the chirp header
-==================  =====  ==========  =======================================
+==============  ===  ==========  ========================================
+port            dir  width       description
+==============  ===  ==========  ========================================
+clk             in   1           clock
+rst_n           in   1           asynchronous reset, active low
+be_en           in   1           back-end enable
+mit_in_slots    in   N_SLOTS     slot table (hrs_slot_t), ``rec.samples``
+                                 and ``rec.mit`` are read
+mit_in_valid    in   1           input sample valid
+mit_in_data     in   P x 37      chirp-buffer words (hrs_cbuf_word_t)
+mit_in_sb       in   21          block sideband (hrs_block_sb_t)
+mit_out_valid   out  1           output sample valid
+mit_out_data    out  P x 37      repaired words, clip bit unchanged
+mit_out_sb      out  21          block sideband, delayed
+mit_dma_bursts  out  4 x 16 x 8  burst counts per slot and channel,
+                                 for the chirp header
+==============  ===  ==========  ========================================
 
 The settings of a block are those of slot ``mit_in_sb.slot``: S, enable,
 mode, anchor length, threshold factor and level seed. A block whose enable
@@ -85,9 +85,9 @@ S-1 of a block, in order. Samples S to N-1 are neither tested nor counted.
 
 The constants are listed below.
 
-==========  =====  ============================================================
+==========  =====  =====================================================
 name        value  meaning
-==========  =====  ============================================================
+==========  =====  =====================================================
 SHIFT       5      running mean shift
 LAG         3      samples from a level to the threshold that uses it
 SUSPEND     2      samples without the tests after a limit end
@@ -96,7 +96,7 @@ SPAN_MAX    128    longest burst, counted from the sample that opened it
 WINDOW      8      differences in the window sum
 TAPER_LEN   8      taper length on each side
 INTERP_MAX  96     longest interpolated burst
-==========  =====  ============================================================
+==========  =====  =====================================================
 
 The anchor length K is 8, 4, 2 or 1 samples, for the values 0 to 3 of the
 ANCHOR field of PROF_MIT (Harar-RSP Interface Datasheet, section 6.3).
@@ -210,11 +210,11 @@ applied to the interpolated value where the sample is interpolated. The
 table values are listed below. A sample further than 8 from every zeroed
 sample passes unchanged.
 
-=====  ======  ======  ======  ======  ======  ======  ======  ======
-dist   1       2       3       4       5       6       7       8
-=====  ======  ======  ======  ======  ======  ======  ======  ======
-gain   1976    7666    16384   27078   38458   49152   57870   63560
-=====  ======  ======  ======  ======  ======  ======  ======  ======
+====  ====  ====  =====  =====  =====  =====  =====  =====
+dist  1     2     3      4      5      6      7      8
+====  ====  ====  =====  =====  =====  =====  =====  =====
+gain  1976  7666  16384  27078  38458  49152  57870  63560
+====  ====  ====  =====  =====  =====  =====  =====  =====
 
 3.3 Burst count
 ---------------
@@ -257,25 +257,25 @@ a constant sideband inside output blocks, the queue bound, the order of the
 bursts of a block and the bounds of interpolated bursts. The tests are
 listed below.
 
-======================  ======================================================
-test                    stimulus
-======================  ======================================================
-refmit_mit_review       seed 100, threshold factor 4, tones whose differences
-                        are near 1,000, three chirps
-refmit_mit_straddle     bursts on channels 3 and 10 straddling the edge
-                        between a chirp of S = 900 and the next chirp
-refmit_mit_snr          bursts covering up to 5 % of every chirp, taper and
-                        interpolate modes (anchors of 8 and 1), against the
-                        same chirps clean
-refmit_mit_stall        random settings, anchor lengths included, clipped
-                        bursts, S below N, 50 % enable stalls
-refmit_mit_weak         sweeps of 220 to 350 LSB, 40 to 90 samples long, in
-                        noise of 60 LSB rms a part, every mode and anchor 8,
-                        4 and 1, 30 % enable stalls
-refmit_mit_anchor       bursts at sample 4 and 8, after a limit end, 17
-                        samples after another burst, ending by hang on S-1,
-                        and of 96 and 97 samples, every anchor length
-======================  ======================================================
+===================  =====================================================
+test                 stimulus
+===================  =====================================================
+refmit_mit_review    seed 100, threshold factor 4, tones whose differences
+                     are near 1,000, three chirps
+refmit_mit_straddle  bursts on channels 3 and 10 straddling the edge
+                     between a chirp of S = 900 and the next chirp
+refmit_mit_snr       bursts covering up to 5 % of every chirp, taper and
+                     interpolate modes (anchors of 8 and 1), against the
+                     same chirps clean
+refmit_mit_stall     random settings, anchor lengths included, clipped
+                     bursts, S below N, 50 % enable stalls
+refmit_mit_weak      sweeps of 220 to 350 LSB, 40 to 90 samples long, in
+                     noise of 60 LSB rms a part, every mode and anchor 8,
+                     4 and 1, 30 % enable stalls
+refmit_mit_anchor    bursts at sample 4 and 8, after a limit end, 17
+                     samples after another burst, ending by hang on S-1,
+                     and of 96 and 97 samples, every anchor length
+===================  =====================================================
 
 The review test expects exactly one burst (samples 1 to 128) on every
 channel in the first chirp and none afterwards, with the samples from 140 on
@@ -305,13 +305,13 @@ over 48 channel blocks a mode. The figures below were measured by
 compares bit for bit with the design. No target
 for this figure is set in the requirements.
 
-=====================  ========  ===========  =========  =========  ==========
-mode                   clean     unrepaired   repaired   mean loss  worst loss
-=====================  ========  ===========  =========  =========  ==========
-taper                  71.4 dB   34.2 dB      46.4 dB    25.0 dB    32.5 dB
-interpolate, anchor 8  71.3 dB   35.5 dB      58.8 dB    12.6 dB    33.1 dB
-interpolate, anchor 1  71.3 dB   35.8 dB      62.5 dB    8.8 dB     30.8 dB
-=====================  ========  ===========  =========  =========  ==========
+=====================  =======  ==========  ========  =========  ==========
+mode                   clean    unrepaired  repaired  mean loss  worst loss
+=====================  =======  ==========  ========  =========  ==========
+taper                  71.4 dB  34.2 dB     46.4 dB   25.0 dB    32.5 dB
+interpolate, anchor 8  71.3 dB  35.5 dB     58.8 dB   12.6 dB    33.1 dB
+interpolate, anchor 1  71.3 dB  35.8 dB     62.5 dB   8.8 dB     30.8 dB
+=====================  =======  ==========  ========  =========  ==========
 
 The tone of this test is 8,000 LSB at 7 to 22 cycles a chirp over noise of
 40 LSB, so its curvature, not the noise, sets the error of the line. The
@@ -373,38 +373,31 @@ DC, about 56 dB) beside a weak far one (designed 20 dB, 0.35 N to 0.45 N),
 with bursts drawn the same way. For that scene the weak target's loss is
 reported, with the floor taken more than 8 bins from both targets.
 
-The figures of this design are predicted by the model study, not measured.
-They were computed by running the top-level model of the case with its
-mitigation replaced by the unit reference model
-(``dv/unit/refmit/refmit_ref.py``), which follows this document, for seeds
-1 to 5 and the reset value of ANCHOR (8 samples). ``make test
-TESTS=top_robustness`` measures them once the top-level model follows this
-document. Until then that case and ``top_interference`` fail their bit-exact
-comparison, because the top-level model still repairs as the design before
-the window test did. The predicted figures are listed below. A run of both
-cases on both simulators, in a copy of the tree whose top-level model called
-the unit reference model, matched the design bit for bit and printed the
-same seed 1 figures. That copy is not part of the project.
+The figures of seed 1 were measured by ``make test TESTS=top_robustness``
+on both simulators, bit-exact against the top-level model. The figures of
+seeds 1 to 5 come from the model study (``python3 dv/model/rob_study.py
+--seeds 1 2 3 4 5``), whose top-level model follows this document. Only
+seed 1 runs as a test. The figures are listed below.
 
-===========================================  ===========  ===================  =================
-figure                                       target       predicted, seed 1    predicted,
-                                                                               seeds 1 to 5
-===========================================  ===========  ===================  =================
-clean SNR of the 48 targets                  10 to 30 dB  11.89 to 27.40 dB    11.14 to 27.44 dB
-SNR loss, taper (median)                     <= 1 dB      0.83 dB (0.34 dB)    0.60 to 0.87 dB
-SNR loss, interpolation (median)             <= 1 dB      0.74 dB (0.40 dB)    0.60 to 0.79 dB
-SNR loss, mitigation disabled                reported     31 of 48 targets     28 to 34 targets
-                                                          below the floor      below the floor
-weak beside strong, taper (median)           reported     14.17 dB (11.23 dB)  13.31 to 14.39 dB
-weak beside strong, interpolation (median)   reported     16.65 dB (12.97 dB)  15.03 to 18.58 dB
-weak beside strong, mitigation disabled      reported     7 of 16 targets      7 to 9 targets
-                                                          below the floor      below the floor
-===========================================  ===========  ===================  =================
+==========================================  ===========  ===================  =================
+figure                                      target       measured, seed 1     model study,
+                                                                              seeds 1 to 5
+==========================================  ===========  ===================  =================
+clean SNR of the 48 targets                 10 to 30 dB  11.89 to 27.40 dB    11.14 to 27.44 dB
+SNR loss, taper (median)                    <= 1 dB      0.83 dB (0.34 dB)    0.60 to 0.87 dB
+SNR loss, interpolation (median)            <= 1 dB      0.74 dB (0.40 dB)    0.60 to 0.79 dB
+SNR loss, mitigation disabled               reported     31 of 48 targets     28 to 34 targets
+                                                         below the floor      below the floor
+weak beside strong, taper (median)          reported     14.17 dB (11.23 dB)  13.31 to 14.39 dB
+weak beside strong, interpolation (median)  reported     16.65 dB (12.97 dB)  15.03 to 18.58 dB
+weak beside strong, mitigation disabled     reported     7 of 16 targets      7 to 9 targets
+                                                         below the floor      below the floor
+==========================================  ===========  ===================  =================
 
 The design before the window test measured 0.96 dB (taper) and 2.14 dB
 (interpolation) on seed 1, and its model gave 0.76 to 1.34 dB and 1.60 to
 2.18 dB on seeds 1 to 5 (``python3 dv/model/rob_study.py --seeds 1 2 3 4
-5``, whose top-level model still holds that design). ``rob_study.py --why``
+5``, with the top-level model of that design). ``rob_study.py --why``
 traced its losses to three causes, which the window test and the anchor
 means answer as follows.
 
