@@ -37,20 +37,21 @@ module hrs_fft #(
   localparam int SB_DEPTH = 8;
   localparam int SB_W = $bits(hrs_pkg::hrs_block_sb_t);
   localparam int BLOCKS_W = $clog2(SB_DEPTH + 1);
+  // Block size code n - MIN_LOG2N, carried with every sample
+  localparam int N_SIZES = LOG2_NMAX - hrs_pkg::MIN_LOG2N + 1;
+  localparam int SIZE_W = N_SIZES > 1 ? $clog2(N_SIZES) : 1;
 
   typedef logic [N_LANES-1:0][1:0][W_FULL-1:0] full_data_t;
 
   // ==========================================================================
-  // Input register and size
+  // Input register
   // ==========================================================================
 
-  logic                              in_valid_s0;
-  logic                              in_first_s0;
-  logic                              in_last_s0;
-  full_data_t                        in_data_s0;
-  logic       [hrs_pkg::LOG2N_W-1:0] log2n_q;
-  logic       [hrs_pkg::LOG2N_W-1:0] entry_stage;
-  logic                              in_accept;
+  logic                    in_valid_s0;
+  logic                    in_first_s0;
+  logic       [SIZE_W-1:0] in_size_s0;
+  full_data_t              in_data_s0;
+  logic                    in_accept;
 
   assign in_accept = be_en && fft_in_valid;
 
@@ -58,15 +59,11 @@ module hrs_fft #(
     if (!rst_n) begin
       in_valid_s0 <= 1'b0;
       in_first_s0 <= 1'b0;
-      in_last_s0  <= 1'b0;
-      log2n_q     <= hrs_pkg::LOG2N_W'(LOG2_NMAX);
+      in_size_s0  <= '0;
     end else if (be_en) begin
       in_valid_s0 <= fft_in_valid;
       in_first_s0 <= fft_in_valid && fft_in_sb.first;
-      in_last_s0  <= fft_in_valid && fft_in_sb.last;
-      if (fft_in_valid && fft_in_sb.first) begin
-        log2n_q <= fft_in_sb.log2n;
-      end
+      in_size_s0  <= SIZE_W'(fft_in_sb.log2n - hrs_pkg::LOG2N_W'(hrs_pkg::MIN_LOG2N));
     end
   end
 
@@ -80,30 +77,29 @@ module hrs_fft #(
     end
   end
 
-  // Smaller sizes skip the leading stages
-  assign entry_stage = hrs_pkg::LOG2N_W'(N_STAGES) - log2n_q;
-
   // ==========================================================================
   // Stage chain
   // ==========================================================================
 
-  // Chain values are kept sign-extended to the full width, and every stage
-  // takes only its own width from them.
-  logic       chain_in_valid  [N_STAGES];
-  logic       chain_in_first  [N_STAGES];
-  logic       chain_in_last   [N_STAGES];
-  full_data_t chain_in_data   [N_STAGES];
-  logic       bf_out_valid    [N_STAGES];
-  logic       bf_out_first    [N_STAGES];
-  logic       bf_out_last     [N_STAGES];
-  full_data_t bf_out_data     [N_STAGES];
-  logic       chain_out_valid [N_STAGES];
-  logic       chain_out_first [N_STAGES];
-  logic       chain_out_last  [N_STAGES];
-  full_data_t chain_out_data  [N_STAGES];
+  // Every block enters at the first stage. Stages of span N and above pass
+  // a block of size N through as a delay, so the chain has the same latency
+  // for every size. Chain values are kept sign-extended to the full width,
+  // and every stage takes only its own width from them.
+  logic                    chain_in_valid  [N_STAGES];
+  logic                    chain_in_first  [N_STAGES];
+  logic       [SIZE_W-1:0] chain_in_size   [N_STAGES];
+  full_data_t              chain_in_data   [N_STAGES];
+  logic                    bf_out_valid    [N_STAGES];
+  logic                    bf_out_first    [N_STAGES];
+  logic       [SIZE_W-1:0] bf_out_size     [N_STAGES];
+  full_data_t              bf_out_data     [N_STAGES];
+  logic                    chain_out_valid [N_STAGES];
+  logic                    chain_out_first [N_STAGES];
+  logic       [SIZE_W-1:0] chain_out_size  [N_STAGES];
+  full_data_t              chain_out_data  [N_STAGES];
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only
-  logic       twiddle_overflow[N_STAGES];
+  logic                    twiddle_overflow[N_STAGES];
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar s = 0; s < N_STAGES; s++) begin : g_stage
@@ -114,20 +110,17 @@ module hrs_fft #(
 
     logic [N_LANES-1:0][1:0][W_STAGE-1:0] stage_in;
     logic [N_LANES-1:0][1:0][  W_STAGE:0] stage_out;
-    logic                                 entry_here;
 
-    // Entry select
-    assign entry_here = entry_stage == hrs_pkg::LOG2N_W'(s);
     if (s == 0) begin : g_first
-      assign chain_in_valid[s] = entry_here && in_valid_s0;
-      assign chain_in_first[s] = entry_here && in_first_s0;
-      assign chain_in_last[s]  = entry_here && in_last_s0;
+      assign chain_in_valid[s] = in_valid_s0;
+      assign chain_in_first[s] = in_first_s0;
+      assign chain_in_size[s]  = in_size_s0;
       assign chain_in_data[s]  = in_data_s0;
     end else begin : g_next
-      assign chain_in_valid[s] = entry_here ? in_valid_s0 : chain_out_valid[s-1];
-      assign chain_in_first[s] = entry_here ? in_first_s0 : chain_out_first[s-1];
-      assign chain_in_last[s]  = entry_here ? in_last_s0 : chain_out_last[s-1];
-      assign chain_in_data[s]  = entry_here ? in_data_s0 : chain_out_data[s-1];
+      assign chain_in_valid[s] = chain_out_valid[s-1];
+      assign chain_in_first[s] = chain_out_first[s-1];
+      assign chain_in_size[s]  = chain_out_size[s-1];
+      assign chain_in_data[s]  = chain_out_data[s-1];
     end
 
     for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
@@ -142,6 +135,7 @@ module hrs_fft #(
         .LOG2_NMAX(LOG2_NMAX),
         .SPAN_LOG2(SPAN_LOG2),
         .WIDTH    (W_STAGE),
+        .SIZE_W   (SIZE_W),
         .ROTATE_J (ROTATE_J),
         .INVERSE  (INVERSE)
     ) u_bf (
@@ -150,11 +144,11 @@ module hrs_fft #(
         .be_en          (be_en),
         .stage_in_valid (chain_in_valid[s]),
         .stage_in_first (chain_in_first[s]),
-        .stage_in_last  (chain_in_last[s]),
+        .stage_in_size  (chain_in_size[s]),
         .stage_in_data  (stage_in),
         .stage_out_valid(bf_out_valid[s]),
         .stage_out_first(bf_out_first[s]),
-        .stage_out_last (bf_out_last[s]),
+        .stage_out_size (bf_out_size[s]),
         .stage_out_data (stage_out)
     );
 
@@ -166,6 +160,7 @@ module hrs_fft #(
           .LOG2_NMAX(LOG2_NMAX),
           .SPAN_LOG2(SPAN_LOG2),
           .WIDTH    (W_STAGE + 1),
+          .SIZE_W   (SIZE_W),
           .INVERSE  (INVERSE)
       ) u_twiddle (
           .clk                 (clk),
@@ -173,11 +168,11 @@ module hrs_fft #(
           .be_en               (be_en),
           .twiddle_in_valid    (bf_out_valid[s]),
           .twiddle_in_first    (bf_out_first[s]),
-          .twiddle_in_last     (bf_out_last[s]),
+          .twiddle_in_size     (bf_out_size[s]),
           .twiddle_in_data     (stage_out),
           .twiddle_out_valid   (chain_out_valid[s]),
           .twiddle_out_first   (chain_out_first[s]),
-          .twiddle_out_last    (chain_out_last[s]),
+          .twiddle_out_size    (chain_out_size[s]),
           .twiddle_out_data    (twiddle_out),
           .twiddle_out_overflow(twiddle_overflow[s])
       );
@@ -191,8 +186,36 @@ module hrs_fft #(
       assign twiddle_overflow[s] = 1'b0;
       assign chain_out_valid[s]  = bf_out_valid[s];
       assign chain_out_first[s]  = bf_out_first[s];
-      assign chain_out_last[s]   = bf_out_last[s];
+      assign chain_out_size[s]   = bf_out_size[s];
       assign chain_out_data[s]   = bf_out_data[s];
+    end
+  end
+
+  // ==========================================================================
+  // Block end at the chain output
+  // ==========================================================================
+
+  logic                 spectrum_in_valid;
+  logic                 spectrum_in_first;
+  logic                 spectrum_in_last;
+  logic [   SIZE_W-1:0] spectrum_in_size;
+  logic [LOG2_NMAX-1:0] end_count_q;
+  logic [LOG2_NMAX-1:0] end_pos;
+  logic [LOG2_NMAX-1:0] end_last_pos;
+
+  assign spectrum_in_valid = chain_out_valid[N_STAGES-1];
+  assign spectrum_in_first = chain_out_first[N_STAGES-1];
+  assign spectrum_in_size  = chain_out_size[N_STAGES-1];
+
+  assign end_pos           = spectrum_in_first ? '0 : end_count_q;
+  assign end_last_pos      = LOG2_NMAX'((1 << (hrs_pkg::MIN_LOG2N + int'(spectrum_in_size))) - 1);
+  assign spectrum_in_last  = spectrum_in_valid && end_pos == end_last_pos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_count_q <= '0;
+    end else if (be_en) begin
+      end_count_q <= end_pos + LOG2_NMAX'(1);
     end
   end
 
@@ -208,6 +231,7 @@ module hrs_fft #(
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only
   logic                                             reorder_bank_clash;
+  logic                                             reorder_read_overlap;
   // verilator lint_on UNUSEDSIGNAL
 
   if (!FIXED) begin : g_bfp
@@ -224,23 +248,25 @@ module hrs_fft #(
     hrs_fft_reorder #(
         .N_LANES  (N_LANES),
         .LOG2_NMAX(LOG2_NMAX),
-        .WIDTH    (W_FULL)
+        .WIDTH    (W_FULL),
+        .SIZE_W   (SIZE_W)
     ) u_reorder (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .be_en             (be_en),
-        .log2n             (log2n_q),
-        .reorder_in_valid  (chain_out_valid[N_STAGES-1]),
-        .reorder_in_first  (chain_out_first[N_STAGES-1]),
-        .reorder_in_last   (chain_out_last[N_STAGES-1]),
-        .reorder_in_data   (chain_out_data[N_STAGES-1]),
-        .reorder_in_bank   (write_bank),
-        .reorder_out_valid (read_valid),
-        .reorder_out_first (read_first),
-        .reorder_out_last  (read_last),
-        .reorder_out_bank  (read_bank),
-        .reorder_out_data  (read_data),
-        .reorder_bank_clash(reorder_bank_clash)
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .be_en               (be_en),
+        .reorder_in_valid    (spectrum_in_valid),
+        .reorder_in_first    (spectrum_in_first),
+        .reorder_in_last     (spectrum_in_last),
+        .reorder_in_size     (spectrum_in_size),
+        .reorder_in_data     (chain_out_data[N_STAGES-1]),
+        .reorder_in_bank     (write_bank),
+        .reorder_out_valid   (read_valid),
+        .reorder_out_first   (read_first),
+        .reorder_out_last    (read_last),
+        .reorder_out_bank    (read_bank),
+        .reorder_out_data    (read_data),
+        .reorder_bank_clash  (reorder_bank_clash),
+        .reorder_read_overlap(reorder_read_overlap)
     );
 
     hrs_fft_peak #(
@@ -252,9 +278,9 @@ module hrs_fft #(
         .clk          (clk),
         .rst_n        (rst_n),
         .be_en        (be_en),
-        .peak_in_valid(chain_out_valid[N_STAGES-1]),
-        .peak_in_first(chain_out_first[N_STAGES-1]),
-        .peak_in_last (chain_out_last[N_STAGES-1]),
+        .peak_in_valid(spectrum_in_valid),
+        .peak_in_first(spectrum_in_first),
+        .peak_in_last (spectrum_in_last),
         .peak_in_bank (write_bank),
         .peak_in_data (chain_out_data[N_STAGES-1]),
         .peak_done    (peak_done),
@@ -292,57 +318,63 @@ module hrs_fft #(
     logic                               round_valid;
     logic                               round_first;
     logic                               round_last;
+    logic [ SIZE_W-1:0]                 round_size;
     logic [N_LANES-1:0][1:0][W_OUT-1:0] round_data;
 
     hrs_fft_round #(
         .N_LANES(N_LANES),
         .WIDTH  (W_FULL),
         .W_OUT  (W_OUT),
-        .SHIFT  (R_C)
+        .SHIFT  (R_C),
+        .SIZE_W (SIZE_W)
     ) u_round (
         .clk            (clk),
         .rst_n          (rst_n),
         .be_en          (be_en),
-        .round_in_valid (chain_out_valid[N_STAGES-1]),
-        .round_in_first (chain_out_first[N_STAGES-1]),
-        .round_in_last  (chain_out_last[N_STAGES-1]),
+        .round_in_valid (spectrum_in_valid),
+        .round_in_first (spectrum_in_first),
+        .round_in_last  (spectrum_in_last),
+        .round_in_size  (spectrum_in_size),
         .round_in_data  (chain_out_data[N_STAGES-1]),
         .round_out_valid(round_valid),
         .round_out_first(round_first),
         .round_out_last (round_last),
+        .round_out_size (round_size),
         .round_out_data (round_data)
     );
 
     hrs_fft_reorder #(
         .N_LANES  (N_LANES),
         .LOG2_NMAX(LOG2_NMAX),
-        .WIDTH    (W_OUT)
+        .WIDTH    (W_OUT),
+        .SIZE_W   (SIZE_W)
     ) u_reorder (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .be_en             (be_en),
-        .log2n             (log2n_q),
-        .reorder_in_valid  (round_valid),
-        .reorder_in_first  (round_first),
-        .reorder_in_last   (round_last),
-        .reorder_in_data   (round_data),
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .be_en               (be_en),
+        .reorder_in_valid    (round_valid),
+        .reorder_in_first    (round_first),
+        .reorder_in_last     (round_last),
+        .reorder_in_size     (round_size),
+        .reorder_in_data     (round_data),
         // verilator lint_off PINCONNECTEMPTY
         // Fixed mode has no peak, so the bank tags are not needed
-        .reorder_in_bank   (),
-        .reorder_out_valid (spectrum_valid),
-        .reorder_out_first (spectrum_first),
-        .reorder_out_last  (spectrum_last),
-        .reorder_out_bank  (),
+        .reorder_in_bank     (),
+        .reorder_out_valid   (spectrum_valid),
+        .reorder_out_first   (spectrum_first),
+        .reorder_out_last    (spectrum_last),
+        .reorder_out_bank    (),
         // verilator lint_on PINCONNECTEMPTY
-        .reorder_out_data  (spectrum_data),
-        .reorder_bank_clash(reorder_bank_clash)
+        .reorder_out_data    (spectrum_data),
+        .reorder_bank_clash  (reorder_bank_clash),
+        .reorder_read_overlap(reorder_read_overlap)
     );
 
     assign spectrum_shift = hrs_pkg::W_EXP'(R_C);
   end
 
   // ==========================================================================
-  // Sideband FIFO and occupancy
+  // Sideband queue and occupancy
   // ==========================================================================
 
   hrs_pkg::hrs_block_sb_t                      sb_head;

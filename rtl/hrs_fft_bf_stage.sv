@@ -7,6 +7,7 @@ module hrs_fft_bf_stage #(
     parameter int LOG2_NMAX = 11,
     parameter int SPAN_LOG2 = 0,
     parameter int WIDTH = 22,
+    parameter int SIZE_W = 2,
     parameter bit ROTATE_J = 1'b0,
     parameter bit INVERSE = 1'b0
 ) (
@@ -15,27 +16,33 @@ module hrs_fft_bf_stage #(
     input  logic                               be_en,
     input  logic                               stage_in_valid,
     input  logic                               stage_in_first,
-    input  logic                               stage_in_last,
+    input  logic [ SIZE_W-1:0]                 stage_in_size,
     input  logic [N_LANES-1:0][1:0][WIDTH-1:0] stage_in_data,
     output logic                               stage_out_valid,
     output logic                               stage_out_first,
-    output logic                               stage_out_last,
+    output logic [ SIZE_W-1:0]                 stage_out_size,
     output logic [N_LANES-1:0][1:0][  WIDTH:0] stage_out_data
 );
 
   localparam int SPAN = 1 << SPAN_LOG2;
   localparam int POS_W = LOG2_NMAX + 1;
   localparam int W_SUM = WIDTH + 1;
+  localparam int TAG_W = SIZE_W + 2;
+  // Smallest size code whose blocks are longer than the span and so run the
+  // butterfly here; shorter blocks pass through as a delay
+  localparam int ACTIVE_SIZE = SPAN_LOG2 + 1 - hrs_pkg::MIN_LOG2N;
   localparam int IDX_I = 0;
   localparam int IDX_Q = 1;
 
   logic [  POS_W-1:0]                 pos_count_q;
   logic [  POS_W-1:0]                 pos_now;
+  logic                               active;
   logic                               phase;
   logic                               rotate;
   logic [N_LANES-1:0][1:0][W_SUM-1:0] feedback_out;
   logic [N_LANES-1:0][1:0][W_SUM-1:0] feedback_in;
   logic [N_LANES-1:0][1:0][W_SUM-1:0] sum;
+  logic [  TAG_W-1:0]                 tag_out;
 
   // ==========================================================================
   // Position in the block
@@ -51,8 +58,16 @@ module hrs_fft_bf_stage #(
     end
   end
 
-  // Second half of each 2*SPAN group runs the butterfly
-  assign phase  = pos_now[SPAN_LOG2];
+  // Second half of each 2*SPAN group runs the butterfly. A sample that is
+  // not valid or whose block passes through keeps the fill path, so the
+  // delay hands back exactly what it was given one span earlier.
+  if (ACTIVE_SIZE <= 0) begin : g_all_sizes
+    assign active = stage_in_valid;
+  end else begin : g_large_sizes
+    assign active = stage_in_valid && int'(stage_in_size) >= ACTIVE_SIZE;
+  end
+
+  assign phase  = active && pos_now[SPAN_LOG2];
   assign rotate = ROTATE_J && pos_now[SPAN_LOG2+1];
 
   // ==========================================================================
@@ -88,18 +103,24 @@ module hrs_fft_bf_stage #(
   end
 
   // ==========================================================================
-  // Feedback delay
+  // Feedback delay, data and tags
   // ==========================================================================
 
+  // The tags written are always those of the input sample: the difference
+  // stored in the second half leaves one span later in the position of the
+  // sample that entered with it.
   hrs_fft_delay #(
       .DEPTH(SPAN),
-      .WIDTH(N_LANES * 2 * W_SUM)
+      .WIDTH(N_LANES * 2 * W_SUM),
+      .TAG_W(TAG_W)
   ) u_delay (
       .clk           (clk),
       .rst_n         (rst_n),
       .be_en         (be_en),
       .delay_in_data (feedback_in),
-      .delay_out_data(feedback_out)
+      .delay_in_tag  ({stage_in_size, stage_in_first, stage_in_valid}),
+      .delay_out_data(feedback_out),
+      .delay_out_tag (tag_out)
   );
 
   // ==========================================================================
@@ -112,18 +133,14 @@ module hrs_fft_bf_stage #(
     end
   end
 
-  hrs_fft_tag_delay #(
-      .DELAY(SPAN + 1)
-  ) u_tag (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .be_en        (be_en),
-      .tag_in_valid (stage_in_valid),
-      .tag_in_first (stage_in_first),
-      .tag_in_last  (stage_in_last),
-      .tag_out_valid(stage_out_valid),
-      .tag_out_first(stage_out_first),
-      .tag_out_last (stage_out_last)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_out_valid <= 1'b0;
+      stage_out_first <= 1'b0;
+      stage_out_size  <= '0;
+    end else if (be_en) begin
+      {stage_out_size, stage_out_first, stage_out_valid} <= tag_out;
+    end
+  end
 
 endmodule

@@ -5,15 +5,16 @@
 module hrs_fft_reorder #(
     parameter int N_LANES = 2,
     parameter int LOG2_NMAX = 11,
-    parameter int WIDTH = 33
+    parameter int WIDTH = 33,
+    parameter int SIZE_W = 2
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               be_en,
-    input  logic [        3:0]                 log2n,
     input  logic                               reorder_in_valid,
     input  logic                               reorder_in_first,
     input  logic                               reorder_in_last,
+    input  logic [ SIZE_W-1:0]                 reorder_in_size,
     input  logic [N_LANES-1:0][1:0][WIDTH-1:0] reorder_in_data,
     output logic                               reorder_in_bank,
     output logic                               reorder_out_valid,
@@ -21,7 +22,8 @@ module hrs_fft_reorder #(
     output logic                               reorder_out_last,
     output logic                               reorder_out_bank,
     output logic [N_LANES-1:0][1:0][WIDTH-1:0] reorder_out_data,
-    output logic                               reorder_bank_clash
+    output logic                               reorder_bank_clash,
+    output logic                               reorder_read_overlap
 );
 
   localparam int ADDR_W = LOG2_NMAX;
@@ -32,12 +34,13 @@ module hrs_fft_reorder #(
   logic [ ADDR_W-1:0]             write_count_q;
   logic [ ADDR_W-1:0]             write_pos;
   logic [ ADDR_W-1:0]             write_reversed;
-  logic [ ADDR_W-1:0]             write_addr;
   logic                           write_bank_q;
-  logic [ ADDR_W-1:0]             last_addr;
+  logic [ ADDR_W-1:0]             write_addr;
   logic                           read_active_q;
   logic [ ADDR_W-1:0]             read_addr_q;
+  logic [ ADDR_W-1:0]             read_last_addr_q;
   logic                           read_bank_q;
+  logic                           read_start;
   logic                           read_valid_s1;
   logic                           read_first_s1;
   logic                           read_last_s1;
@@ -47,10 +50,8 @@ module hrs_fft_reorder #(
   logic [N_BANKS-1:0]             bank_read;
   logic [N_BANKS-1:0][WORD_W-1:0] bank_rdata;
 
-  assign last_addr = ADDR_W'((1 << log2n) - 1);
-
   // ==========================================================================
-  // Write side, bit-reversed address
+  // Write side, bit-reversed address of the sample's own size
   // ==========================================================================
 
   assign write_pos = reorder_in_first ? '0 : write_count_q;
@@ -60,8 +61,6 @@ module hrs_fft_reorder #(
       write_reversed[b] = write_pos[ADDR_W-1-b];
     end
   end
-
-  assign write_addr = write_reversed >> (4'(LOG2_NMAX) - log2n);
 
   // Each block takes the other bank
   assign reorder_in_bank = reorder_in_first ? ~write_bank_q : write_bank_q;
@@ -76,24 +75,30 @@ module hrs_fft_reorder #(
     end
   end
 
+  assign write_addr = write_reversed >> (LOG2_NMAX - hrs_pkg::MIN_LOG2N - int'(reorder_in_size));
+
   // ==========================================================================
   // Read side, natural order
   // ==========================================================================
 
   // Reading starts on the advance after the last write, so a bank is free
   // again exactly one block later and back-to-back blocks never share one.
+  assign read_start = reorder_in_valid && reorder_in_last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_active_q <= 1'b0;
-      read_addr_q   <= '0;
-      read_bank_q   <= 1'b0;
+      read_active_q    <= 1'b0;
+      read_addr_q      <= '0;
+      read_last_addr_q <= '0;
+      read_bank_q      <= 1'b0;
     end else if (be_en) begin
-      if (reorder_in_valid && reorder_in_last) begin
-        read_active_q <= 1'b1;
-        read_addr_q   <= '0;
-        read_bank_q   <= reorder_in_bank;
+      if (read_start) begin
+        read_active_q    <= 1'b1;
+        read_addr_q      <= '0;
+        read_last_addr_q <= ADDR_W'((1 << (hrs_pkg::MIN_LOG2N + int'(reorder_in_size))) - 1);
+        read_bank_q      <= reorder_in_bank;
       end else if (read_active_q) begin
-        read_active_q <= read_addr_q != last_addr;
+        read_active_q <= read_addr_q != read_last_addr_q;
         read_addr_q   <= read_addr_q + ADDR_W'(1);
       end
     end
@@ -120,7 +125,10 @@ module hrs_fft_reorder #(
     );
   end
 
-  assign reorder_bank_clash = |(bank_write & bank_read);
+  assign reorder_bank_clash   = |(bank_write & bank_read);
+
+  // A read may only start while the one before reads its last address
+  assign reorder_read_overlap = read_start && read_active_q && read_addr_q != read_last_addr_q;
 
   // ==========================================================================
   // Read pipeline
@@ -139,7 +147,7 @@ module hrs_fft_reorder #(
     end else if (be_en) begin
       read_valid_s1     <= read_active_q;
       read_first_s1     <= read_active_q && read_addr_q == '0;
-      read_last_s1      <= read_active_q && read_addr_q == last_addr;
+      read_last_s1      <= read_active_q && read_addr_q == read_last_addr_q;
       read_bank_s1      <= read_bank_q;
       reorder_out_valid <= read_valid_s1;
       reorder_out_first <= read_first_s1;

@@ -6,7 +6,8 @@ module hrs_fft_round #(
     parameter int N_LANES = 2,
     parameter int WIDTH   = 41,
     parameter int W_OUT   = 32,
-    parameter int SHIFT   = 8
+    parameter int SHIFT   = 8,
+    parameter int SIZE_W  = 2
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -14,13 +15,16 @@ module hrs_fft_round #(
     input  logic                               round_in_valid,
     input  logic                               round_in_first,
     input  logic                               round_in_last,
+    input  logic [ SIZE_W-1:0]                 round_in_size,
     input  logic [N_LANES-1:0][1:0][WIDTH-1:0] round_in_data,
     output logic                               round_out_valid,
     output logic                               round_out_first,
     output logic                               round_out_last,
+    output logic [ SIZE_W-1:0]                 round_out_size,
     output logic [N_LANES-1:0][1:0][W_OUT-1:0] round_out_data
 );
 
+  localparam int TAG_W = SIZE_W + 3;
   localparam int W_SUM = WIDTH + 1;
   localparam int W_SHIFTED = W_SUM - SHIFT;
   localparam logic signed [W_SHIFTED-1:0] OUT_MAX = W_SHIFTED'((64'sd1 <<< (W_OUT - 1)) - 64'sd1);
@@ -65,17 +69,14 @@ module hrs_fft_round #(
   end
 
   hrs_fft_tag_delay #(
-      .DELAY(2)
+      .DELAY(2),
+      .WIDTH(TAG_W)
   ) u_tag (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .be_en        (be_en),
-      .tag_in_valid (round_in_valid),
-      .tag_in_first (round_in_first),
-      .tag_in_last  (round_in_last),
-      .tag_out_valid(round_out_valid),
-      .tag_out_first(round_out_first),
-      .tag_out_last (round_out_last)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .be_en  (be_en),
+      .tag_in ({round_in_size, round_in_last, round_in_first, round_in_valid}),
+      .tag_out({round_out_size, round_out_last, round_out_first, round_out_valid})
   );
 
   // Elaboration checks

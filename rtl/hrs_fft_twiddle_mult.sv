@@ -7,6 +7,7 @@ module hrs_fft_twiddle_mult #(
     parameter int LOG2_NMAX = 11,
     parameter int SPAN_LOG2 = 2,
     parameter int WIDTH = 24,
+    parameter int SIZE_W = 2,
     parameter bit INVERSE = 1'b0
 ) (
     input  logic                               clk,
@@ -14,11 +15,11 @@ module hrs_fft_twiddle_mult #(
     input  logic                               be_en,
     input  logic                               twiddle_in_valid,
     input  logic                               twiddle_in_first,
-    input  logic                               twiddle_in_last,
+    input  logic [ SIZE_W-1:0]                 twiddle_in_size,
     input  logic [N_LANES-1:0][1:0][WIDTH-1:0] twiddle_in_data,
     output logic                               twiddle_out_valid,
     output logic                               twiddle_out_first,
-    output logic                               twiddle_out_last,
+    output logic [ SIZE_W-1:0]                 twiddle_out_size,
     output logic [N_LANES-1:0][1:0][WIDTH-1:0] twiddle_out_data,
     output logic                               twiddle_out_overflow
 );
@@ -39,12 +40,17 @@ module hrs_fft_twiddle_mult #(
   localparam int INDEX_SHIFT = LOG2_NMAX - SPAN_LOG2 - 2;
   localparam int SHIFT_UP = INDEX_SHIFT > 0 ? INDEX_SHIFT : 0;
   localparam int SHIFT_DOWN = INDEX_SHIFT < 0 ? -INDEX_SHIFT : 0;
+  localparam int TAG_W = SIZE_W + 2;
+  // Blocks no longer than the span passed the stage before as a delay and
+  // take exponent zero, which returns the sample unchanged
+  localparam int ACTIVE_SIZE = SPAN_LOG2 + 1 - hrs_pkg::MIN_LOG2N;
   localparam int IDX_I = 0;
   localparam int IDX_Q = 1;
 
   logic        [            POS_W-1:0]                 pos_count_q;
   logic        [            POS_W-1:0]                 pos_now;
   logic        [        SPAN_LOG2-1:0]                 offset;
+  logic                                                active;
   logic        [            EXP_W-1:0]                 exponent;
   logic        [          LOG2_NMAX:0]                 exponent_wide;
   logic        [        LOG2_NMAX-1:0]                 index_s1;
@@ -54,6 +60,7 @@ module hrs_fft_twiddle_mult #(
   logic signed [W_TRIG-TRIG_SPLIT-1:0]                 sin_hi;
   logic signed [         TRIG_SPLIT:0]                 cos_lo;
   logic signed [         TRIG_SPLIT:0]                 sin_lo;
+  logic        [            TAG_W-1:0]                 tag_out;
 
   logic        [          N_LANES-1:0][1:0][WIDTH-1:0] data_s1;
   logic        [          N_LANES-1:0][1:0][WIDTH-1:0] data_s2;
@@ -74,9 +81,16 @@ module hrs_fft_twiddle_mult #(
     end
   end
 
+  if (ACTIVE_SIZE <= 0) begin : g_all_sizes
+    assign active = twiddle_in_valid;
+  end else begin : g_large_sizes
+    assign active = twiddle_in_valid && int'(twiddle_in_size) >= ACTIVE_SIZE;
+  end
+
   // Exponent t * (h + 2g) with t, g, h taken from the position
   assign offset = pos_now[SPAN_LOG2-1:0];
-  assign exponent = (pos_now[SPAN_LOG2] ? {1'b0, offset, 1'b0} : '0) +
+  assign exponent = !active ? '0 :
+                    (pos_now[SPAN_LOG2] ? {1'b0, offset, 1'b0} : '0) +
                     (pos_now[SPAN_LOG2+1] ? {2'b00, offset} : '0);
 
   assign exponent_wide = (LOG2_NMAX + 1)'(exponent);
@@ -206,17 +220,16 @@ module hrs_fft_twiddle_mult #(
   // ==========================================================================
 
   hrs_fft_tag_delay #(
-      .DELAY(LATENCY)
+      .DELAY(LATENCY),
+      .WIDTH(TAG_W)
   ) u_tag (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .be_en        (be_en),
-      .tag_in_valid (twiddle_in_valid),
-      .tag_in_first (twiddle_in_first),
-      .tag_in_last  (twiddle_in_last),
-      .tag_out_valid(twiddle_out_valid),
-      .tag_out_first(twiddle_out_first),
-      .tag_out_last (twiddle_out_last)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .be_en  (be_en),
+      .tag_in ({twiddle_in_size, twiddle_in_first, twiddle_in_valid}),
+      .tag_out(tag_out)
   );
+
+  assign {twiddle_out_size, twiddle_out_first, twiddle_out_valid} = tag_out;
 
 endmodule

@@ -10,7 +10,8 @@ module hrs_fft_checker #(
     parameter bit FIXED     = 1'b0,
     parameter int N_STAGES  = LOG2_NMAX,
     parameter int W_ZERO    = W_IN,
-    parameter int W_FULL    = W_IN + LOG2_NMAX
+    parameter int W_FULL    = W_IN + LOG2_NMAX,
+    parameter int SIZE_W    = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,12 +24,11 @@ module hrs_fft_checker #(
     input logic [N_LANES-1:0][2*W_OUT-1:0] fft_out_data,
     // verilator lint_on UNUSEDSIGNAL
     input hrs_pkg::hrs_block_sb_t fft_out_sb,
-    input logic fft_empty,
-    input logic [hrs_pkg::LOG2N_W-1:0] log2n_q,
-    input logic [hrs_pkg::LOG2N_W-1:0] entry_stage,
     input logic bf_out_valid[N_STAGES],
+    input logic [SIZE_W-1:0] bf_out_size[N_STAGES],
     input logic [N_LANES-1:0][1:0][W_FULL-1:0] bf_out_data[N_STAGES],
     input logic chain_out_valid[N_STAGES],
+    input logic [SIZE_W-1:0] chain_out_size[N_STAGES],
     input logic [N_LANES-1:0][1:0][W_FULL-1:0] chain_out_data[N_STAGES],
     input logic twiddle_overflow[N_STAGES],
     // verilator lint_off UNUSEDSIGNAL
@@ -42,18 +42,25 @@ module hrs_fft_checker #(
 
   import hrs_pkg::*;
 
-  localparam int MANT_LIMIT = 1 << 20;
+  localparam int MANT_LIMIT = 1 << W_MANT;
 
   // ==========================================================================
   // Growth, every component fits its stage width
   // ==========================================================================
 
-  // Stage s of a block that entered at entry_stage has applied
-  // s - entry_stage + 1 butterflies, each adding one bit.
+  // A block of size 2^n runs its first butterfly at the stage of span
+  // 2^(n-1), stage LOG2_NMAX - n. The stages before pass it through as it
+  // came in, and every stage from there adds one bit.
   function automatic bit fits(input logic [W_FULL-1:0] value, input int width);
     logic signed [W_FULL-1:0] top;
     top = signed'(value) >>> (width - 1);
     return top == '0 || top == '1;
+  endfunction
+
+  function automatic int applied(input int stage, input logic [SIZE_W-1:0] size);
+    int first_stage;
+    first_stage = LOG2_NMAX - (MIN_LOG2N + int'(size));
+    return stage < first_stage ? 0 : stage - first_stage + 1;
   endfunction
 
   for (genvar s = 0; s < N_STAGES; s++) begin : g_stage
@@ -61,7 +68,7 @@ module hrs_fft_checker #(
       for (genvar c = 0; c < 2; c++) begin : g_comp
         butterfly_growth_a :
         assert property (@(posedge clk) disable iff (!rst_n) bf_out_valid[s] |-> fits(
-            bf_out_data[s][lane][c], W_ZERO + s - int'(entry_stage) + 1
+            bf_out_data[s][lane][c], W_ZERO + applied(s, bf_out_size[s])
         ))
         else
           $error(
@@ -69,12 +76,14 @@ module hrs_fft_checker #(
               s,
               lane,
               c,
-              s - int'(entry_stage) + 1
+              applied(
+                  s, bf_out_size[s]
+              )
           );
 
         twiddle_growth_a :
         assert property (@(posedge clk) disable iff (!rst_n) chain_out_valid[s] |-> fits(
-            chain_out_data[s][lane][c], W_ZERO + s - int'(entry_stage) + 1
+            chain_out_data[s][lane][c], W_ZERO + applied(s, chain_out_size[s])
         ))
         else $error("%m: stage %0d twiddle lane %0d component %0d overflows", s, lane, c);
       end
@@ -99,7 +108,7 @@ module hrs_fft_checker #(
 
       input_magnitude_a :
       assert property (@(posedge clk) disable iff (!rst_n)
-          be_en && fft_in_valid |-> in_i * in_i + in_q * in_q <= 64'sd2 << (2 * 20))
+          be_en && fft_in_valid |-> in_i * in_i + in_q * in_q <= 64'sd2 << (2 * W_MANT))
       else $error("%m: lane %0d input (%0d, %0d) beyond sqrt(2) * 2^20", lane, in_i, in_q);
     end
   end
@@ -113,16 +122,6 @@ module hrs_fft_checker #(
       be_en && fft_in_valid && fft_in_sb.first |->
       fft_in_sb.log2n >= LOG2N_W'(MIN_LOG2N) && fft_in_sb.log2n <= LOG2N_W'(LOG2_NMAX))
   else $error("%m: block size 2^%0d outside 2^%0d..2^%0d", fft_in_sb.log2n, MIN_LOG2N, LOG2_NMAX);
-
-  size_change_empty_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      be_en && fft_in_valid && fft_in_sb.first && fft_in_sb.log2n != log2n_q |-> fft_empty)
-  else
-    $error(
-        "%m: size changed from 2^%0d to 2^%0d while the engine holds a block",
-        log2n_q,
-        fft_in_sb.log2n
-    );
 
   // ==========================================================================
   // Framing on both sides
@@ -255,7 +254,8 @@ bind hrs_fft hrs_fft_checker #(
     .FIXED    (FIXED),
     .N_STAGES (N_STAGES),
     .W_ZERO   (W_ZERO),
-    .W_FULL   (W_FULL)
+    .W_FULL   (W_FULL),
+    .SIZE_W   (SIZE_W)
 ) fft_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -265,12 +265,11 @@ bind hrs_fft hrs_fft_checker #(
     .fft_out_valid     (fft_out_valid),
     .fft_out_data      (fft_out_data),
     .fft_out_sb        (fft_out_sb),
-    .fft_empty         (fft_empty),
-    .log2n_q           (log2n_q),
-    .entry_stage       (entry_stage),
     .bf_out_valid      (bf_out_valid),
+    .bf_out_size       (bf_out_size),
     .bf_out_data       (bf_out_data),
     .chain_out_valid   (chain_out_valid),
+    .chain_out_size    (chain_out_size),
     .chain_out_data    (chain_out_data),
     .twiddle_overflow  (twiddle_overflow),
     .fft_in_data       (fft_in_data),
