@@ -34,7 +34,8 @@ module hrs_fft #(
   localparam int N_COMP = 2 * N_LANES;
   // Read data meets the block shift after the peak tree has finished
   localparam int NORM_ALIGN = $clog2(N_COMP) + 1;
-  localparam int SB_DEPTH = 8;
+  // Up to eleven blocks of the smallest size are inside the engine at once
+  localparam int SB_DEPTH = 16;
   localparam int SB_W = $bits(hrs_pkg::hrs_block_sb_t);
   localparam int BLOCKS_W = $clog2(SB_DEPTH + 1);
   // Block size code n - MIN_LOG2N, carried with every sample

@@ -236,9 +236,9 @@ module hrs_fft_checker #(
   // Internal resources
   // ==========================================================================
 
-  sideband_fifo_room_a :
+  sideband_queue_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) sb_push |-> !sb_full)
-  else $error("%m: sideband FIFO full at a block start");
+  else $error("%m: sideband queue full at a block start");
 
   reorder_bank_a :
   assert property (@(posedge clk) disable iff (!rst_n) be_en |-> !reorder_bank_clash)
