@@ -21,6 +21,7 @@ rtl/checkers/hrs_compensate_checker.sv
 rtl/checkers/hrs_deskew_checker.sv
 rtl/checkers/hrs_window_checker.sv
 rtl/checkers/hrs_bin_select_checker.sv
+rtl/checkers/hrs_fft_tag_checker.sv
 rtl/checkers/hrs_fft_checker.sv
 rtl/checkers/hrs_dma_checker.sv
 rtl/checkers/hrs_regs_checker.sv

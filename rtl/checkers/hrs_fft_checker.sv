@@ -25,19 +25,26 @@ module hrs_fft_checker #(
     // verilator lint_on UNUSEDSIGNAL
     input hrs_pkg::hrs_block_sb_t fft_out_sb,
     input logic bf_out_valid[N_STAGES],
+    input logic bf_out_first[N_STAGES],
     input logic [SIZE_W-1:0] bf_out_size[N_STAGES],
     input logic [N_LANES-1:0][1:0][W_FULL-1:0] bf_out_data[N_STAGES],
     input logic chain_out_valid[N_STAGES],
+    input logic chain_out_first[N_STAGES],
     input logic [SIZE_W-1:0] chain_out_size[N_STAGES],
     input logic [N_LANES-1:0][1:0][W_FULL-1:0] chain_out_data[N_STAGES],
     input logic twiddle_overflow[N_STAGES],
+    input logic spectrum_in_valid,
+    input logic spectrum_in_first,
+    input logic spectrum_in_last,
+    input logic [SIZE_W-1:0] spectrum_in_size,
     // verilator lint_off UNUSEDSIGNAL
     // Data bounds are checked for block floating point only
     input logic [N_LANES-1:0][2*W_IN-1:0] fft_in_data,
     // verilator lint_on UNUSEDSIGNAL
     input logic sb_push,
     input logic sb_full,
-    input logic reorder_bank_clash
+    input logic reorder_bank_clash,
+    input logic reorder_read_overlap
 );
 
   import hrs_pkg::*;
@@ -88,6 +95,33 @@ module hrs_fft_checker #(
         else $error("%m: stage %0d twiddle lane %0d component %0d overflows", s, lane, c);
       end
     end
+
+    // Tags leaving the delay line of the stage and its twiddle multiplier
+    hrs_fft_tag_checker #(
+        .LOG2_NMAX(LOG2_NMAX),
+        .SIZE_W   (SIZE_W),
+        .POINT    ("butterfly output")
+    ) u_bf_tags (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .be_en    (be_en),
+        .tag_valid(bf_out_valid[s]),
+        .tag_first(bf_out_first[s]),
+        .tag_size (bf_out_size[s])
+    );
+
+    hrs_fft_tag_checker #(
+        .LOG2_NMAX(LOG2_NMAX),
+        .SIZE_W   (SIZE_W),
+        .POINT    ("twiddle output")
+    ) u_chain_tags (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .be_en    (be_en),
+        .tag_valid(chain_out_valid[s]),
+        .tag_first(chain_out_first[s]),
+        .tag_size (chain_out_size[s])
+    );
   end
 
   // The product is cut to the stage width, so its own flag tells an overflow
@@ -114,7 +148,7 @@ module hrs_fft_checker #(
   end
 
   // ==========================================================================
-  // Size
+  // Size and the gap before a smaller block
   // ==========================================================================
 
   size_range_a :
@@ -122,6 +156,47 @@ module hrs_fft_checker #(
       be_en && fft_in_valid && fft_in_sb.first |->
       fft_in_sb.log2n >= LOG2N_W'(MIN_LOG2N) && fft_in_sb.log2n <= LOG2N_W'(LOG2_NMAX))
   else $error("%m: block size 2^%0d outside 2^%0d..2^%0d", fft_in_sb.log2n, MIN_LOG2N, LOG2_NMAX);
+
+  // A block of N2 after a block of N1 > N2 must leave N1 - N2 idle advances
+  // after the last sample of the N1 block, the difference of the two reorder
+  // latencies.
+  logic               seen_block_q;
+  logic [LOG2N_W-1:0] previous_log2n_q;
+  logic [LOG2_NMAX:0] idle_count_q;
+  int                 gap_needed;
+
+  assign gap_needed = (1 << previous_log2n_q) - (1 << fft_in_sb.log2n);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_block_q     <= 1'b0;
+      previous_log2n_q <= '0;
+      idle_count_q     <= '0;
+    end else if (be_en) begin
+      if (fft_in_valid) begin
+        idle_count_q <= '0;
+        if (fft_in_sb.first) begin
+          seen_block_q     <= 1'b1;
+          previous_log2n_q <= fft_in_sb.log2n;
+        end
+      end else if (!(&idle_count_q)) begin
+        idle_count_q <= idle_count_q + 1'b1;
+      end
+    end
+  end
+
+  size_gap_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && fft_in_valid && fft_in_sb.first && seen_block_q &&
+      fft_in_sb.log2n < previous_log2n_q |-> int'(idle_count_q) >= gap_needed)
+  else
+    $error(
+        "%m: block of 2^%0d after a block of 2^%0d with %0d idle advances, %0d needed",
+        fft_in_sb.log2n,
+        previous_log2n_q,
+        idle_count_q,
+        gap_needed
+    );
 
   // ==========================================================================
   // Framing on both sides
@@ -215,6 +290,37 @@ module hrs_fft_checker #(
       fft_out_sb.log2n == out_block_sb_q.log2n && fft_out_sb.exponent == out_block_sb_q.exponent)
   else $error("%m: output sideband changed inside a block");
 
+  // Tags at the reorder input, where the block end is derived
+  hrs_fft_tag_checker #(
+      .LOG2_NMAX(LOG2_NMAX),
+      .SIZE_W   (SIZE_W),
+      .POINT    ("spectrum")
+  ) u_spectrum_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .be_en    (be_en),
+      .tag_valid(spectrum_in_valid),
+      .tag_first(spectrum_in_first),
+      .tag_size (spectrum_in_size)
+  );
+
+  logic [LOG2_NMAX:0] spectrum_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spectrum_count_q <= '0;
+    end else if (be_en && spectrum_in_valid) begin
+      spectrum_count_q <= spectrum_in_first ? (LOG2_NMAX + 1)'(1) : spectrum_count_q + 1'b1;
+    end
+  end
+
+  spectrum_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && spectrum_in_valid |-> spectrum_in_last ==
+      ((spectrum_in_first ? 1 : int'(spectrum_count_q) + 1) ==
+       (1 << (MIN_LOG2N + int'(spectrum_in_size)))))
+  else $error("%m: block end not on the last sample of the spectrum");
+
   // ==========================================================================
   // Normalized output
   // ==========================================================================
@@ -244,6 +350,10 @@ module hrs_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) be_en |-> !reorder_bank_clash)
   else $error("%m: reorder bank written and read in one advance");
 
+  reorder_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) be_en |-> !reorder_read_overlap)
+  else $error("%m: reorder read of a block started before the one before had finished");
+
 endmodule
 
 bind hrs_fft hrs_fft_checker #(
@@ -257,23 +367,30 @@ bind hrs_fft hrs_fft_checker #(
     .W_FULL   (W_FULL),
     .SIZE_W   (SIZE_W)
 ) fft_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .be_en             (be_en),
-    .fft_in_valid      (fft_in_valid),
-    .fft_in_sb         (fft_in_sb),
-    .fft_out_valid     (fft_out_valid),
-    .fft_out_data      (fft_out_data),
-    .fft_out_sb        (fft_out_sb),
-    .bf_out_valid      (bf_out_valid),
-    .bf_out_size       (bf_out_size),
-    .bf_out_data       (bf_out_data),
-    .chain_out_valid   (chain_out_valid),
-    .chain_out_size    (chain_out_size),
-    .chain_out_data    (chain_out_data),
-    .twiddle_overflow  (twiddle_overflow),
-    .fft_in_data       (fft_in_data),
-    .sb_push           (sb_push),
-    .sb_full           (sb_full),
-    .reorder_bank_clash(reorder_bank_clash)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .be_en               (be_en),
+    .fft_in_valid        (fft_in_valid),
+    .fft_in_sb           (fft_in_sb),
+    .fft_out_valid       (fft_out_valid),
+    .fft_out_data        (fft_out_data),
+    .fft_out_sb          (fft_out_sb),
+    .bf_out_valid        (bf_out_valid),
+    .bf_out_first        (bf_out_first),
+    .bf_out_size         (bf_out_size),
+    .bf_out_data         (bf_out_data),
+    .chain_out_valid     (chain_out_valid),
+    .chain_out_first     (chain_out_first),
+    .chain_out_size      (chain_out_size),
+    .chain_out_data      (chain_out_data),
+    .twiddle_overflow    (twiddle_overflow),
+    .spectrum_in_valid   (spectrum_in_valid),
+    .spectrum_in_first   (spectrum_in_first),
+    .spectrum_in_last    (spectrum_in_last),
+    .spectrum_in_size    (spectrum_in_size),
+    .fft_in_data         (fft_in_data),
+    .sb_push             (sb_push),
+    .sb_full             (sb_full),
+    .reorder_bank_clash  (reorder_bank_clash),
+    .reorder_read_overlap(reorder_read_overlap)
 );

@@ -13,7 +13,7 @@ FFT_RTL := rtl/hrs_fft_twiddle_rom.sv rtl/hrs_fft_tag_delay.sv rtl/hrs_fft_delay
 # The engine's files are added here only while the shared lists lack them
 FFT_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f \
              $(if $(shell grep -s hrs_fft.sv rtl/hrs.f),,$(FFT_RTL)) \
-             $(if $(shell grep -s hrs_fft_checker.sv rtl/hrs_checkers.f),,rtl/checkers/hrs_fft_checker.sv) \
+             $(if $(shell grep -s hrs_fft_checker.sv rtl/hrs_checkers.f),,rtl/checkers/hrs_fft_tag_checker.sv rtl/checkers/hrs_fft_checker.sv) \
              dv/unit/fft/tb_fft.sv
 
 FFT_GEN   := python3 dv/unit/fft/gen_vectors.py
