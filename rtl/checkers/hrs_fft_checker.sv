@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hrs_fft_checker.sv : FFT engine growth, framing and size assertions
+// hrs_fft_checker.sv : FFT engine growth, framing, size and exponent assertions
 // ----------------------------------------------------------------------------
 
 module hrs_fft_checker #(
@@ -7,6 +7,7 @@ module hrs_fft_checker #(
     parameter int LOG2_NMAX = 11,
     parameter int W_IN      = 22,
     parameter int W_OUT     = 22,
+    parameter bit INVERSE   = 1'b0,
     parameter bit FIXED     = 1'b0,
     parameter int N_STAGES  = LOG2_NMAX,
     parameter int W_ZERO    = W_IN,
@@ -43,6 +44,13 @@ module hrs_fft_checker #(
     // verilator lint_on UNUSEDSIGNAL
     input logic sb_push,
     input logic sb_full,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the exponent and the size of the queue head are summed
+    input hrs_pkg::hrs_block_sb_t sb_head,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic spectrum_valid,
+    input logic signed [hrs_pkg::W_EXP-1:0] spectrum_shift,
+    input logic signed [hrs_pkg::W_EXP-1:0] out_exponent,
     input logic reorder_bank_clash,
     input logic reorder_read_overlap
 );
@@ -50,6 +58,30 @@ module hrs_fft_checker #(
   import hrs_pkg::*;
 
   localparam int MANT_LIMIT = 1 << W_MANT;
+
+  // ==========================================================================
+  // Exponent range (FFT engine datasheet, section 7)
+  // ==========================================================================
+
+  // Chirp exponent -L with L = 20 - bitlen(pk), pk below 2^(W_COND-1)
+  localparam int E_CHIRP_MIN = -W_MANT;
+  localparam int E_CHIRP_MAX = W_COND - 1 - W_MANT;
+  // Normalizer shift r = bitlen(pk) - 20 over a W_FULL-bit peak
+  localparam int R_MIN = 1 - W_MANT;
+  localparam int R_MAX = W_FULL - W_MANT;
+  localparam int R_C = W_IN + LOG2_NMAX - W_OUT;
+  // Engine A output, which is engine B input
+  localparam int A_OUT_MIN = E_CHIRP_MIN + R_MIN;
+  localparam int A_OUT_MAX = E_CHIRP_MAX + R_MAX;
+
+  localparam int EXP_IN_MIN = (!FIXED && INVERSE) ? A_OUT_MIN : E_CHIRP_MIN;
+  localparam int EXP_IN_MAX = (!FIXED && INVERSE) ? A_OUT_MAX : E_CHIRP_MAX;
+  localparam int EXP_OUT_MIN = FIXED ? EXP_IN_MIN + R_C :
+                               INVERSE ? EXP_IN_MIN + R_MIN - LOG2_NMAX : EXP_IN_MIN + R_MIN;
+  localparam int EXP_OUT_MAX = FIXED ? EXP_IN_MAX + R_C :
+                               INVERSE ? EXP_IN_MAX + R_MAX - MIN_LOG2N : EXP_IN_MAX + R_MAX;
+  localparam int SHIFT_MIN = FIXED ? R_C : R_MIN;
+  localparam int SHIFT_MAX = FIXED ? R_C : R_MAX;
 
   // ==========================================================================
   // Growth, every component fits its stage width
@@ -322,6 +354,42 @@ module hrs_fft_checker #(
   else $error("%m: block end not on the last sample of the spectrum");
 
   // ==========================================================================
+  // Exponent
+  // ==========================================================================
+
+  exponent_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && fft_in_valid && fft_in_sb.first |->
+      int'(fft_in_sb.exponent) >= EXP_IN_MIN && int'(fft_in_sb.exponent) <= EXP_IN_MAX)
+  else
+    $error("%m: input exponent %0d outside %0d..%0d", fft_in_sb.exponent, EXP_IN_MIN, EXP_IN_MAX);
+
+  exponent_shift_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && spectrum_valid |->
+      int'(spectrum_shift) >= SHIFT_MIN && int'(spectrum_shift) <= SHIFT_MAX)
+  else $error("%m: block shift %0d outside %0d..%0d", spectrum_shift, SHIFT_MIN, SHIFT_MAX);
+
+  exponent_no_wrap_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && spectrum_valid |->
+      int'(sb_head.exponent) + int'(spectrum_shift) - (INVERSE ? int'(sb_head.log2n) : 0) ==
+      int'(out_exponent))
+  else
+    $error(
+        "%m: exponent sum %0d + %0d wraps to %0d", sb_head.exponent, spectrum_shift, out_exponent
+    );
+
+  exponent_out_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_out_valid |->
+      int'(fft_out_sb.exponent) >= EXP_OUT_MIN && int'(fft_out_sb.exponent) <= EXP_OUT_MAX)
+  else
+    $error(
+        "%m: output exponent %0d outside %0d..%0d", fft_out_sb.exponent, EXP_OUT_MIN, EXP_OUT_MAX
+    );
+
+  // ==========================================================================
   // Normalized output
   // ==========================================================================
 
@@ -361,6 +429,7 @@ bind hrs_fft hrs_fft_checker #(
     .LOG2_NMAX(LOG2_NMAX),
     .W_IN     (W_IN),
     .W_OUT    (W_OUT),
+    .INVERSE  (INVERSE),
     .FIXED    (FIXED),
     .N_STAGES (N_STAGES),
     .W_ZERO   (W_ZERO),
@@ -391,6 +460,10 @@ bind hrs_fft hrs_fft_checker #(
     .fft_in_data         (fft_in_data),
     .sb_push             (sb_push),
     .sb_full             (sb_full),
+    .sb_head             (sb_head),
+    .spectrum_valid      (spectrum_valid),
+    .spectrum_shift      (spectrum_shift),
+    .out_exponent        (out_exponent),
     .reorder_bank_clash  (reorder_bank_clash),
     .reorder_read_overlap(reorder_read_overlap)
 );

@@ -15,6 +15,20 @@ import fft_ref
 KINDS = ("impulse", "tone_on_bin", "tone_between", "random_full", "rotation_dc",
          "rotation_45", "rotation_tone", "small_random", "zero")
 
+# Chirp exponent -L, L = 20 - bitlen(pk) with pk below 2^17 (Numeric Format,
+# section 2.3), and the normalizer shift r = bitlen(pk) - 20 of section 5.4
+E_CHIRP_MIN = -fft_ref.W_MANT
+E_CHIRP_MAX = 17 - fft_ref.W_MANT
+R_MIN = 1 - fft_ref.W_MANT
+
+
+def exponent_range(args):
+    """Input exponents that the engine can see in the chain (FFT datasheet, section 7)."""
+    if args.fixed or not args.inverse:
+        return E_CHIRP_MIN, E_CHIRP_MAX
+    r_max = args.w_in + args.log2_nmax - fft_ref.W_MANT
+    return E_CHIRP_MIN + R_MIN, E_CHIRP_MAX + r_max
+
 
 def pack(lanes_values, width):
     """Pack (i, q) per lane as {lane P-1 .. lane 0}, each {q, i}."""
@@ -94,6 +108,8 @@ def main():
              list(range(8, args.log2_nmax + 1)))
     kinds = args.kinds.replace(":", ",").split(",")
 
+    exp_min, exp_max = exponent_range(args)
+
     out_dir = pathlib.Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
     blocks = []
@@ -111,7 +127,7 @@ def main():
                 "kind": kind,
                 "n": n,
                 "gap": gap,
-                "exponent": rng.randint(-20, -3) if args.fixed else rng.randint(-20, 0),
+                "exponent": rng.choice([exp_min, exp_max, rng.randint(exp_min, exp_max)]),
                 "slot": rng.randrange(4),
                 "group": rng.randrange(16),
                 "chirp_last": rng.randrange(2),
