@@ -38,9 +38,9 @@ module hrs_fft_bf_stage #(
   logic [  POS_W-1:0]                 pos_now;
   logic                               active;
   logic                               phase;
-  logic                               rotate;
   logic [N_LANES-1:0][1:0][W_SUM-1:0] feedback_out;
   logic [N_LANES-1:0][1:0][W_SUM-1:0] feedback_in;
+  logic [N_LANES-1:0][1:0][W_SUM-1:0] delay_in;
   logic [N_LANES-1:0][1:0][W_SUM-1:0] sum;
   logic [  TAG_W-1:0]                 tag_out;
 
@@ -67,44 +67,78 @@ module hrs_fft_bf_stage #(
     assign active = stage_in_valid && int'(stage_in_size) >= ACTIVE_SIZE;
   end
 
-  assign phase  = active && pos_now[SPAN_LOG2];
-  assign rotate = ROTATE_J && pos_now[SPAN_LOG2+1];
+  assign phase = active && pos_now[SPAN_LOG2];
 
   // ==========================================================================
   // Butterfly
   // ==========================================================================
 
+  // Both the plain and the -j (+j) sums and differences are formed, so that
+  // the position bits, which reach every bit of the stage, choose only among
+  // finished sums and never feed a carry chain.
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     logic signed [W_SUM-1:0] a_i;
     logic signed [W_SUM-1:0] a_q;
     logic signed [W_SUM-1:0] b_i;
     logic signed [W_SUM-1:0] b_q;
-    logic signed [W_SUM-1:0] pick_i;
-    logic signed [W_SUM-1:0] pick_q;
-    logic                    negate_i;
-    logic                    negate_q;
+    logic signed [W_SUM-1:0] sum_i;
+    logic signed [W_SUM-1:0] sum_q;
+    logic signed [W_SUM-1:0] diff_i;
+    logic signed [W_SUM-1:0] diff_q;
 
     assign a_i = feedback_out[lane][IDX_I];
     assign a_q = feedback_out[lane][IDX_Q];
     assign b_i = W_SUM'(signed'(stage_in_data[lane][IDX_I]));
     assign b_q = W_SUM'(signed'(stage_in_data[lane][IDX_Q]));
 
-    // Multiply by -j (forward) or +j (inverse) as swap and sign choice
-    assign pick_i = rotate ? b_q : b_i;
-    assign pick_q = rotate ? b_i : b_q;
-    assign negate_i = rotate && INVERSE;
-    assign negate_q = rotate && !INVERSE;
+    if (ROTATE_J) begin : g_rotate
+      logic                    rotate;
+      logic signed [W_SUM-1:0] cross_sum_i;
+      logic signed [W_SUM-1:0] cross_sum_q;
+      logic signed [W_SUM-1:0] cross_diff_i;
+      logic signed [W_SUM-1:0] cross_diff_q;
 
-    assign sum[lane][IDX_I] = negate_i ? a_i - pick_i : a_i + pick_i;
-    assign sum[lane][IDX_Q] = negate_q ? a_q - pick_q : a_q + pick_q;
+      // Second half of each 4*SPAN group is turned by -j (+j)
+      assign rotate = pos_now[SPAN_LOG2+1];
 
-    assign feedback_in[lane][IDX_I] = !phase ? b_i : negate_i ? a_i + pick_i : a_i - pick_i;
-    assign feedback_in[lane][IDX_Q] = !phase ? b_q : negate_q ? a_q + pick_q : a_q - pick_q;
+      assign cross_sum_i = a_i + b_q;
+      assign cross_sum_q = a_q + b_i;
+      assign cross_diff_i = a_i - b_q;
+      assign cross_diff_q = a_q - b_i;
+
+      // a + (-j b) forward, a + (+j b) inverse
+      assign sum_i = !rotate ? a_i + b_i : INVERSE ? cross_diff_i : cross_sum_i;
+      assign sum_q = !rotate ? a_q + b_q : INVERSE ? cross_sum_q : cross_diff_q;
+      assign diff_i = !rotate ? a_i - b_i : INVERSE ? cross_sum_i : cross_diff_i;
+      assign diff_q = !rotate ? a_q - b_q : INVERSE ? cross_diff_q : cross_sum_q;
+    end else begin : g_plain
+      assign sum_i  = a_i + b_i;
+      assign sum_q  = a_q + b_q;
+      assign diff_i = a_i - b_i;
+      assign diff_q = a_q - b_q;
+    end
+
+    assign sum[lane][IDX_I] = sum_i;
+    assign sum[lane][IDX_Q] = sum_q;
+
+    assign feedback_in[lane][IDX_I] = phase ? diff_i : b_i;
+    assign feedback_in[lane][IDX_Q] = phase ? diff_q : b_q;
   end
 
   // ==========================================================================
   // Feedback delay, data and tags
   // ==========================================================================
+
+  // In the span-1 stage the delay register is also the first operand, and
+  // synthesis moved the enable into the operands, which put be_en ahead of
+  // the carry chain. The delay input is kept as a net there to avoid it.
+  if (SPAN == 1) begin : g_kept_input
+    (* keep *) logic [N_LANES-1:0][1:0][W_SUM-1:0] kept;
+    assign kept     = feedback_in;
+    assign delay_in = kept;
+  end else begin : g_input
+    assign delay_in = feedback_in;
+  end
 
   // The tags written are always those of the input sample: the difference
   // stored in the second half leaves one span later in the position of the
@@ -117,7 +151,7 @@ module hrs_fft_bf_stage #(
       .clk           (clk),
       .rst_n         (rst_n),
       .be_en         (be_en),
-      .delay_in_data (feedback_in),
+      .delay_in_data (delay_in),
       .delay_in_tag  ({stage_in_size, stage_in_first, stage_in_valid}),
       .delay_out_data(feedback_out),
       .delay_out_tag (tag_out)

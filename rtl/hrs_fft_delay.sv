@@ -71,7 +71,11 @@ module hrs_fft_delay #(
       localparam int WORDS = RAM_DEPTH - 1;
       localparam int ADDR_W = $clog2(RAM_DEPTH);
 
-      logic                  phase_q;
+      // Synthesis joins registers that are equal from reset on, which made
+      // one phase flop of every delay line drive all their pointers and
+      // output selects. Each phase copy is kept apart for that reason.
+      (* keep *)logic                  pointer_phase_q;
+      (* keep *)logic                  select_phase_q;
       logic                  pointer_last_q;
       logic [    ADDR_W-1:0] addr_q;
       logic [  SAMPLE_W-1:0] hold_q;
@@ -85,15 +89,23 @@ module hrs_fft_delay #(
       // Phase and pointer
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          phase_q        <= 1'b0;
-          pointer_last_q <= WORDS == 1;
-          addr_q         <= '0;
+          pointer_phase_q <= 1'b0;
+          pointer_last_q  <= WORDS == 1;
+          addr_q          <= '0;
         end else if (be_en) begin
-          phase_q <= ~phase_q;
-          if (phase_q) begin
+          pointer_phase_q <= ~pointer_phase_q;
+          if (pointer_phase_q) begin
             addr_q         <= pointer_last_q ? '0 : addr_q + ADDR_W'(1);
             pointer_last_q <= pointer_last_q ? WORDS == 1 : addr_q == ADDR_W'(WORDS - 2);
           end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          select_phase_q <= 1'b0;
+        end else if (be_en) begin
+          select_phase_q <= ~select_phase_q;
         end
       end
 
@@ -103,7 +115,7 @@ module hrs_fft_delay #(
       ) u_ram (
           .clk      (clk),
           .ram_en   (be_en),
-          .ram_we   (phase_q),
+          .ram_we   (pointer_phase_q),
           .ram_addr (addr_q),
           .ram_wdata({delay_in_tag, delay_in_data, hold_q}),
           .ram_rdata(ram_rdata)
@@ -125,15 +137,15 @@ module hrs_fft_delay #(
           filled_q    <= 1'b0;
           read_good_q <= 1'b0;
         end else if (be_en) begin
-          filled_q <= filled_q || (phase_q && pointer_last_q);
-          if (!phase_q) begin
+          filled_q <= filled_q || (pointer_phase_q && pointer_last_q);
+          if (!pointer_phase_q) begin
             read_good_q <= filled_q;
           end
         end
       end
 
       // Unpacking
-      assign pick = phase_q ? ram_rdata[SAMPLE_W-1:0] : ram_rdata[2*SAMPLE_W-1:SAMPLE_W];
+      assign pick = select_phase_q ? ram_rdata[SAMPLE_W-1:0] : ram_rdata[2*SAMPLE_W-1:SAMPLE_W];
 
       always_ff @(posedge clk) begin
         if (be_en) begin

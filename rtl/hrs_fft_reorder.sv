@@ -35,7 +35,12 @@ module hrs_fft_reorder #(
   logic [ ADDR_W-1:0]             write_pos;
   logic [ ADDR_W-1:0]             write_reversed;
   logic                           write_bank_q;
-  logic [ ADDR_W-1:0]             write_addr;
+  logic                           write_valid_w1;
+  logic                           write_last_w1;
+  logic                           write_bank_w1;
+  logic [ SIZE_W-1:0]             write_size_w1;
+  logic [ ADDR_W-1:0]             write_addr_w1;
+  logic [ WORD_W-1:0]             write_data_w1;
   logic                           read_active_q;
   logic [ ADDR_W-1:0]             read_addr_q;
   logic [ ADDR_W-1:0]             read_last_addr_q;
@@ -75,7 +80,30 @@ module hrs_fft_reorder #(
     end
   end
 
-  assign write_addr = write_reversed >> (LOG2_NMAX - hrs_pkg::MIN_LOG2N - int'(reorder_in_size));
+  // Write register
+  // The address and bank are registered ahead of the RAM, whose address
+  // pins load the bit reversal of every column of macros.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_w1 <= 1'b0;
+      write_last_w1  <= 1'b0;
+      write_bank_w1  <= 1'b0;
+      write_size_w1  <= '0;
+      write_addr_w1  <= '0;
+    end else if (be_en) begin
+      write_valid_w1 <= reorder_in_valid;
+      write_last_w1  <= reorder_in_valid && reorder_in_last;
+      write_bank_w1  <= reorder_in_bank;
+      write_size_w1  <= reorder_in_size;
+      write_addr_w1  <= write_reversed >> (LOG2_NMAX - hrs_pkg::MIN_LOG2N - int'(reorder_in_size));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      write_data_w1 <= reorder_in_data;
+    end
+  end
 
   // ==========================================================================
   // Read side, natural order
@@ -83,7 +111,7 @@ module hrs_fft_reorder #(
 
   // Reading starts on the advance after the last write, so a bank is free
   // again exactly one block later and back-to-back blocks never share one.
-  assign read_start = reorder_in_valid && reorder_in_last;
+  assign read_start = write_valid_w1 && write_last_w1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,8 +123,8 @@ module hrs_fft_reorder #(
       if (read_start) begin
         read_active_q    <= 1'b1;
         read_addr_q      <= '0;
-        read_last_addr_q <= ADDR_W'((1 << (hrs_pkg::MIN_LOG2N + int'(reorder_in_size))) - 1);
-        read_bank_q      <= reorder_in_bank;
+        read_last_addr_q <= ADDR_W'((1 << (hrs_pkg::MIN_LOG2N + int'(write_size_w1))) - 1);
+        read_bank_q      <= write_bank_w1;
       end else if (read_active_q) begin
         read_active_q <= read_addr_q != read_last_addr_q;
         read_addr_q   <= read_addr_q + ADDR_W'(1);
@@ -109,7 +137,7 @@ module hrs_fft_reorder #(
   // ==========================================================================
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_bank
-    assign bank_write[bank] = reorder_in_valid && reorder_in_bank == 1'(bank);
+    assign bank_write[bank] = write_valid_w1 && write_bank_w1 == 1'(bank);
     assign bank_read[bank]  = read_active_q && read_bank_q == 1'(bank);
 
     hrs_ram_sp #(
@@ -119,8 +147,8 @@ module hrs_fft_reorder #(
         .clk      (clk),
         .ram_en   (be_en && (bank_write[bank] || bank_read[bank])),
         .ram_we   (bank_write[bank]),
-        .ram_addr (bank_write[bank] ? write_addr : read_addr_q),
-        .ram_wdata(reorder_in_data),
+        .ram_addr (bank_write[bank] ? write_addr_w1 : read_addr_q),
+        .ram_wdata(write_data_w1),
         .ram_rdata(bank_rdata[bank])
     );
   end

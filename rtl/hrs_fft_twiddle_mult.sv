@@ -24,16 +24,27 @@ module hrs_fft_twiddle_mult #(
     output logic                               twiddle_out_overflow
 );
 
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 7;
   localparam int POS_W = LOG2_NMAX + 1;
   localparam int W_TRIG = 18;
   localparam int FRACTION = 16;
-  localparam int W_PROD = WIDTH + W_TRIG;
-  localparam int W_ACC = W_PROD + 1;
-  localparam int TRIG_SPLIT = 9;
-  localparam int W_HI = WIDTH + W_TRIG - TRIG_SPLIT;
-  localparam int W_LO = WIDTH + TRIG_SPLIT + 1;
+  localparam int W_ACC = WIDTH + W_TRIG + 1;
   localparam logic signed [W_ACC-1:0] ROUND_HALF = W_ACC'(1) <<< (FRACTION - 1);
+  // Sample and table value are each split into a signed upper and an
+  // unsigned lower part. Partial products of one weight are summed over the
+  // two terms of the output first, and the weights are joined over two more
+  // advances, so that no advance holds a carry chain much longer than half
+  // the product.
+  localparam int X_LO_W = WIDTH / 2;
+  localparam int X_HI_W = WIDTH - X_LO_W;
+  localparam int T_LO_W = W_TRIG / 2;
+  localparam int T_HI_W = W_TRIG - T_LO_W;
+  localparam int W_HH = X_HI_W + T_HI_W + 1;
+  localparam int W_HL = X_HI_W + T_LO_W + 2;
+  localparam int W_LH = X_LO_W + T_HI_W + 2;
+  localparam int W_LL = X_LO_W + T_LO_W + 3;
+  localparam int W_HIGH = X_HI_W + W_TRIG + 2;
+  localparam int W_LOW = X_LO_W + W_TRIG + 3;
   localparam int EXP_W = SPAN_LOG2 + 2;
   // Table step per unit of exponent, N_MAX / (4 * SPAN); negative only for
   // the leading radix-2 stage, whose exponent is always even.
@@ -46,26 +57,31 @@ module hrs_fft_twiddle_mult #(
   localparam int ACTIVE_SIZE = SPAN_LOG2 + 1 - hrs_pkg::MIN_LOG2N;
   localparam int IDX_I = 0;
   localparam int IDX_Q = 1;
+  localparam int IDX_COS = 0;
+  localparam int IDX_SIN = 1;
+  localparam int IDX_HI = 0;
+  localparam int IDX_LO = 1;
+  // One table copy for each half of every sample component, so that no table
+  // bit drives more than one partial product
+  localparam int COPIES = 4 * N_LANES;
 
-  logic        [            POS_W-1:0]                 pos_count_q;
-  logic        [            POS_W-1:0]                 pos_now;
-  logic        [        SPAN_LOG2-1:0]                 offset;
-  logic                                                active;
-  logic        [            EXP_W-1:0]                 exponent;
-  logic        [          LOG2_NMAX:0]                 exponent_wide;
-  logic        [        LOG2_NMAX-1:0]                 index_s1;
-  logic signed [           W_TRIG-1:0]                 cos_s3;
-  logic signed [           W_TRIG-1:0]                 sin_s3;
-  logic signed [W_TRIG-TRIG_SPLIT-1:0]                 cos_hi;
-  logic signed [W_TRIG-TRIG_SPLIT-1:0]                 sin_hi;
-  logic signed [         TRIG_SPLIT:0]                 cos_lo;
-  logic signed [         TRIG_SPLIT:0]                 sin_lo;
-  logic        [            TAG_W-1:0]                 tag_out;
+  logic [    POS_W-1:0]                        pos_count_q;
+  logic [    POS_W-1:0]                        pos_now;
+  logic [SPAN_LOG2-1:0]                        offset;
+  logic                                        active;
+  logic [    EXP_W-1:0]                        exponent;
+  logic [  LOG2_NMAX:0]                        exponent_wide;
+  logic [LOG2_NMAX-1:0]                        index_s1;
+  logic [   COPIES-1:0][W_TRIG-1:0]            cos_s3;
+  logic [   COPIES-1:0][W_TRIG-1:0]            sin_s3;
+  logic [    TAG_W-1:0]                        tag_out;
 
-  logic        [          N_LANES-1:0][1:0][WIDTH-1:0] data_s1;
-  logic        [          N_LANES-1:0][1:0][WIDTH-1:0] data_s2;
-  logic        [          N_LANES-1:0][1:0][WIDTH-1:0] data_s3;
-  logic        [          N_LANES-1:0][1:0]            lane_overflow;
+  logic [  N_LANES-1:0][       1:0][WIDTH-1:0] data_s1;
+  logic [  N_LANES-1:0][       1:0][WIDTH-1:0] data_s2;
+  // Sample copies for the cosine and the sine products, kept apart for the
+  // same reason as the table copies
+  (* keep *)logic [  N_LANES-1:0][       1:0][WIDTH-1:0] data_s3       [2];
+  logic [  N_LANES-1:0][       1:0]            lane_overflow;
 
   // ==========================================================================
   // Position and table index
@@ -106,7 +122,8 @@ module hrs_fft_twiddle_mult #(
   // ==========================================================================
 
   hrs_fft_twiddle_rom #(
-      .LOG2_NMAX(LOG2_NMAX)
+      .LOG2_NMAX(LOG2_NMAX),
+      .COPIES   (COPIES)
   ) u_rom (
       .clk      (clk),
       .be_en    (be_en),
@@ -119,94 +136,132 @@ module hrs_fft_twiddle_mult #(
     if (be_en) begin
       data_s1 <= twiddle_in_data;
       data_s2 <= data_s1;
-      data_s3 <= data_s2;
+      for (int trig = 0; trig < 2; trig++) begin
+        data_s3[trig] <= data_s2;
+      end
     end
   end
 
   // ==========================================================================
-  // Complex product, rot_neg forward and rot_pos inverse
+  // Partial products, rot_neg forward and rot_pos inverse
   // ==========================================================================
 
-  // The table value splits into a signed upper half and an unsigned lower
-  // half, so stage 4 holds eight narrow products and stage 5 adds them with
-  // the rounding constant in one carry chain. A full product in one stage
-  // misses the clock at the widest stage.
-  assign cos_hi = cos_s3[W_TRIG-1:TRIG_SPLIT];
-  assign sin_hi = sin_s3[W_TRIG-1:TRIG_SPLIT];
-  assign cos_lo = signed'({1'b0, cos_s3[TRIG_SPLIT-1:0]});
-  assign sin_lo = signed'({1'b0, sin_s3[TRIG_SPLIT-1:0]});
+  // Term signs of yi = xi c + xq s and yq = xq c - xi s (forward), or
+  // yi = xi c - xq s and yq = xq c + xi s (inverse)
+  localparam bit SUBTRACT_I = INVERSE;
+  localparam bit SUBTRACT_Q = !INVERSE;
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
-    logic signed [WIDTH-1:0] x_i;
-    logic signed [WIDTH-1:0] x_q;
-    logic signed [ W_HI-1:0] i_cos_hi_s4;
-    logic signed [ W_HI-1:0] q_sin_hi_s4;
-    logic signed [ W_HI-1:0] q_cos_hi_s4;
-    logic signed [ W_HI-1:0] i_sin_hi_s4;
-    logic signed [ W_LO-1:0] i_cos_lo_s4;
-    logic signed [ W_LO-1:0] q_sin_lo_s4;
-    logic signed [ W_LO-1:0] q_cos_lo_s4;
-    logic signed [ W_LO-1:0] i_sin_lo_s4;
-    logic signed [W_ACC-1:0] i_cos;
-    logic signed [W_ACC-1:0] q_sin;
-    logic signed [W_ACC-1:0] q_cos;
-    logic signed [W_ACC-1:0] i_sin;
-    logic signed [W_ACC-1:0] round_i_s5;
-    logic signed [W_ACC-1:0] round_q_s5;
-    logic signed [W_ACC-1:0] round_i;
-    logic signed [W_ACC-1:0] round_q;
+    logic signed [  W_HH-2:0] hi_hi_s4[2] [2];
+    logic signed [  W_HL-2:0] hi_lo_s4[2] [2];
+    logic signed [  W_LH-2:0] lo_hi_s4[2] [2];
+    logic signed [  W_LL-2:0] lo_lo_s4[2] [2];
+    logic signed [  W_HH-1:0] hi_hi_s5[2];
+    logic signed [  W_HL-1:0] hi_lo_s5[2];
+    logic signed [  W_LH-1:0] lo_hi_s5[2];
+    logic signed [  W_LL-1:0] lo_lo_s5[2];
+    logic signed [W_HIGH-1:0] high_s6 [2];
+    logic signed [ W_LOW-1:0] low_s6  [2];
 
-    assign x_i = data_s3[lane][IDX_I];
-    assign x_q = data_s3[lane][IDX_Q];
+    // Sixteen narrow products, indexed by sample component and table
+    for (genvar comp = 0; comp < 2; comp++) begin : g_comp
+      for (genvar trig = 0; trig < 2; trig++) begin : g_trig
+        logic        [ WIDTH-1:0] x;
+        logic        [W_TRIG-1:0] t_for_hi;
+        logic        [W_TRIG-1:0] t_for_lo;
+        logic signed [X_HI_W-1:0] x_hi;
+        logic signed [  X_LO_W:0] x_lo;
+        logic signed [T_HI_W-1:0] t_hi_x_hi;
+        logic signed [T_HI_W-1:0] t_hi_x_lo;
+        logic signed [  T_LO_W:0] t_lo_x_hi;
+        logic signed [  T_LO_W:0] t_lo_x_lo;
 
-    // Partial products
-    always_ff @(posedge clk) begin
-      if (be_en) begin
-        i_cos_hi_s4 <= x_i * cos_hi;
-        q_sin_hi_s4 <= x_q * sin_hi;
-        q_cos_hi_s4 <= x_q * cos_hi;
-        i_sin_hi_s4 <= x_i * sin_hi;
-        i_cos_lo_s4 <= x_i * cos_lo;
-        q_sin_lo_s4 <= x_q * sin_lo;
-        q_cos_lo_s4 <= x_q * cos_lo;
-        i_sin_lo_s4 <= x_i * sin_lo;
-      end
-    end
+        // Table halves from the copy of the sample half they meet
+        assign x = data_s3[trig][lane][comp];
+        assign t_for_hi = trig == IDX_SIN ? sin_s3[4*lane+2*comp+IDX_HI] :
+                                            cos_s3[4*lane+2*comp+IDX_HI];
+        assign t_for_lo = trig == IDX_SIN ? sin_s3[4*lane+2*comp+IDX_LO] :
+                                            cos_s3[4*lane+2*comp+IDX_LO];
 
-    assign i_cos = (W_ACC'(i_cos_hi_s4) <<< TRIG_SPLIT) + W_ACC'(i_cos_lo_s4);
-    assign q_sin = (W_ACC'(q_sin_hi_s4) <<< TRIG_SPLIT) + W_ACC'(q_sin_lo_s4);
-    assign q_cos = (W_ACC'(q_cos_hi_s4) <<< TRIG_SPLIT) + W_ACC'(q_cos_lo_s4);
-    assign i_sin = (W_ACC'(i_sin_hi_s4) <<< TRIG_SPLIT) + W_ACC'(i_sin_lo_s4);
+        assign x_hi = signed'(x[WIDTH-1:X_LO_W]);
+        assign x_lo = signed'({1'b0, x[X_LO_W-1:0]});
+        assign t_hi_x_hi = signed'(t_for_hi[W_TRIG-1:T_LO_W]);
+        assign t_hi_x_lo = signed'(t_for_lo[W_TRIG-1:T_LO_W]);
+        assign t_lo_x_hi = signed'({1'b0, t_for_hi[T_LO_W-1:0]});
+        assign t_lo_x_lo = signed'({1'b0, t_for_lo[T_LO_W-1:0]});
 
-    // Sums with the rounding constant, round half up
-    always_ff @(posedge clk) begin
-      if (be_en) begin
-        if (INVERSE) begin
-          round_i_s5 <= i_cos - q_sin + ROUND_HALF;
-          round_q_s5 <= q_cos + i_sin + ROUND_HALF;
-        end else begin
-          round_i_s5 <= i_cos + q_sin + ROUND_HALF;
-          round_q_s5 <= q_cos - i_sin + ROUND_HALF;
+        always_ff @(posedge clk) begin
+          if (be_en) begin
+            hi_hi_s4[comp][trig] <= x_hi * t_hi_x_hi;
+            hi_lo_s4[comp][trig] <= x_hi * t_lo_x_hi;
+            lo_hi_s4[comp][trig] <= x_lo * t_hi_x_lo;
+            lo_lo_s4[comp][trig] <= x_lo * t_lo_x_lo;
+          end
         end
       end
     end
 
-    // Drop the fraction
-    assign round_i = round_i_s5 >>> FRACTION;
-    assign round_q = round_q_s5 >>> FRACTION;
-
+    // Both terms of each output, one weight at a time; the rounding half
+    // joins the lowest weight
     always_ff @(posedge clk) begin
       if (be_en) begin
-        twiddle_out_data[lane][IDX_I] <= round_i[WIDTH-1:0];
-        twiddle_out_data[lane][IDX_Q] <= round_q[WIDTH-1:0];
+        hi_hi_s5[IDX_I] <= SUBTRACT_I ?
+            W_HH'(hi_hi_s4[IDX_I][IDX_COS]) - W_HH'(hi_hi_s4[IDX_Q][IDX_SIN]) :
+            W_HH'(hi_hi_s4[IDX_I][IDX_COS]) + W_HH'(hi_hi_s4[IDX_Q][IDX_SIN]);
+        hi_lo_s5[IDX_I] <= SUBTRACT_I ?
+            W_HL'(hi_lo_s4[IDX_I][IDX_COS]) - W_HL'(hi_lo_s4[IDX_Q][IDX_SIN]) :
+            W_HL'(hi_lo_s4[IDX_I][IDX_COS]) + W_HL'(hi_lo_s4[IDX_Q][IDX_SIN]);
+        lo_hi_s5[IDX_I] <= SUBTRACT_I ?
+            W_LH'(lo_hi_s4[IDX_I][IDX_COS]) - W_LH'(lo_hi_s4[IDX_Q][IDX_SIN]) :
+            W_LH'(lo_hi_s4[IDX_I][IDX_COS]) + W_LH'(lo_hi_s4[IDX_Q][IDX_SIN]);
+        lo_lo_s5[IDX_I] <= (SUBTRACT_I ?
+            W_LL'(lo_lo_s4[IDX_I][IDX_COS]) - W_LL'(lo_lo_s4[IDX_Q][IDX_SIN]) :
+            W_LL'(lo_lo_s4[IDX_I][IDX_COS]) + W_LL'(lo_lo_s4[IDX_Q][IDX_SIN])) +
+            W_LL'(ROUND_HALF);
+        hi_hi_s5[IDX_Q] <= SUBTRACT_Q ?
+            W_HH'(hi_hi_s4[IDX_Q][IDX_COS]) - W_HH'(hi_hi_s4[IDX_I][IDX_SIN]) :
+            W_HH'(hi_hi_s4[IDX_Q][IDX_COS]) + W_HH'(hi_hi_s4[IDX_I][IDX_SIN]);
+        hi_lo_s5[IDX_Q] <= SUBTRACT_Q ?
+            W_HL'(hi_lo_s4[IDX_Q][IDX_COS]) - W_HL'(hi_lo_s4[IDX_I][IDX_SIN]) :
+            W_HL'(hi_lo_s4[IDX_Q][IDX_COS]) + W_HL'(hi_lo_s4[IDX_I][IDX_SIN]);
+        lo_hi_s5[IDX_Q] <= SUBTRACT_Q ?
+            W_LH'(lo_hi_s4[IDX_Q][IDX_COS]) - W_LH'(lo_hi_s4[IDX_I][IDX_SIN]) :
+            W_LH'(lo_hi_s4[IDX_Q][IDX_COS]) + W_LH'(lo_hi_s4[IDX_I][IDX_SIN]);
+        lo_lo_s5[IDX_Q] <= (SUBTRACT_Q ?
+            W_LL'(lo_lo_s4[IDX_Q][IDX_COS]) - W_LL'(lo_lo_s4[IDX_I][IDX_SIN]) :
+            W_LL'(lo_lo_s4[IDX_Q][IDX_COS]) + W_LL'(lo_lo_s4[IDX_I][IDX_SIN])) +
+            W_LL'(ROUND_HALF);
       end
     end
 
-    // Sign copies above the stage width, for the bound checker
-    assign lane_overflow[lane][IDX_I] = round_i[W_ACC-1:WIDTH-1] != '0 &&
-                                        round_i[W_ACC-1:WIDTH-1] != '1;
-    assign lane_overflow[lane][IDX_Q] = round_q[W_ACC-1:WIDTH-1] != '0 &&
-                                        round_q[W_ACC-1:WIDTH-1] != '1;
+    // Upper and lower halves of the sample weight
+    for (genvar comp = 0; comp < 2; comp++) begin : g_half
+      always_ff @(posedge clk) begin
+        if (be_en) begin
+          high_s6[comp] <= (W_HIGH'(hi_hi_s5[comp]) <<< T_LO_W) + W_HIGH'(hi_lo_s5[comp]);
+          low_s6[comp]  <= (W_LOW'(lo_hi_s5[comp]) <<< T_LO_W) + W_LOW'(lo_lo_s5[comp]);
+        end
+      end
+    end
+
+    // Whole sum, then drop the fraction
+    for (genvar comp = 0; comp < 2; comp++) begin : g_out
+      logic signed [W_ACC-1:0] total;
+      logic signed [W_ACC-1:0] rounded;
+
+      assign total   = (W_ACC'(high_s6[comp]) <<< X_LO_W) + W_ACC'(low_s6[comp]);
+      assign rounded = total >>> FRACTION;
+
+      always_ff @(posedge clk) begin
+        if (be_en) begin
+          twiddle_out_data[lane][comp] <= rounded[WIDTH-1:0];
+        end
+      end
+
+      // Sign copies above the stage width, for the bound checker
+      assign lane_overflow[lane][comp] = rounded[W_ACC-1:WIDTH-1] != '0 &&
+                                         rounded[W_ACC-1:WIDTH-1] != '1;
+    end
   end
 
   always_ff @(posedge clk) begin
