@@ -29,12 +29,13 @@ FFT_FIXED := --w-in 29 --w-out 32 --fixed 1
 # Every size, every stimulus kind, one engine each
 # ============================================================================
 
-# $(1) test, $(2) top, $(3) generator options, $(4) seed, $(5) stall percent
+# $(1) test, $(2) top, $(3) generator options, $(4) seed, $(5) stall percent,
+# $(6) further testbench plusargs
 define fft_test
 TESTS += $(1)
 $(1)_TOP     := $(2)
 $(1)_FILES   := $(FFT_FILES) dv/unit/fft/$(2).sv
-$(1)_ARGS    := +seed=$(4) +stall=$(5) $(FFT_IO)
+$(1)_ARGS    := +seed=$(4) +stall=$(5) $(6) $(FFT_IO)
 $(1)_PRE     := $(FFT_GEN) $(3) --seed $(4) --out @TEST@
 $(1)_POST    := $(FFT_CHECK)
 $(1)_DUT     := hrs_fft
@@ -52,5 +53,35 @@ $(eval $(call fft_test,fft_fixed_small,tb_fft_fixed_small,$(FFT_SMALL) $(FFT_FIX
 # Size changes after drain, heavy stalls, repeated blocks
 # ============================================================================
 
-$(eval $(call fft_test,fft_sizes_large,tb_fft_fwd_large,$(FFT_LARGE) $(FFT_BFP) --inverse 0 --sizes 11:8:10:9:11:8 --kinds random_full:rotation_tone:impulse:zero --repeat 2,47,60))
-$(eval $(call fft_test,fft_sizes_small,tb_fft_inv_small,$(FFT_SMALL) $(FFT_BFP) --inverse 1 --sizes 10:8:9:10:8 --kinds random_full:rotation_tone:small_random --repeat 2,48,0))
+$(eval $(call fft_test,fft_sizes_large,tb_fft_fwd_large,$(FFT_LARGE) $(FFT_BFP) --inverse 0 --sizes 11:8:10:9:11:8 --kinds random_full:rotation_tone:impulse:zero --repeat 2,47,60,+drain))
+$(eval $(call fft_test,fft_sizes_small,tb_fft_inv_small,$(FFT_SMALL) $(FFT_BFP) --inverse 1 --sizes 10:8:9:10:8 --kinds random_full:rotation_tone:small_random --repeat 2,48,0,+drain))
+
+# ============================================================================
+# Size changes without drain, at exactly the least gap
+# ============================================================================
+
+# Back-to-back mixed sizes, falls of every size difference, rises with no
+# gap, and N1 > N2 < N3 triples. The first blocks are small, so they pass the
+# RAM delay lines before each has filled once after reset.
+FFT_MIX_LARGE := 8x3:11:8:10:9:8:11:9:10:8:11:10:8:9:11:11:8x2:10:10:9:9:8:11
+FFT_MIX_SMALL := 8x3:10:8:9:8:10:9:10:8:8:9:9:10:10:8
+
+$(eval $(call fft_test,fft_mixed_fwd_large,tb_fft_fwd_large,$(FFT_LARGE) $(FFT_BFP) --inverse 0 --sequence $(FFT_MIX_LARGE) --gaps minimal,51,0))
+$(eval $(call fft_test,fft_mixed_inv_large,tb_fft_inv_large,$(FFT_LARGE) $(FFT_BFP) --inverse 1 --sequence $(FFT_MIX_LARGE) --gaps minimal,52,30))
+$(eval $(call fft_test,fft_mixed_fixed_large,tb_fft_fixed_large,$(FFT_LARGE) $(FFT_FIXED) --inverse 0 --sequence $(FFT_MIX_LARGE) --gaps minimal,53,30))
+$(eval $(call fft_test,fft_mixed_fwd_small,tb_fft_fwd_small,$(FFT_SMALL) $(FFT_BFP) --inverse 0 --sequence $(FFT_MIX_SMALL) --gaps minimal,54,30))
+$(eval $(call fft_test,fft_mixed_inv_small,tb_fft_inv_small,$(FFT_SMALL) $(FFT_BFP) --inverse 1 --sequence $(FFT_MIX_SMALL) --gaps minimal,55,0))
+$(eval $(call fft_test,fft_mixed_fixed_small,tb_fft_fixed_small,$(FFT_SMALL) $(FFT_FIXED) --inverse 0 --sequence $(FFT_MIX_SMALL) --gaps minimal,56,30))
+
+# Runs of the smallest size after the largest. A block of 256 is inside an
+# engine for L(8) + 255 advances, so eleven are inside at once in the large
+# build and seven in the small one.
+$(eval $(call fft_test,fft_runs_large,tb_fft_fwd_large,$(FFT_LARGE) $(FFT_BFP) --inverse 0 --sequence 11:8x16:11:8x12 --gaps minimal,57,20,+min_inside=11))
+$(eval $(call fft_test,fft_runs_fixed_small,tb_fft_fixed_small,$(FFT_SMALL) $(FFT_FIXED) --inverse 0 --sequence 10:8x12:10:8x8 --gaps minimal,58,20,+min_inside=7))
+
+# Random gaps above the least, mixed sizes
+$(eval $(call fft_test,fft_mixed_random_large,tb_fft_inv_large,$(FFT_LARGE) $(FFT_BFP) --inverse 1 --sequence $(FFT_MIX_LARGE):$(FFT_MIX_LARGE),59,40))
+
+# A reset while unchecked blocks fill every delay line, then mixed sizes
+$(eval $(call fft_test,fft_reset_large,tb_fft_fwd_large,$(FFT_LARGE) $(FFT_BFP) --inverse 0 --sequence 11:8:10:8x4:9:11:8 --gaps minimal,60,20,+reset_at=2))
+$(eval $(call fft_test,fft_reset_small,tb_fft_inv_small,$(FFT_SMALL) $(FFT_BFP) --inverse 1 --sequence 10:8:9:8x4:10:8 --gaps minimal,61,20,+reset_at=2))

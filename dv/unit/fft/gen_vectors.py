@@ -30,6 +30,15 @@ def exponent_range(args):
     return E_CHIRP_MIN + R_MIN, E_CHIRP_MAX + r_max
 
 
+def parse_sequence(text):
+    """Sizes such as 11,8x12,10 (x repeats), split by ',' or ':'."""
+    sizes = []
+    for item in text.replace(":", ",").split(","):
+        size, _, count = item.partition("x")
+        sizes += [int(size)] * (int(count) if count else 1)
+    return sizes
+
+
 def pack(lanes_values, width):
     """Pack (i, q) per lane as {lane P-1 .. lane 0}, each {q, i}."""
     mask = (1 << width) - 1
@@ -93,6 +102,12 @@ def main():
                         help="log2 sizes in order, split by ',' or ':' (default all)")
     parser.add_argument("--kinds", default=":".join(KINDS), help="kinds, split by ',' or ':'")
     parser.add_argument("--repeat", type=int, default=1, help="blocks of each kind per size")
+    parser.add_argument("--sequence", default="",
+                        help="one block per size in this order, such as 11,8x12,10, kinds drawn "
+                             "at random (replaces --sizes and --repeat)")
+    parser.add_argument("--gaps", choices=("random", "minimal"), default="random",
+                        help="random idle advances above the minimum, or exactly the minimum "
+                             "N1 - N2 before a smaller block and none otherwise")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -108,31 +123,42 @@ def main():
              list(range(8, args.log2_nmax + 1)))
     kinds = args.kinds.replace(":", ",").split(",")
 
+    if args.sequence:
+        plan = [(n, rng.choice(kinds), index)
+                for index, n in enumerate(parse_sequence(args.sequence))]
+    else:
+        plan = []
+        for n in sizes:
+            order = [k for k in kinds for _ in range(args.repeat)]
+            rng.shuffle(order)
+            plan += [(n, kind, index) for index, kind in enumerate(order)]
     exp_min, exp_max = exponent_range(args)
 
     out_dir = pathlib.Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
     blocks = []
-    for n in sizes:
-        order = [k for k in kinds for _ in range(args.repeat)]
-        rng.shuffle(order)
-        for index, kind in enumerate(order):
-            # The first blocks of a size run back to back, the rest take
-            # random gaps, some longer than a block
-            if index < 4:
-                gap = 0
-            else:
-                gap = rng.choice([0, 0, 1, 2, 3, rng.randrange(64), rng.randrange((1 << n) + 64)])
-            blocks.append({
-                "kind": kind,
-                "n": n,
-                "gap": gap,
-                "exponent": rng.choice([exp_min, exp_max, rng.randint(exp_min, exp_max)]),
-                "slot": rng.randrange(4),
-                "group": rng.randrange(16),
-                "chirp_last": rng.randrange(2),
-                "lanes": block_data(kind, n, args.lanes, full_scale, limit, rng),
-            })
+    previous_n = None
+    for n, kind, index in plan:
+        # A smaller block waits out the difference of the reorder latencies
+        least = 0 if previous_n is None else max(0, (1 << previous_n) - (1 << n))
+        previous_n = n
+        # The first four blocks of a size, or of a sequence, run at the least
+        # gap, the rest take random gaps above it, some longer than a block
+        if args.gaps == "minimal" or index < 4:
+            gap = least
+        else:
+            gap = least + rng.choice([0, 0, 1, 2, 3, rng.randrange(64),
+                                      rng.randrange((1 << n) + 64)])
+        blocks.append({
+            "kind": kind,
+            "n": n,
+            "gap": gap,
+            "exponent": rng.choice([exp_min, exp_max, rng.randint(exp_min, exp_max)]),
+            "slot": rng.randrange(4),
+            "group": rng.randrange(16),
+            "chirp_last": rng.randrange(2),
+            "lanes": block_data(kind, n, args.lanes, full_scale, limit, rng),
+        })
 
     with open(out_dir / "stim.txt", "w") as stim, open(out_dir / "expect.txt", "w") as expect:
         stim.write(f"C {len(blocks)}\n")

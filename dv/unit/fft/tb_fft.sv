@@ -16,6 +16,11 @@ module tb_fft #(
   localparam int IN_W = N_LANES * 2 * W_IN;
   localparam int OUT_W = N_LANES * 2 * W_OUT;
   localparam int REPORT_LIMIT = 10;
+  // Unchecked blocks of the smallest size for N_MAX advances, which reach the
+  // last stages but leave none before the reset
+  localparam int JUNK_BLOCKS = 1 << (LOG2_NMAX - hrs_pkg::MIN_LOG2N);
+  // Unchecked input stays inside sqrt(2) * 2^20 in every engine
+  localparam logic [IN_W-1:0] JUNK_MASK = {N_LANES * 2{{(W_IN - 19) {1'b0}}, {19{1'b1}}}};
 
   // ==========================================================================
   // Clock, reset and device
@@ -72,14 +77,22 @@ module tb_fft #(
   longint first_in_advance[$];
   int     latency_by_size [int];
   bit     driver_done;
+  bit     junk;
 
   int     seed;
-  bit     no_drain;
+  bit     drain;
+  int     reset_at;
+  int     min_inside;
+  int     most_inside;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    // Checker probe: a new size enters without waiting for the engine to drain
-    no_drain = $test$plusargs("no_drain");
+    // With +drain a new size waits until the engine is empty
+    drain = $test$plusargs("drain");
+    // Before this block the engine is drained, filled with unchecked blocks
+    // and reset while they are inside
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("min_inside=%d", min_inside)) min_inside = 0;
     void'($urandom(seed));
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
     if (!$value$plusargs("expect=%s", expect_path)) expect_path = "expect.txt";
@@ -136,6 +149,36 @@ module tb_fft #(
     end
   endtask
 
+  // Unchecked blocks of the smallest size, back to back, then a reset while
+  // they are inside. Their tags are left in every delay line, RAMs included.
+  task automatic reset_inside(input int blocks);
+    hrs_pkg::hrs_block_sb_t sb;
+    logic                   moved;
+    int                     size;
+    size = 1 << hrs_pkg::MIN_LOG2N;
+    junk = 1'b1;
+    for (int b = 0; b < blocks; b++) begin
+      sb          = '0;
+      sb.log2n    = hrs_pkg::LOG2N_W'(hrs_pkg::MIN_LOG2N);
+      sb.exponent = hrs_pkg::W_EXP'(-10);
+      for (int t = 0; t < size; t++) begin
+        sb.first = t == 0;
+        sb.last  = t == size - 1;
+        do begin
+          step(1'b1, IN_W'({$urandom(), $urandom(), $urandom(), $urandom()}) & JUNK_MASK, sb,
+               moved);
+        end while (!moved);
+      end
+    end
+    @(negedge clk);
+    be_en        = 1'b0;
+    fft_in_valid = 1'b0;
+    rst_n        = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    junk  = 1'b0;
+  endtask
+
   initial begin : driver
     int                     fd;
     int                     log2n;
@@ -154,6 +197,7 @@ module tb_fft #(
     fft_in_data  = '0;
     fft_in_sb    = '0;
     driver_done  = 1'b0;
+    junk         = 1'b0;
     #0.001 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -168,8 +212,11 @@ module tb_fft #(
           ) != 6) begin
         $fatal(1, "bad block header %0d", b);
       end
-      // A new size enters only into an empty engine
-      if (previous_log2n != 0 && log2n != previous_log2n && !no_drain) wait_empty();
+      if (previous_log2n != 0 && log2n != previous_log2n && drain) wait_empty();
+      if (b == reset_at) begin
+        wait_empty();
+        reset_inside(JUNK_BLOCKS);
+      end
       previous_log2n = log2n;
       idle_advances(gap);
       sb            = '0;
@@ -204,6 +251,7 @@ module tb_fft #(
     out_size    = 0;
     errors      = 0;
     blocks_seen = 0;
+    most_inside = 0;
   end
 
   task automatic report(input string text);
@@ -231,8 +279,9 @@ module tb_fft #(
   always @(posedge clk) begin
     if (rst_n && be_en) begin
       advance_count <= advance_count + 1;
-      if (fft_in_valid && fft_in_sb.first) first_in_advance.push_back(advance_count);
+      if (fft_in_valid && fft_in_sb.first && !junk) first_in_advance.push_back(advance_count);
       if (fft_out_valid) check_output();
+      if (int'(dut.sb_count) > most_inside) most_inside = int'(dut.sb_count);
     end
   end
 
@@ -302,6 +351,10 @@ module tb_fft #(
       foreach (latency_by_size[n]) begin
         $display("latency log2n=%0d: %0d advances from first input to first output", n,
                  latency_by_size[n]);
+      end
+      $display("most blocks inside the engine at once: %0d", most_inside);
+      if (most_inside < min_inside) begin
+        report($sformatf("at most %0d blocks inside, the test needs %0d", most_inside, min_inside));
       end
       $display("blocks %0d, errors %0d", blocks_seen, errors);
       $fclose(dump_fd);
