@@ -29,7 +29,7 @@ module hrs_fft_bf_stage #(
   localparam int W_SUM = WIDTH + 1;
   localparam int TAG_W = SIZE_W + 2;
   // Smallest size code whose blocks are longer than the span and so run the
-  // butterfly here; shorter blocks pass through as a delay
+  // butterfly here. Shorter blocks pass through as a delay.
   localparam int ACTIVE_SIZE = SPAN_LOG2 + 1 - hrs_pkg::MIN_LOG2N;
   localparam int IDX_I = 0;
   localparam int IDX_Q = 1;
@@ -140,9 +140,9 @@ module hrs_fft_bf_stage #(
     assign delay_in = feedback_in;
   end
 
-  // The tags written are always those of the input sample: the difference
-  // stored in the second half leaves one span later in the position of the
-  // sample that entered with it.
+  // The tags written are always those of the input sample, because the
+  // difference stored in the second half leaves one span later in the
+  // position of the sample that entered with it.
   hrs_fft_delay #(
       .DEPTH(SPAN),
       .WIDTH(N_LANES * 2 * W_SUM),

@@ -78,8 +78,8 @@ module hrs_fft_twiddle_mult #(
 
   logic [  N_LANES-1:0][       1:0][WIDTH-1:0] data_s1;
   logic [  N_LANES-1:0][       1:0][WIDTH-1:0] data_s2;
-  // Sample copies for the cosine and the sine products, kept apart for the
-  // same reason as the table copies
+  // Sample copies for the cosine and the sine products, kept apart because
+  // synthesis joins registers that are equal from reset on
   (* keep *)logic [  N_LANES-1:0][       1:0][WIDTH-1:0] data_s3       [2];
   logic [  N_LANES-1:0][       1:0]            lane_overflow;
 
@@ -201,8 +201,8 @@ module hrs_fft_twiddle_mult #(
       end
     end
 
-    // Both terms of each output, one weight at a time; the rounding half
-    // joins the lowest weight
+    // Both terms of each output, one weight at a time, with the rounding
+    // half in the lowest weight
     always_ff @(posedge clk) begin
       if (be_en) begin
         hi_hi_s5[IDX_I] <= SUBTRACT_I ?
