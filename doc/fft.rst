@@ -28,8 +28,15 @@ C          0          1           29      32       fixed, R_C bits
 =========  =========  ==========  ======  =======  ===================
 
 The run-time size N = 2^n, n = 8 to ``LOG2_NMAX``, is taken from the
-``log2n`` field of each block's sideband. Smaller sizes skip the leading
-stages, so every size uses the tail of one pipeline.
+``log2n`` field of each block's sideband. Every block enters at the first
+stage. The stages of span N and above pass a block of size N through as a
+plain delay, so every size has the latency of N_MAX through the stages and
+only the reorder buffer's latency depends on N. Each sample carries its
+valid flag, its first flag and the size of its block as tags, and every
+stage, twiddle multiplier and the reorder buffer work on the size of the
+sample's own block. Blocks of different sizes therefore follow each other
+without a drain, several small blocks can be inside one long delay line at
+once, and a smaller block only has to keep the gap of section 4.
 
 2 Ports and Parameters
 ======================
@@ -106,26 +113,43 @@ from the position p = 2Mh + Mg + t of each sample within its 4M group, and
 reads the table at index t(h + 2g) N_MAX / 4M. After the leading radix-2
 stage the position has no h bit, which gives the radix-2 twiddle t g.
 
+The butterfly forms both the plain and the turned (-j or +j) sums and
+differences of its two operands. The position bits, which reach every bit
+of the stage, then choose among finished results and never feed a carry
+chain.
+
 3.2 Stages per size
 -------------------
 
-A block enters at the stage of span N/2. The stages used for each size are
-listed below (large build; the small build has the same rows for n = 8 to
-10).
+A valid sample runs the butterfly of a span-M stage when its block is
+longer than M, and the twiddle multiplier after that stage uses the
+exponent t(h + 2g) under the same condition. Otherwise the stage keeps its
+fill path for the sample, writes it into the delay and sends on what the
+delay gives back M advances later, and the twiddle multiplier uses
+exponent zero, which returns the sample unchanged (section 3.4). A block of
+size N therefore passes the stages of span N and above unchanged except for
+the sign extension to each stage's output width, and runs its butterflies
+from the span-N/2 stage on. The stages used for each size in the large
+build are listed below. The small build has the same rows for n = 8 to 10,
+without the span-1,024 stage.
 
-====  ============  =================================  =========
-n     entry span    butterflies                        twiddles
-====  ============  =================================  =========
-11    1024          radix-2, then five pairs           5
-10    512           five pairs                         4
-9     256           radix-2, then four pairs           4
-8     128           four pairs                         3
-====  ============  =================================  =========
+====  ===================  =================================  ===============
+n     passed through       butterflies                        twiddles in use
+====  ===================  =================================  ===============
+11    none                 radix-2, then five pairs           5
+10    1024                 five pairs                         4
+9     1024, 512            radix-2, then four pairs           4
+8     1024 to 256          four pairs                         3
+====  ===================  =================================  ===============
 
 For n = 9 the span-256 stage is a BF2II stage whose h bit is always zero
 inside a 512-sample block. It therefore acts as a plain radix-2 butterfly,
 and the twiddle multiplier after it applies t g with table step N_MAX / 512,
 which is the radix-2 twiddle of the Numeric Format, section 5.1.
+
+Invalid samples also keep the fill path, so the differences stored in a
+block's last group leave the delay in their own positions whatever follows
+the block.
 
 3.3 Twiddle table
 -----------------
@@ -136,28 +160,36 @@ reads every second entry. The generator ``scripts/gen_fft_twiddle.py``
 rebuilds every entry of every table from 2^8 to 2^11 from the folded octant
 and stops if any value differs from the formula of the Numeric Format,
 section 5.2. The ROM takes two advances, an octant lookup and a quadrant
-rotation.
+rotation. Its output register is kept in 4P copies, one for each half of
+every sample component, so that no table bit drives more than one partial
+product.
 
 3.4 Twiddle multiplier
 ----------------------
 
-``hrs_fft_twiddle_mult`` takes six advances. The steps are listed below.
+``hrs_fft_twiddle_mult`` takes seven advances. The steps are listed below.
 
-========  =====================================================
+========  =============================================================
 advance   step
-========  =====================================================
-1         table index from the sample position
+========  =============================================================
+1         table index from the sample position, zero for a block that
+          the stage before passed through
 2, 3      ROM lookup and quadrant rotation
-4         eight partial products of up to 39 x 10 bits
-5         sums and the rounding constant (rot_neg forward,
-          rot_pos inverse)
-6         drop 16 fraction bits
-========  =====================================================
+4         sixteen partial products per lane, each sample half (signed
+          upper and unsigned lower W/2 bits) times each table half
+          (signed bits 17 to 9, unsigned bits 8 to 0)
+5         for each output component, the partial products of one
+          weight summed over the two terms of rot_neg (forward) or
+          rot_pos (inverse), the rounding constant with the lowest
+          weight
+6         upper and lower sample weights joined
+7         whole sum, 16 fraction bits dropped
+========  =============================================================
 
-Each table value is split into a signed upper part (bits 17 to 9) and an
-unsigned lower part (bits 8 to 0), as in the rotator, so that no product in
-advance 4 is wider than the stage word by 10 bits. The sum in advance 5
-gives the same bits as a full product followed by a rounding add.
+All sums are exact, so the result has the same bits as a full product
+followed by a rounding add. No advance holds a carry chain much longer than
+half the product. The sample is held in two copies in advance 3, one for
+the cosine and one for the sine products.
 
 An exponent of zero reads (2^16, 0), which returns the sample unchanged, so
 no bypass is needed.
@@ -165,11 +197,19 @@ no bypass is needed.
 3.5 Reorder and output scaling
 ------------------------------
 
-The reorder buffer writes the sample at stream position p to address
-bitrev_n(p) and reads addresses 0 to N-1 in order. It has two banks, and
-each block takes the other bank. Reading starts on the advance after the
-last write, so a bank is free again exactly one block later. Back-to-back
-blocks then never write and read the same one-port bank in one advance.
+The sample at the chain output is the last of its block when it is valid
+and its position, counted from its first flag, is N - 1 for the size in its
+tag. The reorder buffer writes the sample at stream position p to address
+bitrev_n(p), with n from the sample's own tag, through one register stage
+ahead of the RAM. It reads addresses 0 to N-1 in order, with the size of
+the block being read. It has two banks, and each block takes the other
+bank. Reading starts on the advance after the last write, so a bank is
+free again exactly one block later. Back-to-back blocks then never write
+and read the same one-port bank in one advance.
+
+If a block of N2 followed a block of N1 > N2 directly, its last write would
+come N1 - N2 advances before the last read of the N1 block, and its own
+read would start too early. It therefore keeps the gap of section 4.
 
 In block floating point mode the peak max(abs(I), abs(Q)) is taken over
 every lane and every sample while the block is written, because the lanes
@@ -187,33 +227,50 @@ buffer, in two advances, so the buffer holds W_OUT-bit words.
 The latency is counted in advances, from the advance that moves sample 0
 of a block in to the advance that moves bin 0 of that block out. It is fixed
 for each size and build, and a block leaves in N consecutive advances. With
-T = floor((n - 1) / 2) twiddle multipliers in use::
+T the number of twiddle multipliers in the chain (5 in the large build, 4 in
+the small one)::
 
-    L(n) = 2N + n + 6T + C
+    L(n) = N + (N_MAX - 1) + LOG2_NMAX + 7T + C
 
-with C = 8 for block floating point with P = 2, C = 7 for block floating
-point with P = 1, and C = 5 for fixed mode. The measured values are listed
+with C = 10 for block floating point with P = 2, C = 9 for block floating
+point with P = 1, and C = 7 for fixed mode. The measured values are listed
 below. They are printed by the testbench of ``make test TESTS="fft_fwd_large
-fft_fixed_large fft_fwd_small"``.
+fft_fixed_large fft_fwd_small fft_fixed_small"``.
 
-====  ===============  ===============  ===============
-n     A, B large       A, B small       C, both builds
-====  ===============  ===============  ===============
-8     546              545              543
-9     1065             1064             1062
-10    2090             2089             2087
-11    4145             --               4142
-====  ===============  ===============  ===============
+====  ============  ============  ============  ============
+n     A, B large    A, B small    C large       C small
+====  ============  ============  ============  ============
+8     2359          1326          2356          1324
+9     2615          1582          2612          1580
+10    3127          2094          3124          2092
+11    4151          --            4148          --
+====  ============  ============  ============  ============
+
+Because only the term N depends on the size, a block of N2 that follows a
+block of N1 > N2 must enter at least N1 - N2 idle advances after the last
+sample of the N1 block. A block of equal or larger size may follow with no
+gap, and the gap rule holds between consecutive blocks only. At the back
+end's input the three engines add up to 3 (N1 - N2) (Harar-RSP
+Architecture, section 3).
+
+A block of 256 samples is inside an engine for L(8) + 255 advances, so up
+to 11 blocks (large build) or 7 blocks (small build) are inside one engine
+at once.
 
 5 Memories
 ==========
 
 A delay line whose array exceeds 4,096 bits is placed in ``hrs_ram_sp``.
-Because a delay line needs a read and a write on every advance, the RAM
-word holds two samples. Even advances read a word and odd advances write
-the pair collected over the last two advances back to the same address. Two
-output flops unpack the word and add two advances, so the RAM rotates over
-M/2 - 1 of its M/2 words. Smaller delay lines are shift registers.
+Every sample in a delay line carries four tag bits (valid, first and a
+two-bit size code n - 8). Because a delay line needs a read and a write on
+every advance, the RAM word holds two samples with their tags. Even
+advances read a word and odd advances write the pair of the last two
+advances back to the same address. The read word is unpacked through one
+output flop, which takes the first sample on the odd advance and the second
+from the still-held RAM output on the next one. With the RAM's own output
+register this adds two advances, so the RAM rotates over M/2 - 1 of its M/2
+words. Smaller delay lines are shift registers. The pointer and the output
+select have their own phase flops, which synthesis keeps apart.
 
 The RAMs of each engine are listed below. The macro tiling is the one that
 ``hrs_ram_sp`` chooses (rows x columns of the macro named).
@@ -221,33 +278,33 @@ The RAMs of each engine are listed below. The macro tiling is the one that
 =======  ============  ======================  ==========================
 engine   memory        depth x width           macros
 =======  ============  ======================  ==========================
-A, B L   span 1024     512 x 184               1 x 23 of 512x8
-A, B L   span 512      256 x 192               1 x 6 of 256x32
-A, B L   span 256      128 x 200               2 x 8 of 64x25
-A, B L   span 128      64 x 208                1 x 10 of 64x21
-A, B L   span 64       32 x 216                1 x 5 of 32x46
+A, B L   span 1024     512 x 192               2 x 6 of 256x32
+A, B L   span 512      256 x 200               4 x 8 of 64x25
+A, B L   span 256      128 x 208               2 x 10 of 64x21
+A, B L   span 128      64 x 216                1 x 10 of 64x22
+A, B L   span 64       32 x 224                1 x 5 of 32x46
 A, B L   reorder       2 banks 2048 x 132      8 x 4 of 256x34 each
-C L      span 1024     512 x 248               1 x 31 of 512x8
-C L      span 512      256 x 256               1 x 8 of 256x32
-C L      span 256      128 x 264               2 x 12 of 64x22
-C L      span 128      64 x 272                1 x 13 of 64x21
-C L      span 64       32 x 280                1 x 7 of 32x46
-C L      span 32       16 x 288                1 x 7 of 32x46
+C L      span 1024     512 x 256               2 x 8 of 256x32
+C L      span 512      256 x 264               4 x 12 of 64x22
+C L      span 256      128 x 272               2 x 13 of 64x21
+C L      span 128      64 x 280                1 x 10 of 64x28
+C L      span 64       32 x 288                1 x 7 of 32x46
+C L      span 32       16 x 296                1 x 7 of 32x46
 C L      reorder       2 banks 2048 x 128      8 x 4 of 256x32 each
-A, B S   span 512      256 x 92                8 x 2 of 32x46
-A, B S   span 256      128 x 96                2 x 4 of 64x25
-A, B S   span 128      64 x 100                1 x 4 of 64x25
-A, B S   reorder       2 banks 1024 x 66       16 x 3 of 64x22 each
-C S      span 512      256 x 124               4 x 5 of 64x25
-C S      span 256      128 x 128               1 x 2 of 128x64
-C S      span 128      64 x 132                1 x 6 of 64x22
-C S      span 64       32 x 136                1 x 3 of 32x46
+A, B S   span 512      256 x 100               4 x 4 of 64x25
+A, B S   span 256      128 x 104               2 x 5 of 64x21
+A, B S   span 128      64 x 108                1 x 5 of 64x22
+A, B S   reorder       2 banks 1024 x 64       4 x 2 of 256x32 each
+C S      span 512      256 x 132               4 x 6 of 64x22
+C S      span 256      128 x 136               4 x 3 of 32x46
+C S      span 128      64 x 140                1 x 5 of 64x28
+C S      span 64       32 x 144                1 x 4 of 32x46
 C S      reorder       2 banks 1024 x 64       4 x 2 of 256x32 each
 =======  ============  ======================  ==========================
 
-The remaining shift-register delay lines hold 7,284 bits (A, B large),
-4,692 bits (C large), 6,844 bits (A, B small) and 4,524 bits (C small). The
-block sidebands wait in an eight-entry ``hrs_fifo``.
+The remaining shift-register delay lines hold 7,536 bits (A, B large),
+4,816 bits (C large), 7,352 bits (A, B small) and 4,776 bits (C small),
+tags included. The block sidebands wait in a 16-entry ``hrs_fifo``.
 
 6 Stall and Flush
 =================
@@ -259,16 +316,16 @@ the read and the use of a word.
 
 The pipeline advances on every advance whether or not a sample is valid.
 A block followed by idle advances therefore leaves completely and without a
-bubble. Valid, first and last travel beside the data. Through a delay line
-they are rebuilt from two countdowns, one for the next first and one for the
-next last, because the starts of two blocks are always further apart than
-the delay.
+bubble. Valid, first and the size code travel with every sample through
+every register stage and delay line, so any number of blocks may be inside
+one delay line. Tag registers are reset. RAM contents are not, so each RAM
+delay line reads its tags back as zero until it has written every word of
+its rotation once after reset.
 
-``fft_empty`` is high when the sideband FIFO is empty. A block enters the
-FIFO with its first sample and leaves it when its last bin is loaded into
-the output register. A block whose ``log2n`` differs from the one before
-must enter only while ``fft_empty`` is high, because the entry stage and the
-reorder size follow the size of the last block that entered.
+``fft_empty`` is high when the sideband queue is empty. A block enters the
+queue with its first sample and leaves it when its last bin is loaded into
+the output register. A size change needs no drain, only the gap of
+section 4.
 
 7 Exponent
 ==========
@@ -285,8 +342,30 @@ C (fixed)                   e_in + R_C, R_C = W_IN + LOG2_NMAX - W_OUT
 ==========================  ===========================================
 
 The shift r = bitlen(pk) - 20 for a block peak pk > 0, and 0 for an all-zero
-block. It may be negative. The exponent is an 8-bit sum and wraps outside
--128 to 127.
+block. It may be negative.
+
+The exponent is an 8-bit signed value (W_EXP), and its range follows from
+the chain. Engines A and C take the chirp exponent -L with
+L = 20 - bitlen(pk) over samples below 2^17, so -20 to -3 (Numeric Format,
+sections 2.3 and 7). The peak pk of engine A or B is a magnitude of a
+W_FULL-bit word, so 1 <= bitlen(pk) <= W_FULL and r lies in -19 to
+W_FULL - 20 (13 in the large build, 12 in the small). Engine B takes engine
+A's output exponent, because the deskew and step 3 keep it (Numeric Format,
+section 6). The ranges are listed below.
+
+========  ===============  ===============  ===============
+engine    input            output, large    output, small
+========  ===============  ===============  ===============
+A         -20 to -3        -39 to 10        -39 to 9
+B         A's output       -69 to 15        -68 to 13
+C         -20 to -3        -12 to 5         -13 to 4
+========  ===============  ===============  ===============
+
+Every exponent of the chain lies within -69 to 15, which leaves 59 values
+below and 112 above the 8-bit range, so W_EXP stays 8 bits. The bound
+checker asserts each engine's input and output range, the range of r, and
+that the sum loaded into the output register equals the sum of the same
+terms as integers.
 
 8 Verification
 ==============
@@ -295,18 +374,53 @@ The tests are declared in ``dv/unit/fft/fft.mk`` and run on both simulators
 from random state with the bound checker ``hrs_fft_checker``. The vector
 generator writes impulses, tones on and between bins, full-scale random
 data, the normalized (1+j) block at 0.9 of full scale and its rotations,
-small random blocks and zero blocks, for every size, with random stalls,
-back-to-back blocks and random gaps. ``fft_sizes_large`` and
-``fft_sizes_small`` change the size after a drain in both directions.
+small random blocks and zero blocks. Input exponents are drawn from the
+engine's input range of section 7, ends included. The test groups are
+listed below.
+
+==============================  ============================================
+tests                           stimulus
+==============================  ============================================
+fft_fwd, fft_inv, fft_fixed     every size in rising order, every kind,
+                                random stalls, back-to-back blocks and
+                                random gaps
+fft_sizes                       sizes 11, 8, 10, 9, 11, 8 (large) and 10, 8,
+                                9, 10, 8 (small), each change after a drain
+fft_mixed_fwd, _inv, _fixed     mixed sizes at exactly the least gap, every
+                                fall and rise of size, N1 > N2 < N3 triples,
+                                small blocks first after reset, stalls inside
+                                the gaps in four of the six
+fft_runs_large, _fixed_small    the largest size, then runs of 256-sample
+                                blocks at the least gap, which must fill the
+                                sideband queue to 11 (large) or 7 (small)
+fft_mixed_random_large          mixed sizes, random gaps above the least,
+                                40% stalls
+fft_reset                       a reset while unchecked 256-sample blocks
+                                fill every delay line, then mixed sizes
+==============================  ============================================
+
+Each name without a build suffix stands for its ``_large`` and ``_small``
+test.
 
 Every output word and exponent is compared with ``dv/unit/fft/fft_ref.py``,
 a model written from the Numeric Format, section 5. ``check.py`` compares
 the same output, scaled by 2^exponent, with ``scipy.fft`` in float64 and
 fails a full-scale random block of engine A or B at 90 dB SQNR or below.
 It also compares ``fft_ref.py`` with the project model
-``dv/model/hrsmodel/fft.py`` on every block.
+``dv/model/hrsmodel/fft.py`` on every block. The testbench also checks that
+every block of one size has the same latency.
 
-The checker asserts the stage width of every butterfly and twiddle output,
-the input magnitude bound of engines A and B, the normalized output range,
-size changes only while empty, framing and a constant sideband on both
-sides, and the sideband FIFO and reorder bank rules.
+The checker asserts the stage width of every butterfly and twiddle output
+for the size in each sample's tag, the input magnitude bound of engines A
+and B, the normalized output range, the gap before a smaller block,
+framing and a constant sideband on both sides, the exponent ranges and sums
+of section 7, the sideband queue's room, and the reorder bank and read
+rules. At the output of every stage and twiddle multiplier, and at the
+reorder input, it asserts that each valid sample carries the size of its
+block, that first marks sample 0 and that no block has a bubble.
+
+Probes on copies of the tree, not kept as tests, showed that a gap one
+advance short of N1 - N2 trips the gap assertion and, with that assertion
+removed, the reorder read assertion. Unmasked RAM tags, a tag mask that a
+reset does not clear (``fft_reset_large``) and an eight-entry sideband queue
+(``fft_runs_large``) each fail.

@@ -90,8 +90,8 @@ hrs_chirp_buffer                               4         -444         22913   11
 hrs_mitigate                                   8         -131         35213   5664
 hrs_compensate (W_IN=18 NORMALIZE=1)           30        -161         24189   3516
 hrs_compensate (W_IN=22 STEP3=1)               7         -165         24022   3520
-hrs_fft, engine A (W_IN=22 W_OUT=22)           9         -351         102629  46180
-hrs_fft, engine C (W_IN=29 W_OUT=32 FIXED=1)   1         -334         114059  49605
+hrs_fft, engine A (W_IN=22 W_OUT=22)           98        91           125252  49492
+hrs_fft, engine C (W_IN=29 W_OUT=32 FIXED=1)   5         64           136191  52769
 hrs_deskew                                     16        -260         21714   3182
 hrs_window                                     16        49           8074    5254
 hrs_bin_select                                 884       755          1285    186
@@ -100,7 +100,8 @@ hrs_regs                                       18        -82          48307   81
 hrs_ref_extract                                3         -67          9266    1552
 =============================================  ========  ===========  ======  =========
 
-Every unit meets the clock by the estimate. The latest path of each unit by
+Every unit meets the clock by the estimate, and both FFT engines also meet
+it by the ideal clock. The latest path of each unit by
 the estimate and its worst path by the ideal clock are listed below, with
 the register tags of the netlist left out.
 
@@ -113,8 +114,8 @@ hrs_chirp_timing    regs_timing_enable to timing_cond_tag       regs_timing_enab
 hrs_chirp_buffer    cond_cbuf_clip to peak_s1                   c  ond_cbuf_clip to peak_s1
 hrs_mitigate        read_ptr to acc_i (repair)                  ctrl_s to product_high (detect)
 hrs_compensate      be_en to diff_s1                            b  e_en to diff_s1
-hrs_fft, A          be_en to a delay-line register              phase_q to addr_q (RAM delay line)
-hrs_fft, C          rom_cos to q_cos_lo_s4 (twiddle)            rom_cos to i_cos_lo_s4 (twiddle)
+hrs_fft, A          stage_out_first to stage_out_data (span 1)  pos_count_q to hold_q (span-64 delay)
+hrs_fft, C          pos_count_q to the span-1 delay register    stage_out_first to the span-1 delay
 hrs_deskew          be_en to bin_step                           b  e_en to bin_phase_s1
 hrs_window          table read_q to product_hi_s2               table read_q to product_hi_s2
 hrs_bin_select      bs_in_sb to span_stop_s1                    b  s_in_sb to span_stop_s1
@@ -126,8 +127,7 @@ hrs_ref_extract     sample_s4 to residual                       s  ample_s4 to r
 Most of the worst paths by the ideal clock start at a port that is a
 register in the top (``regs_cond_cfg``, ``be_en``, ``cond_cbuf_clip``) and
 carry the unit's input budget of 781 ps, or start at a register of high
-fan-out (the delay-line ``phase_q``, the table outputs ``rom_cos`` and
-``rom_sin``, the sine and cosine register of ``hrs_sincos``).
+fan-out (the sine and cosine register of ``hrs_sincos``).
 
 4 Top
 =====
@@ -159,9 +159,9 @@ multicycle path was added missed by 449 ps, on ``apb_paddr`` to
 5 Changes for timing
 ====================
 
-The changes below were made to shorten the paths named. Both keep the
-behaviour at the unit's ports and its latency. The slacks are those of
-``make synth-unit`` before and after the change.
+The changes of the first table below were made to shorten the paths named.
+They keep the behaviour at the unit's ports and its latency. The slacks are
+those of ``make synth-unit`` before and after the change.
 
 =========================  ==================================  ==============  ==============
 file                       path                                estimate (ps)   ideal (ps)
@@ -192,6 +192,56 @@ The FFT unit tests (``fft_fwd_large``, ``fft_inv_large``,
 front-end tests (``fe_frontend``, ``fe_condition``) passed on both
 simulators after the changes.
 
+The FFT engines were changed again to meet the clock by the ideal-clock
+report as well. The changes are listed below. They were measured together,
+because synthesis sizes every path anew on each run.
+
+==========================  ======================================================
+file                        change
+==========================  ======================================================
+hrs_fft_twiddle_mult.sv     sample and table value split into halves, the
+                            partial products of one weight summed over the two
+                            terms first and the weights joined over two more
+                            advances (seven advances instead of six), one kept
+                            sample copy for each table
+hrs_fft_twiddle_rom.sv      one kept output register for each half of every
+                            sample component
+hrs_fft_delay.sv            separate kept phase flops for the RAM pointer and
+                            the output select
+hrs_fft_bf_stage.sv         plain and turned sums formed in parallel, the
+                            span-1 delay input kept as a net
+hrs_fft_reorder.sv          write address registered ahead of the RAMs
+==========================  ======================================================
+
+Synthesis joins registers that are equal from reset on. Before the change
+one ``phase_q`` drove the pointers and output selects of all five RAM delay
+lines of engine A, and the copies of this change therefore carry the
+``keep`` attribute. In the span-1 stage the delay register is also the
+butterfly's first operand, and synthesis moved the enable into the adder's
+operands, which put ``be_en`` ahead of a 33-bit carry chain. The slacks of
+engines A and C before and after these changes are listed below, both from
+``make synth-unit UNIT=hrs_fft`` with the parameters of section 3.
+
+=========================  ==============  ==============  =============
+engine                     estimate (ps)   ideal (ps)      area (um2)
+=========================  ==============  ==============  =============
+A, before                  6               -321            46260
+A, after                   98              91              49492
+C, before                  1               -1451           49676
+C, after                   5               64              52769
+=========================  ==============  ==============  =============
+
+The before figures are a new run of the unchanged engines. For engine C it
+gave -1,451 ps on the reorder buffer's write address, not the -334 ps on
+the twiddle product that the first table of this section was measured
+with. The engines grew by 7% (A) and 6% (C) in area, mostly for the
+registers of the split product and the copies. Engine B
+(``PARAMS="W_IN=22 W_OUT=22 INVERSE=1"``) gave 147 ps by the estimate and
+63 ps by the ideal clock. Each engine's latency grew by one advance for each
+twiddle multiplier and one for the reorder write register, and the result
+is the same bit for bit. The FFT unit tests passed on both simulators after
+the change.
+
 6 Not run and open items
 ========================
 
@@ -202,8 +252,8 @@ The items below were not run or are not closed.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis.
 - The ideal-clock misses of section 3 were not chased further. Those on
-  nets of high fan-out (``be_en``, the delay-line ``phase_q``, the sine and
-  cosine registers) are left to the buffering of layout.
+  nets of high fan-out (``be_en``, the sine and cosine registers) are left
+  to the buffering of layout.
 - The top meets the clock by the estimate only (section 4). The
   ideal-clock report of the same netlist misses by up to 499 ps, and only
   layout can settle which figure holds.
