@@ -92,25 +92,36 @@ module hrs_fft_bf_stage #(
     assign b_q = W_SUM'(signed'(stage_in_data[lane][IDX_Q]));
 
     if (ROTATE_J) begin : g_rotate
-      logic                    rotate;
-      logic signed [W_SUM-1:0] cross_sum_i;
-      logic signed [W_SUM-1:0] cross_sum_q;
-      logic signed [W_SUM-1:0] cross_diff_i;
-      logic signed [W_SUM-1:0] cross_diff_q;
+      logic rotate;
+      // Synthesis shared one adder between the plain and the turned operands
+      // behind a choice, which put the position bits ahead of the carry
+      // chain again. The sums are kept as nets to hold them apart.
+      (* keep *) logic signed [W_SUM-1:0] plain_sum_i;
+      (* keep *) logic signed [W_SUM-1:0] plain_sum_q;
+      (* keep *) logic signed [W_SUM-1:0] plain_diff_i;
+      (* keep *) logic signed [W_SUM-1:0] plain_diff_q;
+      (* keep *) logic signed [W_SUM-1:0] cross_sum_i;
+      (* keep *) logic signed [W_SUM-1:0] cross_sum_q;
+      (* keep *) logic signed [W_SUM-1:0] cross_diff_i;
+      (* keep *) logic signed [W_SUM-1:0] cross_diff_q;
 
       // Second half of each 4*SPAN group is turned by -j (+j)
       assign rotate = pos_now[SPAN_LOG2+1];
 
+      assign plain_sum_i = a_i + b_i;
+      assign plain_sum_q = a_q + b_q;
+      assign plain_diff_i = a_i - b_i;
+      assign plain_diff_q = a_q - b_q;
       assign cross_sum_i = a_i + b_q;
       assign cross_sum_q = a_q + b_i;
       assign cross_diff_i = a_i - b_q;
       assign cross_diff_q = a_q - b_i;
 
       // a + (-j b) forward, a + (+j b) inverse
-      assign sum_i = !rotate ? a_i + b_i : INVERSE ? cross_diff_i : cross_sum_i;
-      assign sum_q = !rotate ? a_q + b_q : INVERSE ? cross_sum_q : cross_diff_q;
-      assign diff_i = !rotate ? a_i - b_i : INVERSE ? cross_sum_i : cross_diff_i;
-      assign diff_q = !rotate ? a_q - b_q : INVERSE ? cross_diff_q : cross_sum_q;
+      assign sum_i = !rotate ? plain_sum_i : INVERSE ? cross_diff_i : cross_sum_i;
+      assign sum_q = !rotate ? plain_sum_q : INVERSE ? cross_sum_q : cross_diff_q;
+      assign diff_i = !rotate ? plain_diff_i : INVERSE ? cross_sum_i : cross_diff_i;
+      assign diff_q = !rotate ? plain_diff_q : INVERSE ? cross_diff_q : cross_sum_q;
     end else begin : g_plain
       assign sum_i  = a_i + b_i;
       assign sum_q  = a_q + b_q;
