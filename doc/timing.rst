@@ -90,8 +90,8 @@ hrs_chirp_buffer                               4         -444         22913   11
 hrs_mitigate                                   8         -131         35213   5664
 hrs_compensate (W_IN=18 NORMALIZE=1)           30        -161         24189   3516
 hrs_compensate (W_IN=22 STEP3=1)               7         -165         24022   3520
-hrs_fft, engine A (W_IN=22 W_OUT=22)           98        91           125252  49492
-hrs_fft, engine C (W_IN=29 W_OUT=32 FIXED=1)   5         64           136191  52769
+hrs_fft, engine A (W_IN=22 W_OUT=22)           421       87           126998  49742
+hrs_fft, engine C (W_IN=29 W_OUT=32 FIXED=1)   84        74           138174  53077
 hrs_deskew                                     16        -260         21714   3182
 hrs_window                                     16        49           8074    5254
 hrs_bin_select                                 884       755          1285    186
@@ -114,8 +114,8 @@ hrs_chirp_timing    regs_timing_enable to timing_cond_tag       regs_timing_enab
 hrs_chirp_buffer    cond_cbuf_clip to peak_s1                   c  ond_cbuf_clip to peak_s1
 hrs_mitigate        read_ptr to acc_i (repair)                  ctrl_s to product_high (detect)
 hrs_compensate      be_en to diff_s1                            b  e_en to diff_s1
-hrs_fft, A          stage_out_first to stage_out_data (span 1)  pos_count_q to hold_q (span-64 delay)
-hrs_fft, C          pos_count_q to the span-1 delay register    stage_out_first to the span-1 delay
+hrs_fft, A          be_en to a twiddle table copy               write bank to a reorder RAM address
+hrs_fft, C          span-8 output to the span-4 delay           write_valid_w1 to a reorder RAM address
 hrs_deskew          be_en to bin_step                           b  e_en to bin_phase_s1
 hrs_window          table read_q to product_hi_s2               table read_q to product_hi_s2
 hrs_bin_select      bs_in_sb to span_stop_s1                    b  s_in_sb to span_stop_s1
@@ -208,8 +208,9 @@ hrs_fft_twiddle_rom.sv      one kept output register for each half of every
                             sample component
 hrs_fft_delay.sv            separate kept phase flops for the RAM pointer and
                             the output select
-hrs_fft_bf_stage.sv         plain and turned sums formed in parallel, the
-                            span-1 delay input kept as a net
+hrs_fft_bf_stage.sv         plain and turned sums and differences formed as
+                            eight kept nets, the span-1 delay input kept as a
+                            net
 hrs_fft_reorder.sv          write address registered ahead of the RAMs
 ==========================  ======================================================
 
@@ -218,29 +219,41 @@ one ``phase_q`` drove the pointers and output selects of all five RAM delay
 lines of engine A, and the copies of this change therefore carry the
 ``keep`` attribute. In the span-1 stage the delay register is also the
 butterfly's first operand, and synthesis moved the enable into the adder's
-operands, which put ``be_en`` ahead of a 33-bit carry chain. The slacks of
-engines A and C before and after these changes are listed below, both from
+operands, which put ``be_en`` ahead of a 33-bit carry chain. In the -j
+stages it shared one adder between the plain and the turned operands, which
+put the position bits ahead of the carry chain. The slacks of engines A
+and C before and after these changes are listed below, both from
 ``make synth-unit UNIT=hrs_fft`` with the parameters of section 3.
 
 =========================  ==============  ==============  =============
 engine                     estimate (ps)   ideal (ps)      area (um2)
 =========================  ==============  ==============  =============
 A, before                  6               -321            46260
-A, after                   98              91              49492
+A, after                   421             87              49742
 C, before                  1               -1451           49676
-C, after                   5               64              52769
+C, after                   84              74              53077
 =========================  ==============  ==============  =============
 
 The before figures are a new run of the unchanged engines. For engine C it
 gave -1,451 ps on the reorder buffer's write address, not the -334 ps on
 the twiddle product that the first table of this section was measured
-with. The engines grew by 7% (A) and 6% (C) in area, mostly for the
-registers of the split product and the copies. Engine B
-(``PARAMS="W_IN=22 W_OUT=22 INVERSE=1"``) gave 147 ps by the estimate and
-63 ps by the ideal clock. Each engine's latency grew by one advance for each
-twiddle multiplier and one for the reorder write register, and the result
-is the same bit for bit. The FFT unit tests passed on both simulators after
-the change.
+with. The engines grew by 8% (A) and 7% (C) in area, mostly for the
+registers of the split product and the copies. The other parameter sets
+gave the slacks below after the change, from the same target. Engine B adds
+``INVERSE=1`` to engine A's parameters, and the small build adds
+``N_LANES=1 LOG2_NMAX=10``.
+
+==============================  ==============  ==============
+engine                          estimate (ps)   ideal (ps)
+==============================  ==============  ==============
+B                               405             516
+A and B, small build            743             550
+C, small build                  256             283
+==============================  ==============  ==============
+
+Each engine's latency grew by one advance for each twiddle multiplier and
+one for the reorder write register, and the result is the same bit for
+bit. The FFT unit tests passed on both simulators after the change.
 
 6 Not run and open items
 ========================
