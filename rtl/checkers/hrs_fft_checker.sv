@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hrs_fft_checker.sv : FFT engine growth, framing and size assertions
+// hrs_fft_checker.sv : FFT engine growth, framing, size and exponent assertions
 // ----------------------------------------------------------------------------
 
 module hrs_fft_checker #(
@@ -7,10 +7,12 @@ module hrs_fft_checker #(
     parameter int LOG2_NMAX = 11,
     parameter int W_IN      = 22,
     parameter int W_OUT     = 22,
+    parameter bit INVERSE   = 1'b0,
     parameter bit FIXED     = 1'b0,
     parameter int N_STAGES  = LOG2_NMAX,
     parameter int W_ZERO    = W_IN,
-    parameter int W_FULL    = W_IN + LOG2_NMAX
+    parameter int W_FULL    = W_IN + LOG2_NMAX,
+    parameter int SIZE_W    = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,37 +25,81 @@ module hrs_fft_checker #(
     input logic [N_LANES-1:0][2*W_OUT-1:0] fft_out_data,
     // verilator lint_on UNUSEDSIGNAL
     input hrs_pkg::hrs_block_sb_t fft_out_sb,
-    input logic fft_empty,
-    input logic [hrs_pkg::LOG2N_W-1:0] log2n_q,
-    input logic [hrs_pkg::LOG2N_W-1:0] entry_stage,
     input logic bf_out_valid[N_STAGES],
+    input logic bf_out_first[N_STAGES],
+    input logic [SIZE_W-1:0] bf_out_size[N_STAGES],
     input logic [N_LANES-1:0][1:0][W_FULL-1:0] bf_out_data[N_STAGES],
     input logic chain_out_valid[N_STAGES],
+    input logic chain_out_first[N_STAGES],
+    input logic [SIZE_W-1:0] chain_out_size[N_STAGES],
     input logic [N_LANES-1:0][1:0][W_FULL-1:0] chain_out_data[N_STAGES],
     input logic twiddle_overflow[N_STAGES],
+    input logic spectrum_in_valid,
+    input logic spectrum_in_first,
+    input logic spectrum_in_last,
+    input logic [SIZE_W-1:0] spectrum_in_size,
     // verilator lint_off UNUSEDSIGNAL
     // Data bounds are checked for block floating point only
     input logic [N_LANES-1:0][2*W_IN-1:0] fft_in_data,
     // verilator lint_on UNUSEDSIGNAL
     input logic sb_push,
     input logic sb_full,
-    input logic reorder_bank_clash
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the exponent and the size of the queue head are summed
+    input hrs_pkg::hrs_block_sb_t sb_head,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic spectrum_valid,
+    input logic signed [hrs_pkg::W_EXP-1:0] spectrum_shift,
+    input logic signed [hrs_pkg::W_EXP-1:0] out_exponent,
+    input logic reorder_bank_clash,
+    input logic reorder_read_overlap
 );
 
   import hrs_pkg::*;
 
-  localparam int MANT_LIMIT = 1 << 20;
+  localparam int MANT_LIMIT = 1 << W_MANT;
+
+  // ==========================================================================
+  // Exponent range (FFT engine datasheet, section 7)
+  // ==========================================================================
+
+  // Chirp exponent -L with L = 20 - bitlen(pk), pk below 2^(W_COND-1)
+  localparam int E_CHIRP_MIN = -W_MANT;
+  localparam int E_CHIRP_MAX = W_COND - 1 - W_MANT;
+  // Normalizer shift r = bitlen(pk) - 20 over a W_FULL-bit peak
+  localparam int R_MIN = 1 - W_MANT;
+  localparam int R_MAX = W_FULL - W_MANT;
+  localparam int R_C = W_IN + LOG2_NMAX - W_OUT;
+  // Engine A output, which is engine B input
+  localparam int A_OUT_MIN = E_CHIRP_MIN + R_MIN;
+  localparam int A_OUT_MAX = E_CHIRP_MAX + R_MAX;
+
+  localparam int EXP_IN_MIN = (!FIXED && INVERSE) ? A_OUT_MIN : E_CHIRP_MIN;
+  localparam int EXP_IN_MAX = (!FIXED && INVERSE) ? A_OUT_MAX : E_CHIRP_MAX;
+  localparam int EXP_OUT_MIN = FIXED ? EXP_IN_MIN + R_C :
+                               INVERSE ? EXP_IN_MIN + R_MIN - LOG2_NMAX : EXP_IN_MIN + R_MIN;
+  localparam int EXP_OUT_MAX = FIXED ? EXP_IN_MAX + R_C :
+                               INVERSE ? EXP_IN_MAX + R_MAX - MIN_LOG2N : EXP_IN_MAX + R_MAX;
+  localparam int SHIFT_MIN = FIXED ? R_C : R_MIN;
+  localparam int SHIFT_MAX = FIXED ? R_C : R_MAX;
 
   // ==========================================================================
   // Growth, every component fits its stage width
   // ==========================================================================
 
-  // Stage s of a block that entered at entry_stage has applied
-  // s - entry_stage + 1 butterflies, each adding one bit.
+  // A block of size 2^n runs its first butterfly at the stage of span
+  // 2^(n-1), stage LOG2_NMAX - n. The stages before pass it through as it
+  // came in, and every stage from there adds one bit.
   function automatic bit fits(input logic [W_FULL-1:0] value, input int width);
     logic signed [W_FULL-1:0] top;
     top = signed'(value) >>> (width - 1);
     return top == '0 || top == '1;
+  endfunction
+
+  function automatic int applied(input int stage, input logic [SIZE_W-1:0] size);
+    int first_stage;
+    first_stage = LOG2_NMAX - (MIN_LOG2N + int'(size));
+    return stage < first_stage ? 0 : stage - first_stage + 1;
   endfunction
 
   for (genvar s = 0; s < N_STAGES; s++) begin : g_stage
@@ -61,7 +107,7 @@ module hrs_fft_checker #(
       for (genvar c = 0; c < 2; c++) begin : g_comp
         butterfly_growth_a :
         assert property (@(posedge clk) disable iff (!rst_n) bf_out_valid[s] |-> fits(
-            bf_out_data[s][lane][c], W_ZERO + s - int'(entry_stage) + 1
+            bf_out_data[s][lane][c], W_ZERO + applied(s, bf_out_size[s])
         ))
         else
           $error(
@@ -69,16 +115,45 @@ module hrs_fft_checker #(
               s,
               lane,
               c,
-              s - int'(entry_stage) + 1
+              applied(
+                  s, bf_out_size[s]
+              )
           );
 
         twiddle_growth_a :
         assert property (@(posedge clk) disable iff (!rst_n) chain_out_valid[s] |-> fits(
-            chain_out_data[s][lane][c], W_ZERO + s - int'(entry_stage) + 1
+            chain_out_data[s][lane][c], W_ZERO + applied(s, chain_out_size[s])
         ))
         else $error("%m: stage %0d twiddle lane %0d component %0d overflows", s, lane, c);
       end
     end
+
+    // Tags leaving the delay line of the stage and its twiddle multiplier
+    hrs_fft_tag_checker #(
+        .LOG2_NMAX(LOG2_NMAX),
+        .SIZE_W   (SIZE_W),
+        .POINT    ("butterfly output")
+    ) u_bf_tags (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .be_en    (be_en),
+        .tag_valid(bf_out_valid[s]),
+        .tag_first(bf_out_first[s]),
+        .tag_size (bf_out_size[s])
+    );
+
+    hrs_fft_tag_checker #(
+        .LOG2_NMAX(LOG2_NMAX),
+        .SIZE_W   (SIZE_W),
+        .POINT    ("twiddle output")
+    ) u_chain_tags (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .be_en    (be_en),
+        .tag_valid(chain_out_valid[s]),
+        .tag_first(chain_out_first[s]),
+        .tag_size (chain_out_size[s])
+    );
   end
 
   // The product is cut to the stage width, so its own flag tells an overflow
@@ -99,13 +174,13 @@ module hrs_fft_checker #(
 
       input_magnitude_a :
       assert property (@(posedge clk) disable iff (!rst_n)
-          be_en && fft_in_valid |-> in_i * in_i + in_q * in_q <= 64'sd2 << (2 * 20))
+          be_en && fft_in_valid |-> in_i * in_i + in_q * in_q <= 64'sd2 << (2 * W_MANT))
       else $error("%m: lane %0d input (%0d, %0d) beyond sqrt(2) * 2^20", lane, in_i, in_q);
     end
   end
 
   // ==========================================================================
-  // Size
+  // Size and the gap before a smaller block
   // ==========================================================================
 
   size_range_a :
@@ -114,14 +189,45 @@ module hrs_fft_checker #(
       fft_in_sb.log2n >= LOG2N_W'(MIN_LOG2N) && fft_in_sb.log2n <= LOG2N_W'(LOG2_NMAX))
   else $error("%m: block size 2^%0d outside 2^%0d..2^%0d", fft_in_sb.log2n, MIN_LOG2N, LOG2_NMAX);
 
-  size_change_empty_a :
+  // A block of N2 after a block of N1 > N2 must leave N1 - N2 idle advances
+  // after the last sample of the N1 block, the difference of the two reorder
+  // latencies.
+  logic               seen_block_q;
+  logic [LOG2N_W-1:0] previous_log2n_q;
+  logic [LOG2_NMAX:0] idle_count_q;
+  int                 gap_needed;
+
+  assign gap_needed = (1 << previous_log2n_q) - (1 << fft_in_sb.log2n);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_block_q     <= 1'b0;
+      previous_log2n_q <= '0;
+      idle_count_q     <= '0;
+    end else if (be_en) begin
+      if (fft_in_valid) begin
+        idle_count_q <= '0;
+        if (fft_in_sb.first) begin
+          seen_block_q     <= 1'b1;
+          previous_log2n_q <= fft_in_sb.log2n;
+        end
+      end else if (!(&idle_count_q)) begin
+        idle_count_q <= idle_count_q + 1'b1;
+      end
+    end
+  end
+
+  size_gap_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      be_en && fft_in_valid && fft_in_sb.first && fft_in_sb.log2n != log2n_q |-> fft_empty)
+      be_en && fft_in_valid && fft_in_sb.first && seen_block_q &&
+      fft_in_sb.log2n < previous_log2n_q |-> int'(idle_count_q) >= gap_needed)
   else
     $error(
-        "%m: size changed from 2^%0d to 2^%0d while the engine holds a block",
-        log2n_q,
-        fft_in_sb.log2n
+        "%m: block of 2^%0d after a block of 2^%0d with %0d idle advances, %0d needed",
+        fft_in_sb.log2n,
+        previous_log2n_q,
+        idle_count_q,
+        gap_needed
     );
 
   // ==========================================================================
@@ -216,6 +322,73 @@ module hrs_fft_checker #(
       fft_out_sb.log2n == out_block_sb_q.log2n && fft_out_sb.exponent == out_block_sb_q.exponent)
   else $error("%m: output sideband changed inside a block");
 
+  // Tags at the reorder input, where the block end is derived
+  hrs_fft_tag_checker #(
+      .LOG2_NMAX(LOG2_NMAX),
+      .SIZE_W   (SIZE_W),
+      .POINT    ("spectrum")
+  ) u_spectrum_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .be_en    (be_en),
+      .tag_valid(spectrum_in_valid),
+      .tag_first(spectrum_in_first),
+      .tag_size (spectrum_in_size)
+  );
+
+  logic [LOG2_NMAX:0] spectrum_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spectrum_count_q <= '0;
+    end else if (be_en && spectrum_in_valid) begin
+      spectrum_count_q <= spectrum_in_first ? (LOG2_NMAX + 1)'(1) : spectrum_count_q + 1'b1;
+    end
+  end
+
+  spectrum_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && spectrum_in_valid |-> spectrum_in_last ==
+      ((spectrum_in_first ? 1 : int'(spectrum_count_q) + 1) ==
+       (1 << (MIN_LOG2N + int'(spectrum_in_size)))))
+  else $error("%m: block end not on the last sample of the spectrum");
+
+  // ==========================================================================
+  // Exponent
+  // ==========================================================================
+
+  exponent_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && fft_in_valid && fft_in_sb.first |->
+      int'(fft_in_sb.exponent) >= EXP_IN_MIN && int'(fft_in_sb.exponent) <= EXP_IN_MAX)
+  else
+    $error("%m: input exponent %0d outside %0d..%0d", fft_in_sb.exponent, EXP_IN_MIN, EXP_IN_MAX);
+
+  exponent_shift_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && spectrum_valid |->
+      int'(spectrum_shift) >= SHIFT_MIN && int'(spectrum_shift) <= SHIFT_MAX)
+  else $error("%m: block shift %0d outside %0d..%0d", spectrum_shift, SHIFT_MIN, SHIFT_MAX);
+
+  exponent_no_wrap_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && spectrum_valid |->
+      int'(sb_head.exponent) + int'(spectrum_shift) - (INVERSE ? int'(sb_head.log2n) : 0) ==
+      int'(out_exponent))
+  else
+    $error(
+        "%m: exponent sum %0d + %0d wraps to %0d", sb_head.exponent, spectrum_shift, out_exponent
+    );
+
+  exponent_out_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_out_valid |->
+      int'(fft_out_sb.exponent) >= EXP_OUT_MIN && int'(fft_out_sb.exponent) <= EXP_OUT_MAX)
+  else
+    $error(
+        "%m: output exponent %0d outside %0d..%0d", fft_out_sb.exponent, EXP_OUT_MIN, EXP_OUT_MAX
+    );
+
   // ==========================================================================
   // Normalized output
   // ==========================================================================
@@ -237,13 +410,17 @@ module hrs_fft_checker #(
   // Internal resources
   // ==========================================================================
 
-  sideband_fifo_room_a :
+  sideband_queue_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) sb_push |-> !sb_full)
-  else $error("%m: sideband FIFO full at a block start");
+  else $error("%m: sideband queue full at a block start");
 
   reorder_bank_a :
   assert property (@(posedge clk) disable iff (!rst_n) be_en |-> !reorder_bank_clash)
   else $error("%m: reorder bank written and read in one advance");
+
+  reorder_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) be_en |-> !reorder_read_overlap)
+  else $error("%m: reorder read of a block started before the one before had finished");
 
 endmodule
 
@@ -252,29 +429,41 @@ bind hrs_fft hrs_fft_checker #(
     .LOG2_NMAX(LOG2_NMAX),
     .W_IN     (W_IN),
     .W_OUT    (W_OUT),
+    .INVERSE  (INVERSE),
     .FIXED    (FIXED),
     .N_STAGES (N_STAGES),
     .W_ZERO   (W_ZERO),
-    .W_FULL   (W_FULL)
+    .W_FULL   (W_FULL),
+    .SIZE_W   (SIZE_W)
 ) fft_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .be_en             (be_en),
-    .fft_in_valid      (fft_in_valid),
-    .fft_in_sb         (fft_in_sb),
-    .fft_out_valid     (fft_out_valid),
-    .fft_out_data      (fft_out_data),
-    .fft_out_sb        (fft_out_sb),
-    .fft_empty         (fft_empty),
-    .log2n_q           (log2n_q),
-    .entry_stage       (entry_stage),
-    .bf_out_valid      (bf_out_valid),
-    .bf_out_data       (bf_out_data),
-    .chain_out_valid   (chain_out_valid),
-    .chain_out_data    (chain_out_data),
-    .twiddle_overflow  (twiddle_overflow),
-    .fft_in_data       (fft_in_data),
-    .sb_push           (sb_push),
-    .sb_full           (sb_full),
-    .reorder_bank_clash(reorder_bank_clash)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .be_en               (be_en),
+    .fft_in_valid        (fft_in_valid),
+    .fft_in_sb           (fft_in_sb),
+    .fft_out_valid       (fft_out_valid),
+    .fft_out_data        (fft_out_data),
+    .fft_out_sb          (fft_out_sb),
+    .bf_out_valid        (bf_out_valid),
+    .bf_out_first        (bf_out_first),
+    .bf_out_size         (bf_out_size),
+    .bf_out_data         (bf_out_data),
+    .chain_out_valid     (chain_out_valid),
+    .chain_out_first     (chain_out_first),
+    .chain_out_size      (chain_out_size),
+    .chain_out_data      (chain_out_data),
+    .twiddle_overflow    (twiddle_overflow),
+    .spectrum_in_valid   (spectrum_in_valid),
+    .spectrum_in_first   (spectrum_in_first),
+    .spectrum_in_last    (spectrum_in_last),
+    .spectrum_in_size    (spectrum_in_size),
+    .fft_in_data         (fft_in_data),
+    .sb_push             (sb_push),
+    .sb_full             (sb_full),
+    .sb_head             (sb_head),
+    .spectrum_valid      (spectrum_valid),
+    .spectrum_shift      (spectrum_shift),
+    .out_exponent        (out_exponent),
+    .reorder_bank_clash  (reorder_bank_clash),
+    .reorder_read_overlap(reorder_read_overlap)
 );
