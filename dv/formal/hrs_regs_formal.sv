@@ -28,6 +28,7 @@ module hrs_regs_formal
     input logic                                            dma_regs_cpl_irq,
     input logic                                            timing_regs_err_valid,
     input hrs_err_rec_t                                    timing_regs_err,
+    input logic           [  STREAM_W+2:0]                 timing_regs_err_lost,
     input logic                                            dma_regs_err_valid,
     input hrs_err_rec_t                                    dma_regs_err,
     input logic                                            est_regs_err_valid,
@@ -35,16 +36,20 @@ module hrs_regs_formal
     input hrs_count_evt_t                                  timing_regs_count,
     input hrs_count_evt_t                                  dma_regs_count,
     input logic                                            be_en,
+    input logic                                            est_regs_fit_accept,
+    input logic                                            est_regs_fit_reject,
     input logic                                            timing_regs_irq_dropped,
     input logic                                            timing_regs_irq_desc_empty,
     input logic                                            dma_regs_irq_bresp,
     input logic                                            est_regs_irq_stale,
     input logic                                            timing_regs_chirp_open,
-    input logic           [           1:0]                 cbuf_regs_banks_busy,
+    input logic           [CBUF_ENTRY_W:0]                 cbuf_regs_entries_used,
     input logic           [           1:0]                 cbuf_regs_window_busy,
     input logic           [           1:0]                 cbuf_regs_basis_busy,
+    input logic           [           1:0]                 est_regs_basis_busy,
     input logic                                            cbuf_regs_be_busy,
-    input logic           [   W_WCOEF-1:0]                 win_regs_rdata
+    input logic           [   W_WCOEF-1:0]                 win_regs_rdata,
+    input logic           [          17:0]                 est_regs_basis_rdata
 );
 
   localparam logic [APB_ADDR_W-1:0] STATUS = 'h00C;
@@ -77,6 +82,13 @@ module hrs_regs_formal
   logic                                            regs_win_bank;
   logic            [ LOG2_NMAX-1:0]                regs_win_addr;
   logic            [   W_WCOEF-1:0]                regs_win_wdata;
+  logic                                            regs_basis_en;
+  logic                                            regs_basis_we;
+  logic                                            regs_basis_matrix;
+  logic                                            regs_basis_bank;
+  logic            [ LOG2_NMAX+2:0]                regs_basis_addr;
+  logic            [          17:0]                regs_basis_wdata;
+  logic            [N_PROFILES-1:0]                regs_est_profile_reset;
 
   hrs_regs #(
       .N_CHANNELS(N_CHANNELS),
@@ -114,6 +126,7 @@ module hrs_regs_formal
       .timing_regs_err_valid     (timing_regs_err_valid),
       .timing_regs_err           (timing_regs_err),
       .regs_timing_err_ready     (regs_timing_err_ready),
+      .timing_regs_err_lost      (timing_regs_err_lost),
       .dma_regs_err_valid        (dma_regs_err_valid),
       .dma_regs_err              (dma_regs_err),
       .regs_dma_err_ready        (regs_dma_err_ready),
@@ -123,21 +136,32 @@ module hrs_regs_formal
       .timing_regs_count         (timing_regs_count),
       .dma_regs_count            (dma_regs_count),
       .be_en                     (be_en),
+      .est_regs_fit_accept       (est_regs_fit_accept),
+      .est_regs_fit_reject       (est_regs_fit_reject),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
       .dma_regs_irq_bresp        (dma_regs_irq_bresp),
       .est_regs_irq_stale        (est_regs_irq_stale),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
-      .cbuf_regs_banks_busy      (cbuf_regs_banks_busy),
+      .cbuf_regs_entries_used    (cbuf_regs_entries_used),
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy      (cbuf_regs_basis_busy),
+      .est_regs_basis_busy       (est_regs_basis_busy),
       .cbuf_regs_be_busy         (cbuf_regs_be_busy),
       .regs_win_en               (regs_win_en),
       .regs_win_we               (regs_win_we),
       .regs_win_bank             (regs_win_bank),
       .regs_win_addr             (regs_win_addr),
       .regs_win_wdata            (regs_win_wdata),
-      .win_regs_rdata            (win_regs_rdata)
+      .win_regs_rdata            (win_regs_rdata),
+      .regs_basis_en             (regs_basis_en),
+      .regs_basis_we             (regs_basis_we),
+      .regs_basis_matrix         (regs_basis_matrix),
+      .regs_basis_bank           (regs_basis_bank),
+      .regs_basis_addr           (regs_basis_addr),
+      .regs_basis_wdata          (regs_basis_wdata),
+      .est_regs_basis_rdata      (est_regs_basis_rdata),
+      .regs_est_profile_reset    (regs_est_profile_reset)
   );
 
   // ==========================================================================
@@ -179,8 +203,12 @@ module hrs_regs_formal
 
   // APB4 manager: an access phase follows a setup phase or a wait state of
   // the same transfer, with address, direction, data and strobes held, and
-  // a completed transfer is followed by a setup phase or idle
-  logic                  psel_q;
+  // a completed transfer is followed by a setup phase or idle.
+  //
+  // The rule holds in the reset cycle too, with no transfer before it.
+  // Otherwise the first access phase could lack a setup phase, and the
+  // write data copy taken there would be free.
+  logic                  psel_q = 1'b0;
   logic                  completed_q;
   logic [APB_ADDR_W-1:0] paddr_q;
   logic                  pwrite_q;
@@ -197,7 +225,7 @@ module hrs_regs_formal
   end
 
   regs_apb_access_m :
-  assume property (@(posedge clk) !rst_n || !apb_penable
+  assume property (@(posedge clk) !apb_penable
                    || (apb_psel && psel_q && !completed_q && apb_paddr == paddr_q
                        && apb_pwrite == pwrite_q && apb_pwdata == pwdata_q
                        && apb_pstrb == pstrb_q));
@@ -225,9 +253,37 @@ module hrs_regs_formal
     end
   end
 
+  // Records lost by the log or by chirp timing set the overflow flag and a
+  // write of ERR_STATUS bit 8 clears it. A loss in the cycle of the clearing
+  // write leaves it set.
+  logic record_lost;
+  logic record_lost_q;
+  logic overflow_q;
+
+  assign record_lost = dut.log.log_err_lost || timing_regs_err_lost != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_lost_q <= 1'b0;
+      overflow_q    <= 1'b0;
+    end else begin
+      record_lost_q <= record_lost;
+      if (record_lost) begin
+        overflow_q <= 1'b1;
+      end else if (write_ok && apb_paddr == ERR_STATUS && apb_pwdata[8]) begin
+        overflow_q <= 1'b0;
+      end
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
+
+  // A write's access phase uses the data copied in its setup phase
+  regs_setup_data_a :
+  assert property (@(posedge clk) !(rst_n && apb_psel && apb_penable && apb_pwrite)
+                   || dut.setup_wdata_q == apb_pwdata);
 
   // A push of a fifth descriptor, or of a COUNT of zero, is refused and
   // pushes nothing; any other push with full strobes is taken
@@ -291,6 +347,12 @@ module hrs_regs_formal
                    || dut.log.log_ovf_clear == (write_ok && apb_paddr == ERR_STATUS
                                                 && apb_pwdata[8]));
 
+  regs_ovf_flag_a :
+  assert property (@(posedge clk) !rst_n || err_overflow == overflow_q);
+
+  regs_ovf_irq_a :
+  assert property (@(posedge clk) !(rst_n && record_lost_q) || dut.irq_status_q[IRQ_LOG_OVF]);
+
   // Queue state as the host reads it
   regs_status_queues_a :
   assert property (@(posedge clk) !(rst_n && read && apb_paddr == STATUS)
@@ -298,6 +360,7 @@ module hrs_regs_formal
                        && apb_prdata[9] == (desc_count == '0)
                        && apb_prdata[10] == (cpl_count != '0)
                        && apb_prdata[11] == (err_count != '0)
+                       && apb_prdata[14:12] == cbuf_regs_entries_used
                        && apb_prdata[18:16] == desc_count
                        && apb_prdata[22:20] == cpl_count));
 
@@ -314,5 +377,9 @@ module hrs_regs_formal
 
   regs_err_pop_taken_c :
   cover property (@(posedge clk) rst_n && dut.log.log_err_pop);
+
+  regs_ovf_clear_lost_c :
+  cover property (@(posedge clk) rst_n && dut.log.log_ovf_clear && timing_regs_err_lost != '0
+                  && !dut.log.log_err_lost);
 
 endmodule

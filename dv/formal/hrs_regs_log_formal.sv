@@ -20,6 +20,7 @@ module hrs_regs_log_formal
     input logic            log_cpl_pop,
     input logic            timing_regs_err_valid,
     input hrs_err_rec_t    timing_regs_err,
+    input logic            timing_regs_err_lost,
     input logic            dma_regs_err_valid,
     input hrs_err_rec_t    dma_regs_err,
     input logic            est_regs_err_valid,
@@ -75,6 +76,7 @@ module hrs_regs_log_formal
       .timing_regs_err_valid(timing_regs_err_valid),
       .timing_regs_err      (timing_regs_err),
       .regs_timing_err_ready(regs_timing_err_ready),
+      .timing_regs_err_lost (timing_regs_err_lost),
       .dma_regs_err_valid   (dma_regs_err_valid),
       .dma_regs_err         (dma_regs_err),
       .regs_dma_err_ready   (regs_dma_err_ready),
@@ -140,6 +142,11 @@ module hrs_regs_log_formal
   // A lost completion is logged in the next cycle as CPL_OVF, ahead of the
   // units, and the units follow in the order chirp timing, output DMA,
   // estimator. One record is taken per cycle.
+  //
+  // The overflow flag is also set by records lost in chirp timing's own
+  // queue (Harar-RSP Interface Datasheet, 7). The datasheet does not order a
+  // loss against a clearing write in the same cycle, so the design's order
+  // is taken, in which the loss wins.
   logic                ovf_pending_q;
   logic         [31:0] ovf_frame_q;
   hrs_err_rec_t        record;
@@ -197,7 +204,7 @@ module hrs_regs_log_formal
       overflow_q  <= 1'b0;
     end else begin
       err_level_q <= err_level_q + 5'(err_push_ok) - 5'(err_pop_ok);
-      if (err_lost) begin
+      if (err_lost || timing_regs_err_lost) begin
         overflow_q <= 1'b1;
       end else if (log_ovf_clear) begin
         overflow_q <= 1'b0;
@@ -489,5 +496,9 @@ module hrs_regs_log_formal
 
   log_err_lost_c :
   cover property (@(posedge clk) rst_n && err_lost && err_armed_q);
+
+  log_timing_lost_c :
+  cover property (@(posedge clk) rst_n && timing_regs_err_lost && log_ovf_clear && !err_lost
+                  && err_level_q != '0);
 
 endmodule
