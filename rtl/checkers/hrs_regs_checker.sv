@@ -55,7 +55,11 @@ module hrs_regs_checker
     input logic                           cpl_pop,
     input logic                           err_pop,
     input logic                           ovf_clear,
-    input logic                           err_overflow
+    input logic                           err_overflow,
+    input logic                           err_lost,
+    input logic          [  STREAM_W+2:0] timing_regs_err_lost,
+    input logic          [APB_DATA_W-1:0] setup_wdata,
+    input logic          [CBUF_ENTRY_W:0] entries_used
 );
 
   // ==========================================================================
@@ -178,6 +182,9 @@ module hrs_regs_checker
   logic [31:0] base_model;
   logic [31:0] chirp_stride_model;
   logic [31:0] channel_stride_model;
+  logic        record_lost;
+  logic        record_lost_q;
+  logic        overflow_model;
 
   assign access_done     = apb_psel && apb_penable && apb_pready;
   assign access_write    = access_done && apb_pwrite;
@@ -192,6 +199,24 @@ module hrs_regs_checker
   always @(posedge clk) begin
     psel_q        <= apb_psel;
     access_done_q <= access_done;
+  end
+
+  // Records lost by the log or by chirp timing set the overflow flag, and a
+  // loss wins over a clearing write in the same cycle
+  assign record_lost = err_lost || timing_regs_err_lost != '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_lost_q  <= 1'b0;
+      overflow_model <= 1'b0;
+    end else begin
+      record_lost_q <= record_lost;
+      if (record_lost) begin
+        overflow_model <= 1'b1;
+      end else if (access_write_ok && apb_paddr == ERR_STATUS_OFFSET && apb_pwdata[8]) begin
+        overflow_model <= 1'b0;
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -218,6 +243,11 @@ module hrs_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_penable |-> apb_psel && psel_q && !access_done_q)
   else $error("%m: access phase without its setup phase");
+
+  setup_data_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && apb_pwrite |-> setup_wdata == apb_pwdata)
+  else $error("%m: access phase write data differs from the setup-phase copy");
 
   desc_push_refused_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -285,11 +315,20 @@ module hrs_regs_checker
       ovf_clear == (access_write_ok && apb_paddr == ERR_STATUS_OFFSET && apb_pwdata[8]))
   else $error("%m: overflow flag cleared without a write of ERR_STATUS bit 8");
 
+  ovf_flag_a :
+  assert property (@(posedge clk) disable iff (!rst_n) err_overflow == overflow_model)
+  else $error("%m: overflow flag %0d, expected %0d", err_overflow, overflow_model);
+
+  ovf_irq_a :
+  assert property (@(posedge clk) disable iff (!rst_n) record_lost_q |-> irq_status[IRQ_LOG_OVF])
+  else $error("%m: LOG_OVF not set after a lost record");
+
   status_queues_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_read && apb_paddr == STATUS_OFFSET |->
       apb_prdata[8] == (desc_count == 3'd4) && apb_prdata[9] == (desc_count == '0) &&
       apb_prdata[10] == (cpl_count != '0) && apb_prdata[11] == (err_count != '0) &&
+      apb_prdata[14:12] == entries_used &&
       apb_prdata[18:16] == desc_count && apb_prdata[22:20] == cpl_count)
   else $error("%m: STATUS queue fields disagree with the queues");
 
@@ -499,5 +538,9 @@ bind hrs_regs hrs_regs_checker #(
     .cpl_pop              (log.log_cpl_pop),
     .err_pop              (log.log_err_pop),
     .ovf_clear            (log.log_ovf_clear),
-    .err_overflow         (err_overflow)
+    .err_overflow         (err_overflow),
+    .err_lost             (err_lost),
+    .timing_regs_err_lost (timing_regs_err_lost),
+    .setup_wdata          (setup_wdata_q),
+    .entries_used         (cbuf_regs_entries_used)
 );

@@ -24,6 +24,7 @@ module hrs_regs_log_checker
     input logic            timing_regs_err_valid,
     input hrs_err_rec_t    timing_regs_err,
     input logic            regs_timing_err_ready,
+    input logic            timing_regs_err_lost,
     input logic            dma_regs_err_valid,
     input hrs_err_rec_t    dma_regs_err,
     input logic            regs_dma_err_ready,
@@ -51,7 +52,8 @@ module hrs_regs_log_checker
   // A push that finds its queue full and a pop that finds it empty change
   // nothing. A lost completion is logged in the next cycle as CPL_OVF, ahead
   // of the units, which follow in the order chirp timing, output DMA,
-  // estimator.
+  // estimator. Records lost in chirp timing's own queue set the overflow
+  // flag too, and a loss wins over a clearing write in the same cycle.
   hrs_desc_t           desc_model     [$];
   hrs_completion_t     cpl_model      [$];
   hrs_err_rec_t        err_model      [$];
@@ -136,7 +138,7 @@ module hrs_regs_log_checker
       if (cpl_lost) begin
         ovf_frame_q <= dma_regs_cpl.frame;
       end
-      if (record_valid && err_size == ERR_DEPTH) begin
+      if ((record_valid && err_size == ERR_DEPTH) || timing_regs_err_lost) begin
         overflow_q <= 1'b1;
       end else if (log_ovf_clear) begin
         overflow_q <= 1'b0;
@@ -232,6 +234,7 @@ bind hrs_regs_log hrs_regs_log_checker log_checker (
     .timing_regs_err_valid (timing_regs_err_valid),
     .timing_regs_err       (timing_regs_err),
     .regs_timing_err_ready (regs_timing_err_ready),
+    .timing_regs_err_lost  (timing_regs_err_lost),
     .dma_regs_err_valid    (dma_regs_err_valid),
     .dma_regs_err          (dma_regs_err),
     .regs_dma_err_ready    (regs_dma_err_ready),
