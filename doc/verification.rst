@@ -234,11 +234,11 @@ the number of property runs proved and of cover points reached. A failed,
 undecided or timed-out proof and a cover point not reached fail the target,
 and each task is stopped after 1,800 s. The target is not part of CI yet;
 ``.ci/run`` holds its step, commented out. With two jobs (``make formal
-JOBS=2``) three runs of the whole target took 3 min 31 s, 4 min 9 s and
-5 min 26 s of wall time (6 min 40 s to 7 min 32 s of CPU) on a machine
-shared with other work, which leaves room under the 10 minutes that CI
-allows it. The DMA and queue tasks take about one minute of CPU of that, and
-the six FIFO data-bit tasks most of the rest.
+JOBS=2``) two runs of the whole target took 4 min 5 s and 4 min 26 s of
+wall time (8 min 10 s and 8 min 49 s of CPU) on a machine shared with other
+work, which leaves room under the 10 minutes that CI allows it. The DMA and
+queue tasks take about one minute of CPU of that, and the six FIFO data-bit
+tasks most of the rest.
 
 Two kinds of unbounded proof are used. ``abc pdr`` finds its own inductive
 invariant. ``smtbmc`` with yices proves by k-induction: the properties hold in
@@ -260,7 +260,8 @@ whose cover points must all be reached under the same assumptions: eight
 bursts outstanding, a 16-beat burst written, a burst's data written before
 its AW handshake, a response matched while later bursts wait, a burst cut at
 a 4 KB boundary, a full burst queue, a push refused by a full descriptor
-queue, a lost completion logged, a record lost by the full error log.
+queue, a lost completion logged, a record lost by the full error log, a
+record lost in chirp timing in the cycle of a clearing write of ERR_STATUS.
 
 Order, loss and duplication are proved by following one entry. A free input
 picks one accepted entry (a word, a burst, a descriptor, a record); the
@@ -320,20 +321,35 @@ address arithmetic was cut) undecided after 10 minutes.
   queue's head is its oldest entry kept (order kept, nothing lost or
   doubled) and holds until popped, and that each unit's ready follows the
   record order.
+- The overflow flag is set by a record that finds the log full and by a
+  record that chirp timing reports lost from its own queue
+  (``timing_regs_err_lost``), and a write of one to ERR_STATUS bit 8 clears
+  it (Harar-RSP Interface Datasheet, sections 6.2 and 7). The datasheet does
+  not say which wins when a loss and a clearing write meet in one cycle,
+  unlike the rule for IRQ_STATUS in section 6.5. The proofs and the checker
+  twins take the design's order, in which the loss wins and the flag stays
+  set.
 - ``regs`` proves ``hrs_regs`` (small build parameters, which leave the queues
-  unchanged) under an APB4 manager. It shows that a push of a fifth
-  descriptor or of COUNT zero and a pop of an empty completion queue or
-  error log complete with ``pslverr`` and change nothing, that the same
-  accesses with room or an entry are taken, that nothing else pushes or pops,
-  that a pushed descriptor is the staged one with the written COUNT and IRQ,
-  that only a write of ERR_STATUS bit 8 clears the overflow flag, and that
-  STATUS and ERR_STATUS show the queues as they are.
+  unchanged) under an APB4 manager, with every other input free. It shows
+  that a push of a fifth descriptor or of COUNT zero and a pop of an empty
+  completion queue or error log complete with ``pslverr`` and change
+  nothing, that the same accesses with room or an entry are taken, that
+  nothing else pushes or pops, that a pushed descriptor is the staged one
+  with the written COUNT and IRQ, that only a write of ERR_STATUS bit 8
+  clears the overflow flag, that a record lost in the log or in chirp timing
+  sets the flag and LOG_OVF, and that STATUS and ERR_STATUS show the queues
+  and the chirp-buffer entries as they are. The register file copies
+  ``apb_pwdata`` in the setup phase and every write takes its data from that
+  copy. The properties are stated on ``apb_pwdata``, and one more shows that
+  the copy equals it in the access phase of every write. The manager rule is
+  assumed from the reset cycle on, with no transfer before it, because an
+  access phase without its setup phase would find the copy free.
 
 5.3 Tasks, properties and assumptions
 -------------------------------------
 
 The tasks are listed in the table below. The last ``make formal`` passed all
-194 property runs and reached all 14 cover points.
+197 property runs and reached all 16 cover points.
 
 .. table:: Formal tasks
 
@@ -469,14 +485,17 @@ model queue of every entry and compares each one.
    log_err_empty_a              empty exactly at none                              err_count_a
    log_err_written_a            a record is written, or lost exactly when it       err_written_a
                                 finds sixteen
-   log_err_overflow_a           a lost record sets the overflow flag, which        err_overflow_a
-                                only a clear without a loss clears
+   log_err_overflow_a           a record lost in the log or reported lost by       err_overflow_a
+                                chirp timing sets the overflow flag, which only
+                                a clear without a loss clears
    log_err_order_a,             records leave in arrival order, unchanged, and     err_head_a
    log_err_kept_a,              the head holds until popped
    log_err_head_stable_a
    log_lemma_desc_a,            lemmas: queue pointers and flags agree with the    none
    log_lemma_cpl_a,             count, the followed entry sits its count of
    log_lemma_err_a              entries past the head
+   regs_setup_data_a            a write's access phase sees the setup-phase copy   setup_data_a
+                                of ``apb_pwdata`` equal to the input
    regs_desc_push_refused_a     a push to a full queue, or of COUNT zero, ends     desc_push_refused_a
                                 with pslverr and pushes nothing
    regs_desc_push_taken_a       a push with room is taken                          desc_push_taken_a
@@ -491,7 +510,13 @@ model queue of every entry and compares each one.
    regs_cpl_pop_only_a,         nothing but a CPL_POP or ERR_POP write pops        cpl_pop_only_a,
    regs_err_pop_only_a                                                             err_pop_only_a
    regs_ovf_clear_a             only a write of ERR_STATUS bit 8 clears overflow   ovf_clear_a
+   regs_ovf_flag_a              a record lost in the log or in chirp timing sets   ovf_flag_a
+                                the overflow flag, which only a clear without a
+                                loss clears
+   regs_ovf_irq_a               a record lost in the log or in chirp timing sets   ovf_irq_a
+                                LOG_OVF
    regs_status_queues_a         STATUS shows the queues' full, empty and counts    status_queues_a
+                                and the chirp-buffer entries in use
    regs_err_status_a            ERR_STATUS shows the overflow flag and the count   err_status_a
    ===========================  =================================================  ==========================
 
@@ -516,8 +541,8 @@ twin named, so that the tests would show a neighbour that breaks it.
    dma_b_held_m                 dma_burst  bvalid held until taken (AXI4)                    a_b_held (memory model
                                                                                              checker)
    regs_apb_access_m            regs       an access phase follows a setup phase or a        access_after_setup_a,
-                                           wait state of the same transfer, signals held     master_holds_a
-                                           (APB4)
+                                           wait state of the same transfer, signals held     master_holds_a,
+                                           (APB4), from the reset cycle on                   write_data_held_a
    ===========================  =========  ================================================  ========================
 
 The following was not proved:
@@ -536,9 +561,11 @@ The following was not proved:
   cycle, so a reset with writes in flight is not proved.
 - The header order rule (a chirp's header after all its bin bursts) and the
   back-end enable's margins.
-- The register proofs cover the queue registers only; the other registers,
-  counters, interrupts and the window port are not proved. ``regs`` runs at
-  the small build, whose queues are those of the large build.
+- The register proofs cover the queue registers, the overflow flag, LOG_OVF
+  and STATUS only. The other registers, the counters (CNT_FIT_ACCEPT and
+  CNT_STALE included), the other interrupts, RESET_FIT and the window and
+  basis ports are not proved. ``regs`` runs at the small build, whose
+  queues are those of the large build.
 - The data compare of the FIFO on RAM takes one bit per task, one in each
   register-file column. A proof of seven bits at once with ``abc pdr`` was
   still open after 2 minutes, and a bounded run with ``smtbmc`` reached 18
