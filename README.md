@@ -94,7 +94,7 @@ simulators.
 | line coverage of the design RTL, all tests (not yet in CI) | >= 90% | 98.9% | `make coverage` |
 | branch coverage, same | >= 90% | 98.5% | `make coverage` |
 | test plan cover points hit | all 18 | 13 (missed) | `make coverage` |
-| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues (not yet in CI) | all, every cover point reached, under 10 min on 2 cores | 194 of 194, unbounded; 14 of 14 cover points reached; 3 min 31 s to 5 min 26 s with `JOBS=2` | `make formal` |
+| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues (not yet in CI) | all, every cover point reached, under 10 min on 2 cores | 197 of 197, unbounded; 16 of 16 cover points reached; 4 min 5 s and 4 min 26 s with `JOBS=2` | `make formal` |
 
 The size frames were measured on the RTL with the two-bank chirp buffer,
 before the chirp-buffer pool. The testbench stops those runs at its first
