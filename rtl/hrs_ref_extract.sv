@@ -348,9 +348,16 @@ module hrs_ref_extract
     end
   end
 
+  // The step is sign-extended by replication. Verilator 5.052 zero-extends
+  // the size cast W_RES'(step_res_s4) when the estimator is elaborated in the
+  // same design, which made every residual of hrs_top large on that simulator.
+  logic [W_RES-1:0] step_wide;
+
+  assign step_wide = {{(W_RES - W_PH - 1) {step_res_s4[W_PH]}}, step_res_s4};
+
   always_ff @(posedge clk) begin
     if (sample_s4) begin
-      residual <= zero_s4 ? '0 : residual + W_RES'(step_res_s4);
+      residual <= zero_s4 ? '0 : residual + step_wide;
     end
   end
 

@@ -13,6 +13,10 @@ module hrs_ref_extract_checker (
     input logic        [ 7:0] plaus_s1,
     input logic signed [31:0] deviation,
     input logic        [15:0] count,
+    input logic               sample_s4,
+    input logic               zero_s4,
+    input logic        [32:0] step_res_s4,
+    input logic        [47:0] residual,
     input logic               ref_out_valid,
     input logic signed [31:0] ref_out_residual,
     input logic               ref_out_done
@@ -39,6 +43,35 @@ module hrs_ref_extract_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !open_s1 |=> count >= $past(count))
   else $error("%m: implausible count fell");
 
+  // Each sample moves the residual by its 33-bit step, sign-extended. The
+  // expected value is built by replication so that it does not depend on how
+  // a simulator extends a cast.
+  logic        moved_q;
+  logic [32:0] step_q;
+  logic [47:0] residual_q;
+  logic [47:0] step_expected;
+  logic [47:0] residual_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moved_q <= 1'b0;
+    end else begin
+      moved_q <= sample_s4 && !zero_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_q     <= step_res_s4;
+    residual_q <= residual;
+  end
+
+  assign step_expected  = {{15{step_q[32]}}, step_q};
+  assign residual_moved = residual - residual_q;
+
+  residual_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) moved_q |-> residual_moved == step_expected)
+  else $error("%m: residual moved by %h, step %h", residual_moved, step_expected);
+
   known_a :
   assert property (@(posedge clk) disable iff (!rst_n) ref_out_valid |-> !$isunknown(
       ref_out_residual
@@ -62,6 +95,10 @@ bind hrs_ref_extract hrs_ref_extract_checker ref_extract_checker (
     .plaus_s1        (plaus_s1),
     .deviation       (deviation),
     .count           (count),
+    .sample_s4       (sample_s4),
+    .zero_s4         (zero_s4),
+    .step_res_s4     (step_res_s4),
+    .residual        (residual),
     .ref_out_valid   (ref_out_valid),
     .ref_out_residual(ref_out_residual),
     .ref_out_done    (ref_out_done)
