@@ -5,59 +5,63 @@
 module hrs_est_decide
   import hrs_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // Closed accumulator buffers
-    input  logic             [             1:0]       proj_dec_closed,
-    input  logic             [             1:0][15:0] proj_dec_jumps,
-    output logic                                      dec_proj_read_buffer,
-    output logic             [             3:0]       dec_proj_read_row,
-    input  logic signed      [            63:0]       proj_dec_read_value,
-    output logic                                      dec_proj_release,
-    output logic                                      dec_proj_release_buffer,
-    // Oldest undecided chirp
-    input  logic                                      queue_dec_valid,
-    input  logic                                      queue_dec_dropped,
-    input  logic             [CBUF_ENTRY_W-1:0]       queue_dec_entry,
-    input  logic             [            11:0]       queue_dec_frame,
-    input  logic             [            11:0]       queue_dec_chirp,
-    input  logic             [   PROFILE_W-1:0]       queue_dec_profile,
-    input  logic             [    SAMPLE_W-1:0]       queue_dec_samples,
-    input  logic             [             2:0]       queue_dec_order,
-    input  logic                                      queue_dec_basis_bank,
-    input  logic                                      queue_dec_basis_written,
-    input  logic             [            15:0]       queue_dec_jump_limit,
-    input  logic             [            15:0]       queue_dec_hold_limit,
-    input  logic             [            31:0]       queue_dec_residual_limit,
-    input  logic             [            31:0]       queue_dec_gate_limit,
-    input  logic             [             3:0]       queue_dec_track_shift,
-    input  logic signed      [            31:0]       queue_dec_phase_scale,
-    input  hrs_coef_t                                 queue_dec_seed,
-    input  hrs_chirp_flags_t                          queue_dec_flags,
-    output logic                                      dec_queue_pop,
+    input  logic            [             1:0]       proj_dec_closed,
+    input  logic            [             1:0][15:0] proj_dec_jumps,
+    output logic                                     dec_proj_read_buffer,
+    output logic            [             3:0]       dec_proj_read_row,
+    input  logic signed     [            63:0]       proj_dec_read_value,
+    output logic                                     dec_proj_release,
+    output logic                                     dec_proj_release_buffer,
+    // Oldest undecided chirp, and the fit settings of the oldest one with a
+    // basis
+    input  logic                                     queue_dec_valid,
+    input  logic                                     queue_dec_written,
+    input  logic                                     queue_dec_dropped,
+    input  logic            [CBUF_ENTRY_W-1:0]       queue_dec_entry,
+    input  logic                                     queue_dec_basis_bank,
+    input  logic            [             7:0]       queue_dec_close_causes,
+    input  logic            [            11:0]       queue_dec_frame,
+    input  logic            [            11:0]       queue_dec_chirp,
+    input  logic            [   PROFILE_W-1:0]       queue_dec_profile,
+    input  logic            [    SAMPLE_W-1:0]       queue_dec_samples,
+    input  logic            [             2:0]       queue_dec_order,
+    input  logic            [            15:0]       queue_dec_jump_limit,
+    input  logic            [            15:0]       queue_dec_hold_limit,
+    input  logic            [            31:0]       queue_dec_residual_limit,
+    input  logic            [            31:0]       queue_dec_gate_limit,
+    input  logic            [             3:0]       queue_dec_track_shift,
+    input  logic signed     [            31:0]       queue_dec_phase_scale,
+    output logic                                     dec_queue_pop,
+    output logic                                     dec_fit_pop,
+    // Seed coefficients of a chirp-buffer entry
+    output logic            [CBUF_ENTRY_W-1:0]       dec_seed_entry,
+    input  hrs_coef_t                                seed_dec_coef,
     // Host profile resets
-    input  logic             [  N_PROFILES-1:0]       regs_est_profile_reset,
+    input  logic            [  N_PROFILES-1:0]       regs_est_profile_reset,
     // Coefficient unit
-    output logic                                      dec_coef_start,
-    output logic             [             2:0]       dec_coef_order,
-    output logic                                      dec_coef_bank,
-    output logic signed      [            31:0]       dec_coef_scale,
-    output logic signed      [             6:0][31:0] dec_coef_applied,
-    input  logic                                      coef_dec_done,
-    input  hrs_coef_t                                 coef_dec_value,
+    output logic                                     dec_coef_start,
+    output logic            [             2:0]       dec_coef_order,
+    output logic                                     dec_coef_bank,
+    output logic signed     [            31:0]       dec_coef_scale,
+    output logic signed     [             6:0][31:0] dec_coef_applied,
+    input  logic                                     coef_dec_done,
+    input  hrs_coef_t                                coef_dec_value,
     // Results
-    output logic                                      est_cbuf_fit_valid,
-    output logic             [CBUF_ENTRY_W-1:0]       est_cbuf_fit_entry,
-    output hrs_fit_status_t                           est_cbuf_fit,
-    output hrs_coef_t                                 est_cbuf_coef,
-    output logic                                      dec_err_valid,
-    output hrs_err_rec_t                              dec_err,
-    output logic                                      dec_fit_reject,
-    output logic                                      dec_fit_accept,
-    output logic                                      dec_irq_stale,
-    output logic                                      dec_done,
-    output logic                                      dec_done_basis_bank,
-    output logic                                      dec_busy
+    output logic                                     est_cbuf_fit_valid,
+    output logic            [CBUF_ENTRY_W-1:0]       est_cbuf_fit_entry,
+    output hrs_fit_status_t                          est_cbuf_fit,
+    output hrs_coef_t                                est_cbuf_coef,
+    output logic                                     dec_err_valid,
+    output hrs_err_rec_t                             dec_err,
+    output logic                                     dec_fit_reject,
+    output logic                                     dec_fit_accept,
+    output logic                                     dec_irq_stale,
+    output logic                                     dec_done,
+    output logic                                     dec_done_basis_bank,
+    output logic                                     dec_busy
 );
 
   localparam int N_TRACK = 7;
@@ -94,7 +98,8 @@ module hrs_est_decide
     S_COEF     = 4'd8,
     S_WAIT     = 4'd9,
     S_SEND     = 4'd10,
-    S_STALE    = 4'd11
+    S_STALE    = 4'd11,
+    S_CLOSE    = 4'd12
   } state_e;
 
   state_e                         state_q;
@@ -109,32 +114,34 @@ module hrs_est_decide
   hrs_fit_status_t                est_fit_q;
   logic            [SAMPLE_W-1:0] queue_samples_q;
 
-  assign start = state_q == S_IDLE && proj_dec_closed[buffer_q] && queue_dec_valid;
+  logic                           read_go;
+  logic                           unfitted_take;
+
+  // A chirp with a basis goes to the sequencer, which then waits for its
+  // buffer to close. A chirp without one is decided as it leaves the queue.
+  assign start         = state_q == S_IDLE && queue_dec_valid && queue_dec_written;
+  assign read_go       = (start || state_q == S_CLOSE) && proj_dec_closed[buffer_q];
+  assign unfitted_take = queue_dec_valid && !queue_dec_written;
 
   // ==========================================================================
   // Chirp of the decision
   // ==========================================================================
 
-  logic                                dropped_q;
-  logic             [CBUF_ENTRY_W-1:0] entry_q;
-  logic             [            11:0] frame_q;
-  logic             [            11:0] chirp_q;
-  logic             [   PROFILE_W-1:0] profile_q;
-  logic             [             2:0] order_q;
-  logic                                basis_bank_q;
-  logic                                basis_written_q;
-  logic             [            15:0] jump_limit_q;
-  logic             [            15:0] hold_limit_q;
-  logic             [            31:0] residual_limit_q;
-  logic             [            31:0] gate_limit_q;
-  logic             [             3:0] track_shift_q;
-  logic signed      [            31:0] phase_scale_q;
-  hrs_coef_t                           seed_q;
-  // Only the stream 0 flags and REF_CLIP reject a fit
-  /* verilator lint_off UNUSEDSIGNAL */
-  hrs_chirp_flags_t                    flags_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic             [            15:0] jumps_q;
+  logic                           dropped_q;
+  logic        [CBUF_ENTRY_W-1:0] entry_q;
+  logic        [            11:0] frame_q;
+  logic        [            11:0] chirp_q;
+  logic        [   PROFILE_W-1:0] profile_q;
+  logic        [             2:0] order_q;
+  logic                           basis_bank_q;
+  logic        [            15:0] jump_limit_q;
+  logic        [            15:0] hold_limit_q;
+  logic        [            31:0] residual_limit_q;
+  logic        [            31:0] gate_limit_q;
+  logic        [             3:0] track_shift_q;
+  logic signed [            31:0] phase_scale_q;
+  logic        [             7:0] close_causes_q;
+  logic        [            15:0] jumps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,16 +152,13 @@ module hrs_est_decide
       profile_q        <= '0;
       order_q          <= 3'd1;
       basis_bank_q     <= 1'b0;
-      basis_written_q  <= 1'b0;
       jump_limit_q     <= '0;
       hold_limit_q     <= '0;
       residual_limit_q <= '0;
       gate_limit_q     <= '0;
       track_shift_q    <= '0;
       phase_scale_q    <= '0;
-      seed_q           <= '0;
-      flags_q          <= '0;
-      jumps_q          <= '0;
+      close_causes_q   <= '0;
     end else if (start) begin
       dropped_q        <= queue_dec_dropped;
       entry_q          <= queue_dec_entry;
@@ -163,20 +167,26 @@ module hrs_est_decide
       profile_q        <= queue_dec_profile;
       order_q          <= queue_dec_order;
       basis_bank_q     <= queue_dec_basis_bank;
-      basis_written_q  <= queue_dec_basis_written;
       jump_limit_q     <= queue_dec_jump_limit;
       hold_limit_q     <= queue_dec_hold_limit;
       residual_limit_q <= queue_dec_residual_limit;
       gate_limit_q     <= queue_dec_gate_limit;
       track_shift_q    <= queue_dec_track_shift;
       phase_scale_q    <= queue_dec_phase_scale;
-      seed_q           <= queue_dec_seed;
-      flags_q          <= queue_dec_flags;
-      jumps_q          <= proj_dec_jumps[buffer_q];
+      close_causes_q   <= queue_dec_close_causes;
     end
   end
 
-  assign dec_queue_pop = start;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jumps_q <= '0;
+    end else if (read_go) begin
+      jumps_q <= proj_dec_jumps[buffer_q];
+    end
+  end
+
+  assign dec_queue_pop = start || unfitted_take;
+  assign dec_fit_pop   = start;
 
   // ==========================================================================
   // Profile state
@@ -222,7 +232,7 @@ module hrs_est_decide
       for (int p = 0; p < N_PROFILES; p++) begin
         if (regs_est_profile_reset[p]) begin
           reset_pending_q[p] <= 1'b1;
-        end else if (start && queue_dec_basis_written && queue_dec_profile == PROFILE_W'(p)) begin
+        end else if (start && queue_dec_profile == PROFILE_W'(p)) begin
           reset_pending_q[p] <= 1'b0;
         end
       end
@@ -253,7 +263,15 @@ module hrs_est_decide
     end else begin
       unique case (state_q)
         S_IDLE: begin
-          if (start) begin
+          if (read_go) begin
+            state_q <= S_READ;
+            row_q   <= '0;
+          end else if (start) begin
+            state_q <= S_CLOSE;
+          end
+        end
+        S_CLOSE: begin
+          if (read_go) begin
             state_q <= S_READ;
             row_q   <= '0;
           end
@@ -315,7 +333,14 @@ module hrs_est_decide
     end
   end
 
-  assign dec_busy = state_q != S_IDLE;
+  // Watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic dec_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The wait for the buffer is not part of the decision time
+  assign dec_waiting = state_q == S_CLOSE;
+  assign dec_busy    = state_q != S_IDLE && !dec_waiting;
 
   // ==========================================================================
   // Accumulator read and coefficients
@@ -583,30 +608,17 @@ module hrs_est_decide
 
   assign judge_gate = has_fit_w && !stale_w;
 
-  // A chirp whose bank held no basis is not fitted and leaves the profile as
-  // it was, a pending host reset included.
   always_comb begin
-    judge_causes = '0;
-    judge_causes[REJ_SHORT] = flags_q.short_flag[0];
-    judge_causes[REJ_LONG] = flags_q.long_flag[0];
-    judge_causes[REJ_CLIP] = flags_q.ref_clip;
-    judge_causes[REJ_MISALIGNED] = flags_q.misaligned;
+    judge_causes = close_causes_q;
     judge_causes[REJ_JUMPS] = jumps_q > jump_limit_q;
     judge_causes[REJ_RESIDUAL] = residual_q > residual_limit_q;
     judge_causes[REJ_GATE] = judge_gate && distance_q > gate_limit_q;
     judge_accept = judge_causes == '0;
     judge_hold = judge_accept ? '0 : hold_w == HOLD_MAX ? hold_w : hold_w + 16'd1;
     judge_stale = !judge_accept && has_fit_w && (stale_w || judge_hold >= hold_limit_q);
-    if (!basis_written_q) begin
-      judge_causes = '0;
-      judge_causes[REJ_NO_BASIS] = 1'b1;
-      judge_accept = 1'b0;
-      judge_hold = '0;
-      judge_stale = 1'b0;
-    end
     if (judge_accept) begin
       judge_decision = FIT_ACCEPTED;
-    end else if (!has_fit_w || !basis_written_q) begin
+    end else if (!has_fit_w) begin
       judge_decision = FIT_SEED;
     end else if (judge_stale) begin
       judge_decision = FIT_STALE;
@@ -656,13 +668,13 @@ module hrs_est_decide
       est_fit_q.decision     <= judge_decision;
       est_fit_q.fit_id       <= judge_fit_id;
       est_fit_q.reject_cause <= judge_causes;
-      est_fit_q.residual     <= basis_written_q ? residual_q : '0;
-      est_fit_q.rms          <= basis_written_q ? root_q : '0;
+      est_fit_q.residual     <= residual_q;
+      est_fit_q.rms          <= root_q;
       est_fit_q.hold_count   <= judge_hold;
-      est_fit_q.jumps        <= basis_written_q ? jumps_q : '0;
+      est_fit_q.jumps        <= jumps_q;
       reseed_q               <= !judge_gate;
       new_stale_q            <= judge_stale && !stale_w;
-      reject_q               <= !judge_accept && basis_written_q;
+      reject_q               <= !judge_accept;
       accept_q               <= judge_accept;
     end
   end
@@ -689,7 +701,7 @@ module hrs_est_decide
       tag_samples_q <= '0;
       tag_order_q   <= '0;
       tag_bank_q    <= '0;
-    end else if (state_q == S_JUDGE && basis_written_q) begin
+    end else if (state_q == S_JUDGE) begin
       has_fit_q[profile_q]     <= has_fit_w || judge_accept;
       stale_q[profile_q]       <= judge_stale;
       hold_q[profile_q]        <= judge_hold;
@@ -738,12 +750,55 @@ module hrs_est_decide
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coef_result_q <= '0;
-    end else if (state_q == S_COEF) begin
-      coef_result_q <= seed_q;
     end else if (state_q == S_WAIT && coef_dec_done) begin
       coef_result_q <= coef_dec_value;
     end
   end
+
+  // ==========================================================================
+  // Chirps without a basis
+  // ==========================================================================
+
+  // Such a chirp is decided SEED with NO_BASIS alone and applies its seed.
+  // Only chirps with a chirp-buffer entry wait here for the output port,
+  // so the queue holds at most one per entry.
+  localparam int UNFITTED_COUNT_W = $clog2(CBUF_ENTRIES + 1);
+
+  hrs_fit_status_t                        no_basis_fit;
+  logic                                   unfitted_push;
+  logic                                   unfitted_send;
+  logic                                   unfitted_empty;
+  logic            [    CBUF_ENTRY_W-1:0] unfitted_entry;
+  // Watched by the FIFO checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   unfitted_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   unused_unfitted_almost_full;
+  logic            [UNFITTED_COUNT_W-1:0] unused_unfitted_count;
+
+  always_comb begin
+    no_basis_fit                            = '0;
+    no_basis_fit.decision                   = FIT_SEED;
+    no_basis_fit.reject_cause[REJ_NO_BASIS] = 1'b1;
+  end
+
+  assign unfitted_push = unfitted_take && !queue_dec_dropped;
+
+  hrs_fifo #(
+      .DEPTH(CBUF_ENTRIES),
+      .WIDTH(CBUF_ENTRY_W)
+  ) u_unfitted_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fifo_push       (unfitted_push),
+      .fifo_push_data  (queue_dec_entry),
+      .fifo_full       (unfitted_full),
+      .fifo_almost_full(unused_unfitted_almost_full),
+      .fifo_pop        (unfitted_send),
+      .fifo_pop_data   (unfitted_entry),
+      .fifo_empty      (unfitted_empty),
+      .fifo_count      (unused_unfitted_count)
+  );
 
   // ==========================================================================
   // Outputs
@@ -764,10 +819,20 @@ module hrs_est_decide
     stale_record.detail  = 32'(est_fit_q.hold_count);
   end
 
-  assign est_cbuf_fit_valid  = state_q == S_SEND && !dropped_q;
-  assign est_cbuf_fit_entry  = entry_q;
-  assign est_cbuf_fit        = est_fit_q;
-  assign est_cbuf_coef       = coef_result_q;
+  // The sequencer has the port first, and a chirp without a basis takes
+  // any other cycle.
+  logic seq_send;
+  logic seq_seed;
+
+  assign seq_send            = state_q == S_SEND && !dropped_q;
+  assign seq_seed            = est_fit_q.decision == FIT_SEED;
+  assign unfitted_send       = !unfitted_empty && !seq_send;
+
+  assign dec_seed_entry      = seq_send ? entry_q : unfitted_entry;
+  assign est_cbuf_fit_valid  = seq_send || unfitted_send;
+  assign est_cbuf_fit_entry  = dec_seed_entry;
+  assign est_cbuf_fit        = seq_send ? est_fit_q : no_basis_fit;
+  assign est_cbuf_coef       = seq_send && !seq_seed ? coef_result_q : seed_dec_coef;
   assign dec_err_valid       = (state_q == S_SEND && reject_q) || state_q == S_STALE;
   assign dec_err             = state_q == S_STALE ? stale_record : reject_record;
   assign dec_fit_reject      = state_q == S_SEND && reject_q;

@@ -51,18 +51,26 @@ module hrs_est_project #(
 
   // A residual in the cycle of a chirp end belongs to the closing chirp,
   // unless it is sample 0, which only the next chirp can have there.
+  // Chirps without a basis are not fitted, so they take no buffer and their
+  // samples are not accumulated.
   logic                      to_next;
   logic                      fill_q;
+  logic                      fill_next;
+  logic                      sample_written;
+  logic                      sample_add;
   logic                      sample_buffer;
+  logic                      close_buffer;
   logic signed [  LEVEL_W:0] level_wide;
   logic signed [LEVEL_W-1:0] level;
 
   assign to_next = ref_est_done && ref_est_valid && ref_est_index == '0;
-  assign sample_buffer = to_next ? ~fill_q : fill_q;
+  assign close_buffer = ref_est_done && queue_proj_written;
+  assign fill_next = close_buffer ? ~fill_q : fill_q;
+  assign sample_written = to_next ? queue_proj_written_next : queue_proj_written;
+  assign sample_add = ref_est_valid && sample_written;
+  assign sample_buffer = to_next ? fill_next : fill_q;
 
-  // A chirp without a basis reads no basis word, so its products are zero
-  assign proj_basis_rd_en = ref_est_valid
-                         && (to_next ? queue_proj_written_next : queue_proj_written);
+  assign proj_basis_rd_en = sample_add;
   assign proj_basis_rd_bank = to_next ? queue_proj_bank_next : queue_proj_bank;
   assign proj_basis_rd_addr = ref_est_index;
 
@@ -82,7 +90,7 @@ module hrs_est_project #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= 1'b0;
-    end else if (ref_est_done) begin
+    end else if (close_buffer) begin
       fill_q <= ~fill_q;
     end
   end
@@ -111,14 +119,14 @@ module hrs_est_project #(
       residual_s1    <= '0;
       level_s1       <= '0;
     end else begin
-      valid_s1 <= ref_est_valid;
-      done_s1  <= ref_est_done;
-      if (ref_est_valid) begin
+      valid_s1 <= sample_add;
+      done_s1  <= close_buffer;
+      if (sample_add) begin
         buffer_s1   <= sample_buffer;
         residual_s1 <= ref_est_residual;
         level_s1    <= level;
       end
-      if (ref_est_done) begin
+      if (close_buffer) begin
         done_buffer_s1 <= fill_q;
         jumps_s1       <= ref_est_jumps;
       end

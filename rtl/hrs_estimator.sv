@@ -5,7 +5,9 @@
 module hrs_estimator
   import hrs_pkg::*;
 #(
-    parameter int LOG2_NMAX = 11
+    parameter int LOG2_NMAX = 11,
+    // Cycles from timing_est_close to the chirp's ref_est_done, at most
+    parameter int CLOSE_TO_DONE = 33
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -14,14 +16,17 @@ module hrs_estimator
     input  logic                                timing_est_open_dropped,
     input  logic             [CBUF_ENTRY_W-1:0] timing_est_open_entry,
     // verilator lint_off UNUSEDSIGNAL
-    // The record and profile are shared types, of which only the fit
-    // fields are read here.
+    // The record and profile are shared types, of which only the fit fields
+    // are read here.
     input  hrs_chirp_rec_t                      timing_est_open_rec,
     input  hrs_profile_t                        timing_est_open_profile,
     // verilator lint_on UNUSEDSIGNAL
     input  hrs_coef_t                           timing_est_open_seed,
     input  logic                                timing_est_close,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the flags that reject a fit are kept
     input  hrs_chirp_flags_t                    timing_est_close_flags,
+    // verilator lint_on UNUSEDSIGNAL
     // Residuals from the reference extractor
     input  logic                                ref_est_valid,
     // verilator lint_off UNUSEDSIGNAL
@@ -55,9 +60,15 @@ module hrs_estimator
     output hrs_coef_t                           est_cbuf_coef
 );
 
-  localparam int QUEUE_DEPTH = 4;
+  // A chirp waits here from its open to the cycle after its reference
+  // completes. Chirps close at most one a cycle, so an open finds at most the
+  // chirps of the last CLOSE_TO_DONE + 2 closes, one of them leaving in that
+  // cycle, which the FIFO does not count as free.
+  localparam int CHIRP_DEPTH = CLOSE_TO_DONE + 3;
+  localparam int FIT_DEPTH = 4;
   localparam int RECORD_DEPTH = 4;
-  localparam int FLIGHT_W = 3;
+  localparam int CHIRP_COUNT_W = $clog2(CHIRP_DEPTH + 1);
+  localparam int CHIRP_INDEX_W = $clog2(CHIRP_DEPTH);
 
   // Implausible samples still enter the fit with their coasted residual
   logic unused_implausible;
@@ -67,86 +78,123 @@ module hrs_estimator
   // Chirps between open and decision
   // ==========================================================================
 
+  // Every chirp in order, few bits each
   typedef struct packed {
+    logic                    written;
     logic                    dropped;
     logic [CBUF_ENTRY_W-1:0] entry;
-    logic [11:0]             frame;
-    logic [11:0]             chirp;
-    logic [PROFILE_W-1:0]    profile;
-    logic [SAMPLE_W-1:0]     samples;
-    logic [2:0]              order;
     logic                    basis_bank;
-    logic                    basis_written;
-    logic [15:0]             jump_limit;
-    logic [15:0]             hold_limit;
-    logic [31:0]             residual_limit;
-    logic [31:0]             gate_limit;
-    logic [3:0]              track_shift;
-    logic [31:0]             phase_scale;
-    hrs_coef_t               seed;
-  } chirp_info_t;
+  } chirp_order_t;
 
-  chirp_info_t                                  open_info;
-  logic             [                      1:0] tables_bank_written;
-  chirp_info_t                                  head_info;
-  hrs_chirp_flags_t                             head_flags;
-  logic                                         info_empty;
-  logic                                         flags_empty;
-  logic                                         dec_queue_pop;
+  // Flags that reject a fit
+  typedef struct packed {
+    logic misaligned;
+    logic ref_clip;
+    logic long_flag;
+    logic short_flag;
+  } close_flags_t;
+
+  // Fit settings, only for chirps whose bank holds a basis
+  typedef struct packed {
+    logic [11:0]          frame;
+    logic [11:0]          chirp;
+    logic [PROFILE_W-1:0] profile;
+    logic [SAMPLE_W-1:0]  samples;
+    logic [2:0]           order;
+    logic [15:0]          jump_limit;
+    logic [15:0]          hold_limit;
+    logic [31:0]          residual_limit;
+    logic [31:0]          gate_limit;
+    logic [3:0]           track_shift;
+    logic [31:0]          phase_scale;
+  } fit_info_t;
+
+  logic         [                    1:0] tables_bank_written;
+  chirp_order_t                           open_order;
+  close_flags_t                           close_flags;
+  fit_info_t                              open_fit;
+  chirp_order_t                           head_order;
+  close_flags_t                           head_flags;
+  fit_info_t                              head_fit;
+  logic         [                    7:0] head_close_causes;
+  logic                                   order_empty;
+  logic                                   flags_empty;
+  logic                                   fit_empty;
+  logic                                   dec_queue_pop;
+  logic                                   dec_fit_pop;
+  logic                                   fit_push;
   // Watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                         info_full;
-  logic                                         flags_full;
+  logic                                   order_full;
+  logic                                   flags_full;
+  logic                                   fit_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         unused_almost_full_1;
-  logic                                         unused_almost_full_2;
-  logic             [$clog2(QUEUE_DEPTH+1)-1:0] unused_count_1;
-  logic             [$clog2(QUEUE_DEPTH+1)-1:0] unused_count_2;
+  logic                                   unused_almost_full_1;
+  logic                                   unused_almost_full_2;
+  logic                                   unused_almost_full_3;
+  logic         [      CHIRP_COUNT_W-1:0] unused_count_1;
+  logic         [      CHIRP_COUNT_W-1:0] unused_count_2;
+  logic         [$clog2(FIT_DEPTH+1)-1:0] unused_count_3;
 
   always_comb begin
-    open_info                = '0;
-    open_info.dropped        = timing_est_open_dropped;
-    open_info.entry          = timing_est_open_entry;
-    open_info.frame          = timing_est_open_rec.frame[11:0];
-    open_info.chirp          = timing_est_open_rec.chirp[11:0];
-    open_info.profile        = timing_est_open_rec.profile;
-    open_info.samples        = timing_est_open_rec.samples;
-    open_info.order          = timing_est_open_rec.order;
-    open_info.basis_bank     = timing_est_open_rec.basis_bank;
-    open_info.basis_written  = tables_bank_written[timing_est_open_rec.basis_bank];
-    open_info.jump_limit     = timing_est_open_profile.jump_limit;
-    open_info.hold_limit     = timing_est_open_profile.hold_limit;
-    open_info.residual_limit = timing_est_open_profile.residual_limit;
-    open_info.gate_limit     = timing_est_open_profile.gate_limit;
-    open_info.track_shift    = timing_est_open_profile.track_shift;
-    open_info.phase_scale    = timing_est_open_profile.phase_scale;
-    open_info.seed           = timing_est_open_seed;
+    open_order                        = '0;
+    open_order.written                = tables_bank_written[timing_est_open_rec.basis_bank];
+    open_order.dropped                = timing_est_open_dropped;
+    open_order.entry                  = timing_est_open_entry;
+    open_order.basis_bank             = timing_est_open_rec.basis_bank;
+
+    close_flags                       = '0;
+    close_flags.misaligned            = timing_est_close_flags.misaligned;
+    close_flags.ref_clip              = timing_est_close_flags.ref_clip;
+    close_flags.long_flag             = timing_est_close_flags.long_flag[0];
+    close_flags.short_flag            = timing_est_close_flags.short_flag[0];
+
+    open_fit                          = '0;
+    open_fit.frame                    = timing_est_open_rec.frame[11:0];
+    open_fit.chirp                    = timing_est_open_rec.chirp[11:0];
+    open_fit.profile                  = timing_est_open_rec.profile;
+    open_fit.samples                  = timing_est_open_rec.samples;
+    open_fit.order                    = timing_est_open_rec.order;
+    open_fit.jump_limit               = timing_est_open_profile.jump_limit;
+    open_fit.hold_limit               = timing_est_open_profile.hold_limit;
+    open_fit.residual_limit           = timing_est_open_profile.residual_limit;
+    open_fit.gate_limit               = timing_est_open_profile.gate_limit;
+    open_fit.track_shift              = timing_est_open_profile.track_shift;
+    open_fit.phase_scale              = timing_est_open_profile.phase_scale;
+
+    head_close_causes                 = '0;
+    head_close_causes[REJ_SHORT]      = head_flags.short_flag;
+    head_close_causes[REJ_LONG]       = head_flags.long_flag;
+    head_close_causes[REJ_CLIP]       = head_flags.ref_clip;
+    head_close_causes[REJ_MISALIGNED] = head_flags.misaligned;
   end
 
+  assign fit_push = timing_est_open && open_order.written;
+
   hrs_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(chirp_info_t))
-  ) u_info_queue (
+      .DEPTH(CHIRP_DEPTH),
+      .WIDTH($bits(chirp_order_t))
+  ) u_order_queue (
       .clk             (clk),
       .rst_n           (rst_n),
       .fifo_push       (timing_est_open),
-      .fifo_push_data  (open_info),
-      .fifo_full       (info_full),
+      .fifo_push_data  (open_order),
+      .fifo_full       (order_full),
       .fifo_almost_full(unused_almost_full_1),
       .fifo_pop        (dec_queue_pop),
-      .fifo_pop_data   (head_info),
-      .fifo_empty      (info_empty),
+      .fifo_pop_data   (head_order),
+      .fifo_empty      (order_empty),
       .fifo_count      (unused_count_1)
   );
 
   hrs_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(hrs_chirp_flags_t))
+      .DEPTH(CHIRP_DEPTH),
+      .WIDTH($bits(close_flags_t))
   ) u_flags_queue (
       .clk             (clk),
       .rst_n           (rst_n),
       .fifo_push       (timing_est_close),
-      .fifo_push_data  (timing_est_close_flags),
+      .fifo_push_data  (close_flags),
       .fifo_full       (flags_full),
       .fifo_almost_full(unused_almost_full_2),
       .fifo_pop        (dec_queue_pop),
@@ -155,16 +203,64 @@ module hrs_estimator
       .fifo_count      (unused_count_2)
   );
 
+  hrs_fifo #(
+      .DEPTH(FIT_DEPTH),
+      .WIDTH($bits(fit_info_t))
+  ) u_fit_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fifo_push       (fit_push),
+      .fifo_push_data  (open_fit),
+      .fifo_full       (fit_full),
+      .fifo_almost_full(unused_almost_full_3),
+      .fifo_pop        (dec_fit_pop),
+      .fifo_pop_data   (head_fit),
+      .fifo_empty      (fit_empty),
+      .fifo_count      (unused_count_3)
+  );
+
+  // Reference-complete events not yet taken by a decision
+  logic [CHIRP_COUNT_W-1:0] ended_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= '0;
+    end else if (ref_est_done != dec_queue_pop) begin
+      ended_q <= ref_est_done ? ended_q + 1'b1 : ended_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Seed coefficients by chirp-buffer entry
+  // ==========================================================================
+
+  // An entry is opened again only after the chirp buffer has read the chirp,
+  // which needs its fit, so the seed stays in place until the decision.
+  hrs_coef_t                    seed_q         [CBUF_ENTRIES];
+  logic      [CBUF_ENTRY_W-1:0] dec_seed_entry;
+
+  always_ff @(posedge clk) begin
+    if (timing_est_open && !timing_est_open_dropped) begin
+      seed_q[timing_est_open_entry] <= timing_est_open_seed;
+    end
+  end
+
   // ==========================================================================
   // Basis bank of each chirp whose reference is still arriving
   // ==========================================================================
 
-  logic [          QUEUE_DEPTH-1:0] bank_queue_q;
-  logic [          QUEUE_DEPTH-1:0] written_queue_q;
-  logic [$clog2(QUEUE_DEPTH+1)-1:0] bank_count_q;
-  logic [$clog2(QUEUE_DEPTH+1)-1:0] bank_count_next;
-  logic [          QUEUE_DEPTH-1:0] bank_queue_next;
-  logic [          QUEUE_DEPTH-1:0] written_queue_next;
+  logic [  CHIRP_DEPTH-1:0] bank_queue_q;
+  logic [  CHIRP_DEPTH-1:0] written_queue_q;
+  logic [CHIRP_COUNT_W-1:0] bank_count_q;
+  logic [CHIRP_COUNT_W-1:0] bank_count_next;
+  logic [  CHIRP_DEPTH-1:0] bank_queue_next;
+  logic [  CHIRP_DEPTH-1:0] written_queue_next;
+  // Watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     bank_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign bank_full = 32'(bank_count_q) == CHIRP_DEPTH;
 
   always_comb begin
     bank_queue_next    = bank_queue_q;
@@ -175,9 +271,9 @@ module hrs_estimator
       written_queue_next = written_queue_next >> 1;
       bank_count_next    = bank_count_next - 1'b1;
     end
-    if (timing_est_open && 32'(bank_count_next) != QUEUE_DEPTH) begin
-      bank_queue_next[bank_count_next[$clog2(QUEUE_DEPTH)-1:0]]    = open_info.basis_bank;
-      written_queue_next[bank_count_next[$clog2(QUEUE_DEPTH)-1:0]] = open_info.basis_written;
+    if (timing_est_open && 32'(bank_count_next) != CHIRP_DEPTH) begin
+      bank_queue_next[CHIRP_INDEX_W'(bank_count_next)]    = open_order.basis_bank;
+      written_queue_next[CHIRP_INDEX_W'(bank_count_next)] = open_order.written;
       bank_count_next = bank_count_next + 1'b1;
     end
   end
@@ -304,25 +400,27 @@ module hrs_estimator
       .proj_dec_read_value     (proj_dec_read_value),
       .dec_proj_release        (dec_proj_release),
       .dec_proj_release_buffer (dec_proj_release_buffer),
-      .queue_dec_valid         (!info_empty && !flags_empty),
-      .queue_dec_dropped       (head_info.dropped),
-      .queue_dec_entry         (head_info.entry),
-      .queue_dec_frame         (head_info.frame),
-      .queue_dec_chirp         (head_info.chirp),
-      .queue_dec_profile       (head_info.profile),
-      .queue_dec_samples       (head_info.samples),
-      .queue_dec_order         (head_info.order),
-      .queue_dec_basis_bank    (head_info.basis_bank),
-      .queue_dec_basis_written (head_info.basis_written),
-      .queue_dec_jump_limit    (head_info.jump_limit),
-      .queue_dec_hold_limit    (head_info.hold_limit),
-      .queue_dec_residual_limit(head_info.residual_limit),
-      .queue_dec_gate_limit    (head_info.gate_limit),
-      .queue_dec_track_shift   (head_info.track_shift),
-      .queue_dec_phase_scale   (head_info.phase_scale),
-      .queue_dec_seed          (head_info.seed),
-      .queue_dec_flags         (head_flags),
+      .queue_dec_valid         (!order_empty && !flags_empty && ended_q != '0),
+      .queue_dec_written       (head_order.written),
+      .queue_dec_dropped       (head_order.dropped),
+      .queue_dec_entry         (head_order.entry),
+      .queue_dec_basis_bank    (head_order.basis_bank),
+      .queue_dec_close_causes  (head_close_causes),
+      .queue_dec_frame         (head_fit.frame),
+      .queue_dec_chirp         (head_fit.chirp),
+      .queue_dec_profile       (head_fit.profile),
+      .queue_dec_samples       (head_fit.samples),
+      .queue_dec_order         (head_fit.order),
+      .queue_dec_jump_limit    (head_fit.jump_limit),
+      .queue_dec_hold_limit    (head_fit.hold_limit),
+      .queue_dec_residual_limit(head_fit.residual_limit),
+      .queue_dec_gate_limit    (head_fit.gate_limit),
+      .queue_dec_track_shift   (head_fit.track_shift),
+      .queue_dec_phase_scale   (head_fit.phase_scale),
       .dec_queue_pop           (dec_queue_pop),
+      .dec_fit_pop             (dec_fit_pop),
+      .dec_seed_entry          (dec_seed_entry),
+      .seed_dec_coef           (seed_q[dec_seed_entry]),
       .regs_est_profile_reset  (regs_est_profile_reset),
       .dec_coef_start          (dec_coef_start),
       .dec_coef_order          (dec_coef_order),
@@ -365,20 +463,28 @@ module hrs_estimator
   // Basis banks in use, from open to the end of the decision
   // ==========================================================================
 
-  logic [1:0][FLIGHT_W-1:0] flight_q;
+  // An unfitted chirp is decided when it leaves the queue, a fitted one when
+  // the sequencer sends it, so two chirps can leave in one cycle.
+  logic [1:0][CHIRP_COUNT_W-1:0] flight_q;
+  logic                          unfitted_done;
+
+  assign unfitted_done = dec_queue_pop && !head_order.written;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_flight
     logic enter;
-    logic leave;
+    logic leave_unfitted;
+    logic leave_fitted;
 
-    assign enter = timing_est_open && timing_est_open_rec.basis_bank == bank[0];
-    assign leave = dec_done && dec_done_basis_bank == bank[0];
+    assign enter          = timing_est_open && timing_est_open_rec.basis_bank == bank[0];
+    assign leave_unfitted = unfitted_done && head_order.basis_bank == bank[0];
+    assign leave_fitted   = dec_done && dec_done_basis_bank == bank[0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         flight_q[bank] <= '0;
-      end else if (enter != leave) begin
-        flight_q[bank] <= enter ? flight_q[bank] + 1'b1 : flight_q[bank] - 1'b1;
+      end else if (enter || leave_unfitted || leave_fitted) begin
+        flight_q[bank] <= flight_q[bank] + CHIRP_COUNT_W'(enter)
+                        - CHIRP_COUNT_W'(leave_unfitted) - CHIRP_COUNT_W'(leave_fitted);
       end
     end
 
@@ -394,8 +500,8 @@ module hrs_estimator
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              record_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              unused_almost_full_3;
-  logic [$clog2(RECORD_DEPTH+1)-1:0] unused_count_3;
+  logic                              unused_almost_full_4;
+  logic [$clog2(RECORD_DEPTH+1)-1:0] unused_count_4;
 
   hrs_fifo #(
       .DEPTH(RECORD_DEPTH),
@@ -406,11 +512,11 @@ module hrs_estimator
       .fifo_push       (dec_err_valid),
       .fifo_push_data  (dec_err),
       .fifo_full       (record_full),
-      .fifo_almost_full(unused_almost_full_3),
+      .fifo_almost_full(unused_almost_full_4),
       .fifo_pop        (regs_est_err_ready && !record_empty),
       .fifo_pop_data   (est_regs_err),
       .fifo_empty      (record_empty),
-      .fifo_count      (unused_count_3)
+      .fifo_count      (unused_count_4)
   );
 
   assign est_regs_err_valid = !record_empty;

@@ -4,62 +4,86 @@
 
 module hrs_estimator_checker
   import hrs_pkg::*;
-(
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               timing_est_open,
-    input logic                               timing_est_open_dropped,
-    input logic [CBUF_ENTRY_W-1:0]            timing_est_open_entry,
-    input logic                               timing_est_close,
-    input logic                               ref_est_done,
-    input logic                               dec_busy,
-    input logic                               dec_done,
-    input logic [             1:0]            proj_dec_closed,
-    input logic                               proj_fill_buffer,
-    input logic [             1:0][8:0][31:0] acc_low,
-    input logic [             1:0][8:0][31:0] acc_high,
-    input logic [             1:0][8:0]       acc_carry,
-    input logic                               est_cbuf_fit_valid,
-    input logic [CBUF_ENTRY_W-1:0]            est_cbuf_fit_entry,
-    input logic                               regs_basis_en,
-    input logic                               regs_basis_we,
-    input logic                               regs_basis_bank,
-    input logic [             1:0]            est_regs_basis_busy,
-    input logic [             1:0]            tables_bank_written,
-    input logic                               proj_basis_rd_en,
-    input logic                               proj_basis_rd_bank,
-    input logic                               dec_basis_written,
-    input logic                               est_regs_fit_accept,
-    input logic                               est_regs_fit_reject,
-    input logic                               est_regs_irq_stale,
-    input logic                               info_full,
-    input logic                               flags_full,
-    input logic                               record_full,
-    input logic                               dec_err_valid
+#(
+    parameter int CLOSE_TO_DONE = 33
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          timing_est_open,
+    input logic                                          timing_est_open_dropped,
+    input logic            [CBUF_ENTRY_W-1:0]            timing_est_open_entry,
+    input logic                                          timing_est_close,
+    input logic                                          ref_est_done,
+    input logic                                          dec_busy,
+    input logic                                          dec_waiting,
+    input logic                                          dec_queue_pop,
+    input logic                                          dec_fit_pop,
+    input logic                                          queue_valid,
+    input logic                                          queue_written,
+    input logic                                          fit_empty,
+    input logic                                          fit_push,
+    input logic            [             1:0]            proj_dec_closed,
+    input logic                                          proj_add,
+    input logic                                          proj_add_buffer,
+    input logic                                          proj_close,
+    input logic                                          proj_close_buffer,
+    input logic                                          dec_proj_release,
+    input logic                                          dec_proj_release_buffer,
+    input logic            [             1:0][8:0][31:0] acc_low,
+    input logic            [             1:0][8:0][31:0] acc_high,
+    input logic            [             1:0][8:0]       acc_carry,
+    input logic                                          est_cbuf_fit_valid,
+    input logic            [CBUF_ENTRY_W-1:0]            est_cbuf_fit_entry,
+    input hrs_fit_status_t                               est_cbuf_fit,
+    input logic                                          regs_basis_en,
+    input logic                                          regs_basis_we,
+    input logic                                          regs_basis_bank,
+    input logic            [             1:0]            est_regs_basis_busy,
+    input logic            [             1:0]            tables_bank_written,
+    input logic                                          proj_basis_rd_en,
+    input logic                                          proj_basis_rd_bank,
+    input logic                                          order_full,
+    input logic                                          flags_full,
+    input logic                                          fit_full,
+    input logic                                          bank_full,
+    input logic                                          record_full,
+    input logic                                          dec_err_valid
 );
 
   // Decision of order 7 with the residual RMS, datasheet cycle budget
   localparam int DECIDE_LIMIT = 220;
+  // A fitted chirp leaves the queue one cycle after its reference completes
+  // and its buffer closes three cycles later.
+  localparam int CLOSE_WAIT_LIMIT = 4;
   localparam int N_ACC = 9;
   localparam int ENERGY = 8;
+  localparam int HISTORY = 64;
 
   // ==========================================================================
   // Decision time
   // ==========================================================================
 
   int busy_cycles;
+  int wait_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_cycles <= 0;
+      wait_cycles <= 0;
     end else begin
       busy_cycles <= dec_busy ? busy_cycles + 1 : 0;
+      wait_cycles <= dec_waiting ? wait_cycles + 1 : 0;
     end
   end
 
   decide_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) dec_busy |-> busy_cycles < DECIDE_LIMIT)
   else $error("%m: decision busy for more than %0d cycles", DECIDE_LIMIT);
+
+  close_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_waiting |-> wait_cycles < CLOSE_WAIT_LIMIT)
+  else $error("%m: sequencer waited %0d cycles for its buffer", wait_cycles);
 
   // ==========================================================================
   // Accumulator range
@@ -90,7 +114,7 @@ module hrs_estimator_checker
   else $error("%m: accumulator outside its range");
 
   // ==========================================================================
-  // One fit per closed chirp
+  // Pairing of open, close and reference-complete
   // ==========================================================================
 
   int opened;
@@ -108,12 +132,12 @@ module hrs_estimator_checker
       opened  <= opened + int'(timing_est_open);
       closed  <= closed + int'(timing_est_close);
       ended   <= ended + int'(ref_est_done);
-      decided <= decided + int'(dec_done);
+      decided <= decided + int'(dec_queue_pop);
     end
   end
 
   decision_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_done |-> decided < ended
+  assert property (@(posedge clk) disable iff (!rst_n) dec_queue_pop |-> decided < ended
                    && decided < closed && decided < opened)
   else
     $error(
@@ -124,11 +148,58 @@ module hrs_estimator_checker
         ended
     );
 
-  // A chirp's reference starts in the other buffer, which must be free
+  // The queue bound assumes that a reference completes at most CLOSE_TO_DONE
+  // cycles after its close. Close cycles are kept in a ring until then.
+  longint cycle;
+  longint close_cycle[HISTORY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (timing_est_close) close_cycle[closed%HISTORY] <= cycle;
+    end
+  end
+
+  done_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_est_done && ended < closed |->
+                   cycle - close_cycle[ended%HISTORY] <= longint'(CLOSE_TO_DONE))
+  else
+    $error(
+        "%m: reference complete %0d cycles after its close, more than %0d",
+        cycle - close_cycle[ended%HISTORY],
+        CLOSE_TO_DONE
+    );
+
+  // A chirp with a basis must find the sequencer idle when its reference
+  // completes, or the chirps behind it back up. Chirps with a basis that
+  // close closer than the decision time break this rule.
+  fit_spacing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid && queue_written |->
+                   !dec_busy && !dec_waiting)
+  else $error("%m: chirp with a basis waits for the sequencer");
+
+  // The sequencer takes only chirps with a basis, whose settings are queued
+  fit_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_fit_pop |-> queue_written && !fit_empty)
+  else $error("%m: fitted decision without its settings");
+
+  // ==========================================================================
+  // Accumulator buffers
+  // ==========================================================================
+
+  logic add_closed;
+  logic close_closed;
+
+  assign add_closed = proj_add && proj_dec_closed[proj_add_buffer]
+      && !(dec_proj_release && dec_proj_release_buffer == proj_add_buffer);
+  assign close_closed = proj_close && proj_dec_closed[proj_close_buffer]
+      && !(dec_proj_release && dec_proj_release_buffer == proj_close_buffer);
+
   buffer_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_est_done |->
-                   !proj_dec_closed[!proj_fill_buffer])
-  else $error("%m: reference starts in a buffer still waiting for its decision");
+  assert property (@(posedge clk) disable iff (!rst_n) !add_closed && !close_closed)
+  else $error("%m: reference enters a buffer still waiting for its decision");
 
   // ==========================================================================
   // One E for each chirp-buffer chirp
@@ -156,6 +227,39 @@ module hrs_estimator_checker
                    !written_q[est_cbuf_fit_entry])
   else $error("%m: second fit for chirp-buffer entry %0d", est_cbuf_fit_entry);
 
+  // The seed of an entry is kept until its fit, so the entry must not open
+  // again before then
+  logic [CBUF_ENTRIES-1:0] entry_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_busy_q <= '0;
+    end else begin
+      for (int e = 0; e < CBUF_ENTRIES; e++) begin
+        if (timing_est_open && !timing_est_open_dropped
+            && timing_est_open_entry == CBUF_ENTRY_W'(e)) begin
+          entry_busy_q[e] <= 1'b1;
+        end else if (est_cbuf_fit_valid && est_cbuf_fit_entry == CBUF_ENTRY_W'(e)) begin
+          entry_busy_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  seed_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_est_open && !timing_est_open_dropped
+                   |-> !entry_busy_q[timing_est_open_entry])
+  else $error("%m: entry %0d opened again before its fit", timing_est_open_entry);
+
+  // A chirp without a basis is SEED with NO_BASIS alone and zero figures
+  no_basis_fit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_cbuf_fit_valid && est_cbuf_fit.reject_cause[REJ_NO_BASIS] |->
+      est_cbuf_fit.decision == FIT_SEED && est_cbuf_fit.reject_cause == 8'h80
+      && est_cbuf_fit.fit_id == '0 && est_cbuf_fit.residual == '0 && est_cbuf_fit.rms == '0
+      && est_cbuf_fit.hold_count == '0 && est_cbuf_fit.jumps == '0)
+  else $error("%m: fit without a basis carries figures");
+
   // ==========================================================================
   // Tables and queues
   // ==========================================================================
@@ -171,16 +275,12 @@ module hrs_estimator_checker
                    tables_bank_written[proj_basis_rd_bank])
   else $error("%m: projection read of basis bank %0d never written", proj_basis_rd_bank);
 
-  // A chirp without a basis touches no counter and logs nothing
-  no_basis_quiet_a :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_done && !dec_basis_written |->
-                   !est_regs_fit_accept && !est_regs_fit_reject && !est_regs_irq_stale
-                   && !dec_err_valid ##1 !dec_err_valid)
-  else $error("%m: decision without a basis reached a counter or the error log");
-
+  // Chirps with a basis closer than the decision time back up the queues
   queue_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !(timing_est_open && info_full) && !(timing_est_close && flags_full))
+                   !(timing_est_open && order_full) && !(fit_push && fit_full)
+                   && !(timing_est_close && flags_full)
+                   && !(timing_est_open && bank_full && !ref_est_done))
   else $error("%m: chirp queue overflow");
 
   record_a :
@@ -189,7 +289,9 @@ module hrs_estimator_checker
 
 endmodule
 
-bind hrs_estimator hrs_estimator_checker estimator_checker (
+bind hrs_estimator hrs_estimator_checker #(
+    .CLOSE_TO_DONE(CLOSE_TO_DONE)
+) estimator_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .timing_est_open        (timing_est_open),
@@ -198,14 +300,26 @@ bind hrs_estimator hrs_estimator_checker estimator_checker (
     .timing_est_close       (timing_est_close),
     .ref_est_done           (ref_est_done),
     .dec_busy               (dec_busy),
-    .dec_done               (dec_done),
+    .dec_waiting            (u_decide.dec_waiting),
+    .dec_queue_pop          (dec_queue_pop),
+    .dec_fit_pop            (dec_fit_pop),
+    .queue_valid            (u_decide.queue_dec_valid),
+    .queue_written          (head_order.written),
+    .fit_empty              (fit_empty),
+    .fit_push               (fit_push),
     .proj_dec_closed        (proj_dec_closed),
-    .proj_fill_buffer       (proj_fill_buffer),
+    .proj_add               (u_project.valid_s3),
+    .proj_add_buffer        (u_project.buffer_s3),
+    .proj_close             (u_project.done_s3),
+    .proj_close_buffer      (u_project.done_buffer_s3),
+    .dec_proj_release       (dec_proj_release),
+    .dec_proj_release_buffer(dec_proj_release_buffer),
     .acc_low                (u_project.acc_low_q),
     .acc_high               (u_project.acc_high_q),
     .acc_carry              (u_project.acc_carry_q),
     .est_cbuf_fit_valid     (est_cbuf_fit_valid),
     .est_cbuf_fit_entry     (est_cbuf_fit_entry),
+    .est_cbuf_fit           (est_cbuf_fit),
     .regs_basis_en          (regs_basis_en),
     .regs_basis_we          (regs_basis_we),
     .regs_basis_bank        (regs_basis_bank),
@@ -213,12 +327,10 @@ bind hrs_estimator hrs_estimator_checker estimator_checker (
     .tables_bank_written    (tables_bank_written),
     .proj_basis_rd_en       (proj_basis_rd_en),
     .proj_basis_rd_bank     (proj_basis_rd_bank),
-    .dec_basis_written      (u_decide.basis_written_q),
-    .est_regs_fit_accept    (est_regs_fit_accept),
-    .est_regs_fit_reject    (est_regs_fit_reject),
-    .est_regs_irq_stale     (est_regs_irq_stale),
-    .info_full              (info_full),
+    .order_full             (order_full),
     .flags_full             (flags_full),
+    .fit_full               (fit_full),
+    .bank_full              (bank_full),
     .record_full            (record_full),
     .dec_err_valid          (dec_err_valid)
 );

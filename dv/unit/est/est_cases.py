@@ -17,7 +17,12 @@ import est_ref  # noqa: E402
 
 NMAX = 2048
 LEAD = 40
-CLOSE_AHEAD = 35
+# Cycles from a chirp's close to its reference-complete event in hrs_top
+CLOSE_TO_DONE = 33
+CLOSE_AHEAD = CLOSE_TO_DONE
+# Closest closes of two chirps with a basis at order 7 (Harar-RSP Interface
+# Datasheet, section 4.2)
+FIT_SPACING = 170
 DRAIN = 400
 TURN = 1 << 24
 CBUF_ENTRIES = 4
@@ -248,6 +253,61 @@ class Builder:
             open_cycle = close
             start = done if back_to_back else done + spec.get('gap', 300)
         # The next segment starts once every decision is out
+        sched.idle(DRAIN)
+        for chirp, samples, jumps in pending:
+            self.model.decide(chirp, samples, jumps)
+        return [d for d in self.model.decisions[-len(pending):]]
+
+    def timed_chirps(self, specs):
+        """Chirps at one beat a clock, each open for its length in cycles.
+
+        A chirp opens when the one before it closes, unless the spec asks for
+        a gap. Sample n of a chirp arrives CLOSE_TO_DONE + n cycles after its
+        open, and its reference completes CLOSE_TO_DONE cycles after its close,
+        as in hrs_top.
+        """
+        sched = self.schedule
+        open_cycle = sched.now() + LEAD
+        pending = []
+        for spec in specs:
+            samples_of_chirp = spec.get('samples') or self.bases[spec['bbank']][0]
+            length = spec.get('length', samples_of_chirp)
+            chirp = dict(
+                dropped=spec.get('dropped', 0), entry=self.cbuf_entry, profile=spec['profile'],
+                samples=samples_of_chirp, order=spec['order'], basis_bank=spec['bbank'],
+                basis_written=self.tables.written[spec['bbank']],
+                jump_limit=spec.get('jump_limit', 64), hold_limit=spec.get('hold_limit', 16),
+                residual_limit=spec.get('residual_limit', 0xFFFFFFFF),
+                gate_limit=spec.get('gate_limit', 0xFFFFFFFF),
+                track_shift=spec.get('track_shift', 2), phase_scale=spec.get('scale', 655),
+                frame=spec.get('frame', 1), chirp=self.chirp_number,
+                seed=self.seeds[spec['profile']],
+                flags=dict(short=spec.get('short', 0), long=spec.get('long', 0),
+                           misaligned=spec.get('misaligned', 0),
+                           ref_clip=spec.get('ref_clip', 0)))
+            if not chirp['dropped']:
+                self.cbuf_entry = (self.cbuf_entry + 1) % CBUF_ENTRIES
+            self.chirp_number += 1
+            residuals = spec['residuals']
+            samples = [(n, residuals[n]) for n in range(min(len(residuals), length))]
+            close = open_cycle + length
+            done = close + CLOSE_TO_DONE
+            sched.at(open_cycle).update(
+                open=1, dropped=chirp['dropped'], entry=chirp['entry'], profile=chirp['profile'],
+                samples=chirp['samples'], order=chirp['order'], bbank=chirp['basis_bank'],
+                jlim=chirp['jump_limit'], hlim=chirp['hold_limit'], rlim=chirp['residual_limit'],
+                glim=chirp['gate_limit'], shift=chirp['track_shift'],
+                scale=chirp['phase_scale'] & 0xFFFFFFFF, frame=chirp['frame'],
+                chirp=chirp['chirp'])
+            for n, r in samples:
+                sched.at(open_cycle + CLOSE_TO_DONE + n).update(valid=1, index=n, residual=r)
+            sched.at(close).update(close=1, short=chirp['flags']['short'],
+                                   long=chirp['flags']['long'],
+                                   mis=chirp['flags']['misaligned'],
+                                   clip=chirp['flags']['ref_clip'])
+            sched.at(done).update(done=1, jumps=spec.get('jumps', 0))
+            pending.append((chirp, samples, spec.get('jumps', 0)))
+            open_cycle = close + spec.get('gap', 0)
         sched.idle(DRAIN)
         for chirp, samples, jumps in pending:
             self.model.decide(chirp, samples, jumps)
@@ -539,6 +599,43 @@ def scenario_no_basis(b):
            'back-to-back fits on bank 0')
 
 
+def scenario_fast_unfitted(b):
+    """Chirps without a basis one a cycle, with fitted chirps at the closest spacing."""
+    samples = 8
+    b.load_bank(0, samples, 3)
+    fitted_base = dict(profile=0, order=7, bbank=0, samples=samples, hold_limit=1)
+
+    def unfitted(index, dropped=1):
+        residual = int(b.rng.integers(-2 ** 31, 2 ** 31))
+        return dict(profile=index % 4, order=1 + index % 7, bbank=1, samples=1, length=1,
+                    dropped=dropped, residuals=[residual], ref_clip=index % 3 == 0,
+                    jumps=index % 5)
+
+    def fitted(**changes):
+        residuals, _ = b.polynomial(0, 7, 1.0, noise=0.0005)
+        return dict(fitted_base, residuals=residuals, **changes)
+
+    # A burst from reset, the first four with chirp-buffer entries
+    specs = [unfitted(i, dropped=int(i >= 4)) for i in range(200)]
+
+    # Fitted chirps closing FIT_SPACING cycles apart, with a STALE after every
+    # other fit, and one chirp a cycle without a basis between them
+    clips = [0, 1, 0, 1, 0, 0]
+    for f, clip in enumerate(clips):
+        specs.append(fitted(ref_clip=clip, dropped=int(f == 4)))
+        for i in range(FIT_SPACING - samples):
+            specs.append(unfitted(i, dropped=int(i != 0)))
+    specs += [unfitted(i) for i in range(100)]
+    d = b.timed_chirps(specs)
+
+    kinds = [(x['decision'], x['fit_id']) for x in d if x['causes'] != 1 << est_ref.REJ_NO_BASIS]
+    expect(kinds == [(1, 1), (3, 1), (1, 2), (3, 2), (1, 3), (1, 4)],
+           f'fitted decisions {kinds}')
+    expect(b.model.stales == 2, 'two stale events')
+    expect(sum(1 for x in d if x['causes'] == 1 << est_ref.REJ_NO_BASIS)
+           == len(specs) - len(clips), 'unfitted chirps fitted')
+
+
 SCENARIOS = {
     'orders': scenario_orders,
     'causes': scenario_causes,
@@ -549,6 +646,7 @@ SCENARIOS = {
     'back_to_back': scenario_back_to_back,
     'fit_id_wrap': scenario_fit_id_wrap,
     'no_basis': scenario_no_basis,
+    'fast_unfitted': scenario_fast_unfitted,
 }
 
 # Fit identity of the last accepted fit before the first chirp, preset by

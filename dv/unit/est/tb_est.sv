@@ -194,13 +194,26 @@ module tb_est;
   task automatic check_fit();
     fit_t                   want;
     bit                     bad;
-    logic signed [W_FD-1:0] coef [N_FD];
-    if (fits.size() == 0) begin
+    logic signed [W_FD-1:0] coef  [N_FD];
+    int                     found;
+
+    // A chirp without a basis is decided as soon as its reference is in, so
+    // its fit can pass that of an earlier chirp in the sequencer. Fits are
+    // matched in order within each chirp-buffer entry.
+    found = -1;
+    foreach (fits[i]) begin
+      if (fits[i].entry == int'(est_cbuf_fit_entry)) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
       $error("unexpected fit for entry %0d", est_cbuf_fit_entry);
       errors++;
       return;
     end
-    want = fits.pop_front();
+    want = fits[found];
+    fits.delete(found);
     seen_fits++;
     bad = int'(est_cbuf_fit_entry) != want.entry || int'(est_cbuf_fit.decision) != want.decision
         || int'(est_cbuf_fit.reject_cause) != want.causes
@@ -244,13 +257,22 @@ module tb_est;
     end
   endtask
 
+  // Outputs are checked from the first reset on, because the design starts
+  // from random state and rst_n is high for the first nanosecond
+  logic started;
+  logic checking;
+
+  initial started = 1'b0;
+
+  assign checking = started && rst_n;
+
   // Records are taken on the clock edge that pops them
   always @(posedge clk) begin
-    if (rst_n && est_regs_err_valid && regs_est_err_ready) check_record();
+    if (checking && est_regs_err_valid && regs_est_err_ready) check_record();
   end
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (checking) begin
       if (est_cbuf_fit_valid) check_fit();
       if (est_regs_fit_reject) seen_rejects++;
       if (est_regs_fit_accept) seen_accepts++;
@@ -260,11 +282,22 @@ module tb_est;
 
   // Longest decision, for the timing table of the estimator document
   always @(negedge clk) begin
-    if (rst_n && dut.u_decide.dec_busy) begin
+    if (checking && dut.u_decide.dec_busy) begin
       busy_run++;
       if (busy_run > busy_longest) busy_longest = busy_run;
     end else begin
       busy_run = 0;
+    end
+  end
+
+  // Deepest chirp queue, for the queue bound of the estimator document
+  int queue_deepest;
+
+  initial queue_deepest = 0;
+
+  always @(negedge clk) begin
+    if (checking && int'(dut.u_order_queue.fifo_count) > queue_deepest) begin
+      queue_deepest = int'(dut.u_order_queue.fifo_count);
     end
   end
 
@@ -280,7 +313,7 @@ module tb_est;
   always @(negedge clk) begin
     read_check  <= read_pending;
     read_want_q <= read_want;
-    if (rst_n && read_check && est_regs_basis_rdata !== read_want_q) begin
+    if (checking && read_check && est_regs_basis_rdata !== read_want_q) begin
       errors++;
       $error("table read %05h, expected %05h", est_regs_basis_rdata, read_want_q);
     end
@@ -346,6 +379,7 @@ module tb_est;
     regs_est_err_ready      = 1'b1;
     rst_n                   = 1'b1;
     #1 rst_n = 1'b0;
+    started = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -468,6 +502,7 @@ module tb_est;
       errors++;
     end
     $display("longest decision %0d cycles", busy_longest);
+    $display("deepest chirp queue %0d chirps", queue_deepest);
     if (errors == 0) begin
       $display("TEST PASSED %0d cycles, %0d fits", cycles, seen_fits);
     end else begin
