@@ -271,19 +271,18 @@ module hrs_est_coef
   // The row sum is kept in two halves. The upper half takes the lower half's
   // carry one cycle later, in the idle cycle that the shift word of the next
   // row leaves, so the sum of a row is whole one cycle after its last product.
-  logic        [      ROW_HALF_W-1:0] row_low_q;
-  logic                               row_carry_q;
-  logic        [ROW_W-ROW_HALF_W-1:0] row_high_q;
-  logic        [      ROW_HALF_W-1:0] row_low_base;
-  logic                               row_carry_base;
-  logic        [ROW_W-ROW_HALF_W-1:0] row_high_base;
-  logic        [        ROW_HALF_W:0] row_low_next;
-  logic                               row_add;
-  logic                               row_done_s6;
-  logic        [                 3:0] row_s6;
-  logic                               row_done_s7;
-  logic        [                 3:0] row_s7;
-  logic signed [           ROW_W-1:0] row_total_s7;
+  logic [      ROW_HALF_W-1:0] row_low_q;
+  logic                        row_carry_q;
+  logic [ROW_W-ROW_HALF_W-1:0] row_high_q;
+  logic [      ROW_HALF_W-1:0] row_low_base;
+  logic                        row_carry_base;
+  logic [ROW_W-ROW_HALF_W-1:0] row_high_base;
+  logic [        ROW_HALF_W:0] row_low_next;
+  logic                        row_add;
+  logic                        row_done_s6;
+  logic [                 3:0] row_s6;
+  logic                        row_done_s7;
+  logic [                 3:0] row_s7;
 
   assign row_add        = tag_s5.op == OP_MATRIX;
   assign row_low_base   = tag_s5.first ? '0 : row_low_q;
@@ -307,22 +306,49 @@ module hrs_est_coef
     end
   end
 
+  // The rounding bias 2^(SH_j - 1) is decoded with the row's last product
+  // and joined to the sum in two halves, so that no stage holds both the
+  // decoder and a full-width add.
+  localparam int BIAS_W = 31;
+  localparam int HIGH_W = ROW_W - ROW_HALF_W;
+
+  logic signed [          SHIFT_W-1:0] shift_s5;
+  logic        [           BIAS_W-1:0] bias_s5;
+  logic        [           BIAS_W-1:0] bias_s6;
+  logic        [         ROW_HALF_W:0] low_biased;
+  logic        [       ROW_HALF_W-1:0] low_s7;
+  logic                                low_carry_s7;
+  logic        [           HIGH_W-1:0] high_s7;
+  logic        [BIAS_W-ROW_HALF_W-1:0] bias_high_s7;
+
+  assign shift_s5   = row_shift_q[tag_s5.row];
+  assign bias_s5    = shift_s5 > 0 ? BIAS_W'(1) << (shift_s5 - SHIFT_W'(1)) : '0;
+  assign low_biased = {1'b0, row_low_q} + {1'b0, bias_s6[ROW_HALF_W-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_done_s6  <= 1'b0;
       row_s6       <= '0;
+      bias_s6      <= '0;
       row_done_s7  <= 1'b0;
       row_s7       <= '0;
-      row_total_s7 <= '0;
+      low_s7       <= '0;
+      low_carry_s7 <= 1'b0;
+      high_s7      <= '0;
+      bias_high_s7 <= '0;
     end else begin
       row_done_s6 <= row_add && tag_s5.last;
       row_done_s7 <= row_done_s6;
       if (row_add) begin
-        row_s6 <= tag_s5.row;
+        row_s6  <= tag_s5.row;
+        bias_s6 <= bias_s5;
       end
       if (row_done_s6) begin
         row_s7       <= row_s6;
-        row_total_s7 <= {row_high_q + (ROW_W - ROW_HALF_W)'(row_carry_q), row_low_q};
+        low_s7       <= low_biased[ROW_HALF_W-1:0];
+        low_carry_s7 <= low_biased[ROW_HALF_W];
+        high_s7      <= row_high_q + HIGH_W'(row_carry_q);
+        bias_high_s7 <= bias_s6[BIAS_W-1:ROW_HALF_W];
       end
     end
   end
@@ -332,10 +358,11 @@ module hrs_est_coef
   logic signed [SHIFT_W-1:0] shift_s8;
   logic                      row_done_s8;
   logic        [        3:0] row_s8;
-  logic signed [    ROW_W:0] bias;
+  logic        [   HIGH_W:0] high_biased;
 
   assign shift_s7 = row_shift_q[row_s7];
-  assign bias = shift_s7 > 0 ? (ROW_W + 1)'(1) <<< (shift_s7 - SHIFT_W'(1)) : '0;
+  assign high_biased = {high_s7[HIGH_W-1], high_s7} + (HIGH_W + 1)'(low_carry_s7)
+                     + (HIGH_W + 1)'(bias_high_s7);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,7 +373,7 @@ module hrs_est_coef
     end else begin
       row_done_s8 <= row_done_s7;
       if (row_done_s7) begin
-        biased_s8 <= (ROW_W + 1)'(row_total_s7) + bias;
+        biased_s8 <= {high_biased, low_s7};
         shift_s8  <= shift_s7;
         row_s8    <= row_s7;
       end

@@ -356,6 +356,7 @@ module hrs_est_decide
   logic                                          coef_valid_s2;
   logic        [                2:0]             coef_row_s2;
   logic signed [         COEF_W-1:0]             coef_s2;
+  logic signed [        TRACK_W-1:0]             track_s2;
 
   assign dec_proj_read_buffer = buffer_q;
   assign dec_proj_read_row    = row_q;
@@ -410,6 +411,7 @@ module hrs_est_decide
       coef_valid_s2 <= 1'b0;
       coef_row_s2   <= '0;
       coef_s2       <= '0;
+      track_s2      <= '0;
     end else begin
       coef_valid_s2 <= read_valid_s1 && read_row_s1 != 4'(ENERGY);
       if (read_valid_s1 && read_row_s1 == 4'(ENERGY)) begin
@@ -418,6 +420,11 @@ module hrs_est_decide
         coef_q[read_row_s1[2:0]] <= coef_value;
         coef_row_s2              <= read_row_s1[2:0];
         coef_s2                  <= coef_value;
+      end
+      // The tracking filter value is selected a stage ahead of the
+      // subtraction, which would not meet the clock behind the 28-way select
+      if (read_valid_s1 && read_row_s1 != 4'(ENERGY) && read_row_s1[2:0] != '0) begin
+        track_s2 <= track_q[profile_q][read_row_s1[2:0]-3'd1];
       end
     end
   end
@@ -438,12 +445,10 @@ module hrs_est_decide
   logic        [ DIFF_W-2:0]             magnitude_s3;
   logic        [ DIFF_W-2:0]             distance_max_q;
 
-  logic signed [TRACK_W-1:0]             track_now;
   logic signed [ DIFF_W-1:0]             diff_now;
 
   assign in_order_s2 = coef_valid_s2 && coef_row_s2 <= order_q;
-  assign track_now   = track_q[profile_q][coef_row_s2-3'd1];
-  assign diff_now    = (DIFF_W'(coef_s2) <<< TRACK_FRAC) - DIFF_W'(track_now);
+  assign diff_now    = (DIFF_W'(coef_s2) <<< TRACK_FRAC) - DIFF_W'(track_s2);
 
   hrs_est_mult_wide #(
       .SQUARE(1'b1)
@@ -528,7 +533,30 @@ module hrs_est_decide
   logic        [RESIDUAL_W-1:0] residual_q;
   logic        [          31:0] distance_q;
 
-  assign residual_wide = $signed({1'b0, SUM_W'(energy_q)}) - $signed({1'b0, square_sum});
+  // The sum of squares is whole from the second-to-last drain cycle on. The
+  // difference is taken there for the lower half and in the last drain cycle
+  // for the upper half with the borrow, and clamped in S_RESIDUAL.
+  localparam int RES_HIGH_W = SUM_W - SUM_HALF_W + 1;
+
+  logic        [     SUM_W-1:0] energy_wide;
+  logic        [  SUM_HALF_W:0] residual_low_q;
+  logic signed [RES_HIGH_W-1:0] residual_high_q;
+
+  assign energy_wide   = SUM_W'(energy_q);
+  assign residual_wide = {residual_high_q, residual_low_q[SUM_HALF_W-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residual_low_q  <= '0;
+      residual_high_q <= '0;
+    end else if (state_q == S_DRAIN && drain_q == 3'd1) begin
+      residual_low_q <= {1'b0, energy_wide[SUM_HALF_W-1:0]} - {1'b0, square_sum[SUM_HALF_W-1:0]};
+    end else if (state_q == S_DRAIN && drain_q == '0) begin
+      residual_high_q <= {1'b0, energy_wide[SUM_W-1:SUM_HALF_W]}
+                       - {1'b0, square_sum[SUM_W-1:SUM_HALF_W]}
+                       - RES_HIGH_W'(residual_low_q[SUM_HALF_W]);
+    end
+  end
 
   always_comb begin
     if (residual_wide < 0) begin

@@ -134,11 +134,51 @@ module hrs_est_project #(
   end
 
   // ==========================================================================
-  // Stages s2 and s3: products
+  // Stage s2: basis word registered
   // ==========================================================================
 
-  logic signed [PRODUCT_W-1:0] product_s3[N_BASIS];
-  logic signed [ SQUARE_W-1:0] square_s3;
+  // The basis word leaves a flop before the multipliers, because the RAM's
+  // output select and the bank select left no room for the first partial
+  // products in the same cycle.
+  logic signed [        7:0][17:0] basis_s2;
+  logic                            valid_s2;
+  logic                            buffer_s2;
+  logic                            done_s2;
+  logic                            done_buffer_s2;
+  logic        [       15:0]       jumps_s2;
+  logic signed [       31:0]       residual_s2;
+  logic signed [LEVEL_W-1:0]       level_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      basis_s2       <= '0;
+      valid_s2       <= 1'b0;
+      buffer_s2      <= 1'b0;
+      done_s2        <= 1'b0;
+      done_buffer_s2 <= 1'b0;
+      jumps_s2       <= '0;
+      residual_s2    <= '0;
+      level_s2       <= '0;
+    end else begin
+      valid_s2       <= valid_s1;
+      buffer_s2      <= buffer_s1;
+      done_s2        <= done_s1;
+      done_buffer_s2 <= done_buffer_s1;
+      jumps_s2       <= jumps_s1;
+      if (valid_s1) begin
+        basis_s2    <= tables_proj_basis;
+        residual_s2 <= residual_s1;
+        level_s2    <= level_s1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stages s3 and s4: products
+  // ==========================================================================
+
+  logic signed [PRODUCT_W-1:0] product_s4[N_BASIS];
+  logic signed [ SQUARE_W-1:0] square_s4;
 
   for (genvar k = 0; k < N_BASIS; k++) begin : g_basis_mult
     hrs_est_mult #(
@@ -148,9 +188,9 @@ module hrs_est_project #(
         .clk         (clk),
         .rst_n       (rst_n),
         .mult_en     (1'b1),
-        .mult_a      (residual_s1),
-        .mult_b      (tables_proj_basis[k]),
-        .mult_product(product_s3[k])
+        .mult_a      (residual_s2),
+        .mult_b      (basis_s2[k]),
+        .mult_product(product_s4[k])
     );
   end
 
@@ -161,51 +201,51 @@ module hrs_est_project #(
       .clk         (clk),
       .rst_n       (rst_n),
       .mult_en     (1'b1),
-      .mult_a      (level_s1),
-      .mult_b      (level_s1),
-      .mult_product(square_s3)
+      .mult_a      (level_s2),
+      .mult_b      (level_s2),
+      .mult_product(square_s4)
   );
 
   // Control, matched to the multipliers
-  logic        valid_s2;
-  logic        buffer_s2;
-  logic        done_s2;
-  logic        done_buffer_s2;
-  logic [15:0] jumps_s2;
   logic        valid_s3;
   logic        buffer_s3;
   logic        done_s3;
   logic        done_buffer_s3;
   logic [15:0] jumps_s3;
+  logic        valid_s4;
+  logic        buffer_s4;
+  logic        done_s4;
+  logic        done_buffer_s4;
+  logic [15:0] jumps_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2       <= 1'b0;
-      buffer_s2      <= 1'b0;
-      done_s2        <= 1'b0;
-      done_buffer_s2 <= 1'b0;
-      jumps_s2       <= '0;
       valid_s3       <= 1'b0;
       buffer_s3      <= 1'b0;
       done_s3        <= 1'b0;
       done_buffer_s3 <= 1'b0;
       jumps_s3       <= '0;
+      valid_s4       <= 1'b0;
+      buffer_s4      <= 1'b0;
+      done_s4        <= 1'b0;
+      done_buffer_s4 <= 1'b0;
+      jumps_s4       <= '0;
     end else begin
-      valid_s2       <= valid_s1;
-      buffer_s2      <= buffer_s1;
-      done_s2        <= done_s1;
-      done_buffer_s2 <= done_buffer_s1;
-      jumps_s2       <= jumps_s1;
       valid_s3       <= valid_s2;
       buffer_s3      <= buffer_s2;
       done_s3        <= done_s2;
       done_buffer_s3 <= done_buffer_s2;
       jumps_s3       <= jumps_s2;
+      valid_s4       <= valid_s3;
+      buffer_s4      <= buffer_s3;
+      done_s4        <= done_s3;
+      done_buffer_s4 <= done_buffer_s3;
+      jumps_s4       <= jumps_s3;
     end
   end
 
   // ==========================================================================
-  // Stage s3: split accumulators
+  // Stage s4: split accumulators
   // ==========================================================================
 
   // Each accumulator is a low half with its carry and a high half that takes
@@ -220,9 +260,9 @@ module hrs_est_project #(
 
   always_comb begin
     for (int k = 0; k < N_BASIS; k++) begin
-      addend[k] = 64'(product_s3[k]);
+      addend[k] = 64'(product_s4[k]);
     end
-    addend[ENERGY] = 64'($unsigned(square_s3));
+    addend[ENERGY] = 64'($unsigned(square_s4));
   end
 
   for (genvar b = 0; b < N_BUFFERS; b++) begin : g_buffer
@@ -230,7 +270,7 @@ module hrs_est_project #(
     logic add;
 
     assign clear = dec_proj_release && dec_proj_release_buffer == b[0];
-    assign add   = valid_s3 && buffer_s3 == b[0];
+    assign add   = valid_s4 && buffer_s4 == b[0];
 
     for (genvar k = 0; k < N_ACC; k++) begin : g_acc
       logic [HALF_W-1:0] low_base;
@@ -264,9 +304,9 @@ module hrs_est_project #(
       if (!rst_n) begin
         closed_q[b] <= 1'b0;
         jumps_q[b]  <= '0;
-      end else if (done_s3 && done_buffer_s3 == b[0]) begin
+      end else if (done_s4 && done_buffer_s4 == b[0]) begin
         closed_q[b] <= 1'b1;
-        jumps_q[b]  <= jumps_s3;
+        jumps_q[b]  <= jumps_s4;
       end else if (clear) begin
         closed_q[b] <= 1'b0;
       end
