@@ -28,19 +28,22 @@ chirp-buffer entry of the chirp through the buffer's estimator port. A
 dropped chirp has no chirp-buffer entry, so nothing is sent for it, but its
 decision updates the profile, the fit identity, the counters and the error
 log like any other. A chirp whose basis bank holds no basis yet is not
-fitted and takes its profile's seed coefficients (2.5). The estimator never
-waits for the back end.
+fitted and takes its profile's seed coefficients (2.5). Such a chirp takes
+no accumulator buffer and does not pass the sequencer. It is decided in the
+cycle after its reference completes, so chirps without a basis can follow
+each other at one a clock. The estimator never waits for the back end.
 
 The units of the estimator are listed below.
 
 =====================  ======================================================
 module                 job
 =====================  ======================================================
-hrs_estimator          chirp queues, basis banks in use, error records
+hrs_estimator          chirp queues, seed coefficients, basis banks in use,
+                       error records
 hrs_est_tables         basis and matrix RAMs, host port, row staging
 hrs_est_project        basis read, products, double-buffered accumulators
 hrs_est_decide         coefficients, residual and RMS, gate, decision, fit
-                       identity, profile state
+                       identity, profile state, chirps without a basis
 hrs_est_coef           PHASE_SCALE and matrix products, E
 hrs_est_mult           two-stage signed multiplier of the projection
 hrs_est_mult_wide      32 x 32 signed multiplier in four stages, or squarer
@@ -51,7 +54,9 @@ hrs_est_mult_wide      32 x 32 signed multiplier in four stages, or squarer
 ---------
 
 The ports of ``hrs_estimator`` are listed below. The parameter LOG2_NMAX is
-that of the build.
+that of the build. The parameter CLOSE_TO_DONE (33) is the largest number of
+cycles from ``timing_est_close`` to the chirp's ``ref_est_done`` and sizes
+the chirp queues (3.1).
 
 =======================  =====  =========  ===================================
 port                     dir    width      description
@@ -117,9 +122,11 @@ timing_est_close_flags     the chirp's final flags
 
 The extractor must see the same chirps: ``ref_in_open`` and ``ref_in_close``
 are the open and close delayed with the reference beats, so every chirp
-gives exactly one ``ref_est_done``. The estimator queues up to four open
-records and four close flag sets and pairs them in order with the
-reference-complete events.
+gives exactly one ``ref_est_done``. In ``hrs_top`` it follows
+``timing_est_close`` by exactly 33 cycles (5 cycles of delay ahead of the
+extractor and 28 in it). The estimator queues the open record and close
+flags of every chirp and pairs them in order with the reference-complete
+events (3.1).
 
 A residual in the cycle of ``ref_est_done`` belongs to the closing chirp,
 unless its index is 0, in which case it is the next chirp's first sample.
@@ -175,8 +182,8 @@ For every residual of a chirp, with v = sat(rnd(r, 8), 24)::
 The accumulators of a buffer start at zero. Implausible samples enter the
 sums with the residual that the extractor gave them (the coasted
 prediction), and the jump limit rejects a chirp with too many of them. A
-chirp without a basis (2.5) reads no basis word, and its p_k(n) are taken as
-zero.
+chirp without a basis (2.5) reads no basis word and takes no buffer, and
+its residuals are not accumulated.
 
 2.3 Coefficients and residual
 -----------------------------
@@ -319,62 +326,133 @@ assertion in ``hrs_estimator_checker``.
 ==========================================  ==================================
 path                                        cycles
 ==========================================  ==================================
-residual to its accumulation                4
-reference complete to buffer closed         4
+residual to its accumulation                5
+reference complete to buffer closed         5
+reference complete to decision start        1
 decision, closed buffer to fit output       at most 80 + 2K + (K+2)(K+1),
                                             166 for K = 7
+chirp without a basis, reference complete   2, one more for each fit that
+to fit output                               the sequencer sends meanwhile
 ==========================================  ==================================
 
 The datasheet bounds the decision at 220 cycles for K = 7 (Harar-RSP
 Interface Datasheet, section 4.2), and ``hrs_estimator_checker`` asserts
 that bound on every decision. The testbench prints the longest decision of
-each run, and ``est_orders`` gave 166 cycles for K = 7. A buffer is freed 10
-cycles after its decision starts, when its accumulators have been read. The
-decision of a chirp can wait for the one before it, so two consecutive
-chirps' references (reference-complete to reference-complete) must together
-take longer than the decision time plus 10 cycles, 176 cycles for K = 7. A
-shorter pair makes a third reference start in a buffer that is still
-closed. The checker flags that case, and it cannot occur with S of 8 or
-more at 25 Msps.
+each run, and ``est_orders`` gave 166 cycles for K = 7.
+
+A chirp with a basis leaves the queue for the sequencer one cycle after its
+reference completes, and the sequencer then waits four cycles for its buffer
+to close. It can take the next chirp with a basis when that chirp's
+reference completes 171 cycles or more later (1 + 4 + 166 for K = 7). A
+chirp with a basis whose reference completes sooner waits at the head of the
+queue and holds up every chirp behind it, so chirps whose bank is written
+must close at least 171 cycles apart (Harar-RSP Interface Datasheet, section
+4.2). ``hrs_estimator_checker`` flags a chirp with a basis that finds the
+sequencer busy. In ``est_fast_unfitted`` with the fits 170 cycles apart, a
+probe run not kept as a test, the flag fired and the chirp order and close
+flag queues overflowed. The spacing also keeps the accumulator buffers
+apart. A buffer is freed 10 cycles after its decision starts, long before
+the chirp with a basis after next starts filling it, and the checker flags a
+reference that enters a buffer still waiting for its decision.
+
+A chirp without a basis leaves the queue one cycle after its reference
+completes, whatever the sequencer is doing, and its fit waits in a queue of
+four for a cycle in which the sequencer sends nothing. Only chirps with a
+chirp-buffer entry wait there, and the chirp buffer has four entries, so
+that queue never fills.
 
 The basis banks in use (``est_regs_basis_busy``) count the chirps of each
 bank from ``timing_est_open`` to the end of their decision. The register
 file refuses host table accesses to a bank in use here or in the chirp
 buffer, so the estimator and the host never meet on a table port.
 
-3.1 Synthesis
+3.1 Chirp queues
+----------------
+
+A chirp enters the queues at ``timing_est_open`` and leaves them when it is
+decided. Open records and close flags are queued for every chirp, the fit
+settings only for chirps with a basis, and the seed coefficients are kept by
+chirp-buffer entry. With the spacing above, at most two chirps with a basis
+wait for the sequencer at a time. The depths are listed below.
+
+======================  =======  =============================================
+queue                   depth    contents
+======================  =======  =============================================
+chirp order             36       basis written, dropped, entry, basis bank
+close flags             36       SHORT[0], LONG[0], REF_CLIP, MISALIGNED
+basis bank              36       bank and written mark of the chirps whose
+                                 reference is still arriving
+fit settings            4        frame, chirp, profile, S, K and the
+                                 profile's limits, chirps with a basis only
+seed coefficients       4        one set for each chirp-buffer entry
+unfitted fits           4        entries of chirps without a basis waiting
+                                 for the output port
+error records           4        FIT_REJECT and STALE records
+======================  =======  =============================================
+
+The depth of 36 is CLOSE_TO_DONE + 3, and it holds chirps at the highest
+rate the inputs allow, a chirp pulse every cycle. A chirp closes at least one
+cycle after it opens and only one chirp is open at a time, so at most one
+chirp closes in a cycle. Every chirp is decided in the cycle after its
+reference completes, CLOSE_TO_DONE + 1 cycles after its close, as long as
+chirps with a basis keep the spacing above. When a chirp opens in cycle t,
+the chirp before it closes in the same cycle, and the chirps still queued
+are those that closed in cycles t - 34 to t, 35 at most. The oldest of them
+leaves in cycle t, but the FIFO does not count a slot freed in the cycle of
+a push, so the queue needs one entry more. The close flags are pushed at
+the close, so they need 35, and the basis bank queue, which gives up its
+head in the cycle of ``ref_est_done``, needs 34. The three are given the
+same depth. ``est_fast_unfitted`` drives that rate and the testbench
+reported at most 35 chirps in the order queue. The checker asserts that a
+reference completes at most CLOSE_TO_DONE cycles after its close and that
+no queue overflows.
+
+The busy count of each basis bank can reach the order queue's depth, so it
+is 6 bits wide.
+
+3.2 Synthesis
 -------------
 
 The products of the decision and of E are pipelined so that no stage of
-them holds more than a 16 x 17 partial product or an add of about 34 bits. The decision
-squarer forms three half-word products of c_k and adds them in two more
-stages. The coefficient unit registers its operands and multiplies in four
-stages, with the four half-word products summed in the second. The sum of
-squares and each row sum of E are kept in two halves whose carry joins one
-cycle later, and the accumulator release leaves a flop. The unit tests of
-section 5 match the model bit for bit after the change. The coefficient
-unit's drain grew from 6 to 10 cycles, which is the growth of the decision
-time above. The sum of squares is whole one cycle before the residual reads
-it, so the squarer's extra stage costs no cycle.
+them holds more than a 16 x 17 partial product or an add of about 34 bits.
+The decision squarer forms three half-word products of c_k and adds them in
+two more stages. The coefficient unit registers its operands and multiplies
+in four stages, with the four half-word products summed in the second. The
+sum of squares and each row sum of E are kept in two halves whose carry
+joins one cycle later, and the accumulator release leaves a flop. The unit
+tests of section 5 match the model bit for bit after the change. The
+coefficient unit's drain grew from 6 to 10 cycles, which is the growth of
+the decision time above. The sum of squares is whole one cycle before the
+residual reads it, so the squarer's extra stage costs no cycle.
+
+Three more paths were cut when the chirp queues were added, without a
+change of the decision time. The rounding bias of E is decoded with a row's
+last product and added in two halves. The tracking filter value is selected
+one stage ahead of the gate subtraction. The residual A_E - Q is taken in two
+halves in the last two drain cycles. The basis word also leaves a flop
+before the projection multipliers, which adds one cycle from a residual to
+its accumulation and from a reference's end to its buffer's close.
 
 The figures of ``make synth-unit UNIT=hrs_estimator`` (large build, slow
-corner, 3.125 ns clock) are listed below.
+corner, 3.125 ns clock) are listed below. The first column is from the
+document's earlier revision. The second was measured again on the design as
+it stood before the chirp queues were changed, and the third includes the
+changes of this section.
 
-======================  ============================  ========================
-figure                  before the pipelining         after
-======================  ============================  ========================
-slack, estimate         +70 ps                        +105 ps
-slack, ideal clock      -131 ps (squarer stage 1)     +6 ps
-ends failing, ideal     31                            0
-cells                   62,871                        62,955
-registers               14,017                        14,436
-area                    34,859 um2                    34,928 um2
-======================  ============================  ========================
+======================  ==================  ==================  ==============
+figure                  pipelined products  same design, rerun  chirp queues
+======================  ==================  ==================  ==============
+slack, estimate         +105 ps             +72 ps              +13 ps
+slack, ideal clock      +6 ps               -104 ps             +67 ps
+ends failing, ideal     0                   8                   0
+cells                   62,955              62,795              64,162
+registers               14,436              14,436              14,789
+area                    34,928 um2          34,927 um2          35,102 um2
+======================  ==================  ==================  ==============
 
-The worst path by the ideal clock now runs from the read register of the
-basis RAM through the bank select to the first stage of the projection
-multipliers, which were not changed. Its margin is small, so a later change
-on that path should be checked with the same target.
+The worst path by the estimate now runs from the buffer select of the
+projection's last stage to the accumulators, and the worst by the ideal
+clock from the tracking filter index to the filter registers.
 
 4 Registers
 ===========
@@ -391,7 +469,10 @@ The testbench ``dv/unit/est/tb_est.sv`` drives the estimator from a
 cycle-by-cycle stimulus file and compares every fit status (fit identity and
 residual RMS included), every E, every error record and the counts of
 rejections, acceptances, stale events and fits bit for bit with the model
-``dv/unit/est/est_ref.py``, which was written from this document. The host
+``dv/unit/est/est_ref.py``, which was written from this document. Fits are
+matched in chirp order within each chirp-buffer entry, because the fit of a
+chirp without a basis can pass that of an earlier chirp in the sequencer.
+References complete at most 33 cycles after the close, as in ``hrs_top``. The host
 tables are loaded through the host port with bases from a NumPy QR of the
 powers of n over S samples, quantized, and some words are read back. The
 record port is stalled at random. A refused host write is driven as the
@@ -431,6 +512,11 @@ est_no_basis           chirps on banks never written (dropped ones and
                        matrix word then marks bank 0 only, and six
                        back-to-back chirps alternate a marked and an
                        unmarked bank.
+est_fast_unfitted      200 chirps without a basis one a cycle from reset,
+                       then six order 7 fits (S = 8) closing 171 cycles
+                       apart with one chirp without a basis in every other
+                       cycle between them, two STALE decisions and a
+                       dropped fit, then 100 more chirps one a cycle
 =====================  ======================================================
 
 The identity counter of ``est_fit_id_wrap`` starts at 65533. The testbench
@@ -462,4 +548,10 @@ opens chirps that name it.
 
 The pairing of open records, close flags and reference-complete events
 assumes that the extractor sees every chirp's open and close exactly once.
-The timing of section 3 is a limit of the design, checked but not enforced.
+The queue depths of section 3.1 assume that a reference completes at most
+CLOSE_TO_DONE cycles after its close and that chirps with a basis keep the
+spacing of section 3. Both are checked by assertions but not enforced.
+
+The seed coefficients are kept by chirp-buffer entry, which relies on the
+chirp buffer opening an entry again only after the fit of its last chirp
+has arrived. The checker asserts that rule.

@@ -263,6 +263,10 @@ residual to reference complete and closed    8
 decision, order 7, residual RMS included     at most 220
 ===========================================  ============
 
+Chirps whose basis bank has been written must close at least 171 cycles
+apart. Closer ones delay the decisions of the chirps behind them, and a run
+of chirps at one a cycle can then overflow the estimator's chirp queue.
+
 The wait fits the chirp period of every supported size. The budget of the
 large build at 25 Msps with a 2 us gap is listed below.
 
