@@ -381,7 +381,9 @@ module hrs_mit_repair
   hrs_cbuf_word_t              word_s3;
   logic                        zero_s3;
   logic                        taper_s3;
-  logic           [W_GAIN-1:0] gain_s3;
+  // One gain copy for each part, so that each drives half of the products
+  (* keep *)logic           [W_GAIN-1:0] gain_i_s3;
+  (* keep *)logic           [W_GAIN-1:0] gain_q_s3;
   logic                        last_s3;
   logic           [       7:0] count_s3;
 
@@ -392,7 +394,8 @@ module hrs_mit_repair
       word_s3.q    <= interp_s2 ? interp_value(acc_q) : word_s2.q;
       zero_s3      <= zero_s2;
       taper_s3     <= distance_s2 <= DIST_W'(TAPER_LEN);
-      gain_s3      <= distance_s2 <= DIST_W'(TAPER_LEN) ? TAPER[3'(distance_s2-1'b1)] : '0;
+      gain_i_s3    <= distance_s2 <= DIST_W'(TAPER_LEN) ? TAPER[3'(distance_s2-1'b1)] : '0;
+      gain_q_s3    <= distance_s2 <= DIST_W'(TAPER_LEN) ? TAPER[3'(distance_s2-1'b1)] : '0;
       last_s3      <= last_s2;
       count_s3     <= count_s2;
     end
@@ -411,10 +414,10 @@ module hrs_mit_repair
       word_s4         <= word_s3;
       zero_s4         <= zero_s3;
       taper_s4        <= taper_s3;
-      part_low_s4[0]  <= W_PART'(word_s3.i) * $signed({1'b0, gain_s3[7:0]});
-      part_low_s4[1]  <= W_PART'(word_s3.q) * $signed({1'b0, gain_s3[7:0]});
-      part_high_s4[0] <= W_PART'(word_s3.i) * $signed({1'b0, gain_s3[15:8]});
-      part_high_s4[1] <= W_PART'(word_s3.q) * $signed({1'b0, gain_s3[15:8]});
+      part_low_s4[0]  <= W_PART'(word_s3.i) * $signed({1'b0, gain_i_s3[7:0]});
+      part_low_s4[1]  <= W_PART'(word_s3.q) * $signed({1'b0, gain_q_s3[7:0]});
+      part_high_s4[0] <= W_PART'(word_s3.i) * $signed({1'b0, gain_i_s3[15:8]});
+      part_high_s4[1] <= W_PART'(word_s3.q) * $signed({1'b0, gain_q_s3[15:8]});
       last_s4         <= last_s3;
       count_s4        <= count_s3;
     end

@@ -42,6 +42,7 @@ module hrs_ref_extract
   localparam int W_RES = 48;
   localparam int OUT_SHIFT = 8;
   localparam int W_ROUNDED = W_RES - OUT_SHIFT;
+  localparam int W_HALF = W_RES / 2;
   localparam int W_COUNT = 16;
 
   localparam logic [W_COUNT-1:0] COUNT_MAX = '1;
@@ -335,7 +336,9 @@ module hrs_ref_extract
   logic                      done_s5;
   logic                      implausible_s5;
   logic        [INDEX_W-1:0] index_s5;
-  logic signed [  W_RES-1:0] residual;
+  logic        [ W_HALF-1:0] residual_low;
+  logic                      residual_carry;
+  logic signed [ W_HALF-1:0] residual_high;
   logic        [W_COUNT-1:0] jumps_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,13 +354,24 @@ module hrs_ref_extract
   // The step is sign-extended by replication. Verilator 5.052 zero-extends
   // the size cast W_RES'(step_res_s4) when the estimator is elaborated in the
   // same design, which made every residual of hrs_top large on that simulator.
-  logic [W_RES-1:0] step_wide;
+  // The sum is kept as two halves with the low half's carry added to the
+  // high half one sample later, so no add is wider than 25 bits. The value
+  // is (high + carry) * 2^24 + low.
+  logic [W_RES-1:0] step_wide_s4;
 
-  assign step_wide = {{(W_RES - W_PH - 1) {step_res_s4[W_PH]}}, step_res_s4};
+  assign step_wide_s4 = {{(W_RES - W_PH - 1) {step_res_s4[W_PH]}}, step_res_s4};
 
   always_ff @(posedge clk) begin
     if (sample_s4) begin
-      residual <= zero_s4 ? '0 : residual + step_wide;
+      if (zero_s4) begin
+        residual_low   <= '0;
+        residual_carry <= 1'b0;
+        residual_high  <= '0;
+      end else begin
+        {residual_carry, residual_low} <= (W_HALF + 1)'(residual_low)
+            + (W_HALF + 1)'(step_wide_s4[W_HALF-1:0]);
+        residual_high <= residual_high + step_wide_s4[W_RES-1:W_HALF] + W_HALF'(residual_carry);
+      end
     end
   end
 
@@ -367,9 +381,24 @@ module hrs_ref_extract
     jumps_s5       <= jumps_s4;
   end
 
+  // Whole sum, for the bound checker
+  logic [W_RES-1:0] residual_value;
+
+  assign residual_value = {residual_high + W_HALF'(residual_carry), residual_low};
+
   // ==========================================================================
   // Output rounding
   // ==========================================================================
+
+  // Rounds (high + carry) * 2^24 + low by OUT_SHIFT bits
+  function automatic logic signed [W_ROUNDED-1:0] round_residual(
+      input logic signed [W_HALF-1:0] high, input logic carry, input logic [W_HALF-1:0] low);
+    logic [W_HALF:0] low_rounded;
+    logic signed [W_HALF-1:0] high_rounded;
+    low_rounded  = (W_HALF + 1)'(low) + (W_HALF + 1)'(1 << (OUT_SHIFT - 1));
+    high_rounded = high + W_HALF'(carry) + W_HALF'(low_rounded[W_HALF]);
+    return {high_rounded, low_rounded[W_HALF-1:OUT_SHIFT]};
+  endfunction
 
   logic                        sample_s6;
   logic                        done_s6;
@@ -391,7 +420,7 @@ module hrs_ref_extract
   always_ff @(posedge clk) begin
     implausible_s6 <= implausible_s5;
     index_s6       <= index_s5;
-    rounded_s6     <= W_ROUNDED'((residual + W_RES'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+    rounded_s6     <= round_residual(residual_high, residual_carry, residual_low);
     jumps_s6       <= jumps_s5;
   end
 

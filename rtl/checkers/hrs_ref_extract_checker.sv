@@ -98,7 +98,7 @@ bind hrs_ref_extract hrs_ref_extract_checker ref_extract_checker (
     .sample_s4       (sample_s4),
     .zero_s4         (zero_s4),
     .step_res_s4     (step_res_s4),
-    .residual        (residual),
+    .residual        (residual_value),
     .ref_out_valid   (ref_out_valid),
     .ref_out_residual(ref_out_residual),
     .ref_out_done    (ref_out_done)
