@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hrs_chirp_buffer.sv : two-bank chirp store and back-end slots
+// hrs_chirp_buffer.sv : chirp sample pool, entries and back-end slots
 // ----------------------------------------------------------------------------
 
 module hrs_chirp_buffer
@@ -9,168 +9,77 @@ module hrs_chirp_buffer
     parameter int N_STREAMS = 4,
     parameter int N_LANES = 2,
     parameter int LOG2_NMAX = 11,
-    parameter bit HAS_ESTIMATOR = 1'b0
+    parameter bit HAS_ESTIMATOR = 1'b1
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic             [N_STREAMS-1:0]               cond_cbuf_valid,
-    input  hrs_cond_sample_t [N_STREAMS-1:0][REF_LANE-1:0] cond_cbuf_data,
-    input  logic             [N_STREAMS-1:0][REF_LANE-1:0] cond_cbuf_clip,
-    input  hrs_beat_tag_t    [N_STREAMS-1:0]               cond_cbuf_tag,
-    input  logic                                           timing_cbuf_open,
-    input  logic                                           timing_cbuf_open_bank,
-    input  hrs_chirp_rec_t                                 timing_cbuf_open_rec,
-    input  hrs_coef_t                                      timing_cbuf_open_coef,
-    input  logic                                           timing_cbuf_close,
-    input  logic                                           timing_cbuf_close_bank,
-    input  hrs_chirp_flags_t                               timing_cbuf_close_flags,
-    output logic                                           cbuf_timing_free,
-    output logic                                           cbuf_timing_free_bank,
-    input  logic                                           est_cbuf_fit_valid,
-    input  logic                                           est_cbuf_fit_bank,
-    input  hrs_fit_status_t                                est_cbuf_fit,
-    input  hrs_coef_t                                      est_cbuf_coef,
-    input  logic                                           be_en,
-    input  logic                                           be_cbuf_drained,
-    output logic                                           cbuf_be_valid,
-    output hrs_cond_sample_t [  N_LANES-1:0]               cbuf_be_data,
-    output logic             [  N_LANES-1:0]               cbuf_be_clip,
-    output hrs_block_sb_t                                  cbuf_be_sb,
-    output hrs_slot_t        [  N_SLOTS-1:0]               cbuf_be_slots,
-    output logic             [  N_SLOTS-1:0]               cbuf_be_slot_valid,
-    input  logic                                           dma_cbuf_release,
-    input  logic             [   SLOT_W-1:0]               dma_cbuf_release_slot,
-    output logic             [          1:0]               cbuf_regs_banks_busy,
-    output logic             [          1:0]               cbuf_regs_window_busy,
-    output logic             [          1:0]               cbuf_regs_basis_busy,
-    output logic                                           cbuf_regs_be_busy
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic             [   N_STREAMS-1:0]               cond_cbuf_valid,
+    input  hrs_cond_sample_t [   N_STREAMS-1:0][REF_LANE-1:0] cond_cbuf_data,
+    input  logic             [   N_STREAMS-1:0][REF_LANE-1:0] cond_cbuf_clip,
+    input  hrs_beat_tag_t    [   N_STREAMS-1:0]               cond_cbuf_tag,
+    input  logic                                              timing_cbuf_open,
+    input  logic             [CBUF_ENTRY_W-1:0]               timing_cbuf_open_entry,
+    input  hrs_chirp_rec_t                                    timing_cbuf_open_rec,
+    input  hrs_coef_t                                         timing_cbuf_open_coef,
+    input  logic                                              timing_cbuf_close,
+    input  logic             [CBUF_ENTRY_W-1:0]               timing_cbuf_close_entry,
+    input  hrs_chirp_flags_t                                  timing_cbuf_close_flags,
+    output logic                                              cbuf_timing_free,
+    output logic             [CBUF_ENTRY_W-1:0]               cbuf_timing_free_entry,
+    output logic                                              cbuf_timing_overrun,
+    input  logic                                              est_cbuf_fit_valid,
+    input  logic             [CBUF_ENTRY_W-1:0]               est_cbuf_fit_entry,
+    input  hrs_fit_status_t                                   est_cbuf_fit,
+    input  hrs_coef_t                                         est_cbuf_coef,
+    input  logic                                              be_en,
+    output logic                                              cbuf_be_valid,
+    output hrs_cond_sample_t [     N_LANES-1:0]               cbuf_be_data,
+    output logic             [     N_LANES-1:0]               cbuf_be_clip,
+    output hrs_block_sb_t                                     cbuf_be_sb,
+    output hrs_slot_t        [     N_SLOTS-1:0]               cbuf_be_slots,
+    output logic             [     N_SLOTS-1:0]               cbuf_be_slot_valid,
+    input  logic                                              dma_cbuf_release,
+    input  logic             [      SLOT_W-1:0]               dma_cbuf_release_slot,
+    output logic             [             2:0]               cbuf_regs_entries_used,
+    output logic             [             1:0]               cbuf_regs_window_busy,
+    output logic             [             1:0]               cbuf_regs_basis_busy,
+    output logic                                              cbuf_regs_be_busy
 );
 
-  localparam int N_BANKS = 2;
   localparam int DEPTH = 2 ** LOG2_NMAX;
+  localparam int ADDR_W = LOG2_NMAX;
+  localparam int PTR_W = LOG2_NMAX + 1;
   localparam int WORD_W = $bits(hrs_cbuf_word_t);
+  localparam int PAIR_W = 2 * WORD_W;
+  localparam int RX_LANES = REF_LANE;
   localparam int N_GROUPS = N_CHANNELS / N_LANES;
   localparam int GROUP_W = N_GROUPS > 1 ? $clog2(N_GROUPS) : 1;
-  localparam int RX_LANES = REF_LANE;
-  localparam int PEAK_W = W_COND - 1;
-  localparam int PEAK_STAGES = 2;
+  localparam int QUEUE_DEPTH = 3;
+  localparam int QUEUE_W = 2;
+  localparam int AHEAD_SAMPLES = 4;
+  localparam int AHEAD_W = 3;
+  localparam int ALIGN_DELAY = COND_LATENCY - 1;
+  localparam int PEAK_STAGES = 4;
   localparam int CLOSE_DELAY = COND_LATENCY + PEAK_STAGES;
+  localparam int PEAK_W = W_COND - 1;
   localparam int BITLEN_W = $clog2(PEAK_W + 1);
-
-  typedef enum logic [1:0] {
-    BANK_FREE    = 2'd0,
-    BANK_OPEN    = 2'd1,
-    BANK_CLOSED  = 2'd2,
-    BANK_READING = 2'd3
-  } bank_state_e;
+  localparam int GAP_W = LOG2_NMAX + 2;
+  localparam int USED_W = 3;
 
   if (N_CHANNELS != RX_LANES * N_STREAMS || N_CHANNELS % N_LANES != 0
-      || RX_LANES % N_LANES != 0) begin : g_bad_build
+      || RX_LANES % N_LANES != 0 || LOG2_NMAX > MAX_LOG2N || ALIGN_DELAY < 1) begin : g_bad_build
     $error(
-        "hrs_chirp_buffer: %0d channels, %0d streams, %0d lanes do not fit",
+        "hrs_chirp_buffer: %0d channels, %0d streams, %0d lanes, LOG2_NMAX %0d do not fit",
         N_CHANNELS,
         N_STREAMS,
-        N_LANES
+        N_LANES,
+        LOG2_NMAX
     );
   end
 
   // ==========================================================================
-  // Bank state
+  // Helpers
   // ==========================================================================
-
-  bank_state_e      [N_BANKS-1:0]                              bank_state_q;
-  hrs_chirp_rec_t   [N_BANKS-1:0]                              bank_rec_q;
-  hrs_chirp_flags_t [N_BANKS-1:0]                              bank_flags_q;
-  hrs_coef_t        [N_BANKS-1:0]                              bank_coef_q;
-  hrs_fit_status_t  [N_BANKS-1:0]                              bank_fit_q;
-  logic             [N_BANKS-1:0]                              bank_fit_done_q;
-  logic             [N_BANKS-1:0][   PEAK_W-1:0]               bank_peak_q;
-  logic             [N_BANKS-1:0][N_STREAMS-1:0][SAMPLE_W-1:0] bank_received_q;
-
-  logic             [N_BANKS-1:0]                              bank_free;
-  logic                                                        read_head;
-  logic                                                        read_start;
-  logic             [N_BANKS-1:0]                              bank_ready;
-  logic             [N_BANKS-1:0]                              bank_release;
-
-  // The bank named by an open in this cycle is no longer offered, because
-  // chirp timing may open a second chirp in the same cycle.
-  always_comb begin
-    for (int bank = 0; bank < N_BANKS; bank++) begin
-      bank_free[bank] = bank_state_q[bank] == BANK_FREE
-                      && !(timing_cbuf_open && timing_cbuf_open_bank == bank[0]);
-    end
-  end
-
-  assign cbuf_timing_free      = |bank_free;
-  assign cbuf_timing_free_bank = !bank_free[0];
-
-  // ==========================================================================
-  // Close, delayed behind the last beats and the peak
-  // ==========================================================================
-
-  logic             [CLOSE_DELAY:1] close_valid_q;
-  logic             [CLOSE_DELAY:1] close_bank_q;
-  hrs_chirp_flags_t [CLOSE_DELAY:1] close_flags_q;
-  logic                             close_arrive;
-  logic                             close_arrive_bank;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_valid_q <= '0;
-    end else begin
-      close_valid_q <= {close_valid_q[CLOSE_DELAY-1:1], timing_cbuf_close};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (timing_cbuf_close) begin
-      close_bank_q[1]  <= timing_cbuf_close_bank;
-      close_flags_q[1] <= timing_cbuf_close_flags;
-    end
-    for (int stage = 2; stage <= CLOSE_DELAY; stage++) begin
-      if (close_valid_q[stage-1]) begin
-        close_bank_q[stage]  <= close_bank_q[stage-1];
-        close_flags_q[stage] <= close_flags_q[stage-1];
-      end
-    end
-  end
-
-  assign close_arrive      = close_valid_q[CLOSE_DELAY];
-  assign close_arrive_bank = close_bank_q[CLOSE_DELAY];
-
-  // ==========================================================================
-  // Write side
-  // ==========================================================================
-
-  logic           [   N_BANKS-1:0][N_CHANNELS-1:0] write_en;
-  logic           [N_CHANNELS-1:0][ LOG2_NMAX-1:0] write_addr;
-  hrs_cbuf_word_t [N_CHANNELS-1:0]                 write_word;
-  logic           [ N_STREAMS-1:0]                 write_stream;
-
-  always_comb begin
-    for (int stream = 0; stream < N_STREAMS; stream++) begin
-      write_stream[stream] = cond_cbuf_valid[stream] & cond_cbuf_tag[stream].store;
-      for (int lane = 0; lane < RX_LANES; lane++) begin
-        write_addr[stream*RX_LANES+lane] = cond_cbuf_tag[stream].index[LOG2_NMAX-1:0];
-        write_word[stream*RX_LANES+lane].clip = cond_cbuf_clip[stream][lane];
-        write_word[stream*RX_LANES+lane].q = cond_cbuf_data[stream][lane].q;
-        write_word[stream*RX_LANES+lane].i = cond_cbuf_data[stream][lane].i;
-        for (int bank = 0; bank < N_BANKS; bank++) begin
-          write_en[bank][stream*RX_LANES+lane] = write_stream[stream]
-                                               && cond_cbuf_tag[stream].bank == bank[0];
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Chirp peak
-  // ==========================================================================
-
-  logic [N_STREAMS-1:0][PEAK_W-1:0] peak_s1;
-  logic [N_STREAMS-1:0]             peak_valid_s1;
-  logic [N_STREAMS-1:0]             peak_bank_s1;
 
   // Conditioner outputs are saturated symmetrically, so the top bit of the
   // magnitude is always clear.
@@ -187,64 +96,415 @@ module hrs_chirp_buffer
     return a > b ? a : b;
   endfunction
 
-  // Stage p1: largest unclipped component per stream. Clipped components
-  // count as zero, and the eight candidates meet in a tree of three levels
-  // rather than a chain of eight compares, which misses the clock.
-  localparam int CANDIDATES = 1 << $clog2(2 * RX_LANES);
-  localparam int STREAM_SLOTS = 1 << $clog2(N_STREAMS);
+  function automatic logic [QUEUE_W-1:0] queue_next(input logic [QUEUE_W-1:0] position);
+    return position == QUEUE_W'(QUEUE_DEPTH - 1) ? '0 : position + QUEUE_W'(1);
+  endfunction
+
+  // ==========================================================================
+  // Cycle parity
+  // ==========================================================================
+
+  // Even cycles read the RAMs, odd cycles write them
+  logic phase_q;
+  logic read_phase;
+  logic write_phase;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peak_valid_s1 <= '0;
+      phase_q <= 1'b0;
     end else begin
-      peak_valid_s1 <= write_stream;
+      phase_q <= !phase_q;
+    end
+  end
+
+  assign read_phase  = !phase_q;
+  assign write_phase = phase_q;
+
+  // ==========================================================================
+  // Open and close, aligned with the beats
+  // ==========================================================================
+
+  // Chirp timing opens and closes a chirp one cycle after the cycle whose
+  // beats it tags first or last, and the beats take COND_LATENCY cycles
+  // through the conditioner. The write side therefore switches chirps
+  // ALIGN_DELAY cycles after the open and close, and the entry is closed
+  // after the peak stages as well.
+  logic [   ALIGN_DELAY:1]                   open_delay_q;
+  logic [   ALIGN_DELAY:1][CBUF_ENTRY_W-1:0] open_entry_delay_q;
+  logic [   CLOSE_DELAY:1]                   close_delay_q;
+  logic [   CLOSE_DELAY:1][CBUF_ENTRY_W-1:0] close_entry_delay_q;
+  logic                                      open_align;
+  logic [CBUF_ENTRY_W-1:0]                   open_align_entry;
+  logic                                      close_align;
+  logic                                      close_final;
+  logic [CBUF_ENTRY_W-1:0]                   close_final_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_delay_q  <= '0;
+      close_delay_q <= '0;
+    end else begin
+      open_delay_q[1]  <= timing_cbuf_open;
+      close_delay_q[1] <= timing_cbuf_close;
+      for (int stage = 2; stage <= ALIGN_DELAY; stage++) begin
+        open_delay_q[stage] <= open_delay_q[stage-1];
+      end
+      for (int stage = 2; stage <= CLOSE_DELAY; stage++) begin
+        close_delay_q[stage] <= close_delay_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    open_entry_delay_q[1]  <= timing_cbuf_open_entry;
+    close_entry_delay_q[1] <= timing_cbuf_close_entry;
+    for (int stage = 2; stage <= ALIGN_DELAY; stage++) begin
+      open_entry_delay_q[stage] <= open_entry_delay_q[stage-1];
+    end
+    for (int stage = 2; stage <= CLOSE_DELAY; stage++) begin
+      close_entry_delay_q[stage] <= close_entry_delay_q[stage-1];
+    end
+  end
+
+  assign open_align        = open_delay_q[ALIGN_DELAY];
+  assign open_align_entry  = open_entry_delay_q[ALIGN_DELAY];
+  assign close_align       = close_delay_q[ALIGN_DELAY];
+  assign close_final       = close_delay_q[CLOSE_DELAY];
+  assign close_final_entry = close_entry_delay_q[CLOSE_DELAY];
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  logic             [CBUF_ENTRIES-1:0]                              entry_used_q;
+  logic             [CBUF_ENTRIES-1:0]                              entry_closed_q;
+  logic             [CBUF_ENTRIES-1:0]                              entry_fit_q;
+  logic             [CBUF_ENTRIES-1:0]                              entry_overrun_q;
+  hrs_chirp_rec_t   [CBUF_ENTRIES-1:0]                              entry_rec_q;
+  hrs_chirp_flags_t [CBUF_ENTRIES-1:0]                              entry_flags_q;
+  hrs_coef_t        [CBUF_ENTRIES-1:0]                              entry_coef_q;
+  hrs_fit_status_t  [CBUF_ENTRIES-1:0]                              entry_fit_status_q;
+  logic             [CBUF_ENTRIES-1:0][   PEAK_W-1:0]               entry_peak_q;
+  logic             [CBUF_ENTRIES-1:0][N_STREAMS-1:0][SAMPLE_W-1:0] entry_received_q;
+  logic             [CBUF_ENTRIES-1:0][    PTR_W-1:0]               entry_base_q;
+  logic             [CBUF_ENTRIES-1:0][    PTR_W-1:0]               entry_end_q;
+  logic             [CBUF_ENTRIES-1:0]                              entry_release;
+
+  // Entries are taken in open order and read or skipped in the same order
+  logic             [  CBUF_ENTRY_W:0]                              alloc_q;
+  logic             [  CBUF_ENTRY_W:0]                              head_q;
+  logic             [  CBUF_ENTRY_W:0]                              pending;
+  logic             [  CBUF_ENTRY_W:0]                              pending_after_open;
+  logic             [CBUF_ENTRY_W-1:0]                              offer_entry;
+  logic             [CBUF_ENTRY_W-1:0]                              head_entry;
+  logic                                                             head_skip;
+
+  assign pending = alloc_q - head_q;
+  assign pending_after_open = pending + (CBUF_ENTRY_W + 1)'(timing_cbuf_open);
+  assign head_entry = head_q[CBUF_ENTRY_W-1:0];
+
+  // The entry named by an open in this cycle is no longer offered, because
+  // chirp timing may open the next chirp in the same cycle. An entry freed
+  // early by an overrun is offered only once the reader has passed it.
+  assign offer_entry = alloc_q[CBUF_ENTRY_W-1:0] + CBUF_ENTRY_W'(timing_cbuf_open);
+  assign cbuf_timing_free_entry = offer_entry;
+  assign cbuf_timing_free = !entry_used_q[offer_entry]
+                          && pending_after_open < (CBUF_ENTRY_W + 1)'(CBUF_ENTRIES);
+
+  assign head_skip = pending != '0 && entry_overrun_q[head_entry];
+
+  // ==========================================================================
+  // Write side: chirp position in the ring
+  // ==========================================================================
+
+  // The open chirp starts at write_ptr_q and may grow until it would reach
+  // free_ptr_q, the oldest word still held. Pointers carry a wrap bit.
+  logic                               write_active_q;
+  logic [CBUF_ENTRY_W-1:0]            write_entry_q;
+  logic                               write_overrun_q;
+  logic [       PTR_W-1:0]            write_words_q;
+  logic [       PTR_W-1:0]            write_ptr_q;
+  logic [       PTR_W-1:0]            free_ptr_q;
+  logic [       PTR_W-1:0]            room_q;
+
+  logic                               write_end;
+  logic [       PTR_W-1:0]            closing_words;
+  logic [       PTR_W-1:0]            write_ptr_next;
+  logic [       PTR_W-1:0]            free_ptr_next;
+  logic                               beat_live;
+  logic [CBUF_ENTRY_W-1:0]            beat_entry;
+  logic                               live_overrun;
+  logic [       PTR_W-1:0]            live_room;
+  logic [   N_STREAMS-1:0]            beat_valid;
+  logic [   N_STREAMS-1:0][PTR_W-1:0] beat_pair;
+  logic [   N_STREAMS-1:0]            beat_odd;
+  logic [   N_STREAMS-1:0]            beat_over;
+  logic [   N_STREAMS-1:0]            beat_accept;
+  logic                               overrun_now;
+  logic [       PTR_W-1:0]            beat_words;
+  logic                               fetch_done;
+  logic [CBUF_ENTRY_W-1:0]            fetch_entry_q;
+  logic [       PTR_W-1:0]            fetch_end_q;
+
+  // A close that reaches the write side ends the open chirp. An open with
+  // no close before it ends it too, so a missing close cannot merge two
+  // chirps.
+  assign write_end      = write_active_q && (close_align || open_align);
+  assign closing_words  = write_end && !write_overrun_q ? write_words_q : '0;
+  assign write_ptr_next = write_ptr_q + closing_words;
+  assign free_ptr_next  = fetch_done ? fetch_end_q : free_ptr_q;
+
+  // Beats of the cycle of an open belong to the new chirp
+  assign beat_live      = open_align || (write_active_q && !close_align);
+  assign beat_entry     = open_align ? open_align_entry : write_entry_q;
+  assign live_overrun   = !open_align && write_overrun_q;
+  assign live_room      = open_align ? room_q - closing_words : room_q;
+
+  always_comb begin
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      beat_valid[stream] = cond_cbuf_valid[stream] && cond_cbuf_tag[stream].store;
+      beat_pair[stream]  = PTR_W'(cond_cbuf_tag[stream].index >> 1);
+      beat_odd[stream]   = cond_cbuf_tag[stream].index[0];
+      beat_over[stream]  = beat_valid[stream] && beat_pair[stream] >= live_room;
+    end
+  end
+
+  assign overrun_now = beat_live && !live_overrun && |beat_over;
+
+  // Words the beats reach, taken before the overrun decision so that the
+  // compare does not lead the maximum. An overrun clears the count anyway.
+  localparam int STREAM_SLOTS = 1 << $clog2(N_STREAMS);
+
+  always_comb begin
+    logic [STREAM_SLOTS-1:0][PTR_W-1:0] reach;
+    reach = '0;
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      beat_accept[stream] = beat_valid[stream] && beat_live && !live_overrun && !overrun_now;
+      if (beat_valid[stream] && beat_live && !live_overrun) begin
+        reach[stream] = beat_pair[stream] + PTR_W'(1);
+      end
+    end
+    for (int width = STREAM_SLOTS / 2; width >= 1; width /= 2) begin
+      for (int index = 0; index < width; index++) begin
+        reach[index] = reach[2*index] > reach[2*index+1] ? reach[2*index] : reach[2*index+1];
+      end
+    end
+    beat_words = reach[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_active_q      <= 1'b0;
+      write_entry_q       <= '0;
+      write_overrun_q     <= 1'b0;
+      write_words_q       <= '0;
+      write_ptr_q         <= '0;
+      free_ptr_q          <= '0;
+      room_q              <= PTR_W'(DEPTH);
+      cbuf_timing_overrun <= 1'b0;
+    end else begin
+      write_ptr_q         <= write_ptr_next;
+      free_ptr_q          <= free_ptr_next;
+      room_q              <= PTR_W'(DEPTH) - (write_ptr_next - free_ptr_next);
+      cbuf_timing_overrun <= overrun_now;
+      if (open_align) begin
+        write_active_q  <= 1'b1;
+        write_entry_q   <= open_align_entry;
+        write_overrun_q <= overrun_now;
+        write_words_q   <= overrun_now ? '0 : beat_words;
+      end else begin
+        if (write_end) begin
+          write_active_q <= 1'b0;
+        end
+        if (overrun_now) begin
+          write_overrun_q <= 1'b1;
+          write_words_q   <= '0;
+        end else if (beat_words > write_words_q) begin
+          write_words_q <= beat_words;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Write side: pair collectors and write queues
+  // ==========================================================================
+
+  logic           [N_STREAMS-1:0]                                            half_valid_q;
+  hrs_cbuf_word_t [N_STREAMS-1:0][   RX_LANES-1:0]                           half_word_q;
+  logic           [N_STREAMS-1:0][     ADDR_W-1:0]                           half_pair_q;
+  logic           [N_STREAMS-1:0]                                            push_flush;
+  logic           [N_STREAMS-1:0]                                            queue_push;
+  logic           [N_STREAMS-1:0]                                            queue_load;
+  logic           [N_STREAMS-1:0]                                            queue_pop;
+  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                           queue_head_q;
+  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                           queue_count_q;
+  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                           queue_tail;
+  logic           [N_STREAMS-1:0][QUEUE_DEPTH-1:0][  ADDR_W-1:0]             queue_addr_q;
+  logic           [N_STREAMS-1:0][QUEUE_DEPTH-1:0][RX_LANES-1:0][PAIR_W-1:0] queue_data_q;
+  logic           [N_STREAMS-1:0][   RX_LANES-1:0][  PAIR_W-1:0]             pair_data;
+  logic           [N_STREAMS-1:0][     ADDR_W-1:0]                           pair_addr;
+
+  always_comb begin
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      // A half pair left at the close goes out with its second sample zero
+      push_flush[stream] = write_end && !write_overrun_q && half_valid_q[stream];
+      queue_push[stream] = push_flush[stream] || (beat_accept[stream] && beat_odd[stream]);
+      queue_pop[stream] = write_phase && queue_count_q[stream] != '0;
+      queue_tail[stream] = QUEUE_W'((int'(queue_head_q[stream]) + int'(queue_count_q[stream]))
+                                    % QUEUE_DEPTH);
+      // The tail slot takes every stored odd beat, accepted or not, so the
+      // overrun decision does not reach the data enables. It is never the
+      // head of a full queue.
+      queue_load[stream] = (push_flush[stream] || (beat_valid[stream] && beat_odd[stream]))
+                         && (queue_count_q[stream] != QUEUE_W'(QUEUE_DEPTH) || queue_pop[stream]);
+      pair_addr[stream] = write_ptr_q[ADDR_W-1:0] + half_pair_q[stream];
+      for (int lane = 0; lane < RX_LANES; lane++) begin
+        hrs_cbuf_word_t odd_word;
+        odd_word = '0;
+        if (!push_flush[stream]) begin
+          odd_word.clip = cond_cbuf_clip[stream][lane];
+          odd_word.q = cond_cbuf_data[stream][lane].q;
+          odd_word.i = cond_cbuf_data[stream][lane].i;
+        end
+        pair_data[stream][lane] = {odd_word, half_word_q[stream][lane]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_valid_q  <= '0;
+      queue_head_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      for (int stream = 0; stream < N_STREAMS; stream++) begin
+        if (beat_accept[stream] && !beat_odd[stream]) begin
+          half_valid_q[stream] <= 1'b1;
+        end else if (queue_push[stream] || overrun_now) begin
+          half_valid_q[stream] <= 1'b0;
+        end
+        if (queue_pop[stream]) begin
+          queue_head_q[stream] <= queue_next(queue_head_q[stream]);
+        end
+        queue_count_q[stream] <= queue_count_q[stream] + QUEUE_W'(queue_push[stream])
+                               - QUEUE_W'(queue_pop[stream]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      if (write_stream[stream]) begin
-        logic [CANDIDATES-1:0][PEAK_W-1:0] level;
-        level = '0;
+      if (beat_valid[stream] && !beat_odd[stream]) begin
+        half_pair_q[stream] <= ADDR_W'(beat_pair[stream]);
         for (int lane = 0; lane < RX_LANES; lane++) begin
-          level[2*lane] = cond_cbuf_clip[stream][lane] ? '0 :
-              magnitude(cond_cbuf_data[stream][lane].i);
-          level[2*lane+1] = cond_cbuf_clip[stream][lane] ? '0 :
-              magnitude(cond_cbuf_data[stream][lane].q);
-        end
-        for (int width = CANDIDATES / 2; width >= 1; width /= 2) begin
-          for (int index = 0; index < width; index++) begin
-            level[index] = larger(level[2*index], level[2*index+1]);
-          end
-        end
-        peak_s1[stream]      <= level[0];
-        peak_bank_s1[stream] <= cond_cbuf_tag[stream].bank;
-      end
-    end
-  end
-
-  // Stage p2: bank peak, streams of other banks counting as zero
-  logic [N_BANKS-1:0][PEAK_W-1:0] peak_in;
-
-  always_comb begin
-    for (int bank = 0; bank < N_BANKS; bank++) begin
-      logic [STREAM_SLOTS-1:0][PEAK_W-1:0] level;
-      level = '0;
-      for (int stream = 0; stream < N_STREAMS; stream++) begin
-        level[stream] = peak_valid_s1[stream] && peak_bank_s1[stream] == bank[0]
-                      ? peak_s1[stream] : '0;
-      end
-      for (int width = STREAM_SLOTS / 2; width >= 1; width /= 2) begin
-        for (int index = 0; index < width; index++) begin
-          level[index] = larger(level[2*index], level[2*index+1]);
+          half_word_q[stream][lane].clip <= cond_cbuf_clip[stream][lane];
+          half_word_q[stream][lane].q    <= cond_cbuf_data[stream][lane].q;
+          half_word_q[stream][lane].i    <= cond_cbuf_data[stream][lane].i;
         end
       end
-      peak_in[bank] = larger(bank_peak_q[bank], level[0]);
+      if (queue_load[stream]) begin
+        queue_addr_q[stream][queue_tail[stream]] <= pair_addr[stream];
+        queue_data_q[stream][queue_tail[stream]] <= pair_data[stream];
+      end
     end
   end
 
   // ==========================================================================
-  // Bank records
+  // Chirp peak
+  // ==========================================================================
+
+  // Stage p1: larger of I and Q per lane, clipped samples counting as zero
+  logic [   N_STREAMS-1:0][RX_LANES-1:0][PEAK_W-1:0] peak_lane_p1;
+  logic [   N_STREAMS-1:0]                           peak_valid_p1;
+  logic [CBUF_ENTRY_W-1:0]                           peak_entry_p1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_valid_p1 <= '0;
+    end else begin
+      peak_valid_p1 <= beat_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    peak_entry_p1 <= beat_entry;
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      if (beat_valid[stream]) begin
+        for (int lane = 0; lane < RX_LANES; lane++) begin
+          peak_lane_p1[stream][lane] <= cond_cbuf_clip[stream][lane] ? '0 : larger(
+              magnitude(cond_cbuf_data[stream][lane].i), magnitude(cond_cbuf_data[stream][lane].q));
+        end
+      end
+    end
+  end
+
+  // Stage p2: largest lane per stream
+  localparam int LANE_SLOTS = 1 << $clog2(RX_LANES);
+
+  logic [   N_STREAMS-1:0][PEAK_W-1:0] peak_stream_p2;
+  logic [   N_STREAMS-1:0]             peak_valid_p2;
+  logic [CBUF_ENTRY_W-1:0]             peak_entry_p2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_valid_p2 <= '0;
+    end else begin
+      peak_valid_p2 <= peak_valid_p1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    peak_entry_p2 <= peak_entry_p1;
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      if (peak_valid_p1[stream]) begin
+        logic [LANE_SLOTS-1:0][PEAK_W-1:0] level;
+        level = '0;
+        for (int lane = 0; lane < RX_LANES; lane++) begin
+          level[lane] = peak_lane_p1[stream][lane];
+        end
+        for (int width = LANE_SLOTS / 2; width >= 1; width /= 2) begin
+          for (int index = 0; index < width; index++) begin
+            level[index] = larger(level[2*index], level[2*index+1]);
+          end
+        end
+        peak_stream_p2[stream] <= level[0];
+      end
+    end
+  end
+
+  // Stage p3: largest stream, then folded into the entry peak in stage p4
+  logic [      PEAK_W-1:0] peak_level_p3;
+  logic                    peak_valid_p3;
+  logic [CBUF_ENTRY_W-1:0] peak_entry_p3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_valid_p3 <= 1'b0;
+    end else begin
+      peak_valid_p3 <= |peak_valid_p2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [STREAM_SLOTS-1:0][PEAK_W-1:0] level;
+    level = '0;
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      level[stream] = peak_valid_p2[stream] ? peak_stream_p2[stream] : '0;
+    end
+    for (int width = STREAM_SLOTS / 2; width >= 1; width /= 2) begin
+      for (int index = 0; index < width; index++) begin
+        level[index] = larger(level[2*index], level[2*index+1]);
+      end
+    end
+    if (|peak_valid_p2) begin
+      peak_level_p3 <= level[0];
+      peak_entry_p3 <= peak_entry_p2;
+    end
+  end
+
+  // ==========================================================================
+  // Entry records
   // ==========================================================================
 
   hrs_fit_status_t seed_fit;
@@ -254,136 +514,119 @@ module hrs_chirp_buffer
     seed_fit.decision = FIT_SEED;
   end
 
-  for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_bank
+  for (genvar entry = 0; entry < CBUF_ENTRIES; entry++) begin : g_entry
     logic opening;
     logic closing;
     logic fitting;
+    logic overrunning;
+    logic writing;
 
-    assign opening = timing_cbuf_open && timing_cbuf_open_bank == bank[0];
-    assign closing = close_arrive && close_arrive_bank == bank[0];
-    assign fitting = HAS_ESTIMATOR && est_cbuf_fit_valid && est_cbuf_fit_bank == bank[0];
+    assign opening = timing_cbuf_open && timing_cbuf_open_entry == CBUF_ENTRY_W'(entry);
+    assign closing = close_final && close_final_entry == CBUF_ENTRY_W'(entry);
+    assign fitting = HAS_ESTIMATOR && est_cbuf_fit_valid
+                   && est_cbuf_fit_entry == CBUF_ENTRY_W'(entry);
+    assign overrunning = overrun_now && beat_entry == CBUF_ENTRY_W'(entry);
+    assign writing = beat_live && beat_entry == CBUF_ENTRY_W'(entry);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bank_state_q[bank] <= BANK_FREE;
-      end else if (opening) begin
-        bank_state_q[bank] <= BANK_OPEN;
-      end else if (closing) begin
-        bank_state_q[bank] <= BANK_CLOSED;
-      end else if (bank_release[bank]) begin
-        bank_state_q[bank] <= BANK_FREE;
-      end else if (read_start && read_head == bank[0]) begin
-        bank_state_q[bank] <= BANK_READING;
-      end
-    end
+    // An overrun chirp holds no room, so its entry goes with its decision
+    assign entry_release[entry] = (fetch_done && fetch_entry_q == CBUF_ENTRY_W'(entry))
+        || (entry_used_q[entry] && entry_overrun_q[entry] && entry_fit_q[entry]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        bank_fit_done_q[bank] <= 1'b0;
-        bank_peak_q[bank]     <= '0;
-        bank_received_q[bank] <= '0;
+        entry_used_q[entry]    <= 1'b0;
+        entry_closed_q[entry]  <= 1'b0;
+        entry_fit_q[entry]     <= 1'b0;
+        entry_overrun_q[entry] <= 1'b0;
       end else if (opening) begin
-        bank_fit_done_q[bank] <= !HAS_ESTIMATOR;
-        bank_peak_q[bank]     <= '0;
-        bank_received_q[bank] <= '0;
+        entry_used_q[entry]    <= 1'b1;
+        entry_closed_q[entry]  <= 1'b0;
+        entry_fit_q[entry]     <= !HAS_ESTIMATOR;
+        entry_overrun_q[entry] <= 1'b0;
       end else begin
-        bank_peak_q[bank] <= peak_in[bank];
-        if (fitting) begin
-          bank_fit_done_q[bank] <= 1'b1;
+        if (entry_release[entry]) begin
+          entry_used_q[entry] <= 1'b0;
         end
-        for (int stream = 0; stream < N_STREAMS; stream++) begin
-          if (write_stream[stream] && cond_cbuf_tag[stream].bank == bank[0]) begin
-            bank_received_q[bank][stream] <= SAMPLE_W'(cond_cbuf_tag[stream].index) + 1'b1;
-          end
+        if (closing) begin
+          entry_closed_q[entry] <= 1'b1;
+        end
+        if (fitting) begin
+          entry_fit_q[entry] <= 1'b1;
+        end
+        if (overrunning) begin
+          entry_overrun_q[entry] <= 1'b1;
         end
       end
     end
 
     always_ff @(posedge clk) begin
       if (opening) begin
-        bank_rec_q[bank]  <= timing_cbuf_open_rec;
-        bank_coef_q[bank] <= timing_cbuf_open_coef;
-        bank_fit_q[bank]  <= seed_fit;
-      end else if (fitting) begin
-        bank_coef_q[bank] <= est_cbuf_coef;
-        bank_fit_q[bank]  <= est_cbuf_fit;
+        entry_rec_q[entry]        <= timing_cbuf_open_rec;
+        entry_fit_status_q[entry] <= seed_fit;
+        entry_peak_q[entry]       <= '0;
+        entry_received_q[entry]   <= '0;
+        if (!HAS_ESTIMATOR) begin
+          entry_coef_q[entry] <= timing_cbuf_open_coef;
+        end
+      end else begin
+        if (fitting) begin
+          entry_fit_status_q[entry] <= est_cbuf_fit;
+          entry_coef_q[entry]       <= est_cbuf_coef;
+        end
+        if (peak_valid_p3 && peak_entry_p3 == CBUF_ENTRY_W'(entry)) begin
+          entry_peak_q[entry] <= larger(entry_peak_q[entry], peak_level_p3);
+        end
+        for (int stream = 0; stream < N_STREAMS; stream++) begin
+          if (writing && beat_accept[stream]) begin
+            entry_received_q[entry][stream] <= SAMPLE_W'(cond_cbuf_tag[stream].index) + 1'b1;
+          end
+        end
       end
-      if (closing) begin
-        bank_flags_q[bank] <= close_flags_q[CLOSE_DELAY];
+      if (timing_cbuf_close && timing_cbuf_close_entry == CBUF_ENTRY_W'(entry)) begin
+        entry_flags_q[entry] <= timing_cbuf_close_flags;
+      end
+      if (open_align && open_align_entry == CBUF_ENTRY_W'(entry)) begin
+        entry_base_q[entry] <= write_ptr_next;
+      end
+      if (write_end && write_entry_q == CBUF_ENTRY_W'(entry)) begin
+        entry_end_q[entry] <= write_ptr_next;
       end
     end
-
-    assign bank_ready[bank] = bank_state_q[bank] == BANK_CLOSED && bank_fit_done_q[bank];
   end
-
-  // ==========================================================================
-  // Close order
-  // ==========================================================================
-
-  logic [N_BANKS-1:0] order_q;
-  logic [        1:0] order_count_q;
-
-  assign read_head = order_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      order_q       <= '0;
-      order_count_q <= '0;
-    end else begin
-      case ({
-        close_arrive, read_start
-      })
-        2'b10: begin
-          order_q[order_count_q[0]] <= close_arrive_bank;
-          order_count_q <= order_count_q + 2'd1;
-        end
-        2'b01: begin
-          order_q[0] <= order_q[1];
-          order_count_q <= order_count_q - 2'd1;
-        end
-        2'b11: begin
-          if (order_count_q == 2'd1) begin
-            order_q[0] <= close_arrive_bank;
-          end else begin
-            order_q[0] <= order_q[1];
-            order_q[1] <= close_arrive_bank;
-          end
-        end
-        default: ;
-      endcase
+      alloc_q <= '0;
+    end else if (timing_cbuf_open) begin
+      alloc_q <= alloc_q + 1'b1;
     end
   end
 
   // ==========================================================================
-  // Read control
+  // Read start
   // ==========================================================================
 
-  logic                                         reading_q;
-  logic                                         read_bank_q;
-  logic           [   SLOT_W-1:0]               read_slot_q;
-  logic           [  LOG2N_W-1:0]               read_log2n_q;
-  logic           [  LOG2N_W-1:0]               last_log2n_q;
-  logic                                         last_log2n_valid_q;
-  logic signed    [    W_EXP-1:0]               read_exp_q;
-  logic           [  GROUP_W-1:0]               read_group_q;
-  logic           [LOG2_NMAX-1:0]               read_sample_q;
-  logic           [LOG2_NMAX-1:0]               read_last_sample;
-  logic                                         read_issue;
-  logic                                         read_block_end;
-  logic                                         read_chirp_end;
-  logic           [   SLOT_W-1:0]               free_slot;
-  logic                                         slot_available;
-  hrs_chirp_rec_t                               head_rec;
-  logic signed    [    W_EXP-1:0]               head_exp;
-  logic           [ BITLEN_W-1:0]               head_bitlen;
-  logic           [N_STREAMS-1:0][SAMPLE_W-1:0] read_received;
-  logic           [  N_LANES-1:0]               read_zero;
-  logic           [ SAMPLE_W-1:0]               stream_received;
+  logic                          read_start;
+  logic                          head_ready;
+  logic                          fetch_active_q;
+  logic                          hand_valid_q;
+  logic           [  SLOT_W-1:0] free_slot;
+  logic                          slot_available;
+  hrs_slot_t      [ N_SLOTS-1:0] slot_q;
+  logic           [ N_SLOTS-1:0] slot_valid_q;
+  hrs_chirp_rec_t                head_rec;
+  logic           [BITLEN_W-1:0] head_bitlen;
+  logic signed    [   W_EXP-1:0] head_exp;
+  logic           [ LOG2N_W-1:0] last_log2n_q;
+  logic                          last_valid_q;
+  logic           [   PTR_W-1:0] head_size;
+  logic           [   PTR_W-1:0] last_size;
+  logic           [   GAP_W-1:0] head_gap;
 
-  hrs_slot_t      [  N_SLOTS-1:0]               slot_q;
-  logic           [  N_SLOTS-1:0]               slot_valid_q;
-
-  assign head_rec = bank_rec_q[read_head];
+  assign head_rec = entry_rec_q[head_entry];
+  assign head_ready = pending != '0 && !entry_overrun_q[head_entry] && entry_closed_q[head_entry]
+                    && entry_fit_q[head_entry];
+  assign read_start = head_ready && slot_available && !fetch_active_q && !hand_valid_q;
 
   always_comb begin
     slot_available = 1'b0;
@@ -396,73 +639,337 @@ module hrs_chirp_buffer
     end
   end
 
-  // Chirp exponent from the bank peak
+  // Chirp exponent from the entry peak
   always_comb begin
     head_bitlen = '0;
     for (int position = 0; position < PEAK_W; position++) begin
-      if (bank_peak_q[read_head][position]) begin
+      if (entry_peak_q[head_entry][position]) begin
         head_bitlen = BITLEN_W'(position + 1);
       end
     end
     head_exp = W_EXP'(signed'({1'b0, head_bitlen})) - W_EXP'(W_MANT);
   end
 
-  assign read_start = be_en && !reading_q && order_count_q != '0 && bank_ready[read_head]
-                    && slot_available
-                    && (!last_log2n_valid_q || head_rec.log2n == last_log2n_q || be_cbuf_drained);
-
-  assign read_last_sample = LOG2_NMAX'((1 << read_log2n_q) - 1);
-  assign read_issue = be_en && reading_q;
-  assign read_block_end = read_sample_q == read_last_sample;
-  assign read_chirp_end = read_block_end && read_group_q == GROUP_W'(N_GROUPS - 1);
-  assign read_received = bank_received_q[read_bank_q];
+  // Gap behind a larger chirp, 3 (N1 - N2) advances
+  assign head_size = PTR_W'(1) << head_rec.log2n;
+  assign last_size = PTR_W'(1) << last_log2n_q;
 
   always_comb begin
-    bank_release = '0;
-    bank_release[read_bank_q] = read_issue && read_chirp_end;
+    logic [GAP_W-1:0] difference;
+    difference = GAP_W'(last_size - head_size);
+    head_gap   = last_valid_q && last_size > head_size ? (difference << 1) + difference : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reading_q          <= 1'b0;
-      read_bank_q        <= 1'b0;
-      read_slot_q        <= '0;
-      read_log2n_q       <= LOG2N_W'(MIN_LOG2N);
-      last_log2n_q       <= '0;
-      last_log2n_valid_q <= 1'b0;
-      read_exp_q         <= '0;
-      read_group_q       <= '0;
-      read_sample_q      <= '0;
+      head_q       <= '0;
+      last_log2n_q <= '0;
+      last_valid_q <= 1'b0;
     end else if (read_start) begin
-      reading_q          <= 1'b1;
-      read_bank_q        <= read_head;
-      read_slot_q        <= free_slot;
-      read_log2n_q       <= head_rec.log2n;
-      last_log2n_q       <= head_rec.log2n;
-      last_log2n_valid_q <= 1'b1;
-      read_exp_q         <= head_exp;
-      read_group_q       <= '0;
-      read_sample_q      <= '0;
-    end else if (read_issue) begin
-      if (read_chirp_end) begin
-        reading_q <= 1'b0;
+      head_q       <= head_q + 1'b1;
+      last_log2n_q <= head_rec.log2n;
+      last_valid_q <= 1'b1;
+    end else if (head_skip) begin
+      head_q <= head_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Fetch: one word per lane on even cycles into the read-ahead
+  // ==========================================================================
+
+  logic [  GROUP_W-1:0]               fetch_group_q;
+  logic [   ADDR_W-1:0]               fetch_word_q;
+  logic [   ADDR_W-1:0]               fetch_last_word_q;
+  logic [   ADDR_W-1:0]               fetch_base_q;
+  logic [N_STREAMS-1:0][SAMPLE_W-1:0] fetch_received_q;
+  logic [   ADDR_W-1:0]               fetch_addr;
+  logic [ SAMPLE_W-1:0]               fetch_sample;
+  logic [ SAMPLE_W-1:0]               fetch_received;
+  logic [          1:0]               fetch_keep;
+  logic                               fetch_room;
+  logic                               fetch_issue;
+  logic                               fetch_block_end;
+  logic                               fetch_chirp_end;
+  logic                               fetch_f1_q;
+  logic [          1:0]               fetch_keep_f1_q;
+  logic [  GROUP_W-1:0]               fetch_group_f1_q;
+  logic [  AHEAD_W-1:0]               ahead_samples_q;
+  logic                               take_now;
+
+  assign fetch_addr = fetch_base_q + fetch_word_q;
+  assign fetch_sample = SAMPLE_W'({fetch_word_q, 1'b0});
+  assign fetch_received = fetch_received_q[(int'(fetch_group_q)*N_LANES)/RX_LANES];
+  assign fetch_keep[0] = fetch_sample < fetch_received;
+  assign fetch_keep[1] = fetch_sample + SAMPLE_W'(1) < fetch_received;
+
+  // Room for a word once this cycle's sample has left
+  assign fetch_room = ahead_samples_q - AHEAD_W'(take_now) <= AHEAD_W'(AHEAD_SAMPLES - 2);
+  assign fetch_issue = fetch_active_q && read_phase && fetch_room;
+  assign fetch_block_end = fetch_word_q == fetch_last_word_q;
+  assign fetch_chirp_end = fetch_block_end && fetch_group_q == GROUP_W'(N_GROUPS - 1);
+  assign fetch_done = fetch_issue && fetch_chirp_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_active_q   <= 1'b0;
+      fetch_entry_q    <= '0;
+      fetch_group_q    <= '0;
+      fetch_word_q     <= '0;
+      fetch_f1_q       <= 1'b0;
+      fetch_keep_f1_q  <= '0;
+      fetch_group_f1_q <= '0;
+    end else begin
+      fetch_f1_q <= fetch_issue;
+      if (fetch_issue) begin
+        fetch_keep_f1_q  <= fetch_keep;
+        fetch_group_f1_q <= fetch_group_q;
       end
-      if (read_block_end) begin
-        read_sample_q <= '0;
-        read_group_q  <= read_group_q + GROUP_W'(1);
-      end else begin
-        read_sample_q <= read_sample_q + LOG2_NMAX'(1);
+      if (read_start) begin
+        fetch_active_q <= 1'b1;
+        fetch_entry_q  <= head_entry;
+        fetch_group_q  <= '0;
+        fetch_word_q   <= '0;
+      end else if (fetch_issue) begin
+        if (fetch_chirp_end) begin
+          fetch_active_q <= 1'b0;
+        end
+        if (fetch_block_end) begin
+          fetch_word_q  <= '0;
+          fetch_group_q <= fetch_group_q + GROUP_W'(1);
+        end else begin
+          fetch_word_q <= fetch_word_q + ADDR_W'(1);
+        end
       end
     end
   end
 
-  // Samples past the received count of the group's stream read as zero
-  always_comb begin
-    stream_received = read_received[(int'(read_group_q)*N_LANES)/RX_LANES];
-    for (int lane = 0; lane < N_LANES; lane++) begin
-      read_zero[lane] = SAMPLE_W'(read_sample_q) >= stream_received;
+  always_ff @(posedge clk) begin
+    if (read_start) begin
+      fetch_base_q      <= entry_base_q[head_entry][ADDR_W-1:0];
+      fetch_end_q       <= entry_end_q[head_entry];
+      fetch_received_q  <= entry_received_q[head_entry];
+      fetch_last_word_q <= ADDR_W'((head_size >> 1) - PTR_W'(1));
     end
   end
+
+  // ==========================================================================
+  // RAMs
+  // ==========================================================================
+
+  logic [N_CHANNELS-1:0][  PAIR_W-1:0]             ram_rdata;
+  logic [N_CHANNELS-1:0]                           ram_read;
+  logic [N_CHANNELS-1:0]                           ram_write;
+  logic [ N_STREAMS-1:0][  ADDR_W-1:0]             write_addr;
+  logic [ N_STREAMS-1:0][RX_LANES-1:0][PAIR_W-1:0] write_data;
+
+  always_comb begin
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      write_addr[stream] = queue_addr_q[stream][queue_head_q[stream]];
+      write_data[stream] = queue_data_q[stream][queue_head_q[stream]];
+    end
+    for (int channel = 0; channel < N_CHANNELS; channel++) begin
+      ram_write[channel] = queue_pop[channel/RX_LANES];
+      ram_read[channel]  = fetch_issue && fetch_keep[0] && int'(fetch_group_q) == channel / N_LANES;
+    end
+  end
+
+  for (genvar channel = 0; channel < N_CHANNELS; channel++) begin : g_ram
+    localparam int STREAM = channel / RX_LANES;
+    localparam int LANE = channel % RX_LANES;
+
+    hrs_ram_sp #(
+        .DEPTH(DEPTH),
+        .WIDTH(PAIR_W)
+    ) u_ram (
+        .clk      (clk),
+        .ram_en   (ram_write[channel] | ram_read[channel]),
+        .ram_we   (ram_write[channel]),
+        .ram_addr (write_phase ? write_addr[STREAM] : fetch_addr),
+        .ram_wdata(write_data[STREAM][LANE]),
+        .ram_rdata(ram_rdata[channel])
+    );
+  end
+
+  // ==========================================================================
+  // Read-ahead, two words per lane
+  // ==========================================================================
+
+  logic           [N_LANES-1:0][1:0][PAIR_W-1:0] ahead_word_q;
+  logic                                          ahead_write_q;
+  logic                                          ahead_read_q;
+  logic                                          ahead_half_q;
+  hrs_cbuf_word_t [N_LANES-1:0]                  ahead_sample;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_write_q   <= 1'b0;
+      ahead_read_q    <= 1'b0;
+      ahead_half_q    <= 1'b0;
+      ahead_samples_q <= '0;
+    end else begin
+      if (fetch_f1_q) begin
+        ahead_write_q <= !ahead_write_q;
+      end
+      if (take_now) begin
+        ahead_half_q <= !ahead_half_q;
+        if (ahead_half_q) begin
+          ahead_read_q <= !ahead_read_q;
+        end
+      end
+      ahead_samples_q <= ahead_samples_q + (fetch_f1_q ? AHEAD_W'(2) : '0) - AHEAD_W'(take_now);
+    end
+  end
+
+  // Samples past the received count are zero, whether read or not
+  always_ff @(posedge clk) begin
+    if (fetch_f1_q) begin
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        logic [PAIR_W-1:0] word;
+        word = ram_rdata[int'(fetch_group_f1_q)*N_LANES+lane];
+        if (!fetch_keep_f1_q[0]) begin
+          word[WORD_W-1:0] = '0;
+        end
+        if (!fetch_keep_f1_q[1]) begin
+          word[PAIR_W-1:WORD_W] = '0;
+        end
+        ahead_word_q[lane][ahead_write_q] <= word;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      ahead_sample[lane] = ahead_half_q ? ahead_word_q[lane][ahead_read_q][PAIR_W-1:WORD_W]
+                                        : ahead_word_q[lane][ahead_read_q][WORD_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Output: chirps in read order, groups back to back
+  // ==========================================================================
+
+  // Chirp handed from the fetch to the output at read start
+  logic           [   SLOT_W-1:0] hand_slot_q;
+  logic           [  LOG2N_W-1:0] hand_log2n_q;
+  logic           [LOG2_NMAX-1:0] hand_last_q;
+  logic signed    [    W_EXP-1:0] hand_exp_q;
+  logic           [ FIT_ID_W-1:0] hand_fit_id_q;
+  logic           [    GAP_W-1:0] hand_gap_q;
+
+  // Chirp leaving the read port
+  logic                           out_active_q;
+  logic           [   SLOT_W-1:0] out_slot_q;
+  logic           [  LOG2N_W-1:0] out_log2n_q;
+  logic           [LOG2_NMAX-1:0] out_last_q;
+  logic signed    [    W_EXP-1:0] out_exp_q;
+  logic           [ FIT_ID_W-1:0] out_fit_id_q;
+  logic           [LOG2_NMAX-1:0] out_sample_q;
+  logic           [  GROUP_W-1:0] out_group_q;
+  logic           [    GAP_W-1:0] idle_q;
+
+  logic                           out_start;
+  logic           [LOG2_NMAX-1:0] take_sample;
+  logic           [  GROUP_W-1:0] take_group;
+  logic           [LOG2_NMAX-1:0] take_last;
+  logic                           take_block_end;
+  logic                           take_chirp_end;
+
+  logic                           out_valid_q;
+  hrs_cbuf_word_t [  N_LANES-1:0] out_word_q;
+  hrs_block_sb_t                  out_sb_q;
+
+  assign out_start = !out_active_q && hand_valid_q && idle_q >= hand_gap_q;
+  assign take_now = be_en && ahead_samples_q != '0 && (out_active_q || out_start);
+  assign take_sample = out_active_q ? out_sample_q : '0;
+  assign take_group = out_active_q ? out_group_q : '0;
+  assign take_last = out_active_q ? out_last_q : hand_last_q;
+  assign take_block_end = take_sample == take_last;
+  assign take_chirp_end = take_block_end && take_group == GROUP_W'(N_GROUPS - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_valid_q <= 1'b0;
+      out_active_q <= 1'b0;
+      out_sample_q <= '0;
+      out_group_q  <= '0;
+      idle_q       <= '1;
+    end else begin
+      if (read_start) begin
+        hand_valid_q <= 1'b1;
+      end else if (take_now && !out_active_q) begin
+        hand_valid_q <= 1'b0;
+      end
+      if (take_now) begin
+        out_active_q <= !take_chirp_end;
+        idle_q       <= '0;
+        if (take_block_end) begin
+          out_sample_q <= '0;
+          out_group_q  <= take_group + GROUP_W'(1);
+        end else begin
+          out_sample_q <= take_sample + LOG2_NMAX'(1);
+          out_group_q  <= take_group;
+        end
+      end else if (be_en && idle_q != '1) begin
+        idle_q <= idle_q + GAP_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_start) begin
+      hand_slot_q   <= free_slot;
+      hand_log2n_q  <= head_rec.log2n;
+      hand_last_q   <= LOG2_NMAX'(head_size - PTR_W'(1));
+      hand_exp_q    <= head_exp;
+      hand_fit_id_q <= entry_fit_status_q[head_entry].fit_id;
+      hand_gap_q    <= head_gap;
+    end
+    if (take_now && !out_active_q) begin
+      out_slot_q   <= hand_slot_q;
+      out_log2n_q  <= hand_log2n_q;
+      out_last_q   <= hand_last_q;
+      out_exp_q    <= hand_exp_q;
+      out_fit_id_q <= hand_fit_id_q;
+    end
+  end
+
+  // Output register, held while be_en is low
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_sb_q    <= '0;
+    end else if (be_en) begin
+      out_valid_q <= take_now;
+      if (take_now) begin
+        out_sb_q.first      <= take_sample == '0;
+        out_sb_q.last       <= take_block_end;
+        out_sb_q.chirp_last <= take_group == GROUP_W'(N_GROUPS - 1);
+        out_sb_q.slot       <= out_active_q ? out_slot_q : hand_slot_q;
+        out_sb_q.fit_id     <= out_active_q ? out_fit_id_q : hand_fit_id_q;
+        out_sb_q.group      <= CHANNEL_W'(take_group);
+        out_sb_q.log2n      <= out_active_q ? out_log2n_q : hand_log2n_q;
+        out_sb_q.exponent   <= out_active_q ? out_exp_q : hand_exp_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_now) begin
+      out_word_q <= ahead_sample;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      cbuf_be_data[lane].i = out_word_q[lane].i;
+      cbuf_be_data[lane].q = out_word_q[lane].q;
+      cbuf_be_clip[lane]   = out_word_q[lane].clip;
+    end
+  end
+
+  assign cbuf_be_valid = out_valid_q;
+  assign cbuf_be_sb    = out_sb_q;
 
   // ==========================================================================
   // Slots
@@ -485,10 +992,10 @@ module hrs_chirp_buffer
   always_ff @(posedge clk) begin
     if (read_start) begin
       slot_q[free_slot].rec       <= head_rec;
-      slot_q[free_slot].flags     <= bank_flags_q[read_head];
-      slot_q[free_slot].fit       <= bank_fit_q[read_head];
+      slot_q[free_slot].flags     <= entry_flags_q[head_entry];
+      slot_q[free_slot].fit       <= entry_fit_status_q[head_entry];
       slot_q[free_slot].exp_chirp <= head_exp;
-      slot_q[free_slot].coef      <= bank_coef_q[read_head];
+      slot_q[free_slot].coef      <= entry_coef_q[head_entry];
       slot_q[free_slot].bursts    <= '0;
     end
   end
@@ -497,91 +1004,18 @@ module hrs_chirp_buffer
   assign cbuf_be_slot_valid = slot_valid_q;
 
   // ==========================================================================
-  // RAMs
-  // ==========================================================================
-
-  logic [N_BANKS-1:0][N_CHANNELS-1:0][WORD_W-1:0] ram_rdata;
-  logic [N_BANKS-1:0][N_CHANNELS-1:0]             ram_read;
-
-  always_comb begin
-    ram_read = '0;
-    for (int lane = 0; lane < N_LANES; lane++) begin
-      ram_read[read_bank_q][int'(read_group_q)*N_LANES+lane] = read_issue && !read_zero[lane];
-    end
-  end
-
-  for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_ram_bank
-    for (genvar channel = 0; channel < N_CHANNELS; channel++) begin : g_ram_channel
-      hrs_ram_sp #(
-          .DEPTH(DEPTH),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk      (clk),
-          .ram_en   (write_en[bank][channel] | ram_read[bank][channel]),
-          .ram_we   (write_en[bank][channel]),
-          .ram_addr (write_en[bank][channel] ? write_addr[channel] : read_sample_q),
-          .ram_wdata(write_word[channel]),
-          .ram_rdata(ram_rdata[bank][channel])
-      );
-    end
-  end
-
-  // ==========================================================================
-  // Output stage
-  // ==========================================================================
-
-  logic                        out_valid_q;
-  logic                        out_bank_q;
-  logic          [N_LANES-1:0] out_zero_q;
-  hrs_block_sb_t               out_sb_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_bank_q  <= 1'b0;
-      out_zero_q  <= '0;
-      out_sb_q    <= '0;
-    end else if (be_en) begin
-      out_valid_q <= read_issue;
-      if (read_issue) begin
-        out_bank_q          <= read_bank_q;
-        out_zero_q          <= read_zero;
-        out_sb_q.first      <= read_sample_q == '0;
-        out_sb_q.last       <= read_block_end;
-        out_sb_q.chirp_last <= read_group_q == GROUP_W'(N_GROUPS - 1);
-        out_sb_q.slot       <= read_slot_q;
-        out_sb_q.group      <= CHANNEL_W'(read_group_q);
-        out_sb_q.log2n      <= read_log2n_q;
-        out_sb_q.exponent   <= read_exp_q;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < N_LANES; lane++) begin
-      hrs_cbuf_word_t word;
-      word = ram_rdata[out_bank_q][int'(out_sb_q.group)*N_LANES+lane];
-      cbuf_be_data[lane].i = out_zero_q[lane] ? '0 : word.i;
-      cbuf_be_data[lane].q = out_zero_q[lane] ? '0 : word.q;
-      cbuf_be_clip[lane] = out_zero_q[lane] ? 1'b0 : word.clip;
-    end
-  end
-
-  assign cbuf_be_valid = out_valid_q;
-  assign cbuf_be_sb    = out_sb_q;
-
-  // ==========================================================================
   // Status
   // ==========================================================================
 
   always_comb begin
-    cbuf_regs_window_busy = '0;
-    cbuf_regs_basis_busy  = '0;
-    for (int bank = 0; bank < N_BANKS; bank++) begin
-      cbuf_regs_banks_busy[bank] = bank_state_q[bank] != BANK_FREE;
-      if (bank_state_q[bank] != BANK_FREE) begin
-        cbuf_regs_window_busy[bank_rec_q[bank].window_bank] = 1'b1;
-        cbuf_regs_basis_busy[bank_rec_q[bank].basis_bank]   = 1'b1;
+    cbuf_regs_entries_used = '0;
+    cbuf_regs_window_busy  = '0;
+    cbuf_regs_basis_busy   = '0;
+    for (int entry = 0; entry < CBUF_ENTRIES; entry++) begin
+      cbuf_regs_entries_used += USED_W'(entry_used_q[entry]);
+      if (entry_used_q[entry]) begin
+        cbuf_regs_window_busy[entry_rec_q[entry].window_bank] = 1'b1;
+        cbuf_regs_basis_busy[entry_rec_q[entry].basis_bank]   = 1'b1;
       end
     end
     for (int slot = 0; slot < N_SLOTS; slot++) begin

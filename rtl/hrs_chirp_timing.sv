@@ -9,43 +9,43 @@ module hrs_chirp_timing
     parameter int N_CHANNELS = 16,
     parameter int LOG2_NMAX  = 11
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              seq_frame_pulse,
-    input  logic                                              seq_chirp_pulse,
-    input  logic             [           1:0]                 seq_profile,
-    input  logic                                              regs_timing_enable,
-    input  hrs_timing_cfg_t                                   regs_timing_cfg,
-    input  hrs_profile_t     [N_PROFILES-1:0]                 regs_timing_profiles,
-    input  hrs_coef_t        [N_PROFILES-1:0]                 regs_timing_seeds,
-    input  logic                                              regs_timing_parity,
-    input  logic                                              regs_timing_desc_empty,
-    input  logic             [          15:0]                 regs_timing_desc_count,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_valid,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_last,
-    input  logic             [ N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip,
-    input  logic             [ N_STREAMS-1:0]                 ingest_timing_wait,
-    output hrs_beat_tag_t    [ N_STREAMS-1:0]                 timing_cond_tag,
-    output logic                                              timing_frame_start,
-    output logic             [          31:0]                 timing_frame_number,
-    input  logic                                              cbuf_timing_free,
-    input  logic                                              cbuf_timing_free_bank,
-    output logic                                              timing_cbuf_open,
-    output logic                                              timing_cbuf_open_bank,
-    output hrs_chirp_rec_t                                    timing_cbuf_open_rec,
-    output hrs_coef_t                                         timing_cbuf_open_coef,
-    output logic                                              timing_cbuf_close,
-    output logic                                              timing_cbuf_close_bank,
-    output hrs_chirp_flags_t                                  timing_cbuf_close_flags,
-    output logic                                              timing_dma_frame_end,
-    output hrs_frame_end_t                                    timing_dma_frame_end_info,
-    output logic                                              timing_regs_err_valid,
-    output hrs_err_rec_t                                      timing_regs_err,
-    input  logic                                              regs_timing_err_ready,
-    output hrs_count_evt_t                                    timing_regs_count,
-    output logic                                              timing_regs_irq_dropped,
-    output logic                                              timing_regs_irq_desc_empty,
-    output logic                                              timing_regs_chirp_open
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                seq_frame_pulse,
+    input  logic                                                seq_chirp_pulse,
+    input  logic             [             1:0]                 seq_profile,
+    input  logic                                                regs_timing_enable,
+    input  hrs_timing_cfg_t                                     regs_timing_cfg,
+    input  hrs_profile_t     [  N_PROFILES-1:0]                 regs_timing_profiles,
+    input  hrs_coef_t        [  N_PROFILES-1:0]                 regs_timing_seeds,
+    input  logic                                                regs_timing_parity,
+    input  logic                                                regs_timing_desc_empty,
+    input  logic             [            15:0]                 regs_timing_desc_count,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_valid,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_last,
+    input  logic             [   N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip,
+    input  logic             [   N_STREAMS-1:0]                 ingest_timing_wait,
+    output hrs_beat_tag_t    [   N_STREAMS-1:0]                 timing_cond_tag,
+    output logic                                                timing_frame_start,
+    output logic             [            31:0]                 timing_frame_number,
+    input  logic                                                cbuf_timing_free,
+    input  logic             [CBUF_ENTRY_W-1:0]                 cbuf_timing_free_entry,
+    output logic                                                timing_cbuf_open,
+    output logic             [CBUF_ENTRY_W-1:0]                 timing_cbuf_open_entry,
+    output hrs_chirp_rec_t                                      timing_cbuf_open_rec,
+    output hrs_coef_t                                           timing_cbuf_open_coef,
+    output logic                                                timing_cbuf_close,
+    output logic             [CBUF_ENTRY_W-1:0]                 timing_cbuf_close_entry,
+    output hrs_chirp_flags_t                                    timing_cbuf_close_flags,
+    output logic                                                timing_dma_frame_end,
+    output hrs_frame_end_t                                      timing_dma_frame_end_info,
+    output logic                                                timing_regs_err_valid,
+    output hrs_err_rec_t                                        timing_regs_err,
+    input  logic                                                regs_timing_err_ready,
+    output hrs_count_evt_t                                      timing_regs_count,
+    output logic                                                timing_regs_irq_dropped,
+    output logic                                                timing_regs_irq_desc_empty,
+    output logic                                                timing_regs_chirp_open
 );
 
   localparam int BEAT_W = 16;
@@ -107,7 +107,7 @@ module hrs_chirp_timing
   logic                                           open_pending_q;
   logic                                           chirp_dropped_q;
   hrs_err_code_e                                  chirp_drop_code_q;
-  logic                                           chirp_bank_q;
+  logic            [CBUF_ENTRY_W-1:0]             chirp_bank_q;
   logic            [            31:0]             chirp_frame_q;
   logic            [            15:0]             chirp_number_q;
   logic            [            15:0]             chirp_count_q;
@@ -148,7 +148,7 @@ module hrs_chirp_timing
   logic                                           open_counted;
   hrs_err_code_e                                  open_drop_code;
   logic                                           open_dropped;
-  logic                                           open_bank;
+  logic            [CBUF_ENTRY_W-1:0]             open_bank;
   logic                                           chirp_next;
   logic            [            31:0]             frame_number_next;
 
@@ -179,7 +179,7 @@ module hrs_chirp_timing
   assign open_number   = frame_start ? '0 : frame_chirp_q;
   assign open_in_count = open_has_desc && open_number < open_count;
   assign open_counted  = open_in_count && (frame_start || frame_active_q);
-  assign open_bank     = cbuf_timing_free_bank;
+  assign open_bank     = cbuf_timing_free_entry;
 
   always_comb begin
     open_drop_code = ERR_NONE;
@@ -213,7 +213,7 @@ module hrs_chirp_timing
   logic                             tag_parity;
 
   assign tag_dropped = open_now ? open_dropped : chirp_dropped_q;
-  assign tag_bank    = open_now ? open_bank : chirp_bank_q;
+  assign tag_bank    = open_now ? open_bank[0] : chirp_bank_q[0];
   assign tag_parity  = frame_start ? ~regs_timing_parity : regs_timing_parity;
 
   always_comb begin
@@ -299,7 +299,7 @@ module hrs_chirp_timing
       open_pending_q    <= 1'b0;
       chirp_dropped_q   <= 1'b0;
       chirp_drop_code_q <= ERR_NONE;
-      chirp_bank_q      <= 1'b0;
+      chirp_bank_q      <= '0;
       chirp_frame_q     <= '0;
       chirp_number_q    <= '0;
       chirp_count_q     <= '0;
@@ -514,9 +514,9 @@ module hrs_chirp_timing
     timing_cbuf_open_rec.mit         = open_profile.mit;
   end
 
-  assign timing_cbuf_open      = open_pending_q & ~chirp_dropped_q;
-  assign timing_cbuf_open_bank = chirp_bank_q;
-  assign timing_cbuf_open_coef = regs_timing_seeds[chirp_profile_q];
+  assign timing_cbuf_open       = open_pending_q & ~chirp_dropped_q;
+  assign timing_cbuf_open_entry = chirp_bank_q;
+  assign timing_cbuf_open_coef  = regs_timing_seeds[chirp_profile_q];
 
   hrs_chirp_flags_t close_flags;
 
@@ -534,12 +534,12 @@ module hrs_chirp_timing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timing_cbuf_close       <= 1'b0;
-      timing_cbuf_close_bank  <= 1'b0;
+      timing_cbuf_close_entry <= '0;
       timing_cbuf_close_flags <= '0;
     end else begin
       timing_cbuf_close <= close_now & ~chirp_dropped_q;
       if (close_now) begin
-        timing_cbuf_close_bank  <= chirp_bank_q;
+        timing_cbuf_close_entry <= chirp_bank_q;
         timing_cbuf_close_flags <= close_flags;
       end
     end

@@ -86,126 +86,126 @@ module hrs_top
   // Registers
   // ==========================================================================
 
-  logic                                              regs_enable;
-  hrs_timing_cfg_t                                   regs_timing_cfg;
-  hrs_profile_t     [N_PROFILES-1:0]                 regs_profiles;
-  hrs_coef_t        [N_PROFILES-1:0]                 regs_seeds;
-  hrs_cond_cfg_t    [           1:0][N_COND_CFG-1:0] regs_cond_cfg;
-  logic                                              regs_cond_parity;
-  logic                                              regs_desc_empty;
-  hrs_desc_t                                         regs_desc_head;
-  logic                                              regs_timing_err_ready;
-  logic                                              regs_dma_err_ready;
-  logic                                              regs_est_err_ready;
-  logic                                              regs_win_en;
-  logic                                              regs_win_we;
-  logic                                              regs_win_bank;
-  logic             [ LOG2_NMAX-1:0]                 regs_win_addr;
-  logic             [   W_WCOEF-1:0]                 regs_win_wdata;
-  logic             [   W_WCOEF-1:0]                 win_regs_rdata;
+  logic                                                regs_enable;
+  hrs_timing_cfg_t                                     regs_timing_cfg;
+  hrs_profile_t     [  N_PROFILES-1:0]                 regs_profiles;
+  hrs_coef_t        [  N_PROFILES-1:0]                 regs_seeds;
+  hrs_cond_cfg_t    [             1:0][N_COND_CFG-1:0] regs_cond_cfg;
+  logic                                                regs_cond_parity;
+  logic                                                regs_desc_empty;
+  hrs_desc_t                                           regs_desc_head;
+  logic                                                regs_timing_err_ready;
+  logic                                                regs_dma_err_ready;
+  logic                                                regs_est_err_ready;
+  logic                                                regs_win_en;
+  logic                                                regs_win_we;
+  logic                                                regs_win_bank;
+  logic             [   LOG2_NMAX-1:0]                 regs_win_addr;
+  logic             [     W_WCOEF-1:0]                 regs_win_wdata;
+  logic             [     W_WCOEF-1:0]                 win_regs_rdata;
 
   // Front end
-  logic             [ N_STREAMS-1:0]                 ingest_timing_valid;
-  logic             [ N_STREAMS-1:0]                 ingest_timing_last;
-  logic             [ N_STREAMS-1:0]                 ingest_timing_wait;
-  logic             [ N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip;
-  hrs_raw_sample_t  [ N_STREAMS-1:0][COND_LANES-1:0] ingest_cond_data;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                 timing_cond_tag;
-  logic                                              timing_frame_start;
-  logic             [          31:0]                 timing_frame_number;
-  logic                                              timing_cbuf_open;
-  logic                                              timing_cbuf_open_bank;
-  hrs_chirp_rec_t                                    timing_cbuf_open_rec;
-  hrs_coef_t                                         timing_cbuf_open_coef;
-  logic                                              timing_cbuf_close;
-  logic                                              timing_cbuf_close_bank;
-  hrs_chirp_flags_t                                  timing_cbuf_close_flags;
-  logic                                              timing_dma_frame_end;
-  hrs_frame_end_t                                    timing_dma_frame_end_info;
-  logic                                              timing_regs_err_valid;
-  hrs_err_rec_t                                      timing_regs_err;
-  hrs_count_evt_t                                    timing_regs_count;
-  logic                                              timing_regs_irq_dropped;
-  logic                                              timing_regs_irq_desc_empty;
-  logic                                              timing_regs_chirp_open;
-  logic                                              cbuf_timing_free;
-  logic                                              cbuf_timing_free_bank;
-  logic             [ N_STREAMS-1:0]                 cond_cbuf_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0][           3:0] cond_cbuf_data;
-  logic             [ N_STREAMS-1:0][           3:0] cond_cbuf_clip;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                 cond_cbuf_tag;
-  logic             [ N_STREAMS-1:0]                 cond_ref_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0]                 cond_ref_data;
-  logic             [ N_STREAMS-1:0]                 cond_ref_clip;
-  logic             [           1:0]                 cbuf_regs_banks_busy;
-  logic             [           1:0]                 cbuf_regs_window_busy;
-  logic             [           1:0]                 cbuf_regs_basis_busy;
-  logic                                              cbuf_regs_be_busy;
+  logic             [   N_STREAMS-1:0]                 ingest_timing_valid;
+  logic             [   N_STREAMS-1:0]                 ingest_timing_last;
+  logic             [   N_STREAMS-1:0]                 ingest_timing_wait;
+  logic             [   N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip;
+  hrs_raw_sample_t  [   N_STREAMS-1:0][COND_LANES-1:0] ingest_cond_data;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                 timing_cond_tag;
+  logic                                                timing_frame_start;
+  logic             [            31:0]                 timing_frame_number;
+  logic                                                timing_cbuf_open;
+  logic             [CBUF_ENTRY_W-1:0]                 timing_cbuf_open_entry;
+  hrs_chirp_rec_t                                      timing_cbuf_open_rec;
+  hrs_coef_t                                           timing_cbuf_open_coef;
+  logic                                                timing_cbuf_close;
+  logic             [CBUF_ENTRY_W-1:0]                 timing_cbuf_close_entry;
+  hrs_chirp_flags_t                                    timing_cbuf_close_flags;
+  logic                                                timing_dma_frame_end;
+  hrs_frame_end_t                                      timing_dma_frame_end_info;
+  logic                                                timing_regs_err_valid;
+  hrs_err_rec_t                                        timing_regs_err;
+  hrs_count_evt_t                                      timing_regs_count;
+  logic                                                timing_regs_irq_dropped;
+  logic                                                timing_regs_irq_desc_empty;
+  logic                                                timing_regs_chirp_open;
+  logic                                                cbuf_timing_free;
+  logic             [CBUF_ENTRY_W-1:0]                 cbuf_timing_free_entry;
+  logic                                                cbuf_timing_overrun;
+  logic             [   N_STREAMS-1:0]                 cond_cbuf_valid;
+  hrs_cond_sample_t [   N_STREAMS-1:0][           3:0] cond_cbuf_data;
+  logic             [   N_STREAMS-1:0][           3:0] cond_cbuf_clip;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                 cond_cbuf_tag;
+  logic             [   N_STREAMS-1:0]                 cond_ref_valid;
+  hrs_cond_sample_t [   N_STREAMS-1:0]                 cond_ref_data;
+  logic             [   N_STREAMS-1:0]                 cond_ref_clip;
+  logic             [             2:0]                 cbuf_regs_entries_used;
+  logic             [             1:0]                 cbuf_regs_window_busy;
+  logic             [             1:0]                 cbuf_regs_basis_busy;
+  logic                                                cbuf_regs_be_busy;
 
   // Back end
-  logic                                              be_en;
-  logic                                              be_cbuf_drained;
-  hrs_slot_t        [   N_SLOTS-1:0]                 cbuf_be_slots;
-  logic             [   N_SLOTS-1:0]                 cbuf_be_slot_valid;
-  logic                                              cbuf_be_valid;
-  hrs_cond_sample_t [   N_LANES-1:0]                 cbuf_be_data;
-  logic             [   N_LANES-1:0]                 cbuf_be_clip;
-  hrs_block_sb_t                                     cbuf_be_sb;
-  hrs_cbuf_word_t   [   N_LANES-1:0]                 cbuf_mit_data;
-  logic                                              mit_comp1_valid;
-  hrs_cbuf_word_t   [   N_LANES-1:0]                 mit_comp1_words;
-  hrs_cond_sample_t [   N_LANES-1:0]                 mit_comp1_data;
-  hrs_block_sb_t                                     mit_comp1_sb;
-  logic             [   N_LANES-1:0][           7:0] mit_slot_bursts;
-  hrs_slot_t        [   N_SLOTS-1:0]                 dma_slots;
-  logic                                              comp1_ffta_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 comp1_ffta_data;
-  hrs_block_sb_t                                     comp1_ffta_sb;
-  logic                                              ffta_dsk_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 ffta_dsk_data;
-  hrs_block_sb_t                                     ffta_dsk_sb;
-  logic                                              ffta_empty;
-  logic                                              dsk_fftb_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 dsk_fftb_data;
-  hrs_block_sb_t                                     dsk_fftb_sb;
-  logic                                              fftb_comp3_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 fftb_comp3_data;
-  hrs_block_sb_t                                     fftb_comp3_sb;
-  logic                                              fftb_empty;
-  logic                                              comp3_win_valid;
-  hrs_be_sample_t   [   N_LANES-1:0]                 comp3_win_data;
-  hrs_block_sb_t                                     comp3_win_sb;
-  logic                                              win_fftc_valid;
-  hrs_win_sample_t  [   N_LANES-1:0]                 win_fftc_data;
-  hrs_block_sb_t                                     win_fftc_sb;
-  logic                                              fftc_bs_valid;
-  hrs_out_sample_t  [   N_LANES-1:0]                 fftc_bs_data;
-  hrs_block_sb_t                                     fftc_bs_sb;
-  logic                                              fftc_empty;
-  logic                                              bs_dma_valid;
-  hrs_out_sample_t  [   N_LANES-1:0]                 bs_dma_data;
-  hrs_block_sb_t                                     bs_dma_sb;
-  logic             [   INDEX_W-1:0]                 bs_dma_bin;
+  logic                                                be_en;
+  hrs_slot_t        [     N_SLOTS-1:0]                 cbuf_be_slots;
+  logic             [     N_SLOTS-1:0]                 cbuf_be_slot_valid;
+  logic                                                cbuf_be_valid;
+  hrs_cond_sample_t [     N_LANES-1:0]                 cbuf_be_data;
+  logic             [     N_LANES-1:0]                 cbuf_be_clip;
+  hrs_block_sb_t                                       cbuf_be_sb;
+  hrs_cbuf_word_t   [     N_LANES-1:0]                 cbuf_mit_data;
+  logic                                                mit_comp1_valid;
+  hrs_cbuf_word_t   [     N_LANES-1:0]                 mit_comp1_words;
+  hrs_cond_sample_t [     N_LANES-1:0]                 mit_comp1_data;
+  hrs_block_sb_t                                       mit_comp1_sb;
+  logic             [     N_LANES-1:0][           7:0] mit_slot_bursts;
+  hrs_slot_t        [     N_SLOTS-1:0]                 dma_slots;
+  logic                                                comp1_ffta_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 comp1_ffta_data;
+  hrs_block_sb_t                                       comp1_ffta_sb;
+  logic                                                ffta_dsk_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 ffta_dsk_data;
+  hrs_block_sb_t                                       ffta_dsk_sb;
+  logic                                                ffta_empty;
+  logic                                                dsk_fftb_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 dsk_fftb_data;
+  hrs_block_sb_t                                       dsk_fftb_sb;
+  logic                                                fftb_comp3_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 fftb_comp3_data;
+  hrs_block_sb_t                                       fftb_comp3_sb;
+  logic                                                fftb_empty;
+  logic                                                comp3_win_valid;
+  hrs_be_sample_t   [     N_LANES-1:0]                 comp3_win_data;
+  hrs_block_sb_t                                       comp3_win_sb;
+  logic                                                win_fftc_valid;
+  hrs_win_sample_t  [     N_LANES-1:0]                 win_fftc_data;
+  hrs_block_sb_t                                       win_fftc_sb;
+  logic                                                fftc_bs_valid;
+  hrs_out_sample_t  [     N_LANES-1:0]                 fftc_bs_data;
+  hrs_block_sb_t                                       fftc_bs_sb;
+  logic                                                fftc_empty;
+  logic                                                bs_dma_valid;
+  hrs_out_sample_t  [     N_LANES-1:0]                 bs_dma_data;
+  hrs_block_sb_t                                       bs_dma_sb;
+  logic             [     INDEX_W-1:0]                 bs_dma_bin;
 
   // Output DMA
-  logic                                              dma_be_en;
-  logic                                              dma_cbuf_release;
-  logic             [    SLOT_W-1:0]                 dma_cbuf_release_slot;
-  logic                                              dma_regs_cpl_valid;
-  hrs_completion_t                                   dma_regs_cpl;
-  logic                                              dma_regs_cpl_irq;
-  logic                                              dma_regs_err_valid;
-  hrs_err_rec_t                                      dma_regs_err;
-  hrs_count_evt_t                                    dma_regs_count;
-  logic                                              dma_regs_irq_bresp;
+  logic                                                dma_be_en;
+  logic                                                dma_cbuf_release;
+  logic             [      SLOT_W-1:0]                 dma_cbuf_release_slot;
+  logic                                                dma_regs_cpl_valid;
+  hrs_completion_t                                     dma_regs_cpl;
+  logic                                                dma_regs_cpl_irq;
+  logic                                                dma_regs_err_valid;
+  hrs_err_rec_t                                        dma_regs_err;
+  hrs_count_evt_t                                      dma_regs_count;
+  logic                                                dma_regs_irq_bresp;
 
   // Slot table views
-  hrs_coef_t        [   N_SLOTS-1:0]                 slot_coef;
-  logic signed      [   N_SLOTS-1:0][    W_CURV-1:0] slot_curvature;
-  logic             [   N_SLOTS-1:0]                 slot_window_bank;
-  logic signed      [   N_SLOTS-1:0][     W_EXP-1:0] slot_exp_chirp;
-  logic             [   N_SLOTS-1:0][   INDEX_W-1:0] slot_bin_first;
-  logic             [   N_SLOTS-1:0][  SAMPLE_W-1:0] slot_bin_count;
+  hrs_coef_t        [     N_SLOTS-1:0]                 slot_coef;
+  logic signed      [     N_SLOTS-1:0][    W_CURV-1:0] slot_curvature;
+  logic             [     N_SLOTS-1:0]                 slot_window_bank;
+  logic signed      [     N_SLOTS-1:0][     W_EXP-1:0] slot_exp_chirp;
+  logic             [     N_SLOTS-1:0][   INDEX_W-1:0] slot_bin_first;
+  logic             [     N_SLOTS-1:0][  SAMPLE_W-1:0] slot_bin_count;
 
   hrs_regs #(
       .N_CHANNELS(N_CHANNELS),
@@ -257,7 +257,7 @@ module hrs_top
       .dma_regs_irq_bresp        (dma_regs_irq_bresp),
       .est_regs_irq_stale        (1'b0),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
-      .cbuf_regs_banks_busy      (cbuf_regs_banks_busy),
+      .cbuf_regs_banks_busy      (2'b00),
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy      (cbuf_regs_basis_busy),
       .cbuf_regs_be_busy         (cbuf_regs_be_busy),
@@ -349,13 +349,13 @@ module hrs_top
       .timing_frame_start        (timing_frame_start),
       .timing_frame_number       (timing_frame_number),
       .cbuf_timing_free          (cbuf_timing_free),
-      .cbuf_timing_free_bank     (cbuf_timing_free_bank),
+      .cbuf_timing_free_entry    (cbuf_timing_free_entry),
       .timing_cbuf_open          (timing_cbuf_open),
-      .timing_cbuf_open_bank     (timing_cbuf_open_bank),
+      .timing_cbuf_open_entry    (timing_cbuf_open_entry),
       .timing_cbuf_open_rec      (timing_cbuf_open_rec),
       .timing_cbuf_open_coef     (timing_cbuf_open_coef),
       .timing_cbuf_close         (timing_cbuf_close),
-      .timing_cbuf_close_bank    (timing_cbuf_close_bank),
+      .timing_cbuf_close_entry   (timing_cbuf_close_entry),
       .timing_cbuf_close_flags   (timing_cbuf_close_flags),
       .timing_dma_frame_end      (timing_dma_frame_end),
       .timing_dma_frame_end_info (timing_dma_frame_end_info),
@@ -368,12 +368,44 @@ module hrs_top
       .timing_regs_chirp_open    (timing_regs_chirp_open)
   );
 
+  // ==========================================================================
+  // Seed fits in place of the estimator
+  // ==========================================================================
+
+  // Until the estimator is wired in, every closed entry is answered with a
+  // seed fit carrying the seed coefficients taken at its open.
+  hrs_coef_t       [CBUF_ENTRIES-1:0] shim_seed_q;
+  logic                               shim_fit_valid_q;
+  logic            [CBUF_ENTRY_W-1:0] shim_fit_entry_q;
+  hrs_fit_status_t                    shim_fit;
+
+  always_ff @(posedge clk) begin
+    if (timing_cbuf_open) begin
+      shim_seed_q[timing_cbuf_open_entry] <= timing_cbuf_open_coef;
+    end
+    if (timing_cbuf_close) begin
+      shim_fit_entry_q <= timing_cbuf_close_entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      shim_fit_valid_q <= 1'b0;
+    end else begin
+      shim_fit_valid_q <= timing_cbuf_close;
+    end
+  end
+
+  always_comb begin
+    shim_fit = '0;
+    shim_fit.decision = FIT_SEED;
+  end
+
   hrs_chirp_buffer #(
-      .N_CHANNELS   (N_CHANNELS),
-      .N_STREAMS    (N_STREAMS),
-      .N_LANES      (N_LANES),
-      .LOG2_NMAX    (LOG2_NMAX),
-      .HAS_ESTIMATOR(1'b0)
+      .N_CHANNELS(N_CHANNELS),
+      .N_STREAMS (N_STREAMS),
+      .N_LANES   (N_LANES),
+      .LOG2_NMAX (LOG2_NMAX)
   ) u_chirp_buffer (
       .clk                    (clk),
       .rst_n                  (core_rst_n),
@@ -382,20 +414,20 @@ module hrs_top
       .cond_cbuf_clip         (cond_cbuf_clip),
       .cond_cbuf_tag          (cond_cbuf_tag),
       .timing_cbuf_open       (timing_cbuf_open),
-      .timing_cbuf_open_bank  (timing_cbuf_open_bank),
+      .timing_cbuf_open_entry (timing_cbuf_open_entry),
       .timing_cbuf_open_rec   (timing_cbuf_open_rec),
       .timing_cbuf_open_coef  (timing_cbuf_open_coef),
       .timing_cbuf_close      (timing_cbuf_close),
-      .timing_cbuf_close_bank (timing_cbuf_close_bank),
+      .timing_cbuf_close_entry(timing_cbuf_close_entry),
       .timing_cbuf_close_flags(timing_cbuf_close_flags),
       .cbuf_timing_free       (cbuf_timing_free),
-      .cbuf_timing_free_bank  (cbuf_timing_free_bank),
-      .est_cbuf_fit_valid     (1'b0),
-      .est_cbuf_fit_bank      (1'b0),
-      .est_cbuf_fit           ('0),
-      .est_cbuf_coef          ('0),
+      .cbuf_timing_free_entry (cbuf_timing_free_entry),
+      .cbuf_timing_overrun    (cbuf_timing_overrun),
+      .est_cbuf_fit_valid     (shim_fit_valid_q),
+      .est_cbuf_fit_entry     (shim_fit_entry_q),
+      .est_cbuf_fit           (shim_fit),
+      .est_cbuf_coef          (shim_seed_q[shim_fit_entry_q]),
       .be_en                  (be_en),
-      .be_cbuf_drained        (be_cbuf_drained),
       .cbuf_be_valid          (cbuf_be_valid),
       .cbuf_be_data           (cbuf_be_data),
       .cbuf_be_clip           (cbuf_be_clip),
@@ -404,38 +436,18 @@ module hrs_top
       .cbuf_be_slot_valid     (cbuf_be_slot_valid),
       .dma_cbuf_release       (dma_cbuf_release),
       .dma_cbuf_release_slot  (dma_cbuf_release_slot),
-      .cbuf_regs_banks_busy   (cbuf_regs_banks_busy),
+      .cbuf_regs_entries_used (cbuf_regs_entries_used),
       .cbuf_regs_window_busy  (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy   (cbuf_regs_basis_busy),
       .cbuf_regs_be_busy      (cbuf_regs_be_busy)
   );
 
   // ==========================================================================
-  // Back-end enable and drain tracking
+  // Back-end enable
   // ==========================================================================
 
   // The DMA registers its enable, so no ready path runs through the units.
   assign be_en = dma_be_en;
-
-  // Blocks between the chirp-buffer read port and the range FFT output
-  localparam int BLOCKS_W = 8;
-  logic [BLOCKS_W-1:0] be_blocks_in_flight;
-  logic                cbuf_block_start;
-  logic                fftc_block_end;
-
-  assign cbuf_block_start = be_en && cbuf_be_valid && cbuf_be_sb.first;
-  assign fftc_block_end   = be_en && fftc_bs_valid && fftc_bs_sb.last;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      be_blocks_in_flight <= '0;
-    end else if (cbuf_block_start != fftc_block_end) begin
-      be_blocks_in_flight <= cbuf_block_start ? be_blocks_in_flight + 1'b1
-                                              : be_blocks_in_flight - 1'b1;
-    end
-  end
-
-  assign be_cbuf_drained = (be_blocks_in_flight == '0) && !cbuf_block_start;
 
   // ==========================================================================
   // Slot table views
@@ -723,9 +735,11 @@ module hrs_top
 
   // The reference lane feeds the estimator, which is not in this build, so
   // lint sees it unused. The clip bit leaves mitigation unchanged and unused.
+  // The overrun pulse and the entry count wait for their chirp-timing input
+  // and STATUS field.
   logic unused_ok;
   assign unused_ok = ^{mit_comp1_words, cond_ref_valid, cond_ref_data, cond_ref_clip,
                        cbuf_be_slot_valid, ffta_empty, fftb_empty, fftc_empty,
-                       regs_est_err_ready};
+                       regs_est_err_ready, cbuf_timing_overrun, cbuf_regs_entries_used};
 
 endmodule

@@ -7,44 +7,44 @@ module hrs_chirp_timing_checker
 #(
     parameter int N_STREAMS = 4
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input hrs_beat_tag_t [N_STREAMS-1:0] timing_cond_tag,
-    input logic          [N_STREAMS-1:0] ingest_timing_valid,
-    input logic                          cbuf_timing_free,
-    input logic                          cbuf_timing_free_bank,
-    input logic                          timing_cbuf_open,
-    input logic                          timing_cbuf_open_bank,
-    input logic                          timing_cbuf_close,
-    input logic                          timing_cbuf_close_bank,
-    input logic                          timing_regs_err_valid,
-    input hrs_err_rec_t                  timing_regs_err,
-    input logic                          regs_timing_err_ready,
-    input logic                          chirp_next,
-    input logic                          open_now,
-    input logic                          open_dropped,
-    input logic                          open_bank,
-    input logic                          frame_end_now,
-    input logic                          count_end_q,
-    input logic                          records_lost,
-    input logic                          seq_frame_pulse,
-    input logic                          seq_chirp_pulse,
-    input logic          [PROFILE_W-1:0] open_profile,
-    input logic          [ SAMPLE_W-1:0] open_samples,
-    input logic          [  LOG2N_W-1:0] open_log2n
+    input logic                             clk,
+    input logic                             rst_n,
+    input hrs_beat_tag_t [   N_STREAMS-1:0] timing_cond_tag,
+    input logic          [   N_STREAMS-1:0] ingest_timing_valid,
+    input logic                             cbuf_timing_free,
+    input logic          [CBUF_ENTRY_W-1:0] cbuf_timing_free_entry,
+    input logic                             timing_cbuf_open,
+    input logic          [CBUF_ENTRY_W-1:0] timing_cbuf_open_entry,
+    input logic                             timing_cbuf_close,
+    input logic          [CBUF_ENTRY_W-1:0] timing_cbuf_close_entry,
+    input logic                             timing_regs_err_valid,
+    input hrs_err_rec_t                     timing_regs_err,
+    input logic                             regs_timing_err_ready,
+    input logic                             chirp_next,
+    input logic                             open_now,
+    input logic                             open_dropped,
+    input logic          [CBUF_ENTRY_W-1:0] open_bank,
+    input logic                             frame_end_now,
+    input logic                             count_end_q,
+    input logic                             records_lost,
+    input logic                             seq_frame_pulse,
+    input logic                             seq_chirp_pulse,
+    input logic          [   PROFILE_W-1:0] open_profile,
+    input logic          [    SAMPLE_W-1:0] open_samples,
+    input logic          [     LOG2N_W-1:0] open_log2n
 );
 
-  logic [1:0] owned_q;
+  logic [CBUF_ENTRIES-1:0] owned_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned_q <= '0;
     end else begin
       if (timing_cbuf_close) begin
-        owned_q[timing_cbuf_close_bank] <= 1'b0;
+        owned_q[timing_cbuf_close_entry] <= 1'b0;
       end
       if (timing_cbuf_open) begin
-        owned_q[timing_cbuf_open_bank] <= 1'b1;
+        owned_q[timing_cbuf_open_entry] <= 1'b1;
       end
     end
   end
@@ -52,19 +52,19 @@ module hrs_chirp_timing_checker
   // Bank ownership
   open_free_bank_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_now && !open_dropped |-> cbuf_timing_free && open_bank == cbuf_timing_free_bank)
-  else $error("%m: chirp opened without a free bank");
+      open_now && !open_dropped |-> cbuf_timing_free && open_bank == cbuf_timing_free_entry)
+  else $error("%m: chirp opened without a free entry");
 
   open_unowned_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      timing_cbuf_open |-> !owned_q[timing_cbuf_open_bank]
-                           || (timing_cbuf_close && timing_cbuf_close_bank == timing_cbuf_open_bank))
-  else $error("%m: bank %0d opened twice", timing_cbuf_open_bank);
+      timing_cbuf_open |-> !owned_q[timing_cbuf_open_entry]
+                           || (timing_cbuf_close && timing_cbuf_close_entry == timing_cbuf_open_entry))
+  else $error("%m: entry %0d opened twice", timing_cbuf_open_entry);
 
   close_owned_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      timing_cbuf_close |-> owned_q[timing_cbuf_close_bank])
-  else $error("%m: bank %0d closed without an open", timing_cbuf_close_bank);
+      timing_cbuf_close |-> owned_q[timing_cbuf_close_entry])
+  else $error("%m: entry %0d closed without an open", timing_cbuf_close_entry);
 
   one_open_a :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
@@ -166,29 +166,29 @@ endmodule
 bind hrs_chirp_timing hrs_chirp_timing_checker #(
     .N_STREAMS(N_STREAMS)
 ) u_timing_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .timing_cond_tag       (timing_cond_tag),
-    .ingest_timing_valid   (ingest_timing_valid),
-    .cbuf_timing_free      (cbuf_timing_free),
-    .cbuf_timing_free_bank (cbuf_timing_free_bank),
-    .timing_cbuf_open      (timing_cbuf_open),
-    .timing_cbuf_open_bank (timing_cbuf_open_bank),
-    .timing_cbuf_close     (timing_cbuf_close),
-    .timing_cbuf_close_bank(timing_cbuf_close_bank),
-    .timing_regs_err_valid (timing_regs_err_valid),
-    .timing_regs_err       (timing_regs_err),
-    .regs_timing_err_ready (regs_timing_err_ready),
-    .chirp_next            (chirp_next),
-    .open_now              (open_now),
-    .open_dropped          (open_dropped),
-    .open_bank             (open_bank),
-    .frame_end_now         (frame_end_now),
-    .count_end_q           (count_end_q),
-    .records_lost          (records_lost),
-    .seq_frame_pulse       (seq_frame_pulse),
-    .seq_chirp_pulse       (seq_chirp_pulse),
-    .open_profile          (timing_cbuf_open_rec.profile),
-    .open_samples          (timing_cbuf_open_rec.samples),
-    .open_log2n            (timing_cbuf_open_rec.log2n)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .timing_cond_tag        (timing_cond_tag),
+    .ingest_timing_valid    (ingest_timing_valid),
+    .cbuf_timing_free       (cbuf_timing_free),
+    .cbuf_timing_free_entry (cbuf_timing_free_entry),
+    .timing_cbuf_open       (timing_cbuf_open),
+    .timing_cbuf_open_entry (timing_cbuf_open_entry),
+    .timing_cbuf_close      (timing_cbuf_close),
+    .timing_cbuf_close_entry(timing_cbuf_close_entry),
+    .timing_regs_err_valid  (timing_regs_err_valid),
+    .timing_regs_err        (timing_regs_err),
+    .regs_timing_err_ready  (regs_timing_err_ready),
+    .chirp_next             (chirp_next),
+    .open_now               (open_now),
+    .open_dropped           (open_dropped),
+    .open_bank              (open_bank),
+    .frame_end_now          (frame_end_now),
+    .count_end_q            (count_end_q),
+    .records_lost           (records_lost),
+    .seq_frame_pulse        (seq_frame_pulse),
+    .seq_chirp_pulse        (seq_chirp_pulse),
+    .open_profile           (timing_cbuf_open_rec.profile),
+    .open_samples           (timing_cbuf_open_rec.samples),
+    .open_log2n             (timing_cbuf_open_rec.log2n)
 );
