@@ -13,10 +13,18 @@ fe_condition_ARGS    := +seed=21 +vectors=@TEST@
 fe_condition_DUT     := hrs_condition
 fe_condition_TIMEOUT := 300
 
-# Ingest, chirp timing, conditioner and chirp buffer, flag scenarios
+# Ingest, chirp timing, conditioner and chirp buffer, flag and pool scenarios
 TESTS += fe_frontend
 fe_frontend_TOP     := tb_fe_frontend
 fe_frontend_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_frontend.sv
 fe_frontend_ARGS    := +seed=31
 fe_frontend_DUT     := hrs_ingest hrs_condition hrs_chirp_timing hrs_chirp_records hrs_chirp_buffer
 fe_frontend_TIMEOUT := 600
+
+# Chirp buffer overrun: 2,047, 1 and 2,047 samples with the back end stalled
+TESTS += fe_overrun
+fe_overrun_TOP     := tb_fe_frontend
+fe_overrun_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_frontend.sv
+fe_overrun_ARGS    := +seed=31 +scenario=overrun
+fe_overrun_DUT     := hrs_ingest hrs_condition hrs_chirp_timing hrs_chirp_records hrs_chirp_buffer
+fe_overrun_TIMEOUT := 600

@@ -9,6 +9,7 @@ module tb_fe_frontend;
   localparam int N_CHANNELS = 16;
   localparam int N_LANES = 2;
   localparam int LOG2_NMAX = 11;
+  localparam int N_GROUPS = N_CHANNELS / N_LANES;
   localparam int SAMPLES = 16;
   localparam int LOG2N = 8;
   localparam int PERIOD = 2;
@@ -16,81 +17,88 @@ module tb_fe_frontend;
   localparam int SKEW_WINDOW = 4;
   localparam int CLOSE_GUARD = 6;
   localparam int CLIP_LEVEL = 30000;
-  localparam int WATCHDOG = 400000;
+  localparam int FIT_DELAY = 30;
+  localparam int WATCHDOG = 1500000;
 
-  logic                                               clk;
-  logic                                               rst_n;
+  logic                                                 clk;
+  logic                                                 rst_n;
 
   // ==========================================================================
   // Device ports
   // ==========================================================================
 
-  logic             [ N_STREAMS-1:0]                  s_axis_tvalid;
-  logic             [ N_STREAMS-1:0]                  s_axis_tready;
-  logic             [ N_STREAMS-1:0][AXIS_DATA_W-1:0] s_axis_tdata;
-  logic             [ N_STREAMS-1:0]                  s_axis_tlast;
-  logic                                               seq_frame_pulse;
-  logic                                               seq_chirp_pulse;
-  logic             [           1:0]                  seq_profile;
+  logic             [   N_STREAMS-1:0]                  s_axis_tvalid;
+  logic             [   N_STREAMS-1:0]                  s_axis_tready;
+  logic             [   N_STREAMS-1:0][AXIS_DATA_W-1:0] s_axis_tdata;
+  logic             [   N_STREAMS-1:0]                  s_axis_tlast;
+  logic                                                 seq_frame_pulse;
+  logic                                                 seq_chirp_pulse;
+  logic             [             1:0]                  seq_profile;
 
-  logic             [ N_STREAMS-1:0]                  ingest_valid;
-  logic             [ N_STREAMS-1:0]                  ingest_last;
-  hrs_raw_sample_t  [ N_STREAMS-1:0][ COND_LANES-1:0] ingest_data;
-  logic             [ N_STREAMS-1:0][ COND_LANES-1:0] ingest_clip;
-  logic             [ N_STREAMS-1:0]                  ingest_wait;
+  logic             [   N_STREAMS-1:0]                  ingest_valid;
+  logic             [   N_STREAMS-1:0]                  ingest_last;
+  hrs_raw_sample_t  [   N_STREAMS-1:0][ COND_LANES-1:0] ingest_data;
+  logic             [   N_STREAMS-1:0][ COND_LANES-1:0] ingest_clip;
+  logic             [   N_STREAMS-1:0]                  ingest_wait;
 
-  logic                                               regs_enable;
-  hrs_timing_cfg_t                                    regs_cfg;
-  hrs_profile_t     [N_PROFILES-1:0]                  regs_profiles;
-  hrs_coef_t        [N_PROFILES-1:0]                  regs_seeds;
-  logic                                               regs_parity;
-  logic                                               regs_desc_empty;
-  logic             [          15:0]                  regs_desc_count;
-  hrs_cond_cfg_t    [           1:0][ COND_LANES-1:0] regs_cond_cfg;
+  logic                                                 regs_enable;
+  hrs_timing_cfg_t                                      regs_cfg;
+  hrs_profile_t     [  N_PROFILES-1:0]                  regs_profiles;
+  hrs_coef_t        [  N_PROFILES-1:0]                  regs_seeds;
+  logic                                                 regs_parity;
+  logic                                                 regs_desc_empty;
+  logic             [            15:0]                  regs_desc_count;
+  hrs_cond_cfg_t    [             1:0][ COND_LANES-1:0] regs_cond_cfg;
 
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                  timing_tag;
-  logic                                               frame_start;
-  logic             [          31:0]                  frame_number;
-  logic                                               cbuf_free;
-  logic                                               cbuf_free_bank;
-  logic                                               open_valid;
-  logic                                               open_bank;
-  hrs_chirp_rec_t                                     open_rec;
-  hrs_coef_t                                          open_coef;
-  logic                                               close_valid;
-  logic                                               close_bank;
-  hrs_chirp_flags_t                                   close_flags;
-  logic                                               frame_end;
-  hrs_frame_end_t                                     frame_end_info;
-  logic                                               err_valid;
-  hrs_err_rec_t                                       err_rec;
-  logic                                               err_ready;
-  hrs_count_evt_t                                     count_evt;
-  logic                                               irq_dropped;
-  logic                                               irq_desc_empty;
-  logic                                               chirp_open;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                  timing_tag;
+  logic                                                 frame_start;
+  logic             [            31:0]                  frame_number;
+  logic                                                 cbuf_free;
+  logic             [CBUF_ENTRY_W-1:0]                  cbuf_free_entry;
+  logic                                                 cbuf_overrun;
+  logic                                                 open_valid;
+  logic             [CBUF_ENTRY_W-1:0]                  open_entry;
+  hrs_chirp_rec_t                                       open_rec;
+  hrs_coef_t                                            open_coef;
+  logic                                                 close_valid;
+  logic             [CBUF_ENTRY_W-1:0]                  close_entry;
+  hrs_chirp_flags_t                                     close_flags;
+  logic                                                 frame_end;
+  hrs_frame_end_t                                       frame_end_info;
+  logic                                                 err_valid;
+  hrs_err_rec_t                                         err_rec;
+  logic                                                 err_ready;
+  hrs_count_evt_t                                       count_evt;
+  logic                                                 irq_dropped;
+  logic                                                 irq_desc_empty;
+  logic                                                 chirp_open;
 
-  logic             [ N_STREAMS-1:0]                  cond_valid;
-  hrs_cond_sample_t [ N_STREAMS-1:0][   REF_LANE-1:0] cond_data;
-  logic             [ N_STREAMS-1:0][   REF_LANE-1:0] cond_clip;
-  hrs_beat_tag_t    [ N_STREAMS-1:0]                  cond_tag;
-  logic                                               ref_valid;
-  hrs_cond_sample_t                                   ref_data;
-  logic                                               ref_clip;
+  logic             [   N_STREAMS-1:0]                  cond_valid;
+  hrs_cond_sample_t [   N_STREAMS-1:0][   REF_LANE-1:0] cond_data;
+  logic             [   N_STREAMS-1:0][   REF_LANE-1:0] cond_clip;
+  hrs_beat_tag_t    [   N_STREAMS-1:0]                  cond_tag;
+  logic                                                 ref_valid;
+  hrs_cond_sample_t                                     ref_data;
+  logic                                                 ref_clip;
 
-  logic                                               be_en;
-  logic                                               be_valid;
-  hrs_cond_sample_t [   N_LANES-1:0]                  be_data;
-  logic             [   N_LANES-1:0]                  be_clip;
-  hrs_block_sb_t                                      be_sb;
-  hrs_slot_t        [   N_SLOTS-1:0]                  be_slots;
-  logic             [   N_SLOTS-1:0]                  be_slot_valid;
-  logic                                               release_valid;
-  logic             [    SLOT_W-1:0]                  release_slot;
-  logic             [           1:0]                  banks_busy;
-  logic             [           1:0]                  window_busy;
-  logic             [           1:0]                  basis_busy;
-  logic                                               be_busy;
+  logic                                                 fit_valid;
+  logic             [CBUF_ENTRY_W-1:0]                  fit_entry;
+  hrs_fit_status_t                                      fit_status;
+  hrs_coef_t                                            fit_coef;
+
+  logic                                                 be_en;
+  logic                                                 be_valid;
+  hrs_cond_sample_t [     N_LANES-1:0]                  be_data;
+  logic             [     N_LANES-1:0]                  be_clip;
+  hrs_block_sb_t                                        be_sb;
+  hrs_slot_t        [     N_SLOTS-1:0]                  be_slots;
+  logic             [     N_SLOTS-1:0]                  be_slot_valid;
+  logic                                                 release_valid;
+  logic             [      SLOT_W-1:0]                  release_slot;
+  logic             [             2:0]                  entries_used;
+  logic             [             1:0]                  window_busy;
+  logic             [             1:0]                  basis_busy;
+  logic                                                 be_busy;
 
   // ==========================================================================
   // Devices
@@ -185,13 +193,13 @@ module tb_fe_frontend;
       .timing_frame_start        (frame_start),
       .timing_frame_number       (frame_number),
       .cbuf_timing_free          (cbuf_free),
-      .cbuf_timing_free_bank     (cbuf_free_bank),
+      .cbuf_timing_free_entry    (cbuf_free_entry),
       .timing_cbuf_open          (open_valid),
-      .timing_cbuf_open_bank     (open_bank),
+      .timing_cbuf_open_entry    (open_entry),
       .timing_cbuf_open_rec      (open_rec),
       .timing_cbuf_open_coef     (open_coef),
       .timing_cbuf_close         (close_valid),
-      .timing_cbuf_close_bank    (close_bank),
+      .timing_cbuf_close_entry   (close_entry),
       .timing_cbuf_close_flags   (close_flags),
       .timing_dma_frame_end      (frame_end),
       .timing_dma_frame_end_info (frame_end_info),
@@ -205,11 +213,10 @@ module tb_fe_frontend;
   );
 
   hrs_chirp_buffer #(
-      .N_CHANNELS   (N_CHANNELS),
-      .N_STREAMS    (N_STREAMS),
-      .N_LANES      (N_LANES),
-      .LOG2_NMAX    (LOG2_NMAX),
-      .HAS_ESTIMATOR(1'b0)
+      .N_CHANNELS(N_CHANNELS),
+      .N_STREAMS (N_STREAMS),
+      .N_LANES   (N_LANES),
+      .LOG2_NMAX (LOG2_NMAX)
   ) u_cbuf (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -218,20 +225,20 @@ module tb_fe_frontend;
       .cond_cbuf_clip         (cond_clip),
       .cond_cbuf_tag          (cond_tag),
       .timing_cbuf_open       (open_valid),
-      .timing_cbuf_open_bank  (open_bank),
+      .timing_cbuf_open_entry (open_entry),
       .timing_cbuf_open_rec   (open_rec),
       .timing_cbuf_open_coef  (open_coef),
       .timing_cbuf_close      (close_valid),
-      .timing_cbuf_close_bank (close_bank),
+      .timing_cbuf_close_entry(close_entry),
       .timing_cbuf_close_flags(close_flags),
       .cbuf_timing_free       (cbuf_free),
-      .cbuf_timing_free_bank  (cbuf_free_bank),
-      .est_cbuf_fit_valid     (1'b0),
-      .est_cbuf_fit_bank      (1'b0),
-      .est_cbuf_fit           ('0),
-      .est_cbuf_coef          ('0),
+      .cbuf_timing_free_entry (cbuf_free_entry),
+      .cbuf_timing_overrun    (cbuf_overrun),
+      .est_cbuf_fit_valid     (fit_valid),
+      .est_cbuf_fit_entry     (fit_entry),
+      .est_cbuf_fit           (fit_status),
+      .est_cbuf_coef          (fit_coef),
       .be_en                  (be_en),
-      .be_cbuf_drained        (1'b1),
       .cbuf_be_valid          (be_valid),
       .cbuf_be_data           (be_data),
       .cbuf_be_clip           (be_clip),
@@ -240,7 +247,7 @@ module tb_fe_frontend;
       .cbuf_be_slot_valid     (be_slot_valid),
       .dma_cbuf_release       (release_valid),
       .dma_cbuf_release_slot  (release_slot),
-      .cbuf_regs_banks_busy   (banks_busy),
+      .cbuf_regs_entries_used (entries_used),
       .cbuf_regs_window_busy  (window_busy),
       .cbuf_regs_basis_busy   (basis_busy),
       .cbuf_regs_be_busy      (be_busy)
@@ -291,7 +298,7 @@ module tb_fe_frontend;
   end
 
   // ==========================================================================
-  // Sample values
+  // Sample values and chirp bookkeeping
   // ==========================================================================
 
   function automatic hrs_raw_sample_t sample_value(input int frame, input int chirp,
@@ -302,13 +309,62 @@ module tb_fe_frontend;
     return value;
   endfunction
 
-  // Beats stored per chirp, keyed by frame and chirp number
-  int stored_beats[longint][N_STREAMS];
-  int clip_beat[longint][N_CHANNELS];
-
   function automatic longint chirp_key(input int frame, input int chirp);
     return longint'(frame) * 65536 + longint'(chirp);
   endfunction
+
+  // Per chirp, keyed by frame and chirp number
+  int              stored_beats  [longint]      [ N_STREAMS];
+  int              clip_beat     [longint]      [N_CHANNELS];
+  int              chirp_samples [longint];
+  bit              expect_overrun[longint];
+  hrs_fit_status_t chirp_fit     [longint];
+  hrs_coef_t       chirp_coef    [longint];
+  int              fit_cycle     [longint];
+  int              open_cycle    [longint];
+  int              close_cycle   [longint];
+  longint          entry_key     [CBUF_ENTRIES];
+
+  task automatic plan_chirp(input int frame, input int chirp, input int samples,
+                            input int beats[N_STREAMS], input bit stored, input int clip_channel,
+                            input int clip_index);
+    longint key;
+    key = chirp_key(frame, chirp);
+    chirp_samples[key] = samples;
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      stored_beats[key][stream] = stored ? (beats[stream] < samples ? beats[stream] : samples) : 0;
+    end
+    for (int channel = 0; channel < N_CHANNELS; channel++) begin
+      clip_beat[key][channel] = channel == clip_channel ? clip_index : -1;
+    end
+  endtask
+
+  // Chirp exponent from the samples sent, clipped lanes left out
+  function automatic int expected_exponent(input longint key, input int frame, input int chirp);
+    int peak;
+    int bits;
+    peak = 0;
+    for (int channel = 0; channel < N_CHANNELS; channel++) begin
+      for (int index = 0; index < stored_beats[key][channel/REF_LANE]; index++) begin
+        hrs_raw_sample_t value;
+        if (clip_beat[key][channel] != index) begin
+          value = sample_value(frame, chirp, channel, index);
+          if ((value.i < 0 ? -int'(value.i) : int'(value.i)) > peak)
+            peak = value.i < 0 ? -int'(value.i) : int'(value.i);
+          if ((value.q < 0 ? -int'(value.q) : int'(value.q)) > peak)
+            peak = value.q < 0 ? -int'(value.q) : int'(value.q);
+        end
+      end
+    end
+    bits = 0;
+    while ((peak >> bits) != 0) bits++;
+    return bits - W_MANT;
+  endfunction
+
+  task automatic set_profile(input int profile, input int samples, input int log2n);
+    regs_profiles[profile].samples = SAMPLE_W'(samples);
+    regs_profiles[profile].log2n   = LOG2N_W'(log2n);
+  endtask
 
   // ==========================================================================
   // Stream drivers
@@ -322,25 +378,31 @@ module tb_fe_frontend;
   assign s_axis_tlast  = drive_last;
   assign s_axis_tdata  = drive_data;
 
+  function automatic logic [AXIS_DATA_W-1:0] beat_data(
+      input int stream, input int frame, input int chirp, input int index, input int clip_lane,
+      input int clip_index, input bit ref_clip);
+    hrs_raw_sample_t [COND_LANES-1:0] lanes;
+    for (int lane = 0; lane < REF_LANE; lane++) begin
+      lanes[lane] = sample_value(frame, chirp, stream * REF_LANE + lane, index);
+      if (lane == clip_lane && index == clip_index) begin
+        lanes[lane].i = 16'(CLIP_LEVEL + 5);
+      end
+    end
+    lanes[REF_LANE] = sample_value(frame, chirp, 99, index);
+    if (ref_clip && index == 3) begin
+      lanes[REF_LANE].q = -16'(CLIP_LEVEL);
+    end
+    return lanes;
+  endfunction
+
   task automatic send_stream(input int stream, input int frame, input int chirp, input int delay,
                              input int beats, input int last_at, input int clip_lane,
                              input int clip_index, input bit ref_clip, input int period);
     repeat (delay) @(posedge clk);
     for (int index = 0; index < beats; index++) begin
-      hrs_raw_sample_t [COND_LANES-1:0] lanes;
-      for (int lane = 0; lane < REF_LANE; lane++) begin
-        lanes[lane] = sample_value(frame, chirp, stream * REF_LANE + lane, index);
-        if (lane == clip_lane && index == clip_index) begin
-          lanes[lane].i = 16'(CLIP_LEVEL + 5);
-        end
-      end
-      lanes[REF_LANE] = sample_value(frame, chirp, 99, index);
-      if (ref_clip && index == 3) begin
-        lanes[REF_LANE].q = -16'(CLIP_LEVEL);
-      end
       drive_valid[stream] <= 1'b1;
-      drive_last[stream]  <= index == last_at;
-      drive_data[stream]  <= lanes;
+      drive_last[stream] <= index == last_at;
+      drive_data[stream] <= beat_data(stream, frame, chirp, index, clip_lane, clip_index, ref_clip);
       do @(posedge clk); while (!s_axis_tready[stream]);
       // Back-to-back beats keep valid high, with no clear in between
       if (period > 1) begin
@@ -358,6 +420,8 @@ module tb_fe_frontend;
     int delay[N_STREAMS];
     int beats[N_STREAMS];
     int last_at[N_STREAMS];
+    int samples;
+    int profile;
     int clip_stream;
     int clip_lane;
     int clip_index;
@@ -365,13 +429,15 @@ module tb_fe_frontend;
     int period;
   } chirp_plan_t;
 
-  function automatic chirp_plan_t plain_chirp();
+  function automatic chirp_plan_t sized_chirp(input int samples, input int profile);
     chirp_plan_t plan;
     for (int stream = 0; stream < N_STREAMS; stream++) begin
       plan.delay[stream]   = 0;
-      plan.beats[stream]   = SAMPLES;
-      plan.last_at[stream] = SAMPLES - 1;
+      plan.beats[stream]   = samples;
+      plan.last_at[stream] = samples - 1;
     end
+    plan.samples = samples;
+    plan.profile = profile;
     plan.clip_stream = -1;
     plan.clip_lane = -1;
     plan.clip_index = -1;
@@ -380,11 +446,15 @@ module tb_fe_frontend;
     return plan;
   endfunction
 
+  function automatic chirp_plan_t plain_chirp();
+    return sized_chirp(SAMPLES, 1);
+  endfunction
+
   // Pulses go out in the current cycle. Beats start with the pulse.
-  task automatic pulse(input bit frame, input bit chirp);
+  task automatic pulse(input bit frame, input bit chirp, input int profile);
     seq_frame_pulse <= frame;
     seq_chirp_pulse <= chirp;
-    seq_profile     <= 2'd1;
+    seq_profile     <= 2'(profile);
     @(posedge clk);
     seq_frame_pulse <= 1'b0;
     seq_chirp_pulse <= 1'b0;
@@ -392,22 +462,12 @@ module tb_fe_frontend;
 
   task automatic run_chirp(input int frame, input int chirp, input chirp_plan_t plan,
                            input bit stored, input bit frame_pulse);
-    longint key;
-    key = chirp_key(frame, chirp);
-    for (int stream = 0; stream < N_STREAMS; stream++) begin
-      int delivered;
-      delivered = plan.beats[stream] < SAMPLES ? plan.beats[stream] : SAMPLES;
-      stored_beats[key][stream] = stored ? delivered : 0;
-    end
-    for (int channel = 0; channel < N_CHANNELS; channel++) begin
-      clip_beat[key][channel] = -1;
-    end
-    if (plan.clip_stream >= 0) begin
-      clip_beat[key][plan.clip_stream*REF_LANE+plan.clip_lane] = plan.clip_index;
-    end
+    plan_chirp(frame, chirp, plan.samples, plan.beats, stored,
+               plan.clip_stream >= 0 ? plan.clip_stream * REF_LANE + plan.clip_lane : -1,
+               plan.clip_index);
     // Four streams in this build
     fork
-      pulse(frame_pulse, 1'b1);
+      pulse(frame_pulse, 1'b1, plan.profile);
       send_stream(0, frame, chirp, plan.delay[0], plan.beats[0], plan.last_at[0],
                   plan.clip_stream == 0 ? plan.clip_lane : -1, plan.clip_index, plan.ref_clip,
                   plan.period);
@@ -420,6 +480,114 @@ module tb_fe_frontend;
     join
   endtask
 
+  // A run of chirps of S samples with a beat on every clock on every
+  // stream. Each chirp pulse meets the first beat of its chirp, so every
+  // close and the next open fall in one cycle.
+  task automatic burst_stream(input int stream, input int frame, input int first, input int count,
+                              input int samples);
+    for (int beat = 0; beat < count * samples; beat++) begin
+      drive_valid[stream] <= 1'b1;
+      drive_last[stream] <= beat % samples == samples - 1;
+      drive_data[stream] <= beat_data(
+          stream, frame, first + beat / samples, beat % samples, -1, -1, 1'b0
+      );
+      @(posedge clk);
+    end
+    drive_valid[stream] <= 1'b0;
+    drive_last[stream]  <= 1'b0;
+  endtask
+
+  task automatic burst_pulses(input int count, input int samples, input int profile,
+                              input bit frame_pulse);
+    // The pulse stays high from chirp to chirp when S is 1
+    for (int chirp = 0; chirp < count; chirp++) begin
+      seq_frame_pulse <= frame_pulse && chirp == 0;
+      seq_chirp_pulse <= 1'b1;
+      seq_profile     <= 2'(profile);
+      @(posedge clk);
+      seq_frame_pulse <= 1'b0;
+      if (samples > 1) begin
+        seq_chirp_pulse <= 1'b0;
+        repeat (samples - 1) @(posedge clk);
+      end
+    end
+    seq_chirp_pulse <= 1'b0;
+  endtask
+
+  task automatic run_burst(input int frame, input int first, input int count, input int samples,
+                           input int profile, input int stored_count, input bit frame_pulse);
+    int beats[N_STREAMS];
+    for (int stream = 0; stream < N_STREAMS; stream++) beats[stream] = samples;
+    for (int chirp = 0; chirp < count; chirp++) begin
+      plan_chirp(frame, first + chirp, samples, beats, chirp < stored_count, -1, -1);
+    end
+    fork
+      burst_pulses(count, samples, profile, frame_pulse);
+      burst_stream(0, frame, first, count, samples);
+      burst_stream(1, frame, first, count, samples);
+      burst_stream(2, frame, first, count, samples);
+      burst_stream(3, frame, first, count, samples);
+    join
+  endtask
+
+  // ==========================================================================
+  // Estimator model
+  // ==========================================================================
+
+  // Every closed entry gets its decision a set delay after the close, in
+  // close order and one a cycle, with a fit identity and coefficients of
+  // its own.
+  typedef struct {
+    int     due;
+    int     entry;
+    longint key;
+  } fit_job_t;
+
+  fit_job_t fit_jobs   [$];
+  int       fit_delay;
+  int       fit_number;
+
+  function automatic hrs_coef_t random_coef();
+    hrs_coef_t coef;
+    for (int word = 0; word < N_FD; word++) begin
+      coef[word] = {$urandom, $urandom};
+    end
+    return coef;
+  endfunction
+
+  always @(posedge clk) begin
+    fit_valid <= 1'b0;
+    if (!rst_n) begin
+      fit_jobs.delete();
+    end else begin
+      if (close_valid) begin
+        fit_job_t job;
+        hrs_fit_status_t fit;
+        job.due = cycle + fit_delay;
+        job.entry = int'(close_entry);
+        job.key = entry_key[close_entry];
+        fit_number = fit_number == 65535 ? 1 : fit_number + 1;
+        fit = '0;
+        fit.decision = FIT_ACCEPTED;
+        fit.fit_id = FIT_ID_W'(fit_number);
+        fit.residual = $urandom;
+        fit.rms = 16'($urandom);
+        chirp_fit[job.key] = fit;
+        chirp_coef[job.key] = random_coef();
+        fit_jobs.push_back(job);
+      end
+      if (fit_jobs.size() > 0 && fit_jobs[0].due <= cycle) begin
+        fit_job_t job;
+        job = fit_jobs.pop_front();
+        fit_valid  <= 1'b1;
+        fit_entry  <= CBUF_ENTRY_W'(job.entry);
+        fit_status <= chirp_fit[job.key];
+        fit_coef   <= chirp_coef[job.key];
+        fit_cycle[job.key] = cycle;
+      end
+    end
+  end
+
   // ==========================================================================
   // Monitors
   // ==========================================================================
@@ -427,38 +595,138 @@ module tb_fe_frontend;
   hrs_err_rec_t     records         [$];
   hrs_chirp_flags_t closes          [$];
   hrs_frame_end_t   frame_ends      [$];
+  longint           read_order      [$];
+  int               overrun_cycles  [$];
   int               chirps_read;
   int               samples_checked;
+  int               next_entry;
 
   always @(posedge clk) begin
-    if (rst_n && err_valid && err_ready) begin
-      records.push_back(err_rec);
-    end
-    if (rst_n && close_valid) begin
-      closes.push_back(close_flags);
-    end
-    if (rst_n && frame_end) begin
-      frame_ends.push_back(frame_end_info);
+    if (!rst_n) begin
+      next_entry = 0;
+      read_order.delete();
+    end else begin
+      if (err_valid && err_ready) begin
+        records.push_back(err_rec);
+      end
+      if (open_valid) begin
+        longint key;
+        key = chirp_key(int'(open_rec.frame), int'(open_rec.chirp));
+        entry_key[open_entry] = key;
+        open_cycle[key] = cycle;
+        // Entries are taken in open order
+        if (int'(open_entry) != next_entry) begin
+          fail($sformatf(
+               "chirp %0d.%0d opened in entry %0d, expected %0d",
+               open_rec.frame,
+               open_rec.chirp,
+               open_entry,
+               next_entry
+               ));
+        end
+        next_entry = (int'(open_entry) + 1) % CBUF_ENTRIES;
+      end
+      if (close_valid) begin
+        longint key;
+        key = entry_key[close_entry];
+        closes.push_back(close_flags);
+        close_cycle[key] = cycle;
+        if (!expect_overrun.exists(key)) begin
+          read_order.push_back(key);
+        end
+      end
+      if (frame_end) begin
+        frame_ends.push_back(frame_end_info);
+      end
+      if (cbuf_overrun) begin
+        overrun_cycles.push_back(cycle);
+      end
     end
   end
 
-  // Back-end read-back and slot release
+  // Back-end read-back, order, gap and slot release
   int read_sample;
+  int port_idle;
+  int port_last_n;
+  bit gap_exact;
+  bit gap_armed;
   int release_queue[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       read_sample <= 0;
+      port_idle   <= 1 << 20;
+      port_last_n <= 0;
+    end else if (be_en && !be_valid) begin
+      port_idle <= port_idle + 1;
+      if (!gap_exact) gap_armed = 1'b0;
     end else if (be_en && be_valid) begin
       hrs_slot_t slot;
       longint key;
       int sample;
+      int size;
       slot = be_slots[be_sb.slot];
       key = chirp_key(int'(slot.rec.frame), int'(slot.rec.chirp));
+      size = 1 << int'(slot.rec.log2n);
       sample = be_sb.first ? 0 : read_sample;
+
       if (!stored_beats.exists(key)) begin
         fail($sformatf("read of unknown chirp %0d.%0d", slot.rec.frame, slot.rec.chirp));
       end else begin
+        // First sample of a chirp: order, fit, slot and gap
+        if (be_sb.first && be_sb.group == '0) begin
+          int gap;
+          int exponent;
+          if (read_order.size() == 0) begin
+            fail($sformatf("chirp %0d.%0d read, none closed", slot.rec.frame, slot.rec.chirp));
+          end else if (read_order[0] != key) begin
+            fail($sformatf("chirp %0d.%0d read out of close order", slot.rec.frame, slot.rec.chirp
+                 ));
+            void'(read_order.pop_front());
+          end else begin
+            void'(read_order.pop_front());
+          end
+          if (expect_overrun.exists(key)) begin
+            fail($sformatf("overrun chirp %0d.%0d read", slot.rec.frame, slot.rec.chirp));
+          end
+          if (!fit_cycle.exists(key) || fit_cycle[key] >= cycle) begin
+            fail($sformatf("chirp %0d.%0d read before its fit", slot.rec.frame, slot.rec.chirp));
+          end
+          if (slot.fit !== chirp_fit[key] || slot.coef !== chirp_coef[key]) begin
+            fail($sformatf(
+                 "chirp %0d.%0d slot fit or coefficients differ from its decision",
+                 slot.rec.frame,
+                 slot.rec.chirp
+                 ));
+          end
+          exponent = expected_exponent(key, int'(slot.rec.frame), int'(slot.rec.chirp));
+          if (int'(slot.exp_chirp) != exponent || int'(be_sb.exponent) != exponent) begin
+            fail($sformatf(
+                 "chirp %0d.%0d exponent %0d, expected %0d",
+                 slot.rec.frame,
+                 slot.rec.chirp,
+                 slot.exp_chirp,
+                 exponent
+                 ));
+          end
+          gap = port_last_n > size ? 3 * (port_last_n - size) : 0;
+          if (port_idle < gap || (gap_armed && port_idle != gap)) begin
+            fail($sformatf(
+                 "chirp of N %0d after N %0d: %0d idle advances, expected %0d%s",
+                 size,
+                 port_last_n,
+                 port_idle,
+                 gap,
+                 gap_armed ? "" : " or more"
+                 ));
+          end
+        end
+
+        if (be_sb.fit_id !== chirp_fit[key].fit_id) begin
+          fail($sformatf("block fit identity %0d, expected %0d", be_sb.fit_id, chirp_fit[key].fit_id
+               ));
+        end
+
         for (int lane = 0; lane < N_LANES; lane++) begin
           int channel;
           hrs_raw_sample_t sent;
@@ -492,12 +760,17 @@ module tb_fe_frontend;
         end
         samples_checked += N_LANES;
       end
-      if (be_sb.last != (sample == (1 << LOG2N) - 1)) begin
+      if (be_sb.last != (sample == size - 1)) begin
         fail($sformatf("block end flag at sample %0d", sample));
       end
       read_sample <= sample + 1;
+      port_idle   <= 0;
       if (be_sb.last && be_sb.chirp_last) begin
         chirps_read++;
+        // The exact gap is checked only between chirps that were both
+        // ready before the first of them ended
+        gap_armed = gap_exact;
+        port_last_n <= size;
         release_queue.push_back(int'(be_sb.slot));
       end
     end
@@ -505,14 +778,18 @@ module tb_fe_frontend;
 
   always @(posedge clk) begin
     release_valid <= 1'b0;
-    if (rst_n && release_queue.size() > 0 && ($urandom % 4) == 0) begin
+    if (!rst_n) begin
+      release_queue.delete();
+    end else if (release_queue.size() > 0 && ($urandom % 4) == 0) begin
       release_valid <= 1'b1;
       release_slot  <= SLOT_W'(release_queue.pop_front());
     end
   end
 
+  bit be_hold;
+
   always @(posedge clk) begin
-    be_en <= ($urandom % 10) != 0;
+    be_en <= !be_hold && ($urandom % 10) != 0;
   end
 
   // ==========================================================================
@@ -574,6 +851,16 @@ module tb_fe_frontend;
     end
   endtask
 
+  task automatic check_no_flags(input string name, input int count);
+    for (int index = 0; index < count; index++) begin
+      check_close($sformatf("%s %0d", name, index), '0);
+    end
+    if (closes.size() != 0) begin
+      fail($sformatf("%s: %0d closes more than expected", name, closes.size()));
+      closes.delete();
+    end
+  endtask
+
   task automatic check_frame_end(input string name, input int frame, input int opened,
                                  input int dropped);
     if (frame_ends.size() == 0) begin
@@ -597,6 +884,12 @@ module tb_fe_frontend;
     end
   endtask
 
+  task automatic check_entries(input string name, input int used);
+    if (int'(entries_used) != used) begin
+      fail($sformatf("%s: %0d entries in use, expected %0d", name, entries_used, used));
+    end
+  endtask
+
   task automatic settle(input int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -604,14 +897,20 @@ module tb_fe_frontend;
   task automatic drain();
     int waited;
     waited = 0;
-    while ((banks_busy != '0 || be_busy || release_queue.size() > 0) && waited < 20000) begin
+    while ((entries_used != '0 || be_busy || release_queue.size() > 0 || fit_jobs.size() > 0)
+           && waited < 100000) begin
       @(posedge clk);
       waited++;
     end
-    if (waited >= 20000) begin
+    if (waited >= 100000) begin
       fail("chirp buffer did not drain");
     end
     settle(20);
+  endtask
+
+  task automatic wait_chirp_closed();
+    while (chirp_open) @(posedge clk);
+    settle(2);
   endtask
 
   function automatic hrs_chirp_flags_t no_flags();
@@ -639,64 +938,20 @@ module tb_fe_frontend;
   endtask
 
   // ==========================================================================
-  // Scenarios
+  // Scenarios of the flags and the drops at open
   // ==========================================================================
 
-  initial begin
+  int frame;
+  int expected_reads;
+
+  task automatic flag_scenarios();
     hrs_err_rec_t     expected[$];
     hrs_chirp_flags_t flags;
     chirp_plan_t      plan;
-    int               frame;
-    int               seed;
-
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
-    errors = 0;
-    cycle = 0;
-    chirps_read = 0;
-    samples_checked = 0;
-    // Reset falls after time zero so the asynchronous reset sees an edge
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    drive_valid = '0;
-    drive_last = '0;
-    drive_data = '0;
-    seq_frame_pulse = 1'b0;
-    seq_chirp_pulse = 1'b0;
-    seq_profile = '0;
-    regs_enable = 1'b0;
-    regs_desc_empty = 1'b1;
-    regs_desc_count = '0;
-    regs_cfg = '0;
-    regs_cfg.late_window = 16'(LATE_WINDOW);
-    regs_cfg.skew_window = 16'(SKEW_WINDOW);
-    regs_cfg.close_timeout = 24'd3000;
-    regs_cfg.close_guard = 8'(CLOSE_GUARD);
-    regs_cfg.clip_level = 15'(CLIP_LEVEL);
-    for (int profile = 0; profile < N_PROFILES; profile++) begin
-      regs_profiles[profile] = '0;
-      regs_profiles[profile].samples = SAMPLE_W'(SAMPLES);
-      regs_profiles[profile].log2n = LOG2N_W'(LOG2N);
-      regs_profiles[profile].order = 3'd3;
-      regs_profiles[profile].window_bank = profile[0];
-      regs_seeds[profile] = '0;
-    end
-    for (int set = 0; set < 2; set++) begin
-      for (int lane = 0; lane < COND_LANES; lane++) begin
-        regs_cond_cfg[set][lane] = identity_cfg();
-      end
-    end
-    err_ready = 1'b1;
-    settle(2);
-    apply_reset();
-    regs_enable <= 1'b1;
-    settle(2);
 
     // Normal chirp, frame and chirp pulse in one cycle
     regs_desc_empty <= 1'b0;
     regs_desc_count <= 16'd20;
-    frame = 0;
     run_chirp(frame, 0, plain_chirp(), 1'b1, 1'b1);
     settle(40);
     check_close("normal", no_flags());
@@ -785,23 +1040,26 @@ module tb_fe_frontend;
     check_records("clip", expected);
     drain();
 
-    // No bank: the third of three quick chirps
-    run_chirp(frame, 7, plain_chirp(), 1'b1, 1'b0);
-    settle(30);
-    run_chirp(frame, 8, plain_chirp(), 1'b1, 1'b0);
-    settle(30);
-    run_chirp(frame, 9, plain_chirp(), 1'b0, 1'b0);
+    // No free entry: the fifth of five quick chirps
+    for (int chirp = 7; chirp < 12; chirp++) begin
+      run_chirp(frame, chirp, plain_chirp(), chirp < 11, 1'b0);
+      settle(30);
+      if (chirp == 10) begin
+        check_entries("four quick chirps", 4);
+        if (cbuf_free) fail("an entry is offered while four are in use");
+      end
+    end
     settle(40);
-    check_close("bank 1", no_flags());
-    check_close("bank 2", no_flags());
-    expected = {record(ERR_DROPPED, frame, 9, 0, 0)};
-    check_records("no bank", expected);
+    check_no_flags("quick chirp", 4);
+    expected = {record(ERR_DROPPED, frame, 11, 0, 0)};
+    check_records("no entry", expected);
     drain();
+    expected_reads += 11;
 
     // Over count: frame of one chirp
     regs_desc_count <= 16'd1;
     run_chirp(frame + 1, 0, plain_chirp(), 1'b1, 1'b1);
-    check_frame_end("previous frame", frame, 10, 1);
+    check_frame_end("previous frame", frame, 12, 1);
     frame++;
     settle(10);
     check_frame_end("count reached", frame, 1, 0);
@@ -812,6 +1070,7 @@ module tb_fe_frontend;
     expected = {record(ERR_OVER_COUNT, frame, 1, 0, 1)};
     check_records("over count", expected);
     drain();
+    expected_reads += 1;
 
     // No descriptor
     regs_desc_empty <= 1'b1;
@@ -826,8 +1085,8 @@ module tb_fe_frontend;
     // Two frame pulses in a row, then a chirp
     regs_desc_empty <= 1'b0;
     regs_desc_count <= 16'd4;
-    pulse(1'b1, 1'b0);
-    pulse(1'b1, 1'b0);
+    pulse(1'b1, 1'b0, 1);
+    pulse(1'b1, 1'b0, 1);
     frame += 2;
     run_chirp(frame, 0, plain_chirp(), 1'b1, 1'b0);
     settle(40);
@@ -838,34 +1097,313 @@ module tb_fe_frontend;
     if (frame_number != 32'(frame))
       fail($sformatf("frame number %0d, expected %0d", frame_number, frame));
     drain();
+    expected_reads += 1;
+  endtask
 
-    // Reset in the middle of a chirp
-    fork
-      run_chirp(frame, 1, plain_chirp(), 1'b0, 1'b0);
-      begin
-        settle(9);
-        rst_n <= 1'b0;
-        settle(4);
-        rst_n <= 1'b1;
-      end
-    join
-    drive_valid <= '0;
-    settle(40);
-    records.delete();
-    closes.delete();
-    frame_ends.delete();
-    frame = 0;
+  // ==========================================================================
+  // Scenarios of the pool
+  // ==========================================================================
+
+  // A new frame of 100 chirps for each scenario; the previous frame's end
+  // is checked with its counts
+  task automatic announce(input string name);
+    $display("cycle %0d: %s", cycle, name);
+  endtask
+
+  task automatic new_frame(input int opened, input int dropped);
     regs_desc_empty <= 1'b0;
-    regs_desc_count <= 16'd2;
-    run_chirp(frame, 0, plain_chirp(), 1'b1, 1'b1);
-    settle(40);
-    check_close("after reset", no_flags());
-    expected = {};
-    check_records("after reset", expected);
-    drain();
+    regs_desc_count <= 16'd100;
+    pulse(1'b1, 1'b0, 0);
+    settle(4);
+    check_frame_end("frame of the last scenario", frame, opened, dropped);
+    frame++;
+    settle(4);
+  endtask
 
-    if (chirps_read != 12) begin
-      fail($sformatf("%0d chirps read, expected 12", chirps_read));
+  task automatic pool_scenarios();
+    hrs_err_rec_t expected[$];
+    chirp_plan_t  plan;
+
+    announce("parity");
+    // Cycle-parity port: one beat per clock on four skewed streams, four
+    // chirps of 1,000 samples held at once
+    new_frame(1, 0);
+    set_profile(2, 1000, 10);
+    for (int chirp = 0; chirp < 4; chirp++) begin
+      plan = sized_chirp(1000, 2);
+      plan.period = 1;
+      for (int stream = 0; stream < N_STREAMS; stream++) begin
+        plan.delay[stream] = (stream + chirp) % SKEW_WINDOW;
+      end
+      run_chirp(frame, chirp, plan, 1'b1, 1'b0);
+      wait_chirp_closed();
+    end
+    check_entries("four long chirps", 4);
+    settle(40);
+    check_no_flags("parity", 4);
+    expected = {};
+    check_records("parity", expected);
+    drain();
+    expected_reads += 4;
+
+    announce("ring");
+    // Ring: sizes of 101 to 500 samples, odd and even, until the pointers
+    // have wrapped several times. A chirp goes once at most one other holds
+    // room, so none overruns.
+    new_frame(4, 0);
+    for (int chirp = 0; chirp < 12; chirp++) begin
+      int samples;
+      samples = 101 + int'($urandom % 400);
+      while (entries_used > 1) @(posedge clk);
+      wait_chirp_closed();
+      set_profile(2, samples, 9);
+      plan = sized_chirp(samples, 2);
+      plan.period = 1 + int'($urandom % 2);
+      for (int stream = 0; stream < N_STREAMS; stream++) begin
+        plan.delay[stream] = int'($urandom % SKEW_WINDOW);
+      end
+      run_chirp(frame, chirp, plan, 1'b1, 1'b0);
+    end
+    wait_chirp_closed();
+    settle(40);
+    check_no_flags("ring", 12);
+    expected = {};
+    check_records("ring", expected);
+    drain();
+    expected_reads += 12;
+
+    announce("odd burst");
+    // S odd, close and open in one cycle with a beat on every clock. Four
+    // chirps take the entries and the last two find none.
+    new_frame(12, 0);
+    set_profile(3, 15, 8);
+    run_burst(frame, 0, 6, 15, 3, 4, 1'b0);
+    wait_chirp_closed();
+    settle(40);
+    check_no_flags("odd burst", 4);
+    expected = {record(ERR_DROPPED, frame, 4, 0, 0), record(ERR_DROPPED, frame, 5, 0, 0)};
+    check_records("odd burst", expected);
+    drain();
+    expected_reads += 4;
+
+    announce("one-sample burst");
+    // S = 1 at the shortest spacing, a chirp pulse on every clock
+    set_profile(3, 1, 8);
+    run_burst(frame, 6, 6, 1, 3, 4, 1'b0);
+    wait_chirp_closed();
+    settle(40);
+    check_no_flags("one-sample burst", 4);
+    expected = {record(ERR_DROPPED, frame, 10, 0, 0), record(ERR_DROPPED, frame, 11, 0, 0)};
+    check_records("one-sample burst", expected);
+    drain();
+    expected_reads += 4;
+
+    announce("fit wait");
+    // Read waits for the fit: a decision 1,500 cycles after the close
+    new_frame(12, 4);
+    fit_delay = 1500;
+    set_profile(2, 300, 9);
+    run_chirp(frame, 0, sized_chirp(300, 2), 1'b1, 1'b0);
+    wait_chirp_closed();
+    settle(1000);
+    if (be_busy) fail("read started before the fit");
+    drain();
+    fit_delay = FIT_DELAY;
+    check_no_flags("fit wait", 1);
+    expected_reads += 1;
+
+    announce("gap");
+    // Gap: N of 512, 256, 512 and 256 captured while the back end is
+    // stalled, then read. The idle advances between chirps must be exactly
+    // 3 (N1 - N2), or none when N grows. A fifth chirp finds no entry.
+    new_frame(1, 0);
+    be_hold = 1'b1;
+    set_profile(2, 512, 9);
+    set_profile(3, 256, 8);
+    for (int chirp = 0; chirp < 5; chirp++) begin
+      plan = sized_chirp(chirp % 2 == 0 ? 512 : 256, chirp % 2 == 0 ? 2 : 3);
+      plan.period = 1;
+      run_chirp(frame, chirp, plan, chirp < 4, 1'b0);
+      wait_chirp_closed();
+    end
+    settle(100);
+    check_entries("gap chirps held", 4);
+    gap_exact = 1'b1;
+    be_hold   = 1'b0;
+    drain();
+    gap_exact = 1'b0;
+    check_no_flags("gap", 4);
+    expected = {record(ERR_DROPPED, frame, 4, 0, 0)};
+    check_records("gap", expected);
+    expected_reads += 4;
+    new_frame(5, 1);
+  endtask
+
+  // ==========================================================================
+  // Overrun: 2,047 + 1 + 2,047 samples
+  // ==========================================================================
+
+  task automatic overrun_scenario();
+    hrs_err_rec_t expected[$];
+
+    // The back end is stalled, so the first chirp keeps its 1,024 words.
+    // The third needs word 2,049 at its last sample and is dropped whole.
+    // The fourth then fits exactly into the 1,023 words left, which it
+    // could not if the overrun chirp still held its words. The fifth finds
+    // no entry.
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd100;
+    set_profile(0, 2047, 11);
+    set_profile(2, 1, 11);
+    set_profile(3, 2046, 11);
+    be_hold = 1'b1;
+    expect_overrun[chirp_key(frame, 2)] = 1'b1;
+    overrun_cycles.delete();
+    for (int chirp = 0; chirp < 5; chirp++) begin
+      chirp_plan_t plan;
+      int samples;
+      int profile;
+      samples = chirp == 1 || chirp == 4 ? 1 : chirp == 3 ? 2046 : 2047;
+      profile = chirp == 1 || chirp == 4 ? 2 : chirp == 3 ? 3 : 0;
+      plan = sized_chirp(samples, profile);
+      plan.period = 1;
+      run_chirp(frame, chirp, plan, chirp != 2 && chirp != 4, chirp == 0);
+      wait_chirp_closed();
+      if (chirp == 2) begin
+        settle(200);
+        check_entries("overrun entry freed at its fit", 2);
+      end
+    end
+    settle(100);
+    check_entries("pool full", 3);
+    if (overrun_cycles.size() != 1) begin
+      fail($sformatf("%0d overrun pulses, expected 1", overrun_cycles.size()));
+    end else begin
+      longint key;
+      key = chirp_key(frame, 2);
+      if (overrun_cycles[0] < open_cycle[key] || overrun_cycles[0] > close_cycle[key] + COND_LATENCY + 2) begin
+        fail($sformatf(
+             "overrun pulse at cycle %0d, chirp open %0d to %0d",
+             overrun_cycles[0],
+             open_cycle[key],
+             close_cycle[key]
+             ));
+      end
+    end
+    be_hold = 1'b0;
+    drain();
+    closes.delete();
+    expected = {record(ERR_DROPPED, frame, 2, 0, 1), record(ERR_DROPPED, frame, 4, 0, 0)};
+    check_records("overrun", expected);
+    regs_desc_count <= 16'd4;
+    pulse(1'b1, 1'b0, 0);
+    settle(4);
+    check_frame_end("overrun frame", frame, 5, 2);
+    frame++;
+    expected_reads += 3;
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    hrs_err_rec_t expected [$];
+    string        scenario;
+    int           seed;
+
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = "all";
+    end
+    errors = 0;
+    cycle = 0;
+    chirps_read = 0;
+    samples_checked = 0;
+    expected_reads = 0;
+    fit_delay = FIT_DELAY;
+    fit_number = 0;
+    be_hold = 1'b0;
+    gap_exact = 1'b0;
+    frame = 0;
+    // Reset falls after time zero so the asynchronous reset sees an edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    drive_valid = '0;
+    drive_last = '0;
+    drive_data = '0;
+    seq_frame_pulse = 1'b0;
+    seq_chirp_pulse = 1'b0;
+    seq_profile = '0;
+    regs_enable = 1'b0;
+    regs_desc_empty = 1'b1;
+    regs_desc_count = '0;
+    regs_cfg = '0;
+    regs_cfg.late_window = 16'(LATE_WINDOW);
+    regs_cfg.skew_window = 16'(SKEW_WINDOW);
+    regs_cfg.close_timeout = 24'd3000;
+    regs_cfg.close_guard = 8'(CLOSE_GUARD);
+    regs_cfg.clip_level = 15'(CLIP_LEVEL);
+    for (int profile = 0; profile < N_PROFILES; profile++) begin
+      regs_profiles[profile] = '0;
+      regs_profiles[profile].samples = SAMPLE_W'(SAMPLES);
+      regs_profiles[profile].log2n = LOG2N_W'(LOG2N);
+      regs_profiles[profile].order = 3'd3;
+      regs_profiles[profile].window_bank = profile[0];
+      regs_seeds[profile] = '0;
+    end
+    for (int set = 0; set < 2; set++) begin
+      for (int lane = 0; lane < COND_LANES; lane++) begin
+        regs_cond_cfg[set][lane] = identity_cfg();
+      end
+    end
+    err_ready = 1'b1;
+    settle(2);
+    apply_reset();
+    regs_enable <= 1'b1;
+    settle(2);
+
+    if (scenario == "overrun") begin
+      overrun_scenario();
+    end else begin
+      flag_scenarios();
+      pool_scenarios();
+
+      announce("reset");
+      // Reset in the middle of a chirp
+      fork
+        run_chirp(frame, 1, plain_chirp(), 1'b0, 1'b0);
+        begin
+          settle(9);
+          rst_n <= 1'b0;
+          settle(4);
+          rst_n <= 1'b1;
+        end
+      join
+      drive_valid <= '0;
+      settle(40);
+      records.delete();
+      closes.delete();
+      frame_ends.delete();
+      frame = 0;
+      regs_desc_empty <= 1'b0;
+      regs_desc_count <= 16'd2;
+      run_chirp(frame, 0, plain_chirp(), 1'b1, 1'b1);
+      settle(40);
+      check_close("after reset", no_flags());
+      expected = {};
+      check_records("after reset", expected);
+      drain();
+      expected_reads += 1;
+    end
+
+    if (chirps_read != expected_reads) begin
+      fail($sformatf("%0d chirps read, expected %0d", chirps_read, expected_reads));
+    end
+    if (read_order.size() != 0) begin
+      fail($sformatf("%0d closed chirps never read", read_order.size()));
     end
     $display("%0d chirps read, %0d samples compared, %0d errors", chirps_read, samples_checked,
              errors);
