@@ -9,7 +9,8 @@ module hrs_chirp_buffer
     parameter int N_STREAMS = 4,
     parameter int N_LANES = 2,
     parameter int LOG2_NMAX = 11,
-    parameter bit HAS_ESTIMATOR = 1'b1
+    parameter bit HAS_ESTIMATOR = 1'b1,
+    parameter int COND_DELAY = COND_LATENCY
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -58,9 +59,9 @@ module hrs_chirp_buffer
   localparam int QUEUE_W = 2;
   localparam int AHEAD_SAMPLES = 4;
   localparam int AHEAD_W = 3;
-  localparam int ALIGN_DELAY = COND_LATENCY - 1;
+  localparam int ALIGN_DELAY = COND_DELAY - 1;
   localparam int PEAK_STAGES = 4;
-  localparam int CLOSE_DELAY = COND_LATENCY + PEAK_STAGES;
+  localparam int CLOSE_DELAY = COND_DELAY + PEAK_STAGES;
   localparam int PEAK_W = W_COND - 1;
   localparam int BITLEN_W = $clog2(PEAK_W + 1);
   localparam int GAP_W = LOG2_NMAX + 2;
@@ -125,10 +126,10 @@ module hrs_chirp_buffer
   // ==========================================================================
 
   // Chirp timing opens and closes a chirp one cycle after the cycle whose
-  // beats it tags first or last, and the beats take COND_LATENCY cycles
-  // through the conditioner. The write side therefore switches chirps
-  // ALIGN_DELAY cycles after the open and close, and the entry is closed
-  // after the peak stages as well.
+  // beats it tags first or last, and the beats take COND_DELAY cycles
+  // through the conditioner (COND_LATENCY, shorter only in the proof). The
+  // write side therefore switches chirps ALIGN_DELAY cycles after the open
+  // and close, and the entry is closed after the peak stages as well.
   logic [   ALIGN_DELAY:1]                   open_delay_q;
   logic [   ALIGN_DELAY:1][CBUF_ENTRY_W-1:0] open_entry_delay_q;
   logic [   CLOSE_DELAY:1]                   close_delay_q;
@@ -218,7 +219,9 @@ module hrs_chirp_buffer
   // ==========================================================================
 
   // The open chirp starts at write_ptr_q and may grow until it would reach
-  // free_ptr_q, the oldest word still held. Pointers carry a wrap bit.
+  // free_ptr_q, the oldest word still held. Pointers carry a wrap bit. The
+  // room follows the free pointer a cycle late, which keeps the back-end
+  // enable out of the room arithmetic and only ever errs on the safe side.
   logic                               write_active_q;
   logic [CBUF_ENTRY_W-1:0]            write_entry_q;
   logic                               write_overrun_q;
@@ -305,7 +308,7 @@ module hrs_chirp_buffer
     end else begin
       write_ptr_q         <= write_ptr_next;
       free_ptr_q          <= free_ptr_next;
-      room_q              <= PTR_W'(DEPTH) - (write_ptr_next - free_ptr_next);
+      room_q              <= PTR_W'(DEPTH) - (write_ptr_next - free_ptr_q);
       cbuf_timing_overrun <= overrun_now;
       if (open_align) begin
         write_active_q  <= 1'b1;
@@ -330,20 +333,22 @@ module hrs_chirp_buffer
   // Write side: pair collectors and write queues
   // ==========================================================================
 
-  logic           [N_STREAMS-1:0]                                            half_valid_q;
-  hrs_cbuf_word_t [N_STREAMS-1:0][   RX_LANES-1:0]                           half_word_q;
-  logic           [N_STREAMS-1:0][     ADDR_W-1:0]                           half_pair_q;
-  logic           [N_STREAMS-1:0]                                            push_flush;
-  logic           [N_STREAMS-1:0]                                            queue_push;
-  logic           [N_STREAMS-1:0]                                            queue_load;
-  logic           [N_STREAMS-1:0]                                            queue_pop;
-  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                           queue_head_q;
-  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                           queue_count_q;
-  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                           queue_tail;
-  logic           [N_STREAMS-1:0][QUEUE_DEPTH-1:0][  ADDR_W-1:0]             queue_addr_q;
-  logic           [N_STREAMS-1:0][QUEUE_DEPTH-1:0][RX_LANES-1:0][PAIR_W-1:0] queue_data_q;
-  logic           [N_STREAMS-1:0][   RX_LANES-1:0][  PAIR_W-1:0]             pair_data;
-  logic           [N_STREAMS-1:0][     ADDR_W-1:0]                           pair_addr;
+  logic           [N_STREAMS-1:0]                                                half_valid_q;
+  hrs_cbuf_word_t [N_STREAMS-1:0][   RX_LANES-1:0]                               half_word_q;
+  logic           [N_STREAMS-1:0][     ADDR_W-1:0]                               half_pair_q;
+  logic           [N_STREAMS-1:0]                                                push_flush;
+  logic           [N_STREAMS-1:0]                                                queue_push;
+  logic           [N_STREAMS-1:0]                                                queue_load;
+  logic           [N_STREAMS-1:0]                                                queue_pop;
+  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                               queue_head_q;
+  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                               queue_count_q;
+  logic           [N_STREAMS-1:0][    QUEUE_W-1:0]                               queue_tail;
+  logic           [N_STREAMS-1:0][QUEUE_DEPTH-1:0][      ADDR_W-1:0]             queue_addr_q;
+  logic           [N_STREAMS-1:0][QUEUE_DEPTH-1:0][CBUF_ENTRY_W-1:0]             queue_entry_q;
+  logic           [N_STREAMS-1:0][QUEUE_DEPTH-1:0]                               queue_held;
+  logic           [N_STREAMS-1:0][QUEUE_DEPTH-1:0][    RX_LANES-1:0][PAIR_W-1:0] queue_data_q;
+  logic           [N_STREAMS-1:0][   RX_LANES-1:0][      PAIR_W-1:0]             pair_data;
+  logic           [N_STREAMS-1:0][     ADDR_W-1:0]                               pair_addr;
 
   always_comb begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
@@ -404,8 +409,9 @@ module hrs_chirp_buffer
         end
       end
       if (queue_load[stream]) begin
-        queue_addr_q[stream][queue_tail[stream]] <= pair_addr[stream];
-        queue_data_q[stream][queue_tail[stream]] <= pair_data[stream];
+        queue_addr_q[stream][queue_tail[stream]]  <= pair_addr[stream];
+        queue_entry_q[stream][queue_tail[stream]] <= write_entry_q;
+        queue_data_q[stream][queue_tail[stream]]  <= pair_data[stream];
       end
     end
   end
@@ -528,9 +534,12 @@ module hrs_chirp_buffer
     assign overrunning = overrun_now && beat_entry == CBUF_ENTRY_W'(entry);
     assign writing = beat_live && beat_entry == CBUF_ENTRY_W'(entry);
 
-    // An overrun chirp holds no room, so its entry goes with its decision
+    // An overrun chirp holds no room, so its entry goes with its decision.
+    // It waits for its own close as well, because a close still in the delay
+    // line would otherwise mark the entry's next chirp closed.
     assign entry_release[entry] = (fetch_done && fetch_entry_q == CBUF_ENTRY_W'(entry))
-        || (entry_used_q[entry] && entry_overrun_q[entry] && entry_fit_q[entry]);
+        || (entry_used_q[entry] && entry_overrun_q[entry] && entry_fit_q[entry]
+            && entry_closed_q[entry]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -626,7 +635,26 @@ module hrs_chirp_buffer
   assign head_rec = entry_rec_q[head_entry];
   assign head_ready = pending != '0 && !entry_overrun_q[head_entry] && entry_closed_q[head_entry]
                     && entry_fit_q[head_entry];
-  assign read_start = head_ready && slot_available && !fetch_active_q && !hand_valid_q;
+  // A chirp is read only once none of its pairs waits in a write queue. Its
+  // close reaches the entry well after its last pair in normal operation, so
+  // this holds by timing alone, and the check keeps it true by construction.
+  logic head_queued;
+
+  always_comb begin
+    head_queued = 1'b0;
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      for (int position = 0; position < QUEUE_DEPTH; position++) begin
+        queue_held[stream][position] = QUEUE_W'((position + QUEUE_DEPTH - int'(queue_head_q[stream]))
+                                                % QUEUE_DEPTH) < queue_count_q[stream];
+        if (queue_held[stream][position] && queue_entry_q[stream][position] == head_entry) begin
+          head_queued = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign read_start = head_ready && slot_available && !fetch_active_q && !hand_valid_q
+                    && !head_queued;
 
   always_comb begin
     slot_available = 1'b0;
