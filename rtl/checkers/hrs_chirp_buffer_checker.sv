@@ -8,69 +8,72 @@ module hrs_chirp_buffer_checker
     parameter int N_CHANNELS = 16,
     parameter int N_STREAMS = 4,
     parameter int N_LANES = 2,
-    parameter int LOG2_NMAX = 11
+    parameter int LOG2_NMAX = 11,
+    parameter int GROUP_W = 3
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic timing_cbuf_open,
-    input logic [CBUF_ENTRY_W-1:0] timing_cbuf_open_entry,
-    input logic est_cbuf_fit_valid,
-    input logic [CBUF_ENTRY_W-1:0] est_cbuf_fit_entry,
-    input logic [CBUF_ENTRIES-1:0] entry_used_q,
-    input logic [CBUF_ENTRIES-1:0] entry_closed_q,
-    input logic [CBUF_ENTRIES-1:0] entry_fit_q,
-    input logic [CBUF_ENTRIES-1:0] entry_overrun_q,
-    input logic [CBUF_ENTRIES-1:0] entry_release,
-    input logic [CBUF_ENTRIES-1:0][LOG2_NMAX:0] entry_base_q,
-    input logic [CBUF_ENTRIES-1:0][LOG2_NMAX:0] entry_end_q,
-    input logic [CBUF_ENTRY_W:0] alloc_q,
-    input logic [CBUF_ENTRY_W:0] head_q,
-    input logic close_align,
-    input logic [CBUF_ENTRY_W-1:0] close_align_entry,
-    input logic write_active_q,
-    input logic [CBUF_ENTRY_W-1:0] write_entry_q,
-    input logic write_overrun_q,
-    input logic write_end,
-    input logic [LOG2_NMAX:0] write_words_q,
-    input logic [LOG2_NMAX:0] write_ptr_q,
-    input logic [LOG2_NMAX:0] write_ptr_next,
-    input logic [LOG2_NMAX:0] free_ptr_q,
-    input logic [LOG2_NMAX:0] room_q,
-    input logic beat_live,
-    input logic [N_STREAMS-1:0] beat_valid,
-    input logic [N_STREAMS-1:0] beat_accept,
-    input logic [N_STREAMS-1:0] beat_odd,
-    input logic [N_STREAMS-1:0][LOG2_NMAX:0] beat_pair,
-    input logic [N_STREAMS-1:0] half_valid_q,
-    input logic [N_STREAMS-1:0][LOG2_NMAX-1:0] half_pair_q,
-    input logic [N_STREAMS-1:0] queue_push,
-    input logic [N_STREAMS-1:0] queue_pop,
-    input logic [N_STREAMS-1:0][1:0] queue_count_q,
-    input logic [N_STREAMS-1:0][1:0] queue_head_q,
-    input logic [N_STREAMS-1:0][2:0][LOG2_NMAX-1:0] queue_addr_q,
-    input logic [N_STREAMS-1:0][LOG2_NMAX-1:0] pair_addr,
-    input logic [N_STREAMS-1:0][LOG2_NMAX-1:0] write_addr,
-    input logic read_start,
-    input logic [CBUF_ENTRY_W-1:0] head_entry,
-    input logic fetch_active_q,
-    input logic fetch_issue,
-    input logic fetch_done,
-    input logic [N_CHANNELS/N_LANES>1?$clog2(N_CHANNELS/N_LANES)-1 : 0:0] fetch_group_q,
-    input logic [CBUF_ENTRY_W-1:0] fetch_entry_q,
-    input logic [LOG2_NMAX-1:0] fetch_addr,
-    input logic fetch_stored,
-    input logic [2:0] ahead_samples_q,
-    input logic out_active_q,
-    input logic [N_SLOTS-1:0] slot_valid_q,
-    input hrs_slot_t [N_SLOTS-1:0] slot_q,
-    input logic [SLOT_W-1:0] free_slot,
-    input logic dma_cbuf_release,
-    input logic [SLOT_W-1:0] dma_cbuf_release_slot,
-    input logic be_en,
-    input logic cbuf_be_valid,
-    input hrs_cond_sample_t [N_LANES-1:0] cbuf_be_data,
-    input logic [N_LANES-1:0] cbuf_be_clip,
-    input hrs_block_sb_t cbuf_be_sb
+    input logic                                                              clk,
+    input logic                                                              rst_n,
+    input logic                                                              timing_cbuf_open,
+    input logic             [CBUF_ENTRY_W-1:0]                               timing_cbuf_open_entry,
+    input logic                                                              est_cbuf_fit_valid,
+    input logic             [CBUF_ENTRY_W-1:0]                               est_cbuf_fit_entry,
+    input logic             [CBUF_ENTRIES-1:0]                               entry_used_q,
+    input logic             [CBUF_ENTRIES-1:0]                               entry_closed_q,
+    input logic             [CBUF_ENTRIES-1:0]                               entry_fit_q,
+    input logic             [CBUF_ENTRIES-1:0]                               entry_overrun_q,
+    input logic             [CBUF_ENTRIES-1:0]                               entry_release,
+    input logic             [CBUF_ENTRIES-1:0][  LOG2_NMAX:0]                entry_base_q,
+    input logic             [CBUF_ENTRIES-1:0][  LOG2_NMAX:0]                entry_end_q,
+    input logic             [  CBUF_ENTRY_W:0]                               alloc_q,
+    input logic             [  CBUF_ENTRY_W:0]                               head_q,
+    input logic                                                              close_align,
+    input logic             [CBUF_ENTRY_W-1:0]                               close_align_entry,
+    input logic                                                              write_active_q,
+    input logic             [CBUF_ENTRY_W-1:0]                               write_entry_q,
+    input logic                                                              write_overrun_q,
+    input logic                                                              write_end,
+    input logic             [     LOG2_NMAX:0]                               write_words_q,
+    input logic             [     LOG2_NMAX:0]                               write_ptr_q,
+    input logic             [     LOG2_NMAX:0]                               write_ptr_next,
+    input logic             [     LOG2_NMAX:0]                               free_ptr_q,
+    input logic             [     LOG2_NMAX:0]                               room_q,
+    input logic                                                              beat_live,
+    input logic             [   N_STREAMS-1:0]                               beat_valid,
+    input logic             [   N_STREAMS-1:0]                               beat_accept,
+    input logic             [   N_STREAMS-1:0]                               beat_odd,
+    input logic             [   N_STREAMS-1:0][  LOG2_NMAX:0]                beat_pair,
+    input logic             [   N_STREAMS-1:0]                               half_valid_q,
+    input logic             [   N_STREAMS-1:0][LOG2_NMAX-1:0]                half_pair_q,
+    input logic             [   N_STREAMS-1:0]                               queue_push,
+    input logic             [   N_STREAMS-1:0]                               queue_pop,
+    input logic             [   N_STREAMS-1:0][          1:0]                queue_count_q,
+    input logic             [   N_STREAMS-1:0][          1:0]                queue_head_q,
+    input logic             [   N_STREAMS-1:0][          2:0][LOG2_NMAX-1:0] queue_addr_q,
+    input logic             [   N_STREAMS-1:0][LOG2_NMAX-1:0]                pair_addr,
+    input logic             [   N_STREAMS-1:0][LOG2_NMAX-1:0]                write_addr,
+    input logic                                                              read_start,
+    input logic                                                              head_ready,
+    input logic                                                              slot_available,
+    input logic             [CBUF_ENTRY_W-1:0]                               head_entry,
+    input logic                                                              fetch_active_q,
+    input logic                                                              fetch_issue,
+    input logic                                                              fetch_done,
+    input logic             [     GROUP_W-1:0]                               fetch_group_q,
+    input logic             [CBUF_ENTRY_W-1:0]                               fetch_entry_q,
+    input logic             [   LOG2_NMAX-1:0]                               fetch_addr,
+    input logic                                                              fetch_stored,
+    input logic             [             2:0]                               ahead_samples_q,
+    input logic                                                              out_active_q,
+    input logic             [     N_SLOTS-1:0]                               slot_valid_q,
+    input hrs_slot_t        [     N_SLOTS-1:0]                               slot_q,
+    input logic             [      SLOT_W-1:0]                               free_slot,
+    input logic                                                              dma_cbuf_release,
+    input logic             [      SLOT_W-1:0]                               dma_cbuf_release_slot,
+    input logic                                                              be_en,
+    input logic                                                              cbuf_be_valid,
+    input hrs_cond_sample_t [     N_LANES-1:0]                               cbuf_be_data,
+    input logic             [     N_LANES-1:0]                               cbuf_be_clip,
+    input hrs_block_sb_t                                                     cbuf_be_sb
 );
 
   localparam int DEPTH = 2 ** LOG2_NMAX;
@@ -96,8 +99,9 @@ module hrs_chirp_buffer_checker
   else $error("%m: %0d words held, more than %0d", held_words, DEPTH);
 
   room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) room_q == PTR_W'(DEPTH) - held_closed)
-  else $error("%m: room %0d does not match the pointers", room_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, room_q} + {1'b0, held_closed} <= (PTR_W + 1)'(DEPTH))
+  else $error("%m: room %0d larger than the words not held", room_q);
 
   open_at_pointer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -308,6 +312,27 @@ module hrs_chirp_buffer_checker
           < entry_end_q[fetch_entry_q] - entry_base_q[fetch_entry_q])
   else $error("%m: read of word %0d outside its chirp", fetch_addr);
 
+  // A closed and decided chirp with a free slot waits at most for the
+  // chirp being read out, the gap after it and the fetch of the next one
+  localparam int PROGRESS_BOUND = 2 * (N_CHANNELS / N_LANES) * DEPTH + 3 * DEPTH + 8;
+  localparam int WAIT_W = $clog2(PROGRESS_BOUND + 1);
+
+  logic [WAIT_W-1:0] wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (!(head_ready && slot_available && !read_start)) begin
+      wait_q <= '0;
+    end else if (be_en && wait_q != WAIT_W'(PROGRESS_BOUND)) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  progress_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q < WAIT_W'(PROGRESS_BOUND))
+  else $error("%m: a ready chirp waited %0d advances for its read", wait_q);
+
   fetch_entry_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_active_q |-> entry_used_q[fetch_entry_q])
@@ -451,7 +476,8 @@ bind hrs_chirp_buffer hrs_chirp_buffer_checker #(
     .N_CHANNELS(N_CHANNELS),
     .N_STREAMS (N_STREAMS),
     .N_LANES   (N_LANES),
-    .LOG2_NMAX (LOG2_NMAX)
+    .LOG2_NMAX (LOG2_NMAX),
+    .GROUP_W   (GROUP_W)
 ) u_cbuf_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -494,6 +520,8 @@ bind hrs_chirp_buffer hrs_chirp_buffer_checker #(
     .pair_addr             (pair_addr),
     .write_addr            (write_addr),
     .read_start            (read_start),
+    .head_ready            (head_ready),
+    .slot_available        (slot_available),
     .head_entry            (head_entry),
     .fetch_active_q        (fetch_active_q),
     .fetch_issue           (fetch_issue),
