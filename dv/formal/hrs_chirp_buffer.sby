@@ -1,20 +1,26 @@
 # ----------------------------------------------------------------------------
-# hrs_chirp_buffer.sby : chirp-buffer bank and slot proof task
+# hrs_chirp_buffer.sby : chirp-buffer pool, entry and slot proof tasks
 # ----------------------------------------------------------------------------
 
 [tasks]
-small_8
+prove
+bounded
 
 [options]
-timeout 1800
-mode prove
+prove: mode prove
+prove: depth 10
+bounded: mode bmc
+bounded: depth 24
+timeout 3600
 
 [engines]
-abc pdr
+prove: smtbmc yices
+bounded: abc bmc3
 
 [script]
-read_slang --no-synthesis-define -f rtl/hrs.f -G N_CHANNELS=4 -G N_STREAMS=1 -G N_LANES=1 -G LOG2_NMAX=8 --blackboxed-module hrs_ram_sp --top hrs_chirp_buffer_formal hrs_chirp_buffer_formal.sv
-# The bank RAMs are cut, so their read data is free
+prove: read_slang --no-synthesis-define -f rtl/hrs.f -G N_CHANNELS=4 -G N_STREAMS=1 -G N_LANES=2 -G LOG2_NMAX=3 -G COND_DELAY=2 --blackboxed-module hrs_ram_sp --top hrs_chirp_buffer_formal hrs_chirp_buffer_formal.sv
+bounded: read_slang --no-synthesis-define -D CBUF_BOUNDED -f rtl/hrs.f -G N_CHANNELS=4 -G N_STREAMS=1 -G N_LANES=2 -G LOG2_NMAX=3 -G COND_DELAY=2 --blackboxed-module hrs_ram_sp --top hrs_chirp_buffer_formal hrs_chirp_buffer_formal.sv
+# The pool RAMs are cut, so their read data is free
 cutpoint -blackbox
 prep -top hrs_chirp_buffer_formal
 memory_map
