@@ -135,7 +135,11 @@ chirp only with a free entry, and a chirp that finds none is dropped at open
 chirps are read in close order. A chirp is read when it is closed, its fit
 decision is in, a back-end slot is free and the gap of section 3 has
 passed. An entry of a chirp dropped by overrun is freed when its fit
-decision arrives, because the estimator decides every chirp.
+decision arrives, because the estimator decides every chirp. The entry also
+waits for the chirp's own close, which the decision follows in any case, so
+that a close still in flight cannot reach the entry's next chirp. The words
+of the next chirp are fetched during the gap, so its slot is taken up to G
+advances before its first sample leaves the read port.
 
 4.3 Supported sequences
 -----------------------
@@ -152,7 +156,7 @@ gaps and a decision wait of 256 cycles, with the back end never stalled by
 memory.
 
 =====================  ===========  ============  ==============  ===========
-sequence (S = N)       pair period  back-end     most samples    most wait
+sequence (S = N)       pair period  back-end      most samples    most wait
                                     time a pair   held, channel   before read
 =====================  ===========  ============  ==============  ===========
 1,024 only             13,747       8,192         1,637           0

@@ -11,12 +11,13 @@ Harar-RSP Front End
 
 Each stream enters through ``hrs_ingest``, which registers the accepted beat
 and its clip flags (stage s1). ``hrs_chirp_timing`` sees every stream's s1
-beat and returns its tag (store, bank, sample index, frame parity, reference
-valid) in the same cycle. The beat and tag then pass through
-``hrs_condition``, which takes exactly COND_LATENCY (6) cycles, and are
-written into the write bank of ``hrs_chirp_buffer``. The buffer reads closed
-chirps in close order, one channel group per block, into the back end and
-holds the four back-end slots.
+beat and returns its tag (store, sample index, frame parity, reference valid,
+and in the field named bank the low bit of the chirp's entry) in the same
+cycle. The beat and tag then pass through ``hrs_condition``, which takes
+exactly COND_LATENCY (6) cycles, and are written into the sample pool of
+``hrs_chirp_buffer``. The buffer reads closed chirps in close order, one
+channel group per block, into the back end and holds the four back-end
+slots.
 
 The sequencer pulses are registered once in chirp timing, so a pulse and a
 beat that meet at the ports also meet at s1. All events of one cycle are
@@ -55,7 +56,7 @@ clip, ref_clip      clipped samples in the stored range
 
 A beat of stream x in an open chirp carries index delivered[x], or 0 in the
 cycle of the open. It is stored when the index is below S and the chirp has a
-bank. A beat at or above S is a long beat. A beat while no chirp is open is
+chirp-buffer entry. A beat at or above S is a long beat. A beat while no chirp is open is
 discarded and, with ENABLE set, counted as stray.
 
 The active registers change on the clock edge that ends the cycle of
@@ -63,8 +64,8 @@ The active registers change on the clock edge that ends the cycle of
 so its record, coefficients and timing settings are taken one cycle after the
 open. In that cycle the settings come straight from the register ports, and
 from then on from the unit's own copy. ``timing_cbuf_open`` is therefore
-asserted one cycle after the open, and the bank and drop decision are made in
-the cycle of the open. Beat 0 is always below S, so its store decision does
+asserted one cycle after the open, and the entry and drop decision are made
+in the cycle of the open. Beat 0 is always below S, so its store decision does
 not need S. Its ``tlast`` check is made one cycle later.
 
 The close conditions are evaluated on the state before the cycle's beats.
@@ -134,44 +135,189 @@ matrix in s2 and carried to s5, because a coefficient set can be reloaded two
 cycles after a beat enters when frame pulses come in three consecutive
 cycles.
 
-2.5 Chirp buffer
-----------------
+3 Chirp Buffer
+==============
 
-Each of the two banks has one ``hrs_ram_sp`` of 2^LOG2_NMAX words of 37 bits
-per channel, so every stream writes its four channels and the read side reads
-N_LANES channels in one cycle. A bank moves through the states below.
+3.1 Sample pool
+---------------
 
-=========  ===========================  ======================================
-state      entered on                   left on
-=========  ===========================  ======================================
-FREE       reset, last group read       ``timing_cbuf_open``
-OPEN       ``timing_cbuf_open``         close, delayed
-CLOSED     close, delayed               read start
-READING    read start                   last sample of the last group issued
-=========  ===========================  ======================================
+Each channel has one ``hrs_ram_sp`` of 2^LOG2_NMAX words of 74 bits. A word
+holds two consecutive samples of the channel, each with 18-bit I and Q and
+the clip bit, the even sample in bits 36:0. The words form one ring, shared
+by every chirp being written, waiting and read. Sample n of a chirp whose
+first word is b lies in word (b + n/2) mod 2^LOG2_NMAX, and every channel of
+the chirp uses the same words. A chirp of S samples holds ceil(S / 2) words.
 
-The close is delayed by COND_LATENCY plus the two peak stages (8 cycles), so
-the chirp's last beats and its peak are in the bank first. A bank named by
-``timing_cbuf_open`` is not offered as free in that cycle, because chirp
-timing can open another chirp in it.
+The RAM port is shared by cycle parity. A toggle, even after reset, gives
+even cycles to reads and odd cycles to writes. Every stream writes its four
+channels together, and the read side reads the N_LANES channels of one group
+together. The RAMs of the two builds are tiled by ``hrs_ram_sp`` as listed
+below. The macro counts and areas (fake macro models) were read from
+``make synth-unit UNIT=hrs_chirp_buffer``, with the small build's parameters
+in PARAMS for the small row.
 
-The bank keeps the received count of every stream (the last stored index plus
-one). A sample at or above the count of its stream reads as zero with the
-clip bit clear, and its RAM is not read. The peak is the largest magnitude of
-I and Q over the unclipped stored samples of all receive channels, formed per
-stream in stage p1 and folded into the bank peak in stage p2. The exponent is
-``bitlen(pk) - 20``.
+=======  =================  ===========================  ======  ============
+build    RAM per channel    tiling per channel           macros  macro area
+=======  =================  ===========================  ======  ============
+large    2,048 x 74 bits    1 row x 2 of 2,048 x 39      32      107,323 um2
+small    1,024 x 74 bits    16 rows x 3 of 64 x 25       192     12,899 um2
+=======  =================  ===========================  ======  ============
 
-Closed chirps are read in close order. A read starts in a cycle with
-``be_en`` high when a slot is free, the head bank is closed and, if LOG2N
-differs from the last chirp read, ``be_cbuf_drained`` is high. The record,
-flags, fit, exponent and coefficients are copied into the lowest free slot.
-Groups follow each other without a gap. Every read-side register is enabled by
-``be_en``, and the RAM output holds between reads, so the output does not
-change while ``be_en`` is low. The slot is freed by ``dma_cbuf_release``.
-Without the estimator the fit is FIT_SEED and E is the seed taken at open.
+The large build uses the same 32 macros as the two banks of 37-bit words
+before it. In the small build ``hrs_ram_sp`` picks the 64 x 25 tiles as the
+smallest area, at the cost of a 16-row read multiplexer.
 
-3 Limits
+3.2 Write side
+--------------
+
+Chirp timing asserts ``timing_cbuf_open`` and ``timing_cbuf_close`` one cycle
+after the cycle whose beats they affect, and the beats take COND_LATENCY
+cycles through the conditioner. The write side therefore applies an open and
+a close COND_LATENCY - 1 cycles after it receives them, in the cycle in which
+the first beat of the new chirp can arrive. When a close and an open meet in
+one cycle, the close is applied first.
+
+Each stream has a pair collector and a write queue. An even sample is kept
+in the collector until its odd partner arrives, and the pair then enters the
+queue with its word address. A pair left incomplete at the close enters the
+queue with a zero second sample, which is also past the stream's received
+count. The queue holds three pairs and writes its head on every odd cycle.
+That covers a pair left at a close followed at once by the pairs of the next
+chirp with a beat on every clock, and section 4 gives the limit.
+
+The write pointer is the first word after the closed chirps, and the free
+pointer the oldest word still held. Both carry a wrap bit. The open chirp
+starts at the write pointer and may take words until it would reach the free
+pointer, so its room is 2^LOG2_NMAX less the words from the free pointer to
+the write pointer. The room is registered and follows the free pointer one
+cycle late, so words freed by a read are offered to the open chirp one cycle
+after the last word has been read. At the close, the write pointer moves past
+the highest word that any stream of the chirp reached.
+
+A stored beat whose word lies outside the room overruns the pool. The chirp
+is then dropped whole:
+
+* ``cbuf_timing_overrun`` is asserted for one cycle,
+* the beats of that cycle, the chirp's later beats and its waiting half pairs
+  are discarded,
+* the chirp's words are no longer counted, so at its close the write pointer
+  stays at the chirp's first word,
+* its entry is held until its close and fit decision arrive, and it is never
+  read.
+
+Pairs that the chirp queued before the overrun are still written, into words
+that no other chirp holds.
+
+3.3 Chirp entries
+-----------------
+
+Every chirp that is opened with an entry holds it until its last word has
+been read, or, when it was dropped by overrun, until both its close and its
+fit decision have arrived. The overrun entry waits for its own close because
+a close still in the delay line would otherwise mark the entry's next chirp
+closed. An entry holds the values below.
+
+=================  ==========================================================
+value              taken
+=================  ==========================================================
+record             ``timing_cbuf_open``
+flags              ``timing_cbuf_close``
+first word, end    open and close at the write side
+received counts    last stored index plus one per stream, from the beats
+peak               from the beats, final four cycles after the last one
+fit status, E      ``est_cbuf_fit_valid`` (seed status and no E before)
+state              used, closed, decided, overrun
+=================  ==========================================================
+
+Entries are taken in turn. ``cbuf_timing_free_entry`` names the next entry,
+and ``cbuf_timing_free`` is high when it is free and fewer than four entries
+wait for their read. The entry named by ``timing_cbuf_open`` in a cycle is not
+offered in that cycle, because chirp timing may open the next chirp in the
+same cycle. An entry freed early by an overrun is offered again only after
+the reader has passed it, so the read order stays the open order.
+
+The entry counts as closed COND_LATENCY + 5 cycles after
+``timing_cbuf_close``, once the close has passed the conditioner delay and
+the four peak stages. ``cbuf_regs_entries_used`` gives the number of entries
+held, 0 to 4.
+
+3.4 Read side
+-------------
+
+The entries are read in open order. An entry at the head of the order that
+was dropped by overrun is passed over. The head entry starts its read when it
+is closed and decided, a slot is free, the previous chirp's last word has
+been fetched, the previous chirp's first sample has left the read port and
+none of its own pairs waits in a write queue. The record, flags, fit status,
+exponent and E are then copied into the lowest free slot, which stays held
+until ``dma_cbuf_release``.
+
+The fetch reads one word per lane on an even cycle into a read-ahead of two
+words (four samples) per lane. A word is fetched when the read-ahead will
+hold at most two samples after the current cycle's output, which keeps at
+least one sample ready on every enabled cycle of a chirp. A word whose first
+sample is at or past the received count of the group's stream is not read,
+and samples at or past that count leave as zero with the clip bit clear. The
+fetch walks the groups in order and goes on into the next group without a
+pause. When the last word of the chirp has been fetched, the chirp's room is
+freed and its entry released.
+
+The output register is enabled by ``be_en`` and holds while it is low, so a
+stall costs nothing. Inside a chirp a sample leaves on every enabled cycle,
+and groups follow each other with no idle cycle. The first sample of a chirp
+of size N2 after a chirp of size N1 leaves only after at least
+G = 3 (N1 - N2) enabled cycles without a sample since the previous chirp's
+last sample, and G is zero when N2 >= N1. The next chirp's words are fetched
+during the gap, so when it was decided in time exactly G such cycles lie
+between the two chirps.
+
+The peak is the largest magnitude of I and Q over the unclipped stored
+samples of all receive channels. Stage p1 takes the larger of I and Q per
+lane, stage p2 the largest lane per stream, stage p3 the largest stream, and
+stage p4 folds it into the entry peak. The exponent is ``bitlen(pk) - 20``.
+Every block carries the chirp exponent, its slot and the fit identity of the
+slot's coefficients in ``cbuf_be_sb``. Without the estimator
+(HAS_ESTIMATOR = 0) every entry counts as decided at its open, with status
+FIT_SEED and the seed coefficients taken at the open.
+
+3.5 Ports and latencies
+-----------------------
+
+The ports that changed with the pool are listed below.
+
+=============================  ===  ============  ==========================
+port                           dir  width         use
+=============================  ===  ============  ==========================
+``cbuf_timing_free_entry``     out  CBUF_ENTRY_W  entry the next open takes
+``timing_cbuf_open_entry``     in   CBUF_ENTRY_W  entry of the chirp opened
+``timing_cbuf_close_entry``    in   CBUF_ENTRY_W  entry of the chirp closed
+``cbuf_timing_overrun``        out  1             chirp dropped by overrun
+``est_cbuf_fit_entry``         in   CBUF_ENTRY_W  entry of the fit decision
+``cbuf_regs_entries_used``     out  3             entries held, 0 to 4
+=============================  ===  ============  ==========================
+
+The unit's fixed latencies, in cycles of ``clk``, are listed below.
+
+==================================================  =========================
+step                                                cycles
+==================================================  =========================
+open or close received to write side                COND_LATENCY - 1 (5)
+stored odd beat to its RAM write                    1 to 6
+overrunning beat at the port to the overrun pulse   1
+``timing_cbuf_close`` to entry closed               COND_LATENCY + 5 (11)
+read start to first sample at the read port         4 or 5, ``be_en`` high
+==================================================  =========================
+
+``cbuf_timing_overrun`` therefore follows the tag of the overrunning beat by
+COND_LATENCY + 1 cycles. It can come after chirp timing has closed the chirp
+and opened the next one, and chirp timing must match it to the chirp whose
+beats it tagged COND_LATENCY + 1 cycles before. The last pair of a chirp is
+written at most six cycles after the write-side close, and the entry counts
+as closed six cycles after it, so a read seldom finds one of its own pairs
+still queued. The read start waits until none is, which keeps every word
+written before it is read by construction.
+
+4 Limits
 ========
 
 The limits below follow from the design. The first is checked by an
@@ -187,8 +333,22 @@ assertion in the bound checker.
   with code NO_DESC.
 * The first frame pulse after reset starts frame 0. Later pulses increment
   the frame number.
+* Chirp timing sends ``timing_cbuf_close`` for every entry it opens, overrun
+  chirps included. A chirp is read only after its close, and the entry of an
+  overrun chirp is freed only after its close, so a missing close holds the
+  entry. At the write side a missing close is made up by the next open.
+* The write queue of three pairs is enough because at most four chirps with
+  entries can close in consecutive cycles. A run of six chirps of S = 1 with
+  a beat on every clock, closing in six consecutive cycles, would need a
+  fourth pair. An entry is held at least until its chirp has been read, so no
+  fifth chirp can take an entry inside such a run.
+* A fit decision comes after its entry's ``timing_cbuf_close`` and once per
+  entry, which the bound checker asserts.
+* ``hrs_regs`` still takes the two bank-busy bits at STATUS 3:2. Until its
+  port becomes ``cbuf_regs_entries_used`` at STATUS 14:12, the top ties those
+  bits to zero and STATUS shows no entry count.
 
-4 Verification
+5 Verification
 ==============
 
 The tests are declared in ``dv/unit/fe/fe.mk`` and run in both simulators.
@@ -203,13 +363,44 @@ fe_condition   20,000 cycles of random beats, clip flags, tags and coefficient
                The output cycle is checked to be the input cycle plus
                COND_LATENCY.
 fe_frontend    Four ingests, chirp timing, four conditioners and the chirp
-               buffer in the large build. The scenarios are normal, short,
-               uniformly long with stray beats, skew and early ``tlast``,
-               late, clip of a channel and of the reference, no free bank,
-               over count, no descriptor, frame and chirp pulse in one cycle,
-               a chirp pulse during an open chirp, two frame pulses in a row,
-               and reset in the middle of a chirp. Close flags, error records
-               and frame ends are compared with the expected values, and
-               every sample read by the back end is compared with the value
-               sent, with random ``be_en`` stalls and slot releases.
+               buffer in the large build, with a decision model that answers
+               every closed entry 30 cycles after its close. The scenarios
+               are normal, short, uniformly long with stray beats, skew and
+               early ``tlast``, late, clip of a channel and of the reference,
+               no free entry, over count, no descriptor, frame and chirp
+               pulse in one cycle, a chirp pulse during an open chirp, two
+               frame pulses in a row, one beat per clock on four skewed
+               streams with four chirps of 1,000 samples held, twelve chirps
+               of 101 to 500 samples that wrap the ring, runs of S = 15 and
+               S = 1 with close and open in one cycle and a beat on every
+               clock, a read waiting 1,500 cycles for its decision, chirps
+               of N = 512 and 256 captured with ``be_en`` held low and then
+               read with the gap checked to the cycle, and reset in the
+               middle of a chirp. Close flags, error records and frame ends
+               are compared with the expected values, and every sample read
+               by the back end is compared with the value sent, together with
+               the read order, slot fit status, E, fit identity and
+               exponent, with random ``be_en`` stalls and slot releases.
+fe_overrun     The same testbench with ``be_en`` held low: chirps of 2,047, 1
+               and 2,047 samples at N = 2,048, the third dropped by overrun
+               at its last sample, a chirp of 2,046 samples that fits exactly
+               into the words left, and a fifth chirp that finds no entry.
+               The buffer's side passes. The test is listed as known failing
+               because chirp timing does not yet take ``cbuf_timing_overrun``,
+               so the DROPPED record with detail 1 and the frame end's
+               dropped count are missing.
 =============  ===============================================================
+
+The control of the pool is also proved by ``make formal`` at N_CHANNELS = 4,
+one stream, two lanes, LOG2_NMAX = 3 and a conditioner delay (COND_DELAY) of
+two cycles, with the RAMs cut, chirps of N = 2 to 8 and fit decisions in any
+order. Task ``prove`` proves 26 properties by induction of depth 10, without
+a bound: the words held, ring order, pairs and reads inside their chirp's
+room, pair order, reads per stored pair, entry order and release, the
+read-ahead bound and underflow, the size gap, the slot rules and progress (a
+closed and decided chirp with a free slot starts within 72 advances). They
+rest on 118 invariants of the harness, proved in the same task. Task
+``bounded`` checks the write queue bound, writes into held words and reads
+ahead of queued writes to a depth of 24 cycles only. Their invariants depend
+on how fast entries return and on the order of pairs in the queue, which the
+induction does not capture.
