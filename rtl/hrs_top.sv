@@ -447,6 +447,7 @@ module hrs_top
       .cond_cbuf_data         (cond_cbuf_data),
       .cond_cbuf_clip         (cond_cbuf_clip),
       .cond_cbuf_tag          (cond_cbuf_tag),
+      .timing_cbuf_tag        (timing_cond_tag),
       .timing_cbuf_open       (timing_cbuf_open),
       .timing_cbuf_open_entry (timing_cbuf_open_entry),
       .timing_cbuf_open_rec   (timing_cbuf_open_rec),

@@ -45,6 +45,7 @@ module hrs_chirp_buffer_formal
   logic                                rst_n;
   logic             [   N_STREAMS-1:0] cond_cbuf_valid;
   hrs_beat_tag_t    [   N_STREAMS-1:0] cond_cbuf_tag;
+  hrs_beat_tag_t    [   N_STREAMS-1:0] tag_now;
   logic                                timing_cbuf_open;
   logic             [CBUF_ENTRY_W-1:0] timing_cbuf_open_entry;
   hrs_chirp_rec_t                      timing_cbuf_open_rec;
@@ -80,6 +81,7 @@ module hrs_chirp_buffer_formal
       .cond_cbuf_data         (beat_data),
       .cond_cbuf_clip         (beat_clip),
       .cond_cbuf_tag          (cond_cbuf_tag),
+      .timing_cbuf_tag        (tag_now),
       .timing_cbuf_open       (timing_cbuf_open),
       .timing_cbuf_open_entry (timing_cbuf_open_entry),
       .timing_cbuf_open_rec   (timing_cbuf_open_rec),
@@ -202,7 +204,6 @@ module hrs_chirp_buffer_formal
 
   logic          [COND_DELAY-1:0][   N_STREAMS-1:0] tag_valid_q;
   hrs_beat_tag_t [COND_DELAY-1:0][   N_STREAMS-1:0] tag_q;
-  hrs_beat_tag_t [ N_STREAMS-1:0]                   tag_now;
   logic          [COND_DELAY-1:0][CBUF_ENTRY_W-1:0] tag_entry_q;
 
   always_comb begin
@@ -872,6 +873,46 @@ module hrs_chirp_buffer_formal
 
   cbuf_inv_words_room_a :
   assert property (@(posedge clk) !rst_n || !dut.write_active_q || dut.write_words_q <= dut.room_q);
+
+  // Overrun side on the tags, one cycle ahead of the write side at
+  // COND_DELAY = 2. Its registers hold the write side's next values.
+  logic             write_active_next;
+  logic             write_overrun_next;
+  logic [PTR_W-1:0] write_words_next;
+  logic [PTR_W-1:0] write_live_room;
+
+  assign write_active_next  = dut.open_align || (dut.write_active_q && !dut.write_end);
+  assign write_overrun_next = dut.overrun_now || (!dut.open_align && dut.write_overrun_q);
+  assign write_words_next   = dut.overrun_now ? '0
+                            : dut.open_align ? dut.beat_words
+                            : dut.beat_words > dut.write_words_q ? dut.beat_words
+                            : dut.write_words_q;
+  assign write_live_room    = dut.open_align ? dut.room_q - dut.closing_words : dut.room_q;
+
+  cbuf_inv_early_state_a :
+  assert property (@(posedge clk) !rst_n
+                   || (dut.early_ptr_q == dut.write_ptr_next
+                       && dut.early_active_q == write_active_next
+                       && dut.early_overrun_q == write_overrun_next
+                       && dut.early_words_q == write_words_next));
+
+  cbuf_inv_early_tag_a :
+  assert property (@(posedge clk) !rst_n
+                   || (dut.tag_store_q[0] == tag_q[0][0].store
+                       && dut.tag_pair_q[0] == PTR_W'(tag_q[0][0].index >> 1)));
+
+  cbuf_inv_early_room_a :
+  assert property (@(posedge clk) !rst_n
+                   || {1'b0, dut.early_room_q} + {1'b0, dut.early_ptr_q - dut.free_ptr_q}
+                      <= (PTR_W + 1)'(DEPTH));
+
+  cbuf_inv_overrun_live_a :
+  assert property (@(posedge clk) !rst_n || !dut.overrun_align
+                   || (dut.beat_live && !dut.live_overrun));
+
+  cbuf_inv_beat_fits_a :
+  assert property (@(posedge clk) !rst_n || dut.overrun_align || !dut.beat_live || dut.live_overrun
+                   || !dut.beat_valid[0] || dut.beat_pair[0] < write_live_room);
 
 `endif
 

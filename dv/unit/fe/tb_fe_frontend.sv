@@ -249,6 +249,7 @@ module tb_fe_frontend;
       .cond_cbuf_data         (cond_data),
       .cond_cbuf_clip         (cond_clip),
       .cond_cbuf_tag          (cond_tag),
+      .timing_cbuf_tag        (timing_tag),
       .timing_cbuf_open       (open_valid),
       .timing_cbuf_open_entry (open_entry),
       .timing_cbuf_open_rec   (open_rec),
