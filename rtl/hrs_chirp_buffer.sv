@@ -216,122 +216,6 @@ module hrs_chirp_buffer
   assign head_skip = pending != '0 && entry_overrun_q[head_entry];
 
   // ==========================================================================
-  // Overrun decision on chirp timing's tags
-  // ==========================================================================
-
-  // Chirp timing charges an overrun to its open chirp, so the decision is
-  // taken a cycle after the tag rather than at the write, COND_DELAY cycles
-  // later. This side repeats the write side's chirp position on the tags and
-  // the undelayed open and close. It sees the free pointer earlier than the
-  // write side does, and the room only grows, so a beat it accepts always
-  // fits when it is written.
-  logic                               early_active_q;
-  logic                               early_overrun_q;
-  logic [       PTR_W-1:0]            early_words_q;
-  logic [       PTR_W-1:0]            early_ptr_q;
-  logic [       PTR_W-1:0]            early_room_q;
-  logic [       PTR_W-1:0]            free_ptr_q;
-  logic [   N_STREAMS-1:0]            tag_store_q;
-  logic [   N_STREAMS-1:0][PTR_W-1:0] tag_pair_q;
-
-  logic                               early_end;
-  logic [       PTR_W-1:0]            early_closing;
-  logic [       PTR_W-1:0]            early_ptr_next;
-  logic                               early_live;
-  logic                               early_live_overrun;
-  logic [       PTR_W-1:0]            early_live_room;
-  logic [   N_STREAMS-1:0]            early_over;
-  logic                               early_overrun;
-  logic [       PTR_W-1:0]            early_beat_words;
-  logic [ ALIGN_DELAY:1]              early_overrun_delay_q;
-  logic                               overrun_align;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_store_q <= '0;
-    end else begin
-      for (int stream = 0; stream < N_STREAMS; stream++) begin
-        tag_store_q[stream] <= timing_cbuf_tag[stream].store;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int stream = 0; stream < N_STREAMS; stream++) begin
-      tag_pair_q[stream] <= PTR_W'(timing_cbuf_tag[stream].index >> 1);
-    end
-  end
-
-  assign early_end          = early_active_q && (timing_cbuf_close || timing_cbuf_open);
-  assign early_closing      = early_end && !early_overrun_q ? early_words_q : '0;
-  assign early_ptr_next     = early_ptr_q + early_closing;
-  assign early_live         = timing_cbuf_open || (early_active_q && !timing_cbuf_close);
-  assign early_live_overrun = !timing_cbuf_open && early_overrun_q;
-  assign early_live_room    = timing_cbuf_open ? early_room_q - early_closing : early_room_q;
-
-  always_comb begin
-    for (int stream = 0; stream < N_STREAMS; stream++) begin
-      early_over[stream] = tag_store_q[stream] && tag_pair_q[stream] >= early_live_room;
-    end
-  end
-
-  assign early_overrun = early_live && !early_live_overrun && |early_over;
-
-  always_comb begin
-    early_beat_words = '0;
-    for (int stream = 0; stream < N_STREAMS; stream++) begin
-      if (tag_store_q[stream] && tag_pair_q[stream] + PTR_W'(1) > early_beat_words) begin
-        early_beat_words = tag_pair_q[stream] + PTR_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_active_q  <= 1'b0;
-      early_overrun_q <= 1'b0;
-      early_words_q   <= '0;
-      early_ptr_q     <= '0;
-      early_room_q    <= PTR_W'(DEPTH);
-    end else begin
-      early_ptr_q  <= early_ptr_next;
-      early_room_q <= PTR_W'(DEPTH) - (early_ptr_next - free_ptr_q);
-      if (timing_cbuf_open) begin
-        early_active_q  <= 1'b1;
-        early_overrun_q <= early_overrun;
-        early_words_q   <= early_overrun ? '0 : early_beat_words;
-      end else begin
-        if (early_end) begin
-          early_active_q <= 1'b0;
-        end
-        if (early_overrun) begin
-          early_overrun_q <= 1'b1;
-          early_words_q   <= '0;
-        end else if (!early_live_overrun && early_live && early_beat_words > early_words_q) begin
-          early_words_q <= early_beat_words;
-        end
-      end
-    end
-  end
-
-  // Pulse in the cycle after the tag, while the chirp is still open
-  assign cbuf_timing_overrun = early_overrun;
-
-  // The decision reaches the write side with the beats it concerns
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_overrun_delay_q <= '0;
-    end else begin
-      early_overrun_delay_q[1] <= early_overrun;
-      for (int stage = 2; stage <= ALIGN_DELAY; stage++) begin
-        early_overrun_delay_q[stage] <= early_overrun_delay_q[stage-1];
-      end
-    end
-  end
-
-  assign overrun_align = early_overrun_delay_q[ALIGN_DELAY];
-
-  // ==========================================================================
   // Write side: chirp position in the ring
   // ==========================================================================
 
@@ -344,6 +228,7 @@ module hrs_chirp_buffer
   logic                               write_overrun_q;
   logic [       PTR_W-1:0]            write_words_q;
   logic [       PTR_W-1:0]            write_ptr_q;
+  logic [       PTR_W-1:0]            free_ptr_q;
   logic [       PTR_W-1:0]            room_q;
 
   logic                               write_end;
@@ -358,6 +243,7 @@ module hrs_chirp_buffer
   logic [   N_STREAMS-1:0]            beat_odd;
   logic [   N_STREAMS-1:0]            beat_accept;
   logic                               overrun_now;
+  logic                               overrun_align;
   logic [       PTR_W-1:0]            beat_words;
   logic                               fetch_done;
   logic [CBUF_ENTRY_W-1:0]            fetch_entry_q;
@@ -384,6 +270,10 @@ module hrs_chirp_buffer
     end
   end
 
+  // The overrun was decided on the same beats' tags COND_DELAY cycles
+  // earlier and reaches this side through a delay line. That decision used
+  // a room no larger than this one, so every beat it leaves alone fits and
+  // no second compare is needed here.
   assign overrun_now = beat_live && !live_overrun && overrun_align;
 
   // Words the beats reach, taken before the overrun decision so that the
@@ -1139,6 +1029,120 @@ module hrs_chirp_buffer
 
   assign cbuf_be_slots      = slot_q;
   assign cbuf_be_slot_valid = slot_valid_q;
+
+  // ==========================================================================
+  // Overrun decision on chirp timing's tags
+  // ==========================================================================
+
+  // Chirp timing charges an overrun to its open chirp, so the decision is
+  // taken a cycle after the tag rather than at the write, COND_DELAY cycles
+  // later. This side repeats the write side's chirp position on the tags and
+  // the undelayed open and close. It sees the free pointer earlier than the
+  // write side does, and the room only grows, so a beat it accepts always
+  // fits when it is written.
+  logic                               early_active_q;
+  logic                               early_overrun_q;
+  logic [       PTR_W-1:0]            early_words_q;
+  logic [       PTR_W-1:0]            early_ptr_q;
+  logic [       PTR_W-1:0]            early_room_q;
+  logic [   N_STREAMS-1:0]            tag_store_q;
+  logic [   N_STREAMS-1:0][PTR_W-1:0] tag_pair_q;
+
+  logic                               early_end;
+  logic [       PTR_W-1:0]            early_closing;
+  logic [       PTR_W-1:0]            early_ptr_next;
+  logic                               early_live;
+  logic                               early_live_overrun;
+  logic [       PTR_W-1:0]            early_live_room;
+  logic [   N_STREAMS-1:0]            early_over;
+  logic                               early_overrun;
+  logic [       PTR_W-1:0]            early_beat_words;
+  logic [ ALIGN_DELAY:1]              early_overrun_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_store_q <= '0;
+    end else begin
+      for (int stream = 0; stream < N_STREAMS; stream++) begin
+        tag_store_q[stream] <= timing_cbuf_tag[stream].store;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      tag_pair_q[stream] <= PTR_W'(timing_cbuf_tag[stream].index >> 1);
+    end
+  end
+
+  assign early_end          = early_active_q && (timing_cbuf_close || timing_cbuf_open);
+  assign early_closing      = early_end && !early_overrun_q ? early_words_q : '0;
+  assign early_ptr_next     = early_ptr_q + early_closing;
+  assign early_live         = timing_cbuf_open || (early_active_q && !timing_cbuf_close);
+  assign early_live_overrun = !timing_cbuf_open && early_overrun_q;
+  assign early_live_room    = timing_cbuf_open ? early_room_q - early_closing : early_room_q;
+
+  always_comb begin
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      early_over[stream] = tag_store_q[stream] && tag_pair_q[stream] >= early_live_room;
+    end
+  end
+
+  assign early_overrun = early_live && !early_live_overrun && |early_over;
+
+  always_comb begin
+    early_beat_words = '0;
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      if (tag_store_q[stream] && tag_pair_q[stream] + PTR_W'(1) > early_beat_words) begin
+        early_beat_words = tag_pair_q[stream] + PTR_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_active_q  <= 1'b0;
+      early_overrun_q <= 1'b0;
+      early_words_q   <= '0;
+      early_ptr_q     <= '0;
+      early_room_q    <= PTR_W'(DEPTH);
+    end else begin
+      early_ptr_q  <= early_ptr_next;
+      early_room_q <= PTR_W'(DEPTH) - (early_ptr_next - free_ptr_q);
+      if (timing_cbuf_open) begin
+        early_active_q  <= 1'b1;
+        early_overrun_q <= early_overrun;
+        early_words_q   <= early_overrun ? '0 : early_beat_words;
+      end else begin
+        if (early_end) begin
+          early_active_q <= 1'b0;
+        end
+        if (early_overrun) begin
+          early_overrun_q <= 1'b1;
+          early_words_q   <= '0;
+        end else if (!early_live_overrun && early_live && early_beat_words > early_words_q) begin
+          early_words_q <= early_beat_words;
+        end
+      end
+    end
+  end
+
+  // Pulse in the cycle after the tag, while the chirp is still open
+  assign cbuf_timing_overrun = early_overrun;
+
+  // The decision reaches the write side with the beats it concerns
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_overrun_delay_q <= '0;
+    end else begin
+      early_overrun_delay_q[1] <= early_overrun;
+      for (int stage = 2; stage <= ALIGN_DELAY; stage++) begin
+        early_overrun_delay_q[stage] <= early_overrun_delay_q[stage-1];
+      end
+    end
+  end
+
+  assign overrun_align = early_overrun_delay_q[ALIGN_DELAY];
 
   // ==========================================================================
   // Status
