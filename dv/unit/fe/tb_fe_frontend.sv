@@ -1781,7 +1781,8 @@ module tb_fe_frontend;
     end else begin
       longint key;
       key = chirp_key(frame, 2);
-      if (overrun_cycles[0] < open_cycle[key] || overrun_cycles[0] > close_cycle[key] + COND_LATENCY + 2) begin
+      // Chirp timing takes the pulse only while the chirp is open
+      if (overrun_cycles[0] < open_cycle[key] || overrun_cycles[0] >= close_cycle[key]) begin
         fail($sformatf(
              "overrun pulse at cycle %0d, chirp open %0d to %0d",
              overrun_cycles[0],
