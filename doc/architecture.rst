@@ -131,7 +131,8 @@ channel group has been read. A chirp that would overrun the oldest sample
 still held is dropped whole (code DROPPED, detail 1): its stored pairs are
 given back by resetting the write pointer to its first pair, its later
 beats are discarded, and it is closed, timed, flagged, fitted and logged as
-before. This is the second loss point of the block, besides a drop at open.
+before. The overrun is decided on chirp timing's beat tags in the cycle after
+the tag, so chirp timing receives it while the chirp is still open. This is the second loss point of the block, besides a drop at open.
 
 4.2 Chirp entries
 -----------------
@@ -185,7 +186,7 @@ flags, fit status, chirp exponent and phase coefficients E, and it is
 released when the DMA has issued the chirp's header. Mitigation, steps 1 and 3, the
 deskew, the window, bin selection and the DMA all read the slot named in the
 block sideband. The reason is that the record must outlive the chirp-buffer
-bank (the bank is freed when the last group is read, while the chirp is
+entry (the entry is freed when the last group is read, while the chirp is
 still in the FFTs), so one ownership mechanism serves both the record and E,
 and every block of a chirp uses exactly one coefficient set.
 Mitigation keeps each channel's interference burst count per slot, written

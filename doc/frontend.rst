@@ -246,11 +246,20 @@ cycle late, so words freed by a read are offered to the open chirp one cycle
 after the last word has been read. At the close, the write pointer moves past
 the highest word that any stream of the chirp reached.
 
-A stored beat whose word lies outside the room overruns the pool. The chirp
-is then dropped whole:
+A stored beat whose word lies outside the room overruns the pool. The
+decision is taken on chirp timing's own beat tags (``timing_cbuf_tag``, the
+tags before the conditioner) in the cycle after the tag, not when the beat is
+written COND_LATENCY + 1 cycles later. A copy of the write-side chirp position
+runs on these tags and on the undelayed open and close, against the room
+known in that cycle. The free pointer only moves forward, so the room at the
+write is never smaller, and every beat accepted at the tag fits when it is
+written. The chirp is then dropped whole:
 
-* ``cbuf_timing_overrun`` is asserted for one cycle,
-* the beats of that cycle, the chirp's later beats and its waiting half pairs
+* ``cbuf_timing_overrun`` is asserted for one cycle, in the cycle after the
+  tag of the overrunning beat, while the chirp is still open or in its close
+  cycle,
+* the decision is delayed to the write side with the beats it concerns, and
+  the beats of that cycle, the chirp's later beats and its waiting half pairs
   are discarded,
 * the chirp's words are no longer counted, so at its close the write pointer
   stays at the chirp's first word,
@@ -344,6 +353,7 @@ port                           dir  width         use
 ``timing_cbuf_open_entry``     in   CBUF_ENTRY_W  entry of the chirp opened
 ``timing_cbuf_close_entry``    in   CBUF_ENTRY_W  entry of the chirp closed
 ``cbuf_timing_overrun``        out  1             chirp dropped by overrun
+``timing_cbuf_tag``            in   N_STREAMS     chirp timing's beat tags
 ``est_cbuf_fit_entry``         in   CBUF_ENTRY_W  entry of the fit decision
 ``cbuf_regs_entries_used``     out  3             entries held, 0 to 4
 =============================  ===  ============  ==========================
@@ -355,15 +365,14 @@ step                                                cycles
 ==================================================  =========================
 open or close received to write side                COND_LATENCY - 1 (5)
 stored odd beat to its RAM write                    1 to 6
-overrunning beat at the port to the overrun pulse   1
+tag of the overrunning beat to the overrun pulse    1
 ``timing_cbuf_close`` to entry closed               COND_LATENCY + 5 (11)
 read start to first sample at the read port         4 or 5, ``be_en`` high
 ==================================================  =========================
 
-``cbuf_timing_overrun`` therefore follows the tag of the overrunning beat by
-COND_LATENCY + 1 cycles. It can come after chirp timing has closed the chirp
-and opened the next one, and chirp timing must match it to the chirp whose
-beats it tagged COND_LATENCY + 1 cycles before. The last pair of a chirp is
+Chirp timing never tags a beat of a closing chirp in its close cycle, so the
+overrun pulse always falls while the chirp is open or in its close cycle, and
+chirp timing charges it to its open chirp. The last pair of a chirp is
 written at most six cycles after the write-side close, and the entry counts
 as closed six cycles after it, so a read seldom finds one of its own pairs
 still queued. The read start waits until none is, which keeps every word
@@ -379,10 +388,9 @@ assertion in the bound checker.
   with records close within the time needed to log the records already
   queued. The records of such a chirp are lost and reported on
   ``timing_regs_err_lost``.
-* The chirp buffer must report an overrun while the chirp is still open
-  here. Its samples reach the buffer COND_LATENCY cycles after their tags, so
-  a buffer that decides only on writing can find the overrun after the
-  close. The pulse is then ignored, and the bound checker fails.
+* The overrun is decided against the room in the cycle after the tag. Words
+  freed by reads in the COND_LATENCY cycles before the write are not counted,
+  so a chirp that would only just fit at the write can be dropped.
 * A window or basis bank shows busy from ``timing_cbuf_open``, one cycle after
   the open.
 * A frame pulse while ENABLE is clear is ignored, like a chirp pulse. A chirp
@@ -452,8 +460,9 @@ fe_overrun     The same testbench with ``be_en`` held low: chirps of 2,047, 1
                and 2,047 samples at N = 2,048, the third dropped by overrun
                at its last sample, a chirp of 2,046 samples that fits exactly
                into the words left, and a fifth chirp that finds no entry.
-               The DROPPED record with detail 1 and the frame end's dropped
-               count are checked.
+               The overrun pulse must fall between the chirp's open and
+               close, and the DROPPED record with detail 1 and the frame
+               end's dropped count are checked.
 =============  ===============================================================
 
 The control of the pool is also proved by ``make formal`` at N_CHANNELS = 4,
@@ -464,7 +473,7 @@ a bound: the words held, ring order, pairs and reads inside their chirp's
 room, pair order, reads per stored pair, entry order and release, the
 read-ahead bound and underflow, the size gap, the slot rules and progress (a
 closed and decided chirp with a free slot starts within 72 advances). They
-rest on 118 invariants of the harness, proved in the same task. Task
+rest on 123 invariants of the harness, proved in the same task. Task
 ``bounded`` checks the write queue bound, writes into held words and reads
 ahead of queued writes to a depth of 24 cycles only. Their invariants depend
 on how fast entries return and on the order of pairs in the queue, which the
