@@ -29,14 +29,14 @@ module hrs_chirp_timing
     output logic                                                timing_frame_start,
     output logic             [            31:0]                 timing_frame_number,
     input  logic                                                cbuf_timing_free,
-    input  logic                                                cbuf_timing_free_bank,
+    input  logic             [CBUF_ENTRY_W-1:0]                 cbuf_timing_free_entry,
     input  logic                                                cbuf_timing_overrun,
     output logic                                                timing_cbuf_open,
-    output logic                                                timing_cbuf_open_bank,
+    output logic             [CBUF_ENTRY_W-1:0]                 timing_cbuf_open_entry,
     output hrs_chirp_rec_t                                      timing_cbuf_open_rec,
     output hrs_coef_t                                           timing_cbuf_open_coef,
     output logic                                                timing_cbuf_close,
-    output logic                                                timing_cbuf_close_bank,
+    output logic             [CBUF_ENTRY_W-1:0]                 timing_cbuf_close_entry,
     output hrs_chirp_flags_t                                    timing_cbuf_close_flags,
     output logic                                                timing_est_open,
     output logic                                                timing_est_open_dropped,
@@ -118,7 +118,7 @@ module hrs_chirp_timing
   logic                                           chirp_dropped_q;
   logic                                           chirp_overrun_q;
   hrs_err_code_e                                  chirp_drop_code_q;
-  logic                                           chirp_bank_q;
+  logic            [CBUF_ENTRY_W-1:0]             chirp_bank_q;
   logic            [            31:0]             chirp_frame_q;
   logic            [            15:0]             chirp_number_q;
   logic            [            15:0]             chirp_count_q;
@@ -159,7 +159,7 @@ module hrs_chirp_timing
   logic                                           open_counted;
   hrs_err_code_e                                  open_drop_code;
   logic                                           open_dropped;
-  logic                                           open_bank;
+  logic            [CBUF_ENTRY_W-1:0]             open_bank;
   logic                                           chirp_next;
   logic            [            31:0]             frame_number_next;
 
@@ -190,7 +190,7 @@ module hrs_chirp_timing
   assign open_number   = frame_start ? '0 : frame_chirp_q;
   assign open_in_count = open_has_desc && open_number < open_count;
   assign open_counted  = open_in_count && (frame_start || frame_active_q);
-  assign open_bank     = cbuf_timing_free_bank;
+  assign open_bank     = cbuf_timing_free_entry;
 
   always_comb begin
     open_drop_code = ERR_NONE;
@@ -230,7 +230,7 @@ module hrs_chirp_timing
   logic                             tag_parity;
 
   assign tag_dropped = open_now ? open_dropped : chirp_dropped_q | chirp_overrun_q;
-  assign tag_bank    = open_now ? open_bank : chirp_bank_q;
+  assign tag_bank    = open_now ? open_bank[0] : chirp_bank_q[0];
   assign tag_parity  = frame_start ? ~regs_timing_parity : regs_timing_parity;
 
   always_comb begin
@@ -317,7 +317,7 @@ module hrs_chirp_timing
       chirp_dropped_q   <= 1'b0;
       chirp_overrun_q   <= 1'b0;
       chirp_drop_code_q <= ERR_NONE;
-      chirp_bank_q      <= 1'b0;
+      chirp_bank_q      <= '0;
       chirp_frame_q     <= '0;
       chirp_number_q    <= '0;
       chirp_count_q     <= '0;
@@ -571,13 +571,13 @@ module hrs_chirp_timing
   end
 
   assign timing_cbuf_open        = open_pending_q & ~chirp_dropped_q;
-  assign timing_cbuf_open_bank   = chirp_bank_q;
+  assign timing_cbuf_open_entry  = chirp_bank_q;
   assign timing_cbuf_open_coef   = regs_timing_seeds[chirp_profile_q];
 
   // The estimator sees every chirp, dropped ones included
   assign timing_est_open         = open_pending_q;
   assign timing_est_open_dropped = chirp_dropped_q;
-  assign timing_est_open_entry   = CBUF_ENTRY_W'(chirp_bank_q);
+  assign timing_est_open_entry   = chirp_bank_q;
   assign timing_est_open_rec     = timing_cbuf_open_rec;
   assign timing_est_open_profile = open_profile;
   assign timing_est_open_seed    = timing_cbuf_open_coef;
@@ -599,14 +599,14 @@ module hrs_chirp_timing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timing_cbuf_close       <= 1'b0;
-      timing_cbuf_close_bank  <= 1'b0;
+      timing_cbuf_close_entry <= '0;
       timing_cbuf_close_flags <= '0;
       timing_est_close        <= 1'b0;
     end else begin
       timing_cbuf_close <= close_now & ~chirp_dropped_q;
       timing_est_close  <= close_now;
       if (close_now) begin
-        timing_cbuf_close_bank  <= chirp_bank_q;
+        timing_cbuf_close_entry <= chirp_bank_q;
         timing_cbuf_close_flags <= close_flags;
       end
     end

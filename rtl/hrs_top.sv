@@ -130,11 +130,11 @@ module hrs_top
   logic                                                       timing_frame_start;
   logic             [            31:0]                        timing_frame_number;
   logic                                                       timing_cbuf_open;
-  logic                                                       timing_cbuf_open_bank;
+  logic             [CBUF_ENTRY_W-1:0]                        timing_cbuf_open_entry;
   hrs_chirp_rec_t                                             timing_cbuf_open_rec;
   hrs_coef_t                                                  timing_cbuf_open_coef;
   logic                                                       timing_cbuf_close;
-  logic                                                       timing_cbuf_close_bank;
+  logic             [CBUF_ENTRY_W-1:0]                        timing_cbuf_close_entry;
   hrs_chirp_flags_t                                           timing_cbuf_close_flags;
   logic                                                       timing_est_open;
   logic                                                       timing_est_open_dropped;
@@ -153,7 +153,8 @@ module hrs_top
   logic                                                       timing_regs_irq_desc_empty;
   logic                                                       timing_regs_chirp_open;
   logic                                                       cbuf_timing_free;
-  logic                                                       cbuf_timing_free_bank;
+  logic             [CBUF_ENTRY_W-1:0]                        cbuf_timing_free_entry;
+  logic                                                       cbuf_timing_overrun;
   logic             [   N_STREAMS-1:0]                        cond_cbuf_valid;
   hrs_cond_sample_t [   N_STREAMS-1:0][             3:0]      cond_cbuf_data;
   logic             [   N_STREAMS-1:0][             3:0]      cond_cbuf_clip;
@@ -161,7 +162,6 @@ module hrs_top
   logic             [   N_STREAMS-1:0]                        cond_ref_valid;
   hrs_cond_sample_t [   N_STREAMS-1:0]                        cond_ref_data;
   logic             [   N_STREAMS-1:0]                        cond_ref_clip;
-  logic             [             1:0]                        cbuf_regs_banks_busy;
   logic             [             1:0]                        cbuf_regs_window_busy;
   logic             [             1:0]                        cbuf_regs_basis_busy;
   logic                                                       cbuf_regs_be_busy;
@@ -183,7 +183,6 @@ module hrs_top
 
   // Back end
   logic                                                       be_en;
-  logic                                                       be_cbuf_drained;
   hrs_slot_t        [     N_SLOTS-1:0]                        cbuf_be_slots;
   logic             [     N_SLOTS-1:0]                        cbuf_be_slot_valid;
   logic                                                       cbuf_be_valid;
@@ -406,15 +405,15 @@ module hrs_top
       .timing_frame_start        (timing_frame_start),
       .timing_frame_number       (timing_frame_number),
       .cbuf_timing_free          (cbuf_timing_free),
-      .cbuf_timing_free_bank     (cbuf_timing_free_bank),
+      .cbuf_timing_free_entry    (cbuf_timing_free_entry),
       .timing_cbuf_open          (timing_cbuf_open),
-      .timing_cbuf_open_bank     (timing_cbuf_open_bank),
+      .timing_cbuf_open_entry    (timing_cbuf_open_entry),
       .timing_cbuf_open_rec      (timing_cbuf_open_rec),
       .timing_cbuf_open_coef     (timing_cbuf_open_coef),
       .timing_cbuf_close         (timing_cbuf_close),
-      .timing_cbuf_close_bank    (timing_cbuf_close_bank),
+      .timing_cbuf_close_entry   (timing_cbuf_close_entry),
       .timing_cbuf_close_flags   (timing_cbuf_close_flags),
-      .cbuf_timing_overrun       (1'b0),
+      .cbuf_timing_overrun       (cbuf_timing_overrun),
       .timing_est_open           (timing_est_open),
       .timing_est_open_dropped   (timing_est_open_dropped),
       .timing_est_open_entry     (timing_est_open_entry),
@@ -448,21 +447,22 @@ module hrs_top
       .cond_cbuf_data         (cond_cbuf_data),
       .cond_cbuf_clip         (cond_cbuf_clip),
       .cond_cbuf_tag          (cond_cbuf_tag),
+      .timing_cbuf_tag        (timing_cond_tag),
       .timing_cbuf_open       (timing_cbuf_open),
-      .timing_cbuf_open_bank  (timing_cbuf_open_bank),
+      .timing_cbuf_open_entry (timing_cbuf_open_entry),
       .timing_cbuf_open_rec   (timing_cbuf_open_rec),
       .timing_cbuf_open_coef  (timing_cbuf_open_coef),
       .timing_cbuf_close      (timing_cbuf_close),
-      .timing_cbuf_close_bank (timing_cbuf_close_bank),
+      .timing_cbuf_close_entry(timing_cbuf_close_entry),
       .timing_cbuf_close_flags(timing_cbuf_close_flags),
       .cbuf_timing_free       (cbuf_timing_free),
-      .cbuf_timing_free_bank  (cbuf_timing_free_bank),
+      .cbuf_timing_free_entry (cbuf_timing_free_entry),
+      .cbuf_timing_overrun    (cbuf_timing_overrun),
       .est_cbuf_fit_valid     (est_cbuf_fit_valid),
-      .est_cbuf_fit_bank      (est_cbuf_fit_entry[0]),
+      .est_cbuf_fit_entry     (est_cbuf_fit_entry),
       .est_cbuf_fit           (est_cbuf_fit),
       .est_cbuf_coef          (est_cbuf_coef),
       .be_en                  (be_en),
-      .be_cbuf_drained        (be_cbuf_drained),
       .cbuf_be_valid          (cbuf_be_valid),
       .cbuf_be_data           (cbuf_be_data),
       .cbuf_be_clip           (cbuf_be_clip),
@@ -471,14 +471,11 @@ module hrs_top
       .cbuf_be_slot_valid     (cbuf_be_slot_valid),
       .dma_cbuf_release       (dma_cbuf_release),
       .dma_cbuf_release_slot  (dma_cbuf_release_slot),
-      .cbuf_regs_banks_busy   (cbuf_regs_banks_busy),
+      .cbuf_regs_entries_used (cbuf_regs_entries_used),
       .cbuf_regs_window_busy  (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy   (cbuf_regs_basis_busy),
       .cbuf_regs_be_busy      (cbuf_regs_be_busy)
   );
-
-  // Entries in use, while the buffer has two banks
-  assign cbuf_regs_entries_used = 3'(cbuf_regs_banks_busy[0]) + 3'(cbuf_regs_banks_busy[1]);
 
   // ==========================================================================
   // Reference extractor and estimator
@@ -586,31 +583,11 @@ module hrs_top
   );
 
   // ==========================================================================
-  // Back-end enable and drain tracking
+  // Back-end enable
   // ==========================================================================
 
   // The DMA registers its enable, so no ready path runs through the units.
   assign be_en = dma_be_en;
-
-  // Blocks between the chirp-buffer read port and the range FFT output
-  localparam int BLOCKS_W = 8;
-  logic [BLOCKS_W-1:0] be_blocks_in_flight;
-  logic                cbuf_block_start;
-  logic                fftc_block_end;
-
-  assign cbuf_block_start = be_en && cbuf_be_valid && cbuf_be_sb.first;
-  assign fftc_block_end   = be_en && fftc_bs_valid && fftc_bs_sb.last;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      be_blocks_in_flight <= '0;
-    end else if (cbuf_block_start != fftc_block_end) begin
-      be_blocks_in_flight <= cbuf_block_start ? be_blocks_in_flight + 1'b1
-                                              : be_blocks_in_flight - 1'b1;
-    end
-  end
-
-  assign be_cbuf_drained = (be_blocks_in_flight == '0) && !cbuf_block_start;
 
   // ==========================================================================
   // Slot table views
@@ -875,10 +852,8 @@ module hrs_top
   // Outputs without a reader
   // ==========================================================================
 
-  // The clip bit leaves mitigation unchanged. The chirp buffer takes the
-  // entry's low bit as its bank until it holds four entries.
+  // The clip bit leaves mitigation unchanged
   logic unused_ok;
-  assign unused_ok = ^{mit_comp1_words, cbuf_be_slot_valid, ffta_empty, fftb_empty, fftc_empty,
-                       est_cbuf_fit_entry[CBUF_ENTRY_W-1:1]};
+  assign unused_ok = ^{mit_comp1_words, cbuf_be_slot_valid, ffta_empty, fftb_empty, fftc_empty};
 
 endmodule
