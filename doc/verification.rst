@@ -42,26 +42,26 @@ maps every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     15     both builds, end to end against the model, with the
+top-level cases     35     both builds, end to end against the model, with the
                            measured figures of the README
-front end           2      conditioner bit-exact, every chirp flag case
-FFT engine          8      every size, both directions, both modes
+front end           3      conditioner bit-exact, every chirp flag case, the
+                           chirp-buffer pool and its overrun
+FFT engine          19     every size, both directions, both modes, blocks of
+                           mixed sizes back to back at the minimal gap
 rotation units      10     sine and cosine, compensator, deskew, window, bins
 control             4      registers, queues, output DMA with memory stalls
-mitigation and      8      review cases, wrap with a burst, saturation, SNR
-reference
-estimator           9      fits, every rejection cause, stale, tags, fit
-                           identity across its wrap, banks without a basis
+mitigation and      10     review cases, wrap with a burst, saturation, SNR,
+reference                  weak bursts, anchor means
+estimator           10     fits, every rejection cause, stale, tags, fit
+                           identity across its wrap, banks without a basis,
+                           unfitted chirps at the highest rate
 primitives          3      FIFO, skid, every RAM tiling
 ==================  =====  ====================================================
 
 Two top-level cases are known failing on a figure of merit and are listed
 with their reasons in ``dv/known_failing.txt``: they run, and their failure
-does not fail ``make test``. The top-level model does not cover the
-estimator yet. The eight top-level cases run since the estimator joined
-``hrs_top`` match it in every bin but differ in the header's fit words and
-in the estimator's error records, so they fail until the model covers the
-estimator. They are not listed as known failing.
+does not fail ``make test``. Every other run passed in the last
+``make test`` (184 runs on the two simulators).
 
 3 Mutants
 =========
@@ -120,13 +120,19 @@ verdicts are listed in the table below.
 A mutant that survives because it does not change the behaviour (an equivalent
 mutant) stays in the table with its verdict.
 
-The mutants of the units whose own tests pass run in CI (``make mutants``).
-Of the 30 rows, 29 are killed by their tests and M0001 is waived in
-``dv/mutants_waived.tsv``. M0001 swaps the two implementations of the FFT tag
-delay, which give the same outputs for blocks of at least 256 contiguous
-samples. The waiver rests on that reasoning, and no equivalence proof was
-run. Two rows, M0017 and M0019, left the table when their lines moved into
-``hrs_phase_rotate``, and M0031 and M0032 were drawn in their place.
+The mutants of every unit run in CI (``make mutants``). The table holds 38
+rows. The first draw gave 30 rows across eleven units. Five of them left the
+table because their lines are gone (M0001 with the FFT tag delay, M0009 to
+M0012 with the two-bank chirp buffer, M0026 with the old DC offset of the
+conditioner), and rows M0033 to M0038 were drawn in their place. Rows M0039
+to M0046 are a later draw over the estimator, the reference extractor and
+its CORDIC. M0043 survived the test it was drawn with (est_fast_unfitted,
+which never writes a table after unfitted chirps) and names
+top_est_no_basis, which kills it. M0034 is waived in
+``dv/mutants_waived.tsv`` with its reason, and no equivalence proof was run
+for it. Every other row is killed by its test. Two rows, M0017 and M0019,
+left the table earlier when their lines moved into ``hrs_phase_rotate``, and
+M0031 and M0032 were drawn in their place.
 
 4 Coverage
 ==========
