@@ -47,22 +47,25 @@ The findings of the first review are listed below.
      - The first unwrapped phase is subtracted with the nominal linear term.
        c_0 feeds the residual only and is never applied.
      - refmit_ref_review and refmit_ref_random (reference extractor unit
-       tests). No top-level test yet, because the estimator is not built.
+       tests); top_est_review (arbitrary start phases, near pi included,
+       give the same E at the top level).
    * - R3
      - A long memory stall holds both coefficient banks, the estimator waits
        and later reference chirps are lost outside the stated loss point.
      - high
-     - E is kept with the chirp in its chirp-buffer bank and copied into a
+     - E is kept with the chirp in its chirp-buffer entry and copied into a
        back-end slot at read start. Dropped chirps take nothing and write
        nothing.
-     - top_long_stall (drops accounted for, no input wait).
+     - top_long_stall (drops accounted for, no input wait); top_overrun
+       (a drop by overrun of the pool).
    * - R4
      - A profile changes S, K or basis bank and the first new fit is gated
        against a filter formed under the old basis.
      - medium
      - Tracking state is tagged with S, K and basis bank. A mismatch or a
        profile reset clears it.
-     - None yet. The estimator is not built.
+     - top_est_review (changes of S, K and basis bank, RESET_FIT, no false
+       gate rejection); est_tag (estimator unit test).
    * - R5
      - Mitigation settings change at a frame pulse while the previous
        frame's last chirp is still being repaired.
@@ -156,8 +159,8 @@ The cases of the second review are listed below.
      - After the last stream reaches S beats the chirp stays open for
        CLOSE_GUARD cycles, longer than a sample period. Beats in the guard
        set LONG. A MISALIGNED reference is to reject the fit.
-     - top_flags (uniformly long chirp). Fit rejection waits for the
-       estimator.
+     - top_flags (uniformly long chirp); top_est_robust (SHORT, LONG and
+       MISALIGNED references reject the fit and hold the last good one).
    * - S4
      - With the other mixer convention (f = +kT) the deskew doubles the
        residual video phase.
@@ -184,7 +187,8 @@ The cases of the second review are listed below.
      - high
      - While coasting, the prediction advances by REF_PHASE_STEP plus a
        slowly averaged deviation of good increments.
-     - refmit_ref_review (the case's numbers) and refmit_ref_wrap_burst.
+     - refmit_ref_review (the case's numbers) and refmit_ref_wrap_burst;
+       top_est_wrap_burst at the top level.
 
 4 Third Review
 ==============
