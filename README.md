@@ -10,7 +10,7 @@ targets ASAP7.
 ## Block diagram
 
 ```
- AXIS x4 ──> ingest ──> conditioner ──> chirp buffer (2 banks) ──┐
+ AXIS x4 ──> ingest ──> conditioner ──> chirp buffer (pool) ───────┐
  stream 0 lane 4 ──> reference extractor ──> estimator (fit, E) ──┤
  sequencer ─> chirp timing (record, flags, tags) ─────────────────┤
                                                                   v
@@ -36,6 +36,11 @@ targets ASAP7.
 - Phase-error correction from nine forward-difference coefficients per
   chirp, quadratic-phase deskew by a second-order recurrence, block floating
   point radix-2^2 SDF FFTs at run-time sizes 256 to 2,048.
+- A chirp buffer shared as one pool of samples by up to four chirps, and
+  FFT engines that take a chirp of another size after a fixed gap, so
+  profiles of different lengths can alternate at the full input rate.
+- Interference mitigation with a difference and a window detector, and
+  raised-cosine or interpolation repair between averaged anchors.
 - Window table, exponent alignment, bin span selection, chirp-major output
   with a 64-byte header per chirp, frame descriptors and completion records.
 - APB4 registers with shadow copies applied at the frame pulse, a 16-entry
@@ -50,9 +55,12 @@ targets ASAP7.
 | `make test` | unit and top-level tests on both simulators |
 | `make elab` | synthesis lint of both builds |
 | `make mutants UNITS="..."` | runs the mutant table rows of those units |
+| `make coverage` | line, branch and test-plan cover points over every test |
+| `make formal` | the proofs in `dv/formal` |
+| `make synth` | synthesis of the large build at the slow corner |
 
 The test command is `make test`; `.ci/run` installs what it needs and runs
-lint, test, elab and the mutants. The tools behind each step and their
+lint, elab, the mutants, coverage, the proofs and the tests. The tools behind each step and their
 versions are described in `tools/`. The documents are in `doc/`: the interface datasheet
 (ports, registers, memory layout), the numeric format, the architecture, the
 unit designs, the design review and the test plan.
