@@ -109,9 +109,10 @@ The findings of the first review are listed below.
      - high
      - Clipped samples are left out of the chirp peak, and the widened path
        of R8 keeps rounding noise low.
-     - top_flags (clipped samples left out of the peak); top_interference
-       measures the SNR loss, which misses its target and is listed in the
-       known issues.
+     - top_flags (clipped samples left out of the peak); top_robustness
+       (bursts up to full scale on targets of 10 to 30 dB clean SNR, within
+       1 dB); top_interference measures the loss of a 53 dB target, which
+       misses its target and is listed in the known issues.
    * - R11
      - A time-shared conditioner fills an input FIFO during a burst of
        beats, and tready falls.
