@@ -140,31 +140,44 @@ fan-out (the delay-line ``phase_q``, the table outputs ``rom_cos`` and
 =====
 
 The whole top was synthesized with ``make synth`` in the large build, with
-the reference extractor and the estimator in it. It took 349 s on two
-threads. Its figures are listed below.
+the reference extractor, the estimator, the chirp-buffer pool and the FFT
+engines of section 5.3 in it. It took 109 s. Its figures are listed below.
 
-=================  ===========
+=================  =======================
 item               value
-=================  ===========
-estimate slack     +58 ps
-ideal-clock slack  -502 ps
-cells              702,380
-registers          135,190
-area               342,049 um2
-=================  ===========
+=================  =======================
+estimate slack     +72 ps
+ideal-clock slack  -151 ps
+failing ends       705 of the 5,000 listed
+cells              841,670
+registers          167,542
+area               362,615 um2
+=================  =======================
 
-The top meets the clock by the estimate. The latest path by the estimate
-runs from a product register of engine C's last twiddle stage to the next
-(``data_s3`` to ``i_sin_lo_s4``). The worst path by the ideal clock ends at
-the same register (``rom_sin`` to ``i_sin_lo_s4``, -502 ps), from a table
-output of high fan-out that layout is expected to buffer. The worst
-ideal-clock slacks of the other units among the 200 worst ends are those of
-the conditioner (``tag_s`` to ``dc_i_q``, -359 ps) and of the estimator's
-decision squarer (``coef_s2`` to ``high_part_s1``, -215 ps). The extractor
-has no end among them. The top grew by 16,791 registers and 36,451 um2
-against the previous run. The estimator alone has 14,003 registers and
-34,758 um2 in its own run, and the extractor 3,223 registers. A first run of the top missed by 27 ps
-by the estimate, from ``apb_penable`` through the register read path to
+The top meets the clock by the estimate, whose latest path runs from the
+register file's deferred-write flag to ``apb_prdata`` on the two-cycle APB
+read path. It misses by the ideal-clock report. The failing ends fall in
+four groups, listed below with the worst slack of each.
+
+=============================================  =======  ====
+path                                           slack    ends
+=============================================  =======  ====
+interpolation reciprocal to its product        -151 ps  42
+(``u_mitigate`` repair and detector)
+``apb_paddr`` to the flops of the estimator's  -147 ps  613
+basis and matrix tables
+basis RAM read to the projection products      -146 ps  46
+(``u_estimator.u_project``)
+other estimator registers                      -62 ps   4
+=============================================  =======  ====
+
+A run of the previous state of the tree, before the last estimator and
+chirp-buffer changes and with the extractor's residual sum and the taper
+gain split (section 5.4), gave +105 ps by the estimate and -20 ps by the
+ideal clock, with three failing ends. The figures of one unit in the top
+move when another unit changes, because synthesis sizes every path anew.
+A first run of the top, long before these changes, missed by 27 ps by the
+estimate, from ``apb_penable`` through the register read path to
 ``apb_prdata``. The read data now follows ``apb_psel``, which is held from
 the setup phase, so the enable left that path. A run before the APB
 multicycle path was added missed by 449 ps, on ``apb_paddr`` to
@@ -376,6 +389,17 @@ Each engine's latency grew by one advance for each twiddle multiplier and
 one for the reorder write register, and the result is the same bit for
 bit. The FFT unit tests passed on both simulators after the change.
 
+5.4 Extractor and taper gain
+----------------------------
+
+The reference extractor's 48-bit residual sum missed the ideal clock in the
+top by 20 ps. It is kept as two 24-bit halves, the low half's carry added
+to the high half one sample later, and the output rounding adds the pending
+carry, so the residual is the same bit for bit. The taper gain register of
+the interference repair drove 43 loads and now has one copy for each of the
+I and Q products. The unit tests of both units and ``top_robustness`` passed
+on both simulators after the change.
+
 6 Not run and open items
 ========================
 
@@ -385,10 +409,9 @@ The items below were not run or are not closed.
   wires or repair. The two slacks of section 2 bracket what layout may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis.
-- The top meets the clock by the estimate only (section 5.2). The
-  ideal-clock report of the same netlist misses by up to 383 ps, in the FFT
-  engines and the interference repair only, which are being changed apart
-  from this work.
+- The top meets the clock by the estimate only (section 4). The ideal-clock
+  report of the same netlist misses by 151 ps on the three paths of
+  section 4, which were not changed further.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.
