@@ -214,7 +214,7 @@ inside one long delay line at once (five 256-sample blocks in the span-1,024
 delay). The RAM tags are masked until each delay line has filled once after
 reset, because RAM contents are not reset. The reorder buffer writes a
 block and reads it from the advance after its last write, so an engine's
-latency is about 2,097 + N advances (2,094 + N for engine C) for every size,
+latency is 2,103 + N advances (2,100 + N for engine C, Harar-RSP FFT Engine, section 4) for every size,
 against 2N plus a few dozen before. Up to 11 blocks of 256 samples are then
 inside one engine, so the block sidebands wait in a 16-entry queue, whose
 overflow is asserted. The DMA stages 64 beats per lane and clears the
