@@ -60,8 +60,12 @@ sim_run_verilator = $(6)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(3) \
 
 # With COVERAGE set, lines, branches and cover properties are counted, not
 # toggles. A shared build is run from several run folders, so the file is
-# named from @RUN@ at run time rather than from the build folder.
-verilator_coverage_flags = --coverage-line --coverage-user
+# named from @RUN@ at run time rather than from the build folder. The large
+# testbench's instrumented model took over 45 minutes to compile at the
+# default -Os in one unit, against about a minute at -O1 with its start-up
+# code at -O0, and runs as fast.
+verilator_coverage_flags = --coverage-line --coverage-user \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 # Markers of a failed run in a simulation log, as an extended regular expression
 SIM_FAIL_PATTERN := ^(ERROR|FATAL):|%(Error|Fatal)|Assertion failed|TEST FAILED
