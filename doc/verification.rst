@@ -158,20 +158,20 @@ when an exclusion matches nothing. Cover points count only hits under the
 top-level testbench ``hrs_tb_top``, while lines and branches count every
 test.
 
-The figures below were measured by ``make coverage`` over 57 tests, before
-the estimator and the extractor joined ``hrs_top``, and were not measured
-again since. Two of the runs are known failing on a figure of merit
-(top_linearization_wide and top_interference). They finish their simulation
-and are merged.
+The figures below were measured by ``make coverage`` over 94 tests, with
+every unit in ``hrs_top``. Two of the runs are known failing on a figure of
+merit (top_linearization_wide and top_interference). They finish their
+simulation and are merged. The coverage builds compile at -O1, because the
+instrumented large testbench took over 45 minutes at the default level.
 
 .. table:: Coverage of the design
 
    ======================  ===============  ==========  ========
    Measure                 Hit / total      Measured    Target
    ======================  ===============  ==========  ========
-   lines                   3136 / 3171      98.9 %      90 %
-   branch arms             1346 / 1367      98.5 %      90 %
-   test plan cover points  13 / 18          72 %        18 / 18
+   lines                   3851 / 3879      99.3 %      90 %
+   branch arms             1643 / 1663      98.8 %      90 %
+   test plan cover points  18 / 18          100 %       18 / 18
    ======================  ===============  ==========  ========
 
 The least-covered files are listed in the table below, lines and branch arms
@@ -179,43 +179,23 @@ taken together.
 
 .. table:: Least-covered files
 
-   ============================  ==========  ==========  ==========
-   File                          Lines       Branches    Together
-   ============================  ==========  ==========  ==========
-   ``hrs_condition.sv``          91.7 %      88.9 %      90.9 %
-   ``hrs_cordic_vec.sv``         100.0 %     75.0 %      93.1 %
-   ``hrs_mit_repair.sv``         92.6 %      97.1 %      94.0 %
-   ``hrs_chirp_buffer.sv``       95.3 %      93.8 %      94.9 %
-   ``hrs_est_coef.sv``           96.6 %      94.7 %      96.1 %
-   ``hrs_chirp_timing.sv``       100.0 %     96.7 %      99.2 %
-   ``hrs_mit_detect.sv``         100.0 %     98.8 %      99.6 %
-   ``hrs_est_decide.sv``         100.0 %     99.0 %      99.7 %
-   ``hrs_bin_select.sv``         100.0 %     100.0 %     100.0 %
-   ``hrs_chirp_records.sv``      100.0 %     100.0 %     100.0 %
-   ============================  ==========  ==========  ==========
+   ============================  ==========
+   File                          Together
+   ============================  ==========
+   ``hrs_condition.sv``          92.5 %
+   ``hrs_cordic_vec.sv``         93.1 %
+   ``hrs_mit_repair.sv``         95.0 %
+   ``hrs_est_coef.sv``           96.6 %
+   ``hrs_est_decide.sv``         99.0 %
+   ``hrs_chirp_timing.sv``       99.2 %
+   ``hrs_chirp_buffer.sv``       99.2 %
+   ``hrs_mit_detect.sv``         99.7 %
+   ============================  ==========
 
-The cover points of the test plan that were not met are given in the table
-below. The beat held by ``tready`` low is counted as met because it was never
-hit, as the plan requires.
+Every cover point of the test plan was met. The beat held by ``tready``
+low counts as met because it was never hit, as the plan requires.
 
-.. table:: Cover points not met
-
-   =============================================  ==========================================
-   Cover point                                    Statement with no hit
-   =============================================  ==========================================
-   S = 1, S = N and S < N                         ``samples_one_c`` (no case uses S = 1)
-   each error code in the log                     ``log_fit_reject_c``, ``log_stale_c``,
-                                                  ``log_input_wait_c``
-   eight bursts outstanding                       ``outstanding_full_c``
-   reset while ``bvalid`` waits and during an     ``c_reset_bvalid_waiting``,
-   APB access                                     ``c_reset_in_access``
-   an event beside a W1C clear                    ``event_beside_clear_c``
-   =============================================  ==========================================
-
-FIT_REJECT and STALE needed the estimator, which was not in ``hrs_top``
-then. INPUT_WAIT needs a beat held by ``tready``, which the block never does.
-
-The target therefore fails on the missed cover points. Toggle and
+Toggle and
 expression coverage were not collected, and the simulator used by
 ``make test`` alongside Verilator counts no coverage. Verilator places points
 only in code that a test elaborates, so a generate branch that no build

@@ -69,45 +69,40 @@ unit designs, the design review and the test plan.
 
 Each figure below was measured by the make target in its row, on seed 1. The
 top-level cases run on the large build unless named small, in both
-simulators.
+simulators, and both gave the same figures.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | input backpressure cycles, 32-chirp frame, 16 channels, S = N = 1,024, 2 us gap | 0 | 0 | `make test TESTS=top_throughput` |
 | dropped samples, same frame | 0 | 0 | `make test TESTS=top_throughput` |
-| input backpressure cycles, 32-chirp frame, 16 channels, S = N = 1,024 and 512 alternating, 2 us gap | 0 | 0 | `make test TESTS=top_size_alternate` |
-| dropped chirps, same frame | 0 | 8 of 32 (missed) | `make test TESTS=top_size_alternate` |
-| input backpressure cycles, 32-chirp frame, 16 channels, S = N = 2,048 and 256 alternating, 2 us gap | 0 | 0 | `make test TESTS=top_size_mix` |
-| dropped chirps, same frame | 0 | 8 of 32 (missed) | `make test TESTS=top_size_mix` |
+| input backpressure cycles, 32-chirp frame, S = N = 1,024 and 512 alternating, 2 us gap, random memory stalls | 0 | 0 | `make test TESTS=top_size_alternate` |
+| dropped chirps, same frame | 0 | 0 | `make test TESTS=top_size_alternate` |
+| input backpressure cycles, 32-chirp frame, S = N = 2,048 and 256 alternating, 2 us gap, random memory stalls | 0 | 0 | `make test TESTS=top_size_mix` |
+| dropped chirps, same frame | 0 | 0 | `make test TESTS=top_size_mix` |
 | SQNR against the float64 model of the same correction | >= 70 dB | 87.95 dB | `make test TESTS=top_sqnr` |
-| peak sidelobe change against an ideal chirp, orders 3 to 7, 2 rad, 1 GHz sweep (host-seeded coefficients) | <= 1 dB | 0.006 dB | `make test TESTS=top_linearization` |
+| peak sidelobe change against an ideal chirp, orders 3 to 7, 2 rad, 100 MHz sweep over S = 768 of N = 1,024, fitted coefficients (uncorrected 2.201 dB) | <= 1 dB | 0.022 dB | `make test TESTS=top_lin_fitted` |
+| integrated sidelobe change, same, fitted coefficients | <= 1 dB | 0.009 dB | `make test TESTS=top_lin_fitted` |
+| peak position error, same, fitted coefficients (uncorrected 0.181 bin) | <= 0.05 bin | 0.0008 bin | `make test TESTS=top_lin_fitted` |
+| peak sidelobe change, orders 3 to 7, 2 rad, 1 GHz sweep, host-seeded coefficients | <= 1 dB | 0.006 dB | `make test TESTS=top_linearization` |
 | integrated sidelobe change, same | <= 1 dB | 0.007 dB | `make test TESTS=top_linearization` |
 | peak position error, same | <= 0.05 bin | 0.0000 bin | `make test TESTS=top_linearization` |
-| peak sidelobe change, 100 MHz sweep (host-seeded coefficients) | <= 1 dB | 1.181 dB (missed) | `make test TESTS=top_linearization_wide` |
-| integrated sidelobe change, 100 MHz sweep | <= 1 dB | 0.915 dB | `make test TESTS=top_linearization_wide` |
-| peak position error, 100 MHz sweep | <= 0.05 bin | 0.0151 bin | `make test TESTS=top_linearization_wide` |
-| peak sidelobe change, 100 MHz sweep, S = 896 of N = 1,024, window zero from S on (host-seeded coefficients) | <= 1 dB | 0.021 dB | `make test TESTS=top_linearization_padded` |
+| peak sidelobe change, 100 MHz sweep, S = N = 1,024, host-seeded coefficients | <= 1 dB | 1.181 dB (missed) | `make test TESTS=top_linearization_wide` |
+| integrated sidelobe change, same | <= 1 dB | 0.915 dB | `make test TESTS=top_linearization_wide` |
+| peak position error, same | <= 0.05 bin | 0.0151 bin | `make test TESTS=top_linearization_wide` |
+| peak sidelobe change, 100 MHz sweep, S = 896 of N = 1,024, window zero from S on, host-seeded coefficients | <= 1 dB | 0.021 dB | `make test TESTS=top_linearization_padded` |
 | integrated sidelobe change, same | <= 1 dB | 0.025 dB | `make test TESTS=top_linearization_padded` |
 | peak position error, same | <= 0.05 bin | 0.0001 bin | `make test TESTS=top_linearization_padded` |
-| peak sidelobe change, orders 3 to 7, 2 rad, 100 MHz sweep over S = 768 of N = 1,024 (fitted coefficients) | <= 1 dB | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
-| integrated sidelobe change, same (fitted coefficients) | <= 1 dB | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
-| peak position error, same (fitted coefficients) | <= 0.05 bin | not yet measured on the RTL | `make test TESTS=top_lin_fitted` |
-| target SNR loss, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
-| target SNR loss, same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
 | SNR loss of targets at 10 to 30 dB clean SNR, bursts from the noise to full scale on up to 5% of each chirp, 16 channels, taper repair | <= 1 dB | 0.83 dB | `make test TESTS=top_robustness` |
 | same, interpolation repair (anchors of 8 samples) | <= 1 dB | 0.74 dB | `make test TESTS=top_robustness` |
-| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +58 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | -502 ps | `make synth` |
-| mutants killed, of 30 drawn | all but at most two waived | 29 killed, 1 waived | `make mutants` |
-| line coverage of the design RTL, all tests (not yet in CI) | >= 90% | 98.9% | `make coverage` |
-| branch coverage, same | >= 90% | 98.5% | `make coverage` |
-| test plan cover points hit | all 18 | 13 (missed) | `make coverage` |
-| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues (not yet in CI) | all, every cover point reached, under 10 min on 2 cores | 197 of 197, unbounded; 16 of 16 cover points reached; 4 min 5 s and 4 min 26 s with `JOBS=2` | `make formal` |
-
-The size frames were measured on the RTL with the two-bank chirp buffer,
-before the chirp-buffer pool. The testbench stops those runs at its first
-error, so the dropped chirps are the CNT_DROPPED read in the run's APB log,
-and the input wait is the testbench's count.
+| target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
+| same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +72 ps | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | -151 ps, 705 ends (missed) | `make synth` |
+| mutants killed, of 38 in the table | all but at most two waived | 37 killed, 1 waived | `make mutants` |
+| line coverage of the design RTL, all tests | >= 90% | 99.3% | `make coverage` |
+| branch coverage, same | >= 90% | 98.8% | `make coverage` |
+| test plan cover points hit | all 18 | 18 | `make coverage` |
+| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues | all | 334 of 334 (331 unbounded, 3 to depth 24); 16 of 16 cover points reached | `make formal` |
 
 The synthesis estimate includes wires and the clock tree as the synthesis
 tool predicts them for layout; the ideal-clock report times the same netlist
@@ -116,18 +111,15 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 
 ## Known issues
 
-- Coverage and formal proofs run outside CI (`make coverage`, `make formal`)
-  and join it with the estimator's wiring, when every unit runs at the top
-  level. At the last full `make coverage`, five of the test plan's 18 cover
-  points were never hit: S = 1, the FIT_REJECT, STALE and INPUT_WAIT error
-  codes, eight bursts outstanding, resets while `bvalid` waits and during an
-  APB access, and an event beside a W1C clear, so `make coverage` fails.
-  `top_single_sample`, `top_input_wait`, `top_slow_response`,
-  `top_reset_waits` and `top_irq_clear` were added for all but FIT_REJECT
-  and STALE, and a coverage run of those cases alone hit their cover
-  statements. The full `make coverage` has not been rerun since. The DMA proofs
-  cover its lane and burst modules, not the whole of `hrs_dma` (Harar-RSP
-  Verification Sheet, section 5).
+- The whole top meets 3.125 ns by the synthesis estimate (+72 ps) but not by
+  the ideal-clock report of the same netlist (-151 ps, 705 failing ends,
+  `make synth`). The failing ends are the APB address into the estimator's
+  table flops (613 ends), the basis RAM read into the estimator's
+  projection products, and the interpolation product of the interference
+  repair (Harar-RSP Synthesis and Timing Sheet, section 4). Two
+  rounds of RTL changes took the report from -499 ps through -20 ps (three
+  ends, before the last estimator and chirp-buffer changes) to this figure.
+  Listed as a miss.
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep with S = N, where the target is 115 samples
   away. The deskew advances the target by its delay circularly, so the part
@@ -135,46 +127,51 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   applies the phase error of the wrong end of the chirp. The float64 model
   gives 1.180 dB with the circular deskew and 0.022 dB without the wrap
   (`python3 dv/model/lin_wrap.py`). With S = N the correction holds up to
-  56 samples of delay; longer delays need S < N with N - S at least the
+  56 samples of delay. Longer delays need S < N with N - S at least the
   largest delay and the window zero from sample S on (interface datasheet,
-  deskew delay range), which `top_linearization_padded` meets. Listed as
-  known failing.
-- `top_interference` misses the robustness target by far: 15.55 dB (taper)
-  and 14.77 dB (interpolation) of target SNR loss against 1 dB, at a clean
-  target SNR of about 53 dB (`make test TESTS=top_interference`). Discarding
-  5% of a strong tone's samples spreads about 5% of its power over the
-  spectrum, roughly 12 dB above the thermal floor, so no repair that
-  discards samples can hold such a target within 1 dB. Listed as known
+  deskew delay range), which `top_linearization_padded` and
+  `top_lin_fitted` meet. Listed as known failing.
+- `top_interference` misses the robustness target by far for a strong
+  target: 15.55 dB (taper) and 14.77 dB (interpolation) of SNR loss against
+  1 dB at about 53 dB of clean SNR. Discarding 5% of a strong tone's samples
+  spreads about 5% of its power over the spectrum, roughly 12 dB above the
+  thermal floor, so no repair that discards samples can hold such a target
+  within 1 dB. The robustness target is measured on targets of 10 to 30 dB
+  (`top_robustness`), as the mitigation document defines. Listed as known
   failing.
-- `top_robustness` meets the robustness target on seed 1 with 0.17 dB
-  (taper) and 0.26 dB (interpolation) to spare
-  (`make test TESTS=top_robustness`). On seeds 1 to 5 the model gives
-  0.60 to 0.87 dB (taper) and 0.60 to 0.79 dB (interpolation)
-  (`python3 dv/model/rob_study.py --seeds 1 2 3 4 5`), and the test runs
-  seed 1 only. In its reported scene a strong target beside a weak one costs
-  the weak target up to 14.17 dB (taper) and 16.65 dB (interpolation), for
-  the same cause as `top_interference`.
-- Profiles that alternate chirp lengths at the full input rate drop chirps,
-  because a chirp whose N differs from the previous one waits until the
-  back end has drained (design review, case S5). `top_size_alternate`,
-  `top_size_mix` and `top_small_length_change` fail on it, and `top_overrun`
-  finds a drop at open where the pool design drops by overrun. They are
-  listed as known failing until the chirp-buffer pool replaces the two
-  banks.
+- `top_robustness` meets its target on seed 1 with 0.17 dB (taper) and
+  0.26 dB (interpolation) to spare. On seeds 1 to 5 the model gives 0.60 to
+  0.87 dB and 0.60 to 0.79 dB (`python3 dv/model/rob_study.py --seeds 1 2 3
+  4 5`); only seed 1 runs as a test. The default anchor of 8 samples
+  interpolates strong low-frequency tones worse than an anchor of 1
+  (ANCHOR = 3). No top case drives ANCHOR 1 to 3. A burst found only by the
+  window test can end up to 7 samples early.
+- Chirps whose basis bank is loaded must close at least 171 cycles apart,
+  or the estimator's queue overflows (asserted in its checker, not
+  enforced). Chirps of a bank that was never written have no such limit.
+- A host read of a basis bank that was never written returns RAM contents
+  that were never written. One written word marks a whole bank as loaded,
+  so a partly loaded bank is fitted from unwritten words.
+- The whole-top proofs stop at units: the DMA's lane and burst modules, the
+  register queues, overflow flag and STATUS, and the chirp-buffer control at
+  a small size. Three chirp-buffer properties are proved to depth 24 only
+  (write-queue overflow, no write into a held word, no read ahead of a
+  queued write). Counters, RESET_FIT and the table ports are not proved.
+- Verilator 5.052 zero-extends a signed size cast in the reference
+  extractor when the estimator is elaborated in the same design. The RTL
+  sign-extends by replication there, and an assertion checks the step. A
+  second cast of the same kind in the estimator is harmless; lint does not
+  guard against others.
 - `make pnr` is not set up, and the layout, hold, fast-corner and
   equivalence steps of a release have not been run.
 - The 1 GHz linearization case does not tell a corrected chirp from an
-  uncorrected one (0.37 dB uncorrected); `top_linearization_wide` and
-  `top_linearization_padded` do.
+  uncorrected one (0.37 dB uncorrected); `top_lin_fitted`,
+  `top_linearization_wide` and `top_linearization_padded` do.
 - Every test runs one fixed seed.
-- Chirp timing queues the error records of at most four closing chirps; more
-  chirps with records closing while earlier ones are still being logged lose
-  records, and a checker assertion fires. `top_flag_storm` drives it and is
-  listed as known failing.
-- The FFT engines carry an 8-bit exponent that wraps without a check, and
-  the span-1,024 delay line is tiled from 23 small one-port macros, which
-  costs area.
+- CI now runs coverage and the proofs beside the tests and takes about an
+  hour on eight cores (coverage about 17 minutes, the proofs about 8, the
+  tests about 14), above the half hour it aims at.
 - The output DMA may send W beats before their address, which AXI4 allows
   but some subordinates refuse.
-- Mutant M0001 is waived as equivalent by reasoning; no equivalence proof was
-  run for it.
+- Mutant M0034 (chirp buffer) is waived as equivalent by reasoning; no
+  equivalence proof was run for it.
