@@ -20,6 +20,7 @@ from hrsmodel.pool import pipeline_cycles                        # noqa: E402
 from hrsmodel.top import TopModel                                # noqa: E402
 from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, OPEN_TO_FIRST_BEAT,  # noqa: E402
                       POLL_MAX, add_chirp, backend_cycles, chirp_train, drain_completions,
+                      finish_case,
                       enable, hann_window, layout, load_window, push_desc, random_cond,
                       read_counters, rect_window, tone_samples, write_cond, write_profile,
                       write_seed)
@@ -46,10 +47,7 @@ def top_basic_small(seed):
     end = chirp_train(case, rng, t0, plan, period=4)
     case.wait(end)
     case.wait_irq(1, POLL_MAX, 0)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     return case
 
 
@@ -72,10 +70,7 @@ def top_basic_large(seed):
     plan = [dict(samples=n, log2n=log2n, frame=(k % 3 == 0)) for k in range(6)]
     end = chirp_train(case, rng, t0, plan, period=8)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME, FIRST_FRAME + 1])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME, FIRST_FRAME + 1])
     return case
 
 
@@ -110,10 +105,7 @@ def top_sizes(seed):
             dict(samples=480, log2n=9, profile=0)]
     end = chirp_train(case, rng, t, plan, period=4)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME, FIRST_FRAME + 1])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME, FIRST_FRAME + 1])
     return case
 
 
@@ -139,10 +131,7 @@ def top_small_sizes(seed):
             dict(samples=1000, log2n=10, profile=3)]
     end = chirp_train(case, rng, t0, plan, period=3)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     return case
 
 
@@ -210,10 +199,7 @@ def top_flags(seed):
     add_chirp(case, rng, t, samples, beats=[100] * 4, tlast_at=[None] * 4)
     t += 6000
     case.wait(t)
-    drain_completions(case, [FIRST_FRAME, FIRST_FRAME + 2])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME, FIRST_FRAME + 2])
     return case
 
 
@@ -515,10 +501,7 @@ def top_reset(seed):
     end = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
                                      for k in range(3)], period=2)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     case.allow_partial_before = reset2 + 20
     return case
 
@@ -545,10 +528,7 @@ def top_throughput(seed):
         add_chirp(case, rng, t, n, period=BEAT_PERIOD, skew=[0, 1, 3, 2])
     end = t0 + int(32 * chirp_period)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     case.info["figures"] = ["throughput"]
     return case
 
@@ -577,10 +557,7 @@ def top_sqnr(seed):
                          data=data))
     end = chirp_train(case, rng, t, plan, period=4)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     case.info["figures"] = ["sqnr"]
     return case
 
@@ -629,10 +606,7 @@ def _linearization(name, seed, bandwidth, mirror=False):
         plan.append(dict(samples=n, log2n=log2n, frame=(k == 0), data=data))
     end = chirp_train(case, rng, t, plan, period=8)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     case.info["figures"] = ["linearization"]
     case.info["linearization"] = dict(beat=beat, delay=delay, poly=poly, d_turns=d_turns,
                                       bandwidth=bandwidth, curvature=curvature)
@@ -760,10 +734,7 @@ def _linearization_padded(name, seed, samples=896, bandwidth=100e6, coefficients
                          reference=True))
     end = chirp_train(case, rng, t, plan, period=8)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     case.info["figures"] = ["linearization"]
     case.info["linearization"] = dict(beat=beat, delay=delay, poly=poly, d_turns=d_turns,
                                       bandwidth=bandwidth, curvature=curvature,
@@ -859,10 +830,7 @@ def top_interference(seed):
                              data=beats(sets[k])))
     end = chirp_train(case, rng, t, plan, period=4)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME + k for k in range(3)])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME + k for k in range(3)])
     case.info["figures"] = ["interference"]
     case.info["interference"] = dict(clean_frame=0, modes={"taper": 1, "interpolate": 2},
                                      chirps=chirps, hit_channels=list(hit_channels),
@@ -1042,10 +1010,7 @@ def top_robustness(seed):
                              data=_rob_beats(data, channels)))
     end = chirp_train(case, rng, t, plan, period=4)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME + k for k in range(len(frames))])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME + k for k in range(len(frames))])
     share = max(sum(b["length"] for b in bursts if b["chirp"] == k and b["channel"] == c) / n
                 for bursts, chirps in ((bursts_a, chirps_a), (bursts_b, chirps_b))
                 for k in range(chirps) for c in range(channels))
@@ -1100,10 +1065,7 @@ def _size_frame(name, seed, sizes, base):
         add_chirp(case, rng, opened, n, period=BEAT_PERIOD, skew=[0, 1, 3, 2])
         start += n * BEAT_PERIOD + GAP_CYCLES
     case.wait(int(start))
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     case.info["figures"] = ["throughput"]
     return case
 
@@ -1159,10 +1121,7 @@ def top_small_length_change(seed):
     chirp(0, 480)
     chirp(1, 200)
     case.wait(t)
-    drain_completions(case, [FIRST_FRAME, FIRST_FRAME + 1])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME, FIRST_FRAME + 1])
     return case
 
 
@@ -1202,10 +1161,7 @@ def top_overrun(seed):
     t += 16384 + 2000
     chirp(1, 1500)
     case.wait(t)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     return case
 
 
@@ -1327,10 +1283,7 @@ def top_single_sample(seed):
             dict(samples=1, log2n=8, profile=0)]
     end = chirp_train(case, rng, t, plan, period=3)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     return case
 
 
@@ -1356,10 +1309,7 @@ def top_slow_response(seed):
     plan = [dict(samples=n, log2n=log2n, frame=(k == 0), next=12000) for k in range(3)]
     end = chirp_train(case, rng, t, plan, period=2)
     case.wait(end + 20000)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     return case
 
 
@@ -1406,10 +1356,7 @@ def top_reset_waits(seed):
     end = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
                                      for k in range(2)], period=2)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     return case
 
 
@@ -1454,10 +1401,7 @@ def top_input_wait(seed):
     end = chirp_train(case, rng, t, [dict(samples=n, log2n=log2n, frame=(k == 0))
                                      for k in range(2)], period=3)
     case.wait(end)
-    drain_completions(case, [FIRST_FRAME])
-    read_counters(case)
-    case.drain_marker(final=True)
-    case.end()
+    finish_case(case, [FIRST_FRAME])
     return case
 
 

@@ -198,6 +198,14 @@ def drain_completions(case, frames):
         case.write(R.CPL_POP, 1, label="CPL_POP")
 
 
+def finish_case(case, frames):
+    """Drain the completions of frames, read the counters and end the program."""
+    drain_completions(case, frames)
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+
+
 def bank_release_cycles(case, log2n):
     """Cycles after a chirp's last beat until its table banks are surely free.
 
