@@ -31,8 +31,11 @@ mkdir -p "$run_dir"
 result=$run_dir/result
 start=$(date +%s)
 
+# A run's own compiled model is removed once judged, because a full set of
+# them does not fit the disk of a CI machine. KEEP_OBJ=1 keeps it.
 finish() {
   echo "$1" > "$result"
+  [[ -n ${KEEP_OBJ:-} ]] || rm -rf "$run_dir/obj"
   exit 0
 }
 
