@@ -92,7 +92,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants coverage formal synth synth-unit"
+	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-unit"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
 # Lint of both builds with the checkers
@@ -158,21 +158,27 @@ synth-unit:
 
 # Line, branch and cover-point coverage of every test on Verilator. The
 # report is written even when a test fails, and the target then fails too.
+# coverage-report reads the runs of an earlier "make test COVERAGE=1" in
+# COVERAGE_BUILD, so that CI counts coverage on its own test runs.
 COVERAGE_BUILD      ?= $(BUILD)/coverage
 COVERAGE_TARGET     := 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_RUNS        = $(foreach t,$(TESTS),$(if $(filter verilator,$(or $($(t)_SIMS),$(SIM_NAMES))),\
                          $(COVERAGE_BUILD)/tests/$(t)/verilator))
 
+.PHONY: coverage-report
 coverage:
-	@test -n "$(strip $(COVERAGE_RUNS))" || { echo "no test runs on Verilator"; exit 1; }
 	@status=0; \
 	$(MAKE) --no-print-directory test ONLY_SIMS=verilator COVERAGE=1 BUILD=$(COVERAGE_BUILD) \
 	  || status=1; \
-	python3 scripts/coverage_report.py --runs $(COVERAGE_RUNS) --out $(COVERAGE_BUILD)/report \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --testplan doc/testplan.rst \
-	  --target $(COVERAGE_TARGET) --merge-tool $(VERILATOR_COVERAGE) || status=1; \
+	$(MAKE) --no-print-directory coverage-report COVERAGE_BUILD=$(COVERAGE_BUILD) || status=1; \
 	exit $$status
+
+coverage-report:
+	@test -n "$(strip $(COVERAGE_RUNS))" || { echo "no test runs on Verilator"; exit 1; }
+	@python3 scripts/coverage_report.py --runs $(COVERAGE_RUNS) --out $(COVERAGE_BUILD)/report \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --testplan doc/testplan.rst \
+	  --target $(COVERAGE_TARGET) --merge-tool $(VERILATOR_COVERAGE)
 
 # Formal proofs of every task in dv/formal, one line per property. An
 # undecided or failed proof fails the target.
