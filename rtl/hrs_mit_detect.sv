@@ -42,6 +42,9 @@ module hrs_mit_detect
   localparam int W_LEVEL = 25;
   localparam int LEVEL_SHIFT = 5;
   localparam int W_PROD = W_LEVEL + 8;
+  localparam int LEVEL_LOW = 13;
+  localparam int LEVEL_HIGH = W_LEVEL - LEVEL_LOW;
+  localparam int W_PART = LEVEL_LOW + 4;
   localparam int THRESHOLD_SHIFT = 9;
   localparam int HANG = 16;
   localparam int SPAN_MAX = 128;
@@ -145,27 +148,32 @@ module hrs_mit_detect
   // Window sum and anchor means, registered into stage 5
   // ==========================================================================
 
-  logic             [   W_MAG-1:0] magnitude_d[  1:WINDOW-1];
-  logic             [   W_MAG-1:0] window_term[      WINDOW];
+  logic             [   W_MAG-1:0] magnitude_d[  1:WINDOW-2];
+  logic             [   W_MAG-1:0] older_term [  1:WINDOW-1];
+  logic             [W_WINDOW-1:0] older_sum;
+  logic             [W_WINDOW-1:0] older_s4;
   logic             [W_WINDOW-1:0] window_sum;
-  logic             [W_WINDOW-1:0] window_s5;
   logic signed      [W_ANCHOR-1:0] pair_sum   [           2] [4];
   logic signed      [W_ANCHOR-1:0] quad_sum   [           2] [2];
   logic signed      [W_ANCHOR-1:0] octet_sum  [           2];
   logic signed      [  W_COND-1:0] anchor_mean[           2];
   hrs_cond_sample_t                anchor_s   [0:ANCHOR_MAX];
 
-  // Differences from before the block, and that of sample 0, count as zero
+  // Differences from before the block, and that of sample 0, count as zero.
+  // The seven older terms are summed while the sample is in stage 3, from
+  // the magnitudes they hold one stage later, so stage 4 adds only its own.
   always_comb begin
-    window_term[0] = ctrl_s[4].nonzero ? magnitude_s4 : '0;
-    for (int j = 1; j < WINDOW; j++) begin
-      window_term[j] = ctrl_s[4].index > INDEX_W'(j) ? magnitude_d[j] : '0;
+    older_term[1] = ctrl_s[3].index > INDEX_W'(1) ? magnitude_s4 : '0;
+    for (int j = 2; j < WINDOW; j++) begin
+      older_term[j] = ctrl_s[3].index > INDEX_W'(j) ? magnitude_d[j-1] : '0;
     end
-    window_sum = '0;
-    for (int j = 0; j < WINDOW; j++) begin
-      window_sum = window_sum + W_WINDOW'(window_term[j]);
+    older_sum = '0;
+    for (int j = 1; j < WINDOW; j++) begin
+      older_sum = older_sum + W_WINDOW'(older_term[j]);
     end
   end
+
+  assign window_sum = (ctrl_s[4].nonzero ? W_WINDOW'(magnitude_s4) : '0) + older_s4;
 
   // Means of the newest 8, 4, 2 and 1 samples, chosen by the anchor length
   always_comb begin
@@ -190,10 +198,10 @@ module hrs_mit_detect
   always_ff @(posedge clk) begin
     if (be_en) begin
       magnitude_d[1] <= magnitude_s4;
-      for (int j = 2; j < WINDOW; j++) begin
+      for (int j = 2; j < WINDOW - 1; j++) begin
         magnitude_d[j] <= magnitude_d[j-1];
       end
-      window_s5   <= window_sum;
+      older_s4    <= older_sum;
       anchor_s[0] <= '{q: anchor_mean[1], i: anchor_mean[0]};
       for (int k = 1; k <= ANCHOR_MAX; k++) begin
         anchor_s[k] <= anchor_s[k-1];
@@ -205,35 +213,51 @@ module hrs_mit_detect
   // Channel table
   // ==========================================================================
 
-  logic [ENTRIES-1:0] table_valid;
-  logic [W_LEVEL-1:0] table_level      [ENTRIES];
-  logic [W_LEVEL-1:0] table_activity   [ENTRIES];
-  logic [ENTRIES-1:0] table_carry;
-  logic [ W_SPAN-1:0] table_carry_span [ENTRIES];
-  logic               table_write;
-  logic               write_carry;
-  logic [ W_SPAN-1:0] write_carry_span;
+  logic [   ENTRIES-1:0] table_valid;
+  logic [   W_LEVEL-1:0] table_level        [ENTRIES];
+  logic [   W_LEVEL-1:0] table_activity     [ENTRIES];
+  logic [   ENTRIES-1:0] table_carry;
+  logic [    W_SPAN-1:0] table_carry_span   [ENTRIES];
+  logic                  table_write;
+  logic                  write_carry;
+  logic [    W_SPAN-1:0] write_carry_span;
 
   // ==========================================================================
-  // Threshold product, two stages
+  // Threshold product and tests, two stages
   // ==========================================================================
 
-  logic [W_LEVEL-1:0] level_q;
-  logic [W_LEVEL-1:0] init_level_s4;
-  logic [W_LEVEL-1:0] init_level_s5;
-  logic [W_LEVEL-1:0] product_level;
-  logic [W_LEVEL+3:0] product_low;
-  logic [W_LEVEL+3:0] product_high;
-  logic [ W_PROD-1:0] product;
+  logic [   W_LEVEL-1:0] level_q;
+  logic [   W_LEVEL-1:0] init_level_s4;
+  logic [   W_LEVEL-1:0] init_level_s5;
+  logic [   W_LEVEL-1:0] init_activity_s5;
+  logic                  init_carry_s5;
+  logic [    W_SPAN-1:0] init_carry_span_s5;
+  logic [   W_LEVEL-1:0] product_level;
+  logic [   W_LEVEL+3:0] product_low;
+  logic [   W_LEVEL+3:0] product_high;
+  logic [    W_PROD-1:0] product;
+  logic                  diff_over_s5;
+  logic                  window_over_s5;
+  (* keep *)logic [           3:0] threshold_low_s3   [      2];
+  (* keep *)logic [           3:0] threshold_high_s3  [      2];
+  logic [ LEVEL_LOW-1:0] level_low;
+  logic [LEVEL_HIGH-1:0] level_high;
+  logic [    W_PART-1:0] part_low           [      2];
+  logic [    W_PART-1:0] part_high          [      2];
 
   // The starting level is read while sample 0 is in stage 3. The table entry
   // of a block is last written by a block at least two blocks earlier,
   // because consecutive blocks belong to different groups.
+  // The activity and the carry are read the same way one stage later.
   always_ff @(posedge clk) begin
     if (be_en) begin
       init_level_s4 <= table_valid[ctrl_s[3].entry] ? table_level[ctrl_s[3].entry]
           : W_LEVEL'({ctrl_s[3].seed, LEVEL_SHIFT'(0)});
       init_level_s5 <= init_level_s4;
+      init_activity_s5 <= table_valid[ctrl_s[4].entry] ? table_activity[ctrl_s[4].entry]
+          : W_LEVEL'({ctrl_s[4].seed, LEVEL_SHIFT'(0)});
+      init_carry_s5 <= table_valid[ctrl_s[4].entry] && table_carry[ctrl_s[4].entry];
+      init_carry_span_s5 <= table_carry_span[ctrl_s[4].entry];
     end
   end
 
@@ -243,11 +267,35 @@ module hrs_mit_detect
   assign product_level = ctrl_s[4].first ? init_level_s4
       : ctrl_s[5].first ? init_level_s5 : level_q;
 
+  // The level is split into halves and each threshold nibble has one kept
+  // copy for each half, because the lanes share the control record and
+  // synthesis would otherwise drive all eight products from one register.
   always_ff @(posedge clk) begin
     if (be_en) begin
-      product_low  <= (W_LEVEL + 4)'(product_level) * (W_LEVEL + 4)'(ctrl_s[3].threshold[3:0]);
-      product_high <= (W_LEVEL + 4)'(product_level) * (W_LEVEL + 4)'(ctrl_s[3].threshold[7:4]);
-      product      <= W_PROD'(product_low) + (W_PROD'(product_high) << 4);
+      for (int half = 0; half < 2; half++) begin
+        threshold_low_s3[half]  <= ctrl_s[2].threshold[3:0];
+        threshold_high_s3[half] <= ctrl_s[2].threshold[7:4];
+      end
+    end
+  end
+
+  assign level_low = product_level[LEVEL_LOW-1:0];
+  assign level_high = product_level[W_LEVEL-1:LEVEL_LOW];
+
+  assign product_low = (W_LEVEL + 4)'(part_low[0]) + ((W_LEVEL + 4)'(part_low[1]) << LEVEL_LOW);
+  assign product_high = (W_LEVEL + 4)'(part_high[0]) + ((W_LEVEL + 4)'(part_high[1]) << LEVEL_LOW);
+  assign product = W_PROD'(product_low) + (W_PROD'(product_high) << 4);
+
+  // Both tests compare in stage 4 against the joined product and are
+  // registered, to keep the compares out of the burst state's cycle.
+  always_ff @(posedge clk) begin
+    if (be_en) begin
+      part_low[0]    <= W_PART'(level_low) * W_PART'(threshold_low_s3[0]);
+      part_low[1]    <= W_PART'(level_high) * W_PART'(threshold_low_s3[1]);
+      part_high[0]   <= W_PART'(level_low) * W_PART'(threshold_high_s3[0]);
+      part_high[1]   <= W_PART'(level_high) * W_PART'(threshold_high_s3[1]);
+      diff_over_s5   <= (W_PROD'(magnitude_s4) << THRESHOLD_SHIFT) > product;
+      window_over_s5 <= (W_PROD'(window_sum) << WINDOW_SHIFT) > product;
     end
   end
 
@@ -316,7 +364,8 @@ module hrs_mit_detect
   logic             [W_LEVEL-1:0] level_step;
   logic             [W_LEVEL-1:0] activity_step;
   // verilator lint_off UNUSEDSIGNAL
-  // Stage 5 reads the shared control record, whose threshold is used earlier
+  // Stage 5 reads the shared control record, whose threshold and seed are used
+  // earlier
   det_ctrl_t                      ctrl;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -328,11 +377,10 @@ module hrs_mit_detect
   assign quiet_e = quiet_q;
   assign suspend_e = ctrl.first ? 2'd0 : suspend_q;
   assign level_e = ctrl.first ? init_level_s5 : level_q;
-  assign activity_e = ctrl.first ? (table_valid[ctrl.entry] ? table_activity[ctrl.entry]
-      : W_LEVEL'({ctrl.seed, LEVEL_SHIFT'(0)})) : activity_q;
+  assign activity_e = ctrl.first ? init_activity_s5 : activity_q;
   assign floor_e = ctrl.first ? '0 : floor_q;
-  assign carry_e = table_valid[ctrl.entry] && table_carry[ctrl.entry];
-  assign carry_span_e = table_carry_span[ctrl.entry];
+  assign carry_e = init_carry_s5;
+  assign carry_span_e = init_carry_span_s5;
 
   // Running means
   assign level_step = level_e - (level_e >> LEVEL_SHIFT) + W_LEVEL'(magnitude_s5);
@@ -340,8 +388,8 @@ module hrs_mit_detect
 
   // Detection
   assign testable = ctrl.nonzero && suspend_e == 2'd0;
-  assign diff_hit = testable && ((W_PROD'(magnitude_s5) << THRESHOLD_SHIFT) > product);
-  assign window_hit = testable && ((W_PROD'(window_s5) << WINDOW_SHIFT) > product);
+  assign diff_hit = testable && diff_over_s5;
+  assign window_hit = testable && window_over_s5;
   assign sample_hit = word_s[5].clip || diff_hit;
   assign hit = sample_hit || window_hit;
 

@@ -158,21 +158,34 @@ module hrs_mit_repair
   // Interpolation step, three stages after the push
   // ==========================================================================
 
-  logic                      step_valid_s1;
-  logic                      step_valid_s2;
-  logic                      step_valid_s3;
-  logic        [  PTR_W-1:0] step_ptr_s1;
-  logic        [  PTR_W-1:0] step_ptr_s2;
-  logic        [  PTR_W-1:0] step_ptr_s3;
-  logic signed [W_DELTA-1:0] delta_s1      [2];
-  logic        [W_RECIP-1:0] recip_s1;
-  logic signed [W_DELTA+8:0] part_s2       [2] [3];
-  logic signed [ W_STEP-1:0] step_s3       [2];
-  logic        [ SPAN_W-1:0] close_span;
+  // The difference is split into a signed upper and an unsigned lower part
+  // and the reciprocal into bytes, so that stage 2 holds small products
+  localparam int DELTA_LOW = 9;
+  localparam int DELTA_HIGH = W_DELTA - DELTA_LOW;
+  localparam int RECIP_SLICES = W_RECIP / 8;
+  localparam int W_SLICE = DELTA_HIGH + 9;
+
+  logic                         step_valid_s1;
+  logic                         step_valid_s2;
+  logic                         step_valid_s3;
+  logic        [     PTR_W-1:0] step_ptr_s1;
+  logic        [     PTR_W-1:0] step_ptr_s2;
+  logic        [     PTR_W-1:0] step_ptr_s3;
+  logic signed [   W_DELTA-1:0] delta_s1      [2];
+  // One reciprocal copy for each part and half, each for three products
+  (* keep *)logic        [   W_RECIP-1:0] recip_s1      [2] [2];
+  logic signed [   W_SLICE-1:0] part_s2       [2] [2] [RECIP_SLICES];
+  logic signed [    W_STEP-1:0] step_s3       [2];
+  logic        [    SPAN_W-1:0] close_span;
+  logic        [   W_RECIP-1:0] close_recip;
+  logic signed [DELTA_HIGH-1:0] delta_high    [2];
+  logic signed [   DELTA_LOW:0] delta_low     [2];
+  logic signed [    W_STEP-1:0] step_sum      [2];
 
   // The line spans the burst and half an anchor on each side
   assign close_span = SPAN_W'(det_in_close_end - det_in_close_start + 1'b1)
       + SPAN_W'(ANCHOR_MAX >> det_in_close_anchor);
+  assign close_recip = close_span <= SPAN_W'(SPAN_MAX) ? RECIP[close_span] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,6 +199,19 @@ module hrs_mit_repair
     end
   end
 
+  // Step join
+  always_comb begin
+    for (int part = 0; part < 2; part++) begin
+      delta_high[part] = delta_s1[part][W_DELTA-1:DELTA_LOW];
+      delta_low[part]  = {1'b0, delta_s1[part][DELTA_LOW-1:0]};
+      step_sum[part]   = '0;
+      for (int slice = 0; slice < RECIP_SLICES; slice++) begin
+        step_sum[part] = step_sum[part] + (W_STEP'(part_s2[part][0][slice]) <<< (8 * slice))
+            + (W_STEP'(part_s2[part][1][slice]) <<< (8 * slice + DELTA_LOW));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (be_en) begin
       step_ptr_s1 <= write_ptr;
@@ -193,14 +219,18 @@ module hrs_mit_repair
       step_ptr_s3 <= step_ptr_s2;
       delta_s1[0] <= W_DELTA'(det_in_close_right.i) - W_DELTA'(det_in_close_left.i);
       delta_s1[1] <= W_DELTA'(det_in_close_right.q) - W_DELTA'(det_in_close_left.q);
-      recip_s1 <= close_span <= SPAN_W'(SPAN_MAX) ? RECIP[close_span] : '0;
       for (int part = 0; part < 2; part++) begin
-        for (int slice = 0; slice < 3; slice++) begin
-          part_s2[part][slice] <= (W_DELTA + 9)'(delta_s1[part]) *
-              $signed({1'b0, recip_s1[8*slice+:8]});
+        recip_s1[part][0] <= close_recip;
+        recip_s1[part][1] <= close_recip;
+        for (int slice = 0; slice < RECIP_SLICES; slice++) begin
+          part_s2[part][0][slice] <= W_SLICE'(delta_low[part]) * $signed(
+              {1'b0, recip_s1[part][0][8*slice+:8]}
+          );
+          part_s2[part][1][slice] <= W_SLICE'(delta_high[part]) * $signed(
+              {1'b0, recip_s1[part][1][8*slice+:8]}
+          );
         end
-        step_s3[part] <= W_STEP'(part_s2[part][0]) + (W_STEP'(part_s2[part][1]) <<< 8)
-            + (W_STEP'(part_s2[part][2]) <<< 16);
+        step_s3[part] <= step_sum[part];
       end
     end
   end
