@@ -51,10 +51,10 @@ mit_in_slots    in   N_SLOTS     slot table (hrs_slot_t), ``rec.samples``
                                  and ``rec.mit`` are read
 mit_in_valid    in   1           input sample valid
 mit_in_data     in   P x 37      chirp-buffer words (hrs_cbuf_word_t)
-mit_in_sb       in   21          block sideband (hrs_block_sb_t)
+mit_in_sb       in   36          block sideband (hrs_block_sb_t)
 mit_out_valid   out  1           output sample valid
 mit_out_data    out  P x 37      repaired words, clip bit unchanged
-mit_out_sb      out  21          block sideband, delayed
+mit_out_sb      out  36          block sideband, delayed
 mit_dma_bursts  out  4 x 16 x 8  burst counts per slot and channel,
                                  for the chirp header
 ==============  ===  ==========  ========================================
@@ -66,12 +66,13 @@ is clear passes unchanged and leaves its channel's table entry untouched.
 1.2 Memories
 ------------
 
-The delay line is one ``hrs_ram_1r1w`` of 128 words of 37P + 21 bits (the
+The delay line is one ``hrs_ram_1r1w`` of 128 words of 37P + 36 bits (the
 lanes and the sideband), written and read on every enabled cycle. Its valid
 bits are held in flops with a reset. The channel table (C/P entries a lane of
 60 bits), the burst queue (12 entries a lane) and the burst-count table
 (N_SLOTS x 16 counts of 8 bits) are flops. Each detector also holds its last
-11 samples, 7 differences and 9 anchor means in flops.
+11 samples, 6 differences, the sum of the window's 7 older differences and
+9 anchor means in flops.
 
 2 Detection
 ===========
@@ -244,6 +245,15 @@ most 9 are queued at once. The checker asserts that the 12-entry queue never
 overflows, that the bursts of a block are closed in order without overlap,
 and that both anchors of an interpolated burst lie in the block.
 
+The detector reads a channel's level from its table entry two cycles before
+sample 0 reaches the burst state, and its activity and carry one cycle
+before. This is exact because consecutive blocks belong to different
+channel groups, so the entry was last written at least one block earlier.
+The unit therefore needs at least two channel groups (N_CHANNELS / N_LANES
+>= 2), which it checks at elaboration, and the checker asserts that two
+consecutive input blocks never share a group. The two tests are compared one stage
+ahead of the burst state, against the same product, so LAG stays 3.
+
 5 Verification
 ==============
 
@@ -253,8 +263,9 @@ random gaps between blocks, and compares every output word, every burst
 count in the table and every sideband field bit for bit with the model ``dv/unit/refmit/refmit_ref.py``,
 which was written from this document. The checker ``hrs_mitigate_checker``
 asserts the fixed latency, the hold under a low enable, valid contiguity and
-a constant sideband inside output blocks, the queue bound, the order of the
-bursts of a block and the bounds of interpolated bursts. The tests are
+a constant sideband inside output blocks, a new channel group at every input
+block, the queue bound, the order of the bursts of a block and the bounds of
+interpolated bursts. The tests are
 listed below.
 
 ===================  =====================================================

@@ -78,9 +78,10 @@ when its estimate slack is zero or more. ``make synth`` and
 Every unit was synthesized on its own with ``make synth-unit UNIT=<unit>``,
 with ``PARAMS`` where the table names parameters. The rows of
 ``hrs_condition``, ``hrs_compensate``, ``hrs_deskew``, ``hrs_window``,
-``hrs_dma`` and ``hrs_regs`` were run after the changes of section 5.2. The
-other rows are from the runs after the changes of section 5.1 and were not
-run again. The figures are listed below.
+``hrs_dma`` and ``hrs_regs`` were run after the changes of section 5.2, and
+the row of ``hrs_mitigate`` after those of section 5.5. The other rows are
+from the runs after the changes of section 5.1 and were not run again. The
+figures are listed below.
 
 ============================================  ========  ==========  ======  ======
 unit (parameters)                             estimate  ideal       cells   area
@@ -90,7 +91,7 @@ hrs_ingest                                    1083      1035        869     115
 hrs_condition                                 295       42          34286   4779
 hrs_chirp_timing                              2         59          8394    1213
 hrs_chirp_buffer                              4         -444        22913   110498
-hrs_mitigate                                  8         -131        35213   5664
+hrs_mitigate (N_CHANNELS=16 N_LANES=2)        120       219         48497   7548
 hrs_compensate (W_IN=18 NORMALIZE=1)          338       306         26941   3878
 hrs_compensate (W_IN=22 STEP3=1)              143       39          26826   3879
 hrs_fft, engine A (W_IN=22 W_OUT=22)          421       87          126998  49742
@@ -116,7 +117,7 @@ hrs_ingest        cfg_clip_level to ingest_cond_clip     the same
 hrs_condition     regs_cond_cfg to dc_i_q (DC loop)      the same
 hrs_chirp_timing  regs_timing_enable to timing_cond_tag  regs_timing_enable to frame_active_q
 hrs_chirp_buffer  cond_cbuf_clip to peak_s1              cond_cbuf_clip to peak_s1
-hrs_mitigate      read_ptr to acc_i (repair)             ctrl_s to product_high (detect)
+hrs_mitigate      be_en to line_step_i (repair)          ctrl_s to det_out_close_right (detect)
 hrs_compensate    sincos_out_trig to a rotation product  the same
 hrs_fft, A        be_en to a twiddle table copy          write bank to a reorder RAM address
 hrs_fft, C        span-8 output to the span-4 delay      write_valid_w1 to a reorder RAM address
@@ -398,6 +399,59 @@ to the high half one sample later, and the output rounding adds the pending
 carry, so the residual is the same bit for bit. The taper gain register of
 the interference repair drove 43 loads and now has one copy for each of the
 I and Q products. The unit tests of both units and ``top_robustness`` passed
+on both simulators after the change.
+
+5.5 Interference mitigation
+---------------------------
+
+In the top the interpolation step product of the repair missed the ideal
+clock by 151 ps, and the detector's level update and close registers by up
+to 21 ps (section 4). The changes below were made to shorten those paths.
+
+=================  ===================================================
+file               change
+=================  ===================================================
+hrs_mit_repair.sv  difference split into a signed upper part of 10 bits
+                   and an unsigned lower part of 9 bits, so stage 2
+                   holds twelve products of at most 10 x 9 bits, joined
+                   in stage 3, with one kept reciprocal copy for each
+                   part and half
+hrs_mit_detect.sv  both tests compared in stage 4 against the joined
+                   product and registered, the window's 7 older terms
+                   summed one stage early, activity and carry read from
+                   the channel table one stage early, the threshold
+                   product split over two halves of the level with one
+                   kept copy of each threshold nibble for each half
+=================  ===================================================
+
+The reciprocal register drove the Booth selects of both parts' products,
+and synthesis built each product's carry chain as a ripple of 19 full
+adders behind them. The burst state took both compares and the table read
+in the cycle that also decides a close, which enables every close
+register. Synthesis joins the control records of the two lanes, so one
+threshold register drove the threshold products of both lanes. After the
+first two changes alone that product was the worst end of the unit
+(-62 ps, ideal clock). The slacks of ``make synth-unit UNIT=hrs_mitigate
+PARAMS="N_CHANNELS=16 N_LANES=2"`` on the same tree before and after the
+changes are listed below.
+
+==========================  ======  ======
+item                        before  after
+==========================  ======  ======
+estimate slack (ps)         +27     +120
+ideal-clock slack (ps)      +1      +219
+failing ends, ideal clock   0       0
+cells                       45,745  48,497
+registers                   10,605  10,851
+area (um2)                  7,342   7,548
+==========================  ======  ======
+
+Before the change the unit met both reports on its own, with its worst
+ideal end on the step product (+1 ps), and missed only inside the top,
+where synthesis sized the same paths smaller. The output is the same bit
+for bit and the latency stays 137 enabled cycles. The unit tests
+``refmit_mit_review``, ``refmit_mit_straddle``, ``refmit_mit_snr``,
+``refmit_mit_stall``, ``refmit_mit_weak`` and ``refmit_mit_anchor`` passed
 on both simulators after the change.
 
 6 Not run and open items

@@ -11,6 +11,10 @@ module hrs_mitigate_checker
     input logic                                      rst_n,
     input logic                                      be_en,
     input logic                                      mit_in_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the first flag and the group of the input sideband are read
+    input hrs_block_sb_t                             mit_in_sb,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                                      mit_out_valid,
     input hrs_cbuf_word_t [N_LANES-1:0]              mit_out_data,
     input hrs_block_sb_t                             mit_out_sb,
@@ -91,6 +95,34 @@ module hrs_mitigate_checker
   else $error("%m: sideband changed inside a block");
 
   // ==========================================================================
+  // Channel groups at the input
+  // ==========================================================================
+
+  // The detector reads a block's table entry before the previous block has
+  // left its burst state, which needs a new group at every block
+  logic                 seen_block;
+  logic [CHANNEL_W-1:0] last_group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_block <= 1'b0;
+    end else if (be_en && mit_in_valid && mit_in_sb.first) begin
+      seen_block <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_en && mit_in_valid && mit_in_sb.first) begin
+      last_group <= mit_in_sb.group;
+    end
+  end
+
+  group_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_en && mit_in_valid && mit_in_sb.first && seen_block |-> mit_in_sb.group != last_group)
+  else $error("%m: two consecutive blocks of channel group %0d", last_group);
+
+  // ==========================================================================
   // Burst queues
   // ==========================================================================
 
@@ -159,6 +191,7 @@ bind hrs_mitigate hrs_mitigate_checker #(
     .rst_n        (rst_n),
     .be_en        (be_en),
     .mit_in_valid (mit_in_valid),
+    .mit_in_sb    (mit_in_sb),
     .mit_out_valid(mit_out_valid),
     .mit_out_data (mit_out_data),
     .mit_out_sb   (mit_out_sb),
