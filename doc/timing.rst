@@ -451,8 +451,27 @@ ideal end on the step product (+1 ps), and missed only inside the top,
 where synthesis sized the same paths smaller. The output is the same bit
 for bit and the latency stays 137 enabled cycles. The unit tests
 ``refmit_mit_review``, ``refmit_mit_straddle``, ``refmit_mit_snr``,
-``refmit_mit_stall``, ``refmit_mit_weak`` and ``refmit_mit_anchor`` passed
-on both simulators after the change.
+``refmit_mit_stall``, ``refmit_mit_weak`` and ``refmit_mit_anchor`` and the
+top cases ``top_robustness``, ``top_est_robust`` and ``top_est_wrap_burst``
+passed on both simulators after the change. ``top_interference`` gave the
+same figures as before (15.55 dB and 14.77 dB).
+
+The whole top was synthesized again with ``make synth`` after the change.
+Its figures are listed below.
+
+=========================================  =======================
+item                                       value
+=========================================  =======================
+estimate slack                             +59 ps
+ideal-clock slack                          -99 ps
+failing ends, ideal clock                  162, all in u_estimator
+worst end of ``u_mitigate``, ideal clock   +98 ps
+cells                                      841,975
+area                                       362,855 um2
+=========================================  =======================
+
+The worst end of ``u_mitigate`` in the top runs from the sample index of
+stage 5 through the burst state to the close registers of the detector.
 
 6 Not run and open items
 ========================
@@ -465,7 +484,8 @@ The items below were not run or are not closed.
   timed by synthesis.
 - The top meets the clock by the estimate only (section 4). The ideal-clock
   report of the same netlist misses by 151 ps on the three paths of
-  section 4, which were not changed further.
+  section 4. The mitigation paths were changed (section 5.5), and the run
+  after that change misses by 99 ps on the estimator alone.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.
