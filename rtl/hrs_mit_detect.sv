@@ -238,12 +238,13 @@ module hrs_mit_detect
   logic [    W_PROD-1:0] product;
   logic                  diff_over_s5;
   logic                  window_over_s5;
-  (* keep *)logic [           3:0] threshold_low_s3   [      2];
-  (* keep *)logic [           3:0] threshold_high_s3  [      2];
   logic [ LEVEL_LOW-1:0] level_low;
   logic [LEVEL_HIGH-1:0] level_high;
   logic [    W_PART-1:0] part_low           [      2];
   logic [    W_PART-1:0] part_high          [      2];
+
+  (* keep *)logic [           3:0] threshold_low_s3   [      2];
+  (* keep *)logic [           3:0] threshold_high_s3  [      2];
 
   // The starting level is read while sample 0 is in stage 3. The table entry
   // of a block is last written by a block at least two blocks earlier,
@@ -267,9 +268,9 @@ module hrs_mit_detect
   assign product_level = ctrl_s[4].first ? init_level_s4
       : ctrl_s[5].first ? init_level_s5 : level_q;
 
-  // The level is split into halves and each threshold nibble has one kept
-  // copy for each half, because the lanes share the control record and
-  // synthesis would otherwise drive all eight products from one register.
+  // The level is split into halves, and each threshold nibble has one kept
+  // copy for each half. Synthesis joins the control records of the lanes,
+  // which otherwise leaves one register driving the products of every lane.
   always_ff @(posedge clk) begin
     if (be_en) begin
       for (int half = 0; half < 2; half++) begin
@@ -364,8 +365,7 @@ module hrs_mit_detect
   logic             [W_LEVEL-1:0] level_step;
   logic             [W_LEVEL-1:0] activity_step;
   // verilator lint_off UNUSEDSIGNAL
-  // Stage 5 reads the shared control record, whose threshold and seed are used
-  // earlier
+  // Stage 5 does not read the threshold and seed of the control record
   det_ctrl_t                      ctrl;
   // verilator lint_on UNUSEDSIGNAL
 
