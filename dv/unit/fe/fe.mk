@@ -28,3 +28,19 @@ fe_overrun_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_frontend.sv
 fe_overrun_ARGS    := +seed=31 +scenario=overrun
 fe_overrun_DUT     := hrs_ingest hrs_condition hrs_chirp_timing hrs_chirp_records hrs_chirp_buffer
 fe_overrun_TIMEOUT := 600
+
+# Chirps opened after ENABLE ended their frame, below and at COUNT
+TESTS += fe_enable_drop
+fe_enable_drop_TOP     := tb_fe_frontend
+fe_enable_drop_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_frontend.sv
+fe_enable_drop_ARGS    := +seed=31 +scenario=enable_drop
+fe_enable_drop_DUT     := hrs_ingest hrs_condition hrs_chirp_timing hrs_chirp_records hrs_chirp_buffer
+fe_enable_drop_TIMEOUT := 600
+
+# Stray beats after a guard close, next chirp open before their records
+TESTS += fe_stray_open
+fe_stray_open_TOP     := tb_fe_frontend
+fe_stray_open_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_frontend.sv
+fe_stray_open_ARGS    := +seed=31 +scenario=stray_open
+fe_stray_open_DUT     := hrs_ingest hrs_condition hrs_chirp_timing hrs_chirp_records hrs_chirp_buffer
+fe_stray_open_TIMEOUT := 600

@@ -1805,6 +1805,88 @@ module tb_fe_frontend;
   endtask
 
   // ==========================================================================
+  // Drop code after ENABLE, stray record fields
+  // ==========================================================================
+
+  task automatic enable_drop_scenario();
+    hrs_err_rec_t expected[$];
+
+    // ENABLE ends a frame of COUNT 2 after chirp 0. Chirps 1 and 2 open
+    // after ENABLE is set again, before any frame pulse, and both are
+    // dropped with NO_DESC because the frame's descriptor is closed.
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd2;
+    run_chirp(frame, 0, plain_chirp(), 1'b1, 1'b1);
+    wait_chirp_closed();
+    regs_enable <= 1'b0;
+    settle(4);
+    check_frame_end("frame ended by ENABLE", frame, 1, 0);
+    regs_enable <= 1'b1;
+    settle(2);
+    for (int chirp = 1; chirp <= 2; chirp++) begin
+      run_chirp(frame, chirp, plain_chirp(), 1'b0, 1'b0);
+      wait_chirp_closed();
+    end
+    settle(20);
+    check_no_flags("after ENABLE", 1);
+    check_dropped_close("chirp 1 after ENABLE", no_flags());
+    check_dropped_close("chirp 2 after ENABLE", no_flags());
+    expected = {record(ERR_NO_DESC, frame, 1, 0, 0), record(ERR_NO_DESC, frame, 2, 0, 0)};
+    check_records("chirps after ENABLE ended the frame", expected);
+    drain();
+    expected_reads += 1;
+  endtask
+
+  task automatic stray_open_scenario();
+    hrs_err_rec_t     expected  [$];
+    hrs_chirp_flags_t flags;
+    chirp_plan_t      plan;
+    chirp_plan_t      next_plan;
+
+    // A uniformly long chirp closed by the guard leaves two stray beats per
+    // stream, in the close cycle and the one after. The next chirp opens
+    // one cycle later, while the four LONG records are still being logged.
+    // The stray runs came before that open, so their records name chirp 1.
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd20;
+    plan = plain_chirp();
+    plan.period = 1;
+    next_plan = plain_chirp();
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      plan.beats[stream] = SAMPLES + CLOSE_GUARD + 2;
+      next_plan.delay[stream] = 3;
+    end
+    fork
+      run_chirp(frame, 0, plan, 1'b1, 1'b1);
+      begin
+        settle(SAMPLES + CLOSE_GUARD + 2);
+        run_chirp(frame, 1, next_plan, 1'b1, 1'b0);
+      end
+    join
+    wait_chirp_closed();
+    settle(40);
+    flags = '0;
+    flags.long_flag = 4'hF;
+    check_close("long before the next open", flags);
+    check_close("chirp after the stray beats", no_flags());
+    expected = {};
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      expected.push_back(record(ERR_LONG, frame, 0, stream, CLOSE_GUARD));
+    end
+    for (int stream = 0; stream < N_STREAMS; stream++) begin
+      expected.push_back(record(ERR_STRAY, frame, 1, stream, 0));
+    end
+    check_records("stray runs before an open", expected);
+    drain();
+    expected_reads += 2;
+
+    pulse(1'b1, 1'b0, 0);
+    settle(4);
+    check_frame_end("frame of the stray case", frame, 2, 0);
+    frame++;
+  endtask
+
+  // ==========================================================================
   // Run
   // ==========================================================================
 
@@ -1873,6 +1955,10 @@ module tb_fe_frontend;
 
     if (scenario == "overrun") begin
       overrun_scenario();
+    end else if (scenario == "enable_drop") begin
+      enable_drop_scenario();
+    end else if (scenario == "stray_open") begin
+      stray_open_scenario();
     end else begin
       flag_scenarios();
       if (dropped_closes.size() != 0) begin
