@@ -418,52 +418,62 @@ assertion in the bound checker.
 
 The tests are declared in ``dv/unit/fe/fe.mk`` and run in both simulators.
 
-=============  ===============================================================
-test           content
-=============  ===============================================================
-fe_condition   20,000 cycles of random beats, clip flags, tags and coefficient
-               sets (including saturating values and frame pulses one cycle
-               apart) against ``cond_ref.py``, a model written from the
-               numeric format. Both builds of the reference lane are compared.
-               The output cycle is checked to be the input cycle plus
-               COND_LATENCY.
-fe_frontend    Four ingests, chirp timing, four conditioners and the chirp
-               buffer in the large build, with a decision model that answers
-               every closed entry 30 cycles after its close. The scenarios
-               are normal, short, uniformly long with stray beats, skew and
-               early ``tlast``, late, clip of a channel and of the reference,
-               no free entry, over count, no descriptor, frame and chirp
-               pulse in one cycle, a chirp pulse during an open chirp, two
-               frame pulses in a row, one beat per clock on four skewed
-               streams with four chirps of 1,000 samples held, twelve chirps
-               of 101 to 500 samples that wrap the ring, runs of S = 15 and
-               S = 1 with close and open in one cycle and a beat on every
-               clock, a read waiting 1,500 cycles for its decision, chirps
-               of N = 512 and 256 captured with ``be_en`` held low and then
-               read with the gap checked to the cycle, overruns forced on
-               chirp timing by the testbench (in the middle of a chirp, in
-               its close cycle beside a drop at open, of the chirp that
-               reaches COUNT and after ENABLE fell), a record storm (S = 1, a
-               chirp every five cycles, ten records each and a stray run
-               between chirps), and reset in the middle of a chirp. Close
-               flags, error records, lost-record counts, drop counts and
-               frame ends are compared with the expected values, and every
-               sample read by the back end is compared with the value sent,
-               together with the read order, slot fit status, E, fit
-               identity and exponent, with random ``be_en`` stalls and slot
-               releases. Every estimator open is checked to come two cycles
-               after the chirp pulse at the ports, with the active profile
-               and seed of that cycle (the testbench changes them at each
-               frame start), and every close to match the chirp buffer's
-               close or, for a dropped chirp, the expected flags.
-fe_overrun     The same testbench with ``be_en`` held low: chirps of 2,047, 1
-               and 2,047 samples at N = 2,048, the third dropped by overrun
-               at its last sample, a chirp of 2,046 samples that fits exactly
-               into the words left, and a fifth chirp that finds no entry.
-               The overrun pulse must fall between the chirp's open and
-               close, and the DROPPED record with detail 1 and the frame
-               end's dropped count are checked.
-=============  ===============================================================
+================  ===============================================================
+test              content
+================  ===============================================================
+fe_condition      20,000 cycles of random beats, clip flags, tags and coefficient
+                  sets (including saturating values and frame pulses one cycle
+                  apart) against ``cond_ref.py``, a model written from the
+                  numeric format. Both builds of the reference lane are compared.
+                  The output cycle is checked to be the input cycle plus
+                  COND_LATENCY.
+fe_frontend       Four ingests, chirp timing, four conditioners and the chirp
+                  buffer in the large build, with a decision model that answers
+                  every closed entry 30 cycles after its close. The scenarios
+                  are normal, short, uniformly long with stray beats, skew and
+                  early ``tlast``, late, clip of a channel and of the reference,
+                  no free entry, over count, no descriptor, frame and chirp
+                  pulse in one cycle, a chirp pulse during an open chirp, two
+                  frame pulses in a row, one beat per clock on four skewed
+                  streams with four chirps of 1,000 samples held, twelve chirps
+                  of 101 to 500 samples that wrap the ring, runs of S = 15 and
+                  S = 1 with close and open in one cycle and a beat on every
+                  clock, a read waiting 1,500 cycles for its decision, chirps
+                  of N = 512 and 256 captured with ``be_en`` held low and then
+                  read with the gap checked to the cycle, overruns forced on
+                  chirp timing by the testbench (in the middle of a chirp, in
+                  its close cycle beside a drop at open, of the chirp that
+                  reaches COUNT and after ENABLE fell), a record storm (S = 1, a
+                  chirp every five cycles, ten records each and a stray run
+                  between chirps), and reset in the middle of a chirp. Close
+                  flags, error records, lost-record counts, drop counts and
+                  frame ends are compared with the expected values, and every
+                  sample read by the back end is compared with the value sent,
+                  together with the read order, slot fit status, E, fit
+                  identity and exponent, with random ``be_en`` stalls and slot
+                  releases. Every estimator open is checked to come two cycles
+                  after the chirp pulse at the ports, with the active profile
+                  and seed of that cycle (the testbench changes them at each
+                  frame start), and every close to match the chirp buffer's
+                  close or, for a dropped chirp, the expected flags.
+fe_overrun        The same testbench with ``be_en`` held low: chirps of 2,047, 1
+                  and 2,047 samples at N = 2,048, the third dropped by overrun
+                  at its last sample, a chirp of 2,046 samples that fits exactly
+                  into the words left, and a fifth chirp that finds no entry.
+                  The overrun pulse must fall between the chirp's open and
+                  close, and the DROPPED record with detail 1 and the frame
+                  end's dropped count are checked.
+fe_enable_drop    The same testbench: ENABLE ends a frame of COUNT 2 after its
+                  first chirp, and chirps 1 and 2 open after ENABLE is set
+                  again, before the next frame pulse. Both must be logged as
+                  NO_DESC with detail 0, and the frame end must give one
+                  chirp opened.
+fe_stray_open     The same testbench: a uniformly long chirp closed by the
+                  guard leaves stray beats in the close cycle and the one
+                  after, and the next chirp opens a cycle later, while the
+                  LONG records are still being logged. The STRAY records must
+                  carry the number of that next chirp.
+================  ===============================================================
 
 The control of the pool is also proved by ``make formal`` at N_CHANNELS = 4,
 one stream, two lanes, LOG2_NMAX = 3 and a conditioner delay (COND_DELAY) of
