@@ -125,6 +125,34 @@ module hrs_axi_mem_checker
     else $error("unknown W payload");
 
   // ==========================================================================
+  // Write ordering
+  // ==========================================================================
+
+  // Plain counts rather than the wrapping ones below, so a W burst that runs
+  // ahead of its address shows as a negative backlog.
+  int aw_accepted;
+  int w_bursts_written;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_accepted      <= 0;
+      w_bursts_written <= 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) aw_accepted <= aw_accepted + 1;
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) w_bursts_written <= w_bursts_written + 1;
+    end
+  end
+
+  // An address accepted in the same cycle does not count, because the beat
+  // was offered before that handshake completed.
+  a_w_after_aw: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid |-> aw_accepted > w_bursts_written)
+    else $error("wvalid with no accepted address waiting (%0d AW, %0d W bursts, %s)",
+                $sampled(aw_accepted), $sampled(w_bursts_written),
+                $sformatf("awvalid %0b awready %0b wready %0b", $sampled(m_axi_awvalid),
+                          $sampled(m_axi_awready), $sampled(m_axi_wready)));
+
+  // ==========================================================================
   // Coverage
   // ==========================================================================
 
@@ -160,7 +188,7 @@ module hrs_axi_mem_checker
     end
   end
 
-  // W beat of a burst whose address has not been taken
+  // W beat ahead of its address, which a_w_after_aw also fails
   c_w_ahead: cover property (@(posedge clk) disable iff (!rst_n)
     w_taken && aw_taken_q == w_bursts_q && !aw_taken);
 
