@@ -141,6 +141,10 @@ top_reset_waits          large  a reset in a cycle after ``bvalid``, a reset
                                 in the access phase of an APB read
 top_input_wait           small  a beat in the cycle out of reset before
                                 ``tready`` rises, after two resets
+top_basis_unwritten      small  BASIS_DATA reads of both tables of both banks
+                                before any write and after a second reset,
+                                one written word read back, RAM kept through
+                                the reset
 =======================  =====  ==============================================
 
 The cases below measure the linearization at long delays and the
@@ -305,6 +309,8 @@ bursts INCR, at most 16 beats, all strobes    every case         axi         cas
 no 4 KB crossing                              top_mem_errors     axi         case
 at most eight bursts outstanding              top_throughput,    axi         case
                                               top_slow_response
+no W beat offered before its burst's address  every case         axi         case
+is accepted
 header after every bin burst of its chirp     top_basic_large    image       case
 error response counted, logged, frame still   top_mem_errors     log         case
 completes
@@ -322,42 +328,44 @@ frame end on COUNT, next pulse, ENABLE clear  top_flags,         log         cas
 
 The register features are listed below.
 
-=============================================  ==================  ==========  ======
-feature                                        case                check       status
-=============================================  ==================  ==========  ======
-reset value of every register                  top_regs            apb         case
-RW, RO, W1C, WO and SH access types            top_regs            apb         case
-refused writes: pstrb, RO, unmapped, bad       top_regs            apb         case
+=============================================  =====================  ==========  ======
+feature                                        case                   check       status
+=============================================  =====================  ==========  ======
+reset value of every register                  top_regs               apb         case
+RW, RO, W1C, WO and SH access types            top_regs               apb         case
+refused writes: pstrb, RO, unmapped, bad       top_regs               apb         case
 PROF_SIZE
-no wait state, one for table reads             every case          apb         case
-shadow write mid-frame, active at the next     top_regs,           image       case
+no wait state, one for table reads             every case             apb         case
+shadow write mid-frame, active at the next     top_regs,              image       case
 frame pulse                                    top_sizes
-shadow write in the cycle of a frame pulse     none                image       gap
+shadow write in the cycle of a frame pulse     none                   image       gap
 reaches the following frame
-shadow write completing in the cycle of a      top_regs            image, apb  case
+shadow write completing in the cycle of a      top_regs               image, apb  case
 frame pulse, placed with WAITC
-PROF_SIZE and PROF_BINS writes refused for an  top_regs            apb         case
+PROF_SIZE and PROF_BINS writes refused for an  top_regs               apb         case
 empty bin span
-WIN_DATA read refused while its bank is in     top_regs            apb         case
+WIN_DATA read refused while its bank is in     top_regs               apb         case
 use
-frame pulse with CTRL.ENABLE clear ignored     top_regs            apb, log    case
-chirp after a frame ended by CTRL.ENABLE       top_mem_errors      log         case
+frame pulse with CTRL.ENABLE clear ignored     top_regs               apb, log    case
+chirp after a frame ended by CTRL.ENABLE       top_mem_errors         log         case
 dropped with NO_DESC
-BUILD of each build                            top_regs,           apb         case
+BUILD of each build                            top_regs,              apb         case
                                                top_basic_small
-CNT_CLEAR                                      top_regs            log         case
-counters wrap                                  none                log         gap
-basis and matrix load, auto-increment, reads   every top_est case  apb, image  case
+CNT_CLEAR                                      top_regs               log         case
+counters wrap                                  none                   log         gap
+basis and matrix load, auto-increment, reads   every top_est case     apb, image  case
 with one wait state
-BASIS_DATA refused for a bank in use and for   top_est_review      apb         case
+BASIS_DATA reads zero for a bank not written   top_basis_unwritten,   apb         case
+since reset, any written word marks the bank   top_est_reset
+BASIS_DATA refused for a bank in use and for   top_est_review         apb         case
 matrix index 72
-CTRL.RESET_FIT, of the profile and of another  top_est_review      image, apb  case
-CNT_FIT_REJECT, CNT_FIT_ACCEPT, CNT_STALE      top_est_robust      log         case
-PROF_REF_STEP, PROF_FIT0 to PROF_FIT3 and      top_est_robust,     image       case
+CTRL.RESET_FIT, of the profile and of another  top_est_review         image, apb  case
+CNT_FIT_REJECT, CNT_FIT_ACCEPT, CNT_STALE      top_est_robust         log         case
+PROF_REF_STEP, PROF_FIT0 to PROF_FIT3 and      top_est_robust,        image       case
 PROF_SCALE act on the fit                      top_est_review
-PROF_MIT and PROF_MIT_SEED act on the          top_interference    image       case
+PROF_MIT and PROF_MIT_SEED act on the          top_interference       image       case
 mitigation
-=============================================  ==================  ==========  ======
+=============================================  =====================  ==========  ======
 
 3.6 Interrupts and error log
 ----------------------------
@@ -519,7 +527,7 @@ FIT_REJECT and STALE need the estimator cases.
 * each error code in the log, and a full log
 * descriptor queue full, empty and refused push
 * completion queue full and lost completion
-* a W beat ahead of its address
+* a W beat ahead of its address (must never happen)
 * eight bursts outstanding
 * a burst ending exactly at a 4 KB boundary
 * a response other than OKAY on a header burst and on a bin burst

@@ -579,8 +579,10 @@ def top_est_reset(seed):
     case.first_after_reset("W", R.BASIS_ADDR, data=(1 << R.BASIS_MATRIX_BIT) | 9,
                            label="BASIS_ADDR first cycle after reset")
     case.read(R.BASIS_ADDR, label="BASIS_ADDR after the first write")
-    case.read(R.BASIS_DATA, label="M_11 kept through the reset", table=True)
+    case.read(R.BASIS_DATA, label="M_11 zero while the bank is unwritten", table=True)
     case.write(R.BASIS_DATA, matrix[1][2] & 0x3FFFF, label="M_12 rewritten after reset")
+    case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | 9, label="BASIS_ADDR matrix 9")
+    case.read(R.BASIS_DATA, label="M_11 kept through the reset", table=True)
 
     # clean frame
     configure(0x23000000, 3)
@@ -711,6 +713,84 @@ def top_est_no_basis(seed):
     return case
 
 
+# ============================================================================
+# Host reads of basis banks never written since reset
+# ============================================================================
+
+def top_basis_unwritten(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_basis_unwritten", seed, "small")
+    index_bits = case.build["log2_nmax"] + 3
+    last_word = (1 << index_bits) - 1
+    field = 0x3FFFF
+
+    def select(bank, index, matrix=False, label=""):
+        case.write(R.BASIS_ADDR, (int(matrix) << R.BASIS_MATRIX_BIT)
+                   | (bank << R.BASIS_BANK_BIT) | index, label=f"BASIS_ADDR {label}")
+
+    def read_zero(bank, first, count, matrix=False, when=""):
+        table = "matrix" if matrix else "basis"
+        select(bank, first, matrix, f"{table} bank {bank} word {first}")
+        for k in range(count):
+            word = (first + k) & last_word
+            case.read_check(R.BASIS_DATA, 0, table=True,
+                            label=f"{table} bank {bank} word {word} zero {when}")
+
+    def read_values(bank, first, values, matrix=False, mask=field, when=""):
+        table = "matrix" if matrix else "basis"
+        select(bank, first, matrix, f"{table} bank {bank} word {first}")
+        for k, value in enumerate(values):
+            case.read_check(R.BASIS_DATA, value & mask, mask=mask, table=True,
+                            label=f"{table} bank {bank} word {first + k} {when}")
+
+    # every table of both banks after the first reset, with the index wrap
+    case.wait(20)
+    for bank in (0, 1):
+        read_zero(bank, 0, 10, when="after reset")
+        read_zero(bank, last_word - 3, 6, when="across the wrap")
+        read_zero(bank, 0, 9, matrix=True, when="after reset")
+        read_zero(bank, 64, 8, matrix=True, when="after reset")
+    case.read(R.BASIS_ADDR, label="BASIS_ADDR after the matrix reads")
+
+    # one matrix word of bank 1, read back, bank 0 still zero
+    entry = int(rng.integers(1, field))
+    shift = int(rng.integers(1, 0x40))
+    select(1, 3, True, "matrix bank 1 word 3")
+    case.write(R.BASIS_DATA, entry, label="M_03 of bank 1")
+    select(1, 8, True, "matrix bank 1 word 8")
+    case.write(R.BASIS_DATA, shift, label="SH_1 of bank 1")
+    read_values(1, 3, [entry], matrix=True, when="written")
+    read_values(1, 8, [shift], matrix=True, mask=0x3F, when="written")
+    read_zero(0, 3, 1, matrix=True, when="beside a written bank")
+    read_zero(0, 0, 8, when="beside a written bank")
+
+    # one basis sample of bank 0, committed by its row 7
+    sample = 5
+    rows = [int(v) for v in rng.integers(1, field, size=8)]
+    select(0, 8 * sample, label=f"basis bank 0 sample {sample}")
+    for k, value in enumerate(rows):
+        case.write(R.BASIS_DATA, value, label=f"p_{k}({sample}) of bank 0")
+    read_values(0, 8 * sample, rows, when="written")
+
+    # The reset clears the written flags and keeps the RAM, so the words read
+    # zero until any word of their bank is written again.
+    quiet = case.t_hi + 200
+    case.wait(quiet)
+    case.reset(quiet + 20, 10)
+    case.wait(quiet + 80)
+    read_zero(0, 8 * sample, 8, when="after the second reset")
+    read_zero(1, 3, 1, matrix=True, when="after the second reset")
+    read_zero(1, 8, 1, matrix=True, when="after the second reset")
+    select(0, 1, True, "matrix bank 0 word 1")
+    case.write(R.BASIS_DATA, entry, label="M_01 of bank 0")
+    read_values(0, 8 * sample, rows, when="kept through the reset")
+    read_values(0, 1, [entry], matrix=True, when="written after the reset")
+    read_zero(1, 3, 1, matrix=True, when="beside a written bank")
+
+    finish(case, [])
+    return case
+
+
 CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted,
                                   top_est_robust, top_est_wrap_burst, top_est_review,
-                                  top_est_reset, top_est_no_basis)}
+                                  top_est_reset, top_est_no_basis, top_basis_unwritten)}

@@ -71,7 +71,7 @@ class Case:
                 pass
             else:
                 lo += ACCESS_LO
-                hi += TABLE_READ_HI if op == "D" and cmd.get("table") else ACCESS_HI
+                hi += TABLE_READ_HI if op in ("D", "R") and cmd.get("table") else ACCESS_HI
             cmd["t_lo"], cmd["t_hi"] = lo, hi
         self.t_lo, self.t_hi = lo, hi
 
@@ -111,8 +111,9 @@ class Case:
         self.read(0x064, label=f"ERR_DETAIL {label}".strip(), scan=True, **extra)
         self.write(0x068, 1, label=f"ERR_POP {label}".strip(), **extra)
 
-    def read_check(self, addr, expected, mask=0xFFFFFFFF, label="", first=False):
-        return self._push("R", addr=addr, expected=expected, mask=mask, label=label, first=first)
+    def read_check(self, addr, expected, mask=0xFFFFFFFF, label="", first=False, table=False):
+        return self._push("R", hi=TABLE_READ_HI if table else ACCESS_HI, addr=addr,
+                          expected=expected, mask=mask, label=label, first=first, table=table)
 
     def read_refused(self, addr, label=""):
         return self._push("RE", addr=addr, label=label)

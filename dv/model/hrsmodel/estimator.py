@@ -88,6 +88,8 @@ class Tables:
 
     def read(self, matrix, bank, index):
         """Value and mask of its known bits."""
+        if not self.written[bank]:
+            return 0, 0x3FFFF
         if matrix:
             known = bool(self.matrix_known[bank, index])
             mask = 0x3F if index % 8 == 0 else 0x3FFFF
