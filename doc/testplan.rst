@@ -145,6 +145,9 @@ top_basis_unwritten      small  BASIS_DATA reads of both tables of both banks
                                 before any write and after a second reset,
                                 one written word read back, RAM kept through
                                 the reset
+top_addr_wrap            small  a frame of three chirps whose middle chirp
+                                runs across 2^32, the ignored low bits of
+                                BASE and both strides set, memory stalls
 =======================  =====  ==============================================
 
 The cases below measure the linearization at long delays and the
@@ -304,7 +307,8 @@ feature                                       case               check       sta
 ============================================  =================  ==========  ======
 header layout and reserved words zero         top_basic_large    image       case
 chirp and channel strides                     top_mem_errors     image       case
-addresses wrap at 2^32                        none               image       gap
+addresses wrap at 2^32                        top_addr_wrap      image, axi  case
+low bits of BASE and the strides ignored      top_addr_wrap      image       case
 bursts INCR, at most 16 beats, all strobes    every case         axi         case
 no 4 KB crossing                              top_mem_errors     axi         case
 at most eight bursts outstanding              top_throughput,    axi         case

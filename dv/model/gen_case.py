@@ -1405,6 +1405,31 @@ def top_input_wait(seed):
     return case
 
 
+def top_addr_wrap(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_addr_wrap", seed, "small")
+    n, log2n = 256, 8
+    write_profile(case, 0, n, log2n)
+    load_window(case, 0, hann_window(n))
+
+    # Chirp 1 runs across 2^32, so its last channel's bins wrap to address 0.
+    # The low bits that the descriptor ignores are set in all three fields.
+    cstride, hstride = layout(4, n)
+    base = (1 << 32) - cstride - 0x1F80
+    push_desc(case, base | 0x2B, cstride | 0x15, hstride | 0x0B, 3, irq=True)
+    case.write(R.IRQ_ENABLE, R.IRQ["FRAME_DONE"])
+    case.mem["stall"] = (10, 10, 10)
+    enable(case)
+    t0 = case.t_hi + 200
+    case.wait(t0 - 100)
+    plan = [dict(samples=n, log2n=log2n, frame=(k == 0)) for k in range(3)]
+    end = chirp_train(case, rng, t0, plan, period=4)
+    case.wait(end)
+    case.wait_irq(1, POLL_MAX, 0)
+    finish_case(case, [FIRST_FRAME])
+    return case
+
+
 CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, top_small_sizes,
                                   top_flags, top_regs, top_mem_errors, top_long_stall,
                                   top_reset, top_throughput, top_sqnr, top_linearization,
@@ -1413,7 +1438,7 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_size_alternate, top_size_mix, top_small_length_change,
                                   top_overrun, top_flag_storm, top_irq_clear,
                                   top_single_sample, top_slow_response, top_reset_waits,
-                                  top_input_wait)}
+                                  top_input_wait, top_addr_wrap)}
 CASES.update(fit_cases.CASES)
 
 
