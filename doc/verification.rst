@@ -42,7 +42,7 @@ maps every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     35     both builds, end to end against the model, with the
+top-level cases     37     both builds, end to end against the model, with the
                            measured figures of the README
 front end           3      conditioner bit-exact, every chirp flag case, the
                            chirp-buffer pool and its overrun
@@ -62,6 +62,17 @@ Two top-level cases are known failing on a figure of merit and are listed
 with their reasons in ``dv/known_failing.txt``: they run, and their failure
 does not fail ``make test``. Every other run passed in the last
 ``make test`` (184 runs on the two simulators).
+
+The memory checker fails a run in which the output DMA offers a W beat
+before the address of its burst has been accepted (Harar-RSP Interface
+Datasheet, section 5.2). That check and the cases top_basis_unwritten and
+top_addr_wrap came after the run above. On the RTL they were first run
+against, the check failed all six cases it was run on (top_size_alternate,
+top_size_mix, top_flag_storm, top_mem_errors, top_slow_response and
+top_addr_wrap) on both simulators. On that RTL every read of a bank never
+written since reset returned the RAM contents instead of zero, which fails
+top_basis_unwritten and the BASIS_DATA reads of top_regs and top_est_reset.
+With the ordering check left out, top_addr_wrap passed on both simulators.
 
 3 Mutants
 =========
