@@ -233,8 +233,9 @@ pushes one entry into the W job queue and one into the response queue.
 
 The W channel follows the job queue. A job is a lane burst, whose beats
 come from that lane's staging buffer, or a header, whose two beats are
-formed from ``cbuf_be_slots`` of its slot. W beats may precede the AW
-handshake of their burst. The second header beat takes the slot's burst
+formed from ``cbuf_be_slots`` of its slot. A job's beats are offered once its
+burst's address is offered, and may precede the AW handshake, because a
+manager must not wait for ``m_axi_awready`` before ``m_axi_wvalid``. The second header beat takes the slot's burst
 counts from mitigation's table (``mit_dma_bursts``). ``dma_cbuf_release``
 pulses one cycle after the last header beat is accepted.
 

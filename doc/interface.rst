@@ -377,6 +377,11 @@ a chirp is free, except that the header is written after every bin burst of
 the chirp has been issued. The two lanes carry different channels, so their
 writes never meet on one address.
 
+The W data of a burst is offered from the cycle its address is offered
+(``m_axi_awvalid``) and never waits for ``m_axi_awready``, as AXI4 requires
+of a manager. W beats can therefore be accepted before the address of their
+burst, and a subordinate may hold ``m_axi_awready`` until it has seen W data.
+
 A write response other than OKAY is counted in CNT_BRESP, logged with the
 burst address and raises BRESP. The data of that burst is lost, and the
 chirp and frame still complete.

@@ -137,6 +137,8 @@ top_single_sample        small  S = 1 at N = 256 and 1024, S = 2 at N = 512
                                 from three profiles
 top_slow_response        large  write responses on 3 % of the cycles, eight
                                 bursts outstanding
+top_data_first           large  a memory that takes each address only after
+                                W data of its burst, 30 % AW and W stalls
 top_reset_waits          large  a reset in a cycle after ``bvalid``, a reset
                                 in the access phase of an APB read
 top_input_wait           small  a beat in the cycle out of reset before
@@ -314,7 +316,8 @@ no 4 KB crossing                              top_mem_errors     axi         cas
 at most eight bursts outstanding              top_throughput,    axi         case
                                               top_slow_response
 no W beat offered before its burst's address  every case         axi         case
-is accepted
+is offered
+address taken only after its W data           top_data_first     image, axi  case
 header after every bin burst of its chirp     top_basic_large    image       case
 error response counted, logged, frame still   top_mem_errors     log         case
 completes
@@ -531,7 +534,7 @@ FIT_REJECT and STALE need the estimator cases.
 * each error code in the log, and a full log
 * descriptor queue full, empty and refused push
 * completion queue full and lost completion
-* a W beat ahead of its address (must never happen)
+* a W beat taken ahead of its address
 * eight bursts outstanding
 * a burst ending exactly at a 4 KB boundary
 * a response other than OKAY on a header burst and on a bin burst

@@ -64,15 +64,13 @@ does not fail ``make test``. Every other run passed in the last
 ``make test`` (184 runs on the two simulators).
 
 The memory checker fails a run in which the output DMA offers a W beat
-before the address of its burst has been accepted (Harar-RSP Interface
-Datasheet, section 5.2). That check and the cases top_basis_unwritten and
-top_addr_wrap came after the run above. On the RTL they were first run
-against, the check failed all six cases it was run on (top_size_alternate,
-top_size_mix, top_flag_storm, top_mem_errors, top_slow_response and
-top_addr_wrap) on both simulators. On that RTL every read of a bank never
-written since reset returned the RAM contents instead of zero, which fails
-top_basis_unwritten and the BASIS_DATA reads of top_regs and top_est_reset.
-With the ordering check left out, top_addr_wrap passed on both simulators.
+before the address of its burst has been offered (Harar-RSP Interface
+Datasheet, section 5.2). W data never waits for AWREADY, as AXI4 requires,
+and top_data_first runs the block against a memory that takes each address
+only after W data of its burst has been offered. On the RTL they were first
+run against, every read of a bank never written since reset returned the RAM
+contents instead of zero, which fails top_basis_unwritten and the BASIS_DATA
+reads of top_regs and top_est_reset.
 
 3 Mutants
 =========
@@ -156,7 +154,11 @@ builds the Verilator run of every declared test with ``--coverage-line`` and
 merges the files with ``verilator_coverage`` and writes the report to
 ``build/coverage/report/report.txt``, next to annotated copies of the sources.
 The runs are those of ``make test`` with ``COVERAGE=1``, so a test that fails
-there fails here too.
+there fails here too. CI runs ``make test COVERAGE=1`` once and then
+``make coverage-report``, which reads the coverage files of those runs, so no
+test is run twice. A run's compiled model is deleted once the run is judged,
+because a full set does not fit the disk of a CI machine, and its coverage
+file is kept.
 
 The requirement is 90 % of the lines and 90 % of the branch arms, each
 counted on its own, with every test plan cover point hit. A branch arm is

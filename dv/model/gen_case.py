@@ -1313,6 +1313,29 @@ def top_slow_response(seed):
     return case
 
 
+def top_data_first(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_data_first", seed, "large")
+    n, log2n = 256, 8
+    write_profile(case, 0, n, log2n, curvature=int(2.3 * 2 ** 16))
+    random_cond(case, rng, 16)
+    load_window(case, 0, hann_window(n))
+    cstride, hstride = layout(16, n)
+    push_desc(case, 0x3F000000, cstride, hstride, 3)
+
+    # the memory takes each address only after W data of its burst
+    case.mem["stall"] = (30, 30, 20)
+    case.mem["data_first"] = True
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    plan = [dict(samples=n, log2n=log2n, frame=(k == 0)) for k in range(3)]
+    end = chirp_train(case, rng, t, plan, period=2)
+    case.wait(end + 20000)
+    finish_case(case, [FIRST_FRAME])
+    return case
+
+
 def top_reset_waits(seed):
     rng = np.random.default_rng(seed)
     case = Case("top_reset_waits", seed, "large")
@@ -1437,7 +1460,7 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_linearization_padded, top_robustness,
                                   top_size_alternate, top_size_mix, top_small_length_change,
                                   top_overrun, top_flag_storm, top_irq_clear,
-                                  top_single_sample, top_slow_response, top_reset_waits,
+                                  top_single_sample, top_slow_response, top_data_first, top_reset_waits,
                                   top_input_wait, top_addr_wrap)}
 CASES.update(fit_cases.CASES)
 

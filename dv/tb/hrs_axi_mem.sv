@@ -57,6 +57,7 @@ module hrs_axi_mem
   int           aw_stall_pct;
   int           w_stall_pct;
   int           b_stall_pct;
+  bit           data_first;
   hold_t        holds  [$];
   error_range_t errors [$];
   logic [31:0]  random_state;
@@ -78,6 +79,7 @@ module hrs_axi_mem
     aw_stall_pct    = 0;
     w_stall_pct     = 0;
     b_stall_pct     = 0;
+    data_first      = 1'b0;
     protocol_errors = 0;
     bursts_done     = 0;
     random_state    = seed_state(param_value("seed", 1, 1'b1, NAME), 0);
@@ -93,6 +95,7 @@ module hrs_axi_mem
           "STALL":  fields = $sscanf(line, "%s %d %d %d", keyword, first_value, second_value,
                                      third_value);
           "HOLD":   fields = $sscanf(line, "%s %d %d", keyword, first_value, second_value) + 1;
+          "DATA_FIRST": fields = $sscanf(line, "%s %d", keyword, first_value) + 2;
           "ERR":    fields = $sscanf(line, "%s %h %h %h", keyword, low, high, resp);
           default:  fields = 0;
         endcase
@@ -108,13 +111,15 @@ module hrs_axi_mem
             b_stall_pct  = third_value;
           end
           "HOLD": holds.push_back('{first_value, second_value});
+          "DATA_FIRST": data_first = first_value != 0;
           default: errors.push_back('{low, high, resp});
         endcase
       end
       $fclose(fd);
     end
-    tb_note(NAME, $sformatf("stalls %0d/%0d/%0d %%, %0d holds, %0d error ranges", aw_stall_pct,
-                            w_stall_pct, b_stall_pct, holds.size(), errors.size()));
+    tb_note(NAME, $sformatf("stalls %0d/%0d/%0d %%, %0d holds, %0d error ranges%s", aw_stall_pct,
+                            w_stall_pct, b_stall_pct, holds.size(), errors.size(),
+                            data_first ? ", address after data" : ""));
   end
 
   function automatic bit in_hold(int at_cycle);
@@ -241,6 +246,13 @@ module hrs_axi_mem
   logic [31:0] draw_w;
   logic [31:0] draw_b;
 
+  // With DATA_FIRST the memory takes an address only once W data of that
+  // burst has been offered, which AXI4 allows a subordinate to do
+  int          addresses_taken;
+  int          bursts_offered;
+  bit          burst_offered;
+  bit          address_allowed;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       if (bursts.size() > log_index)
@@ -248,6 +260,9 @@ module hrs_axi_mem
                                 bursts.size() - log_index));
       bursts.delete();
       beats.delete();
+      addresses_taken = 0;
+      bursts_offered  = 0;
+      burst_offered   = 1'b0;
       address_index = 0;
       data_index    = 0;
       log_index     = 0;
@@ -284,8 +299,18 @@ module hrs_axi_mem
         end
       end
 
+      // Address gate of DATA_FIRST
+      if (m_axi_awvalid && m_axi_awready) addresses_taken++;
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
+        bursts_offered++;
+        burst_offered = 1'b0;
+      end else if (m_axi_wvalid) begin
+        burst_offered = 1'b1;
+      end
+      address_allowed = !data_first || bursts_offered + int'(burst_offered) > addresses_taken;
+
       idle          <= bursts.size() == 0;
-      m_axi_awready <= !in_hold(cycle + 1) && draw_aw >= aw_stall_pct;
+      m_axi_awready <= !in_hold(cycle + 1) && draw_aw >= aw_stall_pct && address_allowed;
       m_axi_wready  <= !in_hold(cycle + 1) && draw_w >= w_stall_pct;
     end
   end

@@ -143,11 +143,12 @@ module hrs_axi_mem_checker
     end
   end
 
-  // An address accepted in the same cycle does not count, because the beat
-  // was offered before that handshake completed.
+  // W data of a burst is offered once its address is offered. Both channels
+  // are in order, so with no accepted address waiting the address shown now
+  // is that of the W burst. W never waits for AWREADY, as AXI4 requires.
   a_w_after_aw: assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid |-> aw_accepted > w_bursts_written)
-    else $error("wvalid with no accepted address waiting (%0d AW, %0d W bursts, %s)",
+    m_axi_wvalid |-> aw_accepted > w_bursts_written || m_axi_awvalid)
+    else $error("wvalid with no address offered (%0d AW, %0d W bursts, %s)",
                 $sampled(aw_accepted), $sampled(w_bursts_written),
                 $sformatf("awvalid %0b awready %0b wready %0b", $sampled(m_axi_awvalid),
                           $sampled(m_axi_awready), $sampled(m_axi_wready)));
@@ -188,7 +189,7 @@ module hrs_axi_mem_checker
     end
   end
 
-  // W beat ahead of its address, which a_w_after_aw also fails
+  // W beat taken ahead of its address
   c_w_ahead: cover property (@(posedge clk) disable iff (!rst_n)
     w_taken && aw_taken_q == w_bursts_q && !aw_taken);
 

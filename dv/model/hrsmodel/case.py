@@ -30,7 +30,7 @@ class Case:
         self.input_waits = []
         self.streams = [dict(cycle=[], tlast=[], i=[], q=[])
                         for _ in range(self.build["streams"])]
-        self.mem = dict(stall=(0, 0, 0), holds=[], errs=[])
+        self.mem = dict(stall=(0, 0, 0), holds=[], errs=[], data_first=False)
         self.drop_windows = []
         self.allow_partial_before = None
         self.info = {}
@@ -235,6 +235,8 @@ class Case:
         with open(os.path.join(out, "mem.txt"), "w") as f:
             f.write(gen)
             f.write("STALL {} {} {}\n".format(*self.mem["stall"]))
+            if self.mem["data_first"]:
+                f.write("DATA_FIRST 1\n")
             for start, length in self.mem["holds"]:
                 f.write(f"HOLD {start} {length}\n")
             for lo, hi, resp in self.mem["errs"]:

@@ -126,6 +126,8 @@ module tb_dma
   int unsigned seed;
   int errors = 0;
   int stall_percent;
+  int aw_stall_percent;
+  int w_stall_percent;
   bit debug = $test$plusargs("debug");
 
   // Expected and written memory, one 256-bit beat per 32-byte address
@@ -295,8 +297,8 @@ module tb_dma
   end
 
   always @(negedge clk) begin
-    m_axi_awready <= ($urandom % 100) >= stall_percent;
-    m_axi_wready <= ($urandom % 100) >= stall_percent;
+    m_axi_awready <= ($urandom % 100) >= aw_stall_percent;
+    m_axi_wready <= ($urandom % 100) >= w_stall_percent;
     regs_dma_err_ready <= ($urandom % 4) != 0;
     if (b_hold) begin
       m_axi_bvalid <= 1'b1;
@@ -554,6 +556,8 @@ module tb_dma
     cbuf_be_slots             = '0;
     mit_dma_bursts            = '0;
     stall_percent             = 30;
+    aw_stall_percent          = 30;
+    w_stall_percent           = 30;
     for (int s = 0; s < N_SLOTS; s++) slot_busy[s] = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -566,6 +570,10 @@ module tb_dma
       frame_number = 2 * f + 1;
       has_desc = f != 2;
       stall_percent = (f % 2) ? 90 : 20;
+
+      // One frame each with only the address or only the data channel stalled
+      aw_stall_percent = f == 6 ? 0 : f == 5 ? 90 : stall_percent;
+      w_stall_percent = f == 5 ? 0 : f == 6 ? 90 : stall_percent;
       chirps = 1 + $urandom % 4;
       skipped = $urandom % 2;
       desc.base = f == 3 ? 32'hFFFF_F000 - 32'(64 * ($urandom % 8)) + 32'($urandom % 64) :
@@ -617,7 +625,9 @@ module tb_dma
     end
 
     // Drain
-    stall_percent = 10;
+    stall_percent    = 10;
+    aw_stall_percent = 10;
+    w_stall_percent  = 10;
     while (cpl_expect.size() > 0 || outstanding > 0 || dma_regs_err_valid) @(negedge clk);
     repeat (50) @(negedge clk);
 

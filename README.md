@@ -56,11 +56,13 @@ targets ASAP7.
 | `make elab` | synthesis lint of both builds |
 | `make mutants UNITS="..."` | runs the mutant table rows of those units |
 | `make coverage` | line, branch and test-plan cover points over every test |
+| `make coverage-report` | the same report, read from the runs of `make test COVERAGE=1` |
 | `make formal` | the proofs in `dv/formal` |
 | `make synth` | synthesis of the large build at the slow corner |
 
 The test command is `make test`; `.ci/run` installs what it needs and runs
-lint, elab, the mutants, coverage, the proofs and the tests. The tools behind each step and their
+lint, elab, the mutants, the proofs, the tests with coverage counted, and the
+coverage report. The tools behind each step and their
 versions are described in `tools/`. The documents are in `doc/`: the interface datasheet
 (ports, registers, memory layout), the numeric format, the architecture, the
 unit designs, the design review and the test plan.
@@ -171,7 +173,5 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 - CI now runs coverage and the proofs beside the tests and takes about an
   hour on eight cores (coverage about 17 minutes, the proofs about 8, the
   tests about 14), above the half hour it aims at.
-- The output DMA may send W beats before their address, which AXI4 allows
-  but some subordinates refuse.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning; no
   equivalence proof was run for it.
