@@ -668,8 +668,10 @@ row 7 is written, with the rows 0 to 6 written before it, so the host writes
 all eight rows of every sample in order. An access of BASIS_DATA to a bank
 in use (STATUS bits 5:4) is refused, as is a matrix access at index 72 or
 above, and the index does not advance. Reads that are carried out take one
-wait state. A basis bank is in use while a chirp that names it is open,
-waits for its fit or in the chirp buffer, or is in the back end.
+wait state. A read of either table of a bank that has not been written since
+reset returns zero, although the RAM keeps its contents through a reset. A
+basis bank is in use while a chirp that names it is open, waits for its fit
+or in the chirp buffer, or is in the back end.
 
 6.8 Descriptor and completion queues
 ------------------------------------

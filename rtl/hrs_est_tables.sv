@@ -37,22 +37,44 @@ module hrs_est_tables #(
   localparam logic [2:0] LAST_ROW = 3'd7;
 
   // ==========================================================================
-  // Host address split
+  // Host write stage
   // ==========================================================================
 
-  logic [          2:0] host_row;
-  logic [LOG2_NMAX-1:0] host_index;
-  logic                 host_basis;
-  logic                 host_matrix;
-  logic                 host_basis_read;
-  logic                 host_basis_commit;
+  // A host write reaches the tables one cycle after the register file
+  // carries it out. Its enable comes from the APB address decode late in the
+  // cycle, so only write_q sees it, and the other stage flops take the port
+  // every cycle.
+  logic                 write_q;
+  logic                 write_matrix_q;
+  logic                 write_bank_q;
+  logic [LOG2_NMAX+2:0] write_addr_q;
+  logic [  VALUE_W-1:0] write_data_q;
 
-  assign host_row          = regs_basis_addr[2:0];
-  assign host_index        = regs_basis_addr[LOG2_NMAX+2:3];
-  assign host_basis        = regs_basis_en && !regs_basis_matrix;
-  assign host_matrix       = regs_basis_en && regs_basis_matrix;
-  assign host_basis_read   = host_basis && !regs_basis_we;
-  assign host_basis_commit = host_basis && regs_basis_we && host_row == LAST_ROW;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q        <= 1'b0;
+      write_matrix_q <= 1'b0;
+      write_bank_q   <= 1'b0;
+      write_addr_q   <= '0;
+      write_data_q   <= '0;
+    end else begin
+      write_q        <= regs_basis_en && regs_basis_we;
+      write_matrix_q <= regs_basis_matrix;
+      write_bank_q   <= regs_basis_bank;
+      write_addr_q   <= regs_basis_addr;
+      write_data_q   <= regs_basis_wdata;
+    end
+  end
+
+  logic [          2:0] write_row;
+  logic [LOG2_NMAX-1:0] write_index;
+  logic                 write_basis;
+  logic                 write_commit;
+
+  assign write_row    = write_addr_q[2:0];
+  assign write_index  = write_addr_q[LOG2_NMAX+2:3];
+  assign write_basis  = write_q && !write_matrix_q;
+  assign write_commit = write_basis && write_row == LAST_ROW;
 
   // Staged rows
   // A sample's eight values share one RAM word with no write mask, so rows 0
@@ -62,8 +84,8 @@ module hrs_est_tables #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_q <= '0;
-    end else if (host_basis && regs_basis_we && host_row != LAST_ROW) begin
-      stage_q[host_row] <= regs_basis_wdata;
+    end else if (write_basis && write_row != LAST_ROW) begin
+      stage_q[write_row] <= write_data_q;
     end
   end
 
@@ -71,8 +93,10 @@ module hrs_est_tables #(
   // Banks written since reset
   // ==========================================================================
 
-  // The register file raises the enable only for a write it carried out, so
-  // a refused write leaves the flag clear.
+  // The mark is set from the port, not from the write stage, so that a chirp
+  // opening in the next cycle finds its bank written. The register file
+  // raises the enable only for a write it carried out, so a refused write
+  // leaves the mark clear.
   logic [N_BANKS-1:0] written_q;
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_written
@@ -88,6 +112,22 @@ module hrs_est_tables #(
   assign tables_bank_written = written_q;
 
   // ==========================================================================
+  // Host read
+  // ==========================================================================
+
+  logic [          2:0] host_row;
+  logic [LOG2_NMAX-1:0] host_index;
+  logic                 host_read;
+  logic                 host_basis_read;
+  logic                 host_matrix_read;
+
+  assign host_row         = regs_basis_addr[2:0];
+  assign host_index       = regs_basis_addr[LOG2_NMAX+2:3];
+  assign host_read        = regs_basis_en && !regs_basis_we;
+  assign host_basis_read  = host_read && !regs_basis_matrix;
+  assign host_matrix_read = host_read && regs_basis_matrix;
+
+  // ==========================================================================
   // Basis RAMs, one per bank
   // ==========================================================================
 
@@ -96,18 +136,22 @@ module hrs_est_tables #(
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_basis
     logic                 proj_read;
-    logic                 host_access;
+    logic                 host_bank_read;
+    logic                 commit;
     logic                 ram_en;
     logic                 ram_we;
     logic [LOG2_NMAX-1:0] ram_addr;
 
     // The estimator reads a bank only while it is busy, when the register
-    // file refuses host accesses to it, so the estimator simply wins.
-    assign proj_read   = proj_basis_rd_en && proj_basis_rd_bank == bank[0];
-    assign host_access = regs_basis_bank == bank[0] && (host_basis_read || host_basis_commit);
-    assign ram_en      = proj_read || host_access;
-    assign ram_we      = !proj_read && host_basis_commit;
-    assign ram_addr    = proj_read ? proj_basis_rd_addr : host_index;
+    // file refuses host accesses to it, so the estimator simply wins. A host
+    // read that meets a commit of its own sample takes the value from the
+    // write stage instead of the RAM.
+    assign proj_read      = proj_basis_rd_en && proj_basis_rd_bank == bank[0];
+    assign host_bank_read = host_basis_read && regs_basis_bank == bank[0];
+    assign commit         = write_commit && write_bank_q == bank[0];
+    assign ram_en         = proj_read || host_bank_read || commit;
+    assign ram_we         = !proj_read && commit;
+    assign ram_addr       = proj_read ? proj_basis_rd_addr : commit ? write_index : host_index;
 
     hrs_ram_sp #(
         .DEPTH(DEPTH),
@@ -117,7 +161,7 @@ module hrs_est_tables #(
         .ram_en   (ram_en),
         .ram_we   (ram_we),
         .ram_addr (ram_addr),
-        .ram_wdata({regs_basis_wdata, stage_q}),
+        .ram_wdata({write_data_q, stage_q}),
         .ram_rdata(basis_rdata[bank])
     );
 
@@ -138,37 +182,69 @@ module hrs_est_tables #(
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_matrix
     logic       coef_read;
-    logic       host_read;
-    logic       host_write;
+    logic       host_bank_read;
+    logic       matrix_write;
     logic [6:0] rd_addr;
 
-    assign coef_read  = coef_matrix_rd_en && coef_matrix_rd_bank == bank[0];
-    assign host_read  = host_matrix && !regs_basis_we && regs_basis_bank == bank[0];
-    assign host_write = host_matrix && regs_basis_we && regs_basis_bank == bank[0];
-    assign rd_addr    = coef_read ? coef_matrix_rd_addr : regs_basis_addr[6:0];
+    assign coef_read      = coef_matrix_rd_en && coef_matrix_rd_bank == bank[0];
+    assign host_bank_read = host_matrix_read && regs_basis_bank == bank[0];
+    assign matrix_write   = write_q && write_matrix_q && write_bank_q == bank[0];
+    assign rd_addr        = coef_read ? coef_matrix_rd_addr : regs_basis_addr[6:0];
 
     hrs_ram_1r1w #(
         .DEPTH(MATRIX_DEPTH),
         .WIDTH(VALUE_W)
     ) u_matrix_ram (
         .clk        (clk),
-        .ram_wr_en  (host_write),
-        .ram_wr_addr(regs_basis_addr[6:0]),
-        .ram_wr_data(regs_basis_wdata),
-        .ram_rd_en  (coef_read || host_read),
+        .ram_wr_en  (matrix_write),
+        .ram_wr_addr(write_addr_q[6:0]),
+        .ram_wr_data(write_data_q),
+        .ram_rd_en  (coef_read || host_bank_read),
         .ram_rd_addr(rd_addr),
         .ram_rd_data(matrix_rdata[bank])
     );
   end
 
   // ==========================================================================
+  // Host read forwarding
+  // ==========================================================================
+
+  // A read in the cycle after a write of the same word would find the RAM
+  // not yet written, so it takes the value from the write stage. A read of a
+  // bank never written since reset returns zero.
+  logic               same_bank;
+  logic               forward_matrix;
+  logic               forward_basis;
+  logic               host_direct;
+  logic [VALUE_W-1:0] host_value;
+
+  assign same_bank      = write_q && write_bank_q == regs_basis_bank
+                       && write_matrix_q == regs_basis_matrix;
+  assign forward_matrix = same_bank && write_matrix_q && write_addr_q[6:0] == regs_basis_addr[6:0];
+  assign forward_basis = same_bank && write_commit && write_index == host_index;
+
+  always_comb begin
+    host_direct = written_q[regs_basis_bank] && !forward_matrix && !forward_basis;
+    host_value  = '0;
+    if (!written_q[regs_basis_bank]) begin
+      host_value = '0;
+    end else if (forward_matrix || host_row == LAST_ROW) begin
+      host_value = write_data_q;
+    end else begin
+      host_value = stage_q[host_row];
+    end
+  end
+
+  // ==========================================================================
   // Read data
   // ==========================================================================
 
-  logic       coef_bank_q;
-  logic       host_bank_q;
-  logic       host_matrix_q;
-  logic [2:0] host_row_q;
+  logic               coef_bank_q;
+  logic               host_bank_q;
+  logic               host_matrix_q;
+  logic [        2:0] host_row_q;
+  logic               host_direct_q;
+  logic [VALUE_W-1:0] host_value_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,10 +259,14 @@ module hrs_est_tables #(
       host_bank_q   <= 1'b0;
       host_matrix_q <= 1'b0;
       host_row_q    <= '0;
-    end else if (regs_basis_en && !regs_basis_we) begin
+      host_direct_q <= 1'b0;
+      host_value_q  <= '0;
+    end else if (host_read) begin
       host_bank_q   <= regs_basis_bank;
       host_matrix_q <= regs_basis_matrix;
       host_row_q    <= host_row;
+      host_direct_q <= host_direct;
+      host_value_q  <= host_value;
     end
   end
 
@@ -205,7 +285,15 @@ module hrs_est_tables #(
 
   assign tables_coef_matrix = matrix_rdata[coef_bank_q];
   assign host_word = basis_rdata[host_bank_q];
-  assign est_regs_basis_rdata = host_matrix_q ? matrix_rdata[host_bank_q]
-                                              : host_word[host_row_q*VALUE_W+:VALUE_W];
+
+  always_comb begin
+    if (!host_direct_q) begin
+      est_regs_basis_rdata = host_value_q;
+    end else if (host_matrix_q) begin
+      est_regs_basis_rdata = matrix_rdata[host_bank_q];
+    end else begin
+      est_regs_basis_rdata = host_word[host_row_q*VALUE_W+:VALUE_W];
+    end
+  end
 
 endmodule

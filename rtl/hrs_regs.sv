@@ -283,7 +283,9 @@ module hrs_regs
 
   assign basis_advance = commit && basis_data_sel && !refuse;
 
-  assign regs_basis_en = basis_read_start || (write_commit && basis_data_sel);
+  // A read takes the short read decode alone, so that the table read enables
+  // do not wait for the write refusals
+  assign regs_basis_en = apb_pwrite ? write_commit && basis_data_sel : basis_read_start;
   assign regs_basis_we = apb_pwrite;
   assign regs_basis_matrix = basis_matrix_q;
   assign regs_basis_bank = basis_bank_q;

@@ -579,7 +579,7 @@ def top_est_reset(seed):
     case.first_after_reset("W", R.BASIS_ADDR, data=(1 << R.BASIS_MATRIX_BIT) | 9,
                            label="BASIS_ADDR first cycle after reset")
     case.read(R.BASIS_ADDR, label="BASIS_ADDR after the first write")
-    case.read(R.BASIS_DATA, label="M_11 kept through the reset", table=True)
+    case.read(R.BASIS_DATA, label="M_11 reads zero, bank not written since the reset", table=True)
     case.write(R.BASIS_DATA, matrix[1][2] & 0x3FFFF, label="M_12 rewritten after reset")
 
     # clean frame

@@ -37,11 +37,16 @@ module hrs_estimator_checker
     input hrs_fit_status_t                               est_cbuf_fit,
     input logic                                          regs_basis_en,
     input logic                                          regs_basis_we,
+    input logic                                          regs_basis_matrix,
     input logic                                          regs_basis_bank,
     input logic            [             1:0]            est_regs_basis_busy,
     input logic            [             1:0]            tables_bank_written,
     input logic                                          proj_basis_rd_en,
     input logic                                          proj_basis_rd_bank,
+    input logic                                          tables_write,
+    input logic                                          tables_write_bank,
+    input logic                                          tables_commit,
+    input logic                                          tables_forward_basis,
     input logic                                          order_full,
     input logic                                          flags_full,
     input logic                                          fit_full,
@@ -275,6 +280,22 @@ module hrs_estimator_checker
                    tables_bank_written[proj_basis_rd_bank])
   else $error("%m: projection read of basis bank %0d never written", proj_basis_rd_bank);
 
+  // A host write lands one cycle after the port, when the bank must still be
+  // free of the projection
+  table_landing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tables_write && proj_basis_rd_en |->
+                   proj_basis_rd_bank != tables_write_bank)
+  else $error("%m: host write lands in basis bank %0d under a projection read", tables_write_bank);
+
+  // The basis RAM has one port. A host read in the cycle of a commit of the
+  // same bank is served only for the committed sample, which the register
+  // file never asks for, since a setup phase separates any two accesses.
+  table_collision_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_basis_en && !regs_basis_we && tables_commit && regs_basis_bank == tables_write_bank
+      && !regs_basis_matrix |-> tables_forward_basis)
+  else $error("%m: host read of basis bank %0d meets a commit of another sample", regs_basis_bank);
+
   // Chirps with a basis closer than the decision time back up the queues
   queue_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -322,11 +343,16 @@ bind hrs_estimator hrs_estimator_checker #(
     .est_cbuf_fit           (est_cbuf_fit),
     .regs_basis_en          (regs_basis_en),
     .regs_basis_we          (regs_basis_we),
+    .regs_basis_matrix      (regs_basis_matrix),
     .regs_basis_bank        (regs_basis_bank),
     .est_regs_basis_busy    (est_regs_basis_busy),
     .tables_bank_written    (tables_bank_written),
     .proj_basis_rd_en       (proj_basis_rd_en),
     .proj_basis_rd_bank     (proj_basis_rd_bank),
+    .tables_write           (u_tables.write_q),
+    .tables_write_bank      (u_tables.write_bank_q),
+    .tables_commit          (u_tables.write_commit),
+    .tables_forward_basis   (u_tables.forward_basis),
     .order_full             (order_full),
     .flags_full             (flags_full),
     .fit_full               (fit_full),

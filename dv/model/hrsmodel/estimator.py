@@ -87,7 +87,9 @@ class Tables:
         self.basis_known[bank, sample] = all(self.staging_known)
 
     def read(self, matrix, bank, index):
-        """Value and mask of its known bits."""
+        """Value and mask of its known bits. A bank not written since reset reads zero."""
+        if not self.written[bank]:
+            return 0, 0x3FFFF
         if matrix:
             known = bool(self.matrix_known[bank, index])
             mask = 0x3F if index % 8 == 0 else 0x3FFFF

@@ -153,8 +153,13 @@ class Builder:
             self.schedule.idle(2)
         self.schedule.idle(4)
 
-    def write_matrix_word(self, bank, addr, value):
-        """One matrix write that the register file carries out."""
+    def write_matrix_word(self, bank, addr, value, read_addr=None):
+        """One matrix write that the register file carries out.
+
+        A matrix word of read_addr is read in the next cycle, sooner than the
+        register file can ask, which puts the write and the read in the
+        tables in one cycle.
+        """
         j, w = addr >> 3, addr & 7
         if w == 0:
             self.tables.shift[bank][j] = est_ref.wrap(value & 0x3F, 6)
@@ -163,6 +168,9 @@ class Builder:
         self.tables.written[bank] = True
         c = self.schedule.at(self.schedule.now())
         c.update(tw=1, tmatrix=1, tbank=bank, taddr=addr, tdata=value & 0x3FFFF)
+        if read_addr is not None:
+            self.read_word(bank, 1, read_addr, self.table_value(bank, 1, read_addr))
+            self.schedule.idle(2)
         self.schedule.idle(4)
 
     def refused_write(self, bank, matrix, addr, value):
@@ -171,11 +179,31 @@ class Builder:
         c.update(trefused=1, tmatrix=matrix, tbank=bank, taddr=addr, tdata=value & 0x3FFFF)
         self.schedule.idle(4)
 
-    def unchecked_read(self, bank, matrix, addr):
-        """A host read whose value is not compared, of a bank never written."""
+    def read_word(self, bank, matrix, addr, value):
+        """A host read in the next free cycle, compared with value."""
         c = self.schedule.at(self.schedule.now())
-        c.update(tr=2, tmatrix=matrix, tbank=bank, taddr=addr)
+        c.update(tr=1, tmatrix=matrix, tbank=bank, taddr=addr, tdata=value & 0x3FFFF)
+
+    def zero_read(self, bank, matrix, addr):
+        """A host read of a bank not written since reset, which reads zero."""
+        expect(not self.tables.written[bank], f'bank {bank} is written')
+        self.read_word(bank, matrix, addr, 0)
         self.schedule.idle(4)
+
+    def table_value(self, bank, matrix, addr):
+        if matrix:
+            j, w = addr >> 3, addr & 7
+            return (self.tables.shift[bank][j] & 0x3F) if w == 0 else \
+                self.tables.matrix[bank][j][w] & 0x3FFFF
+        return self.tables.basis[bank][addr >> 3][addr & 7] & 0x3FFFF
+
+    def write_sample(self, bank, sample, values):
+        """Rows 0 to 7 of one basis sample, one a cycle."""
+        for k, value in enumerate(values):
+            c = self.schedule.at(self.schedule.now())
+            c.update(tw=1, tmatrix=0, tbank=bank, taddr=8 * sample + k, tdata=value & 0x3FFFF)
+        self.tables.basis[bank][sample] = [est_ref.wrap(v & 0x3FFFF, 18) for v in values]
+        self.tables.written[bank] = True
 
     def block_reset(self):
         self.model.reset()
@@ -554,7 +582,7 @@ def scenario_no_basis(b):
     b.refused_write(0, 1, 0, 5)
     b.refused_write(0, 0, 7, 1000)
     b.refused_write(1, 1, 9, 77)
-    b.unchecked_read(1, 1, 3)
+    b.zero_read(1, 1, 3)
     d = b.chirps([chirp(0, 0), chirp(1, 1, samples=300)])
     expect(all(unfitted(x) for x in d), 'refused write or read marked a bank')
 
@@ -636,6 +664,67 @@ def scenario_fast_unfitted(b):
            == len(specs) - len(clips), 'unfitted chirps fitted')
 
 
+def scenario_table_reads(b):
+    """Host reads of banks never written, and reads at once after a write."""
+    # Nothing written since reset: both tables of both banks read zero
+    for bank in (0, 1):
+        b.zero_read(bank, 0, 8 * 5 + 2)
+        b.zero_read(bank, 0, 8 * 300 + 7)
+        b.zero_read(bank, 1, 0)
+        b.zero_read(bank, 1, 71)
+    b.load_bank(0, 512, 9, readback=4)
+    b.zero_read(1, 0, 8 * 12 + 3)
+    b.zero_read(1, 1, 9)
+
+    def fresh():
+        return [int(v) for v in b.rng.integers(-(2 ** 17 - 1), 2 ** 17, size=8)]
+
+    # A basis sample rewritten and read in the cycle after its row 7 (the
+    # staged row 3, then row 7 itself), then read again from the RAM
+    saved = {n: list(b.tables.basis[0][n]) for n in (40, 41)}
+    for sample, row in ((40, 3), (41, 7)):
+        values = fresh()
+        b.write_sample(0, sample, values)
+        b.read_word(0, 0, 8 * sample + row, values[row])
+        b.schedule.idle(2)
+        b.read_word(0, 0, 8 * sample + row, values[row])
+        b.schedule.idle(2)
+    # Bank 1 read in the cycle after a commit to bank 0
+    b.write_sample(0, 42, list(b.tables.basis[0][42]))
+    b.zero_read(1, 0, 8 * 42 + 7)
+
+    # Matrix words read in the cycle after a write, the same word and another
+    m_11 = b.table_value(0, 1, 9)
+    m_12 = b.table_value(0, 1, 10)
+    b.write_matrix_word(0, 9, 0x2AAAA, read_addr=9)
+    b.write_matrix_word(0, 9, 0x15555, read_addr=10)
+
+    # Old values back, each read at once, then fits on the restored tables
+    for sample in (40, 41):
+        b.write_sample(0, sample, saved[sample])
+        b.read_word(0, 0, 8 * sample + 7, saved[sample][7])
+        b.schedule.idle(2)
+    b.write_matrix_word(0, 9, m_11, read_addr=9)
+    base = dict(profile=0, order=3, bbank=0)
+    specs = []
+    for _ in range(3):
+        residuals, _ = b.polynomial(0, 3, 1.0, noise=0.0005)
+        specs.append(dict(base, residuals=residuals))
+    d = b.chirps(specs)
+    expect([x['decision'] for x in d] == [est_ref.FIT_ACCEPTED] * 3, 'fits on restored tables')
+
+    # After a block reset bank 0 reads zero until it is written again, and
+    # then shows the words the RAM kept
+    b.block_reset()
+    b.zero_read(0, 0, 8 * 40 + 7)
+    b.zero_read(0, 1, 10)
+    b.write_matrix_word(0, 9, m_11)
+    b.read_word(0, 0, 8 * 40 + 7, saved[40][7])
+    b.schedule.idle(2)
+    b.read_word(0, 1, 10, m_12)
+    b.schedule.idle(4)
+
+
 SCENARIOS = {
     'orders': scenario_orders,
     'causes': scenario_causes,
@@ -647,6 +736,7 @@ SCENARIOS = {
     'fit_id_wrap': scenario_fit_id_wrap,
     'no_basis': scenario_no_basis,
     'fast_unfitted': scenario_fast_unfitted,
+    'table_reads': scenario_table_reads,
 }
 
 # Fit identity of the last accepted fit before the first chirp, preset by

@@ -304,19 +304,27 @@ module tb_est;
   // Record port backpressure, as when other units log first
   always @(negedge clk) regs_est_err_ready <= ($urandom % 4) != 0;
 
-  // Host table reads, checked two cycles later
+  // Host table reads
+  // The register file samples the read data in the cycle after the read, so
+  // it is checked there and nowhere else.
   logic        read_pending;
   logic        read_check;
   logic [17:0] read_want;
   logic [17:0] read_want_q;
+  int          reads_checked;
 
-  always @(negedge clk) begin
-    read_check  <= read_pending;
-    read_want_q <= read_want;
-    if (checking && read_check && est_regs_basis_rdata !== read_want_q) begin
-      errors++;
-      $error("table read %05h, expected %05h", est_regs_basis_rdata, read_want_q);
+  initial reads_checked = 0;
+
+  always @(posedge clk) begin
+    if (checking && read_check) begin
+      reads_checked++;
+      if (est_regs_basis_rdata !== read_want_q) begin
+        errors++;
+        $error("table read %05h, expected %05h", est_regs_basis_rdata, read_want_q);
+      end
     end
+    read_check  <= read_pending && regs_basis_en && !regs_basis_we && rst_n;
+    read_want_q <= read_want;
   end
 
   // Watchdog
@@ -458,7 +466,7 @@ module tb_est;
         ref_est_jumps = 16'(v[24]);
       end
       regs_est_profile_reset = N_PROFILES'(v[25]);
-      // Host tables; a read of 2 is not compared
+      // Host tables
       if (v[26] != 0 || v[27] != 0) begin
         regs_basis_en     = 1'b1;
         regs_basis_we     = v[26] != 0;
@@ -466,7 +474,7 @@ module tb_est;
         regs_basis_bank   = v[29][0];
         regs_basis_addr   = (LOG2_NMAX + 3)'(v[30]);
         regs_basis_wdata  = 18'(v[31]);
-        read_pending      = v[27] == 1;
+        read_pending      = v[27] != 0;
         read_want         = 18'(v[31]);
       end
       // Refused write, as the register file presents it
@@ -503,6 +511,7 @@ module tb_est;
     end
     $display("longest decision %0d cycles", busy_longest);
     $display("deepest chirp queue %0d chirps", queue_deepest);
+    $display("table reads checked %0d", reads_checked);
     if (errors == 0) begin
       $display("TEST PASSED %0d cycles, %0d fits", cycles, seen_fits);
     end else begin
