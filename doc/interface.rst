@@ -263,7 +263,7 @@ residual to reference complete and closed    8
 decision, order 7, residual RMS included     at most 220
 ===========================================  ============
 
-Chirps whose basis bank has been written must close at least 171 cycles
+Chirps whose basis bank has been written must close at least 172 cycles
 apart. Closer ones delay the decisions of the chirps behind them, and a run
 of chirps at one a cycle can then overflow the estimator's chirp queue.
 

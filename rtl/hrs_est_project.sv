@@ -174,11 +174,11 @@ module hrs_est_project #(
   end
 
   // ==========================================================================
-  // Stages s3 and s4: products
+  // Stages s3 to s5: products
   // ==========================================================================
 
-  logic signed [PRODUCT_W-1:0] product_s4[N_BASIS];
-  logic signed [ SQUARE_W-1:0] square_s4;
+  logic signed [PRODUCT_W-1:0] product_s5[N_BASIS];
+  logic signed [ SQUARE_W-1:0] square_s5;
 
   for (genvar k = 0; k < N_BASIS; k++) begin : g_basis_mult
     hrs_est_mult #(
@@ -190,7 +190,7 @@ module hrs_est_project #(
         .mult_en     (1'b1),
         .mult_a      (residual_s2),
         .mult_b      (basis_s2[k]),
-        .mult_product(product_s4[k])
+        .mult_product(product_s5[k])
     );
   end
 
@@ -203,7 +203,7 @@ module hrs_est_project #(
       .mult_en     (1'b1),
       .mult_a      (level_s2),
       .mult_b      (level_s2),
-      .mult_product(square_s4)
+      .mult_product(square_s5)
   );
 
   // Control, matched to the multipliers
@@ -217,6 +217,11 @@ module hrs_est_project #(
   logic        done_s4;
   logic        done_buffer_s4;
   logic [15:0] jumps_s4;
+  logic        valid_s5;
+  logic        buffer_s5;
+  logic        done_s5;
+  logic        done_buffer_s5;
+  logic [15:0] jumps_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,6 +235,11 @@ module hrs_est_project #(
       done_s4        <= 1'b0;
       done_buffer_s4 <= 1'b0;
       jumps_s4       <= '0;
+      valid_s5       <= 1'b0;
+      buffer_s5      <= 1'b0;
+      done_s5        <= 1'b0;
+      done_buffer_s5 <= 1'b0;
+      jumps_s5       <= '0;
     end else begin
       valid_s3       <= valid_s2;
       buffer_s3      <= buffer_s2;
@@ -241,11 +251,16 @@ module hrs_est_project #(
       done_s4        <= done_s3;
       done_buffer_s4 <= done_buffer_s3;
       jumps_s4       <= jumps_s3;
+      valid_s5       <= valid_s4;
+      buffer_s5      <= buffer_s4;
+      done_s5        <= done_s4;
+      done_buffer_s5 <= done_buffer_s4;
+      jumps_s5       <= jumps_s4;
     end
   end
 
   // ==========================================================================
-  // Stage s4: split accumulators
+  // Stage s5: split accumulators
   // ==========================================================================
 
   // Each accumulator is a low half with its carry and a high half that takes
@@ -260,9 +275,9 @@ module hrs_est_project #(
 
   always_comb begin
     for (int k = 0; k < N_BASIS; k++) begin
-      addend[k] = 64'(product_s4[k]);
+      addend[k] = 64'(product_s5[k]);
     end
-    addend[ENERGY] = 64'($unsigned(square_s4));
+    addend[ENERGY] = 64'($unsigned(square_s5));
   end
 
   for (genvar b = 0; b < N_BUFFERS; b++) begin : g_buffer
@@ -270,7 +285,7 @@ module hrs_est_project #(
     logic add;
 
     assign clear = dec_proj_release && dec_proj_release_buffer == b[0];
-    assign add   = valid_s4 && buffer_s4 == b[0];
+    assign add   = valid_s5 && buffer_s5 == b[0];
 
     for (genvar k = 0; k < N_ACC; k++) begin : g_acc
       logic [HALF_W-1:0] low_base;
@@ -304,9 +319,9 @@ module hrs_est_project #(
       if (!rst_n) begin
         closed_q[b] <= 1'b0;
         jumps_q[b]  <= '0;
-      end else if (done_s4 && done_buffer_s4 == b[0]) begin
+      end else if (done_s5 && done_buffer_s5 == b[0]) begin
         closed_q[b] <= 1'b1;
-        jumps_q[b]  <= jumps_s4;
+        jumps_q[b]  <= jumps_s5;
       end else if (clear) begin
         closed_q[b] <= 1'b0;
       end

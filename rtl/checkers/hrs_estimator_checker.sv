@@ -58,8 +58,8 @@ module hrs_estimator_checker
   // Decision of order 7 with the residual RMS, datasheet cycle budget
   localparam int DECIDE_LIMIT = 220;
   // A fitted chirp leaves the queue one cycle after its reference completes
-  // and its buffer closes four cycles later.
-  localparam int CLOSE_WAIT_LIMIT = 5;
+  // and its buffer closes five cycles later.
+  localparam int CLOSE_WAIT_LIMIT = 6;
   localparam int N_ACC = 9;
   localparam int ENERGY = 8;
   localparam int HISTORY = 64;
@@ -329,10 +329,10 @@ bind hrs_estimator hrs_estimator_checker #(
     .fit_empty              (fit_empty),
     .fit_push               (fit_push),
     .proj_dec_closed        (proj_dec_closed),
-    .proj_add               (u_project.valid_s4),
-    .proj_add_buffer        (u_project.buffer_s4),
-    .proj_close             (u_project.done_s4),
-    .proj_close_buffer      (u_project.done_buffer_s4),
+    .proj_add               (u_project.valid_s5),
+    .proj_add_buffer        (u_project.buffer_s5),
+    .proj_close             (u_project.done_s5),
+    .proj_close_buffer      (u_project.done_buffer_s5),
     .dec_proj_release       (dec_proj_release),
     .dec_proj_release_buffer(dec_proj_release_buffer),
     .acc_low                (u_project.acc_low_q),

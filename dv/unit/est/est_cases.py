@@ -22,7 +22,7 @@ CLOSE_TO_DONE = 33
 CLOSE_AHEAD = CLOSE_TO_DONE
 # Closest closes of two chirps with a basis at order 7 (Harar-RSP Interface
 # Datasheet, section 4.2)
-FIT_SPACING = 171
+FIT_SPACING = 172
 DRAIN = 400
 TURN = 1 << 24
 CBUF_ENTRIES = 4
