@@ -433,19 +433,25 @@ module hrs_est_decide
   // Squares and gate distance
   // ==========================================================================
 
-  logic                                  in_order_s2;
-  logic                                  square_valid_s3;
-  logic                                  square_valid_s4;
-  logic                                  square_valid_s5;
-  logic signed [       63:0]             square_s5;
-  logic        [  SUM_W-1:0]             square_sum;
-  logic                                  gate_valid_s3;
-  logic signed [ DIFF_W-1:0]             diff_s3;
-  logic        [N_TRACK-1:0][DIFF_W-1:0] diff_q;
-  logic        [ DIFF_W-2:0]             magnitude_s3;
-  logic        [ DIFF_W-2:0]             distance_max_q;
+  logic                                   in_order_s2;
+  logic                                   square_valid_s3;
+  logic                                   square_valid_s4;
+  logic                                   square_valid_s5;
+  logic signed [       63:0]              square_s5;
+  logic        [  SUM_W-1:0]              square_sum;
+  logic                                   gate_valid_s3;
+  logic signed [ DIFF_W-1:0]              diff_s3;
+  logic signed [TRACK_W-1:0]              track_s3;
+  logic        [        2:0]              gate_row_s3;
+  logic                                   gate_valid_s4;
+  logic        [        2:0]              gate_row_s4;
+  logic signed [TRACK_W-1:0]              track_s4;
+  logic signed [TRACK_W-1:0]              track_step_s4;
+  logic        [N_TRACK-1:0][TRACK_W-1:0] track_next_q;
+  logic        [ DIFF_W-2:0]              magnitude_s3;
+  logic        [ DIFF_W-2:0]              distance_max_q;
 
-  logic signed [ DIFF_W-1:0]             diff_now;
+  logic signed [ DIFF_W-1:0]              diff_now;
 
   assign in_order_s2 = coef_valid_s2 && coef_row_s2 <= order_q;
   assign diff_now    = (DIFF_W'(coef_s2) <<< TRACK_FRAC) - DIFF_W'(track_s2);
@@ -466,16 +472,38 @@ module hrs_est_decide
       square_valid_s4 <= 1'b0;
       square_valid_s5 <= 1'b0;
       gate_valid_s3   <= 1'b0;
+      gate_row_s3     <= '0;
       diff_s3         <= '0;
-      diff_q          <= '0;
+      track_s3        <= '0;
+      gate_valid_s4   <= 1'b0;
+      gate_row_s4     <= '0;
+      track_s4        <= '0;
+      track_step_s4   <= '0;
+      track_next_q    <= '0;
     end else begin
       square_valid_s3 <= in_order_s2;
       square_valid_s4 <= square_valid_s3;
       square_valid_s5 <= square_valid_s4;
       gate_valid_s3   <= in_order_s2 && coef_row_s2 != '0;
       if (in_order_s2 && coef_row_s2 != '0) begin
-        diff_s3                  <= diff_now;
-        diff_q[coef_row_s2-3'd1] <= diff_now;
+        diff_s3     <= diff_now;
+        track_s3    <= track_s2;
+        gate_row_s3 <= coef_row_s2;
+      end
+      // The tracking filter's next value is formed here, well ahead of the
+      // profile update, which then only selects it. The update behind the
+      // profile's 28-way select did not meet the clock, nor did the shift
+      // and the add in one cycle. The step is taken modulo 2^48, because the
+      // updated value always lies between the old one and the new
+      // coefficient.
+      gate_valid_s4 <= gate_valid_s3;
+      if (gate_valid_s3) begin
+        gate_row_s4   <= gate_row_s3;
+        track_s4      <= track_s3;
+        track_step_s4 <= TRACK_W'(diff_s3 >>> track_shift_q);
+      end
+      if (gate_valid_s4) begin
+        track_next_q[gate_row_s4-3'd1] <= track_s4 + track_step_s4;
       end
     end
   end
@@ -711,15 +739,9 @@ module hrs_est_decide
   // Profile update
   // ==========================================================================
 
-  // The step is taken modulo 2^48, because the updated value always lies
-  // between the old one and the new coefficient.
-  logic signed [TRACK_W-1:0] track_step;
-  logic signed [ DIFF_W-1:0] track_diff;
-  logic signed [ COEF_W-1:0] track_coef;
+  logic signed [COEF_W-1:0] track_coef;
 
-  assign track_diff = diff_q[track_index_q];
   assign track_coef = coef_q[track_index_q+3'd1];
-  assign track_step = TRACK_W'(track_diff >>> track_shift_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -757,8 +779,7 @@ module hrs_est_decide
       if (reseed_q) begin
         track_q[profile_q][track_index_q] <= TRACK_W'(track_coef) <<< TRACK_FRAC;
       end else begin
-        track_q[profile_q][track_index_q] <= track_q[profile_q][track_index_q]
-                                           + TRACK_W'(track_step);
+        track_q[profile_q][track_index_q] <= track_next_q[track_index_q];
       end
     end
   end
