@@ -40,12 +40,13 @@ module                 job
 =====================  ======================================================
 hrs_estimator          chirp queues, seed coefficients, basis banks in use,
                        error records
-hrs_est_tables         basis and matrix RAMs, host port, row staging
+hrs_est_tables         basis and matrix RAMs, host port, write stage, row
+                       staging
 hrs_est_project        basis read, products, double-buffered accumulators
 hrs_est_decide         coefficients, residual and RMS, gate, decision, fit
                        identity, profile state, chirps without a basis
 hrs_est_coef           PHASE_SCALE and matrix products, E
-hrs_est_mult           two-stage signed multiplier of the projection
+hrs_est_mult           three-stage signed multiplier of the projection
 hrs_est_mult_wide      32 x 32 signed multiplier in four stages, or squarer
                        in three
 =====================  ======================================================
@@ -326,8 +327,8 @@ assertion in ``hrs_estimator_checker``.
 ==========================================  ==================================
 path                                        cycles
 ==========================================  ==================================
-residual to its accumulation                5
-reference complete to buffer closed         5
+residual to its accumulation                6
+reference complete to buffer closed         6
 reference complete to decision start        1
 decision, closed buffer to fit output       at most 80 + 2K + (K+2)(K+1),
                                             166 for K = 7
@@ -341,16 +342,16 @@ that bound on every decision. The testbench prints the longest decision of
 each run, and ``est_orders`` gave 166 cycles for K = 7.
 
 A chirp with a basis leaves the queue for the sequencer one cycle after its
-reference completes, and the sequencer then waits four cycles for its buffer
+reference completes, and the sequencer then waits five cycles for its buffer
 to close. It can take the next chirp with a basis when that chirp's
-reference completes 171 cycles or more later (1 + 4 + 166 for K = 7). A
+reference completes 172 cycles or more later (1 + 5 + 166 for K = 7). A
 chirp with a basis whose reference completes sooner waits at the head of the
 queue and holds up every chirp behind it, so chirps whose bank is written
-must close at least 171 cycles apart (Harar-RSP Interface Datasheet, section
+must close at least 172 cycles apart (Harar-RSP Interface Datasheet, section
 4.2). ``hrs_estimator_checker`` flags a chirp with a basis that finds the
-sequencer busy. In ``est_fast_unfitted`` with the fits 170 cycles apart, a
-probe run not kept as a test, the flag fired and the chirp order and close
-flag queues overflowed. The spacing also keeps the accumulator buffers
+sequencer busy. In ``est_fast_unfitted`` with the fits 171 cycles apart, a
+probe run on Verilator not kept as a test, the flag fired, and the run
+stopped there. The spacing also keeps the accumulator buffers
 apart. A buffer is freed 10 cycles after its decision starts, long before
 the chirp with a basis after next starts filling it, and the checker flags a
 reference that enters a buffer still waiting for its decision.
@@ -410,7 +411,44 @@ no queue overflows.
 The busy count of each basis bank can reach the order queue's depth, so it
 is 6 bits wide.
 
-3.2 Synthesis
+3.2 Host port
+-------------
+
+The register file carries out one host table access at a time on the
+``regs_basis_*`` port. A read is carried out in the cycle of the access, and
+its value is held on ``est_regs_basis_rdata`` from the next cycle until the
+next read, so the register file reads it at the end of its wait state. A
+write passes a register stage and reaches the RAMs and the row staging one
+cycle after the access. The register file decides a write late in the cycle
+from the APB address, and only the stage's valid flag takes that decision,
+so the address no longer reaches the matrix flops or the RAM enables in one
+cycle. The written mark of the bank is still set in the cycle of the
+access, so a chirp that opens in the next cycle finds its bank written.
+
+A read in the cycle after a write of the same word would find the RAM not
+yet written, so it takes the value from the write stage. For a basis word
+that is the written row 7 or the staged row. The register file separates
+two accesses by at least the setup phase of the second and never reads in
+that cycle, but the unit testbench drives the port directly and does. The
+basis RAM has one port, which a commit takes in its cycle, so a host read
+of another sample of the same bank in that cycle cannot be served. The
+checker asserts that it never occurs.
+
+A read of either table of a bank not written since reset returns zero. The
+RAMs keep their contents through a reset, and a bank shows them again from
+its first write after the reset.
+
+The host port timing is listed below.
+
+==========================================  ==================================
+path                                        cycles
+==========================================  ==================================
+host read to ``est_regs_basis_rdata``       1, held until the next read
+host write to the RAM or row staging        1
+host write to the bank's written mark       1
+==========================================  ==================================
+
+3.3 Synthesis
 -------------
 
 The products of the decision and of E are pipelined so that no stage of
@@ -433,26 +471,44 @@ halves in the last two drain cycles. The basis word also leaves a flop
 before the projection multipliers, which adds one cycle from a residual to
 its accumulation and from a reference's end to its buffer's close.
 
-The figures of ``make synth-unit UNIT=hrs_estimator`` (large build, slow
-corner, 3.125 ns clock) are listed below. The first column is from the
-document's earlier revision. The second was measured again on the design as
-it stood before the chirp queues were changed, and the third includes the
-changes of this section.
+Three more paths were cut after the whole top missed the ideal clock on
+them. The host write stage of 3.2 keeps the APB address decode off the
+matrix flops and the basis RAM enables. The projection multiplier forms four
+quarter products (17 x 10 bits for the basis, 17 x 13 for the energy
+square), adds them in pairs and then joins the halves. That is one stage
+more than before, so a residual reaches its accumulator and a closed
+reference its buffer one cycle later. The gate difference is stored from its
+register, and the tracking filter's next value is shifted and added in two
+stages behind it, so the profile update only selects it. The decision time
+did not change.
 
-======================  ==================  ==================  ==============
-figure                  pipelined products  same design, rerun  chirp queues
-======================  ==================  ==================  ==============
-slack, estimate         +105 ps             +72 ps              +13 ps
-slack, ideal clock      +6 ps               -104 ps             +67 ps
-ends failing, ideal     0                   8                   0
-cells                   62,955              62,795              64,162
-registers               14,436              14,436              14,789
-area                    34,928 um2          34,927 um2          35,102 um2
-======================  ==================  ==================  ==============
+The figures of ``make synth-unit UNIT=hrs_estimator PARAMS="LOG2_NMAX=11"``
+(large build, slow corner, 3.125 ns clock) are listed below. The first
+column is from the document's earlier revision. The second was measured
+again on the design as it stood before the chirp queues were changed, the
+third includes the chirp queues and was measured again with the same result,
+and the fourth includes the changes above.
 
-The worst path by the estimate now runs from the buffer select of the
-projection's last stage to the accumulators, and the worst by the ideal
-clock from the tracking filter index to the filter registers.
+======================  ===========  ===========  ===========  ===========
+figure                  pipelined    same design  chirp        host write
+                        products     rerun        queues       stage
+======================  ===========  ===========  ===========  ===========
+slack, estimate         +105 ps      +72 ps       +13 ps       +44 ps
+slack, ideal clock      +6 ps        -104 ps      +67 ps       +28 ps
+ends failing, ideal     0            8            0            0
+cells                   62,955       62,795       64,162       66,341
+registers               14,436       14,436       14,789       15,942
+area                    34,928 um2   34,927 um2   35,102 um2   35,673 um2
+======================  ===========  ===========  ===========  ===========
+
+The worst path by the estimate now runs from the sequencer's buffer select
+to the projection accumulators, and the worst by the ideal clock from the
+coefficient unit's shift to its output. The unit on its own does not show
+the APB path, because its ports carry a budget of a quarter period and not
+the register file's decode. In the whole top (``make synth``) the
+estimator's worst ends by the ideal clock are +13 ps on the gate
+subtraction, +119 ps on the projection products and +301 ps from
+``apb_paddr`` to the basis RAM enables.
 
 4 Registers
 ===========
@@ -474,8 +530,9 @@ matched in chirp order within each chirp-buffer entry, because the fit of a
 chirp without a basis can pass that of an earlier chirp in the sequencer.
 References complete at most 33 cycles after the close, as in ``hrs_top``. The host
 tables are loaded through the host port with bases from a NumPy QR of the
-powers of n over S samples, quantized, and some words are read back. The
-record port is stalled at random. A refused host write is driven as the
+powers of n over S samples, quantized, and some words are read back. A
+read is compared in the cycle after it, in which the register file samples
+it. The record port is stalled at random. A refused host write is driven as the
 register file presents it, with the write strobe and no enable, and a block
 reset holds ``rst_n`` low for one cycle. The tests are declared in
 ``dv/unit/est/est.mk`` and listed below. Each generator also checks the
@@ -507,16 +564,22 @@ est_fit_id_wrap        fit identity from 65533 across the wrap to 1 on two
                        last fit
 est_no_basis           chirps on banks never written (dropped ones and
                        would-be rejects included), after refused writes and
-                       a host read, between fits on the other bank, and
-                       across a host profile reset and a block reset. One
+                       a host read of zero, between fits on the other bank,
+                       and across a host profile reset and a block reset. One
                        matrix word then marks bank 0 only, and six
                        back-to-back chirps alternate a marked and an
                        unmarked bank.
 est_fast_unfitted      200 chirps without a basis one a cycle from reset,
-                       then six order 7 fits (S = 8) closing 171 cycles
+                       then six order 7 fits (S = 8) closing 172 cycles
                        apart with one chirp without a basis in every other
                        cycle between them, two STALE decisions and a
                        dropped fit, then 100 more chirps one a cycle
+est_table_reads        reads of both tables of both banks before any write,
+                       reads in the cycle after a write of the same word
+                       (matrix word, staged basis row, row 7) and of
+                       another word, fits on the tables written back, and
+                       reads after a block reset before and after the
+                       bank's next write
 =====================  ======================================================
 
 The identity counter of ``est_fit_id_wrap`` starts at 65533. The testbench
@@ -543,8 +606,13 @@ PHASE_SCALE within that range.
 
 A bank is marked by its first write, so a chirp that opens while the host
 is part way through loading that bank is fitted from the RAM as it stands,
-words never written included. The host must load a bank completely before it
-opens chirps that name it.
+words never written included, and a host read of such a word returns what
+the RAM holds. The host must load a bank completely before it opens chirps
+that name it.
+
+A host read of another sample of a basis bank in the cycle of a commit to
+that bank is not served (3.2). The register file never issues one, and the
+checker asserts it, but the tables do not enforce it.
 
 The pairing of open records, close flags and reference-complete events
 assumes that the extractor sees every chirp's open and close exactly once.

@@ -78,9 +78,10 @@ when its estimate slack is zero or more. ``make synth`` and
 Every unit was synthesized on its own with ``make synth-unit UNIT=<unit>``,
 with ``PARAMS`` where the table names parameters. The rows of
 ``hrs_condition``, ``hrs_compensate``, ``hrs_deskew``, ``hrs_window``,
-``hrs_dma`` and ``hrs_regs`` were run after the changes of section 5.2. The
-other rows are from the runs after the changes of section 5.1 and were not
-run again. The figures are listed below.
+``hrs_dma`` and ``hrs_regs`` were run after the changes of section 5.2, and
+the row of ``hrs_estimator`` after those of section 5.5. The other rows are
+from the runs after the changes of section 5.1 and were not run again. The
+figures are listed below.
 
 ============================================  ========  ==========  ======  ======
 unit (parameters)                             estimate  ideal       cells   area
@@ -101,7 +102,7 @@ hrs_bin_select                                884       755         1285    186
 hrs_dma                                       98        128         29243   6301
 hrs_regs                                      58        79          49296   8279
 hrs_ref_extract                               3         -67         9266    1552
-hrs_estimator                                 54        -141        61994   34758
+hrs_estimator (LOG2_NMAX=11)                  44        28          66341   35673
 ============================================  ========  ==========  ======  ======
 
 Every unit meets the clock by the estimate, and both FFT engines also meet
@@ -126,7 +127,7 @@ hrs_bin_select    bs_in_sb to span_stop_s1               bs_in_sb to span_stop_s
 hrs_dma           cbuf_be_slots to m_axi_wdata           the same
 hrs_regs          apb_paddr to apb_prdata                the same
 hrs_ref_extract   sample_s4 to residual                  sample_s4 to residual
-hrs_estimator     squarer partial product to product     the same (decision squarer)
+hrs_estimator     buffer select to the accumulators      E shift to the fit output
 ================  =====================================  =======================================
 
 Most of the worst paths by the ideal clock that remain start at a port of
@@ -166,10 +167,33 @@ interpolation reciprocal to its product        -151 ps  42
 (``u_mitigate`` repair and detector)
 ``apb_paddr`` to the flops of the estimator's  -147 ps  613
 basis and matrix tables
-basis RAM read to the projection products      -146 ps  46
-(``u_estimator.u_project``)
-other estimator registers                      -62 ps   4
+projection residual register to the first     -146 ps  46
+products (``u_estimator.u_project``)
+gate subtraction of the estimator's decision   -62 ps   4
 =============================================  =======  ====
+
+After the estimator changes of section 5.5 the whole top was run again with
+``make synth``. Its figures are listed below.
+
+=================  =======================
+item               value
+=================  =======================
+estimate slack     +72 ps
+ideal-clock slack  -75 ps
+failing ends       28 of the 5,000 listed
+cells              841,365
+registers          168,687
+area               363,204 um2
+=================  =======================
+
+Every failing end of that run lies in the interference detector and repair
+(``u_mitigate``), which was not changed. The estimator's worst ends by the
+ideal clock are +13 ps on the gate subtraction, +119 ps on the projection
+products and +301 ps from ``apb_paddr`` to the basis RAM enables, and no
+table flop is among the ends listed. A run of an intermediate state, before
+the last change of section 5.5, gave +96 ps by the estimate and -12 ps by
+the ideal clock with one failing end in ``u_mitigate``. The mitigation's
+worst end thus moved between -12 ps and -151 ps without a change of its own.
 
 A run of the previous state of the tree, before the last estimator and
 chirp-buffer changes and with the extractor's residual sum and the taper
@@ -400,6 +424,43 @@ the interference repair drove 43 loads and now has one copy for each of the
 I and Q products. The unit tests of both units and ``top_robustness`` passed
 on both simulators after the change.
 
+5.5 Estimator host port, projection and tracking filter
+-------------------------------------------------------
+
+The three estimator groups of section 4 were cut in the RTL. A host table
+write now passes a register stage in ``hrs_est_tables`` before it reaches
+the matrix flops, the row staging and the basis RAMs, and the register file
+gives the table read its own short enable, so the APB address reaches one
+flop of the tables instead of 613 ends. The equivalence checker found the
+register file's netlists before and after that change equivalent (registers
+free, four ticks after power-up unseen). A read in the cycle after a write
+of the same word takes the value from the stage. The projection multiplier
+forms four quarter products, adds them in pairs and then joins the halves,
+which adds one cycle from a residual to its accumulator. The decision
+stores its gate difference from a register and forms the tracking filter's
+next value in two stages behind it, so the profile update only selects
+that value. The decision time is unchanged, and the spacing of chirps with
+a basis grows from 171 to 172 cycles (Harar-RSP Polynomial Estimator,
+section 3). The estimator's unit tests and top-level cases passed on both
+simulators after the change.
+
+The slacks of ``make synth-unit UNIT=hrs_estimator PARAMS="LOG2_NMAX=11"``
+before and after the change are listed below.
+
+======================  ==============  ==============
+figure                  before          after
+======================  ==============  ==============
+slack, estimate         +13 ps          +44 ps
+slack, ideal clock      +67 ps          +28 ps
+ends failing, ideal     0               0
+registers               14,789          15,942
+area                    35,102 um2      35,673 um2
+======================  ==============  ==============
+
+The estimator alone does not show the APB path, because its ports carry the
+unit budget of 781 ps and not the register file's decode. Only the whole
+top showed it (section 4).
+
 6 Not run and open items
 ========================
 
@@ -410,8 +471,9 @@ The items below were not run or are not closed.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis.
 - The top meets the clock by the estimate only (section 4). The ideal-clock
-  report of the same netlist misses by 151 ps on the three paths of
-  section 4, which were not changed further.
+  report of the same netlist misses by 75 ps on the interference detector
+  and repair, which were not changed further. The estimator's gate
+  subtraction has 13 ps to spare there.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.

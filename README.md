@@ -97,7 +97,7 @@ simulators, and both gave the same figures.
 | target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
 | worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +72 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | -151 ps, 705 ends (missed) | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | -75 ps, 28 ends (missed) | `make synth` |
 | mutants killed, of 38 in the table | all but at most two waived | 37 killed, 1 waived | `make mutants` |
 | line coverage of the design RTL, all tests | >= 90% | 99.3% | `make coverage` |
 | branch coverage, same | >= 90% | 98.8% | `make coverage` |
@@ -112,14 +112,12 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 ## Known issues
 
 - The whole top meets 3.125 ns by the synthesis estimate (+72 ps) but not by
-  the ideal-clock report of the same netlist (-151 ps, 705 failing ends,
-  `make synth`). The failing ends are the APB address into the estimator's
-  table flops (613 ends), the basis RAM read into the estimator's
-  projection products, and the interpolation product of the interference
-  repair (Harar-RSP Synthesis and Timing Sheet, section 4). Two
-  rounds of RTL changes took the report from -499 ps through -20 ps (three
-  ends, before the last estimator and chirp-buffer changes) to this figure.
-  Listed as a miss.
+  the ideal-clock report of the same netlist (-75 ps, 28 failing ends,
+  `make synth`). Every failing end lies in the interference detector and
+  repair, whose worst end moved between -12 ps and -151 ps over three runs
+  without a change of its own. The estimator's ends all pass, with 13 ps to
+  spare on its gate subtraction (Harar-RSP Synthesis and Timing Sheet,
+  section 4). Listed as a miss.
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep with S = N, where the target is 115 samples
   away. The deskew advances the target by its delay circularly, so the part
@@ -146,12 +144,13 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   interpolates strong low-frequency tones worse than an anchor of 1
   (ANCHOR = 3). No top case drives ANCHOR 1 to 3. A burst found only by the
   window test can end up to 7 samples early.
-- Chirps whose basis bank is loaded must close at least 171 cycles apart,
+- Chirps whose basis bank is loaded must close at least 172 cycles apart,
   or the estimator's queue overflows (asserted in its checker, not
   enforced). Chirps of a bank that was never written have no such limit.
-- A host read of a basis bank that was never written returns RAM contents
-  that were never written. One written word marks a whole bank as loaded,
-  so a partly loaded bank is fitted from unwritten words.
+- One written word marks a whole basis bank as loaded, so a partly loaded
+  bank is fitted from unwritten words, and a host read of a word never
+  written in a marked bank returns whatever the RAM holds. A bank not
+  written since reset reads zero.
 - The whole-top proofs stop at units: the DMA's lane and burst modules, the
   register queues, overflow flag and STATUS, and the chirp-buffer control at
   a small size. Three chirp-buffer properties are proved to depth 24 only
