@@ -473,7 +473,11 @@ The items below were not run or are not closed.
 - The top meets the clock by the estimate only (section 4). The ideal-clock
   report of the same netlist misses by 75 ps on the interference detector
   and repair, which were not changed further. The estimator's gate
-  subtraction has 13 ps to spare there.
+  subtraction has 13 ps to spare there. Two further cuts of the decision
+  were tried and not kept. Taking the gate difference and the tracking
+  filter's add in halves moved the top's worst end to the gate distance
+  compare (-216 ps). Registering the distance as well left the estimator
+  alone at -48 ps on the coefficient unit's shift, which had not changed.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.
