@@ -87,7 +87,7 @@ class Tables:
         self.basis_known[bank, sample] = all(self.staging_known)
 
     def read(self, matrix, bank, index):
-        """Value and mask of its known bits."""
+        """Value and mask of its known bits. A bank not written since reset reads zero."""
         if not self.written[bank]:
             return 0, 0x3FFFF
         if matrix:
