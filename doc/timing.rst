@@ -173,7 +173,7 @@ products (``u_estimator.u_project``)
 gate subtraction of the estimator's decision   -62 ps   4
 =============================================  =======  ====
 
-After the estimator changes of section 5.5 the whole top was run again with
+After the estimator changes of section 5.6 the whole top was run again with
 ``make synth``. Its figures are listed below.
 
 =================  =======================
@@ -192,7 +192,7 @@ Every failing end of that run lies in the interference detector and repair
 ideal clock are +13 ps on the gate subtraction, +119 ps on the projection
 products and +301 ps from ``apb_paddr`` to the basis RAM enables, and no
 table flop is among the ends listed. A run of an intermediate state, before
-the last change of section 5.5, gave +96 ps by the estimate and -12 ps by
+the last change of section 5.6, gave +96 ps by the estimate and -12 ps by
 the ideal clock with one failing end in ``u_mitigate``. The mitigation's
 worst end thus moved between -12 ps and -151 ps without a change of its own.
 
