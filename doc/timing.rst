@@ -141,9 +141,31 @@ fan-out (the delay-line ``phase_q``, the table outputs ``rom_cos`` and
 4 Top
 =====
 
-The whole top was synthesized with ``make synth`` in the large build, with
-the reference extractor, the estimator, the chirp-buffer pool and the FFT
-engines of section 5.3 in it. It took 109 s. Its figures are listed below.
+The whole top was synthesized with ``make synth`` in the large build after
+the mitigation and estimator changes of sections 5.5 and 5.6, with every
+unit in it. It took 439 s on four threads. Both reports meet the clock, and
+the figures are listed below.
+
+=================  =======================
+item               value
+=================  =======================
+estimate slack     +72 ps
+ideal-clock slack  +18.6 ps
+failing ends       0 of the 5,000 listed
+cells              845,128
+registers          168,933
+area               363,461 um2
+=================  =======================
+
+The latest path by the estimate runs from the register file's deferred-write
+flag to ``apb_prdata`` on the two-cycle APB read path. The worst end by the
+ideal clock runs from the block-exponent peak register of FFT engine A to
+the address of a reorder RAM macro. The earlier runs below led to the
+changes of section 5.
+
+The run before those changes, with the reference extractor, the estimator,
+the chirp-buffer pool and the FFT engines of section 5.3 in the top, took
+109 s. Its figures are listed below.
 
 =================  =======================
 item               value
@@ -543,8 +565,10 @@ The items below were not run or are not closed.
   wires or repair. The two slacks of section 2 bracket what layout may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis.
-- The top meets the clock by the estimate only (section 4). The ideal-clock
-  report of the same netlist misses on the paths of section 4. SYNTHPLACEHOLDER
+- The top meets the clock by both reports (section 4), but the ideal-clock
+  report of the same netlist met with +18.6 ps, a small margin. The figures
+  of one unit in the top move by up to about 200 ps when another unit
+  changes, as the item below shows.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.

@@ -99,7 +99,7 @@ simulators, and both gave the same figures.
 | target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
 | worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +72 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | -75 ps, 28 ends (missed) | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +18.6 ps, 0 failing ends | `make synth` |
 | mutants killed, of 38 in the table | all but at most two waived | 37 killed, 1 waived | `make mutants` |
 | line coverage of the design RTL, all tests | >= 90% | 99.3% | `make coverage` |
 | branch coverage, same | >= 90% | 98.8% | `make coverage` |
@@ -113,13 +113,10 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 
 ## Known issues
 
-- The whole top meets 3.125 ns by the synthesis estimate (+72 ps) but not by
-  the ideal-clock report of the same netlist (-75 ps, 28 failing ends,
-  `make synth`). Every failing end lies in the interference detector and
-  repair, whose worst end moved between -12 ps and -151 ps over three runs
-  without a change of its own. The estimator's ends all pass, with 13 ps to
-  spare on its gate subtraction (Harar-RSP Synthesis and Timing Sheet,
-  section 4). Listed as a miss.
+- The whole top meets 3.125 ns by both synthesis reports, but the
+  ideal-clock margin is small (+18.6 ps, `make synth`), and the figures of
+  one unit in the top have moved by up to about 200 ps when another unit
+  changed (Harar-RSP Synthesis and Timing Sheet, sections 4 and 6).
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep with S = N, where the target is 115 samples
   away. The deskew advances the target by its delay circularly, so the part
