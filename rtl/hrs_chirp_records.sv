@@ -67,33 +67,40 @@ module hrs_chirp_records
   localparam int SNAP_W = $bits(snapshot_t);
   localparam int RECORD_W = $bits(hrs_err_rec_t);
 
-  snapshot_t                                 snap_in;
-  logic                                      snap_push;
-  snapshot_t                                 snap_head;
-  logic                                      snap_full;
-  logic                                      snap_empty;
-  logic                                      snap_pop;
-  logic         [                 N_POS-1:0] snap_done_q;
-  logic         [                 N_POS-1:0] snap_left;
-  logic         [                 POS_W-1:0] snap_pos;
-  hrs_err_rec_t                              walk_record;
+  snapshot_t                                       snap_in;
+  logic                                            snap_push;
+  snapshot_t                                       snap_head;
+  logic                                            snap_full;
+  logic                                            snap_empty;
+  logic                                            snap_pop;
+  logic         [                 N_POS-1:0]       snap_done_q;
+  logic         [                 N_POS-1:0]       snap_left;
+  logic         [                 POS_W-1:0]       snap_pos;
+  hrs_err_rec_t                                    walk_record;
 
-  logic         [             N_STREAMS-1:0] stray_pending_q;
-  logic         [             N_STREAMS-1:0] wait_pending_q;
-  logic         [             N_STREAMS-1:0] stray_grant;
-  logic         [             N_STREAMS-1:0] wait_grant;
-  hrs_err_rec_t                              event_record;
+  logic         [             N_STREAMS-1:0]       stray_pending_q;
+  logic         [             N_STREAMS-1:0]       wait_pending_q;
+  logic         [             N_STREAMS-1:0]       stray_grant;
+  logic         [             N_STREAMS-1:0]       wait_grant;
+  logic         [             N_STREAMS-1:0]       stray_take;
+  logic         [             N_STREAMS-1:0]       wait_take;
+  hrs_err_rec_t                                    event_record;
 
-  logic                                      record_push;
-  hrs_err_rec_t                              record_in;
-  logic                                      record_full;
-  logic                                      record_empty;
+  logic         [             N_STREAMS-1:0][11:0] stray_frame_q;
+  logic         [             N_STREAMS-1:0][11:0] stray_chirp_q;
+  logic         [             N_STREAMS-1:0][11:0] wait_frame_q;
+  logic         [             N_STREAMS-1:0][11:0] wait_chirp_q;
+
+  logic                                            record_push;
+  hrs_err_rec_t                                    record_in;
+  logic                                            record_full;
+  logic                                            record_empty;
   // Occupancy outputs of the queues are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      record_almost_full;
-  logic         [  $clog2(SNAP_DEPTH+1)-1:0] snap_count;
-  logic         [$clog2(RECORD_DEPTH+1)-1:0] record_count;
-  logic                                      snap_almost_full;
+  logic                                            record_almost_full;
+  logic         [  $clog2(SNAP_DEPTH+1)-1:0]       snap_count;
+  logic         [$clog2(RECORD_DEPTH+1)-1:0]       record_count;
+  logic                                            snap_almost_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -218,14 +225,24 @@ module hrs_chirp_records
     end
   end
 
+  // Frame and chirp numbers are taken when a run starts, because a chirp
+  // may open before the run's record reaches the queue.
+  assign stray_take = stray_start & ~(stray_pending_q & ~stray_grant);
+  assign wait_take  = wait_start & ~(wait_pending_q & ~wait_grant);
+
   always_comb begin
     event_record = '0;
-    event_record.frame = event_frame;
-    event_record.chirp = event_chirp;
     event_record.code = stray_grant != '0 ? ERR_STRAY : ERR_INPUT_WAIT;
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      if (stray_grant[stream] || wait_grant[stream]) begin
+      if (stray_grant[stream]) begin
         event_record.source = CHANNEL_W'(stream);
+        event_record.frame  = stray_frame_q[stream];
+        event_record.chirp  = stray_chirp_q[stream];
+      end
+      if (wait_grant[stream]) begin
+        event_record.source = CHANNEL_W'(stream);
+        event_record.frame  = wait_frame_q[stream];
+        event_record.chirp  = wait_chirp_q[stream];
       end
     end
   end
@@ -237,6 +254,27 @@ module hrs_chirp_records
     end else begin
       stray_pending_q <= (stray_pending_q & ~stray_grant) | stray_start;
       wait_pending_q  <= (wait_pending_q & ~wait_grant) | wait_start;
+    end
+  end
+
+  // Run numbers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stray_frame_q <= '0;
+      stray_chirp_q <= '0;
+      wait_frame_q  <= '0;
+      wait_chirp_q  <= '0;
+    end else begin
+      for (int stream = 0; stream < N_STREAMS; stream++) begin
+        if (stray_take[stream]) begin
+          stray_frame_q[stream] <= event_frame;
+          stray_chirp_q[stream] <= event_chirp;
+        end
+        if (wait_take[stream]) begin
+          wait_frame_q[stream] <= event_frame;
+          wait_chirp_q[stream] <= event_chirp;
+        end
+      end
     end
   end
 
@@ -252,8 +290,8 @@ module hrs_chirp_records
   logic [N_STREAMS-1:0] stray_lost;
   logic [N_STREAMS-1:0] wait_lost;
 
-  assign stray_lost = stray_start & stray_pending_q & ~stray_grant;
-  assign wait_lost  = wait_start & wait_pending_q & ~wait_grant;
+  assign stray_lost = stray_start & ~stray_take;
+  assign wait_lost  = wait_start & ~wait_take;
 
   always_comb begin
     snap_lost = '0;

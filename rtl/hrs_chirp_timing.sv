@@ -107,6 +107,7 @@ module hrs_chirp_timing
   logic                                           frame_seen_q;
   logic                                           frame_has_desc_q;
   logic                                           frame_active_q;
+  logic                                           frame_stopped_q;
   logic            [            15:0]             frame_count_q;
   logic            [            15:0]             frame_chirp_q;
   logic            [            15:0]             frame_opened_q;
@@ -192,14 +193,15 @@ module hrs_chirp_timing
   assign open_counted  = open_in_count && (frame_start || frame_active_q);
   assign open_bank     = cbuf_timing_free_entry;
 
+  // A frame ended by ENABLE has its descriptor closed, so every later chirp
+  // of it is NO_DESC whatever its number. A frame ended by COUNT is inactive
+  // too, but its later chirps are all at or above COUNT.
   always_comb begin
     open_drop_code = ERR_NONE;
-    if (!open_has_desc) begin
+    if (!open_has_desc || (!frame_start && frame_stopped_q)) begin
       open_drop_code = ERR_NO_DESC;
     end else if (!open_in_count) begin
       open_drop_code = ERR_OVER_COUNT;
-    end else if (!frame_start && !frame_active_q) begin
-      open_drop_code = ERR_NO_DESC;
     end else if (!cbuf_timing_free) begin
       open_drop_code = ERR_DROPPED;
     end
@@ -437,8 +439,18 @@ module hrs_chirp_timing
   hrs_frame_end_t        end_release_info;
   logic           [15:0] opened_next;
   logic           [15:0] dropped_next;
+  logic           [15:0] frame_chirp_next;
 
   assign frame_number_next = frame_start && frame_seen_q ? frame_number_q + 32'd1 : frame_number_q;
+
+  always_comb begin
+    frame_chirp_next = frame_chirp_q;
+    if (open_now) begin
+      frame_chirp_next = open_number == '1 ? open_number : open_number + 16'd1;
+    end else if (frame_start) begin
+      frame_chirp_next = '0;
+    end
+  end
 
   // The frame in progress ends on the next pulse or on ENABLE falling
   assign frame_end_now = frame_active_q & (frame_start | (enable_q & ~regs_timing_enable));
@@ -503,6 +515,7 @@ module hrs_chirp_timing
       frame_seen_q     <= 1'b0;
       frame_has_desc_q <= 1'b0;
       frame_active_q   <= 1'b0;
+      frame_stopped_q  <= 1'b0;
       frame_count_q    <= '0;
       frame_chirp_q    <= '0;
       frame_opened_q   <= '0;
@@ -521,11 +534,12 @@ module hrs_chirp_timing
       end else if (enable_q && !regs_timing_enable) begin
         frame_active_q <= 1'b0;
       end
-      if (open_now) begin
-        frame_chirp_q <= open_number == '1 ? open_number : open_number + 16'd1;
-      end else if (frame_start) begin
-        frame_chirp_q <= '0;
+      if (frame_start) begin
+        frame_stopped_q <= 1'b0;
+      end else if (frame_active_q && enable_q && !regs_timing_enable) begin
+        frame_stopped_q <= 1'b1;
       end
+      frame_chirp_q   <= frame_chirp_next;
       frame_opened_q  <= opened_next;
       frame_dropped_q <= dropped_next;
     end
@@ -664,8 +678,8 @@ module hrs_chirp_timing
       .close_samples    (samples_now),
       .stray_start      (stray_start),
       .wait_start       (wait_start),
-      .event_frame      (frame_number_q[11:0]),
-      .event_chirp      (frame_chirp_q[11:0]),
+      .event_frame      (frame_number_next[11:0]),
+      .event_chirp      (frame_chirp_next[11:0]),
       .records_lost     (records_lost),
       .records_err_valid(timing_regs_err_valid),
       .records_err      (timing_regs_err),
