@@ -55,7 +55,9 @@ module hrs_chirp_timing
     output hrs_count_evt_t                                      timing_regs_count,
     output logic                                                timing_regs_irq_dropped,
     output logic                                                timing_regs_irq_desc_empty,
-    output logic                                                timing_regs_chirp_open
+    output logic                                                timing_regs_chirp_open,
+    output logic             [             1:0]                 timing_regs_window_claim,
+    output logic             [             1:0]                 timing_regs_basis_claim
 );
 
   localparam int BEAT_W = 16;
@@ -189,9 +191,18 @@ module hrs_chirp_timing
   assign open_has_desc = frame_start ? ~regs_timing_desc_empty : frame_has_desc_q;
   assign open_count    = frame_start ? regs_timing_desc_count : frame_count_q;
   assign open_number   = frame_start ? '0 : frame_chirp_q;
-  assign open_in_count = open_has_desc && open_number < open_count;
   assign open_counted  = open_in_count && (frame_start || frame_active_q);
   assign open_bank     = cbuf_timing_free_entry;
+
+  // Chirp 0 of a new frame is below any COUNT but zero. The compare of the
+  // registered numbers stays off the path from the frame pulse.
+  always_comb begin
+    if (frame_start) begin
+      open_in_count = open_has_desc && regs_timing_desc_count != '0;
+    end else begin
+      open_in_count = open_has_desc && frame_chirp_q < frame_count_q;
+    end
+  end
 
   // A frame ended by ENABLE has its descriptor closed, so every later chirp
   // of it is NO_DESC whatever its number. A frame ended by COUNT is inactive
@@ -741,5 +752,37 @@ module hrs_chirp_timing
   end
 
   assign timing_regs_chirp_open = chirp_open_q;
+
+  // ==========================================================================
+  // Table banks claimed at the chirp pulse
+  // ==========================================================================
+
+  // The chirp buffer and the estimator show a bank in use from the second
+  // cycle after the pulse is taken, so the banks are claimed here before
+  // that. A profile copied at a frame start in the same cycle is not active
+  // yet, so then both banks are claimed for that cycle.
+  logic request_window_bank;
+  logic request_basis_bank;
+
+  assign request_window_bank = regs_timing_profiles[profile_s1].window_bank;
+  assign request_basis_bank  = regs_timing_profiles[profile_s1].basis_bank;
+
+  always_comb begin
+    timing_regs_window_claim = '0;
+    timing_regs_basis_claim  = '0;
+    if (chirp_request && frame_start) begin
+      timing_regs_window_claim = 2'b11;
+      timing_regs_basis_claim  = 2'b11;
+    end else if (chirp_request) begin
+      timing_regs_window_claim[request_window_bank] = 1'b1;
+      timing_regs_basis_claim[request_basis_bank]   = 1'b1;
+    end
+    if (open_pending_q && !chirp_dropped_q) begin
+      timing_regs_window_claim[open_profile.window_bank] = 1'b1;
+    end
+    if (open_pending_q) begin
+      timing_regs_basis_claim[open_profile.basis_bank] = 1'b1;
+    end
+  end
 
 endmodule

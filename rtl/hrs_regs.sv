@@ -69,6 +69,8 @@ module hrs_regs
     input  logic            [           1:0]                 cbuf_regs_window_busy,
     input  logic            [           1:0]                 cbuf_regs_basis_busy,
     input  logic            [           1:0]                 est_regs_basis_busy,
+    input  logic            [           1:0]                 timing_regs_window_claim,
+    input  logic            [           1:0]                 timing_regs_basis_claim,
     input  logic                                             cbuf_regs_be_busy,
     // Window table host port
     output logic                                             regs_win_en,
@@ -207,11 +209,14 @@ module hrs_regs
   logic [LOG2_NMAX-1:0] win_index_q;
   logic                 win_bank_q;
   logic                 win_data_sel;
+  logic [          1:0] win_busy;
   logic                 win_bank_busy;
   logic                 win_advance;
 
+  // A bank is in use from the cycle after the chirp pulse that names it
   assign win_data_sel = addr == WIN_DATA;
-  assign win_bank_busy = cbuf_regs_window_busy[win_bank_q];
+  assign win_busy = cbuf_regs_window_busy | timing_regs_window_claim;
+  assign win_bank_busy = win_busy[win_bank_q];
 
   // A read of a busy bank is refused like a write, because the table RAM has
   // one port and the window unit reads that bank.
@@ -264,9 +269,9 @@ module hrs_regs
   logic                     basis_blocked;
   logic                     basis_advance;
 
-  // Either the chirp buffer or the estimator may hold a bank
+  // Chirp timing, the chirp buffer or the estimator may hold a bank
   assign basis_data_sel = addr == BASIS_DATA;
-  assign basis_busy = cbuf_regs_basis_busy | est_regs_basis_busy;
+  assign basis_busy = cbuf_regs_basis_busy | est_regs_basis_busy | timing_regs_basis_claim;
   assign basis_blocked = basis_busy[basis_bank_q] ||
       (basis_matrix_q && basis_index_q >= BASIS_INDEX_W'(MATRIX_WORDS));
 
@@ -560,7 +565,7 @@ module hrs_regs
     status[0]     = timing_regs_chirp_open;
     status[1]     = cbuf_regs_be_busy;
     status[5:4]   = basis_busy;
-    status[7:6]   = cbuf_regs_window_busy;
+    status[7:6]   = win_busy;
     status[8]     = desc_full;
     status[9]     = regs_desc_empty;
     status[10]    = !cpl_empty;
@@ -621,9 +626,9 @@ module hrs_regs
       end
       ERR_STATUS: read_data = {23'h0, err_overflow, 3'h0, err_count};
       WIN_ADDR: read_data = {19'h0, win_bank_q, 12'(win_index_q)};
-      WIN_DATA: read_data = 32'(win_regs_rdata);
+      WIN_DATA: read_data = win_wait_q ? 32'(win_regs_rdata) : '0;
       BASIS_ADDR: read_data = {11'h0, basis_matrix_q, 3'h0, basis_bank_q, 16'(basis_index_q)};
-      BASIS_DATA: read_data = 32'(est_regs_basis_rdata);
+      BASIS_DATA: read_data = basis_wait_q ? 32'(est_regs_basis_rdata) : '0;
       default: begin
         if (counter_sel) begin
           read_data = counter_q[counter_index];
@@ -659,9 +664,8 @@ module hrs_regs
   end
 
   assign apb_pslverr = commit && refuse;
-  // Read data is held from the setup phase and sampled only with pready, so
-  // it does not wait for penable, which keeps the enable off this path.
-  assign apb_prdata  = apb_psel && !apb_pwrite && !refuse ? read_data : '0;
+  // Table data only in the wait cycle, so pready stays off this path
+  assign apb_prdata  = access && out_of_reset_q && !apb_pwrite && !refuse ? read_data : '0;
 
   // pprot is accepted and ignored
   logic unused_pprot;

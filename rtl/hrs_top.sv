@@ -152,6 +152,8 @@ module hrs_top
   logic                                                       timing_regs_irq_dropped;
   logic                                                       timing_regs_irq_desc_empty;
   logic                                                       timing_regs_chirp_open;
+  logic             [             1:0]                        timing_regs_window_claim;
+  logic             [             1:0]                        timing_regs_basis_claim;
   logic                                                       cbuf_timing_free;
   logic             [CBUF_ENTRY_W-1:0]                        cbuf_timing_free_entry;
   logic                                                       cbuf_timing_overrun;
@@ -316,7 +318,9 @@ module hrs_top
       .regs_basis_addr           (regs_basis_addr),
       .regs_basis_wdata          (regs_basis_wdata),
       .est_regs_basis_rdata      (est_regs_basis_rdata),
-      .est_regs_basis_busy       (est_regs_basis_busy)
+      .est_regs_basis_busy       (est_regs_basis_busy),
+      .timing_regs_window_claim  (timing_regs_window_claim),
+      .timing_regs_basis_claim   (timing_regs_basis_claim)
   );
 
   // ==========================================================================
@@ -431,7 +435,9 @@ module hrs_top
       .timing_regs_count         (timing_regs_count),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
-      .timing_regs_chirp_open    (timing_regs_chirp_open)
+      .timing_regs_chirp_open    (timing_regs_chirp_open),
+      .timing_regs_window_claim  (timing_regs_window_claim),
+      .timing_regs_basis_claim   (timing_regs_basis_claim)
   );
 
   hrs_chirp_buffer #(

@@ -47,6 +47,8 @@ module hrs_regs_formal
     input logic           [           1:0]                 cbuf_regs_window_busy,
     input logic           [           1:0]                 cbuf_regs_basis_busy,
     input logic           [           1:0]                 est_regs_basis_busy,
+    input logic           [           1:0]                 timing_regs_window_claim,
+    input logic           [           1:0]                 timing_regs_basis_claim,
     input logic                                            cbuf_regs_be_busy,
     input logic           [   W_WCOEF-1:0]                 win_regs_rdata,
     input logic           [          17:0]                 est_regs_basis_rdata
@@ -147,6 +149,8 @@ module hrs_regs_formal
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy      (cbuf_regs_basis_busy),
       .est_regs_basis_busy       (est_regs_basis_busy),
+      .timing_regs_window_claim  (timing_regs_window_claim),
+      .timing_regs_basis_claim   (timing_regs_basis_claim),
       .cbuf_regs_be_busy         (cbuf_regs_be_busy),
       .regs_win_en               (regs_win_en),
       .regs_win_we               (regs_win_we),
@@ -191,7 +195,7 @@ module hrs_regs_formal
   assign completed    = apb_psel && apb_penable && apb_pready;
   assign write        = completed && apb_pwrite;
   assign write_ok     = write && !apb_pslverr;
-  assign read         = apb_psel && !apb_pwrite;
+  assign read         = completed && !apb_pwrite;
   assign full_strobes = apb_pstrb == 4'hF;
 
   // The queues as the log reports them; their own behaviour is proved in

@@ -40,7 +40,11 @@ module hrs_chirp_timing_checker
     input logic                             seq_chirp_pulse,
     input logic          [   PROFILE_W-1:0] open_profile,
     input logic          [    SAMPLE_W-1:0] open_samples,
-    input logic          [     LOG2N_W-1:0] open_log2n
+    input logic          [     LOG2N_W-1:0] open_log2n,
+    input logic                             open_window_bank,
+    input logic                             open_basis_bank,
+    input logic          [             1:0] timing_regs_window_claim,
+    input logic          [             1:0] timing_regs_basis_claim
 );
 
   logic [CBUF_ENTRIES-1:0] owned_q;
@@ -82,6 +86,33 @@ module hrs_chirp_timing_checker
       owned_q
   ) == 2))
   else $error("%m: two chirps open");
+
+  // Table banks of a chirp are claimed in the two cycles before the chirp
+  // buffer and the estimator hold them
+  logic [1:0] window_claim_q;
+  logic [1:0] basis_claim_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_claim_q <= '0;
+      basis_claim_q  <= '0;
+    end else begin
+      window_claim_q <= timing_regs_window_claim;
+      basis_claim_q  <= timing_regs_basis_claim;
+    end
+  end
+
+  claim_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_cbuf_open |-> timing_regs_window_claim[open_window_bank]
+                           && window_claim_q[open_window_bank])
+  else $error("%m: window bank %0d of an open not claimed", open_window_bank);
+
+  claim_basis_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_est_open |-> timing_regs_basis_claim[open_basis_bank]
+                          && basis_claim_q[open_basis_bank])
+  else $error("%m: basis bank %0d of an open not claimed", open_basis_bank);
 
   // Tags
   for (genvar stream = 0; stream < N_STREAMS; stream++) begin : g_stream
@@ -203,38 +234,42 @@ endmodule
 bind hrs_chirp_timing hrs_chirp_timing_checker #(
     .N_STREAMS(N_STREAMS)
 ) u_timing_checker (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .timing_cond_tag        (timing_cond_tag),
-    .ingest_timing_valid    (ingest_timing_valid),
-    .cbuf_timing_free       (cbuf_timing_free),
-    .cbuf_timing_free_entry (cbuf_timing_free_entry),
-    .timing_cbuf_open       (timing_cbuf_open),
-    .timing_cbuf_open_entry (timing_cbuf_open_entry),
-    .timing_cbuf_close      (timing_cbuf_close),
-    .timing_cbuf_close_entry(timing_cbuf_close_entry),
-    .timing_regs_err_valid  (timing_regs_err_valid),
-    .timing_regs_err        (timing_regs_err),
-    .regs_timing_err_ready  (regs_timing_err_ready),
-    .chirp_next             (chirp_next),
-    .open_now               (open_now),
-    .open_dropped           (open_dropped),
-    .open_bank              (open_bank),
-    .frame_end_send         (frame_end_send),
-    .end_release            (end_release),
-    .cbuf_timing_overrun    (cbuf_timing_overrun),
-    .chirp_open             (chirp_open_q),
-    .chirp_dropped          (chirp_dropped_q),
-    .chirp_overrun          (chirp_overrun_q),
-    .overrun_now            (overrun_now),
-    .close_now              (close_now),
-    .overrun_wait           (overrun_wait_q),
-    .timing_est_open        (timing_est_open),
-    .timing_est_open_dropped(timing_est_open_dropped),
-    .timing_est_close       (timing_est_close),
-    .seq_frame_pulse        (seq_frame_pulse),
-    .seq_chirp_pulse        (seq_chirp_pulse),
-    .open_profile           (timing_cbuf_open_rec.profile),
-    .open_samples           (timing_cbuf_open_rec.samples),
-    .open_log2n             (timing_cbuf_open_rec.log2n)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .timing_cond_tag         (timing_cond_tag),
+    .ingest_timing_valid     (ingest_timing_valid),
+    .cbuf_timing_free        (cbuf_timing_free),
+    .cbuf_timing_free_entry  (cbuf_timing_free_entry),
+    .timing_cbuf_open        (timing_cbuf_open),
+    .timing_cbuf_open_entry  (timing_cbuf_open_entry),
+    .timing_cbuf_close       (timing_cbuf_close),
+    .timing_cbuf_close_entry (timing_cbuf_close_entry),
+    .timing_regs_err_valid   (timing_regs_err_valid),
+    .timing_regs_err         (timing_regs_err),
+    .regs_timing_err_ready   (regs_timing_err_ready),
+    .chirp_next              (chirp_next),
+    .open_now                (open_now),
+    .open_dropped            (open_dropped),
+    .open_bank               (open_bank),
+    .frame_end_send          (frame_end_send),
+    .end_release             (end_release),
+    .cbuf_timing_overrun     (cbuf_timing_overrun),
+    .chirp_open              (chirp_open_q),
+    .chirp_dropped           (chirp_dropped_q),
+    .chirp_overrun           (chirp_overrun_q),
+    .overrun_now             (overrun_now),
+    .close_now               (close_now),
+    .overrun_wait            (overrun_wait_q),
+    .timing_est_open         (timing_est_open),
+    .timing_est_open_dropped (timing_est_open_dropped),
+    .timing_est_close        (timing_est_close),
+    .seq_frame_pulse         (seq_frame_pulse),
+    .seq_chirp_pulse         (seq_chirp_pulse),
+    .open_profile            (timing_cbuf_open_rec.profile),
+    .open_samples            (timing_cbuf_open_rec.samples),
+    .open_log2n              (timing_cbuf_open_rec.log2n),
+    .open_window_bank        (timing_cbuf_open_rec.window_bank),
+    .open_basis_bank         (timing_cbuf_open_rec.basis_bank),
+    .timing_regs_window_claim(timing_regs_window_claim),
+    .timing_regs_basis_claim (timing_regs_basis_claim)
 );

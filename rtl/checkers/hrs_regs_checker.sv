@@ -22,7 +22,6 @@ module hrs_regs_checker
     input logic          [     N_IRQ-1:0] irq_enable,
     input logic                           win_read_start,
     input logic                           regs_win_en,
-    input logic                           regs_win_we,
     input logic                           regs_win_bank,
     input logic          [           1:0] cbuf_regs_window_busy,
     input logic                           basis_read_start,
@@ -32,6 +31,8 @@ module hrs_regs_checker
     input logic          [ LOG2_NMAX+2:0] regs_basis_addr,
     input logic          [           1:0] cbuf_regs_basis_busy,
     input logic          [           1:0] est_regs_basis_busy,
+    input logic          [           1:0] timing_regs_window_claim,
+    input logic          [           1:0] timing_regs_basis_claim,
     input logic                           timing_regs_err_valid,
     input logic                           regs_timing_err_ready,
     input logic                           dma_regs_err_valid,
@@ -84,8 +85,8 @@ module hrs_regs_checker
 
   rdata_only_on_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(apb_psel && !apb_pwrite) |-> apb_prdata == '0)
-  else $error("%m: read data driven while no read is selected");
+      !(apb_psel && apb_penable && apb_pready && !apb_pwrite) |-> apb_prdata == '0)
+  else $error("%m: read data driven outside a completing read");
 
   // The master must hold the access until it completes
   master_holds_a :
@@ -117,14 +118,16 @@ module hrs_regs_checker
 
   window_write_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_win_en && regs_win_we |-> !cbuf_regs_window_busy[regs_win_bank])
-  else $error("%m: window write to a bank in use");
+      regs_win_en |-> !cbuf_regs_window_busy[regs_win_bank]
+                      && !timing_regs_window_claim[regs_win_bank])
+  else $error("%m: window access to a bank in use");
 
   // The host and the estimator never meet on a basis or matrix bank
   basis_access_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_basis_en |-> !cbuf_regs_basis_busy[regs_basis_bank]
-                        && !est_regs_basis_busy[regs_basis_bank])
+                        && !est_regs_basis_busy[regs_basis_bank]
+                        && !timing_regs_basis_claim[regs_basis_bank])
   else $error("%m: basis table access to a bank in use");
 
   matrix_index_a :
@@ -189,7 +192,7 @@ module hrs_regs_checker
   assign access_done     = apb_psel && apb_penable && apb_pready;
   assign access_write    = access_done && apb_pwrite;
   assign access_write_ok = access_write && !apb_pslverr;
-  assign access_read     = apb_psel && !apb_pwrite;
+  assign access_read     = access_done && !apb_pwrite;
 
   // COUNT and IRQ are not staged
   logic unused_ok;
@@ -471,6 +474,16 @@ module hrs_regs_checker
       completed && apb_pslverr && apb_paddr == BASIS_DATA_ADDR
       && (cbuf_regs_basis_busy | est_regs_basis_busy) != '0);
 
+  window_claim_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_refused && apb_paddr == WIN_DATA_ADDR && !cbuf_regs_window_busy[regs_win_bank]
+      && timing_regs_window_claim[regs_win_bank]);
+
+  basis_claim_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      completed && apb_pslverr && apb_paddr == BASIS_DATA_ADDR
+      && (cbuf_regs_basis_busy | est_regs_basis_busy) == '0 && timing_regs_basis_claim != '0);
+
   basis_read_c :
   cover property (@(posedge clk) disable iff (!rst_n) basis_read_start);
 
@@ -490,57 +503,58 @@ endmodule
 bind hrs_regs hrs_regs_checker #(
     .LOG2_NMAX(LOG2_NMAX)
 ) regs_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .apb_psel             (apb_psel),
-    .apb_penable          (apb_penable),
-    .apb_pwrite           (apb_pwrite),
-    .apb_paddr            (apb_paddr),
-    .apb_pwdata           (apb_pwdata),
-    .apb_pready           (apb_pready),
-    .apb_pslverr          (apb_pslverr),
-    .apb_prdata           (apb_prdata),
-    .irq                  (irq),
-    .irq_status           (irq_status_q),
-    .irq_enable           (irq_enable_q),
-    .win_read_start       (win_read_start),
-    .regs_win_en          (regs_win_en),
-    .regs_win_we          (regs_win_we),
-    .regs_win_bank        (regs_win_bank),
-    .cbuf_regs_window_busy(cbuf_regs_window_busy),
-    .basis_read_start     (basis_read_start),
-    .regs_basis_en        (regs_basis_en),
-    .regs_basis_matrix    (regs_basis_matrix),
-    .regs_basis_bank      (regs_basis_bank),
-    .regs_basis_addr      (regs_basis_addr),
-    .cbuf_regs_basis_busy (cbuf_regs_basis_busy),
-    .est_regs_basis_busy  (est_regs_basis_busy),
-    .timing_regs_err_valid(timing_regs_err_valid),
-    .regs_timing_err_ready(regs_timing_err_ready),
-    .dma_regs_err_valid   (dma_regs_err_valid),
-    .regs_dma_err_ready   (regs_dma_err_ready),
-    .est_regs_err_valid   (est_regs_err_valid),
-    .regs_est_err_ready   (regs_est_err_ready),
-    .desc_count           (desc_count),
-    .cpl_count            (cpl_count),
-    .err_count            (err_count),
-    .apb_pwdata_irq       (apb_pwdata[N_IRQ-1:0]),
-    .seq_frame_pulse      (seq_frame_pulse),
-    .cfg_hit              (cfg_hit),
-    .dma_regs_cpl_valid   (dma_regs_cpl_valid),
-    .timing_err_code      (timing_regs_err.code),
-    .dma_err_code         (dma_regs_err.code),
-    .est_err_code         (est_regs_err.code),
-    .apb_pstrb            (apb_pstrb),
-    .desc_push            (log.log_desc_push),
-    .desc_push_data       (log.log_desc_data),
-    .desc_staged          (desc_staged_q),
-    .cpl_pop              (log.log_cpl_pop),
-    .err_pop              (log.log_err_pop),
-    .ovf_clear            (log.log_ovf_clear),
-    .err_overflow         (err_overflow),
-    .err_lost             (err_lost),
-    .timing_regs_err_lost (timing_regs_err_lost),
-    .setup_wdata          (setup_wdata_q),
-    .entries_used         (cbuf_regs_entries_used)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .apb_psel                (apb_psel),
+    .apb_penable             (apb_penable),
+    .apb_pwrite              (apb_pwrite),
+    .apb_paddr               (apb_paddr),
+    .apb_pwdata              (apb_pwdata),
+    .apb_pready              (apb_pready),
+    .apb_pslverr             (apb_pslverr),
+    .apb_prdata              (apb_prdata),
+    .irq                     (irq),
+    .irq_status              (irq_status_q),
+    .irq_enable              (irq_enable_q),
+    .win_read_start          (win_read_start),
+    .regs_win_en             (regs_win_en),
+    .regs_win_bank           (regs_win_bank),
+    .cbuf_regs_window_busy   (cbuf_regs_window_busy),
+    .basis_read_start        (basis_read_start),
+    .regs_basis_en           (regs_basis_en),
+    .regs_basis_matrix       (regs_basis_matrix),
+    .regs_basis_bank         (regs_basis_bank),
+    .regs_basis_addr         (regs_basis_addr),
+    .cbuf_regs_basis_busy    (cbuf_regs_basis_busy),
+    .est_regs_basis_busy     (est_regs_basis_busy),
+    .timing_regs_window_claim(timing_regs_window_claim),
+    .timing_regs_basis_claim (timing_regs_basis_claim),
+    .timing_regs_err_valid   (timing_regs_err_valid),
+    .regs_timing_err_ready   (regs_timing_err_ready),
+    .dma_regs_err_valid      (dma_regs_err_valid),
+    .regs_dma_err_ready      (regs_dma_err_ready),
+    .est_regs_err_valid      (est_regs_err_valid),
+    .regs_est_err_ready      (regs_est_err_ready),
+    .desc_count              (desc_count),
+    .cpl_count               (cpl_count),
+    .err_count               (err_count),
+    .apb_pwdata_irq          (apb_pwdata[N_IRQ-1:0]),
+    .seq_frame_pulse         (seq_frame_pulse),
+    .cfg_hit                 (cfg_hit),
+    .dma_regs_cpl_valid      (dma_regs_cpl_valid),
+    .timing_err_code         (timing_regs_err.code),
+    .dma_err_code            (dma_regs_err.code),
+    .est_err_code            (est_regs_err.code),
+    .apb_pstrb               (apb_pstrb),
+    .desc_push               (log.log_desc_push),
+    .desc_push_data          (log.log_desc_data),
+    .desc_staged             (desc_staged_q),
+    .cpl_pop                 (log.log_cpl_pop),
+    .err_pop                 (log.log_err_pop),
+    .ovf_clear               (log.log_ovf_clear),
+    .err_overflow            (err_overflow),
+    .err_lost                (err_lost),
+    .timing_regs_err_lost    (timing_regs_err_lost),
+    .setup_wdata             (setup_wdata_q),
+    .entries_used            (cbuf_regs_entries_used)
 );

@@ -68,6 +68,8 @@ module tb_regs
   logic            [           1:0]                 cbuf_regs_window_busy;
   logic            [           1:0]                 cbuf_regs_basis_busy;
   logic            [           1:0]                 est_regs_basis_busy;
+  logic            [           1:0]                 timing_regs_window_claim;
+  logic            [           1:0]                 timing_regs_basis_claim;
   logic                                             cbuf_regs_be_busy;
   logic                                             regs_win_en;
   logic                                             regs_win_we;
@@ -141,6 +143,8 @@ module tb_regs
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
       .cbuf_regs_basis_busy      (cbuf_regs_basis_busy),
       .est_regs_basis_busy       (est_regs_basis_busy),
+      .timing_regs_window_claim  (timing_regs_window_claim),
+      .timing_regs_basis_claim   (timing_regs_basis_claim),
       .cbuf_regs_be_busy         (cbuf_regs_be_busy),
       .regs_win_en               (regs_win_en),
       .regs_win_we               (regs_win_we),
@@ -232,6 +236,16 @@ module tb_regs
     apb_psel    = 1'b0;
     apb_penable = 1'b0;
   endtask
+
+  // Read data only in the last cycle of a read
+  int prdata_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !(apb_psel && apb_penable && apb_pready && !apb_pwrite)) begin
+      prdata_cycles++;
+      if (apb_prdata !== '0) fail($sformatf("prdata %h outside a completing read", apb_prdata));
+    end
+  end
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input bit refused = 0);
     logic [31:0] rdata;
@@ -992,6 +1006,78 @@ module tb_regs
     expect_read(12'h070, 32'h6, "WIN_ADDR after a write");
   endtask
 
+  // Chirp timing claims a bank from the cycle after a chirp pulse. A claim
+  // refuses a table access whose access phase falls in a claimed cycle, and
+  // a claim that ended before the access phase refuses nothing.
+  task automatic claimed_write(input logic [11:0] addr, input logic [31:0] data,
+                               input logic [1:0] setup_claim, input logic [1:0] access_claim,
+                               input bit refused);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b1;
+    apb_paddr   = addr;
+    apb_pwdata  = data;
+    apb_pstrb   = 4'hF;
+    if (addr == 12'h074) timing_regs_window_claim = setup_claim;
+    else timing_regs_basis_claim = setup_claim;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    if (addr == 12'h074) timing_regs_window_claim = access_claim;
+    else timing_regs_basis_claim = access_claim;
+    @(posedge clk);
+    if (!apb_pready) fail($sformatf("claimed write to %03h waited", addr));
+    if (apb_pslverr != refused)
+      fail($sformatf("claimed write to %03h: pslverr %0d, expected %0d", addr, apb_pslverr, refused
+           ));
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    timing_regs_window_claim = '0;
+    timing_regs_basis_claim = '0;
+  endtask
+
+  task automatic test_claims();
+    logic [31:0] data;
+    int          accesses;
+
+    // STATUS shows claimed banks
+    timing_regs_window_claim = 2'b10;
+    timing_regs_basis_claim  = 2'b01;
+    read(12'h00C, data);
+    if (data[7:6] != 2'b10 || data[5:4] != 2'b01)
+      fail($sformatf("STATUS %h with window bank 1 and basis bank 0 claimed", data));
+    timing_regs_window_claim = '0;
+    timing_regs_basis_claim  = '0;
+
+    // Window bank 1, claimed in the setup cycle, the access cycle or not at all
+    write(12'h070, 32'h1000 | 32'd9);
+    claimed_write(12'h074, 32'h11, 2'b10, 2'b00, 1'b0);
+    claimed_write(12'h074, 32'h12, 2'b00, 2'b10, 1'b1);
+    claimed_write(12'h074, 32'h13, 2'b10, 2'b10, 1'b1);
+    claimed_write(12'h074, 32'h14, 2'b01, 2'b01, 1'b0);
+    expect_read(12'h070, 32'h1000 | 32'd11, "WIN_ADDR after claimed writes");
+    if (window_table[1][9] !== W_WCOEF'(32'h11) || window_table[1][10] !== W_WCOEF'(32'h14))
+      fail("window writes beside claims not carried out");
+    timing_regs_window_claim = 2'b10;
+    read(12'h074, data, 1);
+    if (last_waits != 0) fail("window read of a claimed bank took a wait state");
+    timing_regs_window_claim = '0;
+    expect_read(12'h070, 32'h1000 | 32'd11, "WIN_ADDR after a refused read");
+
+    // Basis bank 1, the same cycles
+    write(12'h078, 32'h0001_0020);
+    accesses = basis_accesses;
+    claimed_write(12'h07C, 32'h21, 2'b10, 2'b00, 1'b0);
+    claimed_write(12'h07C, 32'h22, 2'b00, 2'b10, 1'b1);
+    claimed_write(12'h07C, 32'h23, 2'b10, 2'b10, 1'b1);
+    claimed_write(12'h07C, 32'h24, 2'b01, 2'b01, 1'b0);
+    if (basis_accesses - accesses != 2)
+      fail($sformatf("%0d basis port accesses beside claims, expected 2", basis_accesses - accesses
+           ));
+    expect_read(12'h078, 32'h0001_0022, "BASIS_ADDR after claimed writes");
+    expect_read(12'h00C, 32'h200, "STATUS after the claims");
+  endtask
+
   task automatic test_reset_access();
     logic [31:0] data;
     int waits;
@@ -1063,6 +1149,8 @@ module tb_regs
     cbuf_regs_window_busy = '0;
     cbuf_regs_basis_busy = '0;
     est_regs_basis_busy = '0;
+    timing_regs_window_claim = '0;
+    timing_regs_basis_claim = '0;
     cbuf_regs_be_busy = 1'b0;
     build_table();
     repeat (3) @(negedge clk);
@@ -1082,8 +1170,10 @@ module tb_regs
     test_reset_fit();
     test_window();
     test_basis();
+    test_claims();
     test_reset_access();
 
+    if (prdata_cycles == 0) fail("prdata never checked outside a read");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

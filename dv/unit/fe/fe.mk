@@ -44,3 +44,11 @@ fe_stray_open_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_frontend.sv
 fe_stray_open_ARGS    := +seed=31 +scenario=stray_open
 fe_stray_open_DUT     := hrs_ingest hrs_condition hrs_chirp_timing hrs_chirp_records hrs_chirp_buffer
 fe_stray_open_TIMEOUT := 600
+
+# Table banks in use in each cycle around a chirp pulse
+TESTS += fe_table_claim
+fe_table_claim_TOP     := tb_fe_frontend
+fe_table_claim_FILES   := $(FE_FILES) dv/unit/fe/tb_fe_frontend.sv
+fe_table_claim_ARGS    := +seed=31 +scenario=table_claim
+fe_table_claim_DUT     := hrs_ingest hrs_condition hrs_chirp_timing hrs_chirp_records hrs_chirp_buffer
+fe_table_claim_TIMEOUT := 600

@@ -83,6 +83,8 @@ module tb_fe_frontend;
   logic                                                 irq_dropped;
   logic                                                 irq_desc_empty;
   logic                                                 chirp_open;
+  logic             [             1:0]                  window_claim;
+  logic             [             1:0]                  basis_claim;
 
   logic             [   N_STREAMS-1:0]                  cond_valid;
   hrs_cond_sample_t [   N_STREAMS-1:0][   REF_LANE-1:0] cond_data;
@@ -234,7 +236,9 @@ module tb_fe_frontend;
       .timing_regs_count         (count_evt),
       .timing_regs_irq_dropped   (irq_dropped),
       .timing_regs_irq_desc_empty(irq_desc_empty),
-      .timing_regs_chirp_open    (chirp_open)
+      .timing_regs_chirp_open    (chirp_open),
+      .timing_regs_window_claim  (window_claim),
+      .timing_regs_basis_claim   (basis_claim)
   );
 
   hrs_chirp_buffer #(
@@ -352,17 +356,17 @@ module tb_fe_frontend;
   endfunction
 
   // Per chirp, keyed by frame and chirp number
-  int              stored_beats  [longint]      [ N_STREAMS];
-  int              clip_beat     [longint]      [N_CHANNELS];
-  int              chirp_samples [longint];
-  bit              expect_overrun[longint];
+  int              stored_beats   [longint]      [ N_STREAMS];
+  int              clip_beat      [longint]      [N_CHANNELS];
+  int              chirp_samples  [longint];
+  bit              expect_overrun [longint];
   bit              expected_stored[longint];
-  hrs_fit_status_t chirp_fit     [longint];
-  hrs_coef_t       chirp_coef    [longint];
-  int              fit_cycle     [longint];
-  int              open_cycle    [longint];
-  int              close_cycle   [longint];
-  longint          entry_key     [CBUF_ENTRIES];
+  hrs_fit_status_t chirp_fit      [longint];
+  hrs_coef_t       chirp_coef     [longint];
+  int              fit_cycle      [longint];
+  int              open_cycle     [longint];
+  int              close_cycle    [longint];
+  longint          entry_key      [CBUF_ENTRIES];
 
   task automatic plan_chirp(input int frame, input int chirp, input int samples,
                             input int beats[N_STREAMS], input bit stored, input int clip_channel,
@@ -691,7 +695,8 @@ module tb_fe_frontend;
                ));
         end
         if (open_valid && est_open_entry !== open_entry) begin
-          fail($sformatf("estimator entry %0d, chirp-buffer entry %0d", est_open_entry, open_entry));
+          fail($sformatf("estimator entry %0d, chirp-buffer entry %0d", est_open_entry, open_entry
+               ));
         end
         if (est_open_rec !== open_rec) begin
           fail("estimator record differs from the chirp-buffer record");
@@ -1887,6 +1892,96 @@ module tb_fe_frontend;
   endtask
 
   // ==========================================================================
+  // Table banks around the chirp pulse
+  // ==========================================================================
+
+  // A table write is refused in a cycle in which its bank is in use, and
+  // the register file takes the busy banks of the chirp buffer and the
+  // claims of chirp timing. Around a chirp pulse in cycle P the banks of the
+  // chirp's profile must be free up to P and in use from P + 1, and the other
+  // banks free. A frame pulse in cycle P makes every bank in use at P + 1.
+  localparam int CLAIM_SPAN = 10;
+
+  task automatic claim_case(input string name, input int chirp, input int profile,
+                            input bit frame_pulse);
+    chirp_plan_t       plan;
+    logic        [1:0] window_use      [$];
+    logic        [1:0] basis_use       [$];
+    logic        [1:0] window_named;
+    logic        [1:0] basis_named;
+    logic        [1:0] window_expected;
+    logic        [1:0] basis_expected;
+
+    plan = plain_chirp();
+    plan.profile = profile;
+    window_named = 2'b01 << regs_profiles[profile].window_bank;
+    basis_named = 2'b01 << regs_profiles[profile].basis_bank;
+    @(negedge clk);
+    window_use.push_back(window_busy | window_claim);
+    basis_use.push_back(basis_busy | basis_claim);
+    @(posedge clk);
+    fork
+      run_chirp(frame, chirp, plan, 1'b1, frame_pulse);
+      begin
+        for (int offset = 0; offset <= CLAIM_SPAN; offset++) begin
+          @(negedge clk);
+          window_use.push_back(window_busy | window_claim);
+          basis_use.push_back(basis_busy | basis_claim);
+        end
+      end
+    join
+    for (int offset = -1; offset <= CLAIM_SPAN; offset++) begin
+      window_expected = offset <= 0 ? 2'b00 : window_named;
+      basis_expected  = offset <= 0 ? 2'b00 : basis_named;
+      if (offset == 1 && frame_pulse) begin
+        window_expected = 2'b11;
+        basis_expected  = 2'b11;
+      end
+      if (window_use[offset+1] !== window_expected) begin
+        fail($sformatf(
+             "%s: window banks in use %b %0d cycles from the pulse, expected %b",
+             name,
+             window_use[offset+1],
+             offset,
+             window_expected
+             ));
+      end
+      if (basis_use[offset+1] !== basis_expected) begin
+        fail($sformatf(
+             "%s: basis banks in use %b %0d cycles from the pulse, expected %b",
+             name,
+             basis_use[offset+1],
+             offset,
+             basis_expected
+             ));
+      end
+    end
+    wait_chirp_closed();
+    drain();
+    if ((window_busy | window_claim) != '0 || (basis_busy | basis_claim) != '0) begin
+      fail($sformatf("%s: banks still in use after the chirp was read", name));
+    end
+  endtask
+
+  task automatic table_claim_scenario();
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd20;
+    regs_profiles[2].window_bank = 1'b0;
+    regs_profiles[2].basis_bank  = 1'b1;
+    regs_profiles[3].window_bank = 1'b1;
+    regs_profiles[3].basis_bank  = 1'b0;
+    claim_case("pulse with a frame pulse", 0, 2, 1'b1);
+    claim_case("pulse alone", 1, 3, 1'b0);
+    claim_case("pulse alone, other banks", 2, 2, 1'b0);
+    expected_reads += 3;
+
+    pulse(1'b1, 1'b0, 0);
+    settle(4);
+    check_frame_end("frame of the table case", frame, 3, 0);
+    frame++;
+  endtask
+
+  // ==========================================================================
   // Run
   // ==========================================================================
 
@@ -1959,6 +2054,8 @@ module tb_fe_frontend;
       enable_drop_scenario();
     end else if (scenario == "stray_open") begin
       stray_open_scenario();
+    end else if (scenario == "table_claim") begin
+      table_claim_scenario();
     end else begin
       flag_scenarios();
       if (dropped_closes.size() != 0) begin
