@@ -34,7 +34,12 @@ table data. ``apb_pready`` is
 driven from a flop that is cleared by reset and set on the first clock after
 reset, so an access started during reset or in the first cycle after it
 waits and then completes normally. ``apb_prdata`` is zero outside a
-completing read and on every refused access.
+completing read and on every refused access. The read data is gated with
+``apb_psel``, ``apb_penable``, the flop out of reset and the refusal, and the
+WIN_DATA and BASIS_DATA entries of the read multiplexer pass the table data
+only in the wait cycle of a carried-out read. ``apb_pready`` therefore stays
+off the read-data path, and ``apb_penable`` adds one gate to it. The read
+multiplexer stays a two-clock path from the held APB inputs.
 
 The write data is registered in the setup phase (``apb_psel`` high and
 ``apb_penable`` low), and the access phase takes every write, the refusal of
@@ -97,11 +102,20 @@ regs_basis_wdata         out    18         write value
 est_regs_basis_rdata     in     18         read value, one cycle after
 est_regs_basis_busy      in     2          basis banks in use in the
                                            estimator
+timing_regs_window_claim in     2          window banks claimed by chirp
+                                           timing
+timing_regs_basis_claim  in     2          basis banks claimed by chirp
+                                           timing
 regs_est_profile_reset   out    4          CTRL.RESET_FIT, one cycle
 =======================  =====  =========  ===================================
 
-A basis bank is in use while ``cbuf_regs_basis_busy`` or
-``est_regs_basis_busy`` shows it, and STATUS bits 5:4 show the OR of the two.
+A window bank is in use while ``cbuf_regs_window_busy`` or
+``timing_regs_window_claim`` shows it, and a basis bank while
+``cbuf_regs_basis_busy``, ``est_regs_basis_busy`` or
+``timing_regs_basis_claim`` shows it. STATUS bits 7:6 and 5:4 show these
+ORs, and the refusals use them in the cycle of the access phase. Chirp
+timing claims the banks of a chirp in the two cycles after its pulse, before
+the chirp buffer and the estimator hold them (Harar-RSP Front End, section 4).
 The basis index is L + 3 bits wide and wraps to zero. A matrix access stops
 at index 72, because the refusal keeps the index there until BASIS_ADDR is
 written. ``regs_est_profile_reset`` pulses one cycle after the CTRL write
@@ -322,8 +336,11 @@ ctrl_regs        reset value and access type of every register, unmapped
                  RESET_FIT pulses, window index wrap, busy bank refusal,
                  basis and matrix writes and reads with wrap, matrix index
                  limit and refusal for a bank in use in the chirp buffer or
-                 the estimator, one wait state on table reads, an access
-                 held over reset
+                 the estimator, table writes with a bank claimed by chirp
+                 timing in the setup cycle, the access cycle or both, one
+                 wait state on table reads, an access held over reset, and
+                 ``apb_prdata`` zero in every cycle outside a completing
+                 read
 ctrl_regs_small  the same on the small build
 ctrl_dma_large   eight frames of one to four chirps with random N, bin span
                  and descriptors (one frame without a descriptor, one

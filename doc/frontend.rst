@@ -87,6 +87,13 @@ whose chirp was dropped at open is therefore sent two cycles after the open,
 so that both ends of a frame pulse and chirp pulse in one cycle go out in
 frame order.
 
+A chirp is dropped at open with the first code that applies, in the order
+NO_DESC, OVER_COUNT, DROPPED. A frame ended by ENABLE falling is marked
+stopped until the next frame pulse, and every chirp opened in a stopped frame
+is NO_DESC whatever its number, because the frame's descriptor is closed. A
+frame ended by reaching COUNT is not stopped, so its later chirps are
+OVER_COUNT with detail COUNT.
+
 ``cbuf_timing_overrun`` drops the chirp that is open in its cycle, which
 may be the cycle in which the chirp closes. The chirp must hold a chirp-buffer
 entry and must not have been dropped already, which the bound checker
@@ -129,8 +136,15 @@ pending loses its record. The number lost in a cycle is sent on
 ERR_STATUS bit 8 and LOG_OVF for it. The bound checker of
 ``hrs_chirp_records`` counts the records made from the close flags and run
 starts, less those queued for the log and those reported lost, and asserts
-that none remain when the queue is idle. The record fields used by the front
-end are listed below.
+that none remain when the queue is idle.
+
+A stray or input-wait record may wait behind the records of several chirps,
+and chirps may open and frames start in that time. Its frame and chirp
+numbers are therefore taken per stream in the cycle its run starts, after
+that cycle's frame and chirp pulses (Harar-RSP Interface Datasheet, section
+2.2). A run that starts in the cycle of a frame start carries the new frame
+and chirp 0. A run that is lost keeps the numbers of the record still
+pending. The record fields used by the front end are listed below.
 
 ===========  ==============  ==================================================
 code         frame, chirp    detail
@@ -144,8 +158,8 @@ DROPPED      of the chirp    0 at open, 1 by overrun
 NO_DESC      of the chirp    0
 OVER_COUNT   of the chirp    COUNT
 TIMEOUT      of the chirp    0
-STRAY        current frame   0, chirp is the number of the next chirp
-INPUT_WAIT   current frame   0, chirp is the number of the next chirp
+STRAY        at run start    0, chirp is the number of the next chirp
+INPUT_WAIT   at run start    0, chirp is the number of the next chirp
 ===========  ==============  ==================================================
 
 2.4 Conditioner
@@ -391,8 +405,17 @@ assertion in the bound checker.
 * The overrun is decided against the room in the cycle after the tag. Words
   freed by reads in the COND_LATENCY cycles before the write are not counted,
   so a chirp that would only just fit at the write can be dropped.
-* A window or basis bank shows busy from ``timing_cbuf_open``, one cycle after
-  the open.
+* A window or basis bank is in use from the cycle after the chirp pulse at
+  the ports. The chirp buffer and the estimator hold a bank from the cycle
+  after ``timing_cbuf_open`` and ``timing_est_open``, three cycles after the
+  pulse, so chirp timing claims the chirp's banks in the two cycles before
+  (``timing_regs_window_claim`` and ``timing_regs_basis_claim``). The first
+  claim is read from the active profile named by ``seq_profile``. When a
+  frame pulse falls in the cycle of the chirp pulse, that profile is not
+  active yet, so both banks of each table are claimed for that one cycle.
+  The second claim is the bank of the chirp's record, the window bank only
+  for a chirp that was not dropped at open. A table write that completes in
+  the cycle of the pulse is carried out and is seen by the chirp.
 * A frame pulse while ENABLE is clear is ignored, like a chirp pulse. A chirp
   opened after ENABLE ended the frame, before the next frame pulse, is dropped
   with code NO_DESC.
@@ -409,9 +432,6 @@ assertion in the bound checker.
   fifth chirp can take an entry inside such a run.
 * A fit decision comes after its entry's ``timing_cbuf_close`` and once per
   entry, which the bound checker asserts.
-* ``hrs_regs`` still takes the two bank-busy bits at STATUS 3:2. Until its
-  port becomes ``cbuf_regs_entries_used`` at STATUS 14:12, the top ties those
-  bits to zero and STATUS shows no entry count.
 
 5 Verification
 ==============
@@ -473,6 +493,14 @@ fe_stray_open     The same testbench: a uniformly long chirp closed by the
                   after, and the next chirp opens a cycle later, while the
                   LONG records are still being logged. The STRAY records must
                   carry the number of that next chirp.
+fe_table_claim    The same testbench: chirp pulses with and without a frame
+                  pulse in the same cycle, on profiles with different window
+                  and basis banks. In every cycle from one before the pulse
+                  to ten after it, the banks in use (chirp-buffer busy or
+                  claim, as the register file takes them) must be none up to
+                  the pulse cycle and the profile's banks after it, or every
+                  bank in the cycle after a pulse that meets a frame pulse.
+                  No bank may be in use once the chirp has been read.
 ================  ===============================================================
 
 The control of the pool is also proved by ``make formal`` at N_CHANNELS = 4,

@@ -657,6 +657,13 @@ A read or write of WIN_DATA to a bank in use is refused, and the index does
 not advance, because the bank's one port belongs to the window unit while a
 chirp uses it.
 
+A chirp makes the banks of its profile in use from the cycle after its
+chirp pulse. A WIN_DATA or BASIS_DATA access that completes in the cycle of
+the pulse is carried out, and the chirp uses the written value. When the
+chirp pulse falls in the cycle of a frame pulse, the profile's new banks are
+not yet active, so every window and basis bank is in use in the cycle after
+the pulse.
+
 The basis table has two banks of 2^L samples with eight values each,
 p_0(n) to p_7(n), with 1.0 = 2^17. The matrix table has two banks of 72
 words: word 8j holds SH_j in bits 5:0 (signed) and word 8j + k holds M_jk
