@@ -37,7 +37,15 @@ include $(sort $(shell find dv -name '*.mk' 2>/dev/null))
 KNOWN_FAILING := dv/known_failing.txt
 
 test_sims = $(filter $(or $(ONLY_SIMS),$(SIM_NAMES)),$(or $($(1)_SIMS),$(SIM_NAMES)))
-test_seed = $(or $(patsubst +seed=%,%,$(filter +seed=%,$($(1)_ARGS))),$(DEFAULT_SEED))
+
+# Seeds. A test's own seed is the +seed=N of its arguments, and its pre-step
+# names the same one as --seed N. SEED=N replaces both in every test, so one
+# command reruns the whole set on another seed.
+SEED      ?=
+base_seed = $(patsubst +seed=%,%,$(filter +seed=%,$($(1)_ARGS)))
+test_seed = $(or $(SEED),$(call base_seed,$(1)),$(DEFAULT_SEED))
+test_args = $(if $(SEED),$(patsubst +seed=%,+seed=$(SEED),$($(1)_ARGS)),$($(1)_ARGS))
+test_pre  = $(if $(and $(SEED),$(call base_seed,$(1))),$(subst --seed $(call base_seed,$(1)) ,--seed $(SEED) ,$($(1)_PRE) ),$($(1)_PRE))
 
 RUNS    := $(foreach t,$(TESTS),$(addprefix $(t)/,$(call test_sims,$(t))))
 RESULTS := $(addprefix $(BUILD)/tests/,$(addsuffix /result,$(RUNS)))
@@ -49,7 +57,7 @@ FORCE:
 define pre_rule
 $(BUILD)/tests/$(1)/pre.done: FORCE
 	@rm -rf $(BUILD)/tests/$(1) && mkdir -p $(BUILD)/tests/$(1)
-	@$(if $($(1)_PRE),( $(subst @TEST@,$(BUILD)/tests/$(1),$($(1)_PRE)) ) > $(BUILD)/tests/$(1)/pre.log 2>&1 && ,)touch $$@ \
+	@$(if $($(1)_PRE),( $(subst @TEST@,$(BUILD)/tests/$(1),$(call test_pre,$(1))) ) > $(BUILD)/tests/$(1)/pre.log 2>&1 && ,)touch $$@ \
 	  || echo "pre-step of $(1) failed, see $(BUILD)/tests/$(1)/pre.log"
 endef
 
@@ -76,8 +84,8 @@ $(BUILD)/tests/$(1)/$(2)/result: $(BUILD)/tests/$(1)/pre.done $(if $(call shared
 	@echo "run   $(1)/$(2)"
 	@tools/run_test.sh $(BUILD)/tests/$(1)/$(2) $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) $$< \
 	  '$(SIM_FAIL_PATTERN)' \
-	  "$(if $(call shared_key,$(1),$(2)),test -f $(BUILD)/shared/$(call shared_key,$(1),$(2))/built,$(call sim_build_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$($(1)_ARGS),$($(1)_DUT),$(BUILD)/tests/$(1)/$(2)))" \
-	  "$(call sim_run_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$($(1)_ARGS),$($(1)_DUT),$(call run_home,$(1),$(2)))" \
+	  "$(if $(call shared_key,$(1),$(2)),test -f $(BUILD)/shared/$(call shared_key,$(1),$(2))/built,$(call sim_build_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$(call test_args,$(1)),$($(1)_DUT),$(BUILD)/tests/$(1)/$(2)))" \
+	  "$(call sim_run_$(2),$($(1)_FILES),$($(1)_TOP),$(call test_seed,$(1)),$(call test_args,$(1)),$($(1)_DUT),$(call run_home,$(1),$(2)))" \
 	  "$($(1)_POST)"
 endef
 

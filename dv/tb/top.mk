@@ -29,18 +29,26 @@ top_tb_small_SHARED_FILES := +define+HRS_SMALL $(TOP_TB_FILES)
 # Case declaration
 # ============================================================================
 
-# $(1) case name, $(2) build (large or small), $(3) wall-clock limit in s
-define top_case
+# $(1) test name, $(2) case name, $(3) build (large or small), $(4) wall-clock
+# limit in s, $(5) seed, $(6) simulators (every one when empty)
+define top_run
 TESTS += $(1)
 $(1)_TOP     := hrs_tb_top
-$(1)_FILES   := $(if $(filter small,$(2)),+define+HRS_SMALL) $(TOP_TB_FILES)
-$(1)_SHARED  := top_tb_$(2)
-$(1)_ARGS    := +seed=$(TOP_SEED) +case=@TEST@/case +run=@RUN@
-$(1)_PRE     := python3 dv/model/gen_case.py --case $(1) --seed $(TOP_SEED) --out @TEST@/case
+$(1)_FILES   := $(if $(filter small,$(3)),+define+HRS_SMALL) $(TOP_TB_FILES)
+$(1)_SHARED  := top_tb_$(3)
+$(1)_ARGS    := +seed=$(5) +case=@TEST@/case +run=@RUN@
+$(1)_PRE     := python3 dv/model/gen_case.py --case $(2) --seed $(5) --out @TEST@/case
 $(1)_POST    := python3 dv/model/check_case.py --case @TEST@/case --run @RUN@
 $(1)_DUT     := hrs_top
-$(1)_TIMEOUT := $(3)
+$(1)_TIMEOUT := $(4)
+$(1)_SIMS    := $(6)
 endef
+
+# $(1) case name, $(2) build, $(3) wall-clock limit in s
+top_case = $(call top_run,$(1),$(1),$(2),$(3),$(TOP_SEED))
+
+# The same case on a further seed, named case_seedN. $(4) seed, $(5) simulators
+top_case_seed = $(call top_run,$(1)_seed$(4),$(1),$(2),$(3),$(4),$(5))
 
 # ============================================================================
 # Cases
