@@ -89,3 +89,48 @@ $(eval $(call top_case,top_single_sample,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_slow_response,large,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_reset_waits,large,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_input_wait,small,$(TOP_TIMEOUT)))
+
+# ============================================================================
+# Further seeds
+# ============================================================================
+
+# Seed 2 of each case whose pre-step and runs take under a minute together.
+# Three cases pass that on the simulator named sim only, so their second seed
+# runs there alone. The second seed of top_robustness is its seed 5 below.
+$(eval $(call top_case_seed,top_basic_small,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_small_sizes,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basic_large,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_sizes,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_flags,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_regs,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_mem_errors,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_long_stall,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_reset,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_throughput,large,2400,2,sim))
+$(eval $(call top_case_seed,top_sqnr,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_linearization,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_deskew_sign,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_linearization_wide,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_interference,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_linearization_padded,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_est_basic_large,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_est_basic_small,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_lin_fitted,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_est_robust,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_est_wrap_burst,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_est_review,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_est_reset,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_est_no_basis,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_size_alternate,large,$(TOP_TIMEOUT),2,sim))
+$(eval $(call top_case_seed,top_size_mix,large,$(TOP_TIMEOUT),2,sim))
+$(eval $(call top_case_seed,top_small_length_change,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_overrun,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_flag_storm,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_irq_clear,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_single_sample,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_slow_response,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_reset_waits,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_input_wait,small,$(TOP_TIMEOUT),2))
+
+# Seeds on which a case failed, kept as they were found
+$(eval $(call top_case_seed,top_robustness,large,$(TOP_TIMEOUT),5))
