@@ -133,4 +133,7 @@ $(eval $(call top_case_seed,top_reset_waits,large,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_input_wait,small,$(TOP_TIMEOUT),2))
 
 # Seeds on which a case failed, kept as they were found
+$(eval $(call top_case_seed,top_linearization_wide,large,$(TOP_TIMEOUT),3))
+$(eval $(call top_case_seed,top_interference,large,$(TOP_TIMEOUT),3))
+$(eval $(call top_case_seed,top_est_wrap_burst,large,$(TOP_TIMEOUT),3))
 $(eval $(call top_case_seed,top_robustness,large,$(TOP_TIMEOUT),5))
