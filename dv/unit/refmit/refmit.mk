@@ -11,19 +11,26 @@ REFMIT_CASES := python3 dv/unit/refmit/refmit_cases.py
 
 REFMIT_REF_TESTS := ref_review ref_wrap_burst ref_saturation ref_random
 
+# $(1) case, $(2) seed, $(3) suffix of the test name
 define refmit_ref_test
-TESTS += refmit_$(1)
-refmit_$(1)_TOP   := tb_ref_extract
-refmit_$(1)_FILES := $(REFMIT_FILES) dv/unit/refmit/tb_ref_extract.sv
-refmit_$(1)_ARGS  := +seed=$(2) +case=@TEST@
-refmit_$(1)_PRE   := $(REFMIT_CASES) $(1) --seed $(2) --out @TEST@
-refmit_$(1)_DUT   := hrs_ref_extract hrs_cordic_vec
+TESTS += refmit_$(1)$(3)
+refmit_$(1)$(3)_TOP   := tb_ref_extract
+refmit_$(1)$(3)_FILES := $(REFMIT_FILES) dv/unit/refmit/tb_ref_extract.sv
+refmit_$(1)$(3)_ARGS  := +seed=$(2) +case=@TEST@
+refmit_$(1)$(3)_PRE   := $(REFMIT_CASES) $(1) --seed $(2) --out @TEST@
+refmit_$(1)$(3)_DUT   := hrs_ref_extract hrs_cordic_vec
 endef
 
 $(eval $(call refmit_ref_test,ref_review,21))
 $(eval $(call refmit_ref_test,ref_wrap_burst,22))
 $(eval $(call refmit_ref_test,ref_saturation,23))
 $(eval $(call refmit_ref_test,ref_random,24))
+
+# Seed 2, on which every case failed, kept as found
+$(eval $(call refmit_ref_test,ref_review,2,_seed2))
+$(eval $(call refmit_ref_test,ref_wrap_burst,2,_seed2))
+$(eval $(call refmit_ref_test,ref_saturation,2,_seed2))
+$(eval $(call refmit_ref_test,ref_random,2,_seed2))
 
 # ============================================================================
 # Interference mitigation
