@@ -36,32 +36,192 @@ from SciPy, never from the design.
 =======
 
 The tests declared for ``make test`` are summarized below. Each runs on
-both simulators with its fixed seed. The test plan (Harar-RSP Test Plan)
-maps every feature and corner case to its test.
+both simulators with the fixed seed of its declaration, unless its
+declaration names one simulator. The test plan (Harar-RSP Test Plan) maps
+every feature and corner case to its test.
 
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
 top-level cases     35     both builds, end to end against the model, with the
                            measured figures of the README
+top-level, further  38     the same cases on seed 2 (``<case>_seed2``), and
+seeds                      the cases that failed on seeds 3 and 5
 front end           3      conditioner bit-exact, every chirp flag case, the
                            chirp-buffer pool and its overrun
 FFT engine          19     every size, both directions, both modes, blocks of
                            mixed sizes back to back at the minimal gap
 rotation units      10     sine and cosine, compensator, deskew, window, bins
 control             4      registers, queues, output DMA with memory stalls
-mitigation and      10     review cases, wrap with a burst, saturation, SNR,
-reference                  weak bursts, anchor means
+mitigation and      14     review cases, wrap with a burst, saturation, SNR,
+reference                  weak bursts, anchor means, the extractor cases
+                           again on seed 2
 estimator           10     fits, every rejection cause, stale, tags, fit
                            identity across its wrap, banks without a basis,
                            unfitted chirps at the highest rate
 primitives          3      FIFO, skid, every RAM tiling
 ==================  =====  ====================================================
 
-Two top-level cases are known failing on a figure of merit and are listed
-with their reasons in ``dv/known_failing.txt``: they run, and their failure
-does not fail ``make test``. Every other run passed in the last
-``make test`` (184 runs on the two simulators).
+Thirteen tests are listed as known failing in ``dv/known_failing.txt``,
+each with its reason. They run, and their failure does not fail
+``make test``. top_linearization_wide and top_interference miss a figure of
+merit on seed 1. The other eleven are the runs on seeds 2, 3 and 5 that
+failed (section 2.2). Every other run passed in the last full ``make test``,
+which was run before the further seeds were declared (184 runs on the two
+simulators), and every other run of the further seeds passed in the run of
+section 2.3.
+
+2.1 Seeds
+---------
+
+Every test has one seed, the ``+seed=N`` of its arguments. A test with a
+pre-step passes the same number to its generator as ``--seed N``. The
+top-level cases take theirs from ``TOP_SEED`` (1), and ``<case>_seedN``
+declares a case on seed N. ``make test SEED=N`` replaces the seed of every
+test, so the whole set can be run on another seed with one command, and the
+declarations stay as they are. ``DEFAULT_SEED`` applies only to a test
+without ``+seed=N``, and no test is declared that way.
+
+The seed reaches the parts listed in the table below. The simulator start
+state is every variable of the Verilator model (``+verilator+rand+reset+2``
+and ``+verilator+seed+N``), and the random two-state values of the modules
+in ``name_DUT`` on the simulator named sim. In a top-level case the
+testbench does not read ``+seed=N``: its memory model and sequencer draw
+from the ``seed`` line of ``params.txt``, which the generator writes from its
+own seed.
+
+.. table:: What a seed changes
+
+   ==================  =========================  ==================================  ==================================
+   Tests               Start state                Testbench draws                     Generated case
+   ==================  =========================  ==================================  ==================================
+   top_*               yes                        AW, W and B stalls at the case's    every random draw of
+                                                  rates, sequencer profile value      ``gen_case.py``: data, noise,
+                                                  outside pulses                      targets, phase errors,
+                                                                                      conditioner settings, bursts,
+                                                                                      chirp timing
+   ctrl_regs,          yes                        register values, addresses, byte    no pre-step
+   ctrl_regs_small                                strobes, counter increments
+   ctrl_dma_*          yes                        block sizes and positions, slot     no pre-step
+                                                  contents, AW, W and B stalls,
+                                                  response delays
+   dsp_*               yes                        back-end stalls, gaps between       vectors of ``gen_dsp.py``
+                                                  blocks
+   fe_condition        yes                        none                                vectors of ``cond_ref.py``
+   fe_frontend,        yes                        chirp lengths, periods and skew,    no pre-step
+   fe_overrun                                     back-end stalls, coefficients
+   fft_*               yes                        back-end stalls, filler in unused   data and random gaps of
+                                                  input bits                          ``gen_vectors.py``
+   est_*               yes                        error-port stalls, flags of other   seed coefficients and stimulus
+                                                  streams, unused record fields       of ``est_cases.py``
+   refmit_ref_*        yes                        none                                chirps and bursts of
+                                                                                      ``refmit_cases.py``
+   refmit_mit_*        yes                        back-end stalls                     chirps and bursts of
+                                                                                      ``refmit_cases.py``
+   prim_*              yes                        push, pop, valid and ready rates,   no pre-step
+                                                  data, addresses
+   ==================  =========================  ==================================  ==================================
+
+2.2 Runs on other seeds
+-----------------------
+
+Every test declared before the further seeds was run on seeds 2 and 3 on
+Verilator only, with ``make test ONLY_SIMS=verilator SEED=2`` and the same
+with ``SEED=3``. The results are given in the table below.
+
+.. table:: Runs on seeds 2 and 3
+
+   ======  ======  ======  =============  ======
+   Seed    Runs    Passed  Known failing  Failed
+   ======  ======  ======  =============  ======
+   2       94      87      2              5
+   3       94      91      2              1
+   ======  ======  ======  =============  ======
+
+The failures found on these seeds, and on the robustness seeds 4 and 5, are
+listed below. Each is kept as a test named after its seed and listed in
+``dv/known_failing.txt``. The start seed is the one that Verilator takes from
+``+verilator+seed+N``.
+
+.. table:: Failures on other seeds
+
+   ============================  =======  ==========================================
+   Test                          Seeds    Observed
+   ============================  =======  ==========================================
+   top_linearization_wide        2, 3     peak sidelobe change 1.926 dB (seed 2)
+                                          and 1.801 dB (seed 3), integrated
+                                          sidelobe change 3.040 dB and 2.829 dB,
+                                          against 1 dB, the float64 model giving
+                                          the same. The uncorrected chirp of seed
+                                          2 changes by 0.540 dB only.
+   top_interference              2, 3     target SNR loss 15.37 and 14.98 dB
+                                          (seed 2), 14.80 and 15.27 dB (seed 3),
+                                          against 1 dB, as on seed 1
+   top_est_wrap_burst            2, 3     the case check of the pre-step fails:
+                                          8 to 10 of the 12 strong burst samples
+                                          of chirp 1 are implausible, and its fit
+                                          is held for RESIDUAL where the case
+                                          expects it accepted. The model does the
+                                          same on seed 4 and meets the case on
+                                          seed 5. With the check skipped, the RTL
+                                          matched the model on seeds 2 and 3.
+   top_robustness                5        on Verilator the run stops in the
+                                          initial reset, 20 ns after start, on
+                                          ``rd_addr_range_a`` of the estimator's
+                                          matrix RAM (read address 96, depth 72).
+                                          Start seeds 5, 7, 11 and 30 of 1 to 60
+                                          stop every top-level case of either
+                                          build this way. The simulator named sim
+                                          passes.
+   refmit_ref_review,            2        on Verilator the first check after
+   refmit_ref_wrap_burst,                 reset fails (residual -913,164,373 and
+   refmit_ref_saturation,                 implausible 1, expected 0 and 0). Start
+   refmit_ref_random                      seeds 4 to 6, 8, 13, 14, 16 and 17 of 1
+                                          to 21 fail refmit_ref_review the same
+                                          way or with a chirp end while no chirp
+                                          is open. The simulator named sim passes.
+   ============================  =======  ==========================================
+
+The robustness figures of top_robustness on seeds 1 to 5 are given below,
+as worst SNR loss of a scene-A target against the 1 dB target. On every
+seed the run matched the model bit for bit, and ``rob_study.py`` gives the
+same figures.
+
+.. table:: Robustness on seeds 1 to 5
+
+   ====  ==============  =======  =============  ==========  ==================================================
+   Seed  Clean SNR (dB)  Taper    Interpolation  Simulator   Make command
+   ====  ==============  =======  =============  ==========  ==================================================
+   1     11.89 to 27.40  0.83 dB  0.74 dB        both        ``make test TESTS=top_robustness``
+   2     11.62 to 27.09  0.60 dB  0.69 dB        Verilator   ``make test TESTS=top_robustness SEED=2``
+   3     11.14 to 27.16  0.63 dB  0.60 dB        Verilator   ``make test TESTS=top_robustness SEED=3``
+   4     11.77 to 27.23  0.87 dB  0.73 dB        Verilator   ``make test TESTS=top_robustness SEED=4``
+   5     12.28 to 27.44  0.67 dB  0.79 dB        sim         ``make test TESTS=top_robustness_seed5``
+   ====  ==============  =======  =============  ==========  ==================================================
+
+Seeds 2 to 4 ran with ``ONLY_SIMS=verilator``. The Verilator run of seed 5
+stops at reset, as listed above, and the figures of that row come from the
+simulator named sim.
+
+2.3 Second seeds in the suite
+-----------------------------
+
+Each top-level case runs on seed 2 as well, as ``<case>_seed2``, where its
+pre-step and runs took under a minute together. top_throughput,
+top_size_alternate and top_size_mix took 75 s to 101 s on both simulators
+and 35 s to 49 s on the simulator named sim alone, so their second seed runs
+there only. top_robustness took 129 s on both and 64 s on sim alone, and its
+second seed is ``top_robustness_seed5``. Every seed-2 case passed on both of
+its simulators, apart from the three known failing ones above.
+
+The times were measured from the run folders of
+``make test ONLY_SIMS=verilator SEED=2`` and of
+``make test ONLY_SIMS=sim TESTS="<the seed-2 cases>"`` with one job, on a
+machine shared with other work (load about 25 on 8 cores). Together the 34
+seed-2 cases take about 720 s of pre-steps and runs, one after the other. The
+42 tests of sections 2.2 and 2.3, with the two shared Verilator builds and
+the four unit builds, took 14 min 9 s of wall time with
+``make test TESTS="<every test ending in _seedN>" JOBS=2``.
 
 3 Mutants
 =========

@@ -140,9 +140,10 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   (`top_robustness`), as the mitigation document defines. Listed as known
   failing.
 - `top_robustness` meets its target on seed 1 with 0.17 dB (taper) and
-  0.26 dB (interpolation) to spare. On seeds 1 to 5 the model gives 0.60 to
-  0.87 dB and 0.60 to 0.79 dB (`python3 dv/model/rob_study.py --seeds 1 2 3
-  4 5`); only seed 1 runs as a test. The default anchor of 8 samples
+  0.26 dB (interpolation) to spare. On seeds 1 to 5 the simulation gives
+  0.60 to 0.87 dB and 0.60 to 0.79 dB, equal to the model
+  (`python3 dv/model/rob_study.py --seeds 1 2 3 4 5`), and seed 5 runs as
+  `top_robustness_seed5`. The default anchor of 8 samples
   interpolates strong low-frequency tones worse than an anchor of 1
   (ANCHOR = 3). No top case drives ANCHOR 1 to 3. A burst found only by the
   window test can end up to 7 samples early.
@@ -167,7 +168,13 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 - The 1 GHz linearization case does not tell a corrected chirp from an
   uncorrected one (0.37 dB uncorrected); `top_lin_fitted`,
   `top_linearization_wide` and `top_linearization_padded` do.
-- Every test runs one fixed seed.
+- The top-level cases run on seeds 1 and 2, and the unit tests on their
+  own seed only. `make test SEED=N` runs every test on seed N. On seeds 2
+  and 3, the reference extractor tests fail on Verilator right after reset,
+  and on start seeds 5, 7, 11 and 30 every top-level case stops in reset on
+  the estimator's RAM range assertion. `top_est_wrap_burst` fails its own
+  case check on seeds 2 to 4. These runs are kept as known failing tests
+  (Harar-RSP Verification Sheet, section 2.2).
 - CI now runs coverage and the proofs beside the tests and takes about an
   hour on eight cores (coverage about 17 minutes, the proofs about 8, the
   tests about 14), above the half hour it aims at.
