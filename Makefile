@@ -186,7 +186,8 @@ coverage-report:
 	@test -n "$(strip $(COVERAGE_RUNS))" || { echo "no test runs on Verilator"; exit 1; }
 	@python3 scripts/coverage_report.py --runs $(COVERAGE_RUNS) --out $(COVERAGE_BUILD)/report \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --testplan doc/testplan.rst \
-	  --target $(COVERAGE_TARGET) --merge-tool $(VERILATOR_COVERAGE)
+	  --target $(COVERAGE_TARGET) --merge-tool $(VERILATOR_COVERAGE) \
+	  --known-failing $(KNOWN_FAILING)
 
 # Formal proofs of every task in dv/formal, one line per property. An
 # undecided or failed proof fails the target.

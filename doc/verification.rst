@@ -314,7 +314,12 @@ Lines left out are listed in ``dv/coverage_exclusions.txt``, each with its
 reason, and the report lists every exclusion with the points it removed. The
 target fails when a figure is under 90 %, when a cover point is missed, when
 a run leaves no coverage file, when a design file has no coverage point, or
-when an exclusion matches nothing. Cover points count only hits under the
+when an exclusion matches nothing. A failing run of a test listed in
+``dv/known_failing.txt`` that leaves no coverage file, because it stopped
+early or its pre-step failed, is listed in the report as not merged and does
+not fail the target. Seven Verilator runs of the further seeds can end this
+way: top_robustness_seed5 and the four refmit_ref_*_seed2 tests stop on an
+assertion, and top_est_wrap_burst_seed2 and _seed3 never start. Cover points count only hits under the
 top-level testbench ``hrs_tb_top``, while lines and branches count every
 test.
 

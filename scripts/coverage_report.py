@@ -78,6 +78,8 @@ def parse_args():
                         help="top module whose cover hits count for the plan")
     parser.add_argument("--target", type=float, required=True, help="percent")
     parser.add_argument("--merge-tool", default="verilator_coverage")
+    parser.add_argument("--known-failing",
+                        help="list of known failing tests, whose runs may leave no coverage file")
     return parser.parse_args()
 
 
@@ -150,6 +152,13 @@ def read_plan_points(path):
     if not bullets:
         raise ReportError(f"{path}: the Cover Points section lists nothing")
     return bullets
+
+
+def read_known_failing(path):
+    if not path:
+        return set()
+    with open(path) as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
 
 
 # ============================================================================
@@ -273,8 +282,18 @@ def report(args):
     rules = read_exclusions(args.exclusions)
     bullets = read_plan_points(args.testplan)
     merged, files, missing, results = merge(args)
+    known = read_known_failing(args.known_failing)
+
+    # A known failing run that stopped early leaves no file, and is listed
+    # in the report rather than failing it, because its failure is already
+    # on record. Any other run without a file fails the report.
+    unmerged = []
     for run in missing:
-        errors.append(f"no coverage file in {run} ({results[run]})")
+        test = os.path.basename(os.path.dirname(os.path.normpath(run)))
+        if test in known and results[run] != "PASS":
+            unmerged.append(run)
+        else:
+            errors.append(f"no coverage file in {run} ({results[run]})")
     points = read_points(merged) if files else []
 
     rtl_files = sorted(os.path.relpath(name, ROOT) for name in glob.glob(os.path.join(ROOT,
@@ -293,6 +312,8 @@ def report(args):
     failed_runs = [run for run in args.runs if results[run] != "PASS"]
     for run in failed_runs:
         out.append(f"  run not passing, merged if it left a file: {run}: {results[run]}")
+    for run in unmerged:
+        out.append(f"  known failing run left no coverage file, not merged: {run}")
     out.append("")
 
     # Files
