@@ -134,8 +134,13 @@ module tb_ref_extract;
     end
   endtask
 
+  // The clock can start high from a random state, so its first fall comes
+  // at time 0 while the outputs still hold that state. The check waits for
+  // the end of the first reset.
+  bit reset_done = 1'b0;
+
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (reset_done && rst_n) begin
       if (ref_out_valid) check_sample();
       if (ref_out_done) check_done();
     end
@@ -178,6 +183,7 @@ module tb_ref_extract;
     #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    reset_done = 1'b1;
     repeat (2) @(negedge clk);
 
     fd = $fopen({folder, "/stim.txt"}, "r");
