@@ -62,11 +62,11 @@ estimator           10     fits, every rejection cause, stale, tags, fit
 primitives          3      FIFO, skid, every RAM tiling
 ==================  =====  ====================================================
 
-Thirteen tests are listed as known failing in ``dv/known_failing.txt``,
+Eight tests are listed as known failing in ``dv/known_failing.txt``,
 each with its reason. They run, and their failure does not fail
 ``make test``. top_linearization_wide and top_interference miss a figure of
-merit on seed 1. The other eleven are the runs on seeds 2, 3 and 5 that
-failed (section 2.2). Every other run passed in the last full ``make test``,
+merit on seed 1. The other six are the runs on seeds 2 and 3 that failed
+(section 2.2). Every other run passed in the last full ``make test``,
 which was run before the further seeds were declared (184 runs on the two
 simulators), and every other run of the further seeds passed in the run of
 section 2.3.
@@ -139,9 +139,10 @@ with ``SEED=3``. The results are given in the table below.
    ======  ======  ======  =============  ======
 
 The failures found on these seeds, and on the robustness seeds 4 and 5, are
-listed below. Each is kept as a test named after its seed and listed in
-``dv/known_failing.txt``. The start seed is the one that Verilator takes from
-``+verilator+seed+N``.
+listed below. Each is kept as a test named after its seed. The start seed is
+the one that Verilator takes from ``+verilator+seed+N``. The last two rows
+were faults of the checks, not of the design, and were mended (see below),
+so those tests pass and are no longer listed in ``dv/known_failing.txt``.
 
 .. table:: Failures on other seeds
 
@@ -182,6 +183,19 @@ listed below. Each is kept as a test named after its seed and listed in
                                           is open. The simulator named sim passes.
    ============================  =======  ==========================================
 
+The top_robustness failure came from the reset synchronizer. On some start
+states its output starts low, so the flops behind it see no falling reset
+edge and keep their start values until the first clock edge clears them,
+which silicon does at once through the asynchronous clear. The estimator's
+coefficient sequencer and table write stage then address the matrix RAMs
+outside their depth at that first edge only. The RAM checker's range
+assertions now skip the first simulated edge, as the DMA, register and skid
+checkers already did. The extractor failures came from the testbench, whose
+clock could start high, so that its output check ran at time 0 before the
+reset had asserted. The check now waits for the end of the first reset. On
+Verilator, start seeds 1 to 60 of the small build's case and 1 to 21 of
+refmit_ref_review passed after the change.
+
 The robustness figures of top_robustness on seeds 1 to 5 are given below,
 as worst SNR loss of a scene-A target against the 1 dB target. On every
 seed the run matched the model bit for bit, and ``rob_study.py`` gives the
@@ -199,9 +213,9 @@ same figures.
    5     12.28 to 27.44  0.67 dB  0.79 dB        sim         ``make test TESTS=top_robustness_seed5``
    ====  ==============  =======  =============  ==========  ==================================================
 
-Seeds 2 to 4 ran with ``ONLY_SIMS=verilator``. The Verilator run of seed 5
-stops at reset, as listed above, and the figures of that row come from the
-simulator named sim.
+Seeds 2 to 4 ran with ``ONLY_SIMS=verilator``. The figures of seed 5 come
+from the simulator named sim, taken before the Verilator run stopped at
+reset was mended.
 
 2.3 Second seeds in the suite
 -----------------------------
@@ -330,10 +344,9 @@ a run leaves no coverage file, when a design file has no coverage point, or
 when an exclusion matches nothing. A failing run of a test listed in
 ``dv/known_failing.txt`` that leaves no coverage file, because it stopped
 early or its pre-step failed, is listed in the report as not merged and does
-not fail the target. Seven Verilator runs of the further seeds can end this
-way: top_robustness_seed5 and the four refmit_ref_*_seed2 tests stop on an
-assertion, and top_est_wrap_burst_seed2 and _seed3 never start. Cover points count only hits under the
-top-level testbench ``hrs_tb_top``, while lines and branches count every
+not fail the target. Two Verilator runs of the further seeds end this way,
+top_est_wrap_burst_seed2 and _seed3, whose pre-step fails. Cover points
+count only hits under the top-level testbench ``hrs_tb_top``, while lines and branches count every
 test.
 
 The figures below were measured by ``make coverage`` over 94 tests, with

@@ -167,12 +167,18 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   uncorrected one (0.37 dB uncorrected); `top_lin_fitted`,
   `top_linearization_wide` and `top_linearization_padded` do.
 - The top-level cases run on seeds 1 and 2, and the unit tests on their
-  own seed only. `make test SEED=N` runs every test on seed N. On seeds 2
-  and 3, the reference extractor tests fail on Verilator right after reset,
-  and on start seeds 5, 7, 11 and 30 every top-level case stops in reset on
-  the estimator's RAM range assertion. `top_est_wrap_burst` fails its own
-  case check on seeds 2 to 4. These runs are kept as known failing tests
-  (Harar-RSP Verification Sheet, section 2.2).
+  own seed only. `make test SEED=N` runs every test on seed N.
+  `top_est_wrap_burst` fails its own case check on seeds 2 to 4, because
+  the burst of its chirp 1 is not found whole and the fit is held for
+  RESIDUAL where the case expects it accepted (the RTL matches the model).
+  These runs are kept as known failing tests (Harar-RSP Verification Sheet,
+  section 2.2).
+- Flops behind the reset synchronizer keep their start values until the
+  first clock edge in simulation when the synchronizer starts low, so a
+  check must not judge that first edge. The RAM range checks and the
+  extractor testbench were mended for this; other checks were not reviewed
+  for it, and the simulator named sim randomizes the start state of the
+  named modules only.
 - CI now runs coverage and the proofs beside the tests and takes about an
   hour on eight cores (coverage about 17 minutes, the proofs about 8, the
   tests about 14), above the half hour it aims at.
