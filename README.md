@@ -176,7 +176,7 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 - Flops behind the reset synchronizer keep their start values until the
   first clock edge in simulation when the synchronizer starts low, so a
   check must not judge that first edge. The RAM range checks and the
-  extractor testbench were mended for this; other checks were not reviewed
+  extractor testbench were mended for this. Other checks were not reviewed
   for it, and the simulator named sim randomizes the start state of the
   named modules only.
 - CI now runs coverage and the proofs beside the tests and takes about an
