@@ -1291,49 +1291,40 @@ def top_single_sample(seed):
 # Bus corners
 # ============================================================================
 
-def top_slow_response(seed):
+def three_chirps_to_memory(name, seed, base, curvature, stall, data_first=False, spacing=None):
+    """Three chirps of S = N = 256 in one frame, against a memory with the given
+    stalls (AW, W, B percent)."""
     rng = np.random.default_rng(seed)
-    case = Case("top_slow_response", seed, "large")
+    case = Case(name, seed, "large")
     n, log2n = 256, 8
-    write_profile(case, 0, n, log2n, curvature=int(3.1 * 2 ** 16))
+    write_profile(case, 0, n, log2n, curvature=int(curvature * 2 ** 16))
     random_cond(case, rng, 16)
     load_window(case, 0, hann_window(n))
     cstride, hstride = layout(16, n)
-    push_desc(case, 0x5C000000, cstride, hstride, 3)
-
-    # write responses on three cycles in a hundred fill the eight bursts
-    case.mem["stall"] = (0, 0, 97)
+    push_desc(case, base, cstride, hstride, 3)
+    case.mem["stall"] = stall
+    case.mem["data_first"] = data_first
     enable(case)
     t = case.t_hi + 200
     case.wait(t - 100)
-    plan = [dict(samples=n, log2n=log2n, frame=(k == 0), next=12000) for k in range(3)]
+    spaced = {} if spacing is None else dict(next=spacing)
+    plan = [dict(samples=n, log2n=log2n, frame=(k == 0), **spaced) for k in range(3)]
     end = chirp_train(case, rng, t, plan, period=2)
     case.wait(end + 20000)
     finish_case(case, [FIRST_FRAME])
     return case
+
+
+def top_slow_response(seed):
+    # write responses on three cycles in a hundred fill the eight bursts
+    return three_chirps_to_memory("top_slow_response", seed, 0x5C000000, 3.1, (0, 0, 97),
+                                  spacing=12000)
 
 
 def top_data_first(seed):
-    rng = np.random.default_rng(seed)
-    case = Case("top_data_first", seed, "large")
-    n, log2n = 256, 8
-    write_profile(case, 0, n, log2n, curvature=int(2.3 * 2 ** 16))
-    random_cond(case, rng, 16)
-    load_window(case, 0, hann_window(n))
-    cstride, hstride = layout(16, n)
-    push_desc(case, 0x3F000000, cstride, hstride, 3)
-
     # the memory takes each address only after W data of its burst
-    case.mem["stall"] = (30, 30, 20)
-    case.mem["data_first"] = True
-    enable(case)
-    t = case.t_hi + 200
-    case.wait(t - 100)
-    plan = [dict(samples=n, log2n=log2n, frame=(k == 0)) for k in range(3)]
-    end = chirp_train(case, rng, t, plan, period=2)
-    case.wait(end + 20000)
-    finish_case(case, [FIRST_FRAME])
-    return case
+    return three_chirps_to_memory("top_data_first", seed, 0x3F000000, 2.3, (30, 30, 20),
+                                  data_first=True)
 
 
 def top_reset_waits(seed):
