@@ -5,14 +5,15 @@
 # Words are NAME=VALUE: top, sdc, files (a file list), out (the result
 # folder), libs (Liberty files, standard cells first and macros last),
 # dont_use (cell patterns), params (NAME=VALUE pairs, parted by commas),
-# reset (the reset input), threads and effort.
+# reset (the reset input), threads, effort and stages (a folder for the
+# inner stages that guide the equivalence check, none when empty).
 
 # ============================================================================
 # Arguments
 # ============================================================================
 
 set options [dict create params "" dont_use "" reset rst_n threads 1 \
-  effort medium]
+  effort medium stages ""]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     puts stderr "synth.tcl: word not of the form NAME=VALUE: $word"
@@ -89,7 +90,11 @@ if {[llength [all_clocks]] != 1} {
 # Build and reports
 # ============================================================================
 
-synthesize -effort [dict get $options effort]
+set synth_options [list -effort [dict get $options effort]]
+if {[dict get $options stages] ne ""} {
+  lappend synth_options -stages [dict get $options stages]
+}
+synthesize {*}$synth_options
 
 report_results > $out/results.rpt
 report_estimate > $out/estimate.rpt

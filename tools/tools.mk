@@ -103,22 +103,31 @@ SYNTH_THREADS   ?= $(JOBS)
 SYNTH_EFFORT    ?= medium
 
 # $(1) top, $(2) parameters as NAME=VALUE, $(3) constraints, $(4) file list,
-# $(5) result folder
+# $(5) result folder, $(6) further NAME=VALUE words of synth.tcl
 synth_cmd = $(TOOLS_DIR)/synth.sh $(5) $(GATESYN) $(TOOLS_DIR)/synth.tcl \
     top=$(1) sdc=$(3) files=$(4) out=$(5) \
     params=$(subst $(synth_space),$(synth_comma),$(strip $(2))) \
     "libs=$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
-    "dont_use=$(SYNTH_DONT_USE)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT)
+    "dont_use=$(SYNTH_DONT_USE)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) \
+    $(6)
 
 synth_empty :=
 synth_space := $(synth_empty) $(synth_empty)
 synth_comma := ,
 
 # ============================================================================
-# Not yet wired
+# Layout and equivalence
 # ============================================================================
 
-# Place and route and equivalence have no flow in the project yet. Their
-# targets stop with an error until one is written.
-pnr_cmd =
-equiv_cmd =
+# The OpenROAD flow in FLOW_HOME runs with laypnr as its engine, on the
+# netlist of synthesis, and eqcheck then proves the routed netlist against
+# the RTL. The flow and the checker get NUM_CORES cores.
+NUM_CORES       ?= 2
+
+# $(1) top, $(2) parameters as NAME=VALUE, $(3) result folder holding synth/,
+# $(4) file list, $(5) layout settings
+pnr_cmd = LAYPNR=$(LAYPNR) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) \
+    $(TOOLS_DIR)/pnr.sh out=$(3) top=$(1) files=$(4) config=$(5) \
+    params=$(subst $(synth_space),$(synth_comma),$(strip $(2))) \
+    "libs=$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" "macros=$(MACROS)" \
+    cores=$(NUM_CORES)

@@ -1,0 +1,228 @@
+#!/usr/bin/env bash
+# ----------------------------------------------------------------------------
+# pnr.sh : layout of one synthesized unit, sign-off checks, equivalence
+# ----------------------------------------------------------------------------
+#
+# Usage: pnr.sh NAME=VALUE...
+#   out     result folder, which holds synth/ (netlist.v and stages/) already
+#   top     unit name
+#   params  parameters as NAME=VALUE, parted by commas
+#   files   design file list
+#   config  the layout settings (config.mk of the flow)
+#   libs    cell and macro Liberty files of synthesis
+#   macros  every memory macro module of the design
+#   cores   cores for the flow and the checker
+#
+# Runs the OpenROAD flow to its final report with laypnr as the engine, then
+# eqcheck on the routed netlist against the RTL. Fails on a flow error, an
+# unrouted net, a router DRC violation, negative setup or hold slack at
+# either corner, a missing report or figure, and any equivalence result but
+# a proof. Prints one summary line and writes it to summary.txt.
+
+set -uo pipefail
+
+declare -A arg=([params]= [macros]= [cores]=2)
+for word in "$@"; do
+  [[ $word =~ ^([a-z]+)=(.*)$ ]] || { echo "pnr: word not NAME=VALUE: $word" >&2; exit 2; }
+  arg[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+done
+for name in out top files config libs; do
+  [[ -n ${arg[$name]:-} ]] || { echo "pnr: $name is not given" >&2; exit 2; }
+done
+
+out=$(realpath -m "${arg[out]}")
+top=${arg[top]}
+root=$PWD
+summary=$out/summary.txt
+
+fail() {
+  echo "pnr: $top: $*" >&2
+  printf '%s FAILED: %s\n' "$top" "$*" > "$summary"
+  exit 1
+}
+
+# ============================================================================
+# Inputs
+# ============================================================================
+
+LAYPNR=${LAYPNR:-laypnr}
+GATESYN=${GATESYN:-gatesyn}
+EQCHECK=${EQCHECK:-eqcheck}
+for tool in "$LAYPNR" "$GATESYN" "$EQCHECK" yosys; do
+  command -v "$tool" > /dev/null || fail "$tool is not on PATH"
+done
+[[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || fail "no flow in FLOW_HOME (${FLOW_HOME:-unset})"
+
+netlist=$out/synth/netlist.v
+stages=$out/synth/stages
+[[ -s $netlist ]] || fail "no synthesized netlist in $out/synth"
+[[ -d $stages ]] || fail "no synthesis stages in $out/synth"
+
+# Macros are taken from the cells of the netlist
+used_macros=()
+for macro in ${arg[macros]}; do
+  grep -qE "^[[:space:]]*$macro[[:space:]]" "$netlist" && used_macros+=("$macro")
+done
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+flow=$out/flow
+rm -rf "$flow" "$out/eq" "$summary"
+mkdir -p "$flow"
+start=$(date +%s)
+
+(
+  cd "$flow" &&
+  make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$(realpath "$root/${arg[config]}")" \
+    WORK_HOME="$flow" \
+    DESIGN_NAME="$top" \
+    SYNTH_NETLIST_FILES="$netlist" \
+    MACROS="${used_macros[*]}" \
+    OPENROAD_EXE="$(command -v "$LAYPNR")" \
+    NUM_CORES="${arg[cores]}" \
+    finish
+) > "$flow/flow.log" 2>&1
+status=$?
+flow_seconds=$(($(date +%s) - start))
+
+logs=$flow/logs/asap7/$top/base
+reports=$flow/reports/asap7/$top/base
+results=$flow/results/asap7/$top/base
+
+if [[ $status -ne 0 ]]; then
+  grep -hE '^\[?(ERROR|Error)|Error [0-9]+' "$flow/flow.log" "$logs"/*.log 2>/dev/null | head -10 >&2
+  fail "the flow stopped (exit $status), log in $flow/flow.log"
+fi
+
+# ============================================================================
+# Sign-off figures
+# ============================================================================
+
+signoff=$reports/signoff.txt
+[[ -s $signoff ]] || fail "no signoff.txt from the final report"
+
+figure() {
+  local value
+  value=$(awk -v key="$1" '$1 == key { print $2 }' "$signoff")
+  [[ -n $value ]] || fail "signoff.txt has no figure $1"
+  echo "$value"
+}
+setup_wc=$(figure setup_slack_WC)
+setup_bc=$(figure setup_slack_BC)
+hold_wc=$(figure hold_slack_WC)
+hold_bc=$(figure hold_slack_BC)
+unrouted=$(figure unrouted_nets)
+routed=$(figure routed)
+cells=$(figure cells)
+area=$(figure area)
+for value in "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$area"; do
+  [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "slack or area '$value' is not a number"
+done
+
+# The router's last count of violations, and its report, must agree
+route_log=$logs/5_2_route.log
+[[ -s $route_log ]] || fail "no router log"
+drc_log=$(sed -n -E 's/.*Number of violations = ([0-9]+).*/\1/p' "$route_log" | tail -1)
+[[ -n $drc_log ]] || fail "no violation count in the router log"
+drc_report=$reports/5_route_drc.rpt
+drc_file=0
+[[ -f $drc_report ]] && drc_file=$(grep -c '^violation type' "$drc_report")
+drc=$((drc_log > drc_file ? drc_log : drc_file))
+
+final_netlist=$results/6_final.v
+[[ -s $final_netlist ]] || fail "no routed netlist 6_final.v"
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+# The checker refuses inputs in its working folder, so they lie in eq/
+eq=$out/eq
+mkdir -p "$eq"
+cp "$final_netlist" "$eq/net.v"
+
+blackboxes=()
+for macro in ${arg[macros]}; do
+  blackboxes+=(--blackbox "$macro")
+done
+params=()
+IFS=, read -r -a param_list <<< "${arg[params]}"
+for param in "${param_list[@]}"; do
+  [[ -n $param ]] && params+=(-G "$param")
+done
+
+"$GATESYN" ref --top "$top" "${params[@]}" "${blackboxes[@]}" \
+  --findings "$eq/ref.findings" -o "$eq/ref.v" -f "$root/${arg[files]}" \
+  > "$eq/ref.log" 2>&1 || fail "the reference was not written, log in $eq/ref.log"
+[[ -f $eq/ref.v.boxes ]] || : > "$eq/ref.v.boxes"
+
+# An x of the reference may take any value only where the findings name one
+golden_x=free
+grep -qE '^(x|undriven|full_case|parallel_case)\b' "$eq/ref.findings" && golden_x=dont_care
+
+libraries=""
+for lib in ${arg[libs]}; do
+  libraries+="'$lib', "
+done
+
+cat > "$out/equiv.yaml" <<JOB
+input_paths:
+  - ['eq/ref.v', 'eq/ref.v.boxes']
+  - ['eq/net.v', 'eq/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${libraries%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+hints: ['synth/stages']
+threads: ${arg[cores]}
+budget_wall_s: 3600
+report_json: 'equiv.json'
+log_file: 'equiv.log'
+JOB
+
+start=$(date +%s)
+(cd "$out" && "$EQCHECK" --config equiv.yaml) > "$out/equiv.out" 2>&1
+equiv_status=$?
+equiv_seconds=$(($(date +%s) - start))
+case $equiv_status in
+  0) equiv=proved ;;
+  1) equiv=differ ;;
+  2) equiv=undecided ;;
+  *) equiv="refused($equiv_status)" ;;
+esac
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+line=$(printf '%s cells %s area %s setup WC %s BC %s hold WC %s BC %s unrouted %s drc %s equiv %s flow %ss equiv %ss' \
+  "$top" "$cells" "$area" "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$unrouted" "$drc" \
+  "$equiv" "$flow_seconds" "$equiv_seconds")
+
+negative() {
+  awk -v value="$1" 'BEGIN { exit !(value < 0) }'
+}
+
+problems=()
+[[ $unrouted -eq 0 && $routed -eq 1 ]] || problems+=("unrouted nets")
+[[ $drc -eq 0 ]] || problems+=("router DRC violations")
+if negative "$setup_wc" || negative "$setup_bc"; then
+  problems+=("negative setup slack")
+fi
+if negative "$hold_wc" || negative "$hold_bc"; then
+  problems+=("negative hold slack")
+fi
+[[ $equiv == proved ]] || problems+=("equivalence $equiv")
+
+if [[ ${#problems[@]} -eq 0 ]]; then
+  echo "$line PASS" | tee "$summary"
+else
+  echo "$line FAIL ($(IFS=,; echo "${problems[*]}"))" | tee "$summary"
+  exit 1
+fi
