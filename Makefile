@@ -92,7 +92,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-unit"
+	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-unit pnr"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
 # Lint of both builds with the checkers
@@ -187,6 +187,30 @@ FORMAL_BUILD ?= $(BUILD)/formal
 formal:
 	@python3 dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(JOBS)
 
-# Targets without a flow yet fail loudly
+# Layout of units, each synthesized anew, routed at both corners and proved
+# equal to its RTL. UNIT and PARAMS name one unit; without UNIT every entry
+# of PNR_UNITS runs in turn, its parameters after an @, parted by commas.
+# Every unit writes one summary line, and any miss fails the target.
+PNR_CONFIG := pnr/config.mk
+PNR_UNITS  ?= hrs_skid hrs_fifo hrs_window hrs_compensate \
+              hrs_dma@N_CHANNELS=16,N_STREAMS=4,N_LANES=2,LOG2_NMAX=11
+PNR_OUT     = $(BUILD)/pnr/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS))))
+
 pnr:
-	@echo "make $@: not set up in this project yet" >&2; exit 1
+ifneq ($(strip $(UNIT)),)
+	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(DESIGN_F),$(PNR_OUT)/synth,stages=$(PNR_OUT)/synth/stages)
+	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(DESIGN_F),$(PNR_CONFIG))
+else
+	@status=0; lines=(); \
+	for entry in $(PNR_UNITS); do \
+	  unit=$${entry%%@*}; params=; tag=$$unit; \
+	  [[ $$entry == *@* ]] && params=$${entry#*@} && params=$${params//,/ }; \
+	  for param in $$params; do tag+=_$${param//=/}; done; \
+	  rm -f $(BUILD)/pnr/$$tag/summary.txt; \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit PARAMS="$$params" || status=1; \
+	  lines+=("$$(cat $(BUILD)/pnr/$$tag/summary.txt 2>/dev/null || echo "$$tag FAILED in synthesis")"); \
+	done; \
+	echo "layout summary:"; \
+	printf '%s\n' "$${lines[@]}"; \
+	exit $$status
+endif

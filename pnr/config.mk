@@ -1,0 +1,76 @@
+# ----------------------------------------------------------------------------
+# config.mk : layout flow settings for one unit on ASAP7
+# ----------------------------------------------------------------------------
+
+# The unit comes from the make line: DESIGN_NAME, SYNTH_NETLIST_FILES (the
+# netlist of synthesis, taken as it is) and MACROS (the memory macros that
+# the netlist holds, by module name).
+
+# ============================================================================
+# Design
+# ============================================================================
+
+export PLATFORM    = asap7
+export PNR_DIR    := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+ifeq ($(strip $(DESIGN_NAME)),)
+  $(error DESIGN_NAME is not given)
+endif
+ifeq ($(strip $(SYNTH_NETLIST_FILES)),)
+  $(error SYNTH_NETLIST_FILES is not given)
+endif
+
+export DESIGN_NAME
+export SYNTH_NETLIST_FILES
+export SDC_FILE    = $(PNR_DIR)hrs_unit.sdc
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V,
+# 25 C), both on the regular-Vt cells that synthesis used. The macro models
+# have one corner, which is read at both.
+export CORNER      = WC
+export CORNERS     = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+MACROS ?=
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# ============================================================================
+# Timing repair
+# ============================================================================
+
+# Hold is repaired to a margin above the hold uncertainty of the constraints,
+# so that the small shifts of detailed routing leave it met at BC.
+export HOLD_SLACK_MARGIN  = 20
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100
+
+# ============================================================================
+# Routing
+# ============================================================================
+
+export MAX_REPAIR_ANTENNAS_ITER_DRT = 5
+
+# ============================================================================
+# Sign-off hook
+# ============================================================================
+
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl

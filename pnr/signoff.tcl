@@ -1,0 +1,64 @@
+# ----------------------------------------------------------------------------
+# signoff.tcl : slacks, routing state and size of the routed unit
+# ----------------------------------------------------------------------------
+
+# Runs after the final report of the flow, on the extracted parasitics, and
+# writes one "name value" line for each figure to signoff.txt.
+
+# ============================================================================
+# Figures
+# ============================================================================
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+# Taps, fillers and decaps carry no logic and are left out of the count
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[regexp {^(TAPCELL|FILLER|DECAP)} [$master getName]]} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+set channel [open $::env(REPORTS_DIR)/signoff.txt w]
+foreach corner $::env(CORNERS) {
+  puts $channel [format "setup_slack_%s %.1f" $corner [worst_slack -max -corner $corner]]
+  puts $channel [format "hold_slack_%s %.1f" $corner [worst_slack -min -corner $corner]]
+}
+puts $channel "unrouted_nets $unrouted"
+puts $channel "routed [design_is_routed]"
+puts $channel "cells $cells"
+puts $channel [format "area %.1f" $area]
+close $channel
+
+# ============================================================================
+# Worst paths
+# ============================================================================
+
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 5 \
+    -format full_clock_expanded > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 5 \
+    -format full_clock_expanded > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
+}
