@@ -9,7 +9,7 @@
 #   params  parameters as NAME=VALUE, parted by commas
 #   files   design file list
 #   config  the layout settings (config.mk of the flow)
-#   libs    cell and macro Liberty files of synthesis
+#   libs    standard-cell Liberty files of synthesis
 #   macros  every memory macro module of the design
 #   cores   cores for the flow and the checker
 #
@@ -163,6 +163,8 @@ done
 golden_x=free
 grep -qE '^(x|undriven|full_case|parallel_case)\b' "$eq/ref.findings" && golden_x=dont_care
 
+# The macros stay black boxes on both sides. Their Liberty cells are not
+# read, since eqcheck refuses a box of the reference that shadows a cell.
 libraries=""
 for lib in ${arg[libs]}; do
   libraries+="'$lib', "

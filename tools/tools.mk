@@ -129,5 +129,4 @@ NUM_CORES       ?= 2
 pnr_cmd = LAYPNR=$(LAYPNR) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) \
     $(TOOLS_DIR)/pnr.sh out=$(3) top=$(1) files=$(4) config=$(5) \
     params=$(subst $(synth_space),$(synth_comma),$(strip $(2))) \
-    "libs=$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" "macros=$(MACROS)" \
-    cores=$(NUM_CORES)
+    "libs=$(SYNTH_CELL_LIBS)" "macros=$(MACROS)" cores=$(NUM_CORES)
