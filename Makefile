@@ -192,8 +192,11 @@ formal:
 # of PNR_UNITS runs in turn, its parameters after an @, parted by commas.
 # Every unit writes one summary line, and any miss fails the target.
 PNR_CONFIG := pnr/config.mk
-PNR_UNITS  ?= hrs_skid hrs_fifo hrs_window hrs_compensate \
-              hrs_dma@N_CHANNELS=16,N_STREAMS=4,N_LANES=2,LOG2_NMAX=11
+PNR_UNITS  ?= hrs_skid hrs_fifo hrs_ingest hrs_bin_select hrs_chirp_timing hrs_window \
+              hrs_ref_extract hrs_chirp_buffer hrs_deskew \
+              hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
+              hrs_dma hrs_condition hrs_mitigate hrs_regs hrs_estimator \
+              hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=29,W_OUT=32,FIXED=1
 PNR_OUT     = $(BUILD)/pnr/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS))))
 
 pnr:
@@ -208,7 +211,7 @@ else
 	  for param in $$params; do tag+=_$${param//=/}; done; \
 	  rm -f $(BUILD)/pnr/$$tag/summary.txt; \
 	  $(MAKE) --no-print-directory pnr UNIT=$$unit PARAMS="$$params" || status=1; \
-	  lines+=("$$(cat $(BUILD)/pnr/$$tag/summary.txt 2>/dev/null || echo "$$tag FAILED in synthesis")"); \
+	  lines+=("$$(cat $(BUILD)/pnr/$$tag/summary.txt 2>/dev/null || echo "$$tag FAILED before its summary line")"); \
 	done; \
 	echo "layout summary:"; \
 	printf '%s\n' "$${lines[@]}"; \
