@@ -12,16 +12,19 @@
 #   libs    standard-cell Liberty files of synthesis
 #   macros  every memory macro module of the design
 #   cores   cores for the flow and the checker
+#   reset   a testbench that runs the routed netlist through reset (optional)
 #
 # Runs the OpenROAD flow to its final report with laypnr as the engine, then
 # eqcheck on the routed netlist against the RTL. Fails on a flow error, an
 # unrouted net, a router DRC violation, negative setup or hold slack at
 # either corner, a missing report or figure, and any equivalence result but
-# a proof. Prints one summary line and writes it to summary.txt.
+# a proof. With a reset testbench, poppy then runs the routed netlist from
+# unknown values with the platform's cell models, and any error fails.
+# Prints one summary line and writes it to summary.txt.
 
 set -uo pipefail
 
-declare -A arg=([params]= [macros]= [cores]=2)
+declare -A arg=([params]= [macros]= [cores]=2 [reset]=)
 for word in "$@"; do
   [[ $word =~ ^([a-z]+)=(.*)$ ]] || { echo "pnr: word not NAME=VALUE: $word" >&2; exit 2; }
   arg[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
@@ -48,7 +51,8 @@ fail() {
 LAYPNR=${LAYPNR:-laypnr}
 GATESYN=${GATESYN:-gatesyn}
 EQCHECK=${EQCHECK:-eqcheck}
-for tool in "$LAYPNR" "$GATESYN" "$EQCHECK" yosys; do
+POPPY=${POPPY:-poppy}
+for tool in "$LAYPNR" "$GATESYN" "$EQCHECK" "$POPPY" yosys; do
   command -v "$tool" > /dev/null || fail "$tool is not on PATH"
 done
 [[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || fail "no flow in FLOW_HOME (${FLOW_HOME:-unset})"
@@ -200,12 +204,37 @@ case $equiv_status in
 esac
 
 # ============================================================================
+# Reset from unknown values
+# ============================================================================
+
+# The functional cell models of the platform, with the timing checks off.
+# Their flip-flops start unknown, as the simulator's four states give.
+reset=none
+if [[ -n ${arg[reset]} ]]; then
+  models=$FLOW_HOME/platforms/asap7/verilog/stdcell
+  cell_models=("$models"/asap7sc7p5t_*_RVT_TT_*.v "$models/empty.v")
+  [[ -f ${cell_models[0]} ]] || fail "no cell models in $models"
+  testbench=$(realpath "$root/${arg[reset]}")
+  bench=$(basename "$testbench" .sv)
+  mkdir -p "$out/reset"
+  (cd "$out/reset" && "$POPPY" sim -nospecify "$testbench" "$final_netlist" "${cell_models[@]}" \
+    --top "$bench" --seed 1) > "$out/reset/sim.log" 2>&1
+  reset_status=$?
+  if [[ $reset_status -eq 0 ]] && grep -q '^TEST PASSED' "$out/reset/sim.log" &&
+    ! grep -qE '^(ERROR|FATAL):' "$out/reset/sim.log"; then
+    reset=known
+  else
+    reset=unknown
+  fi
+fi
+
+# ============================================================================
 # Summary
 # ============================================================================
 
-line=$(printf '%s cells %s area %s setup WC %s BC %s hold WC %s BC %s unrouted %s drc %s equiv %s flow %ss equiv %ss' \
+line=$(printf '%s cells %s area %s setup WC %s BC %s hold WC %s BC %s unrouted %s drc %s equiv %s reset %s flow %ss equiv %ss' \
   "$top" "$cells" "$area" "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$unrouted" "$drc" \
-  "$equiv" "$flow_seconds" "$equiv_seconds")
+  "$equiv" "$reset" "$flow_seconds" "$equiv_seconds")
 
 negative() {
   awk -v value="$1" 'BEGIN { exit !(value < 0) }'
@@ -221,6 +250,7 @@ if negative "$hold_wc" || negative "$hold_bc"; then
   problems+=("negative hold slack")
 fi
 [[ $equiv == proved ]] || problems+=("equivalence $equiv")
+[[ $reset != unknown ]] || problems+=("unknown controls after reset, log in $out/reset/sim.log")
 
 if [[ ${#problems[@]} -eq 0 ]]; then
   echo "$line PASS" | tee "$summary"
