@@ -190,7 +190,9 @@ formal:
 # Layout of units, each synthesized anew, routed at both corners and proved
 # equal to its RTL. UNIT and PARAMS name one unit; without UNIT every entry
 # of PNR_UNITS runs in turn, its parameters after an @, parted by commas.
-# Every unit writes one summary line, and any miss fails the target.
+# Every unit writes one summary line, and any miss fails the target. A unit
+# with a testbench dv/gate/tb_UNIT_reset.sv also runs its routed netlist
+# through reset from unknown values in the simulator.
 PNR_CONFIG := pnr/config.mk
 PNR_UNITS  ?= hrs_skid hrs_fifo hrs_ingest hrs_bin_select hrs_chirp_timing hrs_window \
               hrs_ref_extract hrs_chirp_buffer hrs_deskew \
@@ -202,7 +204,7 @@ PNR_OUT     = $(BUILD)/pnr/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst 
 pnr:
 ifneq ($(strip $(UNIT)),)
 	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(DESIGN_F),$(PNR_OUT)/synth,stages=$(PNR_OUT)/synth/stages)
-	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(DESIGN_F),$(PNR_CONFIG))
+	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(DESIGN_F),$(PNR_CONFIG),$(wildcard dv/gate/tb_$(UNIT)_reset.sv))
 else
 	@status=0; lines=(); \
 	for entry in $(PNR_UNITS); do \
