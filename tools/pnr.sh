@@ -62,6 +62,9 @@ stages=$out/synth/stages
 [[ -s $netlist ]] || fail "no synthesized netlist in $out/synth"
 [[ -d $stages ]] || fail "no synthesis stages in $out/synth"
 
+cell_area=$(sed -n -E 's/^area +([0-9.]+)$/\1/p' "$out/synth/results.rpt" | head -1)
+[[ -n $cell_area ]] || fail "no area in the synthesis results"
+
 # Macros are taken from the cells of the netlist
 used_macros=()
 for macro in ${arg[macros]}; do
@@ -85,6 +88,7 @@ start=$(date +%s)
     DESIGN_NAME="$top" \
     SYNTH_NETLIST_FILES="$netlist" \
     MACROS="${used_macros[*]}" \
+    CELL_AREA="$cell_area" \
     OPENROAD_EXE="$(command -v "$LAYPNR")" \
     NUM_CORES="${arg[cores]}" \
     finish
