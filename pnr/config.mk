@@ -3,8 +3,8 @@
 # ----------------------------------------------------------------------------
 
 # The unit comes from the make line: DESIGN_NAME, SYNTH_NETLIST_FILES (the
-# netlist of synthesis, taken as it is) and MACROS (the memory macros that
-# the netlist holds, by module name).
+# netlist of synthesis, taken as it is), MACROS (the memory macros that the
+# netlist holds, by module name) and CELL_AREA (its area in um2).
 
 # ============================================================================
 # Design
@@ -48,10 +48,34 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 # Floorplan and placement
 # ============================================================================
 
-export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
+
+# The core is sized for 40% utilization, unless the unit has more port bits
+# than the die edge holds. The pins take two layers at about 10 slots per um
+# of edge, and the die is then widened to 8 port bits per um, with the
+# utilization lowered to match. CELL_AREA (um2) is the area of the netlist.
+MOST_UTILIZATION = 40
+PINS_PER_UM      = 8
+
+PORT_BITS := $(shell awk '$$1 ~ /^(input|output|inout)$$/ { \
+    width = 1; \
+    if ($$2 ~ /^\[/) { split(substr($$2, 2), range, /[:\]]/); \
+      width = range[1] - range[2]; if (width < 0) width = -width; width++ } \
+    bits += width * split($$0, names, ",") } \
+    END { print bits + 0 }' $(SYNTH_NETLIST_FILES))
+
+ifneq ($(strip $(CELL_AREA)),)
+  export CORE_UTILIZATION := $(shell awk -v bits=$(PORT_BITS) -v area=$(CELL_AREA) \
+      -v margin=$(CORE_MARGIN) -v most=$(MOST_UTILIZATION) -v per_um=$(PINS_PER_UM) \
+      'BEGIN { side = bits / per_um / 4 - 2 * margin; \
+        utilization = side > 0 ? 100 * area / (side * side) : most; \
+        if (utilization > most) utilization = most; \
+        printf "%.2f", utilization }')
+else
+  export CORE_UTILIZATION ?= $(MOST_UTILIZATION)
+endif
 
 # ============================================================================
 # Timing repair
