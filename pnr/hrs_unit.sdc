@@ -28,12 +28,29 @@ set_clock_uncertainty -hold 30 [get_clocks clk]
 set port_max [expr {0.25 * $clock_period}]
 set port_min 40
 
+# In the top the registers on the far side of a port hang on the same clock
+# tree as the unit. The port delays are therefore taken from the clock pin of
+# one flip-flop of the unit rather than from the clock root, which is the
+# same before the tree is built. From the root, a unit with a tree of 300 ps
+# showed hold misses of that size at every input and had its inputs padded
+# with hold buffers.
+set clock_reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set clock_reference $pin
+    break
+  }
+}
+if {$clock_reference eq ""} {
+  error "hrs_unit.sdc: no flip-flop to take the port delays from"
+}
+
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 
-set_input_delay -max $port_max -clock clk $data_inputs
-set_input_delay -min $port_min -clock clk $data_inputs
-set_output_delay -max $port_max -clock clk [all_outputs]
-set_output_delay -min $port_min -clock clk [all_outputs]
+foreach {command ports} [list set_input_delay $data_inputs set_output_delay [all_outputs]] {
+  $command -max $port_max -clock clk -reference_pin $clock_reference $ports
+  $command -min $port_min -clock clk -reference_pin $clock_reference $ports
+}
 
 # ============================================================================
 # Reset
@@ -42,8 +59,8 @@ set_output_delay -min $port_min -clock clk [all_outputs]
 # rst_n of a unit leaves the reset synchronizer of the top. Unlike in
 # synthesis it is not cut here: layout builds its buffer tree, so recovery
 # and removal at the clear pins are timed from these delays.
-set_input_delay -max $port_max -clock clk [get_ports rst_n]
-set_input_delay -min $port_min -clock clk [get_ports rst_n]
+set_input_delay -max $port_max -clock clk -reference_pin $clock_reference [get_ports rst_n]
+set_input_delay -min $port_min -clock clk -reference_pin $clock_reference [get_ports rst_n]
 
 # ============================================================================
 # Drive and load
