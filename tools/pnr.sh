@@ -40,7 +40,7 @@ summary=$out/summary.txt
 
 fail() {
   echo "pnr: $top: $*" >&2
-  printf '%s FAILED: %s\n' "$top" "$*" > "$summary"
+  printf '%s FAILED: %s\n' "$(basename "$out")" "$*" > "$summary"
   exit 1
 }
 
@@ -236,8 +236,9 @@ fi
 # Summary
 # ============================================================================
 
+name=$(basename "$out")
 line=$(printf '%s cells %s area %s setup WC %s BC %s hold WC %s BC %s unrouted %s drc %s equiv %s reset %s flow %ss equiv %ss' \
-  "$top" "$cells" "$area" "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$unrouted" "$drc" \
+  "$name" "$cells" "$area" "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$unrouted" "$drc" \
   "$equiv" "$reset" "$flow_seconds" "$equiv_seconds")
 
 negative() {
