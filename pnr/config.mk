@@ -44,6 +44,11 @@ MACROS ?=
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# The memory macros have abstracts only, so the final GDS holds them as empty
+# cells. The platform allows that for fakeram alone, and the register files
+# are added.
+export GDS_ALLOW_EMPTY = fake(ram|regfile).*
+
 # ============================================================================
 # Floorplan and placement
 # ============================================================================
