@@ -58,11 +58,16 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
 # The core is sized for 40% utilization, unless the unit has more port bits
-# than the die edge holds. The pins take two layers at about 10 slots per um
-# of edge, and the die is then widened to 8 port bits per um, with the
-# utilization lowered to match. CELL_AREA (um2) is the area of the netlist.
+# than the die edge holds. Pins are kept 4 tracks apart, which leaves about 5
+# slots per um of edge on the two pin layers, and the die is then widened to
+# 4 port bits per um, with the utilization lowered to match. CELL_AREA (um2)
+# is the area of the netlist. At the default of 2 tracks, hrs_mitigate (3,779
+# port bits) had its pins packed along one edge, and the router left 468
+# spacing faults and shorts on M5 beside them.
 MOST_UTILIZATION = 40
-PINS_PER_UM      = 8
+PINS_PER_UM      = 4
+
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 
 PORT_BITS := $(shell awk '$$1 ~ /^(input|output|inout)$$/ { \
     width = 1; \
