@@ -400,15 +400,156 @@ the interference repair drove 43 loads and now has one copy for each of the
 I and Q products. The unit tests of both units and ``top_robustness`` passed
 on both simulators after the change.
 
-6 Not run and open items
+6 Layout
+========
+
+Every unit is placed and routed on its own with ``make pnr UNIT=<unit>``,
+with ``PARAMS`` where the table names parameters. ``make pnr`` without a
+unit runs the units of ``PNR_UNITS`` in the Makefile one after the other.
+Each run synthesizes the unit as ``make synth-unit`` does, to the same
+netlist, and hands that netlist to the stock OpenROAD flow scripts on the
+ASAP7 platform with the router, up to the flow's final report. The routed
+wires are then extracted, the unit is timed at two corners, and the routed
+netlist is checked for equivalence with the RTL. The tools behind each step
+are listed in ``tools/``.
+
+6.1 Settings
+------------
+
+The layout settings are kept in ``pnr/config.mk`` and are the same for every
+unit. They are listed below.
+
+===================  ==========================================================
+item                 setting
+===================  ==========================================================
+platform             ASAP7 of the OpenROAD flow scripts, regular Vt, NLDM
+netlist              the synthesis netlist of section 1, taken as it is
+setup corner         WC (SS, 0.63 V, 100 C)
+hold corner          BC (FF, 0.77 V, 25 C)
+timed at             both corners, for setup and for hold
+macros               LEF and Liberty of the platform, whose one Liberty
+                     corner (0.7 V, 25 C) is read at WC and at BC
+core                 40% utilization, square, 2 um from the die edge
+pins                 on M4 and M5, at least 4 tracks apart
+pin-bound core       side widened to 4 port bits per um of die edge, and the
+                     utilization lowered to match
+placement density    0.60
+hold repair margin   20 ps
+routing layers       M2 to M7, clock from M4 (platform)
+parasitics           extraction of the routed wires with the platform's rules
+constraints          ``pnr/hrs_unit.sdc``
+sign-off figures     ``pnr/signoff.tcl``, run after the final report
+===================  ==========================================================
+
+The constraints keep the unit figures of section 1 (period 3125 ps, setup
+uncertainty 150 ps, hold uncertainty 30 ps, port delays of 781 ps max and
+40 ps min on every input and output). Layout builds the clock tree, so the
+constraints differ from those of synthesis in two places.
+
+- The port delays are taken from the clock pin of one flip-flop of the unit
+  rather than from the clock root. In the top the registers on the far side
+  of a port hang on the same tree as the unit, and a port timed from the
+  root would see a clock edge one tree insertion early. A first run of
+  ``hrs_chirp_buffer`` timed from the root, with a tree of about 300 ps at
+  BC, missed hold by 157 ps at BC and 195 ps at WC on its inputs, had them
+  padded with hold buffers, and then missed setup by 78 ps at WC.
+- ``rst_n`` is not cut. Recovery and removal at the asynchronous clear pins
+  are timed from the port delays, through the reset tree that layout builds.
+
+There is no timing exception in the layout constraints.
+
+The core is sized from the cell area of synthesis. A unit whose ports need
+more pin slots than the edge of a 40% core holds gets a larger core at a
+lower utilization. Without it the pin placer stops on ``hrs_chirp_timing``
+(4,809 port bits). The pins are kept 4 tracks apart, twice the default. At
+the default, the pins of ``hrs_mitigate`` (3,779 port bits) were packed
+along one edge, and the router left 468 spacing faults and shorts on M5
+beside them.
+
+6.2 Pass rule
+-------------
+
+A unit passes when every check of the table below holds. A check that cannot
+run, a missing report and a figure that cannot be read fail the unit.
+
+=====================  ==================================================
+check                  passes when
+=====================  ==================================================
+routing                every signal net of two or more pins has wires,
+                       and the router finds the design routed
+router DRC             no violation in the router's last count and report
+setup                  worst slack 0 or more at WC and at BC
+hold                   worst slack 0 or more at WC and at BC, removal
+                       checks included
+equivalence            a proof that the routed netlist equals the RTL,
+                       with the memory macros compared at their pins
+reset                  only for a unit with a reset testbench, every
+                       control output known in reset and after it
+=====================  ==================================================
+
+6.3 Results
+-----------
+
+@@TEXT@@
+
+6.4 Reset from unknown values
+-----------------------------
+
+The routed netlist of ``hrs_fifo`` is run through reset in the simulator by
+``dv/gate/tb_hrs_fifo_reset.sv``, which ``make pnr UNIT=hrs_fifo`` starts
+after the equivalence check. The netlist runs on the platform's functional
+cell models with their timing checks off, and every flip-flop starts
+unknown. The inputs are held idle and the push data is left unknown. The
+control outputs (``fifo_full``, ``fifo_almost_full``, ``fifo_empty``,
+``fifo_count``) must be known after four cycles in reset and on each of the
+four cycles after it, and must read empty with a count of 0, then a count of
+1 after one push and empty again after one pop. The data output is not
+checked, because it shows the storage, which has no reset.
+
+The testbench was also run once by hand on a copy of the routed netlist
+with a planted fault, listed below. The fault is a deliberate test bug and
+is not in the tree.
+
+=====================================  ====================================
+deliberate test bug (copy of netlist)  result
+=====================================  ====================================
+every clear pin of the netlist tied    11 errors, controls unknown in reset
+to 1, so no register is reset          and after it
+=====================================  ====================================
+
+6.5 Limits
+----------
+
+The points below bound what the figures of this section show.
+
+- Only units were laid out. The top (section 4) was not, and no figure here
+  times a path between two units.
+- A unit port is timed from the clock pin of one of the unit's flip-flops.
+  In the top the registers on the far side see their own leaf of the tree,
+  which may differ from that pin by the skew between the two units.
+- The memory macros have one Liberty corner (0.7 V, 25 C), which is read at
+  WC and at BC, so paths into and out of a macro are not timed at the true
+  corners.
+- At BC the FF libraries hold, for the A input of the XOR2 and XNOR2 cells,
+  a non-unate arc to Y besides the conditional arcs that both corners have.
+  The timer leaves that extra arc out, and times these cells at BC by the
+  conditional arcs.
+- The router's own check is the only design-rule check. No sign-off DRC or
+  LVS deck exists for this platform in the flow, beyond the flow's own.
+- The core of a unit is sized from its synthesis area, and a unit with many
+  macros (``hrs_chirp_buffer``) gets a die of some 540 um side whose ports
+  lie far from the logic. The layout of a unit is not a floorplan of the top.
+
+7 Not run and open items
 ========================
 
 The items below were not run or are not closed.
 
-- Layout was not run, so no figure here includes a real clock tree, routed
-  wires or repair. The two slacks of section 2 bracket what layout may show.
+- Layout was run on units only (section 6). No figure of the top includes
+  a real clock tree, routed wires or repair, and the two slacks of section 2
+  bracket what layout of the top may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
-  timed by synthesis.
+  timed by synthesis. Layout times them for each unit (section 6).
 - The top meets the clock by the estimate only (section 4). The ideal-clock
   report of the same netlist misses by 151 ps on the three paths of
   section 4, which were not changed further.
