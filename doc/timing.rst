@@ -449,10 +449,10 @@ constraints differ from those of synthesis in two places.
 - The port delays are taken from the clock pin of one flip-flop of the unit
   rather than from the clock root. In the top the registers on the far side
   of a port hang on the same tree as the unit, and a port timed from the
-  root would see a clock edge one tree insertion early. A first run of
-  ``hrs_chirp_buffer`` timed from the root, with a tree of about 300 ps at
-  BC, missed hold by 157 ps at BC and 195 ps at WC on its inputs, had them
-  padded with hold buffers, and then missed setup by 78 ps at WC.
+  root would see a clock edge one tree insertion early. Timed from the
+  root, ``make pnr UNIT=hrs_chirp_buffer``, with a tree of about 300 ps at
+  BC, missed hold by 157 ps at BC and 195 ps at WC on its inputs, padded
+  them with hold buffers, and then missed setup by 78 ps at WC.
 - ``rst_n`` is not cut. Recovery and removal at the asynchronous clear pins
   are timed from the port delays, through the reset tree that layout builds.
 
@@ -462,9 +462,9 @@ The core is sized from the cell area of synthesis. A unit whose ports need
 more pin slots than the edge of a 40% core holds gets a larger core at a
 lower utilization. Without it the pin placer stops on ``hrs_chirp_timing``
 (4,809 port bits). The pins are kept 4 tracks apart, twice the default. At
-the default, the pins of ``hrs_mitigate`` (3,779 port bits) were packed
-along one edge, and the router left 468 spacing faults and shorts on M5
-beside them.
+the default, ``make pnr UNIT=hrs_mitigate`` (3,779 port bits) packed the
+pins along one edge, and the router left 468 spacing faults and shorts on
+M5 beside them.
 
 6.2 Pass rule
 -------------
@@ -490,7 +490,38 @@ reset                  only for a unit with a reset testbench, every
 6.3 Results
 -----------
 
-@@TEXT@@
+The figures below were taken from one run of ``make pnr`` over every unit
+of ``PNR_UNITS``, on two cores. Each row is also given by
+``make pnr UNIT=<unit>`` with the parameters named. Cells and area count
+the routed netlist without tap, filler and decap cells, memory macros
+included, and so exceed the figures of section 3 by the buffers, clock tree
+and hold cells that layout adds. Slacks are worst slacks in ps at the corner
+named. DRC is the router's count of violations, and every run had no
+unrouted net. The time is that of the flow plus that of the equivalence
+check.
+
+============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
+unit (parameters)                             cells   area      setup   setup   hold   hold   DRC   equiv.      time (s)
+                                                      (um2)     WC      BC      WC     BC
+============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
+hrs_skid                                      353     43        1853    2026    38     22     0     proved      65 + 1
+hrs_fifo                                      1,350   173       1664    1938    32     20     0     proved      59 + 1
+hrs_ingest                                    1,304   148       1251    1741    32     20     0     proved      53 + 3
+hrs_bin_select                                2,208   263       1009    1617    29     20     0     proved      65 + 2
+hrs_chirp_timing                              15,838  1,800     360     897     44     17     0     proved      124 + 11
+hrs_window                                    10,422  5,589     1092    1730    43     19     0     proved      111 + 5
+hrs_ref_extract                               13,368  1,881     942     1894    32     18     0     proved      62 + 6
+hrs_chirp_buffer                              71,408  117,248   357     897     12     11     0     proved      228 + 24
+hrs_deskew                                    29,268  3,921     227     1223    38     18     0     proved      88 + 18
+hrs_compensate (W_IN=22 STEP3=1)              33,492  4,416     1220    1831    26     15     0     proved      120 + 17
+hrs_compensate (W_IN=18 NORMALIZE=1)          33,482  4,405     1192    1721    36     18     0     proved      105 + 18
+hrs_dma                                       39,921  7,185     169     801     35     16     0     proved      130 + 11
+hrs_condition                                 38,540  5,102     715     1463    30     17     0     proved      106 + 18
+============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
+
+Every unit of the table passes. The rows of ``hrs_regs``, ``hrs_estimator``,
+``hrs_mitigate`` and the two FFT engines were still running when this
+table was written.
 
 6.4 Reset from unknown values
 -----------------------------
