@@ -424,8 +424,8 @@ item                 setting
 ===================  ==========================================================
 platform             ASAP7 of the OpenROAD flow scripts, regular Vt, NLDM
 netlist              the synthesis netlist of section 1, taken as it is
-setup corner         WC (SS, 0.63 V, 100 C)
-hold corner          BC (FF, 0.77 V, 25 C)
+slow corner          WC (SS, 0.63 V, 100 C)
+fast corner          BC (FF, 0.77 V, 25 C)
 timed at             both corners, for setup and for hold
 macros               LEF and Liberty of the platform, whose one Liberty
                      corner (0.7 V, 25 C) is read at WC and at BC
@@ -490,8 +490,9 @@ reset                  only for a unit with a reset testbench, every
 6.3 Results
 -----------
 
-The figures below were taken from one run of ``make pnr`` over every unit
-of ``PNR_UNITS``, on two cores. Each row is also given by
+The figures below were taken from one run of ``make pnr`` over the units
+of ``PNR_UNITS`` on two cores, stopped after ``hrs_estimator``, and from
+one run of ``make pnr UNIT=hrs_mitigate``. Each row is also given by
 ``make pnr UNIT=<unit>`` with the parameters named. Cells and area count
 the routed netlist without tap, filler and decap cells, memory macros
 included, and so exceed the figures of section 3 by the buffers, clock tree
@@ -517,11 +518,34 @@ hrs_compensate (W_IN=22 STEP3=1)              33,492  4,416     1220    1831    
 hrs_compensate (W_IN=18 NORMALIZE=1)          33,482  4,405     1192    1721    36     18     0     proved      105 + 18
 hrs_dma                                       39,921  7,185     169     801     35     16     0     proved      130 + 11
 hrs_condition                                 38,540  5,102     715     1463    30     17     0     proved      106 + 18
+hrs_regs                                      77,449  10,630    42      685     50     18     0     proved      299 + 22
+hrs_estimator                                 90,689  37,769    301     1367    35     16     0     undecided   391 + 467
+hrs_mitigate                                  56,550  8,213     538     1596    36     17     0     stopped     132 + 350
 ============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
 
-Every unit of the table passes. The rows of ``hrs_regs``, ``hrs_estimator``,
-``hrs_mitigate`` and the two FFT engines were still running when this
-table was written.
+Every unit of the table passes every check but two, whose equivalence
+check gave no proof. Both were laid out, routed and timed without a miss,
+and both count as misses of the pass rule until the check ends in a proof.
+
+- ``hrs_estimator`` ended with no answer (exit 2). The checker could not
+  read the stages of synthesis that guide it, because they hold the memory
+  macros (``fakeram_512x8``) without their ports, and found no relation
+  between the registers without a named reset.
+- ``hrs_mitigate`` was stopped by hand after about 350 s of search, for
+  lack of session time, while the checker was still searching. Its figures
+  come from ``make pnr UNIT=hrs_mitigate`` with the settings of this
+  section, run on its own before the list.
+
+The two FFT engines (127,000 and 138,000 cells in synthesis) were not laid
+out, for lack of session time, and have no row. ``hrs_regs`` and
+``hrs_estimator`` are past 40,000 cells and were laid out whole.
+
+The smallest setup slacks are those of ``hrs_regs`` (42 ps at WC) and
+``hrs_dma`` (169 ps at WC). The smallest hold slacks at BC are some 15 to
+20 ps on most units, close to the repair margin, and 11 ps on
+``hrs_chirp_buffer``. The antenna check after detailed route found no net
+or pin violation on any unit of the table. That count was read from the
+router logs by hand and is not part of the pass rule.
 
 6.4 Reset from unknown values
 -----------------------------
