@@ -100,7 +100,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-unit"
+	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-unit pnr"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
 # Lint of both builds with the checkers
@@ -196,6 +196,35 @@ FORMAL_BUILD ?= $(BUILD)/formal
 formal:
 	@python3 dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(JOBS)
 
-# Targets without a flow yet fail loudly
+# Layout of units, each synthesized anew, routed at both corners and proved
+# equal to its RTL. UNIT and PARAMS name one unit; without UNIT every entry
+# of PNR_UNITS runs in turn, its parameters after an @, parted by commas.
+# Every unit writes one summary line, and any miss fails the target. A unit
+# with a testbench dv/gate/tb_UNIT_reset.sv also runs its routed netlist
+# through reset from unknown values in the simulator.
+PNR_CONFIG := pnr/config.mk
+PNR_UNITS  ?= hrs_skid hrs_fifo hrs_ingest hrs_bin_select hrs_chirp_timing hrs_window \
+              hrs_ref_extract hrs_chirp_buffer hrs_deskew \
+              hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
+              hrs_dma hrs_condition hrs_regs hrs_estimator hrs_mitigate \
+              hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=29,W_OUT=32,FIXED=1
+PNR_OUT     = $(BUILD)/pnr/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS))))
+
 pnr:
-	@echo "make $@: not set up in this project yet" >&2; exit 1
+ifneq ($(strip $(UNIT)),)
+	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(DESIGN_F),$(PNR_OUT)/synth,stages=$(PNR_OUT)/synth/stages)
+	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(DESIGN_F),$(PNR_CONFIG),$(wildcard dv/gate/tb_$(UNIT)_reset.sv))
+else
+	@status=0; lines=(); \
+	for entry in $(PNR_UNITS); do \
+	  unit=$${entry%%@*}; params=; tag=$$unit; \
+	  [[ $$entry == *@* ]] && params=$${entry#*@} && params=$${params//,/ }; \
+	  for param in $$params; do tag+=_$${param//=/}; done; \
+	  rm -f $(BUILD)/pnr/$$tag/summary.txt; \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit PARAMS="$$params" || status=1; \
+	  lines+=("$$(cat $(BUILD)/pnr/$$tag/summary.txt 2>/dev/null || echo "$$tag FAILED before its summary line")"); \
+	done; \
+	echo "layout summary:"; \
+	printf '%s\n' "$${lines[@]}"; \
+	exit $$status
+endif

@@ -454,7 +454,7 @@ In the top the interpolation step product of the repair missed the ideal
 clock by 151 ps, and the detector's level update and close registers by up
 to 21 ps (section 4). The changes below were made to shorten those paths.
 
-=================  ============================================
+=================  ===================================================
 file               change
 =================  ===================================================
 hrs_mit_repair.sv  difference split into a signed upper part of 10 bits
@@ -518,7 +518,7 @@ area                                       362,855 um2
 
 The worst end of ``u_mitigate`` in the top runs from the sample index of
 stage 5 through the burst state to the close registers of the detector.
-=======
+
 5.6 Estimator host port, projection and tracking filter
 -------------------------------------------------------
 
@@ -556,15 +556,214 @@ The estimator alone does not show the APB path, because its ports carry the
 unit budget of 781 ps and not the register file's decode. Only the whole
 top showed it (section 4).
 
-6 Not run and open items
+6 Layout
+========
+
+Every unit is placed and routed on its own with ``make pnr UNIT=<unit>``,
+with ``PARAMS`` where the table names parameters. ``make pnr`` without a
+unit runs the units of ``PNR_UNITS`` in the Makefile one after the other.
+Each run synthesizes the unit as ``make synth-unit`` does, to the same
+netlist, and hands that netlist to the stock OpenROAD flow scripts on the
+ASAP7 platform with the router, up to the flow's final report. The routed
+wires are then extracted, the unit is timed at two corners, and the routed
+netlist is checked for equivalence with the RTL. The tools behind each step
+are listed in ``tools/``.
+
+6.1 Settings
+------------
+
+The layout settings are kept in ``pnr/config.mk`` and are the same for every
+unit. They are listed below.
+
+===================  ==========================================================
+item                 setting
+===================  ==========================================================
+platform             ASAP7 of the OpenROAD flow scripts, regular Vt, NLDM
+netlist              the synthesis netlist of section 1, taken as it is
+slow corner          WC (SS, 0.63 V, 100 C)
+fast corner          BC (FF, 0.77 V, 25 C)
+timed at             both corners, for setup and for hold
+macros               LEF and Liberty of the platform, whose one Liberty
+                     corner (0.7 V, 25 C) is read at WC and at BC
+core                 40% utilization, square, 2 um from the die edge
+pins                 on M4 and M5, at least 4 tracks apart
+pin-bound core       side widened to 4 port bits per um of die edge, and the
+                     utilization lowered to match
+placement density    0.60
+hold repair margin   20 ps
+routing layers       M2 to M7, clock from M4 (platform)
+parasitics           extraction of the routed wires with the platform's rules
+constraints          ``pnr/hrs_unit.sdc``
+sign-off figures     ``pnr/signoff.tcl``, run after the final report
+===================  ==========================================================
+
+The constraints keep the unit figures of section 1 (period 3125 ps, setup
+uncertainty 150 ps, hold uncertainty 30 ps, port delays of 781 ps max and
+40 ps min on every input and output). Layout builds the clock tree, so the
+constraints differ from those of synthesis in two places.
+
+- The port delays are taken from the clock pin of one flip-flop of the unit
+  rather than from the clock root. In the top the registers on the far side
+  of a port hang on the same tree as the unit, and a port timed from the
+  root would see a clock edge one tree insertion early. Timed from the
+  root, ``make pnr UNIT=hrs_chirp_buffer``, with a tree of about 300 ps at
+  BC, missed hold by 157 ps at BC and 195 ps at WC on its inputs, padded
+  them with hold buffers, and then missed setup by 78 ps at WC.
+- ``rst_n`` is not cut. Recovery and removal at the asynchronous clear pins
+  are timed from the port delays, through the reset tree that layout builds.
+
+There is no timing exception in the layout constraints.
+
+The core is sized from the cell area of synthesis. A unit whose ports need
+more pin slots than the edge of a 40% core holds gets a larger core at a
+lower utilization. Without it the pin placer stops on ``hrs_chirp_timing``
+(4,809 port bits). The pins are kept 4 tracks apart, twice the default. At
+the default, ``make pnr UNIT=hrs_mitigate`` (3,779 port bits) packed the
+pins along one edge, and the router left 468 spacing faults and shorts on
+M5 beside them.
+
+6.2 Pass rule
+-------------
+
+A unit passes when every check of the table below holds. A check that cannot
+run, a missing report and a figure that cannot be read fail the unit.
+
+=====================  ==================================================
+check                  passes when
+=====================  ==================================================
+routing                every signal net of two or more pins has wires,
+                       and the router finds the design routed
+router DRC             no violation in the router's last count and report
+setup                  worst slack 0 or more at WC and at BC
+hold                   worst slack 0 or more at WC and at BC, removal
+                       checks included
+equivalence            a proof that the routed netlist equals the RTL,
+                       with the memory macros compared at their pins
+reset                  only for a unit with a reset testbench, every
+                       control output known in reset and after it
+=====================  ==================================================
+
+6.3 Results
+-----------
+
+The figures below were taken from one run of ``make pnr`` over the units
+of ``PNR_UNITS`` on two cores, stopped after ``hrs_estimator``, and from
+one run of ``make pnr UNIT=hrs_mitigate``. Each row is also given by
+``make pnr UNIT=<unit>`` with the parameters named. Cells and area count
+the routed netlist without tap, filler and decap cells, memory macros
+included, and so exceed the figures of section 3 by the buffers, clock tree
+and hold cells that layout adds. Slacks are worst slacks in ps at the corner
+named. DRC is the router's count of violations, and every run had no
+unrouted net. The time is that of the flow plus that of the equivalence
+check. The runs were made on the RTL before the changes of sections 5.5
+and 5.6 and before the chirp timing and register fixes of the same work, so
+the rows of ``hrs_mitigate``, ``hrs_estimator``, ``hrs_chirp_timing`` and
+``hrs_regs`` describe that earlier RTL and were not run again.
+
+============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
+unit (parameters)                             cells   area      setup   setup   hold   hold   DRC   equiv.      time (s)
+                                                      (um2)     WC      BC      WC     BC
+============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
+hrs_skid                                      353     43        1853    2026    38     22     0     proved      65 + 1
+hrs_fifo                                      1,350   173       1664    1938    32     20     0     proved      59 + 1
+hrs_ingest                                    1,304   148       1251    1741    32     20     0     proved      53 + 3
+hrs_bin_select                                2,208   263       1009    1617    29     20     0     proved      65 + 2
+hrs_chirp_timing                              15,838  1,800     360     897     44     17     0     proved      124 + 11
+hrs_window                                    10,422  5,589     1092    1730    43     19     0     proved      111 + 5
+hrs_ref_extract                               13,368  1,881     942     1894    32     18     0     proved      62 + 6
+hrs_chirp_buffer                              71,408  117,248   357     897     12     11     0     proved      228 + 24
+hrs_deskew                                    29,268  3,921     227     1223    38     18     0     proved      88 + 18
+hrs_compensate (W_IN=22 STEP3=1)              33,492  4,416     1220    1831    26     15     0     proved      120 + 17
+hrs_compensate (W_IN=18 NORMALIZE=1)          33,482  4,405     1192    1721    36     18     0     proved      105 + 18
+hrs_dma                                       39,921  7,185     169     801     35     16     0     proved      130 + 11
+hrs_condition                                 38,540  5,102     715     1463    30     17     0     proved      106 + 18
+hrs_regs                                      77,449  10,630    42      685     50     18     0     proved      299 + 22
+hrs_estimator                                 90,689  37,769    301     1367    35     16     0     undecided   391 + 467
+hrs_mitigate                                  56,550  8,213     538     1596    36     17     0     stopped     132 + 350
+============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
+
+Every unit of the table passes every check but two, whose equivalence
+check gave no proof. Both were laid out, routed and timed without a miss,
+and both count as misses of the pass rule until the check ends in a proof.
+
+- ``hrs_estimator`` ended with no answer (exit 2). The checker could not
+  read the stages of synthesis that guide it, because they hold the memory
+  macros (``fakeram_512x8``) without their ports, and found no relation
+  between the registers without a named reset.
+- ``hrs_mitigate`` was stopped by hand after about 350 s of search, for
+  lack of session time, while the checker was still searching. Its figures
+  come from ``make pnr UNIT=hrs_mitigate`` with the settings of this
+  section, run on its own before the list.
+
+The two FFT engines (127,000 and 138,000 cells in synthesis) were not laid
+out, for lack of session time, and have no row. ``hrs_regs`` and
+``hrs_estimator`` are past 40,000 cells and were laid out whole.
+
+The smallest setup slacks are those of ``hrs_regs`` (42 ps at WC) and
+``hrs_dma`` (169 ps at WC). The smallest hold slacks at BC are some 15 to
+20 ps on most units, close to the repair margin, and 11 ps on
+``hrs_chirp_buffer``. The antenna check after detailed route found no net
+or pin violation on any unit of the table. That count was read from the
+router logs by hand and is not part of the pass rule.
+
+6.4 Reset from unknown values
+-----------------------------
+
+The routed netlist of ``hrs_fifo`` is run through reset in the simulator by
+``dv/gate/tb_hrs_fifo_reset.sv``, which ``make pnr UNIT=hrs_fifo`` starts
+after the equivalence check. The netlist runs on the platform's functional
+cell models with their timing checks off, and every flip-flop starts
+unknown. The inputs are held idle and the push data is left unknown. The
+control outputs (``fifo_full``, ``fifo_almost_full``, ``fifo_empty``,
+``fifo_count``) must be known after four cycles in reset and on each of the
+four cycles after it, and must read empty with a count of 0, then a count of
+1 after one push and empty again after one pop. The data output is not
+checked, because it shows the storage, which has no reset.
+
+The testbench was also run once by hand on a copy of the routed netlist
+with a planted fault, listed below. The fault is a deliberate test bug and
+is not in the tree.
+
+=====================================  ====================================
+deliberate test bug (copy of netlist)  result
+=====================================  ====================================
+every clear pin of the netlist tied    11 errors, controls unknown in reset
+to 1, so no register is reset          and after it
+=====================================  ====================================
+
+6.5 Limits
+----------
+
+The points below bound what the figures of this section show.
+
+- Only units were laid out. The top (section 4) was not, and no figure here
+  times a path between two units.
+- A unit port is timed from the clock pin of one of the unit's flip-flops.
+  In the top the registers on the far side see their own leaf of the tree,
+  which may differ from that pin by the skew between the two units.
+- The memory macros have one Liberty corner (0.7 V, 25 C), which is read at
+  WC and at BC, so paths into and out of a macro are not timed at the true
+  corners.
+- At BC the FF libraries hold, for the A input of the XOR2 and XNOR2 cells,
+  a non-unate arc to Y besides the conditional arcs that both corners have.
+  The timer leaves that extra arc out, and times these cells at BC by the
+  conditional arcs.
+- The router's own check is the only design-rule check. No sign-off DRC or
+  LVS deck exists for this platform in the flow, beyond the flow's own.
+- The core of a unit is sized from its synthesis area, and a unit with many
+  macros (``hrs_chirp_buffer``) gets a die of some 540 um side whose ports
+  lie far from the logic. The layout of a unit is not a floorplan of the top.
+
+7 Not run and open items
 ========================
 
 The items below were not run or are not closed.
 
-- Layout was not run, so no figure here includes a real clock tree, routed
-  wires or repair. The two slacks of section 2 bracket what layout may show.
+- Layout was run on units only (section 6). No figure of the top includes
+  a real clock tree, routed wires or repair, and the two slacks of section 2
+  bracket what layout of the top may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
-  timed by synthesis.
+  timed by synthesis. Layout times them for each unit (section 6).
 - The top meets the clock by both reports (section 4), but the ideal-clock
   report of the same netlist met with +18.6 ps, a small margin. The figures
   of one unit in the top move by up to about 200 ps when another unit

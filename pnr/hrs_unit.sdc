@@ -1,0 +1,70 @@
+# ----------------------------------------------------------------------------
+# hrs_unit.sdc : layout constraints of one unit at 320 MHz
+# ----------------------------------------------------------------------------
+
+# Times are in ps and loads in fF, the units of the ASAP7 cell libraries.
+# The figures are those of synthesis for a unit, so that layout signs off
+# the same budget that synthesis met.
+
+# ============================================================================
+# Clock
+# ============================================================================
+
+set clock_period 3125
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Layout builds the clock tree, so its skew is timed. The uncertainty stays
+# at the value of synthesis and holds room for jitter.
+set_clock_uncertainty -setup 150 [get_clocks clk]
+set_clock_uncertainty -hold 30 [get_clocks clk]
+
+# ============================================================================
+# Port budget
+# ============================================================================
+
+# A quarter of the period on each side of a unit port (max), and at least
+# the clock-to-output of one flip-flop (min)
+set port_max [expr {0.25 * $clock_period}]
+set port_min 40
+
+# In the top the registers on the far side of a port hang on the same clock
+# tree as the unit. The port delays are therefore taken from the clock pin of
+# one flip-flop of the unit rather than from the clock root, which is the
+# same before the tree is built. From the root, a unit with a tree of 300 ps
+# showed hold misses of that size at every input and had its inputs padded
+# with hold buffers.
+set clock_reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set clock_reference $pin
+    break
+  }
+}
+if {$clock_reference eq ""} {
+  error "hrs_unit.sdc: no flip-flop to take the port delays from"
+}
+
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+
+foreach {command ports} [list set_input_delay $data_inputs set_output_delay [all_outputs]] {
+  $command -max $port_max -clock clk -reference_pin $clock_reference $ports
+  $command -min $port_min -clock clk -reference_pin $clock_reference $ports
+}
+
+# ============================================================================
+# Reset
+# ============================================================================
+
+# rst_n of a unit leaves the reset synchronizer of the top. Unlike in
+# synthesis it is not cut here: layout builds its buffer tree, so recovery
+# and removal at the clear pins are timed from these delays.
+set_input_delay -max $port_max -clock clk -reference_pin $clock_reference [get_ports rst_n]
+set_input_delay -min $port_min -clock clk -reference_pin $clock_reference [get_ports rst_n]
+
+# ============================================================================
+# Drive and load
+# ============================================================================
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
