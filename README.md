@@ -59,6 +59,7 @@ targets ASAP7.
 | `make coverage-report` | the same report, read from the runs of `make test COVERAGE=1` |
 | `make formal` | the proofs in `dv/formal` |
 | `make synth` | synthesis of the large build at the slow corner |
+| `make pnr [UNIT=u PARAMS=...]` | layout of each unit at the WC and BC corners, with an equivalence check of the routed netlist |
 
 The test command is `make test`; `.ci/run` installs what it needs and runs
 lint, elab, the mutants, the proofs, the tests with coverage counted, and the
@@ -100,6 +101,7 @@ simulators, and both gave the same figures.
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
 | worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +72 ps | `make synth` |
 | worst slack, same netlist, ideal-clock report | >= 0 | +18.6 ps, 0 failing ends | `make synth` |
+| units routed at 3.125 ns with no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved | all | 14 of 18 (estimator undecided, mitigation stopped, FFT engines A and C not run), on the RTL before this work's timing and control fixes | `make pnr` |
 | mutants killed, of 38 in the table | all but at most two waived | 37 killed, 1 waived | `make mutants` |
 | line coverage of the design RTL, all tests | >= 90% | 99.3% | `make coverage` |
 | branch coverage, same | >= 90% | 98.8% | `make coverage` |
@@ -161,8 +163,15 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   sign-extends by replication there, and an assertion checks the step. A
   second cast of the same kind in the estimator is harmless; lint does not
   guard against others.
-- `make pnr` is not set up, and the layout, hold, fast-corner and
-  equivalence steps of a release have not been run.
+- The whole top is far past 40,000 cells, so `make pnr` lays out unit by
+  unit from one config (`pnr/config.mk`) and one SDC (`pnr/hrs_unit.sdc`).
+  It was run on 16 units of the RTL before the mitigation, estimator,
+  chirp timing and register changes of this work, and not again after them.
+  The estimator's equivalence check ended undecided, the mitigation's was
+  stopped for time, and FFT engines A and C were not laid out, so the
+  release sign-off is not complete (Harar-RSP Synthesis and Timing Sheet,
+  section 6). Hold slack at BC is 11 to 20 ps on most units. Only the FIFO's
+  routed netlist was run from unknown values through reset.
 - The 1 GHz linearization case does not tell a corrected chirp from an
   uncorrected one (0.37 dB uncorrected); `top_lin_fitted`,
   `top_linearization_wide` and `top_linearization_padded` do.
