@@ -43,12 +43,14 @@ every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     37     both builds, end to end against the model, with the
+top-level cases     38     both builds, end to end against the model, with the
                            measured figures of the README
-top-level, further  38     the same cases on seed 2 (``<case>_seed2``), and
+top-level, further  41     the same cases on seed 2 (``<case>_seed2``), and
 seeds                      the cases that failed on seeds 3 and 5
-front end           3      conditioner bit-exact, every chirp flag case, the
-                           chirp-buffer pool and its overrun
+front end           6      conditioner bit-exact, every chirp flag case, the
+                           chirp-buffer pool and its overrun, chirps after an
+                           ENABLE end, stray records before an open, table
+                           banks around a chirp pulse
 FFT engine          19     every size, both directions, both modes, blocks of
                            mixed sizes back to back at the minimal gap
 rotation units      10     sine and cosine, compensator, deskew, window, bins
@@ -56,8 +58,9 @@ control             4      registers, queues, output DMA with memory stalls
 mitigation and      14     review cases, wrap with a burst, saturation, SNR,
 reference                  weak bursts, anchor means, the extractor cases
                            again on seed 2
-estimator           10     fits, every rejection cause, stale, tags, fit
-                           identity across its wrap, banks without a basis,
+estimator           11     fits, host table reads, every rejection cause,
+                           stale, tags, fit identity across its wrap, banks
+                           without a basis,
                            unfitted chirps at the highest rate
 primitives          3      FIFO, skid, every RAM tiling
 ==================  =====  ====================================================
