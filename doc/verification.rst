@@ -352,19 +352,21 @@ top_est_wrap_burst_seed2 and _seed3, whose pre-step fails. Cover points
 count only hits under the top-level testbench ``hrs_tb_top``, while lines and branches count every
 test.
 
-The figures below were measured by ``make coverage`` over 94 tests, with
-every unit in ``hrs_top``. Two of the runs are known failing on a figure of
-merit (top_linearization_wide and top_interference). They finish their
-simulation and are merged. The coverage builds compile at -O1, because the
-instrumented large testbench took over 45 minutes at the default level.
+The figures below were measured by ``make coverage-report`` on the runs of
+``make test COVERAGE=1`` in a clean-clone ``.ci/run``, over 146 tests with
+every unit in ``hrs_top``. Eight of the runs are known failing. The six that
+miss a figure of merit finish their simulation and are merged, and the two
+seeds of top_est_wrap_burst whose pre-step fails leave no file and are not
+merged. The coverage builds compile at -O1, because the instrumented large
+testbench took over 45 minutes at the default level.
 
 .. table:: Coverage of the design
 
    ======================  ===============  ==========  ========
    Measure                 Hit / total      Measured    Target
    ======================  ===============  ==========  ========
-   lines                   3851 / 3879      99.3 %      90 %
-   branch arms             1643 / 1663      98.8 %      90 %
+   lines                   3980 / 4008      99.3 %      90 %
+   branch arms             1683 / 1703      98.8 %      90 %
    test plan cover points  18 / 18          100 %       18 / 18
    ======================  ===============  ==========  ========
 
@@ -378,11 +380,11 @@ taken together.
    ============================  ==========
    ``hrs_condition.sv``          92.5 %
    ``hrs_cordic_vec.sv``         93.1 %
-   ``hrs_mit_repair.sv``         95.0 %
+   ``hrs_mit_repair.sv``         95.3 %
    ``hrs_est_coef.sv``           96.6 %
    ``hrs_est_decide.sv``         99.0 %
-   ``hrs_chirp_timing.sv``       99.2 %
    ``hrs_chirp_buffer.sv``       99.2 %
+   ``hrs_chirp_timing.sv``       99.3 %
    ``hrs_mit_detect.sv``         99.7 %
    ============================  ==========
 

@@ -188,8 +188,9 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   extractor testbench were mended for this. Other checks were not reviewed
   for it, and the simulator named sim randomizes the start state of the
   named modules only.
-- CI now runs coverage and the proofs beside the tests and takes about an
-  hour on eight cores (coverage about 17 minutes, the proofs about 8, the
-  tests about 14), above the half hour it aims at.
+- CI runs lint, elab, the mutants, the proofs, the tests with coverage and
+  the coverage report in one pass. A clean-clone `.ci/run` took 18 minutes
+  on eight cores with nothing else running. The layout flow (`make pnr`) is
+  not part of it.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning; no
   equivalence proof was run for it.
