@@ -34,12 +34,15 @@ table data. ``apb_pready`` is
 driven from a flop that is cleared by reset and set on the first clock after
 reset, so an access started during reset or in the first cycle after it
 waits and then completes normally. ``apb_prdata`` is zero outside a
-completing read and on every refused access. The read data is gated with
-``apb_psel``, ``apb_penable``, the flop out of reset and the refusal, and the
-WIN_DATA and BASIS_DATA entries of the read multiplexer pass the table data
-only in the wait cycle of a carried-out read. ``apb_pready`` therefore stays
-off the read-data path, and ``apb_penable`` adds one gate to it. The read
-multiplexer stays a two-clock path from the held APB inputs.
+selected read (``apb_psel`` high, ``apb_pwrite`` low) and on every refused
+access. Within a selected read it already carries the register value in the
+setup phase, and the WIN_DATA and BASIS_DATA entries of the read
+multiplexer pass the table data only in the wait cycle of a carried-out
+read. The read data is gated with ``apb_psel`` and the refusal only, so
+``apb_penable`` and ``apb_pready`` stay off this port-to-port path, and the
+read multiplexer stays a two-clock path from the held APB inputs. A gate on
+``apb_penable`` missed the clock by 102 ps (``make synth``). An APB manager
+samples the data only with ``apb_pready``.
 
 The write data is registered in the setup phase (``apb_psel`` high and
 ``apb_penable`` low), and the access phase takes every write, the refusal of
@@ -340,7 +343,7 @@ ctrl_regs        reset value and access type of every register, unmapped
                  the estimator, table writes with a bank claimed by chirp
                  timing in the setup cycle, the access cycle or both, one
                  wait state on table reads, an access held over reset, and
-                 ``apb_prdata`` zero in every cycle outside a completing
+                 ``apb_prdata`` zero in every cycle outside a selected
                  read
 ctrl_regs_small  the same on the small build
 ctrl_dma_large   eight frames of one to four chirps with random N, bin span

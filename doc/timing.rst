@@ -160,8 +160,30 @@ area               363,461 um2
 The latest path by the estimate runs from the register file's deferred-write
 flag to ``apb_prdata`` on the two-cycle APB read path. The worst end by the
 ideal clock runs from the block-exponent peak register of FFT engine A to
-the address of a reorder RAM macro. The earlier runs below led to the
-changes of section 5.
+the address of a reorder RAM macro.
+
+The final tree adds the chirp timing and register fixes of the same work,
+with no change to the estimator. Its ``make synth`` run is listed below.
+
+=================  =======================
+item               value
+=================  =======================
+estimate slack     +63 ps
+ideal-clock slack  -57 ps
+failing ends       10 of the 5,000 listed
+cells              845,549
+registers          169,135
+area               363,529 um2
+=================  =======================
+
+Every failing end lies in the estimator: the coefficient unit's multiply
+(``operand_b_s1`` to ``low_high_s1``, -57 ps and -32 ps) and the decision's
+gate difference and tracking filter (-18 ps and -7 ps). The estimator's RTL
+is the same as in the run above, so the move comes from synthesis sizing
+the design anew. A run of the same tree with ``apb_penable`` in the gate of
+``apb_prdata`` missed by 102 ps by the estimate on that port-to-port path,
+and the gate was taken out again (Harar-RSP Control and Output, section
+1.1). The earlier runs below led to the changes of section 5.
 
 The run before those changes, with the reference extractor, the estimator,
 the chirp-buffer pool and the FFT engines of section 5.3 in the top, took
@@ -764,10 +786,11 @@ The items below were not run or are not closed.
   bracket what layout of the top may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis. Layout times them for each unit (section 6).
-- The top meets the clock by both reports (section 4), but the ideal-clock
-  report of the same netlist met with +18.6 ps, a small margin. The figures
-  of one unit in the top move by up to about 200 ps when another unit
-  changes, as the item below shows.
+- The top meets the clock by the estimate (+63 ps) and misses by the
+  ideal-clock report (-57 ps, 10 ends in the estimator) on the final tree,
+  after meeting both (+18.6 ps) on the tree before the chirp timing and
+  register fixes (section 4). The figures of one unit in the top move by up
+  to about 200 ps when another unit changes, as the item below shows.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.

@@ -666,8 +666,10 @@ module hrs_regs
   end
 
   assign apb_pslverr = commit && refuse;
-  // Table data only in the wait cycle, so pready stays off this path
-  assign apb_prdata  = access && out_of_reset_q && !apb_pwrite && !refuse ? read_data : '0;
+  // Read data follows psel, which is held from the setup phase, so penable
+  // and pready stay off this port-to-port path. Table data shows only in the
+  // wait cycle.
+  assign apb_prdata  = apb_psel && !apb_pwrite && !refuse ? read_data : '0;
 
   // pprot is accepted and ignored
   logic unused_pprot;

@@ -85,7 +85,7 @@ module hrs_regs_checker
 
   rdata_only_on_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(apb_psel && apb_penable && apb_pready && !apb_pwrite) |-> apb_prdata == '0)
+      !(apb_psel && !apb_pwrite) |-> apb_prdata == '0)
   else $error("%m: read data driven outside a completing read");
 
   // The master must hold the access until it completes

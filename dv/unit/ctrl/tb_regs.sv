@@ -237,13 +237,13 @@ module tb_regs
     apb_penable = 1'b0;
   endtask
 
-  // Read data only in the last cycle of a read
+  // Read data only while a read is selected
   int prdata_cycles = 0;
 
   always @(posedge clk) begin
-    if (rst_n && !(apb_psel && apb_penable && apb_pready && !apb_pwrite)) begin
+    if (rst_n && !(apb_psel && !apb_pwrite)) begin
       prdata_cycles++;
-      if (apb_prdata !== '0) fail($sformatf("prdata %h outside a completing read", apb_prdata));
+      if (apb_prdata !== '0) fail($sformatf("prdata %h outside a read", apb_prdata));
     end
   end
 

@@ -99,8 +99,8 @@ simulators, and both gave the same figures.
 | same, interpolation repair (anchors of 8 samples) | <= 1 dB | 0.74 dB | `make test TESTS=top_robustness` |
 | target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
-| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +72 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +18.6 ps, 0 failing ends | `make synth` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +63 ps | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | -57 ps, 10 ends (missed; +18.6 ps before the control fixes) | `make synth` |
 | units routed at 3.125 ns with no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved | all | 14 of 18 (estimator undecided, mitigation stopped, FFT engines A and C not run), on the RTL before this work's timing and control fixes | `make pnr` |
 | mutants killed, of 38 in the table | all but at most two waived | 37 killed, 1 waived | `make mutants` |
 | line coverage of the design RTL, all tests | >= 90% | 99.3% | `make coverage` |
@@ -115,10 +115,15 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
 
 ## Known issues
 
-- The whole top meets 3.125 ns by both synthesis reports, but the
-  ideal-clock margin is small (+18.6 ps, `make synth`), and the figures of
-  one unit in the top have moved by up to about 200 ps when another unit
-  changed (Harar-RSP Synthesis and Timing Sheet, sections 4 and 6).
+- The whole top meets 3.125 ns by the synthesis estimate (+63 ps) but not
+  by the ideal-clock report of the same netlist (-57 ps on 10 ends, all in
+  the estimator's coefficient multiply and decision filter, `make synth`).
+  The tree before the chirp timing and register fixes, with the same
+  estimator RTL, met both (+72 ps and +18.6 ps), so the move comes from
+  synthesis sizing the design anew; the figures of one unit in the top have
+  moved by up to about 200 ps when another unit changed. Three rounds of
+  RTL changes took the report from -499 ps to these figures. Listed as a
+  miss (Harar-RSP Synthesis and Timing Sheet, sections 4 and 7).
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep with S = N, where the target is 115 samples
   away. The deskew advances the target by its delay circularly, so the part
