@@ -128,18 +128,28 @@ module hrs_axi_mem_checker
   // Write ordering
   // ==========================================================================
 
-  // Plain counts rather than the wrapping ones below, so a W burst that runs
-  // ahead of its address shows as a negative backlog.
-  int aw_accepted;
-  int w_bursts_written;
+  // Addresses taken and W bursts completed since reset. Plain counts, so a
+  // W burst that runs ahead of its address shows as a negative backlog.
+  int          aw_taken_q;
+  int          w_bursts_q;
+  logic        w_open_q;
+  logic        aw_taken;
+  logic        w_taken;
+
+  assign aw_taken = m_axi_awvalid && m_axi_awready;
+  assign w_taken  = m_axi_wvalid && m_axi_wready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_accepted      <= 0;
-      w_bursts_written <= 0;
+      aw_taken_q <= 0;
+      w_bursts_q <= 0;
+      w_open_q   <= 1'b0;
     end else begin
-      if (m_axi_awvalid && m_axi_awready) aw_accepted <= aw_accepted + 1;
-      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) w_bursts_written <= w_bursts_written + 1;
+      if (aw_taken) aw_taken_q <= aw_taken_q + 1;
+      if (w_taken) begin
+        w_open_q <= !m_axi_wlast;
+        if (m_axi_wlast) w_bursts_q <= w_bursts_q + 1;
+      end
     end
   end
 
@@ -147,9 +157,9 @@ module hrs_axi_mem_checker
   // are in order, so with no accepted address waiting the address shown now
   // is that of the W burst. W never waits for AWREADY, as AXI4 requires.
   a_w_after_aw: assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid |-> aw_accepted > w_bursts_written || m_axi_awvalid)
+    m_axi_wvalid |-> aw_taken_q > w_bursts_q || m_axi_awvalid)
     else $error("wvalid with no address offered (%0d AW, %0d W bursts, %s)",
-                $sampled(aw_accepted), $sampled(w_bursts_written),
+                $sampled(aw_taken_q), $sampled(w_bursts_q),
                 $sformatf("awvalid %0b awready %0b wready %0b", $sampled(m_axi_awvalid),
                           $sampled(m_axi_awready), $sampled(m_axi_wready)));
 
@@ -160,30 +170,15 @@ module hrs_axi_mem_checker
   // Random stalls do not hold both channels this long, only a HOLD window does
   localparam int HOLD_CYCLES = 1000;
 
-  logic [3:0]  aw_taken_q;
-  logic [3:0]  w_bursts_q;
-  logic        w_open_q;
-  logic        aw_taken;
-  logic        w_taken;
   logic        burst_open;
   int unsigned ready_low_cycles;
 
-  assign aw_taken   = m_axi_awvalid && m_axi_awready;
-  assign w_taken    = m_axi_wvalid && m_axi_wready;
   assign burst_open = w_open_q || aw_taken_q != w_bursts_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_taken_q       <= '0;
-      w_bursts_q       <= '0;
-      w_open_q         <= 1'b0;
       ready_low_cycles <= 0;
     end else begin
-      if (aw_taken) aw_taken_q <= aw_taken_q + 4'd1;
-      if (w_taken) begin
-        w_open_q <= !m_axi_wlast;
-        if (m_axi_wlast) w_bursts_q <= w_bursts_q + 4'd1;
-      end
       if (m_axi_awready || m_axi_wready) ready_low_cycles <= 0;
       else if (ready_low_cycles < HOLD_CYCLES) ready_low_cycles <= ready_low_cycles + 1;
     end
