@@ -204,6 +204,20 @@ sample only.
 3 Chirp Buffer
 ==============
 
+``hrs_chirp_buffer`` is built from the modules listed below. The top module
+keeps the unit's ports, so the bound checker and the layout see one unit.
+
+==========================  ===================================================
+module                      contents
+==========================  ===================================================
+hrs_chirp_buffer            pool RAMs, cycle parity, open and close delay lines
+hrs_chirp_buffer_write      ring position, pair collectors, write queues,
+                            overrun decision on chirp timing's tags
+hrs_chirp_buffer_entries    chirp entries, chirp peak, read start, back-end
+                            slots, status
+hrs_chirp_buffer_read       fetch, read-ahead, back-end read port
+==========================  ===================================================
+
 3.1 Sample pool
 ---------------
 

@@ -51,6 +51,9 @@ rtl/hrs_ingest.sv
 rtl/hrs_condition.sv
 rtl/hrs_chirp_records.sv
 rtl/hrs_chirp_timing.sv
+rtl/hrs_chirp_buffer_write.sv
+rtl/hrs_chirp_buffer_entries.sv
+rtl/hrs_chirp_buffer_read.sv
 rtl/hrs_chirp_buffer.sv
 
 // Interference mitigation and reference extraction

@@ -301,8 +301,8 @@ module hrs_chirp_buffer_formal
       shadow_head_q <= '0;
       shadow_tail_q <= '0;
     end else begin
-      if (dut.queue_push[0]) begin
-        shadow_base_q[shadow_tail_q] <= dut.write_ptr_q;
+      if (dut.u_write.queue_push[0]) begin
+        shadow_base_q[shadow_tail_q] <= dut.u_write.write_ptr_q;
         shadow_tail_q <= shadow_tail_q == 2'd2 ? 2'd0 : shadow_tail_q + 2'd1;
       end
       if (dut.queue_pop[0]) begin
@@ -311,15 +311,16 @@ module hrs_chirp_buffer_formal
     end
   end
 
-  assign older_words  = shadow_base_q[shadow_head_q] - dut.free_ptr_q;
-  assign write_offset = {1'b0, dut.write_addr[0] - dut.free_ptr_q[ADDR_W-1:0]};
+  assign older_words  = shadow_base_q[shadow_head_q] - dut.u_write.free_ptr_q;
+  assign write_offset = {1'b0, dut.write_addr[0] - dut.u_write.free_ptr_q[ADDR_W-1:0]};
 
   always_comb begin
     queued_here = 1'b0;
     for (int position = 0; position < QUEUE_DEPTH; position++) begin
       logic [1:0] slot;
-      slot = 2'((int'(dut.queue_head_q[0]) + position) % QUEUE_DEPTH);
-      if (position < int'(dut.queue_count_q[0]) && dut.queue_addr_q[0][slot] == dut.fetch_addr) begin
+      slot = 2'((int'(dut.u_write.queue_head_q[0]) + position) % QUEUE_DEPTH);
+      if (position < int'(dut.u_write.queue_count_q[0])
+          && dut.u_write.queue_addr_q[0][slot] == dut.fetch_addr) begin
         queued_here = 1'b1;
       end
     end
@@ -331,7 +332,7 @@ module hrs_chirp_buffer_formal
   logic [     COUNT_W-1:0]              fetched_final;
   logic                                 word_read;
 
-  assign word_read = dut.fetch_issue && dut.fetch_keep[0];
+  assign word_read = dut.u_read.fetch_issue && dut.u_read.fetch_keep[0];
   assign fetched_final = fetched_q[dut.fetch_entry_q] + COUNT_W'(word_read);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +340,7 @@ module hrs_chirp_buffer_formal
       pushed_q  <= '0;
       fetched_q <= '0;
     end else begin
-      if (dut.queue_push[0]) begin
+      if (dut.u_write.queue_push[0]) begin
         pushed_q[dut.write_entry_q] <= pushed_q[dut.write_entry_q] + 1'b1;
       end
       if (word_read) begin
@@ -362,7 +363,7 @@ module hrs_chirp_buffer_formal
       for (int entry = 0; entry < CBUF_ENTRIES; entry++) begin
         if (timing_cbuf_open && timing_cbuf_open_entry == CBUF_ENTRY_W'(entry)) begin
           owned_q[entry] <= 1'b1;
-        end else if (dut.entry_release[entry]) begin
+        end else if (dut.u_entries.entry_release[entry]) begin
           owned_q[entry] <= 1'b0;
         end
       end
@@ -377,9 +378,9 @@ module hrs_chirp_buffer_formal
   logic [  GAP_W-1:0] hand_gap;
   logic               out_start_now;
 
-  assign out_start_now = dut.take_now && !dut.out_active_q;
+  assign out_start_now = dut.u_read.take_now && !dut.u_read.out_active_q;
   assign start_size = PTR_W'(1) << start_log2n_q;
-  assign hand_size = PTR_W'(1) << dut.hand_log2n_q;
+  assign hand_size = PTR_W'(1) << dut.u_read.hand_log2n_q;
   assign hand_gap = start_seen_q && start_size > hand_size ? GAP_W'(3 * (start_size - hand_size))
                                                           : '0;
 
@@ -389,7 +390,7 @@ module hrs_chirp_buffer_formal
       start_log2n_q <= '0;
     end else if (out_start_now) begin
       start_seen_q  <= 1'b1;
-      start_log2n_q <= dut.hand_log2n_q;
+      start_log2n_q <= dut.u_read.hand_log2n_q;
     end
   end
 
@@ -413,7 +414,7 @@ module hrs_chirp_buffer_formal
   logic              head_waiting;
   logic [WAIT_W-1:0] wait_q;
 
-  assign head_waiting = dut.head_ready && dut.slot_available && !dut.read_start;
+  assign head_waiting = dut.u_entries.head_ready && dut.u_entries.slot_available && !dut.read_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,11 +443,12 @@ module hrs_chirp_buffer_formal
 
   always_comb begin
     for (int entry = 0; entry < CBUF_ENTRIES; entry++) begin
-      pending_set[entry] = {1'b0, CBUF_ENTRY_W'(CBUF_ENTRY_W'(entry) - dut.head_entry)} < dut.pending;
+      pending_set[entry] = {1'b0, CBUF_ENTRY_W'(CBUF_ENTRY_W'(entry) - dut.head_entry)}
+          < dut.u_entries.pending;
     end
   end
 
-  assign newest_entry = dut.alloc_q[CBUF_ENTRY_W-1:0] - 1'b1;
+  assign newest_entry = dut.u_entries.alloc_q[CBUF_ENTRY_W-1:0] - 1'b1;
   assign chirp_entry  = chirp_entry_q;
   assign close_entry  = timing_cbuf_close_entry;
   assign align_entry  = dut.open_align_entry;
@@ -457,31 +459,32 @@ module hrs_chirp_buffer_formal
   for (genvar entry = 0; entry < CBUF_ENTRIES; entry++) begin : g_entry
     cbuf_inv_awaiting_a :
     assert property (@(posedge clk) !rst_n || !awaiting_q[entry]
-                     || (owned_q[entry] && !dut.entry_fit_q[entry]));
+                     || (owned_q[entry] && !dut.u_entries.entry_fit_q[entry]));
 
     cbuf_inv_awaiting_write_a :
     assert property (@(posedge clk) !rst_n || !awaiting_q[entry]
-                     || !(dut.write_active_q && write_entry == CBUF_ENTRY_W'(entry))
+                     || !(dut.u_write.write_active_q && write_entry == CBUF_ENTRY_W'(entry))
                      || (dut.close_align && dut.close_entry_delay_q[1] == CBUF_ENTRY_W'(entry)));
 
     cbuf_inv_pending_a :
-    assert property (@(posedge clk) !rst_n || !pending_set[entry] || dut.entry_overrun_q[entry]
+    assert property (@(posedge clk) !rst_n || !pending_set[entry]
+                     || dut.u_entries.entry_overrun_q[entry]
                      || owned_q[entry]);
 
     cbuf_inv_held_a :
     assert property (@(posedge clk) !rst_n || !owned_q[entry] || pending_set[entry]
-                     || dut.entry_overrun_q[entry]
+                     || dut.u_entries.entry_overrun_q[entry]
                      || (dut.fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry)));
 
     cbuf_inv_closed_a :
-    assert property (@(posedge clk) !rst_n || !dut.entry_closed_q[entry]
-                     || !(dut.write_active_q && write_entry == CBUF_ENTRY_W'(entry)));
+    assert property (@(posedge clk) !rst_n || !dut.u_entries.entry_closed_q[entry]
+                     || !(dut.u_write.write_active_q && write_entry == CBUF_ENTRY_W'(entry)));
 
     for (genvar stage = 1; stage <= COND_DELAY + 4; stage++) begin : g_close
       cbuf_inv_closing_a :
       assert property (@(posedge clk) !rst_n || !(dut.close_delay_q[stage]
                        && dut.close_entry_delay_q[stage] == CBUF_ENTRY_W'(entry))
-                       || (owned_q[entry] && !dut.entry_closed_q[entry]
+                       || (owned_q[entry] && !dut.u_entries.entry_closed_q[entry]
                            && !(dut.fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry))));
     end
   end
@@ -498,10 +501,11 @@ module hrs_chirp_buffer_formal
   logic [CBUF_ENTRY_W-1:0]            newest;
   logic                               any_member;
 
-  assign span = dut.write_ptr_q - dut.free_ptr_q;
-  assign any_member = dut.fetch_active_q || dut.pending != '0;
+  assign span = dut.u_write.write_ptr_q - dut.u_write.free_ptr_q;
+  assign any_member = dut.fetch_active_q || dut.u_entries.pending != '0;
   assign oldest = dut.fetch_active_q ? fetch_entry : dut.head_entry;
-  assign newest = dut.pending != '0 ? CBUF_ENTRY_W'(dut.head_entry + dut.pending - 1'b1)
+  assign newest = dut.u_entries.pending != '0
+      ? CBUF_ENTRY_W'(dut.head_entry + dut.u_entries.pending - 1'b1)
                                     : fetch_entry;
 
   always_comb begin
@@ -510,16 +514,17 @@ module hrs_chirp_buffer_formal
                     || (dut.fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry));
       base_ok[entry] = member[entry] && !(dut.open_align && align_entry == CBUF_ENTRY_W'(entry));
       end_ok[entry] = base_ok[entry]
-                    && !(dut.write_active_q && write_entry == CBUF_ENTRY_W'(entry));
-      base_off[entry] = dut.entry_base_q[entry] - dut.free_ptr_q;
-      end_off[entry] = dut.entry_end_q[entry] - dut.free_ptr_q;
+                    && !(dut.u_write.write_active_q && write_entry == CBUF_ENTRY_W'(entry));
+      base_off[entry] = dut.u_entries.entry_base_q[entry] - dut.u_write.free_ptr_q;
+      end_off[entry] = dut.u_entries.entry_end_q[entry] - dut.u_write.free_ptr_q;
     end
   end
 
   cbuf_inv_fetch_copy_a :
   assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
-                   || (dut.fetch_end_q == dut.entry_end_q[fetch_entry]
-                       && dut.fetch_base_q == dut.entry_base_q[fetch_entry][ADDR_W-1:0]));
+                   || (dut.fetch_end_q == dut.u_entries.entry_end_q[fetch_entry]
+                       && dut.u_read.fetch_base_q
+                           == dut.u_entries.entry_base_q[fetch_entry][ADDR_W-1:0]));
 
   // Words stored per stream against the words a chirp holds
   logic [CBUF_ENTRIES-1:0][SAMPLE_W:0] stored_words;
@@ -527,18 +532,19 @@ module hrs_chirp_buffer_formal
 
   always_comb begin
     for (int entry = 0; entry < CBUF_ENTRIES; entry++) begin
-      stored_words[entry] = ({1'b0, dut.entry_received_q[entry][0]} + 1'b1) >> 1;
-      held_words[entry]   = dut.entry_end_q[entry] - dut.entry_base_q[entry];
+      stored_words[entry] = ({1'b0, dut.u_entries.entry_received_q[entry][0]} + 1'b1) >> 1;
+      held_words[entry]   = dut.u_entries.entry_end_q[entry] - dut.u_entries.entry_base_q[entry];
     end
   end
 
   cbuf_inv_write_stored_a :
-  assert property (@(posedge clk) !rst_n || !dut.write_active_q || dut.write_overrun_q
-                   || stored_words[write_entry] <= (SAMPLE_W + 1)'(dut.write_words_q));
+  assert property (@(posedge clk) !rst_n || !dut.u_write.write_active_q
+                   || dut.u_write.write_overrun_q
+                   || stored_words[write_entry] <= (SAMPLE_W + 1)'(dut.u_write.write_words_q));
 
   cbuf_inv_fetch_received_a :
   assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
-                   || dut.fetch_received_q == dut.entry_received_q[fetch_entry]);
+                   || dut.u_read.fetch_received_q == dut.u_entries.entry_received_q[fetch_entry]);
 
   // Stored beats in the conditioner delay against the received counts
   logic [CBUF_ENTRIES-1:0][SAMPLE_W-1:0] next_index;
@@ -554,7 +560,7 @@ module hrs_chirp_buffer_formal
   always_comb begin
     for (int entry = 0; entry < CBUF_ENTRIES; entry++) begin
       next_index[entry] = timing_cbuf_open && timing_cbuf_open_entry == CBUF_ENTRY_W'(entry) ? '0
-                        : dut.entry_received_q[entry][0];
+                        : dut.u_entries.entry_received_q[entry][0];
     end
   end
 
@@ -570,19 +576,22 @@ module hrs_chirp_buffer_formal
                          : next_index[chirp_entry];
 
   cbuf_inv_arrive_a :
-  assert property (@(posedge clk) !rst_n || !store_arrive || dut.entry_overrun_q[entry_arrive]
+  assert property (@(posedge clk) !rst_n || !store_arrive
+                   || dut.u_entries.entry_overrun_q[entry_arrive]
                    || (index_arrive == next_index[entry_arrive]
                        && entry_arrive == dut.beat_entry && dut.beat_live));
 
   cbuf_inv_behind_a :
-  assert property (@(posedge clk) !rst_n || !store_behind || dut.entry_overrun_q[entry_behind]
+  assert property (@(posedge clk) !rst_n || !store_behind
+                   || dut.u_entries.entry_overrun_q[entry_behind]
                    || (store_arrive && entry_arrive == entry_behind
                        ? index_behind == index_arrive + 1'b1
                        : index_behind == next_index[entry_behind]));
 
   cbuf_inv_delivered_a :
   assert property (@(posedge clk) !rst_n || !(chirp_open_q && !chirp_dropped_q)
-                   || dut.entry_overrun_q[chirp_entry] || stored_so_far == stored_expected);
+                   || dut.u_entries.entry_overrun_q[chirp_entry]
+                   || stored_so_far == stored_expected);
 
   cbuf_inv_samples_a :
   assert property (@(posedge clk) !rst_n || !(chirp_open_q && !chirp_dropped_q)
@@ -590,25 +599,29 @@ module hrs_chirp_buffer_formal
 
   cbuf_inv_collector_a :
   assert property (@(posedge clk) !rst_n
-                   || (dut.write_active_q && !dut.write_overrun_q
-                       ? (dut.half_valid_q[0] == dut.entry_received_q[write_entry][0][0]
-                          && (!dut.half_valid_q[0]
-                              || SAMPLE_W'(dut.half_pair_q[0]) == (dut.entry_received_q[write_entry][0] - 1'b1) >> 1))
-                       : !dut.half_valid_q[0]));
+                   || (dut.u_write.write_active_q && !dut.u_write.write_overrun_q
+                       ? (dut.u_write.half_valid_q[0]
+                          == dut.u_entries.entry_received_q[write_entry][0][0]
+                          && (!dut.u_write.half_valid_q[0]
+                              || SAMPLE_W'(dut.u_write.half_pair_q[0])
+                                  == (dut.u_entries.entry_received_q[write_entry][0] - 1'b1) >> 1))
+                       : !dut.u_write.half_valid_q[0]));
 
   cbuf_inv_fetch_word_a :
   assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
-                   || (dut.fetch_word_q <= dut.fetch_last_word_q
-                       && PTR_W'(dut.fetch_last_word_q)
-                          == (PTR_W'(1) << dut.entry_rec_q[fetch_entry].log2n) / 2 - 1'b1));
+                   || (dut.u_read.fetch_word_q <= dut.u_read.fetch_last_word_q
+                       && PTR_W'(dut.u_read.fetch_last_word_q)
+                          == (PTR_W'(1) << dut.u_entries.entry_rec_q[fetch_entry].log2n) / 2
+                             - 1'b1));
 
   cbuf_inv_chirp_size_a :
   assert property (@(posedge clk) !rst_n || !(chirp_open_q && !chirp_dropped_q)
                    || (chirp_log2n_q >= LOG2N_W'(1) && chirp_log2n_q <= LOG2N_W'(LOG2_NMAX)
                        && chirp_samples_q <= (SAMPLE_W'(1) << chirp_log2n_q)
                        && (open_pending_q
-                           || (dut.entry_rec_q[chirp_entry].log2n == chirp_log2n_q
-                               && dut.entry_rec_q[chirp_entry].samples == chirp_samples_q))));
+                           || (dut.u_entries.entry_rec_q[chirp_entry].log2n == chirp_log2n_q
+                               && dut.u_entries.entry_rec_q[chirp_entry].samples
+                                   == chirp_samples_q))));
 
   // Samples between the fetch and the output, counted from both sides
   localparam int POS_W = LOG2_NMAX + 4;
@@ -623,71 +636,74 @@ module hrs_chirp_buffer_formal
   logic [POS_W-1:0] next_buffered;
   logic             fetch_on_out;
 
-  assign out_size = POS_W'(dut.out_last_q) + 1'b1;
-  assign out_taken = POS_W'(dut.out_group_q) * out_size + POS_W'(dut.out_sample_q);
+  assign out_size = POS_W'(dut.u_read.out_last_q) + 1'b1;
+  assign out_taken = POS_W'(dut.u_read.out_group_q) * out_size + POS_W'(dut.u_read.out_sample_q);
   assign out_left = POS_W'(N_GROUPS) * out_size - out_taken;
-  assign fetch_size = (POS_W'(dut.fetch_last_word_q) + 1'b1) << 1;
-  assign fetch_issued = POS_W'(dut.fetch_group_q) * fetch_size + (POS_W'(dut.fetch_word_q) << 1);
-  assign hand_total = POS_W'(N_GROUPS) * (POS_W'(dut.hand_last_q) + 1'b1);
-  assign buffered = POS_W'(dut.ahead_samples_q) + (dut.fetch_f1_q ? POS_W'(2) : '0);
+  assign fetch_size = (POS_W'(dut.u_read.fetch_last_word_q) + 1'b1) << 1;
+  assign fetch_issued = POS_W'(dut.u_read.fetch_group_q) * fetch_size
+      + (POS_W'(dut.u_read.fetch_word_q) << 1);
+  assign hand_total = POS_W'(N_GROUPS) * (POS_W'(dut.u_read.hand_last_q) + 1'b1);
+  assign buffered = POS_W'(dut.u_read.ahead_samples_q) + (dut.u_read.fetch_f1_q ? POS_W'(2) : '0);
   assign next_buffered = !dut.hand_valid_q ? '0 : dut.fetch_active_q ? fetch_issued : hand_total;
-  assign fetch_on_out = dut.out_active_q && dut.fetch_active_q && !dut.hand_valid_q;
+  assign fetch_on_out = dut.u_read.out_active_q && dut.fetch_active_q && !dut.hand_valid_q;
 
   cbuf_inv_out_pos_a :
-  assert property (@(posedge clk) !rst_n || !dut.out_active_q
-                   || (dut.out_sample_q <= dut.out_last_q
-                       && dut.out_last_q != '0
-                       && ((dut.out_last_q + 1'b1) & dut.out_last_q) == '0));
+  assert property (@(posedge clk) !rst_n || !dut.u_read.out_active_q
+                   || (dut.u_read.out_sample_q <= dut.u_read.out_last_q
+                       && dut.u_read.out_last_q != '0
+                       && ((dut.u_read.out_last_q + 1'b1) & dut.u_read.out_last_q) == '0));
 
   cbuf_inv_hand_size_a :
   assert property (@(posedge clk) !rst_n || !dut.hand_valid_q
-                   || (dut.hand_last_q != '0
-                       && ((dut.hand_last_q + 1'b1) & dut.hand_last_q) == '0));
+                   || (dut.u_read.hand_last_q != '0
+                       && ((dut.u_read.hand_last_q + 1'b1) & dut.u_read.hand_last_q) == '0));
 
   cbuf_inv_buffer_out_a :
   assert property (@(posedge clk) !rst_n || !fetch_on_out
                    || (buffered == fetch_issued - out_taken && out_size == fetch_size));
 
   cbuf_inv_buffer_tail_a :
-  assert property (@(posedge clk) !rst_n || !dut.out_active_q || fetch_on_out
+  assert property (@(posedge clk) !rst_n || !dut.u_read.out_active_q || fetch_on_out
                    || (buffered == out_left + next_buffered && out_left != '0));
 
   cbuf_inv_buffer_idle_a :
-  assert property (@(posedge clk) !rst_n || dut.out_active_q
+  assert property (@(posedge clk) !rst_n || dut.u_read.out_active_q
                    || (buffered == next_buffered
                        && (dut.hand_valid_q || !dut.fetch_active_q)));
 
   cbuf_inv_buffer_size_a :
   assert property (@(posedge clk) !rst_n || !(dut.hand_valid_q && dut.fetch_active_q)
-                   || POS_W'(dut.hand_last_q) + 1'b1 == fetch_size);
+                   || POS_W'(dut.u_read.hand_last_q) + 1'b1 == fetch_size);
 
   cbuf_inv_flight_a :
-  assert property (@(posedge clk) !rst_n || !dut.fetch_f1_q || dut.write_phase);
+  assert property (@(posedge clk) !rst_n || !dut.u_read.fetch_f1_q || dut.write_phase);
 
   cbuf_inv_even_a :
   assert property (@(posedge clk) !rst_n || !(fetch_on_out && dut.read_phase)
-                   || dut.ahead_samples_q >= 3'd2);
+                   || dut.u_read.ahead_samples_q >= 3'd2);
 
   cbuf_inv_odd_a :
   assert property (@(posedge clk) !rst_n || !(dut.fetch_active_q && dut.write_phase)
-                   || dut.fetch_f1_q || dut.ahead_samples_q >= 3'd3 || fetch_issued == '0);
+                   || dut.u_read.fetch_f1_q || dut.u_read.ahead_samples_q >= 3'd3
+                   || fetch_issued == '0);
 
   cbuf_inv_odd_out_a :
-  assert property (@(posedge clk) !rst_n || !(dut.out_active_q && dut.write_phase)
-                   || dut.ahead_samples_q != '0);
+  assert property (@(posedge clk) !rst_n || !(dut.u_read.out_active_q && dut.write_phase)
+                   || dut.u_read.ahead_samples_q != '0);
 
   // Pairs pushed and words read against the received counts
   logic [COUNT_W-1:0] fetch_stored;
   logic [COUNT_W-1:0] fetch_word_count;
 
   assign fetch_stored = COUNT_W'(stored_words[fetch_entry]);
-  assign fetch_word_count = COUNT_W'(dut.fetch_word_q) < fetch_stored ? COUNT_W'(dut.fetch_word_q)
+  assign fetch_word_count = COUNT_W'(dut.u_read.fetch_word_q) < fetch_stored
+      ? COUNT_W'(dut.u_read.fetch_word_q)
                                                                       : fetch_stored;
 
   cbuf_inv_fetched_a :
   assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
                    || fetched_q[fetch_entry]
-                      == COUNT_W'(dut.fetch_group_q) * fetch_stored + fetch_word_count);
+                      == COUNT_W'(dut.u_read.fetch_group_q) * fetch_stored + fetch_word_count);
 
   // Advances still owed before a waiting chirp can start, which every
   // advance of the wait reduces by one
@@ -695,8 +711,9 @@ module hrs_chirp_buffer_formal
   logic [POS_W-1:0] prime_left;
   logic [POS_W-1:0] owed;
 
-  assign gap_left = dut.idle_q >= dut.hand_gap_q ? '0 : POS_W'(dut.hand_gap_q - dut.idle_q);
-  assign prime_left = dut.ahead_samples_q != '0 ? '0 : dut.fetch_f1_q ? POS_W'(1)
+  assign gap_left = dut.u_read.idle_q >= dut.u_read.hand_gap_q
+      ? '0 : POS_W'(dut.u_read.hand_gap_q - dut.u_read.idle_q);
+  assign prime_left = dut.u_read.ahead_samples_q != '0 ? '0 : dut.u_read.fetch_f1_q ? POS_W'(1)
                     : dut.read_phase ? POS_W'(2) : POS_W'(3);
   logic [POS_W-1:0] queue_left;
 
@@ -704,16 +721,17 @@ module hrs_chirp_buffer_formal
     queue_left = '0;
     for (int position = 0; position < QUEUE_DEPTH; position++) begin
       logic [1:0] slot;
-      slot = 2'((int'(dut.queue_head_q[0]) + position) % QUEUE_DEPTH);
-      if (position < int'(dut.queue_count_q[0])
-          && dut.queue_entry_q[0][slot] == dut.head_entry) begin
+      slot = 2'((int'(dut.u_write.queue_head_q[0]) + position) % QUEUE_DEPTH);
+      if (position < int'(dut.u_write.queue_count_q[0])
+          && dut.u_write.queue_entry_q[0][slot] == dut.head_entry) begin
         queue_left = POS_W'(2 * position) + (dut.write_phase ? POS_W'(1) : POS_W'(2));
       end
     end
   end
 
-  assign owed = queue_left + (dut.out_active_q
-              ? out_left + (dut.hand_valid_q ? POS_W'(dut.hand_gap_q) + POS_W'(3) + hand_total : '0)
+  assign owed = queue_left + (dut.u_read.out_active_q
+              ? out_left + (dut.hand_valid_q
+                            ? POS_W'(dut.u_read.hand_gap_q) + POS_W'(3) + hand_total : '0)
               : (dut.hand_valid_q ? gap_left + prime_left + hand_total : '0));
 
   cbuf_inv_wait_a :
@@ -731,12 +749,14 @@ module hrs_chirp_buffer_formal
   assert property (@(posedge clk) !rst_n || base_ok != '0 || span == '0);
 
   cbuf_inv_fetch_next_a :
-  assert property (@(posedge clk) !rst_n || !(dut.fetch_active_q && dut.pending != '0)
+  assert property (@(posedge clk) !rst_n || !(dut.fetch_active_q && dut.u_entries.pending != '0)
                    || !base_ok[dut.head_entry]
-                   || dut.entry_end_q[fetch_entry] == dut.entry_base_q[dut.head_entry]);
+                   || dut.u_entries.entry_end_q[fetch_entry]
+                       == dut.u_entries.entry_base_q[dut.head_entry]);
 
   cbuf_inv_write_newest_a :
-  assert property (@(posedge clk) !rst_n || !dut.write_active_q || write_entry == newest_entry
+  assert property (@(posedge clk) !rst_n || !dut.u_write.write_active_q
+                   || write_entry == newest_entry
                    || (dut.open_align && align_entry == newest_entry
                        && write_entry == CBUF_ENTRY_W'(newest_entry - 1'b1)));
 
@@ -751,17 +771,18 @@ module hrs_chirp_buffer_formal
                              || (base_off[entry] <= end_off[entry] && end_off[entry] <= span))));
 
     cbuf_inv_stored_a :
-    assert property (@(posedge clk) !rst_n || !end_ok[entry] || dut.entry_overrun_q[entry]
+    assert property (@(posedge clk) !rst_n || !end_ok[entry] || dut.u_entries.entry_overrun_q[entry]
                      || stored_words[entry] <= {'0, held_words[entry]});
 
     cbuf_inv_entry_size_a :
     assert property (@(posedge clk) !rst_n || !owned_q[entry]
-                     || (dut.entry_rec_q[entry].log2n >= LOG2N_W'(1)
-                         && dut.entry_rec_q[entry].log2n <= LOG2N_W'(LOG2_NMAX)
-                         && dut.entry_rec_q[entry].samples
-                            <= (SAMPLE_W'(1) << dut.entry_rec_q[entry].log2n)
-                         && (dut.entry_overrun_q[entry]
-                             || dut.entry_received_q[entry][0] <= dut.entry_rec_q[entry].samples)));
+                     || (dut.u_entries.entry_rec_q[entry].log2n >= LOG2N_W'(1)
+                         && dut.u_entries.entry_rec_q[entry].log2n <= LOG2N_W'(LOG2_NMAX)
+                         && dut.u_entries.entry_rec_q[entry].samples
+                            <= (SAMPLE_W'(1) << dut.u_entries.entry_rec_q[entry].log2n)
+                         && (dut.u_entries.entry_overrun_q[entry]
+                             || dut.u_entries.entry_received_q[entry][0]
+                                 <= dut.u_entries.entry_rec_q[entry].samples)));
 
     cbuf_inv_unfetched_a :
     assert property (@(posedge clk) !rst_n || !owned_q[entry]
@@ -769,110 +790,121 @@ module hrs_chirp_buffer_formal
                      || fetched_q[entry] == '0);
 
     cbuf_inv_pushed_a :
-    assert property (@(posedge clk) !rst_n || !owned_q[entry] || dut.entry_overrun_q[entry]
+    assert property (@(posedge clk) !rst_n || !owned_q[entry]
+                     || dut.u_entries.entry_overrun_q[entry]
                      || (timing_cbuf_open && timing_cbuf_open_entry == CBUF_ENTRY_W'(entry))
                      || pushed_q[entry]
-                        == (dut.write_active_q && write_entry == CBUF_ENTRY_W'(entry)
-                            ? COUNT_W'(dut.entry_received_q[entry][0] >> 1)
+                        == (dut.u_write.write_active_q && write_entry == CBUF_ENTRY_W'(entry)
+                            ? COUNT_W'(dut.u_entries.entry_received_q[entry][0] >> 1)
                             : COUNT_W'(stored_words[entry])));
 
     cbuf_inv_overrun_empty_a :
-    assert property (@(posedge clk) !rst_n || !end_ok[entry] || !dut.entry_overrun_q[entry]
-                     || dut.entry_end_q[entry] == dut.entry_base_q[entry]);
+    assert property (@(posedge clk) !rst_n || !end_ok[entry]
+                     || !dut.u_entries.entry_overrun_q[entry]
+                     || dut.u_entries.entry_end_q[entry] == dut.u_entries.entry_base_q[entry]);
 
     cbuf_inv_adjacent_a :
     assert property (@(posedge clk) !rst_n || !(pending_set[entry] && pending_set[next_entry]
                      && CBUF_ENTRY_W'(next_entry - dut.head_entry) != '0)
                      || !end_ok[entry] || !base_ok[next_entry]
-                     || dut.entry_end_q[entry] == dut.entry_base_q[next_entry]);
+                     || dut.u_entries.entry_end_q[entry] == dut.u_entries.entry_base_q[next_entry]);
 
     cbuf_inv_last_a :
     assert property (@(posedge clk) !rst_n || !end_ok[entry]
                      || !(CBUF_ENTRY_W'(entry) == newest
                           || (CBUF_ENTRY_W'(entry + 1) == newest && member[next_entry]
                               && !base_ok[next_entry]))
-                     || dut.entry_end_q[entry] == dut.write_ptr_q);
+                     || dut.u_entries.entry_end_q[entry] == dut.u_write.write_ptr_q);
   end
 
   cbuf_inv_close_reg_a :
   assert property (@(posedge clk) !rst_n || !timing_cbuf_close
                    || (owned_q[close_entry] && !awaiting_q[close_entry]
-                       && !dut.entry_fit_q[close_entry] && !dut.entry_closed_q[close_entry]
-                       && ((dut.write_active_q && write_entry == close_entry)
+                       && !dut.u_entries.entry_fit_q[close_entry]
+                       && !dut.u_entries.entry_closed_q[close_entry]
+                       && ((dut.u_write.write_active_q && write_entry == close_entry)
                            || (dut.open_align && align_entry == close_entry))));
 
   cbuf_inv_chirp_a :
   assert property (@(posedge clk) !rst_n || !chirp_live
                    || (owned_q[chirp_entry] && !awaiting_q[chirp_entry]
-                       && !dut.entry_fit_q[chirp_entry] && !dut.entry_closed_q[chirp_entry]
+                       && !dut.u_entries.entry_fit_q[chirp_entry]
+                       && !dut.u_entries.entry_closed_q[chirp_entry]
                        && chirp_entry == newest_entry
-                       && ((dut.write_active_q && write_entry == chirp_entry)
+                       && ((dut.u_write.write_active_q && write_entry == chirp_entry)
                            || (dut.open_align && align_entry == chirp_entry))));
 
   cbuf_inv_fetch_a :
   assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
-                   || (owned_q[fetch_entry] && dut.entry_closed_q[fetch_entry]
-                       && dut.entry_fit_q[fetch_entry] && !dut.entry_overrun_q[fetch_entry]
+                   || (owned_q[fetch_entry] && dut.u_entries.entry_closed_q[fetch_entry]
+                       && dut.u_entries.entry_fit_q[fetch_entry]
+                       && !dut.u_entries.entry_overrun_q[fetch_entry]
                        && !pending_set[fetch_entry]));
 
   cbuf_inv_write_a :
-  assert property (@(posedge clk) !rst_n || !dut.write_active_q
-                   || (owned_q[write_entry] && !dut.entry_closed_q[write_entry]
-                       && !dut.entry_fit_q[write_entry]
-                       && dut.entry_overrun_q[write_entry] == dut.write_overrun_q));
+  assert property (@(posedge clk) !rst_n || !dut.u_write.write_active_q
+                   || (owned_q[write_entry] && !dut.u_entries.entry_closed_q[write_entry]
+                       && !dut.u_entries.entry_fit_q[write_entry]
+                       && dut.u_entries.entry_overrun_q[write_entry]
+                           == dut.u_write.write_overrun_q));
 
   cbuf_inv_hand_gap_a :
   assert property (@(posedge clk) !rst_n || !dut.hand_valid_q
-                   || (dut.hand_gap_q == hand_gap && dut.last_valid_q
-                       && dut.last_log2n_q == dut.hand_log2n_q));
+                   || (dut.u_read.hand_gap_q == hand_gap && dut.u_entries.last_valid_q
+                       && dut.u_entries.last_log2n_q == dut.u_read.hand_log2n_q));
 
   cbuf_inv_last_size_a :
   assert property (@(posedge clk) !rst_n || dut.hand_valid_q
-                   || (dut.last_valid_q == start_seen_q
-                       && (!start_seen_q || dut.last_log2n_q == start_log2n_q)));
+                   || (dut.u_entries.last_valid_q == start_seen_q
+                       && (!start_seen_q || dut.u_entries.last_log2n_q == start_log2n_q)));
 
   cbuf_inv_port_a :
   assert property (@(posedge clk) !rst_n || !in_chirp_q
-                   || (dut.out_active_q ? dut.out_slot_q == chirp_slot_q
+                   || (dut.u_read.out_active_q ? dut.u_read.out_slot_q == chirp_slot_q
                        : (cbuf_be_valid && cbuf_be_sb.last && cbuf_be_sb.chirp_last
                           && cbuf_be_sb.slot == chirp_slot_q)));
 
   cbuf_inv_port_start_a :
-  assert property (@(posedge clk) !rst_n || in_chirp_q || !dut.out_active_q
+  assert property (@(posedge clk) !rst_n || in_chirp_q || !dut.u_read.out_active_q
                    || (cbuf_be_valid && cbuf_be_sb.first && cbuf_be_sb.group == '0
-                       && cbuf_be_sb.slot == dut.out_slot_q));
+                       && cbuf_be_sb.slot == dut.u_read.out_slot_q));
 
   cbuf_inv_port_slot_a :
-  assert property (@(posedge clk) !rst_n || !(cbuf_be_valid && dut.out_active_q)
-                   || cbuf_be_sb.slot == dut.out_slot_q);
+  assert property (@(posedge clk) !rst_n || !(cbuf_be_valid && dut.u_read.out_active_q)
+                   || cbuf_be_sb.slot == dut.u_read.out_slot_q);
 
   cbuf_inv_hand_slot_a :
   assert property (@(posedge clk) !rst_n || !dut.hand_valid_q
-                   || (cbuf_be_slot_valid[dut.hand_slot_q] && !slot_done_q[dut.hand_slot_q]
-                       && !(dut.out_active_q && dut.out_slot_q == dut.hand_slot_q)
-                       && !(cbuf_be_valid && cbuf_be_sb.slot == dut.hand_slot_q)));
+                   || (cbuf_be_slot_valid[dut.u_read.hand_slot_q]
+                       && !slot_done_q[dut.u_read.hand_slot_q]
+                       && !(dut.u_read.out_active_q
+                            && dut.u_read.out_slot_q == dut.u_read.hand_slot_q)
+                       && !(cbuf_be_valid && cbuf_be_sb.slot == dut.u_read.hand_slot_q)));
 
   cbuf_inv_out_slot_a :
-  assert property (@(posedge clk) !rst_n || !dut.out_active_q
-                   || (cbuf_be_slot_valid[dut.out_slot_q] && !slot_done_q[dut.out_slot_q]));
+  assert property (@(posedge clk) !rst_n || !dut.u_read.out_active_q
+                   || (cbuf_be_slot_valid[dut.u_read.out_slot_q]
+                       && !slot_done_q[dut.u_read.out_slot_q]));
 
   cbuf_inv_pending_bound_a :
-  assert property (@(posedge clk) !rst_n || dut.pending <= (CBUF_ENTRY_W + 1)'(CBUF_ENTRIES));
+  assert property (@(posedge clk) !rst_n
+                   || dut.u_entries.pending <= (CBUF_ENTRY_W + 1)'(CBUF_ENTRIES));
 
   cbuf_inv_register_a :
   assert property (@(posedge clk) !rst_n || !cbuf_be_valid
                    || (cbuf_be_sb.chirp_last == (cbuf_be_sb.group == CHANNEL_W'(N_GROUPS - 1))
-                       && dut.out_active_q == !(cbuf_be_sb.last && cbuf_be_sb.chirp_last)));
+                       && dut.u_read.out_active_q == !(cbuf_be_sb.last && cbuf_be_sb.chirp_last)));
 
   cbuf_inv_open_align_a :
   assert property (@(posedge clk) !rst_n || !dut.open_align
-                   || (owned_q[align_entry] && !dut.entry_closed_q[align_entry]
-                       && !dut.entry_fit_q[align_entry] && !awaiting_q[align_entry]
-                       && !dut.entry_overrun_q[align_entry] && align_entry == newest_entry
-                       && !(dut.write_active_q && write_entry == align_entry)));
+                   || (owned_q[align_entry] && !dut.u_entries.entry_closed_q[align_entry]
+                       && !dut.u_entries.entry_fit_q[align_entry] && !awaiting_q[align_entry]
+                       && !dut.u_entries.entry_overrun_q[align_entry] && align_entry == newest_entry
+                       && !(dut.u_write.write_active_q && write_entry == align_entry)));
 
   cbuf_inv_words_room_a :
-  assert property (@(posedge clk) !rst_n || !dut.write_active_q || dut.write_words_q <= dut.room_q);
+  assert property (@(posedge clk) !rst_n || !dut.u_write.write_active_q
+                   || dut.u_write.write_words_q <= dut.u_write.room_q);
 
   // Overrun side on the tags, one cycle ahead of the write side at
   // COND_DELAY = 2. Its registers hold the write side's next values.
@@ -881,38 +913,42 @@ module hrs_chirp_buffer_formal
   logic [PTR_W-1:0] write_words_next;
   logic [PTR_W-1:0] write_live_room;
 
-  assign write_active_next  = dut.open_align || (dut.write_active_q && !dut.write_end);
-  assign write_overrun_next = dut.overrun_now || (!dut.open_align && dut.write_overrun_q);
+  assign write_active_next  = dut.open_align || (dut.u_write.write_active_q && !dut.write_end);
+  assign write_overrun_next = dut.overrun_now || (!dut.open_align && dut.u_write.write_overrun_q);
   assign write_words_next   = dut.overrun_now ? '0
-                            : dut.open_align ? dut.beat_words
-                            : dut.beat_words > dut.write_words_q ? dut.beat_words
-                            : dut.write_words_q;
-  assign write_live_room    = dut.open_align ? dut.room_q - dut.closing_words : dut.room_q;
+                            : dut.open_align ? dut.u_write.beat_words
+                            : dut.u_write.beat_words > dut.u_write.write_words_q
+                                ? dut.u_write.beat_words
+                            : dut.u_write.write_words_q;
+  assign write_live_room    = dut.open_align
+      ? dut.u_write.room_q - dut.u_write.closing_words : dut.u_write.room_q;
 
   cbuf_inv_early_state_a :
   assert property (@(posedge clk) !rst_n
-                   || (dut.early_ptr_q == dut.write_ptr_next
-                       && dut.early_active_q == write_active_next
-                       && dut.early_overrun_q == write_overrun_next
-                       && dut.early_words_q == write_words_next));
+                   || (dut.u_write.early_ptr_q == dut.write_ptr_next
+                       && dut.u_write.early_active_q == write_active_next
+                       && dut.u_write.early_overrun_q == write_overrun_next
+                       && dut.u_write.early_words_q == write_words_next));
 
   cbuf_inv_early_tag_a :
   assert property (@(posedge clk) !rst_n
-                   || (dut.tag_store_q[0] == tag_q[0][0].store
-                       && dut.tag_pair_q[0] == PTR_W'(tag_q[0][0].index >> 1)));
+                   || (dut.u_write.tag_store_q[0] == tag_q[0][0].store
+                       && dut.u_write.tag_pair_q[0] == PTR_W'(tag_q[0][0].index >> 1)));
 
   cbuf_inv_early_room_a :
   assert property (@(posedge clk) !rst_n
-                   || {1'b0, dut.early_room_q} + {1'b0, dut.early_ptr_q - dut.free_ptr_q}
+                   || {1'b0, dut.u_write.early_room_q}
+                       + {1'b0, dut.u_write.early_ptr_q - dut.u_write.free_ptr_q}
                       <= (PTR_W + 1)'(DEPTH));
 
   cbuf_inv_overrun_live_a :
-  assert property (@(posedge clk) !rst_n || !dut.overrun_align
-                   || (dut.beat_live && !dut.live_overrun));
+  assert property (@(posedge clk) !rst_n || !dut.u_write.overrun_align
+                   || (dut.beat_live && !dut.u_write.live_overrun));
 
   cbuf_inv_beat_fits_a :
-  assert property (@(posedge clk) !rst_n || dut.overrun_align || !dut.beat_live || dut.live_overrun
-                   || !dut.beat_valid[0] || dut.beat_pair[0] < write_live_room);
+  assert property (@(posedge clk) !rst_n || dut.u_write.overrun_align || !dut.beat_live
+                   || dut.u_write.live_overrun
+                   || !dut.beat_valid[0] || dut.u_write.beat_pair[0] < write_live_room);
 
 `endif
 
@@ -925,45 +961,51 @@ module hrs_chirp_buffer_formal
   // Ring order and words held
   cbuf_room_a :
   assert property (@(posedge clk) !rst_n
-                   || {1'b0, dut.room_q} + {1'b0, dut.write_ptr_q - dut.free_ptr_q}
+                   || {1'b0, dut.u_write.room_q}
+                       + {1'b0, dut.u_write.write_ptr_q - dut.u_write.free_ptr_q}
                       <= (PTR_W + 1)'(DEPTH));
 
   cbuf_words_held_a :
   assert property (@(posedge clk) !rst_n
-                   || {1'b0, dut.write_ptr_q - dut.free_ptr_q}
-                      + (dut.write_active_q ? {1'b0, dut.write_words_q} : '0)
+                   || {1'b0, dut.u_write.write_ptr_q - dut.u_write.free_ptr_q}
+                      + (dut.u_write.write_active_q ? {1'b0, dut.u_write.write_words_q} : '0)
                       <= (PTR_W + 1)'(DEPTH));
 
   cbuf_open_at_pointer_a :
-  assert property (@(posedge clk) !rst_n || !dut.write_active_q
-                   || dut.entry_base_q[dut.write_entry_q] == dut.write_ptr_q);
+  assert property (@(posedge clk) !rst_n || !dut.u_write.write_active_q
+                   || dut.u_entries.entry_base_q[dut.write_entry_q] == dut.u_write.write_ptr_q);
 
   cbuf_read_at_free_pointer_a :
   assert property (@(posedge clk) !rst_n || !dut.read_start
-                   || dut.entry_base_q[dut.head_entry] == dut.free_ptr_q);
+                   || dut.u_entries.entry_base_q[dut.head_entry] == dut.u_write.free_ptr_q);
 
   cbuf_pair_in_room_a :
-  assert property (@(posedge clk) !rst_n || !dut.queue_push[0] || !dut.write_active_q
-                   || {1'b0, dut.pair_addr[0] - dut.write_ptr_q[ADDR_W-1:0]} < dut.room_q);
+  assert property (@(posedge clk) !rst_n || !dut.u_write.queue_push[0]
+                   || !dut.u_write.write_active_q
+                   || {1'b0, dut.u_write.pair_addr[0] - dut.u_write.write_ptr_q[ADDR_W-1:0]}
+                       < dut.u_write.room_q);
 
   cbuf_read_in_room_a :
   assert property (@(posedge clk) !rst_n || !word_read
-                   || {1'b0, dut.fetch_addr - dut.entry_base_q[dut.fetch_entry_q][ADDR_W-1:0]}
-                      < dut.entry_end_q[dut.fetch_entry_q] - dut.entry_base_q[dut.fetch_entry_q]);
+                   || {1'b0, dut.fetch_addr
+                             - dut.u_entries.entry_base_q[dut.fetch_entry_q][ADDR_W-1:0]}
+                      < dut.u_entries.entry_end_q[dut.fetch_entry_q]
+                        - dut.u_entries.entry_base_q[dut.fetch_entry_q]);
 
   // Overrun leaves the pointer at the chirp's start
   cbuf_overrun_holds_nothing_a :
-  assert property (@(posedge clk) !rst_n || !dut.write_overrun_q || dut.write_words_q == '0);
+  assert property (@(posedge clk) !rst_n || !dut.u_write.write_overrun_q
+                   || dut.u_write.write_words_q == '0);
 
   cbuf_overrun_pointer_a :
-  assert property (@(posedge clk) !rst_n || !(dut.write_end && dut.write_overrun_q)
-                   || dut.write_ptr_next == dut.entry_base_q[dut.write_entry_q]);
+  assert property (@(posedge clk) !rst_n || !(dut.write_end && dut.u_write.write_overrun_q)
+                   || dut.write_ptr_next == dut.u_entries.entry_base_q[dut.write_entry_q]);
 
   // Nothing read twice or skipped
   cbuf_pair_order_a :
-  assert property (@(posedge clk) !rst_n || !(dut.beat_accept[0] && dut.beat_odd[0])
-                   || (dut.half_valid_q[0]
-                       && {1'b0, dut.half_pair_q[0]} == dut.beat_pair[0]));
+  assert property (@(posedge clk) !rst_n || !(dut.beat_accept[0] && dut.u_write.beat_odd[0])
+                   || (dut.u_write.half_valid_q[0]
+                       && {1'b0, dut.u_write.half_pair_q[0]} == dut.u_write.beat_pair[0]));
 
   cbuf_read_once_a :
   assert property (@(posedge clk) !rst_n || !dut.fetch_done
@@ -972,42 +1014,44 @@ module hrs_chirp_buffer_formal
   // Entries used in order and freed exactly once
   cbuf_open_in_order_a :
   assert property (@(posedge clk) !rst_n || !timing_cbuf_open
-                   || (timing_cbuf_open_entry == dut.alloc_q[CBUF_ENTRY_W-1:0]
+                   || (timing_cbuf_open_entry == dut.u_entries.alloc_q[CBUF_ENTRY_W-1:0]
                        && !owned_q[timing_cbuf_open_entry]));
 
   cbuf_used_owned_a :
-  assert property (@(posedge clk) !rst_n || dut.entry_used_q == owned_q);
+  assert property (@(posedge clk) !rst_n || dut.u_entries.entry_used_q == owned_q);
 
   cbuf_release_once_a :
-  assert property (@(posedge clk) !rst_n || (dut.entry_release & ~owned_q) == '0);
+  assert property (@(posedge clk) !rst_n || (dut.u_entries.entry_release & ~owned_q) == '0);
 
   cbuf_fit_once_a :
   assert property (@(posedge clk) !rst_n || !est_cbuf_fit_valid
-                   || (owned_q[est_cbuf_fit_entry] && !dut.entry_fit_q[est_cbuf_fit_entry]));
+                   || (owned_q[est_cbuf_fit_entry]
+                       && !dut.u_entries.entry_fit_q[est_cbuf_fit_entry]));
 
   cbuf_read_closed_a :
   assert property (@(posedge clk) !rst_n || !dut.read_start
-                   || (owned_q[dut.head_entry] && dut.entry_closed_q[dut.head_entry]
-                       && !dut.entry_overrun_q[dut.head_entry]));
+                   || (owned_q[dut.head_entry] && dut.u_entries.entry_closed_q[dut.head_entry]
+                       && !dut.u_entries.entry_overrun_q[dut.head_entry]));
 
   cbuf_fetch_owned_a :
   assert property (@(posedge clk) !rst_n || !dut.fetch_active_q || owned_q[dut.fetch_entry_q]);
 
   cbuf_close_names_open_a :
   assert property (@(posedge clk) !rst_n || !dut.close_align
-                   || (dut.write_active_q && dut.write_entry_q == dut.close_entry_delay_q[1]));
+                   || (dut.u_write.write_active_q
+                       && dut.write_entry_q == dut.close_entry_delay_q[1]));
 
   // Read-ahead and the size gap
   cbuf_ahead_bound_a :
-  assert property (@(posedge clk) !rst_n || dut.ahead_samples_q <= 3'd4);
+  assert property (@(posedge clk) !rst_n || dut.u_read.ahead_samples_q <= 3'd4);
 
   cbuf_ahead_underflow_a :
-  assert property (@(posedge clk) !rst_n || !(be_en && dut.out_active_q)
-                   || dut.ahead_samples_q != '0);
+  assert property (@(posedge clk) !rst_n || !(be_en && dut.u_read.out_active_q)
+                   || dut.u_read.ahead_samples_q != '0);
 
   cbuf_size_gap_a :
-  assert property (@(posedge clk) !rst_n || !out_start_now || dut.idle_q == '1
-                   || dut.idle_q >= hand_gap);
+  assert property (@(posedge clk) !rst_n || !out_start_now || dut.u_read.idle_q == '1
+                   || dut.u_read.idle_q >= hand_gap);
 
   // Slots
   cbuf_slot_take_free_a :
@@ -1038,8 +1082,8 @@ module hrs_chirp_buffer_formal
   // ==========================================================================
 
   cbuf_queue_overflow_a :
-  assert property (@(posedge clk) !rst_n || !dut.queue_push[0] || dut.queue_pop[0]
-                   || dut.queue_count_q[0] != 2'(QUEUE_DEPTH));
+  assert property (@(posedge clk) !rst_n || !dut.u_write.queue_push[0] || dut.queue_pop[0]
+                   || dut.u_write.queue_count_q[0] != 2'(QUEUE_DEPTH));
 
   cbuf_write_free_word_a :
   assert property (@(posedge clk) !rst_n || !dut.queue_pop[0] || write_offset >= older_words);
