@@ -5,8 +5,10 @@
 module hrs_ref_extract
   import hrs_pkg::*;
 #(
-    parameter int MAG_FLOOR = 512,
-    parameter int AVG_SHIFT = 6
+    parameter int MAG_FLOOR  = 512,
+    parameter int MAG_WINDOW = 2,
+    parameter int MAG_SHIFT  = 4,
+    parameter int AVG_SHIFT  = 6
 ) (
     input  logic                           clk,
     // verilator lint_off SYNCASYNCNET
@@ -44,6 +46,7 @@ module hrs_ref_extract
   localparam int W_ROUNDED = W_RES - OUT_SHIFT;
   localparam int W_HALF = W_RES / 2;
   localparam int W_COUNT = 16;
+  localparam int W_MAG = 20;
 
   localparam logic [W_COUNT-1:0] COUNT_MAX = '1;
   localparam logic signed [W_ROUNDED-1:0] OUT_MAX = W_ROUNDED'(32'h7FFF_FFFF);
@@ -60,7 +63,7 @@ module hrs_ref_extract
   // ==========================================================================
 
   logic [23:0] phase_c;
-  logic [19:0] magnitude_c;
+  logic [W_MAG-1:0] magnitude_c;
 
   hrs_cordic_vec #(
       .LATENCY(CORDIC_LATENCY)
@@ -147,6 +150,7 @@ module hrs_ref_extract
   logic               open_s1;
   logic               close_s1;
   logic               usable_s1;
+  logic [  W_MAG-1:0] magnitude_s1;
   logic [INDEX_W-1:0] index_s1;
   logic [   W_PH-1:0] meas_s1;
   logic [   W_PH-1:0] meas_window_s1;
@@ -166,7 +170,8 @@ module hrs_ref_extract
   end
 
   always_ff @(posedge clk) begin
-    usable_s1      <= (magnitude_c >= 20'(MAG_FLOOR)) && !ctrl_c.clip;
+    usable_s1      <= (magnitude_c >= W_MAG'(MAG_FLOOR)) && !ctrl_c.clip;
+    magnitude_s1   <= magnitude_c;
     index_s1       <= ctrl_c.index;
     meas_s1        <= {phase_c, 8'h00};
     meas_window_s1 <= {phase_c + {plaus_c, 16'h0000}, 8'h00};
@@ -185,11 +190,17 @@ module hrs_ref_extract
   logic                      good_last;
   logic        [   W_PH-1:0] deviation_last;
   logic        [W_COUNT-1:0] count;
+  logic        [  W_MAG-1:0] level;
 
   logic                      acquired_eff;
   logic        [W_COUNT-1:0] count_eff;
   logic        [   W_PH-1:0] window_offset;
   logic                      in_window;
+  logic        [    W_MAG:0] level_high;
+  logic        [  W_MAG-1:0] level_low;
+  logic                      near;
+  logic signed [    W_MAG:0] level_error;
+  logic signed [    W_MAG:0] level_step;
   logic                      good;
   logic                      implausible;
   logic                      anchor;
@@ -203,7 +214,15 @@ module hrs_ref_extract
   // from meas + limit so that the loop holds a single carry chain.
   assign window_offset = meas_window_s1 - predict;
   assign in_window = plaus_s1[7] || (window_offset <= {plaus_s1[6:0], 25'h0});
-  assign good = usable_s1 && in_window;
+
+  // Magnitude window around the average of good samples
+  assign level_high = (W_MAG + 1)'(level) + (W_MAG + 1)'(level >> MAG_WINDOW);
+  assign level_low = level - (level >> MAG_WINDOW);
+  assign near = ((W_MAG + 1)'(magnitude_s1) <= level_high) && (magnitude_s1 >= level_low);
+  assign level_error = $signed({1'b0, magnitude_s1}) - $signed({1'b0, level});
+  assign level_step = level_error >>> MAG_SHIFT;
+
+  assign good = usable_s1 && near && in_window;
   assign deviation = meas_s1 - predict;
 
   assign anchor = sample_s1 && !acquired_eff && usable_s1;
@@ -232,12 +251,16 @@ module hrs_ref_extract
       increment_used <= step_s1;
       good_last      <= 1'b0;
       deviation_last <= '0;
+      level          <= magnitude_s1;
     end else if (sample_s1 && acquired_eff) begin
       predict        <= good ? meas_s1 + increment : predict + increment;
       increment_used <= increment;
       increment      <= good_last ? increment + deviation_last : increment;
       good_last      <= good;
       deviation_last <= W_PH'(deviation >>> AVG_SHIFT);
+      if (good) begin
+        level <= level + W_MAG'(level_step);
+      end
     end
   end
 

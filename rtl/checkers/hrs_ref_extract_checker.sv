@@ -2,7 +2,10 @@
 // hrs_ref_extract_checker.sv : reference extractor assertions
 // ----------------------------------------------------------------------------
 
-module hrs_ref_extract_checker (
+module hrs_ref_extract_checker #(
+    parameter int MAG_FLOOR  = 512,
+    parameter int MAG_WINDOW = 2
+) (
     input logic               clk,
     input logic               rst_n,
     input logic               sample_s1,
@@ -10,6 +13,9 @@ module hrs_ref_extract_checker (
     input logic               acquired_eff,
     input logic               anchor,
     input logic               in_window,
+    input logic               near,
+    input logic        [19:0] magnitude_s1,
+    input logic        [19:0] level,
     input logic        [ 7:0] plaus_s1,
     input logic signed [31:0] deviation,
     input logic        [15:0] count,
@@ -33,6 +39,23 @@ module hrs_ref_extract_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sample_s1 && acquired_eff |-> in_window == (magnitude <= limit))
   else $error("%m: window test %0d, deviation %0d, limit %0d", in_window, deviation, limit);
+
+  // The two-compare magnitude window agrees with |magnitude - level| <= level >> MAG_WINDOW
+  logic [20:0] level_distance;
+
+  assign level_distance = magnitude_s1 >= level ? 21'(magnitude_s1 - level)
+      : 21'(level - magnitude_s1);
+
+  near_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sample_s1 && acquired_eff |-> near == (level_distance <= 21'(level >> MAG_WINDOW)))
+  else $error("%m: magnitude window %0d, magnitude %0d, level %0d", near, magnitude_s1, level);
+
+  // The average starts at a usable magnitude and moves only towards good ones
+  level_floor_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sample_s1 && acquired_eff |-> level >= 20'(MAG_FLOOR))
+  else $error("%m: magnitude average %0d under the floor", level);
 
   anchor_a :
   assert property (@(posedge clk) disable iff (!rst_n) anchor |-> !acquired_eff)
@@ -84,7 +107,10 @@ module hrs_ref_extract_checker (
 
 endmodule
 
-bind hrs_ref_extract hrs_ref_extract_checker ref_extract_checker (
+bind hrs_ref_extract hrs_ref_extract_checker #(
+    .MAG_FLOOR (MAG_FLOOR),
+    .MAG_WINDOW(MAG_WINDOW)
+) ref_extract_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .sample_s1       (sample_s1),
@@ -92,6 +118,9 @@ bind hrs_ref_extract hrs_ref_extract_checker ref_extract_checker (
     .acquired_eff    (acquired_eff),
     .anchor          (anchor),
     .in_window       (in_window),
+    .near            (near),
+    .magnitude_s1    (magnitude_s1),
+    .level           (level),
     .plaus_s1        (plaus_s1),
     .deviation       (deviation),
     .count           (count),

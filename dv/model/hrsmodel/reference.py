@@ -10,6 +10,8 @@ CORDIC_STEPS = 20
 CORDIC_WIDTH = 24
 HALF_TURN = 1 << 23
 MAG_FLOOR = 512
+MAG_WINDOW = 2
+MAG_SHIFT = 4
 AVG_SHIFT = 6
 COUNT_MAX = 0xFFFF
 ATAN = [int(math.copysign(math.floor(abs(v) + 0.5), v))
@@ -64,9 +66,10 @@ def extract(i, q, clip, step, plaus_limit):
     implausible = []
     count = 0
     acquired = False
-    pred = incr = incr_used = dev_last = res = 0
+    pred = incr = incr_used = dev_last = res = level = 0
     good_last = False
-    for meas, ok in zip((phase.astype(np.int64) << 8).tolist(), usable.tolist()):
+    for meas, mag, ok in zip((phase.astype(np.int64) << 8).tolist(), magnitude.tolist(),
+                             usable.tolist()):
         if not acquired:
             if ok:
                 acquired = True
@@ -74,6 +77,7 @@ def extract(i, q, clip, step, plaus_limit):
                 incr = incr_used = step
                 good_last = False
                 dev_last = res = 0
+                level = mag
                 residual.append(0)
                 implausible.append(False)
             else:
@@ -83,7 +87,8 @@ def extract(i, q, clip, step, plaus_limit):
             continue
 
         dev = _wrap(meas - pred, 32)
-        good = ok and abs(dev) <= limit
+        near = abs(mag - level) <= level >> MAG_WINDOW
+        good = ok and near and abs(dev) <= limit
         phi = meas if good else pred
         res = _wrap(res + _wrap(incr_used - step, 32) + (dev if good else 0), 48)
         pred = (phi + incr) & 0xFFFFFFFF
@@ -92,7 +97,9 @@ def extract(i, q, clip, step, plaus_limit):
             incr = (incr + dev_last) & 0xFFFFFFFF
         good_last = good
         dev_last = dev >> AVG_SHIFT
-        if not good:
+        if good:
+            level += (mag - level) >> MAG_SHIFT
+        else:
             count = min(count + 1, COUNT_MAX)
         top = (1 << 31) - 1
         residual.append(max(-top, min(top, (res + 128) >> 8)))

@@ -9,7 +9,7 @@ REFMIT_CASES := python3 dv/unit/refmit/refmit_cases.py
 # Reference extractor
 # ============================================================================
 
-REFMIT_REF_TESTS := ref_review ref_wrap_burst ref_saturation ref_random
+REFMIT_REF_TESTS := ref_review ref_wrap_burst ref_slip ref_saturation ref_random
 
 # $(1) case, $(2) seed, $(3) suffix of the test name
 define refmit_ref_test
@@ -25,6 +25,7 @@ $(eval $(call refmit_ref_test,ref_review,21))
 $(eval $(call refmit_ref_test,ref_wrap_burst,22))
 $(eval $(call refmit_ref_test,ref_saturation,23))
 $(eval $(call refmit_ref_test,ref_random,24))
+$(eval $(call refmit_ref_test,ref_slip,25))
 
 # Seed 2, on which every case failed, kept as found
 $(eval $(call refmit_ref_test,ref_review,2,_seed2))

@@ -138,6 +138,37 @@ def case_ref_wrap_burst(rng, writer):
     writer.chirp(samples, step, 24, check, 1024)
 
 
+def case_ref_slip(rng, writer):
+    # A tone added to the reference and slowly pulling ahead of it. A strong
+    # one turns the phase of the sum by one extra turn over the burst, in
+    # steps within the plausibility limit, and must be coasted by its
+    # magnitude. A weak one moves the phase by at most asin(0.2) and may be
+    # accepted. Every residual after a burst must stay on its true branch.
+    n_samples = 700
+    step_rad = 0.9
+    amp = 40000
+    error = lambda n: 0.02 * math.sin(2 * math.pi * n / 300)  # noqa: E731
+    for ratio, turns_per_sample, length, plaus in ((2.0, 1 / 24, 24, 20),
+                                                  (2.0, 1 / 64, 64, 8),
+                                                  (0.2, 1 / 24, 48, 20)):
+        phase0 = rng.uniform(-math.pi, math.pi)
+        start = rng.randrange(200, 400)
+        samples, ideal, step = ref_signal(n_samples, step_rad, phase0, error, amp)
+        check = list(ideal)
+        for k in range(length):
+            n = start + k
+            phi = phase0 + step_rad * n + error(n)
+            tone = phi + 2 * math.pi * turns_per_sample * (k + 1)
+            samples[n] = [round(amp * (math.cos(phi) + ratio * math.cos(tone))),
+                          round(amp * (math.sin(phi) + ratio * math.sin(tone))), 0]
+            check[n] = None
+        out, count = writer.chirp(samples, step, plaus, check, 1024)
+        flagged = sum(bad for _, bad in out[start:start + length])
+        if ratio > 1 and (count != length or flagged != length):
+            raise SystemExit(f"slip case: {count} implausible samples, burst of {length}")
+        writer.idle(rng.randint(1, 10))
+
+
 def case_ref_saturation(rng, writer):
     n_samples = 256
     error = lambda n: 0.0  # noqa: E731
@@ -190,6 +221,7 @@ def case_ref_random(rng, writer):
 CASES = {
     "ref_review": case_ref_review,
     "ref_wrap_burst": case_ref_wrap_burst,
+    "ref_slip": case_ref_slip,
     "ref_saturation": case_ref_saturation,
     "ref_random": case_ref_random,
 }

@@ -74,6 +74,8 @@ def cordic_vec(i, q):
 
 REF_AVG_SHIFT = 6
 REF_MAG_FLOOR = 512
+REF_MAG_WINDOW = 2
+REF_MAG_SHIFT = 4
 REF_RES_W = 48
 REF_OUT_SHIFT = 8
 REF_OUT_W = 32
@@ -96,6 +98,7 @@ class RefChirp:
         self.good_last = False
         self.dev_last = 0
         self.res = 0
+        self.level = 0
 
     def sample(self, i, q, clip):
         """Return (residual in 2^-24 turns, implausible) of one sample."""
@@ -112,12 +115,14 @@ class RefChirp:
                 self.good_last = False
                 self.dev_last = 0
                 self.res = 0
+                self.level = mag
                 return 0, False
             self.count = min(self.count + 1, REF_COUNT_MAX)
             return 0, True
 
         dev = wrap(meas - self.pred, 32)
-        good = usable and abs(dev) <= self.limit
+        near = abs(mag - self.level) <= self.level >> REF_MAG_WINDOW
+        good = usable and near and abs(dev) <= self.limit
         phi = meas if good else self.pred
         avg = wrap(self.incr_used - self.step, 32)
         self.res = wrap(self.res + avg + (dev if good else 0), REF_RES_W)
@@ -127,7 +132,9 @@ class RefChirp:
             self.incr = (self.incr + self.dev_last) % (1 << 32)
         self.good_last = good
         self.dev_last = dev >> REF_AVG_SHIFT
-        if not good:
+        if good:
+            self.level += (mag - self.level) >> REF_MAG_SHIFT
+        else:
             self.count = min(self.count + 1, REF_COUNT_MAX)
         return sat(rnd(self.res, REF_OUT_SHIFT), REF_OUT_W), not good
 
