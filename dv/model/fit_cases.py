@@ -332,33 +332,48 @@ def top_est_robust(seed):
 # Phase wrap inside a reference burst
 # ============================================================================
 
+def _burst_found(clean, corrupted, plaus_limit):
+    """Burst samples that the extractor must flag, judged from the scene.
+
+    The margins cover how far the magnitude average and the coasted
+    prediction can stray from the clean reference over the burst.
+    """
+    ratio = np.abs(corrupted) / np.abs(clean)
+    turns = np.abs(np.angle(corrupted / clean)) / (2 * math.pi)
+    return (ratio < 0.6) | (ratio > 1.4) | (turns > 2 * plaus_limit / 256)
+
+
 def top_est_wrap_burst(seed):
     rng = np.random.default_rng(seed)
     case = Case("top_est_wrap_burst", seed, "large")
     channels = case.build["channels"]
     n, log2n, samples, order, profile, bank = 512, 9, 512, 6, 3, 1
+    jump_limit, plaus_limit = 32, 4
     scene = Scene(100e6, samples, REF_DELAY, log2n)
     scene.random_error(rng, 2.0, samples)
-    setup_profile(case, profile, scene, samples, log2n, order, bank, 1, jump_limit=32,
-                  hold_limit=8, residual_limit=200000, gate_limit=1500)
+    setup_profile(case, profile, scene, samples, log2n, order, bank, 1, jump_limit=jump_limit,
+                  hold_limit=8, residual_limit=200000, gate_limit=1500,
+                  plaus_limit=plaus_limit)
     load_basis(case, bank, samples, log2n)
     load_window(case, 1, hann_window(n))
     cstride, hstride = layout(channels, n)
-    push_desc(case, 0x60000000, cstride, hstride, 4)
+    push_desc(case, 0x60000000, cstride, hstride, 5)
     enable(case)
     t = case.t_hi + 200
     case.wait(t - 100)
 
-    # The burst is centred on the sample where the reference phase crosses
-    # the CORDIC's branch cut (0) or the half turn.
-    length, centre = 12, 250
+    # Each burst is centred on the sample where the reference phase crosses
+    # the CORDIC's branch cut (0) or the half turn. A burst longer than the
+    # jump limit corrupts its reference, and a shorter one is coasted.
+    short_length, long_length, centre = 12, jump_limit + 8, 250
     sample = np.arange(samples)
     clean_turns = ((scene.ref_step / 2 ** 32) * sample + scene.error(sample)
                    - scene.error(sample - REF_DELAY))
 
-    def crossing_reference(target, kind):
+    def crossing_reference(target, kind, length):
         phase0 = (target - clean_turns[centre] + 0.5 / 2 ** 10) % 1.0
-        signal = scene.reference(rng, samples, phase0)
+        clean = scene.reference(rng, samples, phase0)
+        signal = clean.copy()
         span = slice(centre - length // 2, centre + length // 2)
         if kind == "strong":
             signal[span] += _burst(rng, length, 12000)
@@ -366,12 +381,17 @@ def top_est_wrap_burst(seed):
             signal[span] *= 0.005
         turns = np.floor(clean_turns[span] + phase0 - target)
         expect(np.ptp(turns) >= 1, f"no crossing of {target} turns inside the burst")
+        found = _burst_found(clean[span], signal[span], plaus_limit)
+        expect(found.all(), f"burst samples {np.flatnonzero(~found) + span.start} look clean")
         return signal
 
     references = [scene.reference(rng, samples, rng.uniform()),
-                  crossing_reference(0.0, "strong"),
-                  crossing_reference(0.5, "weak"),
+                  crossing_reference(0.0, "strong", long_length),
+                  crossing_reference(0.0, "strong", short_length),
+                  crossing_reference(0.5, "weak", short_length),
                   scene.reference(rng, samples, rng.uniform())]
+    bursts = [0, long_length, short_length, short_length, 0]
+    corrupted = [length > jump_limit for length in bursts]
     plan = [dict(samples=samples, log2n=log2n, profile=profile, frame=(k == 0),
                  data=ref_chirp(scene, rng, samples, channels, reference=reference),
                  reference=True) for k, reference in enumerate(references)]
@@ -381,15 +401,39 @@ def top_est_wrap_burst(seed):
 
     def check(result):
         decided = fits(result)
-        expect([rec["fit"]["decision"] for rec in decided] == [ACCEPTED] * 4,
-               "every chirp accepted")
-        for rec in decided:
+        expect(len(decided) == len(references), f"{len(decided)} decided chirps")
+        kinds = [rec["fit"]["decision"] for rec in decided]
+        want = [HELD if bad else ACCEPTED for bad in corrupted]
+        expect(kinds == want, f"decisions {kinds}, wanted {want}")
+
+        # every burst sample flagged, and none of the reference around it
+        for rec, length, bad in zip(decided, bursts, corrupted):
+            jumps = rec["fit"]["jumps"]
+            if bad:
+                expect(rec["fit"]["causes"] & cause("JUMPS"), f"chirp {rec['chirp']} not JUMPS")
+                expect(jumps >= length, f"chirp {rec['chirp']} flagged {jumps} of {length}")
+            else:
+                expect(jumps == length, f"chirp {rec['chirp']} flagged {jumps} of {length}")
+
+        # The coefficients of every chirp come from an accepted fit of a
+        # reference that was not corrupted.
+        origin = {rec["fit"]["identity"]: k for k, rec in enumerate(decided)
+                  if rec["fit"]["decision"] == ACCEPTED}
+        for k, rec in enumerate(decided):
+            source = origin.get(rec["fit"]["identity"])
+            expect(source is not None and source <= k and not corrupted[source],
+                   f"chirp {rec['chirp']} applies fit {rec['fit']['identity']}")
+            expect(rec["fit"]["applied"] == decided[source]["fit"]["applied"],
+                   f"chirp {rec['chirp']} applies other coefficients than its fit")
+
+        for rec, length in zip(decided, bursts):
+            if rec["fit"]["decision"] != ACCEPTED:
+                continue
             error = fit_error_rad(rec, scene)
             expect(error < FIT_TOLERANCE_RAD, f"chirp {rec['chirp']} fit error {error:.4f} rad")
-        for rec in decided[1:3]:
-            expect(rec["fit"]["jumps"] >= length - 2, f"chirp {rec['chirp']} burst not coasted")
-            difference = phase_difference_rad(rec, decided[0])
-            expect(difference < 0.01, f"chirp {rec['chirp']} differs by {difference:.4f} rad")
+            if length:
+                difference = phase_difference_rad(rec, decided[0])
+                expect(difference < 0.01, f"chirp {rec['chirp']} differs by {difference:.4f} rad")
 
     case.self_check = check
     return case

@@ -138,8 +138,11 @@ $(eval $(call top_case_seed,top_data_first,large,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_basis_unwritten,small,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_addr_wrap,small,$(TOP_TIMEOUT),2))
 
-# Seeds on which a case failed, kept as they were found
+# Seeds on which a case failed, kept as they were found, and seeds 4 and 5 of
+# the reference burst case
 $(eval $(call top_case_seed,top_linearization_wide,large,$(TOP_TIMEOUT),3))
 $(eval $(call top_case_seed,top_interference,large,$(TOP_TIMEOUT),3))
 $(eval $(call top_case_seed,top_est_wrap_burst,large,$(TOP_TIMEOUT),3))
+$(eval $(call top_case_seed,top_est_wrap_burst,large,$(TOP_TIMEOUT),4))
+$(eval $(call top_case_seed,top_est_wrap_burst,large,$(TOP_TIMEOUT),5))
 $(eval $(call top_case_seed,top_robustness,large,$(TOP_TIMEOUT),5))
