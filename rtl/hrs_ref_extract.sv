@@ -200,7 +200,7 @@ module hrs_ref_extract
   logic        [  W_MAG-1:0] level_low;
   logic                      near;
   logic signed [    W_MAG:0] level_error;
-  logic signed [    W_MAG:0] level_step;
+  logic        [  W_MAG-1:0] level_step;
   logic                      good;
   logic                      implausible;
   logic                      anchor;
@@ -220,7 +220,7 @@ module hrs_ref_extract
   assign level_low = level - (level >> MAG_WINDOW);
   assign near = ((W_MAG + 1)'(magnitude_s1) <= level_high) && (magnitude_s1 >= level_low);
   assign level_error = $signed({1'b0, magnitude_s1}) - $signed({1'b0, level});
-  assign level_step = level_error >>> MAG_SHIFT;
+  assign level_step = W_MAG'(level_error >>> MAG_SHIFT);
 
   assign good = usable_s1 && near && in_window;
   assign deviation = meas_s1 - predict;
@@ -259,7 +259,7 @@ module hrs_ref_extract
       good_last      <= good;
       deviation_last <= W_PH'(deviation >>> AVG_SHIFT);
       if (good) begin
-        level <= level + W_MAG'(level_step);
+        level <= level + level_step;
       end
     end
   end
