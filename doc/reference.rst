@@ -15,15 +15,26 @@ estimator fits. Each reference sample passes a pipelined vectoring CORDIC
 (``hrs_cordic_vec``) that gives its phase in turns and its magnitude. An
 unwrapper then predicts the phase of every sample, takes the measured phase on
 the 2 pi branch nearest the prediction, and lets an implausible sample coast
-on the prediction. The nominal linear term (REF_PHASE_STEP a sample) and the
-phase of the chirp's first usable sample are removed, so r(n) holds only the
-delay-scaled derivative of the transmit phase error.
+on the prediction. A sample is plausible when its phase lies within the
+plausibility limit of the prediction and its magnitude within a quarter of
+the average magnitude of the good samples before it. The nominal linear term
+(REF_PHASE_STEP a sample) and the phase of the chirp's first usable sample are
+removed, so r(n) holds only the delay-scaled derivative of the transmit phase
+error.
 
 The prediction advances by REF_PHASE_STEP plus a slow average of the
 deviations of good samples. The average is frozen while samples coast, so a
 single wrong but accepted sample moves the prediction by only 1/64 of its
 error for every sample of a following burst. The prediction never advances by
 the last single-sample increment.
+
+The magnitude window finds bursts on the reference. A burst added to the
+reference that is strong enough to carry the phase of the sum around the
+circle also moves its magnitude far from the average, so every one of its
+samples is flagged and coasted, whatever its phase. A phase test alone
+would take the samples of such a burst that fall within the plausibility
+limit as measured, and a burst tone that slowly pulls away from the
+reference could then drag the prediction by a whole turn.
 
 The unit takes at most one sample a clock and never stalls. Its latency is
 fixed at 28 cycles from a sample to its residual.
@@ -73,6 +84,8 @@ The parameters are listed below.
 parameter   default  meaning
 ==========  =======  ==========================================================
 MAG_FLOOR   512      magnitude floor, in units of the CORDIC magnitude
+MAG_WINDOW  2        magnitude window, as a right shift of the average
+MAG_SHIFT   4        averaging shift of the magnitude average
 AVG_SHIFT   6        averaging shift of the deviation average
 ==========  =======  ==========================================================
 
@@ -109,7 +122,7 @@ discontinuity of the phase lies on the positive I axis.
 Each chirp starts unacquired, with its implausible count at zero. For each
 sample, with meas = phase * 2^8 and limit = plaus_limit * 2^24 (the
 plausibility limit is in 2^-8 turns, and a value of 128 or more accepts every
-deviation)::
+phase deviation)::
 
     usable = magnitude >= MAG_FLOOR and not clip
 
@@ -117,16 +130,18 @@ While the chirp is unacquired, an unusable sample is implausible, its residual
 is 0 and the count is incremented. The first usable sample acquires the chirp
 and is plausible, with residual 0. It sets the state::
 
-    P = meas + step,  B = step,  Bp = step,  G = 0,  U = 0,  res = 0
+    P = meas + step,  B = step,  Bp = step,  G = 0,  U = 0,  res = 0,
+    M = magnitude
 
 where step is REF_PHASE_STEP as a 32-bit word, P the prediction of the next
 sample, B the step with its average deviation, Bp the value of B that formed
-P, G whether the last sample was good and U its deviation scaled down. Every
-later sample of the chirp runs the steps below, each using the values from
-before the sample::
+P, G whether the last sample was good, U its deviation scaled down and M the
+average magnitude of the good samples. Every later sample of the chirp runs
+the steps below, each using the values from before the sample::
 
     d    = wrap32(meas - P)
-    good = usable and |d| <= limit
+    near = |magnitude - M| <= M >> MAG_WINDOW
+    good = usable and near and |d| <= limit
     phi  = meas if good else P
     res  = wrap48(res + wrap32(Bp - step) + (d if good else 0))
     P    = phi + B
@@ -134,6 +149,7 @@ before the sample::
     B    = B + U          if G,  else B unchanged
     G    = good
     U    = d >>> AVG_SHIFT
+    M    = M + ((magnitude - M) >>> MAG_SHIFT)   if good,  else M unchanged
 
 A sample that is not good is implausible and increments the count, which
 saturates at 65,535. The residual is::
@@ -144,6 +160,8 @@ The update of B is one sample late, so the deviation of sample n first
 reaches the prediction of sample n + 2. res equals the unwrapped phase of the
 sample less that of the acquiring sample and less the nominal steps between
 them, so r(n) of a good sample does not depend on earlier implausible samples.
+M stays at or above MAG_FLOOR, because it starts at a usable magnitude and
+only moves towards the magnitudes of good samples.
 
 2.3 Chirp events
 ----------------
@@ -152,10 +170,34 @@ An open resets the chirp to unacquired and the count to zero, and takes the
 step and the limit from ``ref_in_profile``. A close reports the count of the
 closing chirp. The unwrapper state is not carried from one chirp to the next.
 
+2.4 Bursts and the fit decision
+-------------------------------
+
+The samples of a burst on the reference are implausible and reach the
+estimator with their coasted residuals. The estimator counts them against
+the profile's jump limit (Harar-RSP Polynomial Estimator, section on the
+decision). A chirp with no more implausible samples than the jump limit, and
+no other rejection cause, is accepted, and its fit is taken from the samples
+left around the burst. A chirp with more is rejected for JUMPS, because its
+reference counts as corrupted, and it applies the profile's last accepted
+fit or its seed coefficients. A host that must reject every chirp with any
+burst on its reference sets the jump limit to 0.
+
+While the magnitude average and the prediction follow the clean reference,
+and with a plausibility limit of 32 (1/8 turn) or less, a sample that lies
+further than about 0.9 of the reference magnitude from the clean reference
+sample fails the magnitude or the phase test. A burst added to the
+reference at that strength or more is therefore flagged on every sample. A
+weaker burst moves the phase of every sample by less than a quarter turn,
+so the samples of it that are accepted cannot take the prediction to
+another branch. Neither can make the unwrap slip by a turn. Accepted samples
+of a weaker burst do enter the fit with their phase error, and the residual
+limit judges them.
+
 3 Review Cases
 ==============
 
-The two cases below are directed tests. Their files are named in section 4.
+The three cases below are directed tests. Their files are named in section 4.
 
 With a true step of 1.0 rad a sample, a plausibility limit of 20 (0.49 rad)
 and a burst over samples 500 to 519 in which sample 500 is off by 0.3 rad and
@@ -167,6 +209,17 @@ from sample 520 on lies within 2^-14 turns of the true residual.
 A phase that crosses the CORDIC's branch cut or the half turn inside a burst
 of clipped, weak or wrong samples is coasted across it, and the first good
 sample after the burst is taken on the branch nearest the coasted prediction.
+
+A tone at twice the reference magnitude, added over 24 samples and pulling
+ahead of the reference by 1/24 turn a sample, turns the phase of the sum by
+one extra turn in steps that stay within a plausibility limit of 20. Every
+sample of the burst is flagged by the magnitude window, the count is 24, and
+every residual after the burst lies within 2^-14 turns of the true residual.
+Without the magnitude window, no sample is flagged and every residual after
+the burst is one turn off. The same holds for a tone pulling ahead by 1/64
+turn over 64 samples at a limit of 8. A tone at 0.2 of the reference
+magnitude over 48 samples may be accepted, and the residuals after it again
+lie within 2^-14 turns of the true residual.
 
 4 Verification
 ==============
@@ -182,6 +235,7 @@ test                       stimulus
 =========================  ====================================================
 refmit_ref_review          the review case of section 3, with residual bounds
 refmit_ref_wrap_burst      branch cut and half turn crossed inside bursts
+refmit_ref_slip            the tones added to the reference of section 3
 refmit_ref_saturation      four consecutive fully clipped chirps, then a
                            chirp whose first 40 samples are clipped
 refmit_ref_random          six random chirps, random bursts, gaps and closes
@@ -192,5 +246,11 @@ refmit_ref_random          six random chirps, random bursts, gaps and closes
 
 A chirp whose prediction drifts beyond the plausibility limit during a long
 burst coasts to its end, and every later sample is counted as implausible.
-The estimator's jump limit then rejects the fit. The magnitude floor is a
-parameter, not a register.
+The estimator's jump limit then rejects the fit. A chirp that acquires on a
+burst sample sets its magnitude average and prediction from it and, for the
+same reason, counts most later samples as implausible.
+
+The bound of section 2.4 needs a plausibility limit of 32 or less. With a
+larger limit, a burst stronger than the reference can be accepted in steps
+and can still slip the unwrap by a turn. The magnitude floor, window and
+averaging are parameters, not registers.

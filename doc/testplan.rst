@@ -106,7 +106,9 @@ top_est_robust           large  reference burst, clipped, SHORT, LONG,
                                 MISALIGNED and saturated references, held
                                 fit, STALE, recovery
 top_est_wrap_burst       large  reference bursts where its phase crosses the
-                                branch cut and the half turn
+                                branch cut and the half turn, one longer than
+                                the jump limit and held, two shorter and
+                                accepted, seeds 1 to 5
 top_est_review           large  reference start phase, changes of K, basis
                                 bank and S, basis table refusals, RESET_FIT
 top_est_reset            large  resets between a chirp's close and its fit
@@ -281,6 +283,10 @@ phase synthesizer from fitted coefficients E   top_est_basic_large,     image,  
                                                top_lin_fitted           figure
 reference unwrapped across the branch cut and  top_est_wrap_burst       image       case
 the half turn
+short reference burst coasted and the fit      top_est_wrap_burst       image       case
+taken from the samples left, a burst over the
+jump limit held, and no chirp applying the
+fit of a corrupted reference
 reference start phase kept out of E            top_est_review           image       case
 gate, hold count, held fit, STALE and          top_est_robust           image, log  case
 recovery

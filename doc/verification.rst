@@ -144,8 +144,9 @@ with ``SEED=3``. The results are given in the table below.
 The failures found on these seeds, and on the robustness seeds 4 and 5, are
 listed below. Each is kept as a test named after its seed. The start seed is
 the one that Verilator takes from ``+verilator+seed+N``. The last two rows
-were faults of the checks, not of the design, and were mended (see below),
-so those tests pass and are no longer listed in ``dv/known_failing.txt``.
+were faults of the checks, not of the design, and the top_est_wrap_burst row
+was a fault of the extractor. All three were mended (see below), so those
+tests pass and are no longer listed in ``dv/known_failing.txt``.
 
 .. table:: Failures on other seeds
 
@@ -161,14 +162,15 @@ so those tests pass and are no longer listed in ``dv/known_failing.txt``.
    top_interference              2, 3     target SNR loss 15.37 and 14.98 dB
                                           (seed 2), 14.80 and 15.27 dB (seed 3),
                                           against 1 dB, as on seed 1
-   top_est_wrap_burst            2, 3     the case check of the pre-step fails:
-                                          8 to 10 of the 12 strong burst samples
-                                          of chirp 1 are implausible, and its fit
-                                          is held for RESIDUAL where the case
-                                          expects it accepted. The model does the
-                                          same on seed 4 and meets the case on
-                                          seed 5. With the check skipped, the RTL
-                                          matched the model on seeds 2 and 3.
+   top_est_wrap_burst            2, 3     the case check of the pre-step failed:
+                                          only 8 to 10 of the 12 strong burst
+                                          samples of chirp 1 were implausible,
+                                          and its fit was held for RESIDUAL where
+                                          the case expected it accepted. The
+                                          model did the same on seed 4 and met
+                                          the case on seed 5. With the check
+                                          skipped, the RTL matched the model on
+                                          seeds 2 and 3.
    top_robustness                5        on Verilator the run stops in the
                                           initial reset, 20 ns after start, on
                                           ``rd_addr_range_a`` of the estimator's
@@ -198,6 +200,20 @@ clock could start high, so that its output check ran at time 0 before the
 reset had asserted. The check now waits for the end of the first reset. On
 Verilator, start seeds 1 to 60 of the small build's case and 1 to 21 of
 refmit_ref_review passed after the change.
+
+The top_est_wrap_burst failure came from the extractor. Burst samples whose
+phase happened to lie within the plausibility limit of the prediction were
+taken as measured, entered the fit, and moved the coasted prediction of the
+rest of the burst. A plausible sample must now also lie within a quarter of
+the average magnitude of the good samples before it (Harar-RSP Reference
+Extractor, section on the unwrapper), which flags every sample of the case's
+bursts. The case now adds a burst longer than the jump limit, expects that
+chirp held and the chirps with short bursts accepted, and checks that no
+chirp applies the fit of a corrupted reference. It runs on seeds 1 to 5 as
+top_est_wrap_burst and top_est_wrap_burst_seed2 to _seed5, and all five
+passed on both simulators after the change. The new unit test
+refmit_ref_slip drives added tones that slipped the unwrap by one turn
+without a single implausible sample before the change.
 
 The robustness figures of top_robustness on seeds 1 to 5 are given below,
 as worst SNR loss of a scene-A target against the 1 dB target. On every
@@ -229,7 +245,8 @@ top_size_alternate and top_size_mix took 75 s to 101 s on both simulators
 and 35 s to 49 s on the simulator named sim alone, so their second seed runs
 there only. top_robustness took 129 s on both and 64 s on sim alone, and its
 second seed is ``top_robustness_seed5``. Every seed-2 case passed on both of
-its simulators, apart from the three known failing ones above.
+its simulators, apart from the two known failing ones above
+(top_linearization_wide_seed2 and top_interference_seed2).
 
 The times were measured from the run folders of
 ``make test ONLY_SIMS=verilator SEED=2`` and of
@@ -347,17 +364,16 @@ a run leaves no coverage file, when a design file has no coverage point, or
 when an exclusion matches nothing. A failing run of a test listed in
 ``dv/known_failing.txt`` that leaves no coverage file, because it stopped
 early or its pre-step failed, is listed in the report as not merged and does
-not fail the target. Two Verilator runs of the further seeds end this way,
-top_est_wrap_burst_seed2 and _seed3, whose pre-step fails. Cover points
-count only hits under the top-level testbench ``hrs_tb_top``, while lines and branches count every
-test.
+not fail the target. Cover points count only hits under the top-level
+testbench ``hrs_tb_top``, while lines and branches count every test.
 
 The figures below were measured by ``make coverage-report`` on the runs of
 ``make test COVERAGE=1`` in a clean-clone ``.ci/run``, over 146 tests with
 every unit in ``hrs_top``. Eight of the runs are known failing. The six that
 miss a figure of merit finish their simulation and are merged, and the two
-seeds of top_est_wrap_burst whose pre-step fails leave no file and are not
-merged. The coverage builds compile at -O1, because the instrumented large
+seeds of top_est_wrap_burst whose pre-step then failed left no file and
+were not merged. Those two runs pass since the extractor change of section
+2.2, and the figures have not been measured again since. The coverage builds compile at -O1, because the instrumented large
 testbench took over 45 minutes at the default level.
 
 .. table:: Coverage of the design

@@ -182,11 +182,7 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   `top_linearization_wide` and `top_linearization_padded` do.
 - The top-level cases run on seeds 1 and 2, and the unit tests on their
   own seed only. `make test SEED=N` runs every test on seed N.
-  `top_est_wrap_burst` fails its own case check on seeds 2 to 4, because
-  the burst of its chirp 1 is not found whole and the fit is held for
-  RESIDUAL where the case expects it accepted (the RTL matches the model).
-  These runs are kept as known failing tests (Harar-RSP Verification Sheet,
-  section 2.2).
+  `top_est_wrap_burst` runs on seeds 1 to 5.
 - Flops behind the reset synchronizer keep their start values until the
   first clock edge in simulation when the synchronizer starts low, so a
   check must not judge that first edge. The RAM range checks and the
