@@ -15,7 +15,6 @@ module hrs_est_tables #(
     input  logic        [LOG2_NMAX+2:0]       regs_basis_addr,
     input  logic        [         17:0]       regs_basis_wdata,
     output logic        [         17:0]       est_regs_basis_rdata,
-    output logic        [          1:0]       tables_bank_written,
     // Basis read, one sample a cycle
     input  logic                              proj_basis_rd_en,
     input  logic                              proj_basis_rd_bank,
@@ -93,10 +92,11 @@ module hrs_est_tables #(
   // Banks written since reset
   // ==========================================================================
 
-  // The mark is set from the port, not from the write stage, so that a chirp
-  // opening in the next cycle finds its bank written. The register file
-  // raises the enable only for a write it carried out, so a refused write
-  // leaves the mark clear.
+  // The mark only zeroes host reads of a bank that has had no write since
+  // reset, because the RAMs are not reset. Whether a chirp is fitted comes
+  // from the register file's LOADED bits instead. The register file raises
+  // the enable only for a write it carried out, so a refused write leaves
+  // the mark clear.
   logic [N_BANKS-1:0] written_q;
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_written
@@ -108,8 +108,6 @@ module hrs_est_tables #(
       end
     end
   end
-
-  assign tables_bank_written = written_q;
 
   // ==========================================================================
   // Host read

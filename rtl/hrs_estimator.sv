@@ -39,6 +39,7 @@ module hrs_estimator
     input  logic             [            15:0] ref_est_jumps,
     // Register file
     input  logic             [  N_PROFILES-1:0] regs_est_profile_reset,
+    input  logic             [             1:0] regs_est_basis_loaded,
     input  logic                                regs_basis_en,
     input  logic                                regs_basis_we,
     input  logic                                regs_basis_matrix,
@@ -109,7 +110,6 @@ module hrs_estimator
     logic [31:0]          phase_scale;
   } fit_info_t;
 
-  logic         [                    1:0] tables_bank_written;
   chirp_order_t                           open_order;
   close_flags_t                           close_flags;
   fit_info_t                              open_fit;
@@ -138,7 +138,7 @@ module hrs_estimator
 
   always_comb begin
     open_order                        = '0;
-    open_order.written                = tables_bank_written[timing_est_open_rec.basis_bank];
+    open_order.written                = regs_est_basis_loaded[timing_est_open_rec.basis_bank];
     open_order.dropped                = timing_est_open_dropped;
     open_order.entry                  = timing_est_open_entry;
     open_order.basis_bank             = timing_est_open_rec.basis_bank;
@@ -315,7 +315,6 @@ module hrs_estimator
       .regs_basis_addr     (regs_basis_addr),
       .regs_basis_wdata    (regs_basis_wdata),
       .est_regs_basis_rdata(est_regs_basis_rdata),
-      .tables_bank_written (tables_bank_written),
       .proj_basis_rd_en    (proj_basis_rd_en),
       .proj_basis_rd_bank  (proj_basis_rd_bank),
       .proj_basis_rd_addr  (proj_basis_rd_addr),

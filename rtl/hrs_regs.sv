@@ -88,6 +88,7 @@ module hrs_regs
     output logic            [          17:0]                 regs_basis_wdata,
     input  logic            [          17:0]                 est_regs_basis_rdata,
     // Estimator control
+    output logic            [           1:0]                 regs_est_basis_loaded,
     output logic            [N_PROFILES-1:0]                 regs_est_profile_reset
 );
 
@@ -121,6 +122,7 @@ module hrs_regs
   localparam logic [APB_ADDR_W-1:0] CNT_FIRST = 'h080;
   localparam logic [APB_ADDR_W-1:0] CNT_CLEAR = 'h0BC;
   localparam logic [APB_ADDR_W-1:0] CNT_LAST = 'h0C4;
+  localparam logic [APB_ADDR_W-1:0] BASIS_LOADED = 'h0CC;
 
   localparam logic [31:0] ID_VALUE = 32'h4852_5350;
   localparam logic [31:0] BUILD_VALUE = {
@@ -311,6 +313,39 @@ module hrs_regs
       basis_index_q <= basis_index_q + BASIS_INDEX_W'(1);
     end
   end
+
+  // ==========================================================================
+  // Basis banks loaded
+  // ==========================================================================
+
+  // Setting or clearing LOADED counts as a table write, so a BASIS_LOADED
+  // write that changes the bit of a bank in use is refused. Rewriting the
+  // bit a busy bank already has is carried out, so that the host can load
+  // one bank while chirps use the other.
+  logic [1:0] basis_loaded_q;
+  logic [1:0] loaded_change;
+  logic       loaded_blocked;
+  logic       loaded_write;
+  logic       basis_data_write;
+
+  assign loaded_change    = (setup_wdata_q[1:0] ^ basis_loaded_q) & basis_busy;
+  assign loaded_blocked   = addr == BASIS_LOADED && loaded_change != '0;
+  assign loaded_write     = write_commit && addr == BASIS_LOADED;
+  assign basis_data_write = write_commit && basis_data_sel;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_loaded
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        basis_loaded_q[bank] <= 1'b0;
+      end else if (loaded_write) begin
+        basis_loaded_q[bank] <= setup_wdata_q[bank];
+      end else if (basis_data_write && basis_bank_q == bank[0]) begin
+        basis_loaded_q[bank] <= 1'b0;
+      end
+    end
+  end
+
+  assign regs_est_basis_loaded = basis_loaded_q;
 
   // ==========================================================================
   // Configuration registers
@@ -566,6 +601,7 @@ module hrs_regs
     status        = '0;
     status[0]     = timing_regs_chirp_open;
     status[1]     = cbuf_regs_be_busy;
+    status[3:2]   = basis_loaded_q;
     status[5:4]   = basis_busy;
     status[7:6]   = win_busy;
     status[8]     = desc_full;
@@ -631,6 +667,7 @@ module hrs_regs
       WIN_DATA: read_data = win_wait_q ? 32'(win_regs_rdata) : '0;
       BASIS_ADDR: read_data = {11'h0, basis_matrix_q, 3'h0, basis_bank_q, 16'(basis_index_q)};
       BASIS_DATA: read_data = basis_wait_q ? 32'(est_regs_basis_rdata) : '0;
+      BASIS_LOADED: read_data = 32'(basis_loaded_q);
       default: begin
         if (counter_sel) begin
           read_data = counter_q[counter_index];
@@ -654,6 +691,9 @@ module hrs_regs
         refuse = 1'b1;
       end
       if ((addr == CPL_POP && cpl_empty) || (addr == ERR_POP && err_empty)) begin
+        refuse = 1'b1;
+      end
+      if (loaded_blocked) begin
         refuse = 1'b1;
       end
     end

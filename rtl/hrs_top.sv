@@ -112,6 +112,7 @@ module hrs_top
   logic             [            17:0]                        est_regs_basis_rdata;
   logic             [             1:0]                        est_regs_basis_busy;
   logic             [  N_PROFILES-1:0]                        regs_est_profile_reset;
+  logic             [             1:0]                        regs_est_basis_loaded;
   logic                                                       est_regs_err_valid;
   hrs_err_rec_t                                               est_regs_err;
   logic                                                       est_regs_fit_accept;
@@ -299,6 +300,7 @@ module hrs_top
       .est_regs_fit_accept       (est_regs_fit_accept),
       .est_regs_fit_reject       (est_regs_fit_reject),
       .timing_regs_err_lost      (timing_regs_err_lost),
+      .regs_est_basis_loaded     (regs_est_basis_loaded),
       .regs_est_profile_reset    (regs_est_profile_reset),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
@@ -568,6 +570,7 @@ module hrs_top
       .ref_est_done           (ref_est_done),
       .ref_est_jumps          (ref_est_jumps),
       .regs_est_profile_reset (regs_est_profile_reset),
+      .regs_est_basis_loaded  (regs_est_basis_loaded),
       .regs_basis_en          (regs_basis_en),
       .regs_basis_we          (regs_basis_we),
       .regs_basis_matrix      (regs_basis_matrix),

@@ -90,6 +90,7 @@ module hrs_regs_formal
   logic                                            regs_basis_bank;
   logic            [ LOG2_NMAX+2:0]                regs_basis_addr;
   logic            [          17:0]                regs_basis_wdata;
+  logic            [           1:0]                regs_est_basis_loaded;
   logic            [N_PROFILES-1:0]                regs_est_profile_reset;
 
   hrs_regs #(
@@ -165,6 +166,7 @@ module hrs_regs_formal
       .regs_basis_addr           (regs_basis_addr),
       .regs_basis_wdata          (regs_basis_wdata),
       .est_regs_basis_rdata      (est_regs_basis_rdata),
+      .regs_est_basis_loaded     (regs_est_basis_loaded),
       .regs_est_profile_reset    (regs_est_profile_reset)
   );
 

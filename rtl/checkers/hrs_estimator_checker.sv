@@ -40,7 +40,7 @@ module hrs_estimator_checker
     input logic                                          regs_basis_matrix,
     input logic                                          regs_basis_bank,
     input logic            [             1:0]            est_regs_basis_busy,
-    input logic            [             1:0]            tables_bank_written,
+    input logic            [             1:0]            regs_est_basis_loaded,
     input logic                                          proj_basis_rd_en,
     input logic                                          proj_basis_rd_bank,
     input logic                                          tables_write,
@@ -274,11 +274,11 @@ module hrs_estimator_checker
                    !est_regs_basis_busy[regs_basis_bank])
   else $error("%m: host write to basis bank %0d in use", regs_basis_bank);
 
-  // RAM contents are not reset, so a bank is read only once written
+  // RAM contents are not reset, so a bank is read only while loaded
   basis_read_a :
   assert property (@(posedge clk) disable iff (!rst_n) proj_basis_rd_en |->
-                   tables_bank_written[proj_basis_rd_bank])
-  else $error("%m: projection read of basis bank %0d never written", proj_basis_rd_bank);
+                   regs_est_basis_loaded[proj_basis_rd_bank])
+  else $error("%m: projection read of basis bank %0d not loaded", proj_basis_rd_bank);
 
   // A host write lands one cycle after the port, when the bank must still be
   // free of the projection
@@ -346,7 +346,7 @@ bind hrs_estimator hrs_estimator_checker #(
     .regs_basis_matrix      (regs_basis_matrix),
     .regs_basis_bank        (regs_basis_bank),
     .est_regs_basis_busy    (est_regs_basis_busy),
-    .tables_bank_written    (tables_bank_written),
+    .regs_est_basis_loaded  (regs_est_basis_loaded),
     .proj_basis_rd_en       (proj_basis_rd_en),
     .proj_basis_rd_bank     (proj_basis_rd_bank),
     .tables_write           (u_tables.write_q),

@@ -33,6 +33,7 @@ module hrs_regs_checker
     input logic          [           1:0] est_regs_basis_busy,
     input logic          [           1:0] timing_regs_window_claim,
     input logic          [           1:0] timing_regs_basis_claim,
+    input logic          [           1:0] basis_loaded,
     input logic                           timing_regs_err_valid,
     input logic                           regs_timing_err_ready,
     input logic                           dma_regs_err_valid,
@@ -342,6 +343,85 @@ module hrs_regs_checker
   else $error("%m: ERR_STATUS disagrees with the log");
 
   // ==========================================================================
+  // Basis banks loaded
+  // ==========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] BASIS_DATA_OFFSET = 'h07C;
+  localparam logic [APB_ADDR_W-1:0] BASIS_LOADED_OFFSET = 'h0CC;
+
+  logic [1:0] bank_busy;
+  logic [1:0] bank_busy_q;
+  logic [1:0] loaded_model;
+  logic [1:0] loaded_q;
+
+  assign bank_busy = cbuf_regs_basis_busy | est_regs_basis_busy | timing_regs_basis_claim;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_model <= '0;
+    end else if (access_write_ok && apb_paddr == BASIS_LOADED_OFFSET) begin
+      loaded_model <= apb_pwdata[1:0];
+    end else if (access_write_ok && apb_paddr == BASIS_DATA_OFFSET) begin
+      loaded_model[regs_basis_bank] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    bank_busy_q <= bank_busy;
+    loaded_q    <= basis_loaded;
+  end
+
+  loaded_reset_a :
+  assert property (@(posedge clk) clocked && !rst_n |-> basis_loaded == '0)
+  else $error("%m: LOADED set in reset");
+
+  loaded_model_a :
+  assert property (@(posedge clk) disable iff (!rst_n) basis_loaded == loaded_model)
+  else $error("%m: LOADED %b, expected %b from the host writes", basis_loaded, loaded_model);
+
+  // A bank in use keeps its LOADED bit, so a chirp's fit never sees it move
+  loaded_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == BASIS_LOADED_OFFSET &&
+      ((apb_pwdata[1:0] ^ basis_loaded) & bank_busy) != '0 |-> apb_pslverr)
+  else $error("%m: BASIS_LOADED write changing a bank in use not refused");
+
+  loaded_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == BASIS_LOADED_OFFSET && apb_pstrb == 4'hF &&
+      ((apb_pwdata[1:0] ^ basis_loaded) & bank_busy) == '0 |-> !apb_pslverr)
+  else $error("%m: BASIS_LOADED write that leaves every bank in use alone refused");
+
+  loaded_still_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((basis_loaded ^ loaded_q) & bank_busy_q) == '0)
+  else $error("%m: LOADED of a basis bank in use changed");
+
+  loaded_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_read && !apb_pslverr && apb_paddr == BASIS_LOADED_OFFSET |->
+      apb_prdata == 32'(basis_loaded))
+  else $error("%m: BASIS_LOADED read disagrees with LOADED");
+
+  loaded_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_read && apb_paddr == STATUS_OFFSET |-> apb_prdata[3:2] == basis_loaded)
+  else $error("%m: STATUS bits 3:2 disagree with LOADED");
+
+  loaded_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_pslverr && apb_paddr == BASIS_LOADED_OFFSET && apb_pstrb == 4'hF);
+
+  loaded_beside_busy_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write_ok && apb_paddr == BASIS_LOADED_OFFSET && bank_busy != '0 &&
+      apb_pwdata[1:0] != basis_loaded);
+
+  loaded_cleared_by_data_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write_ok && apb_paddr == BASIS_DATA_OFFSET && basis_loaded[regs_basis_bank]);
+
+  // ==========================================================================
   // Coverage
   // ==========================================================================
 
@@ -529,6 +609,7 @@ bind hrs_regs hrs_regs_checker #(
     .est_regs_basis_busy     (est_regs_basis_busy),
     .timing_regs_window_claim(timing_regs_window_claim),
     .timing_regs_basis_claim (timing_regs_basis_claim),
+    .basis_loaded            (basis_loaded_q),
     .timing_regs_err_valid   (timing_regs_err_valid),
     .regs_timing_err_ready   (regs_timing_err_ready),
     .dma_regs_err_valid      (dma_regs_err_valid),

@@ -84,6 +84,7 @@ module tb_regs
   logic            [ LOG2_NMAX+2:0]                 regs_basis_addr;
   logic            [          17:0]                 regs_basis_wdata;
   logic            [          17:0]                 est_regs_basis_rdata;
+  logic            [           1:0]                 regs_est_basis_loaded;
   logic            [N_PROFILES-1:0]                 regs_est_profile_reset;
 
   hrs_regs #(
@@ -159,6 +160,7 @@ module tb_regs
       .regs_basis_addr           (regs_basis_addr),
       .regs_basis_wdata          (regs_basis_wdata),
       .est_regs_basis_rdata      (est_regs_basis_rdata),
+      .regs_est_basis_loaded     (regs_est_basis_loaded),
       .regs_est_profile_reset    (regs_est_profile_reset)
   );
 
@@ -345,6 +347,7 @@ module tb_regs
     add(12'h0BC, WO, 32'h0, '0, "CNT_CLEAR");
     add(12'h0C0, RO, 32'h0, '0, "CNT_FIT_ACCEPT");
     add(12'h0C4, RO, 32'h0, '0, "CNT_STALE");
+    add(12'h0CC, RW, 32'h0, 32'h3, "BASIS_LOADED");
     for (int p = 0; p < N_PROFILES; p++) begin
       logic [11:0] b;
       b = 12'h100 + 12'(p * 'h40);
@@ -439,6 +442,7 @@ module tb_regs
           apb(1'b1, r.addr, ~data, 4'(1 << ($urandom % 4)), previous, slverr_scratch);
           if (!slverr_scratch) fail($sformatf("partial strobe write to %03h accepted", r.addr));
           expect_read(r.addr, readback(r, data), {"after partial write ", r.name});
+          if (r.name == "BASIS_LOADED") write(r.addr, 32'h0);
         end
       endcase
     end
@@ -979,6 +983,88 @@ module tb_regs
     if (basis_table[1][16] !== 18'h5) fail("write once the bank is free lost");
   endtask
 
+  // LOADED from the BASIS_LOADED register, STATUS and the estimator port
+  task automatic expect_loaded(input logic [1:0] want, input string what);
+    logic [31:0] data;
+    expect_read(12'h0CC, 32'(want), {"BASIS_LOADED ", what});
+    read(12'h00C, data);
+    if (data[3:2] !== want) fail($sformatf("STATUS %h %s, LOADED %b expected", data, what, want));
+    if (regs_est_basis_loaded !== want)
+      fail($sformatf("estimator LOADED %b %s, expected %b", regs_est_basis_loaded, what, want));
+  endtask
+
+  task automatic test_loaded();
+    logic [31:0] data;
+    bit          slverr;
+    cbuf_regs_basis_busy = 2'b00;
+    est_regs_basis_busy  = 2'b00;
+
+    // Set and clear by the host, upper bits ignored
+    expect_loaded(2'b00, "before any write");
+    write(12'h0CC, 32'h1);
+    expect_loaded(2'b01, "after setting bank 0");
+    write(12'h0CC, 32'hFFFF_FFFE);
+    expect_loaded(2'b10, "after a write of bank 1 alone");
+    write(12'h0CC, 32'h3);
+    expect_loaded(2'b11, "after setting both");
+
+    // A carried-out table write clears its own bank
+    write(12'h078, 32'h0000_0008);
+    write(12'h07C, 32'h1_0001);
+    expect_loaded(2'b10, "after a basis write to bank 0");
+    write(12'h078, 32'h0011_0005);
+    write(12'h07C, 32'h2_0002);
+    expect_loaded(2'b00, "after a matrix write to bank 1");
+
+    // Address writes and table reads leave it alone
+    write(12'h0CC, 32'h3);
+    write(12'h078, 32'h0001_0008);
+    read(12'h07C, data);
+    write(12'h078, 32'h0010_0005);
+    read(12'h07C, data);
+    expect_loaded(2'b11, "after address writes and table reads");
+
+    // Refused table writes leave it alone
+    write(12'h078, 32'h0010_0000 | 32'd72);
+    write(12'h07C, 32'h5, 1);
+    write(12'h078, 32'h0000_0010);
+    apb(1'b1, 12'h07C, 32'h5, 4'h7, data, slverr);
+    if (!slverr) fail("partial strobe write of BASIS_DATA accepted");
+    write(12'h078, 32'h0001_0010);
+    cbuf_regs_basis_busy = 2'b10;
+    write(12'h07C, 32'h5, 1);
+    expect_loaded(2'b11, "after refused table writes");
+
+    // A bank in use keeps its bit, the free bank can change
+    write(12'h0CC, 32'h1, 1);
+    write(12'h0CC, 32'h0, 1);
+    expect_loaded(2'b11, "after refused changes of a bank in use");
+    write(12'h0CC, 32'h2);
+    expect_loaded(2'b10, "after clearing the free bank");
+    write(12'h0CC, 32'h3);
+    expect_loaded(2'b11, "after setting the free bank");
+    cbuf_regs_basis_busy = 2'b00;
+    est_regs_basis_busy  = 2'b01;
+    write(12'h0CC, 32'h2, 1);
+    write(12'h0CC, 32'h3);
+    expect_loaded(2'b11, "with bank 0 in the estimator");
+    est_regs_basis_busy = 2'b00;
+    write(12'h0CC, 32'h1);
+    apb(1'b1, 12'h0CC, 32'h3, 4'hE, data, slverr);
+    if (!slverr) fail("partial strobe write of BASIS_LOADED accepted");
+    expect_loaded(2'b01, "after a partial strobe write");
+
+    // Chirp timing claims, in the setup cycle, the access cycle or not at all
+    claimed_write(12'h0CC, 32'h3, 2'b10, 2'b00, 1'b0);
+    expect_loaded(2'b11, "after a write beside a claim that ended");
+    claimed_write(12'h0CC, 32'h1, 2'b00, 2'b10, 1'b1);
+    claimed_write(12'h0CC, 32'h0, 2'b11, 2'b11, 1'b1);
+    expect_loaded(2'b11, "after writes refused by claims");
+    claimed_write(12'h0CC, 32'h2, 2'b10, 2'b10, 1'b0);
+    expect_loaded(2'b10, "after clearing the unclaimed bank");
+    write(12'h0CC, 32'h0);
+  endtask
+
   task automatic test_window();
     logic [17:0] values[8];
     logic [31:0] data;
@@ -1081,6 +1167,8 @@ module tb_regs
   task automatic test_reset_access();
     logic [31:0] data;
     int waits;
+    write(12'h0CC, 32'h3);
+    expect_loaded(2'b11, "before a second reset");
     @(negedge clk);
     rst_n = 1'b0;
     @(negedge clk);
@@ -1105,6 +1193,7 @@ module tb_regs
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     expect_read(12'h020, 32'h0010_1000, "TIMING0 after a second reset");
+    expect_loaded(2'b00, "after a second reset");
   endtask
 
   // ==========================================================================
@@ -1171,6 +1260,7 @@ module tb_regs
     test_window();
     test_basis();
     test_claims();
+    test_loaded();
     test_reset_access();
 
     if (prdata_cycles == 0) fail("prdata never checked outside a read");

@@ -25,6 +25,7 @@ module tb_est;
   logic                                ref_est_done;
   logic             [            15:0] ref_est_jumps;
   logic             [  N_PROFILES-1:0] regs_est_profile_reset;
+  logic             [             1:0] regs_est_basis_loaded;
   logic                                regs_basis_en;
   logic                                regs_basis_we;
   logic                                regs_basis_matrix;
@@ -67,6 +68,7 @@ module tb_est;
       .ref_est_done           (ref_est_done),
       .ref_est_jumps          (ref_est_jumps),
       .regs_est_profile_reset (regs_est_profile_reset),
+      .regs_est_basis_loaded  (regs_est_basis_loaded),
       .regs_basis_en          (regs_basis_en),
       .regs_basis_we          (regs_basis_we),
       .regs_basis_matrix      (regs_basis_matrix),
@@ -256,6 +258,17 @@ module tb_est;
           est_regs_err.detail, want.code, want.source, want.frame, want.chirp, want.detail);
     end
   endtask
+
+  // LOADED stands in for the register file. The cases treat a bank as
+  // loaded from its first carried-out host write until a block reset, so
+  // the bit is set in the cycle after that write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_est_basis_loaded <= '0;
+    end else if (regs_basis_en && regs_basis_we) begin
+      regs_est_basis_loaded[regs_basis_bank] <= 1'b1;
+    end
+  end
 
   // Outputs are checked from the first reset on, because the design starts
   // from random state and rst_n is high for the first nanosecond
