@@ -55,6 +55,7 @@
 #define HRS_CNT_CLEAR          0x0BCu
 #define HRS_CNT_FIT_ACCEPT     0x0C0u
 #define HRS_CNT_STALE          0x0C4u
+#define HRS_BASIS_LOADED       0x0CCu
 
 /* Profiles */
 #define HRS_PROFILES           4u
@@ -131,6 +132,8 @@
 /* STATUS */
 #define HRS_STATUS_CHIRP_OPEN       (1u << 0)
 #define HRS_STATUS_BE_BUSY          (1u << 1)
+#define HRS_STATUS_LOADED_SHIFT     2u
+#define HRS_STATUS_LOADED_MASK      0x3u
 #define HRS_STATUS_BASIS_SHIFT      4u
 #define HRS_STATUS_BASIS_MASK       0x3u
 #define HRS_STATUS_WINDOW_SHIFT     6u
@@ -207,6 +210,10 @@
 #define HRS_MATRIX_SHIFT_WORD(j)    (8u * (j))
 #define HRS_MATRIX_WORD(j, k)       (8u * (j) + (k))
 #define HRS_MATRIX_SHIFT_MASK       0x3Fu
+
+/* BASIS_LOADED, one bit per bank */
+#define HRS_BASIS_LOADED_BANK(b)    (1u << (b))
+#define HRS_BASIS_LOADED_MASK       0x3u
 
 /* PROF_SIZE */
 #define HRS_PROF_SAMPLES_SHIFT      0u
