@@ -71,6 +71,7 @@ WIN_DATA, read or write    the bank selected by WIN_ADDR is in use
 BASIS_DATA, read or write  the bank selected by BASIS_ADDR is in use in the
                            chirp buffer or the estimator, or MATRIX is set
                            and the index is 72 or above
+BASIS_LOADED               the write changes the LOADED bit of a bank in use
 =========================  ==================================================
 
 A refused WIN_DATA or BASIS_DATA access leaves the index unchanged. The refusal of a
@@ -87,30 +88,31 @@ unmapped, and their active sets hold the reset values.
 The window and basis ports are listed below. Each carries one access per
 cycle, and read data is taken one cycle after the access.
 
-=======================  =====  =========  ===================================
-port                     dir    width      description
-=======================  =====  =========  ===================================
-regs_win_en              out    1          window table access
-regs_win_we              out    1          write (1) or read (0)
-regs_win_bank            out    1          window bank
-regs_win_addr            out    LOG2_NMAX  index
-regs_win_wdata           out    18         write value
-win_regs_rdata           in     18         read value, one cycle after
-regs_basis_en            out    1          basis or matrix table access
-regs_basis_we            out    1          write (1) or read (0)
-regs_basis_matrix        out    1          matrix (1) or basis (0) table
-regs_basis_bank          out    1          table bank
-regs_basis_addr          out    L+3        word index, L = LOG2_NMAX
-regs_basis_wdata         out    18         write value
-est_regs_basis_rdata     in     18         read value, one cycle after
-est_regs_basis_busy      in     2          basis banks in use in the
-                                           estimator
-timing_regs_window_claim in     2          window banks claimed by chirp
-                                           timing
-timing_regs_basis_claim  in     2          basis banks claimed by chirp
-                                           timing
-regs_est_profile_reset   out    4          CTRL.RESET_FIT, one cycle
-=======================  =====  =========  ===================================
+========================  =====  =========  ===================================
+port                      dir    width      description
+========================  =====  =========  ===================================
+regs_win_en               out    1          window table access
+regs_win_we               out    1          write (1) or read (0)
+regs_win_bank             out    1          window bank
+regs_win_addr             out    LOG2_NMAX  index
+regs_win_wdata            out    18         write value
+win_regs_rdata            in     18         read value, one cycle after
+regs_basis_en             out    1          basis or matrix table access
+regs_basis_we             out    1          write (1) or read (0)
+regs_basis_matrix         out    1          matrix (1) or basis (0) table
+regs_basis_bank           out    1          table bank
+regs_basis_addr           out    L+3        word index, L = LOG2_NMAX
+regs_basis_wdata          out    18         write value
+est_regs_basis_rdata      in     18         read value, one cycle after
+est_regs_basis_busy       in     2          basis banks in use in the
+                                            estimator
+timing_regs_window_claim  in     2          window banks claimed by chirp
+                                            timing
+timing_regs_basis_claim   in     2          basis banks claimed by chirp
+                                            timing
+regs_est_profile_reset    out    4          CTRL.RESET_FIT, one cycle
+regs_est_basis_loaded     out    2          LOADED bit of each basis bank
+========================  =====  =========  ===================================
 
 A window bank is in use while ``cbuf_regs_window_busy`` or
 ``timing_regs_window_claim`` shows it, and a basis bank while
@@ -123,6 +125,14 @@ The basis index is L + 3 bits wide and wraps to zero. A matrix access stops
 at index 72, because the refusal keeps the index there until BASIS_ADDR is
 written. ``regs_est_profile_reset`` pulses one cycle after the CTRL write
 with the written RESET_FIT bits.
+
+``regs_est_basis_loaded`` is the BASIS_LOADED register itself. It changes
+in the cycle after a BASIS_LOADED write or a BASIS_DATA write, which clears
+the bit of the bank selected by BASIS_ADDR. The refusal compares the
+written bits with the current ones and with the banks in use, so a write
+that keeps every bank in use as it is goes through. The estimator samples
+the bit of a chirp's bank when chirp timing opens the chirp, two cycles
+after the chirp pulse, and by then chirp timing already claims the bank.
 
 1.4 Shadows
 -----------
@@ -337,6 +347,10 @@ ctrl_regs        reset value and access type of every register, unmapped
                  overflow and clear, records lost in chirp timing,
                  interrupts, counters with the estimator's pulses and
                  CNT_CLEAR beside events, STATUS entries and basis banks,
+                 BASIS_LOADED set, cleared by basis and matrix writes, kept
+                 by refused, partial and address writes, refused changes of
+                 a bank in use or claimed bank, reset, and its copies in
+                 STATUS and on ``regs_est_basis_loaded``,
                  RESET_FIT pulses, window index wrap, busy bank refusal,
                  basis and matrix writes and reads with wrap, matrix index
                  limit and refusal for a bank in use in the chirp buffer or

@@ -27,8 +27,8 @@ computes E with one shared multiplier. The fit status and E go to the
 chirp-buffer entry of the chirp through the buffer's estimator port. A
 dropped chirp has no chirp-buffer entry, so nothing is sent for it, but its
 decision updates the profile, the fit identity, the counters and the error
-log like any other. A chirp whose basis bank holds no basis yet is not
-fitted and takes its profile's seed coefficients (2.5). Such a chirp takes
+log like any other. A chirp whose basis bank is not loaded is not fitted
+and takes its profile's seed coefficients (2.5). Such a chirp takes
 no accumulator buffer and does not pass the sequencer. It is decided in the
 cycle after its reference completes, so chirps without a basis can follow
 each other at one a clock. The estimator never waits for the back end.
@@ -79,6 +79,7 @@ ref_est_implausible      in     1          not used, see 2.2
 ref_est_done             in     1          reference complete, one cycle
 ref_est_jumps            in     16         implausible samples of the chirp
 regs_est_profile_reset   in     4          profile fit resets, one cycle
+regs_est_basis_loaded    in     2          LOADED bit of each basis bank
 regs_basis_en            in     1          host table access
 regs_basis_we            in     1          host write
 regs_basis_matrix        in     1          matrix (1) or basis (0) table
@@ -225,7 +226,7 @@ JUMPS         3    implausible samples > jump limit
 RESIDUAL      4    residual > residual limit
 GATE          5    the gate is active and distance > gate limit
 MISALIGNED    6    MISALIGNED
-NO_BASIS      7    the chirp's basis bank had not been written at its open
+NO_BASIS      7    the chirp's basis bank was not loaded at its open
                    (no other bit is then set)
 ============  ===  ==========================================================
 
@@ -244,11 +245,13 @@ A profile becomes stale when T' is set and T was not. That raises
 ``est_regs_fit_accept``. The status sent is the decision, the fit identity,
 the causes, the residual, its RMS, the new h and the implausible count.
 
-A bank counts as written from the first host write of any word of its basis
-or matrix table that the register file carries out, and reset clears the
-mark. The mark of the chirp's bank is taken in the cycle of
-``timing_est_open``, so a write carried out in that cycle counts only for
-later chirps. A chirp whose bank was not written at its open is not fitted.
+The register file holds a LOADED bit for each bank, which the host sets
+once the bank's tables are written and every host write to the bank clears
+(Harar-RSP Interface Datasheet, section 6.7). The bit of the chirp's bank is
+taken from ``regs_est_basis_loaded`` in the cycle of ``timing_est_open``.
+Chirp timing claims the bank from the cycle after the chirp pulse, so the
+register file refuses any change of the bit from then until the chirp has
+left. A chirp whose bank was not loaded at its open is not fitted.
 Its decision is SEED with the causes 0x80 (NO_BASIS alone), and its fit
 identity, residual, RMS, hold count and implausible count are zero. Its E
 are the profile's seed coefficients. It leaves the profile state of 2.6, a
@@ -346,7 +349,7 @@ reference completes, and the sequencer then waits five cycles for its buffer
 to close. It can take the next chirp with a basis when that chirp's
 reference completes 172 cycles or more later (1 + 5 + 166 for K = 7). A
 chirp with a basis whose reference completes sooner waits at the head of the
-queue and holds up every chirp behind it, so chirps whose bank is written
+queue and holds up every chirp behind it, so chirps whose bank is loaded
 must close at least 172 cycles apart (Harar-RSP Interface Datasheet, section
 4.2). ``hrs_estimator_checker`` flags a chirp with a basis that finds the
 sequencer busy. In ``est_fast_unfitted`` with the fits 171 cycles apart, a
@@ -379,9 +382,9 @@ wait for the sequencer at a time. The depths are listed below.
 ======================  =======  =============================================
 queue                   depth    contents
 ======================  =======  =============================================
-chirp order             36       basis written, dropped, entry, basis bank
+chirp order             36       basis loaded, dropped, entry, basis bank
 close flags             36       SHORT[0], LONG[0], REF_CLIP, MISALIGNED
-basis bank              36       bank and written mark of the chirps whose
+basis bank              36       bank and loaded mark of the chirps whose
                                  reference is still arriving
 fit settings            4        frame, chirp, profile, S, K and the
                                  profile's limits, chirps with a basis only
@@ -422,8 +425,7 @@ write passes a register stage and reaches the RAMs and the row staging one
 cycle after the access. The register file decides a write late in the cycle
 from the APB address, and only the stage's valid flag takes that decision,
 so the address no longer reaches the matrix flops or the RAM enables in one
-cycle. The written mark of the bank is still set in the cycle of the
-access, so a chirp that opens in the next cycle finds its bank written.
+cycle.
 
 A read in the cycle after a write of the same word would find the RAM not
 yet written, so it takes the value from the write stage. For a basis word
@@ -435,8 +437,10 @@ of another sample of the same bank in that cycle cannot be served. The
 checker asserts that it never occurs.
 
 A read of either table of a bank not written since reset returns zero. The
-RAMs keep their contents through a reset, and a bank shows them again from
-its first write after the reset.
+tables keep a mark of each bank's first write for these reads alone, and
+the mark does not decide whether a chirp is fitted. The RAMs keep their
+contents through a reset, and a bank shows them again from its first write
+after the reset.
 
 The host port timing is listed below.
 
@@ -445,7 +449,7 @@ path                                        cycles
 ==========================================  ==================================
 host read to ``est_regs_basis_rdata``       1, held until the next read
 host write to the RAM or row staging        1
-host write to the bank's written mark       1
+host write to the bank's read mark          1
 ==========================================  ==================================
 
 3.3 Synthesis
@@ -534,7 +538,11 @@ powers of n over S samples, quantized, and some words are read back. A
 read is compared in the cycle after it, in which the register file samples
 it. The record port is stalled at random. A refused host write is driven as the
 register file presents it, with the write strobe and no enable, and a block
-reset holds ``rst_n`` low for one cycle. The tests are declared in
+reset holds ``rst_n`` low for one cycle. The testbench stands in for the
+register file's LOADED bits. It sets a bank's bit in the cycle after the
+first host write to the bank and clears both bits at a block reset, so a
+case loads a bank and marks it loaded with the same writes. The tests are
+declared in
 ``dv/unit/est/est.mk`` and listed below. Each generator also checks the
 scenario's expected decisions, so a model change that loses a case fails
 the pre-step.
@@ -588,7 +596,8 @@ because reaching the wrap from zero would take 65,533 decisions.
 
 The register window is tested in ``ctrl_regs`` and ``ctrl_regs_small``
 (auto-increment, wrap, wait state, refusal for a bank in use in the chirp
-buffer or the estimator, matrix index limit, RESET_FIT and the counter).
+buffer or the estimator, matrix index limit, the LOADED bits, RESET_FIT
+and the counter).
 
 6 Limitations
 =============
@@ -604,11 +613,10 @@ The phase coefficients saturate when PHASE_SCALE x r exceeds what E can
 hold (Harar-RSP Numeric Format, phase synthesizer). The host keeps
 PHASE_SCALE within that range.
 
-A bank is marked by its first write, so a chirp that opens while the host
-is part way through loading that bank is fitted from the RAM as it stands,
-words never written included, and a host read of such a word returns what
-the RAM holds. The host must load a bank completely before it opens chirps
-that name it.
+The block does not check that the host wrote every word of a bank before it
+set the bank's LOADED bit. A bank set loaded with words never written since
+reset is fitted from whatever the RAM holds there, and a host read of such
+a word returns the same.
 
 A host read of another sample of a basis bank in the cycle of a commit to
 that bank is not served (3.2). The register file never issues one, and the

@@ -128,9 +128,10 @@ has been closed.
 
 At open the block captures the chirp record from the active registers and
 the profile named by ``seq_profile``: S (SAMPLES), N = 2^LOG2N, fit order,
-basis and window banks, bin span, reference phase step, deskew curvature and
-mitigation settings. The chirp number counts chirp pulses within the frame
-from 0. Register writes after the open never reach that chirp.
+basis and window banks, whether the basis bank is loaded (section 6.7), bin
+span, reference phase step, deskew curvature and mitigation settings. The
+chirp number counts chirp pulses within the frame from 0. Register writes
+after the open never reach that chirp.
 
 A chirp is dropped whole at open, and nothing of it is written to memory,
 when its frame has no descriptor (code NO_DESC), when its chirp number is at
@@ -236,13 +237,13 @@ rejected, or of the profile's seed coefficients (registers SEED p, zero
 after reset, which gives e(n) = 0) while the profile has no accepted fit.
 The decision, the fit status and E are fixed once for the chirp.
 
-A chirp whose basis bank has not been written by the host since reset is
-not fitted, because the bank holds no basis. Its decision is SEED with
-rejection cause bit 7 (NO_BASIS) set in header word 7, it applies its
-profile's seed coefficients, and it changes no profile state, counter or
-error log. A block that never loads a basis therefore corrects every chirp
-with the host's seed coefficients. A bank counts as written from the first
-host write of any word of its basis or matrix table.
+A chirp whose basis bank is not loaded at its chirp pulse (BASIS_LOADED,
+section 6.7) is not fitted. Its decision is SEED with rejection cause bit 7
+(NO_BASIS) alone set in header word 7, and its fit identity, residual and
+RMS are zero. It applies its profile's seed coefficients, even when the
+profile has an accepted fit, and it changes no profile state, fit identity,
+counter, interrupt or error log. A block that never loads a basis therefore
+corrects every chirp with the host's seed coefficients.
 
 Every fit has an identity. The estimator numbers accepted fits from 1 in
 the order they are decided, over all profiles, and wraps from 65535 to 1.
@@ -263,7 +264,7 @@ residual to reference complete and closed    8
 decision, order 7, residual RMS included     at most 220
 ===========================================  ============
 
-Chirps whose basis bank has been written must close at least 172 cycles
+Chirps whose basis bank is loaded must close at least 172 cycles
 apart. Closer ones delay the decisions of the chirps behind them, and a run
 of chirps at one a cycle can then overflow the estimator's chirp queue.
 
@@ -486,6 +487,7 @@ offset   name             type  reset       fields
 0x008    CTRL             RW    0x0         0 ENABLE, 11:8 RESET_FIT
                                             (write one, reads zero)
 0x00C    STATUS           RO    0x200       0 chirp open, 1 back end busy,
+                                            3:2 basis banks loaded,
                                             5:4 basis banks in use,
                                             7:6 window banks in use,
                                             8 descriptor queue full,
@@ -542,6 +544,8 @@ offset   name             type  reset       fields
 0x0BC    CNT_CLEAR        WO    0x0         any write clears every counter
 0x0C0    CNT_FIT_ACCEPT   RO    0x0         accepted fits
 0x0C4    CNT_STALE        RO    0x0         profiles that became stale
+0x0CC    BASIS_LOADED     RW    0x0         1:0 LOADED, one bit per basis
+                                            bank, 6.7
 0x100    PROFILE p        SH                profile p at 0x100 + 0x40p, 6.3
 0x200    SEED p           SH    0x0         profile p's E at 0x200 + 0x80p,
                                             6.4
@@ -663,11 +667,11 @@ not advance, because the bank's one port belongs to the window unit while a
 chirp uses it.
 
 A chirp makes the banks of its profile in use from the cycle after its
-chirp pulse. A WIN_DATA or BASIS_DATA access that completes in the cycle of
-the pulse is carried out, and the chirp uses the written value. When the
-chirp pulse falls in the cycle of a frame pulse, the profile's new banks are
-not yet active, so every window and basis bank is in use in the cycle after
-the pulse.
+chirp pulse. A WIN_DATA, BASIS_DATA or BASIS_LOADED access that completes
+in the cycle of the pulse is carried out, and the chirp uses the written
+value. When the chirp pulse falls in the cycle of a frame pulse, the
+profile's new banks are not yet active, so every window and basis bank is
+in use in the cycle after the pulse.
 
 The basis table has two banks of 2^L samples with eight values each,
 p_0(n) to p_7(n), with 1.0 = 2^17. The matrix table has two banks of 72
@@ -684,6 +688,44 @@ wait state. A read of either table of a bank that has not been written since
 reset returns zero, although the RAM keeps its contents through a reset. A
 basis bank is in use while a chirp that names it is open, waits for its fit
 or in the chirp buffer, or is in the back end.
+
+Each basis bank has a LOADED bit in BASIS_LOADED, which STATUS bits 3:2
+also show. Only the chirps of a loaded bank are fitted (section 4.2). The
+host sets the bit once it has written the basis samples and the matrix
+words that the bank's chirps use. A write of BASIS_LOADED sets the bit of
+each bank to the written value. Every BASIS_DATA write that is carried out
+clears the bit of its bank, whichever table it writes, so a bank is never
+fitted while it is partly rewritten. Refused writes, reads, BASIS_ADDR
+writes and frame pulses leave the bits as they are, and reset clears both.
+Table reads do not depend on LOADED. The block does not check which words
+were written before the bit was set, and a word not written since reset
+holds an undefined value.
+
+Setting or clearing LOADED counts as a table write. A write of BASIS_LOADED
+that would change the bit of a bank in use is refused and changes neither
+bit. A write that keeps the bit of every bank in use is carried out, so the
+host can load one bank while chirps use the other, and then set its bit by
+reading BASIS_LOADED and writing it back with that bit set.
+
+A chirp takes the LOADED bit of its basis bank at its chirp pulse, together
+with the chirp record. From the next cycle the bank is in use, so the bit
+cannot change under the chirp. A profile switch at a frame pulse to another
+basis bank applies to the chirps opened after that pulse, each with the bit
+of its own bank. The outcome of each host access that meets a chirp on a
+basis bank is listed below.
+
+============================================  ===============================
+host access                                   outcome
+============================================  ===============================
+BASIS_DATA read or write to a bank in use     refused, LOADED unchanged
+BASIS_LOADED write changing a bank in use     refused, neither bit changes
+BASIS_LOADED write keeping every bank in use  carried out
+BASIS_DATA write in the chirp pulse cycle     carried out, the bank is not
+                                              loaded and the chirp is not
+                                              fitted
+BASIS_LOADED write in the chirp pulse cycle   carried out, the chirp uses
+                                              the new bit
+============================================  ===============================
 
 6.8 Descriptor and completion queues
 ------------------------------------
@@ -764,7 +806,8 @@ of the whole block. While in reset:
 - writes in flight are abandoned, so the AXI subordinate must share this
   reset.
 
-RAM contents are not reset, and nothing reads them before writing them. An
+RAM contents are not reset, and both LOADED bits are cleared, so a fit reads
+a basis table only after the host has set its bank loaded again. An
 APB access started in the first cycle after ``rst_n`` rises is held with
 wait states until the block leaves reset and then completes normally. After
 reset the block is disabled (CTRL.ENABLE clear).
