@@ -55,6 +55,8 @@ module hrs_regs_formal
 );
 
   localparam logic [APB_ADDR_W-1:0] STATUS = 'h00C;
+  localparam logic [APB_ADDR_W-1:0] BASIS_DATA = 'h07C;
+  localparam logic [APB_ADDR_W-1:0] BASIS_LOADED = 'h0CC;
   localparam logic [APB_ADDR_W-1:0] DESC_BASE = 'h040;
   localparam logic [APB_ADDR_W-1:0] DESC_CSTRIDE = 'h044;
   localparam logic [APB_ADDR_W-1:0] DESC_HSTRIDE = 'h048;
@@ -282,6 +284,29 @@ module hrs_regs_formal
     end
   end
 
+  // LOADED bits from the host writes that completed without error
+  logic [1:0] loaded_q;
+  logic [1:0] loaded_prev_q;
+  logic [1:0] bank_busy;
+  logic [1:0] bank_busy_q;
+
+  assign bank_busy = cbuf_regs_basis_busy | est_regs_basis_busy | timing_regs_basis_claim;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= '0;
+    end else if (write_ok && apb_paddr == BASIS_LOADED) begin
+      loaded_q <= apb_pwdata[1:0];
+    end else if (write_ok && apb_paddr == BASIS_DATA) begin
+      loaded_q[dut.basis_bank_q] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    loaded_prev_q <= regs_est_basis_loaded;
+    bank_busy_q   <= bank_busy;
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -374,12 +399,43 @@ module hrs_regs_formal
   assert property (@(posedge clk) !(rst_n && read && apb_paddr == ERR_STATUS)
                    || apb_prdata == {23'h0, err_overflow, 3'h0, err_count});
 
+  // LOADED follows the host writes, a change of a bank in use is refused,
+  // and the bit of a bank in use never moves
+  regs_loaded_a :
+  assert property (@(posedge clk) !rst_n || regs_est_basis_loaded == loaded_q);
+
+  regs_loaded_refused_a :
+  assert property (@(posedge clk) !(rst_n && write && apb_paddr == BASIS_LOADED
+                                    && ((apb_pwdata[1:0] ^ loaded_q) & bank_busy) != '0)
+                   || apb_pslverr);
+
+  regs_loaded_taken_a :
+  assert property (@(posedge clk) !(rst_n && write && apb_paddr == BASIS_LOADED && full_strobes
+                                    && ((apb_pwdata[1:0] ^ loaded_q) & bank_busy) == '0)
+                   || !apb_pslverr);
+
+  regs_loaded_still_a :
+  assert property (@(posedge clk) !rst_n
+                   || ((regs_est_basis_loaded ^ loaded_prev_q) & bank_busy_q) == '0);
+
+  regs_loaded_read_a :
+  assert property (@(posedge clk) !(rst_n && read && apb_paddr == BASIS_LOADED)
+                   || apb_prdata == 32'(loaded_q));
+
+  regs_loaded_status_a :
+  assert property (@(posedge clk) !(rst_n && read && apb_paddr == STATUS)
+                   || apb_prdata[3:2] == loaded_q);
+
   // ==========================================================================
   // Reachability
   // ==========================================================================
 
   regs_desc_full_refused_c :
   cover property (@(posedge clk) rst_n && write && apb_paddr == DESC_PUSH && desc_count == 3'd4);
+
+  regs_loaded_kept_c :
+  cover property (@(posedge clk) rst_n && write_ok && apb_paddr == BASIS_LOADED
+                  && bank_busy != '0 && apb_pwdata[1:0] != loaded_q);
 
   regs_err_pop_taken_c :
   cover property (@(posedge clk) rst_n && dut.log.log_err_pop);
