@@ -178,7 +178,21 @@ def unit_files(root, unit):
     return sorted(os.path.relpath(name, root) for name in names)
 
 
-def candidates(root, files):
+def old_lines(root, revision):
+    """Stripped text of every RTL line at a revision, so that a line moved
+    to another file does not count as changed."""
+    listing = subprocess.run(["git", "-C", root, "ls-tree", "-r", "--name-only", revision, "rtl"],
+                             capture_output=True, text=True, check=True).stdout.split()
+    texts = set()
+    for name in listing:
+        if name.endswith(".sv"):
+            body = subprocess.run(["git", "-C", root, "show", f"{revision}:{name}"],
+                                  capture_output=True, text=True, check=True).stdout
+            texts.update(line.strip() for line in body.splitlines())
+    return texts
+
+
+def candidates(root, files, unchanged=None):
     found = {"control": [], "datapath": []}
     for name in files:
         with open(os.path.join(root, name)) as source:
@@ -186,6 +200,8 @@ def candidates(root, files):
                 text = text.rstrip("\n")
                 if (SKIP.match(text) or DECLARATION.match(text) or "$" in text
                         or PARAMETER_CHECK.search(text)):
+                    continue
+                if unchanged is not None and text.strip() in unchanged:
                     continue
                 operators = [op for op in OPERATORS if op[1](text) not in (None, text)]
                 if not operators:
@@ -227,6 +243,8 @@ def main():
     parser.add_argument("--kind", choices=("both", "control", "datapath"), default="both",
                         help="draw only control or only datapath lines, to replace rows "
                              "of that kind that left the table")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only lines whose text is new since this git revision")
     args = parser.parse_args()
 
     if args.write_random_source:
@@ -242,12 +260,13 @@ def main():
     drawn = {(row["file"], int(row["line"])) for row in rows}
     next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
     new_rows = []
+    unchanged = old_lines(args.root, args.since) if args.since else None
 
     for unit in args.units:
         files = unit_files(args.root, unit)
         if not files:
             sys.exit(f"draw_mutants: unit {unit} has no file rtl/hrs_{unit}*.sv")
-        found = candidates(args.root, files)
+        found = candidates(args.root, files, unchanged)
         wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
         if args.kind != "both":
             wanted = {kind: args.count if kind == args.kind else 0 for kind in wanted}
