@@ -30,9 +30,10 @@ module hrs_fifo
   logic [  PTR_W-1:0] wr_ptr_q;
   logic [COUNT_W-1:0] count_next;
 
-  // A push into a full FIFO and a pop from an empty one are dropped
-  assign push_accept = fifo_push & ~fifo_full;
+  // A pop from an empty FIFO is dropped. A push into a full one is taken
+  // only in the cycle of a pop, which frees the slot it writes.
   assign pop_accept  = fifo_pop & ~fifo_empty;
+  assign push_accept = fifo_push & (~fifo_full | pop_accept);
 
   // ==========================================================================
   // Occupancy

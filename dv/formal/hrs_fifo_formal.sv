@@ -60,8 +60,8 @@ module hrs_fifo_formal #(
   logic             pop_accept;
   logic [COUNT_W:0] level_q;
 
-  assign push_accept = fifo_push && !fifo_full;
   assign pop_accept  = fifo_pop && !fifo_empty;
+  assign push_accept = fifo_push && (!fifo_full || pop_accept);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -27,8 +27,9 @@ module hrs_fifo_checker
 
   // Caller rules
   push_when_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_full |-> !fifo_push)
-  else $error("%m: push while full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_full && fifo_push |-> fifo_pop && !fifo_empty)
+  else $error("%m: push while full without a pop");
 
   pop_when_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_empty |-> !fifo_pop)
@@ -76,7 +77,7 @@ module hrs_fifo_checker
   int               model_count;
   int               lag_count;
 
-  assign model_push = fifo_push && !fifo_full;
+  assign model_push = fifo_push && (!fifo_full || model_pop);
   assign model_pop  = fifo_pop && !fifo_empty;
   always_comb begin
     model_count = model_words.size();
