@@ -120,7 +120,7 @@ module hrs_regs
   localparam logic [APB_ADDR_W-1:0] BASIS_DATA = 'h07C;
   localparam logic [APB_ADDR_W-1:0] CNT_FIRST = 'h080;
   localparam logic [APB_ADDR_W-1:0] CNT_CLEAR = 'h0BC;
-  localparam logic [APB_ADDR_W-1:0] CNT_LAST = 'h0C4;
+  localparam logic [APB_ADDR_W-1:0] CNT_LAST = 'h0C8;
 
   localparam logic [31:0] ID_VALUE = 32'h4852_5350;
   localparam logic [31:0] BUILD_VALUE = {
@@ -145,10 +145,11 @@ module hrs_regs
     CNT_STALL      = 13,
     CNT_CPL_LOST   = 14,
     CNT_FIT_ACCEPT = 15,
-    CNT_STALE      = 16
+    CNT_STALE      = 16,
+    CNT_LOG_LOST   = 17
   } counter_e;
 
-  localparam int N_COUNTERS = 17;
+  localparam int N_COUNTERS = 18;
 
   // ==========================================================================
   // Access phase
@@ -378,6 +379,7 @@ module hrs_regs
   hrs_desc_t             desc_staged_q;
   hrs_desc_t             desc_push_data;
   logic                  desc_full;
+  logic                  desc_taken;
   logic            [2:0] desc_count;
   hrs_completion_t       cpl_head;
   logic                  cpl_empty;
@@ -390,6 +392,10 @@ module hrs_regs
   logic                  err_written;
   logic                  err_lost;
   logic                  err_lost_any;
+
+  // A frame start that takes a descriptor from a full queue makes room for
+  // a push in the same cycle
+  assign desc_taken = timing_frame_start && !regs_desc_empty;
 
   always_comb begin
     desc_push_data             = desc_staged_q;
@@ -538,6 +544,7 @@ module hrs_regs
     counter_step[CNT_TIMEOUT] = 8'(timing_regs_count.timeout) + 8'(dma_regs_count.timeout);
     counter_step[CNT_STALL] = 8'(!be_en && cbuf_regs_be_busy);
     counter_step[CNT_CPL_LOST] = 8'(cpl_lost);
+    counter_step[CNT_LOG_LOST] = 8'(err_lost) + 8'(timing_regs_err_lost);
     counter_step[CNT_FIT_ACCEPT] = 8'(timing_regs_count.fit_accept) + 8'(dma_regs_count.fit_accept) +
         8'(est_regs_fit_accept);
     counter_step[CNT_STALE] = 8'(timing_regs_count.stale) + 8'(dma_regs_count.stale) +
@@ -650,7 +657,7 @@ module hrs_regs
       if (apb_pstrb != 4'hF || read_only || cfg_refuse) begin
         refuse = 1'b1;
       end
-      if (addr == DESC_PUSH && (desc_full || setup_wdata_q[15:0] == '0)) begin
+      if (addr == DESC_PUSH && ((desc_full && !desc_taken) || setup_wdata_q[15:0] == '0)) begin
         refuse = 1'b1;
       end
       if ((addr == CPL_POP && cpl_empty) || (addr == ERR_POP && err_empty)) begin

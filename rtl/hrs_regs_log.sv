@@ -85,9 +85,11 @@ module hrs_regs_log
   logic cpl_full;
   logic cpl_pop;
 
+  // A completion that finds the queue full is kept when the host pops in
+  // the same cycle
   assign cpl_pop      = log_cpl_pop && !log_cpl_empty;
-  assign cpl_push     = dma_regs_cpl_valid && !cpl_full;
-  assign log_cpl_lost = dma_regs_cpl_valid && cpl_full;
+  assign cpl_push     = dma_regs_cpl_valid && (!cpl_full || cpl_pop);
+  assign log_cpl_lost = dma_regs_cpl_valid && cpl_full && !cpl_pop;
 
   hrs_fifo #(
       .DEPTH(CPL_DEPTH),
@@ -162,10 +164,10 @@ module hrs_regs_log
   logic err_push;
   logic err_pop;
 
-  assign err_push        = record_valid && !err_full;
   assign err_pop         = log_err_pop && !log_err_empty;
+  assign err_push        = record_valid && (!err_full || err_pop);
   assign log_err_written = err_push;
-  assign log_err_lost    = record_valid && err_full;
+  assign log_err_lost    = record_valid && err_full && !err_pop;
 
   hrs_fifo #(
       .DEPTH(ERR_DEPTH),

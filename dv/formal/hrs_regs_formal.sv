@@ -289,16 +289,23 @@ module hrs_regs_formal
   assert property (@(posedge clk) !(rst_n && apb_psel && apb_penable && apb_pwrite)
                    || dut.setup_wdata_q == apb_pwdata);
 
-  // A push of a fifth descriptor, or of a COUNT of zero, is refused and
-  // pushes nothing; any other push with full strobes is taken
+  // A push of a fifth descriptor, unless a frame start takes one in the
+  // same cycle, or of a COUNT of zero, is refused and pushes nothing; any
+  // other push with full strobes is taken
+  logic desc_taken;
+
+  assign desc_taken = timing_frame_start && desc_count != '0;
+
   regs_desc_push_refused_a :
   assert property (@(posedge clk) !(rst_n && write && apb_paddr == DESC_PUSH
-                                    && (desc_count == 3'd4 || apb_pwdata[15:0] == '0))
+                                    && ((desc_count == 3'd4 && !desc_taken)
+                                        || apb_pwdata[15:0] == '0))
                    || (apb_pslverr && !dut.log.log_desc_push));
 
   regs_desc_push_taken_a :
   assert property (@(posedge clk) !(rst_n && write && apb_paddr == DESC_PUSH && full_strobes
-                                    && desc_count != 3'd4 && apb_pwdata[15:0] != '0)
+                                    && (desc_count != 3'd4 || desc_taken)
+                                    && apb_pwdata[15:0] != '0)
                    || (!apb_pslverr && dut.log.log_desc_push));
 
   regs_desc_push_only_a :

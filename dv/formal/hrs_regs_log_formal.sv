@@ -107,8 +107,9 @@ module hrs_regs_log_formal
   // Queue levels as the datasheet states them
   // ==========================================================================
 
-  // A push that finds the queue full and a pop that finds it empty change
-  // nothing (Harar-RSP Interface Datasheet, 6.8 and 7). The levels below
+  // A pop that finds the queue empty changes nothing, and a push that finds
+  // it full is taken only in the cycle of a pop (Harar-RSP Interface
+  // Datasheet, 6.8 and 7). The levels below
   // follow from the requests alone, never from the unit's own flags.
   logic [2:0] desc_level_q;
   logic [2:0] cpl_level_q;
@@ -119,11 +120,11 @@ module hrs_regs_log_formal
   logic       cpl_pop_ok;
   logic       cpl_lost;
 
-  assign desc_push_ok = log_desc_push && desc_level_q != 3'(DESC_DEPTH);
   assign desc_pop_ok  = timing_frame_start && desc_level_q != '0;
-  assign cpl_push_ok  = dma_regs_cpl_valid && cpl_level_q != 3'(CPL_DEPTH);
-  assign cpl_lost     = dma_regs_cpl_valid && cpl_level_q == 3'(CPL_DEPTH);
+  assign desc_push_ok = log_desc_push && (desc_level_q != 3'(DESC_DEPTH) || desc_pop_ok);
   assign cpl_pop_ok   = log_cpl_pop && cpl_level_q != '0;
+  assign cpl_push_ok  = dma_regs_cpl_valid && (cpl_level_q != 3'(CPL_DEPTH) || cpl_pop_ok);
+  assign cpl_lost     = dma_regs_cpl_valid && !cpl_push_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,9 +195,9 @@ module hrs_regs_log_formal
     end
   end
 
-  assign err_push_ok = record_valid && err_level_q != 5'(ERR_DEPTH);
-  assign err_lost    = record_valid && err_level_q == 5'(ERR_DEPTH);
   assign err_pop_ok  = log_err_pop && err_level_q != '0;
+  assign err_push_ok = record_valid && (err_level_q != 5'(ERR_DEPTH) || err_pop_ok);
+  assign err_lost    = record_valid && !err_push_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,6 +488,10 @@ module hrs_regs_log_formal
 
   log_desc_refused_c :
   cover property (@(posedge clk) rst_n && log_desc_push && desc_level_q == 3'(DESC_DEPTH));
+
+  log_full_push_pop_c :
+  cover property (@(posedge clk) rst_n && cpl_push_ok && cpl_pop_ok && err_push_ok && err_pop_ok
+                  && cpl_level_q == 3'(CPL_DEPTH) && err_level_q == 5'(ERR_DEPTH));
 
   log_desc_order_c :
   cover property (@(posedge clk) rst_n && desc_tracked_pop && desc_level_q == 3'(DESC_DEPTH));

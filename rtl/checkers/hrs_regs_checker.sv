@@ -44,6 +44,7 @@ module hrs_regs_checker
     input logic          [           4:0] err_count,
     input logic          [     N_IRQ-1:0] apb_pwdata_irq,
     input logic                           seq_frame_pulse,
+    input logic                           desc_taken,
     input logic                           cfg_hit,
     input logic                           dma_regs_cpl_valid,
     input hrs_err_code_e                  timing_err_code,
@@ -252,16 +253,17 @@ module hrs_regs_checker
       apb_psel && apb_penable && apb_pwrite |-> setup_wdata == apb_pwdata)
   else $error("%m: access phase write data differs from the setup-phase copy");
 
+  // A frame start that takes a descriptor makes room in the same cycle
   desc_push_refused_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_write && apb_paddr == DESC_PUSH_OFFSET &&
-      (desc_count == 3'd4 || apb_pwdata[15:0] == '0) |-> apb_pslverr && !desc_push)
+      ((desc_count == 3'd4 && !desc_taken) || apb_pwdata[15:0] == '0) |-> apb_pslverr && !desc_push)
   else $error("%m: descriptor push to a full queue or of COUNT zero not refused");
 
   desc_push_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_write && apb_paddr == DESC_PUSH_OFFSET && apb_pstrb == 4'hF &&
-      desc_count != 3'd4 && apb_pwdata[15:0] != '0 |-> !apb_pslverr && desc_push)
+      (desc_count != 3'd4 || desc_taken) && apb_pwdata[15:0] != '0 |-> !apb_pslverr && desc_push)
   else $error("%m: descriptor push with room refused");
 
   desc_push_only_a :
@@ -383,7 +385,7 @@ module hrs_regs_checker
     end
   end
 
-  assign record_logged = record_taken && err_count != 5'(ERR_DEPTH);
+  assign record_logged = record_taken && (err_count != 5'(ERR_DEPTH) || err_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,6 +466,19 @@ module hrs_regs_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       dma_regs_cpl_valid && cpl_count == 3'(CPL_DEPTH));
 
+  // Pushes into full queues that pop in the same cycle
+  desc_push_at_take_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      desc_push && desc_taken && desc_count == 3'(DESC_DEPTH));
+
+  cpl_push_at_pop_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dma_regs_cpl_valid && cpl_pop && cpl_count == 3'(CPL_DEPTH));
+
+  log_push_at_pop_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_logged && err_pop && err_count == 5'(ERR_DEPTH));
+
   // Window table and shadows
   window_refused_c :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -540,6 +555,7 @@ bind hrs_regs hrs_regs_checker #(
     .err_count               (err_count),
     .apb_pwdata_irq          (apb_pwdata[N_IRQ-1:0]),
     .seq_frame_pulse         (seq_frame_pulse),
+    .desc_taken              (desc_taken),
     .cfg_hit                 (cfg_hit),
     .dma_regs_cpl_valid      (dma_regs_cpl_valid),
     .timing_err_code         (timing_regs_err.code),

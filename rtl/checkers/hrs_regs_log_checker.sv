@@ -49,8 +49,8 @@ module hrs_regs_log_checker
   // Queues as the datasheet states them
   // ==========================================================================
 
-  // A push that finds its queue full and a pop that finds it empty change
-  // nothing. A lost completion is logged in the next cycle as CPL_OVF, ahead
+  // A pop that finds its queue empty changes nothing. A push that finds its
+  // queue full is taken only in the cycle of a pop. A lost completion is logged in the next cycle as CPL_OVF, ahead
   // of the units, which follow in the order chirp timing, output DMA,
   // estimator. Records lost in chirp timing's own queue set the overflow
   // flag too, and a loss wins over a clearing write in the same cycle.
@@ -72,6 +72,9 @@ module hrs_regs_log_checker
   logic                dma_taken;
   logic                est_taken;
   logic                cpl_lost;
+  logic                desc_room;
+  logic                cpl_room;
+  logic                err_room;
 
   always_comb begin
     desc_size = desc_model.size();
@@ -80,7 +83,10 @@ module hrs_regs_log_checker
     desc_head = desc_size != 0 ? desc_model[0] : '0;
     cpl_head  = cpl_size != 0 ? cpl_model[0] : '0;
     err_head  = err_size != 0 ? err_model[0] : '0;
-    cpl_lost  = dma_regs_cpl_valid && cpl_size == CPL_DEPTH;
+    desc_room = desc_size != DESC_DEPTH || timing_frame_start;
+    cpl_room  = cpl_size != CPL_DEPTH || log_cpl_pop;
+    err_room  = err_size != ERR_DEPTH || log_err_pop;
+    cpl_lost  = dma_regs_cpl_valid && !cpl_room;
   end
 
   always_comb begin
@@ -119,26 +125,26 @@ module hrs_regs_log_checker
       if (timing_frame_start && desc_size != 0) begin
         void'(desc_model.pop_front());
       end
-      if (log_desc_push && desc_size != DESC_DEPTH) begin
+      if (log_desc_push && desc_room) begin
         desc_model.push_back(log_desc_data);
       end
       if (log_cpl_pop && cpl_size != 0) begin
         void'(cpl_model.pop_front());
       end
-      if (dma_regs_cpl_valid && cpl_size != CPL_DEPTH) begin
+      if (dma_regs_cpl_valid && cpl_room) begin
         cpl_model.push_back(dma_regs_cpl);
       end
       if (log_err_pop && err_size != 0) begin
         void'(err_model.pop_front());
       end
-      if (record_valid && err_size != ERR_DEPTH) begin
+      if (record_valid && err_room) begin
         err_model.push_back(record);
       end
       ovf_pending_q <= cpl_lost;
       if (cpl_lost) begin
         ovf_frame_q <= dma_regs_cpl.frame;
       end
-      if ((record_valid && err_size == ERR_DEPTH) || timing_regs_err_lost) begin
+      if ((record_valid && !err_room) || timing_regs_err_lost) begin
         overflow_q <= 1'b1;
       end else if (log_ovf_clear) begin
         overflow_q <= 1'b0;
@@ -200,8 +206,7 @@ module hrs_regs_log_checker
 
   err_written_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_err_written == (record_valid && err_size != ERR_DEPTH) &&
-      log_err_lost == (record_valid && err_size == ERR_DEPTH))
+      log_err_written == (record_valid && err_room) && log_err_lost == (record_valid && !err_room))
   else $error("%m: record written or lost wrongly with %0d held", err_size);
 
   err_overflow_a :

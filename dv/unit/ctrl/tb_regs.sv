@@ -345,6 +345,7 @@ module tb_regs
     add(12'h0BC, WO, 32'h0, '0, "CNT_CLEAR");
     add(12'h0C0, RO, 32'h0, '0, "CNT_FIT_ACCEPT");
     add(12'h0C4, RO, 32'h0, '0, "CNT_STALE");
+    add(12'h0C8, RO, 32'h0, '0, "CNT_LOG_LOST");
     for (int p = 0; p < N_PROFILES; p++) begin
       logic [11:0] b;
       b = 12'h100 + 12'(p * 'h40);
@@ -668,6 +669,7 @@ module tb_regs
     end
     timing_regs_err_valid = 1'b0;
     expect_read(12'h06C, 32'h110, "ERR_STATUS when full");
+    expect_read(12'h0C8, 1, "CNT_LOG_LOST after one record lost");
     write(12'h06C, 32'h100);
     expect_read(12'h06C, 32'h010, "ERR_STATUS after clearing");
     foreach (want[k]) begin
@@ -727,13 +729,15 @@ module tb_regs
   endtask
 
   // Counter offsets in map order, CNT_CLEAR left out
+  localparam int N_COUNTERS = 18;
+
   function automatic logic [11:0] counter_addr(input int k);
     return k < 15 ? 12'h080 + 12'(4 * k) : 12'h0C0 + 12'(4 * (k - 15));
   endfunction
 
   task automatic test_counters();
-    int want[17];
-    for (int k = 0; k < 17; k++) want[k] = 0;
+    int want[N_COUNTERS];
+    for (int k = 0; k < N_COUNTERS; k++) want[k] = 0;
     write(12'h0BC, 0);
     for (int t = 0; t < 40; t++) begin
       timing_regs_count = '0;
@@ -772,7 +776,7 @@ module tb_regs
     est_regs_fit_accept = 1'b0;
     est_regs_fit_reject = 1'b0;
     est_regs_irq_stale = 1'b0;
-    for (int k = 0; k < 17; k++) begin
+    for (int k = 0; k < N_COUNTERS; k++) begin
       if (k != 14) expect_read(counter_addr(k), want[k], "counter");
     end
 
@@ -816,7 +820,171 @@ module tb_regs
     est_regs_fit_reject = 1'b0;
     est_regs_irq_stale = 1'b0;
     timing_regs_count = '0;
-    for (int k = 0; k < 17; k++) expect_read(counter_addr(k), 0, "cleared counter");
+    for (int k = 0; k < N_COUNTERS; k++) expect_read(counter_addr(k), 0, "cleared counter");
+    write(12'h010, 32'h7F);
+  endtask
+
+  // A write whose access phase the caller lines up with an event:
+  // start_write returns as the access phase begins, end_write closes it
+  task automatic start_write(input logic [11:0] addr, input logic [31:0] data);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b1;
+    apb_paddr   = addr;
+    apb_pwdata  = data;
+    apb_pstrb   = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+  endtask
+
+  task automatic end_write(input bit refused, input string what);
+    @(posedge clk);
+    if (!apb_pready) fail($sformatf("%s: wait state", what));
+    if (apb_pslverr != refused)
+      fail($sformatf("%s: pslverr %0d, expected %0d", what, apb_pslverr, refused));
+    @(negedge clk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic test_full_queue_pops();
+    logic [31:0] data;
+    logic [31:0] cpl_lost;
+    logic [31:0] log_lost;
+    hrs_err_rec_t want[$];
+    hrs_err_rec_t extra;
+
+    write(12'h010, 32'h7F);
+    read(12'h0B8, cpl_lost);
+    read(12'h0C8, log_lost);
+
+    // Completion queue: a completion in the cycle of CPL_POP is kept
+    for (int f = 21; f <= 24; f++) completion(f);
+    read(12'h00C, data);
+    if (data[22:20] != 3'd4) fail($sformatf("STATUS %h with four completions", data));
+    start_write(12'h05C, 0);
+    dma_regs_cpl_valid = 1'b1;
+    dma_regs_cpl = '{frame: 32'd25, written: 16'd26, dropped: 16'd27, missing: 16'd28,
+                     errors: 16'd29};
+    dma_regs_cpl_irq = 1'b1;
+    end_write(0, "CPL_POP beside a completion into a full queue");
+    dma_regs_cpl_valid = 1'b0;
+    dma_regs_cpl_irq = 1'b0;
+    expect_read(12'h0B8, cpl_lost, "CNT_CPL_LOST after a completion beside CPL_POP");
+    expect_read(12'h06C, 32'h0, "ERR_STATUS after a completion beside CPL_POP");
+    read(12'h00C, data);
+    if (data[22:20] != 3'd4) fail($sformatf("STATUS %h after a completion beside CPL_POP", data));
+    for (int f = 22; f <= 25; f++) begin
+      expect_read(12'h050, f, "CPL_FRAME after a completion beside CPL_POP");
+      write(12'h05C, 0);
+    end
+
+    // A pop of an empty queue is refused even when a completion arrives
+    start_write(12'h05C, 0);
+    dma_regs_cpl_valid = 1'b1;
+    dma_regs_cpl.frame = 32'd30;
+    end_write(1, "CPL_POP of an empty queue beside a completion");
+    dma_regs_cpl_valid = 1'b0;
+    expect_read(12'h050, 30, "CPL_FRAME after a refused pop");
+    write(12'h05C, 0);
+
+    // A completion lost on a full queue: counted, logged, FRAME_DONE kept
+    for (int f = 41; f <= 44; f++) completion(f);
+    write(12'h010, 32'h7F);
+    completion(45);
+    expect_read(12'h0B8, cpl_lost + 1, "CNT_CPL_LOST after a fifth completion");
+    expect_read(12'h060, 32'(ERR_CPL_OVF) | (32'd45 << 4), "CPL_OVF record");
+    expect_read(12'h064, 45, "CPL_OVF detail");
+    read(12'h010, data);
+    if (!data[IRQ_FRAME_DONE] || !data[IRQ_ERROR] || data[IRQ_LOG_OVF])
+      fail($sformatf("IRQ_STATUS %h after a lost completion", data));
+    write(12'h068, 0);
+    for (int f = 41; f <= 44; f++) begin
+      expect_read(12'h050, f, "CPL_FRAME kept beside a lost completion");
+      write(12'h05C, 0);
+    end
+    write(12'h010, 32'h7F);
+
+    // Error log: a record in the cycle of ERR_POP is kept
+    for (int k = 0; k < 16; k++) begin
+      timing_regs_err_valid = 1'b1;
+      timing_regs_err = record(1 + k % 14, 50 + k);
+      want.push_back(timing_regs_err);
+      @(negedge clk);
+    end
+    timing_regs_err_valid = 1'b0;
+    expect_read(12'h06C, 32'h010, "ERR_STATUS with a full log");
+    start_write(12'h068, 0);
+    extra = record(10, 70);
+    est_regs_err_valid = 1'b1;
+    est_regs_err = extra;
+    end_write(0, "ERR_POP beside a record into a full log");
+    est_regs_err_valid = 1'b0;
+    void'(want.pop_front());
+    want.push_back(extra);
+    expect_read(12'h06C, 32'h010, "ERR_STATUS after a record beside ERR_POP");
+    expect_read(12'h0C8, log_lost, "CNT_LOG_LOST after a record beside ERR_POP");
+    read(12'h010, data);
+    if (data[IRQ_LOG_OVF] || !data[IRQ_ERROR])
+      fail($sformatf("IRQ_STATUS %h after a record beside ERR_POP", data));
+    foreach (want[k]) begin
+      expect_read(12'h060, {want[k].source, want[k].chirp, want[k].frame, 4'(want[k].code)},
+                  "ERR_HEAD after a record beside ERR_POP");
+      write(12'h068, 0);
+    end
+
+    // A pop of an empty log is refused, and the record of that cycle kept
+    start_write(12'h068, 0);
+    est_regs_err_valid = 1'b1;
+    est_regs_err = extra;
+    end_write(1, "ERR_POP of an empty log beside a record");
+    est_regs_err_valid = 1'b0;
+    expect_read(12'h06C, 32'h001, "ERR_STATUS after a refused pop");
+    write(12'h068, 0);
+
+    // Descriptor queue: a push in the cycle a frame start takes one is kept
+    for (int k = 1; k <= 4; k++) write(12'h04C, 32'(k));
+    start_write(12'h04C, 32'd5);
+    timing_frame_start = 1'b1;
+    timing_frame_number++;
+    end_write(0, "DESC_PUSH beside a frame start on a full queue");
+    timing_frame_start = 1'b0;
+    read(12'h00C, data);
+    if (data[18:16] != 3'd4) fail($sformatf("STATUS %h after a push beside a frame start", data));
+    for (int k = 2; k <= 5; k++) begin
+      if (regs_desc_head.chirp_count != 16'(k)) fail("descriptor lost beside a frame start");
+      frame_pulse();
+    end
+    if (!regs_desc_empty) fail("descriptor queue not empty");
+    write(12'h010, 32'h7F);
+  endtask
+
+  // Every counter starts two below the wrap and is stepped across it
+  task automatic test_counter_wrap();
+    write(12'h0BC, 0);
+    force dut.counter_q = {N_COUNTERS{32'hFFFF_FFFE}};
+    @(negedge clk);
+    release dut.counter_q;
+    for (int k = 0; k < N_COUNTERS; k++) expect_read(counter_addr(k), 32'hFFFF_FFFE, "counter");
+    timing_regs_count.chirps = 1'b1;
+    timing_regs_count.clip = 5;
+    timing_regs_err_lost = 3;
+    be_en = 1'b0;
+    cbuf_regs_be_busy = 1'b1;
+    @(negedge clk);
+    timing_regs_count.clip = 0;
+    timing_regs_err_lost = 0;
+    repeat (2) @(negedge clk);
+    timing_regs_count = '0;
+    be_en = 1'b1;
+    cbuf_regs_be_busy = 1'b0;
+    expect_read(12'h080, 1, "CNT_CHIRPS across the wrap");
+    expect_read(12'h0A0, 3, "CNT_CLIP across the wrap");
+    expect_read(12'h0B4, 1, "CNT_STALL across the wrap");
+    expect_read(12'h0C8, 1, "CNT_LOG_LOST across the wrap");
+    expect_read(12'h084, 32'hFFFF_FFFE, "CNT_WRITTEN without events");
+    write(12'h0BC, 0);
+    for (int k = 0; k < N_COUNTERS; k++) expect_read(counter_addr(k), 0, "cleared counter");
     write(12'h010, 32'h7F);
   endtask
 
@@ -859,11 +1027,14 @@ module tb_regs
 
   task automatic test_lost_records();
     logic [31:0] data;
+    logic [31:0] lost;
     write(12'h010, 32'h7F);
     expect_read(12'h06C, 32'h0, "ERR_STATUS before a loss in chirp timing");
+    read(12'h0C8, lost);
     timing_regs_err_lost = 10;
     @(negedge clk);
     timing_regs_err_lost = '0;
+    expect_read(12'h0C8, lost + 10, "CNT_LOG_LOST after ten records lost in chirp timing");
     expect_read(12'h06C, 32'h100, "ERR_STATUS after a loss in chirp timing");
     expect_read(12'h010, 1 << IRQ_LOG_OVF, "IRQ_STATUS after a loss in chirp timing");
     write(12'h06C, 32'h100);
@@ -884,6 +1055,7 @@ module tb_regs
     apb_penable = 1'b0;
     timing_regs_err_lost = '0;
     expect_read(12'h06C, 32'h100, "ERR_STATUS after a loss beside its clear");
+    expect_read(12'h0C8, lost + 11, "CNT_LOG_LOST after a loss beside the clear");
     write(12'h06C, 32'h100);
     write(12'h010, 32'h7F);
   endtask
@@ -1166,6 +1338,8 @@ module tb_regs
     test_lost_records();
     test_interrupts();
     test_counters();
+    test_full_queue_pops();
+    test_counter_wrap();
     test_status();
     test_reset_fit();
     test_window();
