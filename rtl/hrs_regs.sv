@@ -120,7 +120,8 @@ module hrs_regs
   localparam logic [APB_ADDR_W-1:0] BASIS_DATA = 'h07C;
   localparam logic [APB_ADDR_W-1:0] CNT_FIRST = 'h080;
   localparam logic [APB_ADDR_W-1:0] CNT_CLEAR = 'h0BC;
-  localparam logic [APB_ADDR_W-1:0] CNT_LAST = 'h0C8;
+  localparam logic [APB_ADDR_W-1:0] CNT_LAST = 'h0C4;
+  localparam logic [APB_ADDR_W-1:0] CNT_LOG_LOST_ADDR = 'h0D0;
 
   localparam logic [31:0] ID_VALUE = 32'h4852_5350;
   localparam logic [31:0] BUILD_VALUE = {
@@ -174,10 +175,11 @@ module hrs_regs
 
   assign access = apb_psel && apb_penable;
   assign addr = apb_paddr;
-  assign counter_sel = addr >= CNT_FIRST && addr <= CNT_LAST && addr != CNT_CLEAR &&
-      addr[1:0] == 2'b00;
+  assign counter_sel = (addr >= CNT_FIRST && addr <= CNT_LAST && addr != CNT_CLEAR &&
+      addr[1:0] == 2'b00) || addr == CNT_LOG_LOST_ADDR;
   assign counter_word = addr[6:2];
-  assign counter_index = addr > CNT_CLEAR ? counter_word - 5'd1 : counter_word;
+  assign counter_index = addr == CNT_LOG_LOST_ADDR ? 5'(CNT_LOG_LOST)
+                       : addr > CNT_CLEAR ? counter_word - 5'd1 : counter_word;
 
   // Held low through reset, so an access started then waits it out
   always_ff @(posedge clk or negedge rst_n) begin

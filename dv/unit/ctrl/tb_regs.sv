@@ -345,7 +345,7 @@ module tb_regs
     add(12'h0BC, WO, 32'h0, '0, "CNT_CLEAR");
     add(12'h0C0, RO, 32'h0, '0, "CNT_FIT_ACCEPT");
     add(12'h0C4, RO, 32'h0, '0, "CNT_STALE");
-    add(12'h0C8, RO, 32'h0, '0, "CNT_LOG_LOST");
+    add(12'h0D0, RO, 32'h0, '0, "CNT_LOG_LOST");
     for (int p = 0; p < N_PROFILES; p++) begin
       logic [11:0] b;
       b = 12'h100 + 12'(p * 'h40);
@@ -669,7 +669,7 @@ module tb_regs
     end
     timing_regs_err_valid = 1'b0;
     expect_read(12'h06C, 32'h110, "ERR_STATUS when full");
-    expect_read(12'h0C8, 1, "CNT_LOG_LOST after one record lost");
+    expect_read(12'h0D0, 1, "CNT_LOG_LOST after one record lost");
     write(12'h06C, 32'h100);
     expect_read(12'h06C, 32'h010, "ERR_STATUS after clearing");
     foreach (want[k]) begin
@@ -732,6 +732,7 @@ module tb_regs
   localparam int N_COUNTERS = 18;
 
   function automatic logic [11:0] counter_addr(input int k);
+    if (k == 17) return 12'h0D0;
     return k < 15 ? 12'h080 + 12'(4 * k) : 12'h0C0 + 12'(4 * (k - 15));
   endfunction
 
@@ -856,7 +857,7 @@ module tb_regs
 
     write(12'h010, 32'h7F);
     read(12'h0B8, cpl_lost);
-    read(12'h0C8, log_lost);
+    read(12'h0D0, log_lost);
 
     // Completion queue: a completion in the cycle of CPL_POP is kept
     for (int f = 21; f <= 24; f++) completion(f);
@@ -923,7 +924,7 @@ module tb_regs
     void'(want.pop_front());
     want.push_back(extra);
     expect_read(12'h06C, 32'h010, "ERR_STATUS after a record beside ERR_POP");
-    expect_read(12'h0C8, log_lost, "CNT_LOG_LOST after a record beside ERR_POP");
+    expect_read(12'h0D0, log_lost, "CNT_LOG_LOST after a record beside ERR_POP");
     read(12'h010, data);
     if (data[IRQ_LOG_OVF] || !data[IRQ_ERROR])
       fail($sformatf("IRQ_STATUS %h after a record beside ERR_POP", data));
@@ -981,7 +982,7 @@ module tb_regs
     expect_read(12'h080, 1, "CNT_CHIRPS across the wrap");
     expect_read(12'h0A0, 3, "CNT_CLIP across the wrap");
     expect_read(12'h0B4, 1, "CNT_STALL across the wrap");
-    expect_read(12'h0C8, 1, "CNT_LOG_LOST across the wrap");
+    expect_read(12'h0D0, 1, "CNT_LOG_LOST across the wrap");
     expect_read(12'h084, 32'hFFFF_FFFE, "CNT_WRITTEN without events");
     write(12'h0BC, 0);
     for (int k = 0; k < N_COUNTERS; k++) expect_read(counter_addr(k), 0, "cleared counter");
@@ -1030,11 +1031,11 @@ module tb_regs
     logic [31:0] lost;
     write(12'h010, 32'h7F);
     expect_read(12'h06C, 32'h0, "ERR_STATUS before a loss in chirp timing");
-    read(12'h0C8, lost);
+    read(12'h0D0, lost);
     timing_regs_err_lost = 10;
     @(negedge clk);
     timing_regs_err_lost = '0;
-    expect_read(12'h0C8, lost + 10, "CNT_LOG_LOST after ten records lost in chirp timing");
+    expect_read(12'h0D0, lost + 10, "CNT_LOG_LOST after ten records lost in chirp timing");
     expect_read(12'h06C, 32'h100, "ERR_STATUS after a loss in chirp timing");
     expect_read(12'h010, 1 << IRQ_LOG_OVF, "IRQ_STATUS after a loss in chirp timing");
     write(12'h06C, 32'h100);
@@ -1055,7 +1056,7 @@ module tb_regs
     apb_penable = 1'b0;
     timing_regs_err_lost = '0;
     expect_read(12'h06C, 32'h100, "ERR_STATUS after a loss beside its clear");
-    expect_read(12'h0C8, lost + 11, "CNT_LOG_LOST after a loss beside the clear");
+    expect_read(12'h0D0, lost + 11, "CNT_LOG_LOST after a loss beside the clear");
     write(12'h06C, 32'h100);
     write(12'h010, 32'h7F);
   endtask
