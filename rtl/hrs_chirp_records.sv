@@ -92,6 +92,8 @@ module hrs_chirp_records
   logic         [             N_STREAMS-1:0][11:0] wait_chirp_q;
 
   logic                                            record_push;
+  logic                                            record_pop;
+  logic                                            record_room;
   hrs_err_rec_t                                    record_in;
   logic                                            record_full;
   logic                                            record_empty;
@@ -128,8 +130,9 @@ module hrs_chirp_records
     snap_in.samples = close_samples;
   end
 
-  // A chirp with nothing to log takes no entry
-  assign snap_push = close_valid && snap_in.pending != '0 && !snap_full;
+  // A chirp with nothing to log takes no entry. A chirp that closes while
+  // four wait is still taken when the oldest leaves in that cycle.
+  assign snap_push = close_valid && snap_in.pending != '0 && (!snap_full || snap_pop);
 
   hrs_fifo #(
       .DEPTH(SNAP_DEPTH),
@@ -209,7 +212,7 @@ module hrs_chirp_records
   always_comb begin
     stray_grant = '0;
     wait_grant  = '0;
-    if (snap_left == '0 && !record_full) begin
+    if (snap_left == '0 && record_room) begin
       for (int stream = N_STREAMS - 1; stream >= 0; stream--) begin
         if (stray_pending_q[stream]) begin
           stray_grant = N_STREAMS'(1) << stream;
@@ -295,7 +298,7 @@ module hrs_chirp_records
 
   always_comb begin
     snap_lost = '0;
-    if (close_valid && snap_full) begin
+    if (close_valid && snap_full && !snap_pop) begin
       for (int pos = 0; pos < N_POS; pos++) begin
         snap_lost += LOST_W'(snap_in.pending[pos]);
       end
@@ -312,7 +315,9 @@ module hrs_chirp_records
   // Record queue
   // ==========================================================================
 
-  assign record_push = !record_full && (snap_left != '0 || stray_grant != '0 || wait_grant != '0);
+  assign record_pop = records_err_valid && records_err_ready;
+  assign record_room = !record_full || record_pop;
+  assign record_push = record_room && (snap_left != '0 || stray_grant != '0 || wait_grant != '0);
   assign record_in = snap_left != '0 ? walk_record : event_record;
   assign snap_pop = !snap_empty && snap_left == '0;
 
@@ -336,7 +341,7 @@ module hrs_chirp_records
       .fifo_push_data  (record_in),
       .fifo_full       (record_full),
       .fifo_almost_full(record_almost_full),
-      .fifo_pop        (records_err_valid && records_err_ready),
+      .fifo_pop        (record_pop),
       .fifo_pop_data   (records_err),
       .fifo_empty      (record_empty),
       .fifo_count      (record_count)

@@ -279,7 +279,7 @@ module hrs_chirp_timing
   logic [   N_STREAMS-1:0] final_long;
   logic [MAX_CHANNELS-1:0] beat_clip;
   logic                    beat_ref_clip;
-  logic [CLIP_COUNT_W-1:0] clip_stored;
+  logic [CLIP_COUNT_W-1:0] clip_in_range;
 
   always_comb begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
@@ -297,23 +297,20 @@ module hrs_chirp_timing
   assign final_late  = late_q | late_now;
   assign final_tlast = tlast_q | open_last_bad;
 
-  // Clipped samples in the stored range
+  // Clipped samples at beats 0 to S-1, whether the chirp is stored or
+  // dropped, so the flags, the record and CNT_CLIP describe the input
   always_comb begin
     beat_clip = '0;
     beat_ref_clip = 1'b0;
-    clip_stored = '0;
+    clip_in_range = '0;
     for (int stream = 0; stream < N_STREAMS; stream++) begin
       if (beat_in_chirp[stream] && beat_index_ok[stream]) begin
         for (int lane = 0; lane < RX_LANES; lane++) begin
           beat_clip[stream*RX_LANES+lane] = ingest_timing_clip[stream][lane];
+          clip_in_range += CLIP_COUNT_W'(ingest_timing_clip[stream][lane]);
         end
         if (stream == 0) begin
           beat_ref_clip = ingest_timing_clip[0][REF_LANE];
-        end
-      end
-      if (beat_store[stream]) begin
-        for (int lane = 0; lane < RX_LANES; lane++) begin
-          clip_stored += CLIP_COUNT_W'(ingest_timing_clip[stream][lane]);
         end
       end
     end
@@ -730,7 +727,7 @@ module hrs_chirp_timing
     count_now.short_chirp = close_now & |final_short;
     count_now.misaligned  = close_now & |close_misaligned;
     count_now.late        = close_now & |final_late;
-    count_now.clip        = clip_stored;
+    count_now.clip        = clip_in_range;
     count_now.input_wait  = count_ones(ingest_timing_wait);
     count_now.timeout     = close_now & timeout_close;
   end

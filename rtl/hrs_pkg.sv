@@ -362,7 +362,7 @@ package hrs_pkg;
     logic                   short_chirp;
     logic                   misaligned;
     logic                   late;
-    logic [CHANNEL_W+1:0]   clip;       // clipped samples stored this cycle
+    logic [CHANNEL_W+1:0]   clip;       // clipped samples below S this cycle
     logic [STREAM_W:0]      input_wait;
     logic                   bresp;
     logic                   fit_reject;

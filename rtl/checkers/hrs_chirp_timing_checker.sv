@@ -26,6 +26,9 @@ module hrs_chirp_timing_checker
     input logic          [CBUF_ENTRY_W-1:0] open_bank,
     input logic                             frame_end_send,
     input logic                             end_release,
+    input logic                             end_hold,
+    input logic                             end_load,
+    input logic                             frame_active,
     input logic                             cbuf_timing_overrun,
     input logic                             chirp_open,
     input logic                             chirp_dropped,
@@ -132,6 +135,16 @@ module hrs_chirp_timing_checker
   frame_end_single_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_end_send && end_release))
   else $error("%m: two frame ends in one cycle");
+
+  // The held frame end is one register. It belongs to a frame that is no
+  // longer active, and a new end is held only when the old one leaves.
+  end_hold_inactive_a :
+  assert property (@(posedge clk) disable iff (!rst_n) end_hold |-> !frame_active)
+  else $error("%m: frame end held while its frame is active");
+
+  end_hold_single_a :
+  assert property (@(posedge clk) disable iff (!rst_n) end_hold && end_load |-> end_release)
+  else $error("%m: held frame end overwritten");
 
   // The chirp buffer reports an overrun only for the stored chirp that is
   // open here, at most once. A later pulse would miss the chirp's records
@@ -253,6 +266,9 @@ bind hrs_chirp_timing hrs_chirp_timing_checker #(
     .open_bank               (open_bank),
     .frame_end_send          (frame_end_send),
     .end_release             (end_release),
+    .end_hold                (end_hold_q),
+    .end_load                (count_end_now || frame_end_held),
+    .frame_active            (frame_active_q),
     .cbuf_timing_overrun     (cbuf_timing_overrun),
     .chirp_open              (chirp_open_q),
     .chirp_dropped           (chirp_dropped_q),

@@ -43,3 +43,7 @@ $(eval $(call fe_frontend_test,fe_stray_open,+scenario=stray_open))
 
 # Table banks in use in each cycle around a chirp pulse
 $(eval $(call fe_frontend_test,fe_table_claim,+scenario=table_claim))
+
+# ENABLE written at a pulse, CLIP of dropped chirps, a chirp closing as the
+# oldest leaves the record queue, pool room freed before the next chirp
+$(eval $(call fe_frontend_test,fe_control_points,+scenario=control_points))

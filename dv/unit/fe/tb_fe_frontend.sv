@@ -1892,6 +1892,231 @@ module tb_fe_frontend;
   endtask
 
   // ==========================================================================
+  // Interface points: ENABLE at a pulse, CLIP of dropped chirps, the record
+  // queue at its pop, and pool room freed in time
+  // ==========================================================================
+
+  int clip_events;
+
+  always @(posedge clk) begin
+    if (rst_n) clip_events += int'(count_evt.clip);
+  end
+
+  task automatic enable_pulse_cases();
+    int opens;
+
+    // A write in the pulse cycle changes ENABLE at the edge that ends that
+    // cycle, which here is the edge after the pulse is driven. Cleared
+    // there, the pulse is ignored and the frame ends.
+    announce("ENABLE cleared in the pulse cycle");
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd20;
+    run_chirp(frame, 0, plain_chirp(), 1'b1, 1'b1);
+    wait_chirp_closed();
+    settle(10);
+    opens = est_opens.size();
+    seq_chirp_pulse <= 1'b1;
+    @(posedge clk);
+    seq_chirp_pulse <= 1'b0;
+    regs_enable <= 1'b0;
+    settle(10);
+    if (est_opens.size() != opens) fail("chirp opened by a pulse whose cycle cleared ENABLE");
+    check_frame_end("frame ended by ENABLE in a pulse cycle", frame, 1, 0);
+    frame++;
+
+    // Set in the pulse cycle, the frame and chirp pulses are taken
+    announce("ENABLE set in the pulse cycle");
+    fork
+      run_chirp(frame, 0, plain_chirp(), 1'b1, 1'b1);
+      begin
+        @(posedge clk);
+        regs_enable <= 1'b1;
+      end
+    join
+    wait_chirp_closed();
+    if (est_opens.size() != opens + 1) fail("pulses in the cycle that set ENABLE not taken");
+
+    // Cleared one cycle later, the chirp opens and stays open until its
+    // guard, and the frame end waits for its close
+    announce("ENABLE cleared after the pulse cycle");
+    fork
+      run_chirp(frame, 1, plain_chirp(), 1'b1, 1'b0);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        regs_enable <= 1'b0;
+      end
+    join
+    wait_chirp_closed();
+    settle(10);
+    if (est_opens.size() != opens + 2) fail("chirp not opened by a pulse before ENABLE fell");
+    check_frame_end("frame ended by ENABLE after its pulse", frame, 2, 0);
+    check_no_flags("ENABLE at the pulse", 3);
+    drain();
+    expected_reads += 3;
+    frame++;
+    regs_enable <= 1'b1;
+    settle(4);
+  endtask
+
+  task automatic dropped_clip_cases();
+    hrs_err_rec_t expected[$];
+    chirp_plan_t  plan;
+    int           detail;
+
+    // Samples below S of a dropped chirp count as clipped like stored ones
+    announce("CLIP of dropped chirps");
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd1;
+    records.delete();
+    clip_events = 0;
+    plan = plain_chirp();
+    plan.clip_stream = 1;
+    plan.clip_lane = 2;
+    plan.clip_index = 5;
+    plan.ref_clip = 1'b1;
+    detail = (1 << 16) | (1 << (1 * REF_LANE + 2));
+    run_chirp(frame, 0, plan, 1'b1, 1'b1);
+    wait_chirp_closed();
+    run_chirp(frame, 1, plan, 1'b0, 1'b0);
+    wait_chirp_closed();
+    regs_desc_empty <= 1'b1;
+    run_chirp(frame + 1, 0, plan, 1'b0, 1'b1);
+    wait_chirp_closed();
+    settle(40);
+    expected = {
+      record(ERR_CLIP, frame, 0, 0, detail),
+      record(ERR_CLIP, frame, 1, 0, detail),
+      record(ERR_OVER_COUNT, frame, 1, 0, 1),
+      record(ERR_CLIP, frame + 1, 0, 0, detail),
+      record(ERR_NO_DESC, frame + 1, 0, 0, 0)
+    };
+    check_records("CLIP of dropped chirps", expected);
+    if (clip_events != 3) fail($sformatf("%0d clipped samples counted, expected 3", clip_events));
+    check_frame_end("frame of COUNT 1", frame, 1, 0);
+    closes.delete();
+    dropped_closes.delete();
+    drain();
+    expected_reads += 1;
+    frame += 2;
+  endtask
+
+  task automatic record_queue_cases();
+    hrs_err_rec_t expected[$];
+    int           chirps;
+    int           lost_before;
+    bit           met;
+
+    // Chirps without beats in a frame without a descriptor leave four SHORT
+    // records and one NO_DESC each. With the log port held, chirps close
+    // until four wait in the record queue.
+    announce("record queue full");
+    regs_desc_empty <= 1'b1;
+    regs_cfg.late_window <= 16'd1000;
+    records.delete();
+    err_ready <= 1'b0;
+    pulse(1'b1, 1'b1, 0);
+    chirps = 1;
+    do begin
+      settle(2);
+      pulse(1'b0, 1'b1, 0);
+      chirps++;
+      settle(2);
+      @(negedge clk);
+    end while (!u_timing.u_records.snap_full && chirps < 20);
+    if (!u_timing.u_records.snap_full) fail("record queue never full");
+
+    // A chirp that closes while four wait and none leaves loses its five
+    // records, and they are counted
+    lost_before = lost_total;
+    settle(2);
+    pulse(1'b0, 1'b1, 0);
+    chirps++;
+    settle(4);
+    if (lost_total != lost_before + 5) begin
+      fail($sformatf("%0d records counted lost, expected 5", lost_total - lost_before));
+    end
+
+    // The next close is lined up with the cycle in which the oldest leaves,
+    // which follows the cycle that takes its last record
+    announce("fifth chirp as the oldest leaves");
+    lost_before = lost_total;
+    err_ready <= 1'b1;
+    do @(negedge clk);
+    while (!(u_timing.u_records.snap_full && u_timing.u_records.record_push
+             && $onehot(u_timing.u_records.snap_left)));
+    seq_chirp_pulse = 1'b1;
+    @(negedge clk);
+    seq_chirp_pulse = 1'b0;
+    met = u_timing.u_records.close_valid && u_timing.u_records.snap_full
+        && u_timing.u_records.snap_pop && u_timing.u_records.snap_push;
+    if (!met) fail("close not lined up with the pop of a full record queue");
+    chirps++;
+    while (u_timing.u_records.snap_full) @(posedge clk);
+    pulse(1'b1, 1'b0, 0);
+    settle(100);
+    if (lost_total != lost_before) fail("records lost when the oldest chirp left");
+    expected = {};
+    for (int chirp = 0; chirp < chirps; chirp++) begin
+      if (chirp == chirps - 3) continue;
+      for (int stream = 0; stream < N_STREAMS; stream++) begin
+        expected.push_back(record(ERR_SHORT, frame, chirp, stream, 0));
+      end
+      expected.push_back(record(ERR_NO_DESC, frame, chirp, 0, 0));
+    end
+    check_records("record queue at its pop", expected);
+    dropped_closes.delete();
+    regs_cfg.late_window <= 16'(LATE_WINDOW);
+    frame += 2;
+    settle(4);
+  endtask
+
+  task automatic pool_free_cases();
+    hrs_err_rec_t expected[$];
+    chirp_plan_t  plan;
+
+    // Two chirps of 1,024 words fill the pool while the back end is held.
+    // The third opens once the first has been read and fits without a drop.
+    announce("pool freed before the next chirp");
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd100;
+    set_profile(0, 2047, 11);
+    overrun_cycles.delete();
+    records.delete();
+    be_hold = 1'b1;
+    plan = sized_chirp(2047, 0);
+    plan.period = 1;
+    run_chirp(frame, 0, plan, 1'b1, 1'b1);
+    wait_chirp_closed();
+    run_chirp(frame, 1, plan, 1'b1, 1'b0);
+    wait_chirp_closed();
+    settle(100);
+    check_entries("pool full", 2);
+    be_hold = 1'b0;
+    while (entries_used > 1) @(posedge clk);
+    run_chirp(frame, 2, plan, 1'b1, 1'b0);
+    wait_chirp_closed();
+    drain();
+    if (overrun_cycles.size() != 0) fail("chirp dropped with the pool freed in time");
+    expected = {};
+    check_records("pool freed in time", expected);
+    check_no_flags("pool freed in time", 3);
+    expected_reads += 3;
+    set_profile(0, SAMPLES, LOG2N);
+    pulse(1'b1, 1'b0, 0);
+    settle(4);
+    check_frame_end("frame of the pool case", frame, 3, 0);
+    frame++;
+  endtask
+
+  task automatic control_points_scenario();
+    enable_pulse_cases();
+    dropped_clip_cases();
+    record_queue_cases();
+    pool_free_cases();
+  endtask
+
+  // ==========================================================================
   // Table banks around the chirp pulse
   // ==========================================================================
 
@@ -2056,6 +2281,8 @@ module tb_fe_frontend;
       stray_open_scenario();
     end else if (scenario == "table_claim") begin
       table_claim_scenario();
+    end else if (scenario == "control_points") begin
+      control_points_scenario();
     end else begin
       flag_scenarios();
       if (dropped_closes.size() != 0) begin
