@@ -63,7 +63,8 @@ access                     refused when
 any write                  ``apb_pstrb`` is not all ones
 any access                 the address is unmapped or not word aligned
 write of an RO register    always
-DESC_PUSH                  four descriptors are queued, or COUNT is zero
+DESC_PUSH                  four descriptors are queued and no frame start
+                           takes one in that cycle, or COUNT is zero
 CPL_POP, ERR_POP           the queue is empty
 PROF_SIZE                  LOG2N outside 8 to LOG2_NMAX, S outside 1 to
                            2^LOG2N, or ORDER zero
@@ -140,7 +141,9 @@ keep their set until the pulse.
 ------------------------
 
 The queues are ``hrs_fifo`` instances held in flops. Their sizes are given
-below.
+below. An ``hrs_fifo`` takes a push into a full queue in the cycle of a pop,
+because the pop frees the slot that the push writes, so each overflow below
+applies only when the queue is full and not popped in that cycle.
 
 ===================  =====  ==============  =================================
 queue                depth  entry           overflow
@@ -148,9 +151,12 @@ queue                depth  entry           overflow
 descriptors          4      hrs_desc_t      push refused
 completions          4      completion      record lost, CNT_CPL_LOST,
                                             CPL_OVF logged
-error log            16     hrs_err_rec_t   record lost, ERR_STATUS bit 8,
-                                            LOG_OVF
+error log            16     hrs_err_rec_t   record lost, CNT_LOG_LOST,
+                                            ERR_STATUS bit 8, LOG_OVF
 ===================  =====  ==============  =================================
+
+The register file refuses a DESC_PUSH to a full queue only when
+``timing_frame_start`` does not pop the queue in the same cycle.
 
 A descriptor is popped at ``timing_frame_start`` when the queue is not
 empty. The head descriptor is on ``regs_desc_head`` in the same cycle, so
@@ -164,7 +170,8 @@ estimator. A unit whose ready is low keeps its record. A record that finds
 the log full is accepted and lost. ERROR is set for every record written and
 LOG_OVF for every record lost. Chirp timing reports the records lost in its
 own queue on ``timing_regs_err_lost``, a count per cycle, and any nonzero
-count sets ERR_STATUS bit 8 and LOG_OVF in the same way.
+count sets ERR_STATUS bit 8 and LOG_OVF in the same way. CNT_LOG_LOST adds
+both, so it counts every record lost.
 
 1.6 Interrupts and counters
 ---------------------------
@@ -344,7 +351,13 @@ ctrl_regs        reset value and access type of every register, unmapped
                  timing in the setup cycle, the access cycle or both, one
                  wait state on table reads, an access held over reset, and
                  ``apb_prdata`` zero in every cycle outside a selected
-                 read
+                 read, pushes into the full completion queue, error log
+                 and descriptor queue in the cycle of a CPL_POP, an ERR_POP
+                 and a frame start, pops of empty queues beside a push, a
+                 lost completion with its CNT_CPL_LOST, CPL_OVF record and
+                 FRAME_DONE, CNT_LOG_LOST, and every counter carried across
+                 its wrap from 2^32 - 2 (the testbench forces the counters
+                 there)
 ctrl_regs_small  the same on the small build
 ctrl_dma_large   eight frames of one to four chirps with random N, bin span
                  and descriptors (one frame without a descriptor, one

@@ -51,7 +51,7 @@ age                 cycles since the open, saturating, for LATE and TIMEOUT
 skew age            cycles since the first beat of any stream
 guard               cycles since every stream delivered S beats
 late, skew, tlast   per-stream flags
-clip, ref_clip      clipped samples in the stored range
+clip, ref_clip      clipped samples at beats 0 to S-1, stored or not
 ==================  ===========================================================
 
 A beat of stream x in an open chirp carries index delivered[x], or 0 in the
@@ -130,13 +130,15 @@ eight-entry queue in front of the log port, which holds a record until
 ``regs_timing_err_ready``.
 
 A chirp that closes while the four snapshots are taken loses all its
-records, and a stray or input-wait run whose stream still has a record
-pending loses its record. The number lost in a cycle is sent on
+records, unless the oldest snapshot leaves the queue in that cycle, and a
+stray or input-wait run whose stream still has a record pending loses its
+record. The snapshot queue and the record queue both take a push in the
+cycle of their pop. The number lost in a cycle is sent on
 ``timing_regs_err_lost`` one cycle later, and the register file sets
-ERR_STATUS bit 8 and LOG_OVF for it. The bound checker of
-``hrs_chirp_records`` counts the records made from the close flags and run
-starts, less those queued for the log and those reported lost, and asserts
-that none remain when the queue is idle.
+ERR_STATUS bit 8 and LOG_OVF for it and adds the count to CNT_LOG_LOST. The
+bound checker of ``hrs_chirp_records`` counts the records made from the close
+flags and run starts, less those queued for the log and those reported lost,
+and asserts that none remain when the queue is idle.
 
 A stray or input-wait record may wait behind the records of several chirps,
 and chirps may open and frames start in that time. Its frame and chirp
@@ -401,7 +403,12 @@ assertion in the bound checker.
 * A chirp close finds the snapshot queue full only when more than four chirps
   with records close within the time needed to log the records already
   queued. The records of such a chirp are lost and reported on
-  ``timing_regs_err_lost``.
+  ``timing_regs_err_lost``, unless the oldest snapshot leaves in the cycle
+  of the close.
+* A frame end held for an open chirp waits in one register. A new end is
+  held only when a chirp pulse or frame pulse closes the open chirp, which
+  releases the held end in the same cycle, and the held end belongs to a
+  frame that is no longer active. The bound checker asserts both.
 * The overrun is decided against the room in the cycle after the tag. Words
   freed by reads in the COND_LATENCY cycles before the write are not counted,
   so a chirp that would only just fit at the write can be dropped.
@@ -416,9 +423,15 @@ assertion in the bound checker.
   The second claim is the bank of the chirp's record, the window bank only
   for a chirp that was not dropped at open. A table write that completes in
   the cycle of the pulse is carried out and is seen by the chirp.
-* A frame pulse while ENABLE is clear is ignored, like a chirp pulse. A chirp
-  opened after ENABLE ended the frame, before the next frame pulse, is dropped
-  with code NO_DESC.
+* A frame pulse while ENABLE is clear is ignored, like a chirp pulse. The
+  pulses are registered once and tested against ``regs_timing_enable`` in
+  the next cycle, in which a register write that completed in the pulse
+  cycle already shows, so that write decides the pulse. Clearing ENABLE
+  ends the frame but not the open chirp. A chirp opened after ENABLE ended
+  the frame, before the next frame pulse, is dropped with code NO_DESC.
+* The clip flags, the CLIP record and the CNT_CLIP events count samples at
+  beats 0 to S-1 of every open chirp, including a dropped one and the beats
+  after an overrun.
 * The first frame pulse after reset starts frame 0. Later pulses increment
   the frame number.
 * Chirp timing sends ``timing_cbuf_close`` for every entry it opens, overrun
@@ -438,70 +451,84 @@ assertion in the bound checker.
 
 The tests are declared in ``dv/unit/fe/fe.mk`` and run in both simulators.
 
-================  ===============================================================
-test              content
-================  ===============================================================
-fe_condition      20,000 cycles of random beats, clip flags, tags and coefficient
-                  sets (including saturating values and frame pulses one cycle
-                  apart) against ``cond_ref.py``, a model written from the
-                  numeric format. Both builds of the reference lane are compared.
-                  The output cycle is checked to be the input cycle plus
-                  COND_LATENCY.
-fe_frontend       Four ingests, chirp timing, four conditioners and the chirp
-                  buffer in the large build, with a decision model that answers
-                  every closed entry 30 cycles after its close. The scenarios
-                  are normal, short, uniformly long with stray beats, skew and
-                  early ``tlast``, late, clip of a channel and of the reference,
-                  no free entry, over count, no descriptor, frame and chirp
-                  pulse in one cycle, a chirp pulse during an open chirp, two
-                  frame pulses in a row, one beat per clock on four skewed
-                  streams with four chirps of 1,000 samples held, twelve chirps
-                  of 101 to 500 samples that wrap the ring, runs of S = 15 and
-                  S = 1 with close and open in one cycle and a beat on every
-                  clock, a read waiting 1,500 cycles for its decision, chirps
-                  of N = 512 and 256 captured with ``be_en`` held low and then
-                  read with the gap checked to the cycle, overruns forced on
-                  chirp timing by the testbench (in the middle of a chirp, in
-                  its close cycle beside a drop at open, of the chirp that
-                  reaches COUNT and after ENABLE fell), a record storm (S = 1, a
-                  chirp every five cycles, ten records each and a stray run
-                  between chirps), and reset in the middle of a chirp. Close
-                  flags, error records, lost-record counts, drop counts and
-                  frame ends are compared with the expected values, and every
-                  sample read by the back end is compared with the value sent,
-                  together with the read order, slot fit status, E, fit
-                  identity and exponent, with random ``be_en`` stalls and slot
-                  releases. Every estimator open is checked to come two cycles
-                  after the chirp pulse at the ports, with the active profile
-                  and seed of that cycle (the testbench changes them at each
-                  frame start), and every close to match the chirp buffer's
-                  close or, for a dropped chirp, the expected flags.
-fe_overrun        The same testbench with ``be_en`` held low: chirps of 2,047, 1
-                  and 2,047 samples at N = 2,048, the third dropped by overrun
-                  at its last sample, a chirp of 2,046 samples that fits exactly
-                  into the words left, and a fifth chirp that finds no entry.
-                  The overrun pulse must fall between the chirp's open and
-                  close, and the DROPPED record with detail 1 and the frame
-                  end's dropped count are checked.
-fe_enable_drop    The same testbench: ENABLE ends a frame of COUNT 2 after its
-                  first chirp, and chirps 1 and 2 open after ENABLE is set
-                  again, before the next frame pulse. Both must be logged as
-                  NO_DESC with detail 0, and the frame end must give one
-                  chirp opened.
-fe_stray_open     The same testbench: a uniformly long chirp closed by the
-                  guard leaves stray beats in the close cycle and the one
-                  after, and the next chirp opens a cycle later, while the
-                  LONG records are still being logged. The STRAY records must
-                  carry the number of that next chirp.
-fe_table_claim    The same testbench: chirp pulses with and without a frame
-                  pulse in the same cycle, on profiles with different window
-                  and basis banks. In every cycle from one before the pulse
-                  to ten after it, the banks in use (chirp-buffer busy or
-                  claim, as the register file takes them) must be none up to
-                  the pulse cycle and the profile's banks after it, or every
-                  bank in the cycle after a pulse that meets a frame pulse.
-                  No bank may be in use once the chirp has been read.
-================  ===============================================================
+=================  ===============================================================
+test               content
+=================  ===============================================================
+fe_condition       20,000 cycles of random beats, clip flags, tags and coefficient
+                   sets (including saturating values and frame pulses one cycle
+                   apart) against ``cond_ref.py``, a model written from the
+                   numeric format. Both builds of the reference lane are compared.
+                   The output cycle is checked to be the input cycle plus
+                   COND_LATENCY.
+fe_frontend        Four ingests, chirp timing, four conditioners and the chirp
+                   buffer in the large build, with a decision model that answers
+                   every closed entry 30 cycles after its close. The scenarios
+                   are normal, short, uniformly long with stray beats, skew and
+                   early ``tlast``, late, clip of a channel and of the reference,
+                   no free entry, over count, no descriptor, frame and chirp
+                   pulse in one cycle, a chirp pulse during an open chirp, two
+                   frame pulses in a row, one beat per clock on four skewed
+                   streams with four chirps of 1,000 samples held, twelve chirps
+                   of 101 to 500 samples that wrap the ring, runs of S = 15 and
+                   S = 1 with close and open in one cycle and a beat on every
+                   clock, a read waiting 1,500 cycles for its decision, chirps
+                   of N = 512 and 256 captured with ``be_en`` held low and then
+                   read with the gap checked to the cycle, overruns forced on
+                   chirp timing by the testbench (in the middle of a chirp, in
+                   its close cycle beside a drop at open, of the chirp that
+                   reaches COUNT and after ENABLE fell), a record storm (S = 1, a
+                   chirp every five cycles, ten records each and a stray run
+                   between chirps), and reset in the middle of a chirp. Close
+                   flags, error records, lost-record counts, drop counts and
+                   frame ends are compared with the expected values, and every
+                   sample read by the back end is compared with the value sent,
+                   together with the read order, slot fit status, E, fit
+                   identity and exponent, with random ``be_en`` stalls and slot
+                   releases. Every estimator open is checked to come two cycles
+                   after the chirp pulse at the ports, with the active profile
+                   and seed of that cycle (the testbench changes them at each
+                   frame start), and every close to match the chirp buffer's
+                   close or, for a dropped chirp, the expected flags.
+fe_overrun         The same testbench with ``be_en`` held low: chirps of 2,047, 1
+                   and 2,047 samples at N = 2,048, the third dropped by overrun
+                   at its last sample, a chirp of 2,046 samples that fits exactly
+                   into the words left, and a fifth chirp that finds no entry.
+                   The overrun pulse must fall between the chirp's open and
+                   close, and the DROPPED record with detail 1 and the frame
+                   end's dropped count are checked.
+fe_enable_drop     The same testbench: ENABLE ends a frame of COUNT 2 after its
+                   first chirp, and chirps 1 and 2 open after ENABLE is set
+                   again, before the next frame pulse. Both must be logged as
+                   NO_DESC with detail 0, and the frame end must give one
+                   chirp opened.
+fe_stray_open      The same testbench: a uniformly long chirp closed by the
+                   guard leaves stray beats in the close cycle and the one
+                   after, and the next chirp opens a cycle later, while the
+                   LONG records are still being logged. The STRAY records must
+                   carry the number of that next chirp.
+fe_table_claim     The same testbench: chirp pulses with and without a frame
+                   pulse in the same cycle, on profiles with different window
+                   and basis banks. In every cycle from one before the pulse
+                   to ten after it, the banks in use (chirp-buffer busy or
+                   claim, as the register file takes them) must be none up to
+                   the pulse cycle and the profile's banks after it, or every
+                   bank in the cycle after a pulse that meets a frame pulse.
+                   No bank may be in use once the chirp has been read.
+fe_control_points  The same testbench: ENABLE cleared in the cycle after a
+                   chirp pulse (the pulse is ignored and the frame ends), set
+                   in the cycle after a frame and chirp pulse (both taken) and
+                   cleared a cycle later (the chirp opens, stays open to its
+                   guard, and the frame end waits for its close). A clipped
+                   channel sample and reference sample in a stored chirp, an
+                   OVER_COUNT chirp and a NO_DESC chirp, each giving a CLIP
+                   record and one CNT_CLIP event. Chirps without beats closing
+                   while the log port is held until four chirps' records
+                   wait, a fifth close that loses its five records (counted),
+                   and a close placed in the cycle in which the oldest leaves,
+                   which must lose nothing. Two chirps of 2,047 samples fill
+                   the pool with ``be_en`` held low, and a third opened once
+                   the first has been read fits without a drop.
+=================  ===============================================================
 
 The control of the pool is also proved by ``make formal`` at N_CHANNELS = 4,
 one stream, two lanes, LOG2_NMAX = 3 and a conditioner delay (COND_DELAY) of

@@ -116,7 +116,12 @@ are handled in the order below, and all of them may fall in one cycle.
 
 A chirp pulse before the first frame pulse after reset opens a chirp of frame
 0, which has no descriptor. Frame and chirp pulses while CTRL.ENABLE is
-clear are ignored. A chirp that opens after its frame was ended by clearing
+clear are ignored. A pulse is judged by the value ENABLE holds after every
+write whose access phase completes in or before the cycle of the pulse, so
+a write of ENABLE in the cycle of a pulse decides that pulse. Clearing
+ENABLE ends the frame in progress (section 5.4) but does not close an open
+chirp, which closes on its guard or on CLOSE_TIMEOUT and keeps its stored
+beats. A chirp that opens after its frame was ended by clearing
 CTRL.ENABLE is dropped with code NO_DESC, because that frame's descriptor
 has been closed.
 
@@ -175,10 +180,14 @@ MISALIGNED      the first beats of two streams arrived more than SKEW_WINDOW
 LATE            some stream delivered no beat within LATE_WINDOW cycles
                 after the open. Its beats are stored when they come.
 TIMEOUT         the chirp closed on CLOSE_TIMEOUT.
-CLIP[c]         a stored sample of channel c was clipped (Harar-RSP Numeric
-                Format, clip flag).
-REF_CLIP        a stored reference sample was clipped.
+CLIP[c]         a sample of channel c at beats 0 to S-1 was clipped
+                (Harar-RSP Numeric Format, clip flag), whether the chirp is
+                stored or dropped.
+REF_CLIP        a reference sample at beats 0 to S-1 was clipped.
 ==============  ==============================================================
+
+A dropped chirp writes no header, so its clipped samples show only in its
+CLIP record and in CNT_CLIP.
 
 A discarded beat while no chirp is open and CTRL.ENABLE is set is a STRAY
 beat, counted in CNT_STRAY. A chirp whose streams all deliver more than S
@@ -221,6 +230,27 @@ sequence (S = N)           samples held at most, per channel
 2,048 and 256 alternating  3,251
 2,048 and 512 alternating  3,250
 =========================  =============================================
+
+A chirp of an input within these limits is lost only when the back end
+falls behind. It is dropped when all four entries are held at its open, or
+when one of its samples needs a word that an earlier chirp still holds. A
+chirp holds its entry and its words from its open until its last word has
+been read, and a freed word can be taken from the second cycle after that
+read. A chirp dropped by overrun holds no words but keeps its entry until it
+has closed and its fit is decided, and entries are handed out again only in
+open order. The back end reads a chirp once it is closed and decided
+(section 4.2), a back-end slot is free and the chirp before it has been
+read, and the read takes C/P x N cycles of ``be_en``. A slot is held until
+the chirp's header has been accepted by the memory. Every cycle with
+``be_en`` low, which memory backpressure causes (section 8), moves each later
+free one cycle later.
+
+The input alone therefore never loses a chirp, and none of the sequences
+above loses one while ``be_en`` stays high. For S = N = 1,024 throughout, no
+chirp is lost while ``be_en`` is low for at most 5,000 cycles between two
+consecutive chirp closes, because every chirp is then read before the next
+one closes (decision wait, read and stall add up to 13,459 of the 13,747
+cycles of the chirp period).
 
 4.2 Phase coefficients
 ----------------------
@@ -446,9 +476,12 @@ dropped (opened below COUNT but not written), the chirps missing (COUNT less
 the chirps opened below COUNT) and the write errors. A chirp counts as
 written when its header's write response arrives, whatever the response.
 At most eight frames with descriptors may await completion at once. A
-completion that finds the queue full is lost, logged with code CPL_OVF and counted. A frame whose
-pulse finds the descriptor queue empty has no descriptor, writes nothing,
-raises DESC_EMPTY and produces no completion record. FRAME_DONE is raised
+completion that finds the queue full, and no CPL_POP in the same cycle, is
+lost. It is counted in CNT_CPL_LOST, and a CPL_OVF record with the frame
+number is written to the error log in the next cycle, ahead of every other
+record. The completions already queued are kept. A frame whose pulse finds
+the descriptor queue empty has no descriptor, writes nothing, raises
+DESC_EMPTY and produces no completion record. FRAME_DONE is raised
 for a completed frame whose descriptor asks for it even when its completion
 record is lost.
 
@@ -531,8 +564,8 @@ offset   name             type  reset       fields
 0x094    CNT_SHORT        RO    0x0         chirps with SHORT
 0x098    CNT_MISALIGNED   RO    0x0         chirps with MISALIGNED
 0x09C    CNT_LATE         RO    0x0         chirps with LATE
-0x0A0    CNT_CLIP         RO    0x0         clipped receive samples
-                                            stored
+0x0A0    CNT_CLIP         RO    0x0         clipped receive samples at
+                                            beats 0 to S-1
 0x0A4    CNT_INPUT_WAIT   RO    0x0         cycles of tvalid with tready low
 0x0A8    CNT_BRESP        RO    0x0         error responses
 0x0AC    CNT_FIT_REJECT   RO    0x0         rejected fits
@@ -542,6 +575,7 @@ offset   name             type  reset       fields
 0x0BC    CNT_CLEAR        WO    0x0         any write clears every counter
 0x0C0    CNT_FIT_ACCEPT   RO    0x0         accepted fits
 0x0C4    CNT_STALE        RO    0x0         profiles that became stale
+0x0D0    CNT_LOG_LOST     RO    0x0         error records lost
 0x100    PROFILE p        SH                profile p at 0x100 + 0x40p, 6.3
 0x200    SEED p           SH    0x0         profile p's E at 0x200 + 0x80p,
                                             6.4
@@ -549,8 +583,9 @@ offset   name             type  reset       fields
 0x600    COND_REF         SH                reference lane, 6.6
 =======  ===============  ====  ==========  ===================================
 
-Counters are 32 bits and wrap. A write of CNT_CLEAR wins over counter
-events in the same cycle, which are lost. L stands for LOG2_NMAX.
+Counters are 32 bits and wrap from 2^32 - 1 to 0 without a flag. A write of
+CNT_CLEAR wins over counter events in the same cycle, which are lost. L
+stands for LOG2_NMAX.
 
 A write of one to CTRL.RESET_FIT bit 8 + p returns profile p to having no
 accepted fit. It takes effect at the profile's next decision, and ENABLE
@@ -690,9 +725,18 @@ or in the chirp buffer, or is in the back end.
 
 A write of DESC_PUSH pushes a descriptor made of the staged DESC_BASE,
 DESC_CSTRIDE and DESC_HSTRIDE and the written COUNT and IRQ. It is refused
-when the queue holds four descriptors or COUNT is zero. CPL_FRAME to
+when COUNT is zero, or when the queue holds four descriptors and no frame
+pulse takes one in that cycle. A frame pulse takes its descriptor one cycle
+after the pulse, so a descriptor pushed by a write that completes in or
+before the cycle of the pulse belongs to that frame. CPL_FRAME to
 CPL_ERRORS show the oldest completion record (zero when none). A write of
 CPL_POP removes it and is refused when the queue is empty.
+
+Every queue takes a push in the cycle in which its oldest entry is removed,
+even when it is full. A DESC_PUSH in the cycle in which a frame pulse takes
+a descriptor from a full queue is accepted, and a completion or error record
+that arrives in the cycle of a CPL_POP or ERR_POP is kept. A pop of an empty
+queue is refused even when a push arrives in the same cycle.
 
 7 Error Log
 ===========
@@ -701,7 +745,8 @@ Every error sets a status bit, a counter where one is listed, and a record in
 a 16-entry log. A record holds a code, the low 12 bits of the frame and chirp
 numbers, a source (stream or channel) and a 32-bit detail. ERR_HEAD and
 ERR_DETAIL show the oldest record. A write of ERR_POP removes it and is
-refused when the log is empty. A record that finds the log full is lost, and
+refused when the log is empty. A record that finds the log full, and no
+ERR_POP in the same cycle, is lost. It is counted in CNT_LOG_LOST, and
 ERR_STATUS bit 8 and LOG_OVF are set. The codes are listed below.
 
 ====  ============  ==========  ==================================================
@@ -732,9 +777,13 @@ stream where the source is a stream. STRAY and INPUT_WAIT records carry the
 number of the next chirp of the current frame in their chirp field.
 Records from different units that meet in one cycle are written in the
 order chirp timing, output DMA, estimator. Chirp timing keeps the records of
-up to four closed chirps while they wait for the log. A record that finds
-that queue full is lost in the same way as one that finds the log full, so
-ERR_STATUS bit 8 and LOG_OVF are set and no record is lost without them.
+up to four closed chirps while they wait for the log. A chirp that closes
+while four wait loses its records, unless the oldest leaves in that cycle.
+A stray or input-wait run whose stream still has the record of its previous
+run of that kind waiting loses its record. These records are lost in the
+same way as one that finds the log full, so they are counted in
+CNT_LOG_LOST and set ERR_STATUS bit 8 and LOG_OVF, and no record is lost
+without them.
 The estimator's records are written when a chirp's fit is decided, one
 FIT_REJECT for every rejected fit and then one STALE when the profile
 becomes stale.

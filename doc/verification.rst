@@ -112,7 +112,8 @@ own seed.
                                                   blocks
    fe_condition        yes                        none                                vectors of ``cond_ref.py``
    fe_frontend,        yes                        chirp lengths, periods and skew,    no pre-step
-   fe_overrun                                     back-end stalls, coefficients
+   fe_overrun,                                    back-end stalls, coefficients
+   fe_control_points
    fft_*               yes                        back-end stalls, filler in unused   data and random gaps of
                                                   input bits                          ``gen_vectors.py``
    est_*               yes                        error-port stalls, flags of other   seed coefficients and stimulus
