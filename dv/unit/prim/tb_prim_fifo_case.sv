@@ -111,8 +111,9 @@ module tb_prim_fifo_case #(
         push_percent = $urandom_range(10, 100);
         pop_percent  = $urandom_range(10, 100);
       end
-      fifo_push = !fifo_full && $urandom_range(1, 100) <= push_percent;
+      // A full FIFO takes a push in the cycle of a pop
       fifo_pop = !fifo_empty && $urandom_range(1, 100) <= pop_percent;
+      fifo_push = (!fifo_full || fifo_pop) && $urandom_range(1, 100) <= push_percent;
       fifo_push_data = random_word();
       if (fifo_pop) begin
         void'(model.pop_front());
