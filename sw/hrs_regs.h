@@ -56,6 +56,7 @@
 #define HRS_CNT_FIT_ACCEPT     0x0C0u
 #define HRS_CNT_STALE          0x0C4u
 #define HRS_BASIS_LOADED       0x0CCu
+#define HRS_CNT_LOG_LOST       0x0D0u
 
 /* Profiles */
 #define HRS_PROFILES           4u
