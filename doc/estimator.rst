@@ -19,32 +19,37 @@ two accumulator buffers. When a chirp's reference is complete its buffer is
 closed and the next chirp's reference fills the other buffer, from the same
 cycle on if need be.
 
-A sequencer then decides the closed chirp in a bounded number of cycles. It
-reads the accumulators, forms the coefficients c_0 to c_7, the residual
-energy and its RMS, compares the fit with the profile's tracking filter,
-accepts or rejects it, numbers an accepted fit, updates the profile and
-computes E with one shared multiplier. The fit status and E go to the
-chirp-buffer entry of the chirp through the buffer's estimator port. A
-dropped chirp has no chirp-buffer entry, so nothing is sent for it, but its
-decision updates the profile, the fit identity, the counters and the error
-log like any other. A chirp whose basis bank holds no basis yet is not
-fitted and takes its profile's seed coefficients (2.5). Such a chirp takes
-no accumulator buffer and does not pass the sequencer. It is decided in the
-cycle after its reference completes, so chirps without a basis can follow
-each other at one a clock. The estimator never waits for the back end.
+A sequencer then decides the chirps one at a time, in chirp order. For a
+fitted chirp it reads the accumulators, forms the coefficients c_0 to c_7,
+the residual energy and its RMS, compares the fit with the profile's
+tracking filter, accepts or rejects it, numbers an accepted fit, updates the
+profile and computes E with one shared multiplier. The fit status and E go
+to the chirp-buffer entry of the chirp through the buffer's estimator port.
+
+Only a chirp with a chirp-buffer entry and a basis reaches the sequencer,
+and it is fitted only when its close flags are clean and it found an
+accumulator buffer free at its open. Any other chirp of that kind is
+rejected without a fit (2.5), with its FIT_REJECT record, in its turn. A
+chirp whose basis bank holds no basis yet is not fitted and takes its
+profile's seed coefficients, and a chirp dropped at open is not decided at
+all. Neither of these passes the sequencer, so they can follow each other
+at one a clock. Every queue of the estimator has room by construction for
+any sequence of chirp pulses and beats (3.1), and the estimator never waits
+for the back end.
 
 The units of the estimator are listed below.
 
 =====================  ======================================================
 module                 job
 =====================  ======================================================
-hrs_estimator          chirp queues, seed coefficients, basis banks in use,
-                       error records
+hrs_estimator          chirp queues, triage, buffer allocation, settings and
+                       seeds by entry, basis banks in use, error records
 hrs_est_tables         basis and matrix RAMs, host port, write stage, row
                        staging
 hrs_est_project        basis read, products, double-buffered accumulators
-hrs_est_decide         coefficients, residual and RMS, gate, decision, fit
-                       identity, profile state, chirps without a basis
+hrs_est_decide         decision queue, coefficients, residual and RMS, gate,
+                       decision, fit identity, profile state, chirps without
+                       a basis
 hrs_est_coef           PHASE_SCALE and matrix products, E
 hrs_est_mult           three-stage signed multiplier of the projection
 hrs_est_mult_wide      32 x 32 signed multiplier in four stages, or squarer
@@ -90,6 +95,7 @@ est_regs_basis_busy      out    2          basis banks in use here
 est_regs_err_valid       out    1          error record valid
 est_regs_err             out    record     error record (hrs_err_rec_t)
 regs_est_err_ready       in     1          record taken
+est_regs_err_lost        out    1          error record lost, one cycle
 est_regs_fit_accept      out    1          accepted fit, one cycle
 est_regs_fit_reject      out    1          rejected fit, one cycle
 est_regs_irq_stale       out    1          a profile became stale, one cycle
@@ -127,7 +133,8 @@ gives exactly one ``ref_est_done``. In ``hrs_top`` it follows
 ``timing_est_close`` by exactly 33 cycles (5 cycles of delay ahead of the
 extractor and 28 in it). The estimator queues the open record and close
 flags of every chirp and pairs them in order with the reference-complete
-events (3.1).
+events (3.1). The head of those queues is taken in the cycle of
+``ref_est_done``, which is the triage of the chirp (3.1).
 
 A residual in the cycle of ``ref_est_done`` belongs to the closing chirp,
 unless its index is 0, in which case it is the next chirp's first sample.
@@ -182,9 +189,10 @@ For every residual of a chirp, with v = sat(rnd(r, 8), 24)::
 
 The accumulators of a buffer start at zero. Implausible samples enter the
 sums with the residual that the extractor gave them (the coasted
-prediction), and the jump limit rejects a chirp with too many of them. A
-chirp without a basis (2.5) reads no basis word and takes no buffer, and
-its residuals are not accumulated.
+prediction), and the jump limit rejects a chirp with too many of them. Only
+a projected chirp (3.2) reads basis words and accumulates. A chirp without
+a basis, a dropped chirp and a chirp that found no free buffer read no basis
+word and take no buffer.
 
 2.3 Coefficients and residual
 -----------------------------
@@ -227,7 +235,12 @@ GATE          5    the gate is active and distance > gate limit
 MISALIGNED    6    MISALIGNED
 NO_BASIS      7    the chirp's basis bank had not been written at its open
                    (no other bit is then set)
+BUSY          8    the chirp found both accumulator buffers taken at its
+                   open (3.2)
 ============  ===  ==========================================================
+
+The causes are nine bits wide. The implausible count is the one given with
+``ref_est_done``.
 
 The fit is accepted when no cause is set. With h the profile's hold count,
 H the hold limit, F whether the profile has an accepted fit and T whether it
@@ -244,18 +257,32 @@ A profile becomes stale when T' is set and T was not. That raises
 ``est_regs_fit_accept``. The status sent is the decision, the fit identity,
 the causes, the residual, its RMS, the new h and the implausible count.
 
+A chirp with a chirp-buffer entry and a basis that was not fitted, because
+a close flag set a cause or it found no free buffer, is rejected without a
+fit. Its causes are those of its close flags, JUMPS, and BUSY when it had no
+buffer. RESIDUAL and GATE are not evaluated, and its residual and RMS are
+zero. It is otherwise decided as above, in its turn in chirp order, so the
+profile state, the fit identity and the records follow it exactly as they
+would follow a fitted chirp that was rejected.
+
 A bank counts as written from the first host write of any word of its basis
 or matrix table that the register file carries out, and reset clears the
 mark. The mark of the chirp's bank is taken in the cycle of
 ``timing_est_open``, so a write carried out in that cycle counts only for
 later chirps. A chirp whose bank was not written at its open is not fitted.
-Its decision is SEED with the causes 0x80 (NO_BASIS alone), and its fit
+Its decision is SEED with the causes 0x080 (NO_BASIS alone), and its fit
 identity, residual, RMS, hold count and implausible count are zero. Its E
 are the profile's seed coefficients. It leaves the profile state of 2.6, a
 pending host reset included, and the fit identity as they were. It pulses
 neither ``est_regs_fit_reject`` nor ``est_regs_fit_accept`` nor
-``est_regs_irq_stale`` and logs nothing. A dropped chirp follows the same
-rule.
+``est_regs_irq_stale`` and logs nothing.
+
+A chirp dropped at open is not decided. It has no header and no E, and
+chirp timing logs and counts it (DROPPED), so the estimator neither fits nor
+logs it. It leaves the profile state, the fit identity and the counters as
+they were and pulses nothing. Because no dropped chirp needs the sequencer
+or a record, a run of dropped chirps at one a clock cannot delay the
+decisions of the chirps that are written.
 
 2.6 Profile state
 -----------------
@@ -283,8 +310,9 @@ The estimator counts accepted fits over all profiles in a 16-bit register
 I, zero after reset. An accepted decision sets I to I + 1, or to 1 when I is
 65535, stores the new I as the profile's fit identity and reports it. HELD
 and STALE report the profile's stored identity, which names the fit whose g
-the chirp applies, and SEED reports 0. A dropped chirp's decision advances
-I like any other.
+the chirp applies, and SEED reports 0. The sequencer reads the identity and
+g of a held chirp in the same decision, and no other decision runs between
+them, so a chirp never applies coefficients of two different fits.
 
 2.8 Residual RMS
 ----------------
@@ -321,7 +349,52 @@ never inverted on chip.
 3 Timing
 ========
 
-The latencies are listed below. The decision time is checked by an
+Every chirp passes triage in the cycle of its ``ref_est_done`` (cycle D),
+when the head of the chirp queues is taken. In ``hrs_top`` D is 33 cycles
+after ``timing_est_close``. Triage sorts the chirp into one of the decision
+kinds listed below.
+
+====================  ======================================================
+kind                  chirps
+====================  ======================================================
+fitted                entry, basis, clean close flags, projected (3.2)
+rejected without fit  entry, basis, and a close cause or no buffer
+without a basis       bank not written at open, entry or not
+dropped               no chirp-buffer entry, bank written
+====================  ======================================================
+
+Fitted chirps and chirps rejected without a fit enter the decision queue
+in cycle D and are taken by the sequencer in chirp order, one at a time. The
+sequencer takes the head in cycle s, the later of D + 1 and the cycle in
+which it becomes free. The cycles of a decision are counted from s as listed
+below, with r = max(s, D + 6), the first cycle in which the chirp's buffer
+is closed, and j the cycle of the judgement, in which the profile state,
+the hold count and the fit identity are written.
+
+==========================  =================================================
+step                        cycle
+==========================  =================================================
+buffer released (fitted)    r + 10
+judgement j, fitted         r + 65
+judgement j, without fit    s + 1
+E started, c                j + 1, or j + 1 + K when accepted
+fit output, SEED            c + 1
+fit output, other           c + 14 + K + (K+2)(K+1)
+FIT_REJECT record           the cycle of the fit output
+STALE record                one cycle after the fit output
+sequencer free              one cycle after the last record or output
+==========================  =================================================
+
+For K = 7 and a sequencer that is free at D + 1, a fitted chirp's fit
+follows D by 172 cycles when accepted, 165 when held or stale and 73 when
+SEED, and a chirp rejected without a fit by 96 cycles when held or stale
+and 4 when SEED. A decision keeps the sequencer for at most 172 cycles at
+K = 7, from s to the next s. A chirp without a basis is decided in cycle
+D + 1 and its fit waits in a queue of four for a cycle in which the
+sequencer sends nothing, so it leaves in cycle D + 2 at the earliest. A
+dropped chirp leaves the queues in cycle D.
+
+The other latencies are listed below. The decision time is checked by an
 assertion in ``hrs_estimator_checker``.
 
 ==========================================  ==================================
@@ -329,89 +402,104 @@ path                                        cycles
 ==========================================  ==================================
 residual to its accumulation                6
 reference complete to buffer closed         6
-reference complete to decision start        1
 decision, closed buffer to fit output       at most 80 + 2K + (K+2)(K+1),
                                             166 for K = 7
-chirp without a basis, reference complete   2, one more for each fit that
-to fit output                               the sequencer sends meanwhile
 ==========================================  ==================================
 
 The datasheet bounds the decision at 220 cycles for K = 7 (Harar-RSP
 Interface Datasheet, section 4.2), and ``hrs_estimator_checker`` asserts
-that bound on every decision. The testbench prints the longest decision of
-each run, and ``est_orders`` gave 166 cycles for K = 7.
+that bound on every decision.
 
-A chirp with a basis leaves the queue for the sequencer one cycle after its
-reference completes, and the sequencer then waits five cycles for its buffer
-to close. It can take the next chirp with a basis when that chirp's
-reference completes 172 cycles or more later (1 + 5 + 166 for K = 7). A
-chirp with a basis whose reference completes sooner waits at the head of the
-queue and holds up every chirp behind it, so chirps whose bank is written
-must close at least 172 cycles apart (Harar-RSP Interface Datasheet, section
-4.2). ``hrs_estimator_checker`` flags a chirp with a basis that finds the
-sequencer busy. In ``est_fast_unfitted`` with the fits 171 cycles apart, a
-probe run on Verilator not kept as a test, the flag fired, and the run
-stopped there. The spacing also keeps the accumulator buffers
-apart. A buffer is freed 10 cycles after its decision starts, long before
-the chirp with a basis after next starts filling it, and the checker flags a
-reference that enters a buffer still waiting for its decision.
-
-A chirp without a basis leaves the queue one cycle after its reference
-completes, whatever the sequencer is doing, and its fit waits in a queue of
-four for a cycle in which the sequencer sends nothing. Only chirps with a
-chirp-buffer entry wait there, and the chirp buffer has four entries, so
-that queue never fills.
+A chirp waits in the decision queue only behind chirps that hold a
+chirp-buffer entry and are still undecided, so at most three decisions run
+before it after its reference completes. Its fit therefore follows D by at
+most 1 + 4 x 172 - 1 = 688 cycles at K = 7. Chirps that close at least 172
+cycles apart never wait, because each decision then ends before the next
+reference completes, and they are never BUSY (3.2).
 
 The basis banks in use (``est_regs_basis_busy``) count the chirps of each
-bank from ``timing_est_open`` to the end of their decision. The register
-file refuses host table accesses to a bank in use here or in the chirp
-buffer, so the estimator and the host never meet on a table port.
+bank from ``timing_est_open`` to their decision, which is cycle D for a
+dropped chirp, D + 1 for a chirp without a basis and the fit output for the
+others. The register file refuses host table accesses to a bank in use here
+or in the chirp buffer, so the estimator and the host never meet on a table
+port.
 
 3.1 Chirp queues
 ----------------
 
-A chirp enters the queues at ``timing_est_open`` and leaves them when it is
-decided. Open records and close flags are queued for every chirp, the fit
-settings only for chirps with a basis, and the seed coefficients are kept by
-chirp-buffer entry. With the spacing above, at most two chirps with a basis
-wait for the sequencer at a time. The depths are listed below.
+The queues of the estimator are listed below. The first three only follow
+the extractor's pipeline and give up their head in cycle D, whatever the
+sequencer does. The others hold chirps with a chirp-buffer entry, so they
+are bounded by the chirp buffer's four entries.
 
 ======================  =======  =============================================
 queue                   depth    contents
 ======================  =======  =============================================
-chirp order             36       basis written, dropped, entry, basis bank
+chirp order             36       basis written, dropped, entry, basis bank,
+                                 projected
 close flags             36       SHORT[0], LONG[0], REF_CLIP, MISALIGNED
-basis bank              36       bank and written mark of the chirps whose
+basis bank              36       bank and projected mark of the chirps whose
                                  reference is still arriving
 fit settings            4        frame, chirp, profile, S, K and the
-                                 profile's limits, chirps with a basis only
+                                 profile's limits, by chirp-buffer entry
 seed coefficients       4        one set for each chirp-buffer entry
+decision queue          4        entry, close causes, implausible count,
+                                 projected mark and buffer
 unfitted fits           4        entries of chirps without a basis waiting
                                  for the output port
 error records           4        FIT_REJECT and STALE records
 ======================  =======  =============================================
 
 The depth of 36 is CLOSE_TO_DONE + 3, and it holds chirps at the highest
-rate the inputs allow, a chirp pulse every cycle. A chirp closes at least one
-cycle after it opens and only one chirp is open at a time, so at most one
-chirp closes in a cycle. Every chirp is decided in the cycle after its
-reference completes, CLOSE_TO_DONE + 1 cycles after its close, as long as
-chirps with a basis keep the spacing above. When a chirp opens in cycle t,
-the chirp before it closes in the same cycle, and the chirps still queued
-are those that closed in cycles t - 34 to t, 35 at most. The oldest of them
-leaves in cycle t, but the FIFO does not count a slot freed in the cycle of
-a push, so the queue needs one entry more. The close flags are pushed at
-the close, so they need 35, and the basis bank queue, which gives up its
-head in the cycle of ``ref_est_done``, needs 34. The three are given the
-same depth. ``est_fast_unfitted`` drives that rate and the testbench
-reported at most 35 chirps in the order queue. The checker asserts that a
-reference completes at most CLOSE_TO_DONE cycles after its close and that
-no queue overflows.
+rate the inputs allow, a chirp pulse every cycle. A chirp closes at least
+one cycle after it opens and only one chirp is open at a time, so at most
+one chirp closes in a cycle. When a chirp opens in cycle t, the chirp before
+it closes in the same cycle, and the chirps still queued are those that
+closed in cycles t - 33 to t, with the new one 35 at most. The oldest of them
+can leave in cycle t, but the FIFO does not count a slot freed in the cycle
+of a push, so the queue needs one entry more. The close flags and basis bank
+queues hold fewer. The checker asserts that a reference completes at most
+CLOSE_TO_DONE cycles after its close and that no queue overflows.
 
-The busy count of each basis bank can reach the order queue's depth, so it
-is 6 bits wide.
+A chirp enters the decision queue or the unfitted queue only with a
+chirp-buffer entry, and it keeps that entry until its fit is sent. The chirp
+buffer opens an entry again only after the fit of its last chirp has
+arrived, which the checker asserts, so the decision queue, the unfitted
+queue and the sequencer together hold at most four chirps, each with an
+entry of its own. The fit settings and seeds are kept by entry for the same
+reason.
 
-3.2 Host port
+An error record waits in its queue until the register file takes it, which
+it does only in a cycle without a record of chirp timing or the output DMA.
+A record that finds the queue full is lost, and ``est_regs_err_lost`` sets
+ERR_STATUS bit 8 and LOG_OVF in the same way as a record lost in chirp
+timing's queue. The sequencer makes at most two records a decision, so no
+record is lost while the register file takes one in every few cycles.
+
+The busy count of each basis bank can reach the order queue's depth plus
+the four chirps with an entry, so it is 6 bits wide.
+
+3.2 Accumulator buffers
+-----------------------
+
+A chirp is projected when, in the cycle of its ``timing_est_open``, it has a
+chirp-buffer entry, its bank is written and fewer than two projected chirps
+hold a buffer. A projected chirp holds a buffer from the cycle after its
+``timing_est_open`` until it releases it. A chirp that passes triage as
+fitted releases it in cycle r + 10 of its decision (3). A projected chirp
+with a close cause has its buffer cleared instead of closed and releases it
+in cycle D. A release in the cycle of an open is not yet counted for that
+open. A chirp that has an entry and a written bank but finds two buffers
+held is not projected and is rejected at its decision with BUSY.
+
+The projection fills the buffers alternately. A buffer that is cleared at
+triage is filled again by the next projected chirp, because the fill pointer
+moves on only when a buffer is closed. With at most two buffers held, the
+buffer that a projected chirp fills is always free when its reference
+starts. The checker flags a reference that enters a buffer still waiting
+for its decision.
+
+3.3 Host port
 -------------
 
 The register file carries out one host table access at a time on the
@@ -448,7 +536,7 @@ host write to the RAM or row staging        1
 host write to the bank's written mark       1
 ==========================================  ==================================
 
-3.3 Synthesis
+3.4 Synthesis
 -------------
 
 The products of the decision and of E are pipelined so that no stage of
@@ -472,7 +560,7 @@ before the projection multipliers, which adds one cycle from a residual to
 its accumulation and from a reference's end to its buffer's close.
 
 Three more paths were cut after the whole top missed the ideal clock on
-them. The host write stage of 3.2 keeps the APB address decode off the
+them. The host write stage of 3.3 keeps the APB address decode off the
 matrix flops and the basis RAM enables. The projection multiplier forms four
 quarter products (17 x 10 bits for the basis, 17 x 13 for the energy
 square), adds them in pairs and then joins the halves. That is one stage
@@ -611,14 +699,14 @@ the RAM holds. The host must load a bank completely before it opens chirps
 that name it.
 
 A host read of another sample of a basis bank in the cycle of a commit to
-that bank is not served (3.2). The register file never issues one, and the
+that bank is not served (3.3). The register file never issues one, and the
 checker asserts it, but the tables do not enforce it.
 
 The pairing of open records, close flags and reference-complete events
-assumes that the extractor sees every chirp's open and close exactly once.
-The queue depths of section 3.1 assume that a reference completes at most
-CLOSE_TO_DONE cycles after its close and that chirps with a basis keep the
-spacing of section 3. Both are checked by assertions but not enforced.
+assumes that the extractor sees every chirp's open and close exactly once,
+and the depth of the chirp queues assumes that a reference completes at most
+CLOSE_TO_DONE cycles after its close. Both hold by the extractor's fixed
+pipeline in ``hrs_top`` and are checked by assertions but not enforced.
 
 The seed coefficients are kept by chirp-buffer entry, which relies on the
 chirp buffer opening an entry again only after the fit of its last chirp

@@ -251,9 +251,25 @@ for seed coefficients. The identity travels with every block of the chirp,
 steps 1 and 3 of every block use the coefficients of that one fit, and the
 header reports it.
 
-The back end reads a chirp only once its decision is in. The decision
-follows the chirp's close by at most 256 cycles, as listed below, and the
-estimator never waits for the back end.
+A chirp dropped at open is not fitted or decided by the estimator. It
+changes no profile state, fit identity, counter or error log of the
+estimator, because it has no output and chirp timing logs it.
+
+A chirp that is written is fitted only when its close flags are clean and
+an accumulator buffer of the estimator was free at its open. The estimator
+has two. A chirp whose close flags set a rejection cause is rejected without
+a fit, and one that found both buffers taken is rejected with cause bit 8
+(BUSY). Both are decided in chirp order like a fitted chirp, with a
+FIT_REJECT record, and apply the last good fit or the seed coefficients.
+The rule for BUSY, in cycles, is given in the estimator's design (Harar-RSP
+Polynomial Estimator, section on accumulator buffers). Chirps that close at
+least 172 cycles apart are never BUSY. No sequence of sequencer pulses,
+profiles or beats can overflow a queue of the estimator or pair a fit with
+another chirp.
+
+The back end reads a chirp only once its decision is in. The decision of a
+chirp that finds the estimator free follows its close by at most 256
+cycles, as listed below, and the estimator never waits for the back end.
 
 ===========================================  ============
 step                                         cycles
@@ -263,9 +279,10 @@ residual to reference complete and closed    8
 decision, order 7, residual RMS included     at most 220
 ===========================================  ============
 
-Chirps whose basis bank has been written must close at least 172 cycles
-apart. Closer ones delay the decisions of the chirps behind them, and a run
-of chirps at one a cycle can then overflow the estimator's chirp queue.
+Chirps that close at least 172 cycles apart always find the estimator
+free. A closer chirp can wait for the decisions of up to three earlier
+chirps that hold chirp-buffer entries, and its decision then follows its
+close by at most 722 cycles.
 
 The wait fits the chirp period of every supported size. The budget of the
 large build at 25 Msps with a 2 us gap is listed below.
@@ -417,7 +434,7 @@ word   bits         field
 5      15:0         fit residual RMS, 2^-16 turns
 6      15:0         hold count
 6      31:16        implausible reference samples
-7      7:0          fit rejection causes
+7      8:0          fit rejection causes
 7      31:16        fit identity (0 for seed coefficients)
 8-11   8 per chan   interference bursts of channel c at word 8 + c/4, byte
                     c mod 4, saturating at 255
@@ -555,7 +572,8 @@ events in the same cycle, which are lost. L stands for LOG2_NMAX.
 A write of one to CTRL.RESET_FIT bit 8 + p returns profile p to having no
 accepted fit. It takes effect at the profile's next decision, and ENABLE
 takes the written bit 0 as usual. CNT_FIT_REJECT counts every rejected fit
-and CNT_FIT_ACCEPT every accepted one, dropped chirps included.
+and CNT_FIT_ACCEPT every accepted one. Chirps dropped at open are not
+decided by the estimator and are not counted there.
 
 6.3 Profiles
 ------------
@@ -735,9 +753,11 @@ order chirp timing, output DMA, estimator. Chirp timing keeps the records of
 up to four closed chirps while they wait for the log. A record that finds
 that queue full is lost in the same way as one that finds the log full, so
 ERR_STATUS bit 8 and LOG_OVF are set and no record is lost without them.
-The estimator's records are written when a chirp's fit is decided, one
-FIT_REJECT for every rejected fit and then one STALE when the profile
-becomes stale.
+The estimator's records are written when a chirp's fit is decided, in chirp
+order, one FIT_REJECT for every rejected fit and then one STALE when the
+profile becomes stale. The estimator keeps up to four records while they
+wait for the log, and a record that finds that queue full is lost in the
+same way, with ERR_STATUS bit 8 and LOG_OVF set.
 
 8 Flow Control
 ==============
