@@ -29,9 +29,9 @@ module hrs_est_coef
   localparam int SHIFT_W = 6;
   localparam int WIDE_W = ROW_W + 1 + 32;
   localparam int COUNT_W = 4;
-  localparam int GAP_CYCLES = 3;
-  localparam int DRAIN_CYCLES = 10;
-  localparam int PRODUCT_STAGE = 5;
+  localparam int GAP_CYCLES = 4;
+  localparam int DRAIN_CYCLES = 11;
+  localparam int PRODUCT_STAGE = 6;
   localparam logic signed [VALUE_W-1:0] VALUE_MAX = VALUE_W'(32'h7FFF_FFFF);
   localparam logic signed [W_FD-1:0] FD_MAX = W_FD'(48'h7FFF_FFFF_FFFF);
 
@@ -203,7 +203,7 @@ module hrs_est_coef
   // select and the first partial products take a cycle each
   logic signed [  VALUE_W-1:0] operand_a_s1;
   logic signed [  VALUE_W-1:0] operand_b_s1;
-  logic signed [PRODUCT_W-1:0] product_s5;
+  logic signed [PRODUCT_W-1:0] product_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,12 +222,12 @@ module hrs_est_coef
       .rst_n       (rst_n),
       .mult_a      (operand_a_s1),
       .mult_b      (operand_b_s1),
-      .mult_product(product_s5)
+      .mult_product(product_s6)
   );
 
   // Tags, matched to the multiplier
   tag_t [PRODUCT_STAGE:1] tag_q;
-  tag_t                   tag_s5;
+  tag_t                   tag_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,7 +237,7 @@ module hrs_est_coef
     end
   end
 
-  assign tag_s5 = tag_q[PRODUCT_STAGE];
+  assign tag_s6 = tag_q[PRODUCT_STAGE];
 
   // ==========================================================================
   // Scaled coefficients, s = sat(rnd(a * PHASE_SCALE, 16), 32)
@@ -246,20 +246,20 @@ module hrs_est_coef
   logic signed [PRODUCT_W-SCALE_FRAC:0] scaled_wide;
 
   assign scaled_wide = (PRODUCT_W - SCALE_FRAC + 1)'(
-      (65'(product_s5) + 65'(2 ** (SCALE_FRAC - 1))) >>> SCALE_FRAC);
+      (65'(product_s6) + 65'(2 ** (SCALE_FRAC - 1))) >>> SCALE_FRAC);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < 7; k++) begin
         scaled_q[k] <= '0;
       end
-    end else if (tag_s5.op == OP_SCALE) begin
+    end else if (tag_s6.op == OP_SCALE) begin
       if (scaled_wide > (PRODUCT_W - SCALE_FRAC + 1)'(VALUE_MAX)) begin
-        scaled_q[tag_s5.column] <= VALUE_MAX;
+        scaled_q[tag_s6.column] <= VALUE_MAX;
       end else if (scaled_wide < -(PRODUCT_W - SCALE_FRAC + 1)'(VALUE_MAX)) begin
-        scaled_q[tag_s5.column] <= -VALUE_MAX;
+        scaled_q[tag_s6.column] <= -VALUE_MAX;
       end else begin
-        scaled_q[tag_s5.column] <= VALUE_W'(scaled_wide);
+        scaled_q[tag_s6.column] <= VALUE_W'(scaled_wide);
       end
     end
   end
@@ -279,16 +279,16 @@ module hrs_est_coef
   logic [ROW_W-ROW_HALF_W-1:0] row_high_base;
   logic [        ROW_HALF_W:0] row_low_next;
   logic                        row_add;
-  logic                        row_done_s6;
-  logic [                 3:0] row_s6;
   logic                        row_done_s7;
   logic [                 3:0] row_s7;
+  logic                        row_done_s8;
+  logic [                 3:0] row_s8;
 
-  assign row_add        = tag_s5.op == OP_MATRIX;
-  assign row_low_base   = tag_s5.first ? '0 : row_low_q;
-  assign row_carry_base = tag_s5.first ? 1'b0 : row_carry_q;
-  assign row_high_base  = tag_s5.first ? '0 : row_high_q;
-  assign row_low_next   = {1'b0, row_low_base} + {1'b0, product_s5[ROW_HALF_W-1:0]};
+  assign row_add        = tag_s6.op == OP_MATRIX;
+  assign row_low_base   = tag_s6.first ? '0 : row_low_q;
+  assign row_carry_base = tag_s6.first ? 1'b0 : row_carry_q;
+  assign row_high_base  = tag_s6.first ? '0 : row_high_q;
+  assign row_low_next   = {1'b0, row_low_base} + {1'b0, product_s6[ROW_HALF_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,7 +298,7 @@ module hrs_est_coef
     end else if (row_add) begin
       row_low_q <= row_low_next[ROW_HALF_W-1:0];
       row_carry_q <= row_low_next[ROW_HALF_W];
-      row_high_q  <= row_high_base + product_s5[ROW_W-1:ROW_HALF_W]
+      row_high_q  <= row_high_base + product_s6[ROW_W-1:ROW_HALF_W]
                    + (ROW_W - ROW_HALF_W)'(row_carry_base);
     end else begin
       row_carry_q <= 1'b0;
@@ -312,70 +312,70 @@ module hrs_est_coef
   localparam int BIAS_W = 31;
   localparam int HIGH_W = ROW_W - ROW_HALF_W;
 
-  logic signed [          SHIFT_W-1:0] shift_s5;
-  logic        [           BIAS_W-1:0] bias_s5;
+  logic signed [          SHIFT_W-1:0] shift_s6;
   logic        [           BIAS_W-1:0] bias_s6;
+  logic        [           BIAS_W-1:0] bias_s7;
   logic        [         ROW_HALF_W:0] low_biased;
-  logic        [       ROW_HALF_W-1:0] low_s7;
-  logic                                low_carry_s7;
-  logic        [           HIGH_W-1:0] high_s7;
-  logic        [BIAS_W-ROW_HALF_W-1:0] bias_high_s7;
+  logic        [       ROW_HALF_W-1:0] low_s8;
+  logic                                low_carry_s8;
+  logic        [           HIGH_W-1:0] high_s8;
+  logic        [BIAS_W-ROW_HALF_W-1:0] bias_high_s8;
 
-  assign shift_s5   = row_shift_q[tag_s5.row];
-  assign bias_s5    = shift_s5 > 0 ? BIAS_W'(1) << (shift_s5 - SHIFT_W'(1)) : '0;
-  assign low_biased = {1'b0, row_low_q} + {1'b0, bias_s6[ROW_HALF_W-1:0]};
+  assign shift_s6   = row_shift_q[tag_s6.row];
+  assign bias_s6    = shift_s6 > 0 ? BIAS_W'(1) << (shift_s6 - SHIFT_W'(1)) : '0;
+  assign low_biased = {1'b0, row_low_q} + {1'b0, bias_s7[ROW_HALF_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_done_s6  <= 1'b0;
-      row_s6       <= '0;
-      bias_s6      <= '0;
       row_done_s7  <= 1'b0;
       row_s7       <= '0;
-      low_s7       <= '0;
-      low_carry_s7 <= 1'b0;
-      high_s7      <= '0;
-      bias_high_s7 <= '0;
+      bias_s7      <= '0;
+      row_done_s8  <= 1'b0;
+      row_s8       <= '0;
+      low_s8       <= '0;
+      low_carry_s8 <= 1'b0;
+      high_s8      <= '0;
+      bias_high_s8 <= '0;
     end else begin
-      row_done_s6 <= row_add && tag_s5.last;
-      row_done_s7 <= row_done_s6;
+      row_done_s7 <= row_add && tag_s6.last;
+      row_done_s8 <= row_done_s7;
       if (row_add) begin
-        row_s6  <= tag_s5.row;
-        bias_s6 <= bias_s5;
+        row_s7  <= tag_s6.row;
+        bias_s7 <= bias_s6;
       end
-      if (row_done_s6) begin
-        row_s7       <= row_s6;
-        low_s7       <= low_biased[ROW_HALF_W-1:0];
-        low_carry_s7 <= low_biased[ROW_HALF_W];
-        high_s7      <= row_high_q + HIGH_W'(row_carry_q);
-        bias_high_s7 <= bias_s6[BIAS_W-1:ROW_HALF_W];
+      if (row_done_s7) begin
+        row_s8       <= row_s7;
+        low_s8       <= low_biased[ROW_HALF_W-1:0];
+        low_carry_s8 <= low_biased[ROW_HALF_W];
+        high_s8      <= row_high_q + HIGH_W'(row_carry_q);
+        bias_high_s8 <= bias_s7[BIAS_W-1:ROW_HALF_W];
       end
     end
   end
 
-  logic signed [SHIFT_W-1:0] shift_s7;
-  logic signed [    ROW_W:0] biased_s8;
   logic signed [SHIFT_W-1:0] shift_s8;
-  logic                      row_done_s8;
-  logic        [        3:0] row_s8;
+  logic signed [    ROW_W:0] biased_s9;
+  logic signed [SHIFT_W-1:0] shift_s9;
+  logic                      row_done_s9;
+  logic        [        3:0] row_s9;
   logic        [   HIGH_W:0] high_biased;
 
-  assign shift_s7 = row_shift_q[row_s7];
-  assign high_biased = {high_s7[HIGH_W-1], high_s7} + (HIGH_W + 1)'(low_carry_s7)
-                     + (HIGH_W + 1)'(bias_high_s7);
+  assign shift_s8 = row_shift_q[row_s8];
+  assign high_biased = {high_s8[HIGH_W-1], high_s8} + (HIGH_W + 1)'(low_carry_s8)
+                     + (HIGH_W + 1)'(bias_high_s8);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      biased_s8   <= '0;
-      shift_s8    <= '0;
-      row_done_s8 <= 1'b0;
-      row_s8      <= '0;
+      biased_s9   <= '0;
+      shift_s9    <= '0;
+      row_done_s9 <= 1'b0;
+      row_s9      <= '0;
     end else begin
-      row_done_s8 <= row_done_s7;
-      if (row_done_s7) begin
-        biased_s8 <= {high_biased, low_s7};
-        shift_s8  <= shift_s7;
-        row_s8    <= row_s7;
+      row_done_s9 <= row_done_s8;
+      if (row_done_s8) begin
+        biased_s9 <= {high_biased, low_s8};
+        shift_s9  <= shift_s8;
+        row_s9    <= row_s8;
       end
     end
   end
@@ -383,10 +383,10 @@ module hrs_est_coef
   logic signed [WIDE_W-1:0] shifted;
 
   always_comb begin
-    if (shift_s8 >= 0) begin
-      shifted = WIDE_W'(biased_s8) >>> shift_s8;
+    if (shift_s9 >= 0) begin
+      shifted = WIDE_W'(biased_s9) >>> shift_s9;
     end else begin
-      shifted = WIDE_W'(biased_s8) <<< (-shift_s8);
+      shifted = WIDE_W'(biased_s9) <<< (-shift_s9);
     end
   end
 
@@ -395,13 +395,13 @@ module hrs_est_coef
       coef_dec_value <= '0;
     end else if (dec_coef_start) begin
       coef_dec_value <= '0;
-    end else if (row_done_s8) begin
+    end else if (row_done_s9) begin
       if (shifted > WIDE_W'(FD_MAX)) begin
-        coef_dec_value[row_s8] <= FD_MAX;
+        coef_dec_value[row_s9] <= FD_MAX;
       end else if (shifted < -WIDE_W'(FD_MAX)) begin
-        coef_dec_value[row_s8] <= -FD_MAX;
+        coef_dec_value[row_s9] <= -FD_MAX;
       end else begin
-        coef_dec_value[row_s8] <= W_FD'(shifted);
+        coef_dec_value[row_s9] <= W_FD'(shifted);
       end
     end
   end

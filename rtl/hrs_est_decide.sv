@@ -70,6 +70,8 @@ module hrs_est_decide
   localparam int COEF_W = 32;
   localparam int TRACK_W = 48;
   localparam int TRACK_FRAC = 16;
+  localparam int TRACK_HALF_W = 24;
+  localparam int DIFF_LOW_W = 24;
   localparam int DIFF_W = TRACK_W + 1;
   localparam int SUM_W = 66;
   localparam int SUM_HALF_W = 32;
@@ -433,28 +435,47 @@ module hrs_est_decide
   // Squares and gate distance
   // ==========================================================================
 
-  logic                                   in_order_s2;
-  logic                                   square_valid_s3;
-  logic                                   square_valid_s4;
-  logic                                   square_valid_s5;
-  logic signed [       63:0]              square_s5;
-  logic        [  SUM_W-1:0]              square_sum;
-  logic                                   gate_valid_s3;
-  logic signed [ DIFF_W-1:0]              diff_s3;
-  logic signed [TRACK_W-1:0]              track_s3;
-  logic        [        2:0]              gate_row_s3;
-  logic                                   gate_valid_s4;
-  logic        [        2:0]              gate_row_s4;
-  logic signed [TRACK_W-1:0]              track_s4;
-  logic signed [TRACK_W-1:0]              track_step_s4;
-  logic        [N_TRACK-1:0][TRACK_W-1:0] track_next_q;
-  logic        [ DIFF_W-2:0]              magnitude_s3;
-  logic        [ DIFF_W-2:0]              distance_max_q;
+  logic                                                in_order_s2;
+  logic                                                square_valid_s3;
+  logic                                                square_valid_s4;
+  logic                                                square_valid_s5;
+  logic signed [                    63:0]              square_s5;
+  logic        [               SUM_W-1:0]              square_sum;
+  logic                                                gate_valid_s3;
+  logic        [                     2:0]              gate_row_s3;
+  logic        [            DIFF_LOW_W:0]              diff_low_s3;
+  logic signed [                    31:0]              coef_s3;
+  logic signed [             TRACK_W-1:0]              track_s3;
+  logic                                                gate_valid_s4;
+  logic        [                     2:0]              gate_row_s4;
+  logic signed [              DIFF_W-1:0]              diff_s4;
+  logic signed [             TRACK_W-1:0]              track_s4;
+  logic                                                gate_valid_s5;
+  logic        [                     2:0]              gate_row_s5;
+  logic        [              DIFF_W-2:0]              magnitude_s4;
+  logic        [              DIFF_W-2:0]              magnitude_s5;
+  logic signed [             TRACK_W-1:0]              track_s5;
+  logic signed [             TRACK_W-1:0]              track_step_s5;
+  logic                                                gate_valid_s6;
+  logic        [                     2:0]              gate_row_s6;
+  logic        [        TRACK_HALF_W-1:0]              track_low_s6;
+  logic                                                track_carry_s6;
+  logic        [TRACK_W-TRACK_HALF_W-1:0]              track_high_s6;
+  logic        [TRACK_W-TRACK_HALF_W-1:0]              track_step_high_s6;
+  logic        [          TRACK_HALF_W:0]              track_low_sum;
+  logic        [             N_TRACK-1:0][TRACK_W-1:0] track_next_q;
+  logic        [              DIFF_W-2:0]              distance_max_q;
+  logic        [            DIFF_LOW_W:0]              diff_low_now;
+  logic signed [   DIFF_W-DIFF_LOW_W-1:0]              diff_high_now;
 
-  logic signed [ DIFF_W-1:0]              diff_now;
-
+  // The gate difference c * 2^16 - x is taken in two halves, the upper one
+  // with the borrow a cycle later
   assign in_order_s2 = coef_valid_s2 && coef_row_s2 <= order_q;
-  assign diff_now    = (DIFF_W'(coef_s2) <<< TRACK_FRAC) - DIFF_W'(track_s2);
+  assign diff_low_now  = {1'b0, coef_s2[DIFF_LOW_W-TRACK_FRAC-1:0], TRACK_FRAC'(0)}
+                       - {1'b0, track_s2[DIFF_LOW_W-1:0]};
+  assign diff_high_now = (DIFF_W - DIFF_LOW_W)'(coef_s3 >>> (DIFF_LOW_W - TRACK_FRAC))
+                       - (DIFF_W - DIFF_LOW_W)'(track_s3 >>> DIFF_LOW_W)
+                       - (DIFF_W - DIFF_LOW_W)'(diff_low_s3[DIFF_LOW_W]);
 
   hrs_est_mult_wide #(
       .SQUARE(1'b1)
@@ -468,27 +489,46 @@ module hrs_est_decide
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_valid_s3 <= 1'b0;
-      square_valid_s4 <= 1'b0;
-      square_valid_s5 <= 1'b0;
-      gate_valid_s3   <= 1'b0;
-      gate_row_s3     <= '0;
-      diff_s3         <= '0;
-      track_s3        <= '0;
-      gate_valid_s4   <= 1'b0;
-      gate_row_s4     <= '0;
-      track_s4        <= '0;
-      track_step_s4   <= '0;
-      track_next_q    <= '0;
+      square_valid_s3    <= 1'b0;
+      square_valid_s4    <= 1'b0;
+      square_valid_s5    <= 1'b0;
+      gate_valid_s3      <= 1'b0;
+      gate_row_s3        <= '0;
+      diff_low_s3        <= '0;
+      coef_s3            <= '0;
+      track_s3           <= '0;
+      gate_valid_s4      <= 1'b0;
+      gate_row_s4        <= '0;
+      diff_s4            <= '0;
+      track_s4           <= '0;
+      gate_valid_s5      <= 1'b0;
+      gate_row_s5        <= '0;
+      magnitude_s5       <= '0;
+      track_s5           <= '0;
+      track_step_s5      <= '0;
+      gate_valid_s6      <= 1'b0;
+      gate_row_s6        <= '0;
+      track_low_s6       <= '0;
+      track_carry_s6     <= 1'b0;
+      track_high_s6      <= '0;
+      track_step_high_s6 <= '0;
+      track_next_q       <= '0;
     end else begin
       square_valid_s3 <= in_order_s2;
       square_valid_s4 <= square_valid_s3;
       square_valid_s5 <= square_valid_s4;
       gate_valid_s3   <= in_order_s2 && coef_row_s2 != '0;
       if (in_order_s2 && coef_row_s2 != '0) begin
-        diff_s3     <= diff_now;
-        track_s3    <= track_s2;
         gate_row_s3 <= coef_row_s2;
+        diff_low_s3 <= diff_low_now;
+        coef_s3     <= coef_s2;
+        track_s3    <= track_s2;
+      end
+      gate_valid_s4 <= gate_valid_s3;
+      if (gate_valid_s3) begin
+        gate_row_s4 <= gate_row_s3;
+        diff_s4     <= {diff_high_now, diff_low_s3[DIFF_LOW_W-1:0]};
+        track_s4    <= track_s3;
       end
       // The tracking filter's next value is formed here, well ahead of the
       // profile update, which then only selects it. The update behind the
@@ -496,28 +536,44 @@ module hrs_est_decide
       // and the add in one cycle. The step is taken modulo 2^48, because the
       // updated value always lies between the old one and the new
       // coefficient.
-      gate_valid_s4 <= gate_valid_s3;
-      if (gate_valid_s3) begin
-        gate_row_s4   <= gate_row_s3;
-        track_s4      <= track_s3;
-        track_step_s4 <= TRACK_W'(diff_s3 >>> track_shift_q);
-      end
+      gate_valid_s5 <= gate_valid_s4;
       if (gate_valid_s4) begin
-        track_next_q[gate_row_s4-3'd1] <= track_s4 + track_step_s4;
+        gate_row_s5   <= gate_row_s4;
+        magnitude_s5  <= magnitude_s4;
+        track_s5      <= track_s4;
+        track_step_s5 <= TRACK_W'(diff_s4 >>> track_shift_q);
+      end
+      // The next value is added in two halves, the upper one with the carry
+      // a cycle later
+      gate_valid_s6 <= gate_valid_s5;
+      if (gate_valid_s5) begin
+        gate_row_s6        <= gate_row_s5;
+        track_low_s6       <= track_low_sum[TRACK_HALF_W-1:0];
+        track_carry_s6     <= track_low_sum[TRACK_HALF_W];
+        track_high_s6      <= track_s5[TRACK_W-1:TRACK_HALF_W];
+        track_step_high_s6 <= track_step_s5[TRACK_W-1:TRACK_HALF_W];
+      end
+      if (gate_valid_s6) begin
+        track_next_q[gate_row_s6-3'd1] <= {
+          track_high_s6 + track_step_high_s6 + (TRACK_W - TRACK_HALF_W)'(track_carry_s6),
+          track_low_s6
+        };
       end
     end
   end
 
   // |d| taken as d, or -d - 1 below zero
-  assign magnitude_s3 = diff_s3[DIFF_W-1] ? ~diff_s3[DIFF_W-2:0] : diff_s3[DIFF_W-2:0];
+  assign magnitude_s4 = diff_s4[DIFF_W-1] ? ~diff_s4[DIFF_W-2:0] : diff_s4[DIFF_W-2:0];
+  assign track_low_sum = {1'b0, track_s5[TRACK_HALF_W-1:0]}
+                       + {1'b0, track_step_s5[TRACK_HALF_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       distance_max_q <= '0;
     end else if (start) begin
       distance_max_q <= '0;
-    end else if (gate_valid_s3 && magnitude_s3 > distance_max_q) begin
-      distance_max_q <= magnitude_s3;
+    end else if (gate_valid_s5 && magnitude_s5 > distance_max_q) begin
+      distance_max_q <= magnitude_s5;
     end
   end
 
