@@ -66,7 +66,7 @@ module hrs_dma_header
       words[5][15:0]  = header_slot.fit.rms;
       words[6][15:0]  = header_slot.fit.hold_count;
       words[6][31:16] = header_slot.fit.jumps;
-      words[7][7:0]   = header_slot.fit.reject_cause;
+      words[7][8:0]   = header_slot.fit.reject_cause;
       words[7][31:16] = header_slot.fit.fit_id;
     end else begin
       for (int w = 0; w < MAX_CHANNELS / 4; w++) begin

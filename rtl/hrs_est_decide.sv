@@ -9,20 +9,18 @@ module hrs_est_decide
     input  logic                                     rst_n,
     // Closed accumulator buffers
     input  logic            [             1:0]       proj_dec_closed,
-    input  logic            [             1:0][15:0] proj_dec_jumps,
     output logic                                     dec_proj_read_buffer,
     output logic            [             3:0]       dec_proj_read_row,
     input  logic signed     [            63:0]       proj_dec_read_value,
     output logic                                     dec_proj_release,
     output logic                                     dec_proj_release_buffer,
-    // Oldest undecided chirp, and the fit settings of the oldest one with a
-    // basis
+    // Oldest undecided chirp with an entry and a basis, and its settings
     input  logic                                     queue_dec_valid,
-    input  logic                                     queue_dec_written,
-    input  logic                                     queue_dec_dropped,
     input  logic            [CBUF_ENTRY_W-1:0]       queue_dec_entry,
-    input  logic                                     queue_dec_basis_bank,
-    input  logic            [             7:0]       queue_dec_close_causes,
+    input  logic                                     queue_dec_fitted,
+    input  logic                                     queue_dec_buffer,
+    input  logic            [            15:0]       queue_dec_jumps,
+    input  logic            [       REJ_W-1:0]       queue_dec_close_causes,
     input  logic            [            11:0]       queue_dec_frame,
     input  logic            [            11:0]       queue_dec_chirp,
     input  logic            [   PROFILE_W-1:0]       queue_dec_profile,
@@ -34,8 +32,11 @@ module hrs_est_decide
     input  logic            [            31:0]       queue_dec_gate_limit,
     input  logic            [             3:0]       queue_dec_track_shift,
     input  logic signed     [            31:0]       queue_dec_phase_scale,
+    input  logic                                     queue_dec_basis_bank,
     output logic                                     dec_queue_pop,
-    output logic                                     dec_fit_pop,
+    // Chirp without a basis at its triage
+    input  logic                                     triage_dec_unfitted,
+    input  logic            [CBUF_ENTRY_W-1:0]       triage_dec_entry,
     // Seed coefficients of a chirp-buffer entry
     output logic            [CBUF_ENTRY_W-1:0]       dec_seed_entry,
     input  hrs_coef_t                                seed_dec_coef,
@@ -107,7 +108,7 @@ module hrs_est_decide
   state_e                         state_q;
   logic                           buffer_q;
   logic                           start;
-  logic            [         7:0] judge_causes;
+  logic            [   REJ_W-1:0] judge_causes;
   logic                           judge_accept;
   logic                           judge_gate;
   logic            [        15:0] judge_hold;
@@ -117,19 +118,18 @@ module hrs_est_decide
   logic            [SAMPLE_W-1:0] queue_samples_q;
 
   logic                           read_go;
-  logic                           unfitted_take;
+  logic                           fitted_q;
 
-  // A chirp with a basis goes to the sequencer, which then waits for its
-  // buffer to close. A chirp without one is decided as it leaves the queue.
-  assign start         = state_q == S_IDLE && queue_dec_valid && queue_dec_written;
-  assign read_go       = (start || state_q == S_CLOSE) && proj_dec_closed[buffer_q];
-  assign unfitted_take = queue_dec_valid && !queue_dec_written;
+  // A fitted chirp waits for its buffer to close. A chirp rejected without a
+  // fit goes straight to the judgement.
+  assign start = state_q == S_IDLE && queue_dec_valid;
+  assign read_go = (start && queue_dec_fitted && proj_dec_closed[queue_dec_buffer])
+                || (state_q == S_CLOSE && proj_dec_closed[buffer_q]);
 
   // ==========================================================================
   // Chirp of the decision
   // ==========================================================================
 
-  logic                           dropped_q;
   logic        [CBUF_ENTRY_W-1:0] entry_q;
   logic        [            11:0] frame_q;
   logic        [            11:0] chirp_q;
@@ -142,12 +142,14 @@ module hrs_est_decide
   logic        [            31:0] gate_limit_q;
   logic        [             3:0] track_shift_q;
   logic signed [            31:0] phase_scale_q;
-  logic        [             7:0] close_causes_q;
+  logic        [       REJ_W-1:0] close_causes_q;
   logic        [            15:0] jumps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dropped_q        <= 1'b0;
+      fitted_q         <= 1'b0;
+      buffer_q         <= 1'b0;
+      jumps_q          <= '0;
       entry_q          <= '0;
       frame_q          <= '0;
       chirp_q          <= '0;
@@ -162,7 +164,9 @@ module hrs_est_decide
       phase_scale_q    <= '0;
       close_causes_q   <= '0;
     end else if (start) begin
-      dropped_q        <= queue_dec_dropped;
+      fitted_q         <= queue_dec_fitted;
+      buffer_q         <= queue_dec_buffer;
+      jumps_q          <= queue_dec_jumps;
       entry_q          <= queue_dec_entry;
       frame_q          <= queue_dec_frame;
       chirp_q          <= queue_dec_chirp;
@@ -179,16 +183,7 @@ module hrs_est_decide
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      jumps_q <= '0;
-    end else if (read_go) begin
-      jumps_q <= proj_dec_jumps[buffer_q];
-    end
-  end
-
-  assign dec_queue_pop = start || unfitted_take;
-  assign dec_fit_pop   = start;
+  assign dec_queue_pop = start;
 
   // ==========================================================================
   // Profile state
@@ -257,7 +252,6 @@ module hrs_est_decide
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= S_IDLE;
-      buffer_q      <= 1'b0;
       row_q         <= '0;
       drain_q       <= '0;
       step_q        <= '0;
@@ -268,8 +262,10 @@ module hrs_est_decide
           if (read_go) begin
             state_q <= S_READ;
             row_q   <= '0;
-          end else if (start) begin
+          end else if (start && queue_dec_fitted) begin
             state_q <= S_CLOSE;
+          end else if (start) begin
+            state_q <= S_JUDGE;
           end
         end
         S_CLOSE: begin
@@ -319,7 +315,7 @@ module hrs_est_decide
           end
         end
         S_COEF: begin
-          state_q <= !dropped_q && est_fit_q.decision != FIT_SEED ? S_WAIT : S_SEND;
+          state_q <= est_fit_q.decision != FIT_SEED ? S_WAIT : S_SEND;
         end
         S_WAIT: begin
           if (coef_dec_done) begin
@@ -327,8 +323,7 @@ module hrs_est_decide
           end
         end
         S_SEND: begin
-          buffer_q <= ~buffer_q;
-          state_q  <= new_stale_q ? S_STALE : S_IDLE;
+          state_q <= new_stale_q ? S_STALE : S_IDLE;
         end
         default: state_q <= S_IDLE;
       endcase
@@ -656,6 +651,9 @@ module hrs_est_decide
     if (!rst_n) begin
       residual_q <= '0;
       distance_q <= '0;
+    end else if (start) begin
+      residual_q <= '0;
+      distance_q <= '0;
     end else if (state_q == S_RESIDUAL) begin
       residual_q <= residual_clamped;
       distance_q <= distance_max_q[DIFF_W-2:TRACK_FRAC];
@@ -694,6 +692,9 @@ module hrs_est_decide
       partial_q <= '0;
       root_q    <= '0;
     end else begin
+      if (start) begin
+        root_q <= '0;
+      end
       unique case (state_q)
         S_RESIDUAL: begin
           work_q    <= residual_clamped;
@@ -723,8 +724,8 @@ module hrs_est_decide
   always_comb begin
     judge_causes = close_causes_q;
     judge_causes[REJ_JUMPS] = jumps_q > jump_limit_q;
-    judge_causes[REJ_RESIDUAL] = residual_q > residual_limit_q;
-    judge_causes[REJ_GATE] = judge_gate && distance_q > gate_limit_q;
+    judge_causes[REJ_RESIDUAL] = fitted_q && residual_q > residual_limit_q;
+    judge_causes[REJ_GATE] = fitted_q && judge_gate && distance_q > gate_limit_q;
     judge_accept = judge_causes == '0;
     judge_hold = judge_accept ? '0 : hold_w == HOLD_MAX ? hold_w : hold_w + 16'd1;
     judge_stale = !judge_accept && has_fit_w && (stale_w || judge_hold >= hold_limit_q);
@@ -844,7 +845,7 @@ module hrs_est_decide
   // Coefficients E
   // ==========================================================================
 
-  assign dec_coef_start   = state_q == S_COEF && !dropped_q && est_fit_q.decision != FIT_SEED;
+  assign dec_coef_start   = state_q == S_COEF && est_fit_q.decision != FIT_SEED;
   assign dec_coef_order   = order_q;
   assign dec_coef_bank    = basis_bank_q;
   assign dec_coef_scale   = phase_scale_q;
@@ -887,7 +888,7 @@ module hrs_est_decide
     no_basis_fit.reject_cause[REJ_NO_BASIS] = 1'b1;
   end
 
-  assign unfitted_push = unfitted_take && !queue_dec_dropped;
+  assign unfitted_push = triage_dec_unfitted;
 
   hrs_fifo #(
       .DEPTH(CBUF_ENTRIES),
@@ -896,7 +897,7 @@ module hrs_est_decide
       .clk             (clk),
       .rst_n           (rst_n),
       .fifo_push       (unfitted_push),
-      .fifo_push_data  (queue_dec_entry),
+      .fifo_push_data  (triage_dec_entry),
       .fifo_full       (unfitted_full),
       .fifo_almost_full(unused_unfitted_almost_full),
       .fifo_pop        (unfitted_send),
@@ -929,7 +930,7 @@ module hrs_est_decide
   logic seq_send;
   logic seq_seed;
 
-  assign seq_send            = state_q == S_SEND && !dropped_q;
+  assign seq_send            = state_q == S_SEND;
   assign seq_seed            = est_fit_q.decision == FIT_SEED;
   assign unfitted_send       = !unfitted_empty && !seq_send;
 

@@ -12,13 +12,14 @@ module hrs_est_project #(
     input  logic        [LOG2_NMAX-1:0]       ref_est_index,
     input  logic signed [         31:0]       ref_est_residual,
     input  logic                              ref_est_done,
-    input  logic        [         15:0]       ref_est_jumps,
-    // Basis bank of the filling chirp and of the one after it, and whether
-    // the bank had been written at the chirp's open
+    // Basis bank of the filling chirp and of the one after it, whether each
+    // was given a buffer at its open, and whether the filling chirp's close
+    // flags condemn it
     input  logic                              queue_proj_bank,
     input  logic                              queue_proj_bank_next,
-    input  logic                              queue_proj_written,
-    input  logic                              queue_proj_written_next,
+    input  logic                              queue_proj_projected,
+    input  logic                              queue_proj_projected_next,
+    input  logic                              queue_proj_discard,
     // Basis table
     output logic                              proj_basis_rd_en,
     output logic                              proj_basis_rd_bank,
@@ -26,7 +27,6 @@ module hrs_est_project #(
     input  logic signed [          7:0][17:0] tables_proj_basis,
     // Closed buffers and their read port
     output logic        [          1:0]       proj_dec_closed,
-    output logic        [          1:0][15:0] proj_dec_jumps,
     input  logic                              dec_proj_read_buffer,
     input  logic        [          3:0]       dec_proj_read_row,
     output logic signed [         63:0]       proj_dec_read_value,
@@ -51,23 +51,26 @@ module hrs_est_project #(
 
   // A residual in the cycle of a chirp end belongs to the closing chirp,
   // unless it is sample 0, which only the next chirp can have there.
-  // Chirps without a basis are not fitted, so they take no buffer and their
-  // samples are not accumulated.
+  // Only projected chirps take a buffer and accumulate. A condemned chirp's
+  // buffer is cleared at its end instead of closed, and the fill pointer
+  // stays on it for the next projected chirp.
   logic                      to_next;
   logic                      fill_q;
   logic                      fill_next;
-  logic                      sample_written;
+  logic                      sample_projected;
   logic                      sample_add;
   logic                      sample_buffer;
   logic                      close_buffer;
+  logic                      drop_buffer;
   logic signed [  LEVEL_W:0] level_wide;
   logic signed [LEVEL_W-1:0] level;
 
   assign to_next = ref_est_done && ref_est_valid && ref_est_index == '0;
-  assign close_buffer = ref_est_done && queue_proj_written;
+  assign close_buffer = ref_est_done && queue_proj_projected && !queue_proj_discard;
+  assign drop_buffer = ref_est_done && queue_proj_projected && queue_proj_discard;
   assign fill_next = close_buffer ? ~fill_q : fill_q;
-  assign sample_written = to_next ? queue_proj_written_next : queue_proj_written;
-  assign sample_add = ref_est_valid && sample_written;
+  assign sample_projected = to_next ? queue_proj_projected_next : queue_proj_projected;
+  assign sample_add = ref_est_valid && sample_projected;
   assign sample_buffer = to_next ? fill_next : fill_q;
 
   assign proj_basis_rd_en = sample_add;
@@ -103,9 +106,10 @@ module hrs_est_project #(
 
   logic                      valid_s1;
   logic                      buffer_s1;
+  logic                      fresh_s1;
   logic                      done_s1;
+  logic                      drop_s1;
   logic                      done_buffer_s1;
-  logic        [       15:0] jumps_s1;
   logic signed [       31:0] residual_s1;
   logic signed [LEVEL_W-1:0] level_s1;
 
@@ -113,22 +117,24 @@ module hrs_est_project #(
     if (!rst_n) begin
       valid_s1       <= 1'b0;
       buffer_s1      <= 1'b0;
+      fresh_s1       <= 1'b0;
       done_s1        <= 1'b0;
+      drop_s1        <= 1'b0;
       done_buffer_s1 <= 1'b0;
-      jumps_s1       <= '0;
       residual_s1    <= '0;
       level_s1       <= '0;
     end else begin
       valid_s1 <= sample_add;
       done_s1  <= close_buffer;
+      drop_s1  <= drop_buffer;
       if (sample_add) begin
         buffer_s1   <= sample_buffer;
+        fresh_s1    <= to_next;
         residual_s1 <= ref_est_residual;
         level_s1    <= level;
       end
-      if (close_buffer) begin
+      if (close_buffer || drop_buffer) begin
         done_buffer_s1 <= fill_q;
-        jumps_s1       <= ref_est_jumps;
       end
     end
   end
@@ -143,9 +149,10 @@ module hrs_est_project #(
   logic signed [        7:0][17:0] basis_s2;
   logic                            valid_s2;
   logic                            buffer_s2;
+  logic                            fresh_s2;
   logic                            done_s2;
+  logic                            drop_s2;
   logic                            done_buffer_s2;
-  logic        [       15:0]       jumps_s2;
   logic signed [       31:0]       residual_s2;
   logic signed [LEVEL_W-1:0]       level_s2;
 
@@ -154,17 +161,19 @@ module hrs_est_project #(
       basis_s2       <= '0;
       valid_s2       <= 1'b0;
       buffer_s2      <= 1'b0;
+      fresh_s2       <= 1'b0;
       done_s2        <= 1'b0;
+      drop_s2        <= 1'b0;
       done_buffer_s2 <= 1'b0;
-      jumps_s2       <= '0;
       residual_s2    <= '0;
       level_s2       <= '0;
     end else begin
       valid_s2       <= valid_s1;
       buffer_s2      <= buffer_s1;
+      fresh_s2       <= fresh_s1;
       done_s2        <= done_s1;
+      drop_s2        <= drop_s1;
       done_buffer_s2 <= done_buffer_s1;
-      jumps_s2       <= jumps_s1;
       if (valid_s1) begin
         basis_s2    <= tables_proj_basis;
         residual_s2 <= residual_s1;
@@ -207,57 +216,54 @@ module hrs_est_project #(
   );
 
   // Control, matched to the multipliers
-  logic        valid_s3;
-  logic        buffer_s3;
-  logic        done_s3;
-  logic        done_buffer_s3;
-  logic [15:0] jumps_s3;
-  logic        valid_s4;
-  logic        buffer_s4;
-  logic        done_s4;
-  logic        done_buffer_s4;
-  logic [15:0] jumps_s4;
-  logic        valid_s5;
-  logic        buffer_s5;
-  logic        done_s5;
-  logic        done_buffer_s5;
-  logic [15:0] jumps_s5;
+  typedef struct packed {
+    logic valid;
+    logic buffer;
+    logic fresh;
+    logic done;
+    logic drop;
+    logic done_buffer;
+  } control_t;
+
+  control_t control_s2;
+  control_t control_s3;
+  control_t control_s4;
+  control_t control_s5;
+  logic     valid_s5;
+  logic     buffer_s5;
+  logic     fresh_s5;
+  logic     done_s5;
+  logic     drop_s5;
+  logic     done_buffer_s5;
+
+  always_comb begin
+    control_s2             = '0;
+    control_s2.valid       = valid_s2;
+    control_s2.buffer      = buffer_s2;
+    control_s2.fresh       = fresh_s2;
+    control_s2.done        = done_s2;
+    control_s2.drop        = drop_s2;
+    control_s2.done_buffer = done_buffer_s2;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3       <= 1'b0;
-      buffer_s3      <= 1'b0;
-      done_s3        <= 1'b0;
-      done_buffer_s3 <= 1'b0;
-      jumps_s3       <= '0;
-      valid_s4       <= 1'b0;
-      buffer_s4      <= 1'b0;
-      done_s4        <= 1'b0;
-      done_buffer_s4 <= 1'b0;
-      jumps_s4       <= '0;
-      valid_s5       <= 1'b0;
-      buffer_s5      <= 1'b0;
-      done_s5        <= 1'b0;
-      done_buffer_s5 <= 1'b0;
-      jumps_s5       <= '0;
+      control_s3 <= '0;
+      control_s4 <= '0;
+      control_s5 <= '0;
     end else begin
-      valid_s3       <= valid_s2;
-      buffer_s3      <= buffer_s2;
-      done_s3        <= done_s2;
-      done_buffer_s3 <= done_buffer_s2;
-      jumps_s3       <= jumps_s2;
-      valid_s4       <= valid_s3;
-      buffer_s4      <= buffer_s3;
-      done_s4        <= done_s3;
-      done_buffer_s4 <= done_buffer_s3;
-      jumps_s4       <= jumps_s3;
-      valid_s5       <= valid_s4;
-      buffer_s5      <= buffer_s4;
-      done_s5        <= done_s4;
-      done_buffer_s5 <= done_buffer_s4;
-      jumps_s5       <= jumps_s4;
+      control_s3 <= control_s2;
+      control_s4 <= control_s3;
+      control_s5 <= control_s4;
     end
   end
+
+  assign valid_s5       = control_s5.valid;
+  assign buffer_s5      = control_s5.buffer;
+  assign fresh_s5       = control_s5.fresh;
+  assign done_s5        = control_s5.done;
+  assign drop_s5        = control_s5.drop;
+  assign done_buffer_s5 = control_s5.done_buffer;
 
   // ==========================================================================
   // Stage s5: split accumulators
@@ -270,7 +276,6 @@ module hrs_est_project #(
   logic        [N_BUFFERS-1:0][N_ACC-1:0][HALF_W-1:0] acc_high_q;
   logic        [N_BUFFERS-1:0][N_ACC-1:0]             acc_carry_q;
   logic        [N_BUFFERS-1:0]                        closed_q;
-  logic        [N_BUFFERS-1:0][     15:0]             jumps_q;
   logic signed [    N_ACC-1:0][     63:0]             addend;
 
   always_comb begin
@@ -281,11 +286,15 @@ module hrs_est_project #(
   end
 
   for (genvar b = 0; b < N_BUFFERS; b++) begin : g_buffer
+    logic drop;
     logic clear;
     logic add;
 
-    assign clear = dec_proj_release && dec_proj_release_buffer == b[0];
-    assign add   = valid_s5 && buffer_s5 == b[0];
+    // A dropped buffer keeps only a first sample of the next chirp that
+    // arrives in the same cycle, never the last sample of its own chirp
+    assign drop  = drop_s5 && done_buffer_s5 == b[0];
+    assign clear = (dec_proj_release && dec_proj_release_buffer == b[0]) || drop;
+    assign add   = valid_s5 && buffer_s5 == b[0] && !(drop && !fresh_s5);
 
     for (genvar k = 0; k < N_ACC; k++) begin : g_acc
       logic [HALF_W-1:0] low_base;
@@ -318,10 +327,8 @@ module hrs_est_project #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         closed_q[b] <= 1'b0;
-        jumps_q[b]  <= '0;
       end else if (done_s5 && done_buffer_s5 == b[0]) begin
         closed_q[b] <= 1'b1;
-        jumps_q[b]  <= jumps_s5;
       end else if (clear) begin
         closed_q[b] <= 1'b0;
       end
@@ -329,7 +336,6 @@ module hrs_est_project #(
   end
 
   assign proj_dec_closed = closed_q;
-  assign proj_dec_jumps  = jumps_q;
 
   // ==========================================================================
   // Read port

@@ -50,6 +50,7 @@ module hrs_estimator
     output logic                                est_regs_err_valid,
     output hrs_err_rec_t                        est_regs_err,
     input  logic                                regs_est_err_ready,
+    output logic                                est_regs_err_lost,
     output logic                                est_regs_fit_accept,
     output logic                                est_regs_fit_reject,
     output logic                                est_regs_irq_stale,
@@ -60,28 +61,31 @@ module hrs_estimator
     output hrs_coef_t                           est_cbuf_coef
 );
 
-  // A chirp waits here from its open to the cycle after its reference
+  // A chirp waits here from its open to the cycle in which its reference
   // completes. Chirps close at most one a cycle, so an open finds at most the
-  // chirps of the last CLOSE_TO_DONE + 2 closes, one of them leaving in that
+  // chirps of the last CLOSE_TO_DONE + 1 closes, one of them leaving in that
   // cycle, which the FIFO does not count as free.
   localparam int CHIRP_DEPTH = CLOSE_TO_DONE + 3;
-  localparam int FIT_DEPTH = 4;
+  localparam int DECISION_DEPTH = CBUF_ENTRIES;
   localparam int RECORD_DEPTH = 4;
+  localparam int N_BUFFERS = 2;
   localparam int CHIRP_COUNT_W = $clog2(CHIRP_DEPTH + 1);
   localparam int CHIRP_INDEX_W = $clog2(CHIRP_DEPTH);
+  localparam int FLIGHT_W = $clog2(CHIRP_DEPTH + CBUF_ENTRIES + 1);
 
   // Implausible samples still enter the fit with their coasted residual
   logic unused_implausible;
   assign unused_implausible = ref_est_implausible;
 
   // ==========================================================================
-  // Chirps between open and decision
+  // Chirps between open and reference complete
   // ==========================================================================
 
   // Every chirp in order, few bits each
   typedef struct packed {
     logic                    written;
     logic                    dropped;
+    logic                    projected;
     logic [CBUF_ENTRY_W-1:0] entry;
     logic                    basis_bank;
   } chirp_order_t;
@@ -94,13 +98,14 @@ module hrs_estimator
     logic short_flag;
   } close_flags_t;
 
-  // Fit settings, only for chirps whose bank holds a basis
+  // Fit settings of a chirp with a chirp-buffer entry
   typedef struct packed {
     logic [11:0]          frame;
     logic [11:0]          chirp;
     logic [PROFILE_W-1:0] profile;
     logic [SAMPLE_W-1:0]  samples;
     logic [2:0]           order;
+    logic                 basis_bank;
     logic [15:0]          jump_limit;
     logic [15:0]          hold_limit;
     logic [31:0]          residual_limit;
@@ -110,36 +115,37 @@ module hrs_estimator
   } fit_info_t;
 
   logic         [                    1:0] tables_bank_written;
+  logic         [$clog2(N_BUFFERS+1)-1:0] held_q;
+  logic                                   open_projected;
   chirp_order_t                           open_order;
   close_flags_t                           close_flags;
   fit_info_t                              open_fit;
   chirp_order_t                           head_order;
   close_flags_t                           head_flags;
-  fit_info_t                              head_fit;
-  logic         [                    7:0] head_close_causes;
+  logic         [              REJ_W-1:0] head_close_causes;
+  logic                                   head_condemned;
   logic                                   order_empty;
   logic                                   flags_empty;
-  logic                                   fit_empty;
-  logic                                   dec_queue_pop;
-  logic                                   dec_fit_pop;
-  logic                                   fit_push;
   // Watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                   order_full;
   logic                                   flags_full;
-  logic                                   fit_full;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   unused_almost_full_1;
   logic                                   unused_almost_full_2;
-  logic                                   unused_almost_full_3;
   logic         [      CHIRP_COUNT_W-1:0] unused_count_1;
   logic         [      CHIRP_COUNT_W-1:0] unused_count_2;
-  logic         [$clog2(FIT_DEPTH+1)-1:0] unused_count_3;
+
+  // A chirp is fitted only with a buffer of its own, taken at its open
+  assign open_projected = !timing_est_open_dropped
+                       && tables_bank_written[timing_est_open_rec.basis_bank]
+                       && 32'(held_q) < N_BUFFERS;
 
   always_comb begin
     open_order                        = '0;
     open_order.written                = tables_bank_written[timing_est_open_rec.basis_bank];
     open_order.dropped                = timing_est_open_dropped;
+    open_order.projected              = open_projected;
     open_order.entry                  = timing_est_open_entry;
     open_order.basis_bank             = timing_est_open_rec.basis_bank;
 
@@ -155,6 +161,7 @@ module hrs_estimator
     open_fit.profile                  = timing_est_open_rec.profile;
     open_fit.samples                  = timing_est_open_rec.samples;
     open_fit.order                    = timing_est_open_rec.order;
+    open_fit.basis_bank               = timing_est_open_rec.basis_bank;
     open_fit.jump_limit               = timing_est_open_profile.jump_limit;
     open_fit.hold_limit               = timing_est_open_profile.hold_limit;
     open_fit.residual_limit           = timing_est_open_profile.residual_limit;
@@ -169,8 +176,10 @@ module hrs_estimator
     head_close_causes[REJ_MISALIGNED] = head_flags.misaligned;
   end
 
-  assign fit_push = timing_est_open && open_order.written;
+  assign head_condemned = head_close_causes != '0;
 
+  // Both queues give up their head in the cycle of the reference end, so
+  // they never wait for the sequencer
   hrs_fifo #(
       .DEPTH(CHIRP_DEPTH),
       .WIDTH($bits(chirp_order_t))
@@ -181,7 +190,7 @@ module hrs_estimator
       .fifo_push_data  (open_order),
       .fifo_full       (order_full),
       .fifo_almost_full(unused_almost_full_1),
-      .fifo_pop        (dec_queue_pop),
+      .fifo_pop        (ref_est_done && !order_empty),
       .fifo_pop_data   (head_order),
       .fifo_empty      (order_empty),
       .fifo_count      (unused_count_1)
@@ -197,51 +206,27 @@ module hrs_estimator
       .fifo_push_data  (close_flags),
       .fifo_full       (flags_full),
       .fifo_almost_full(unused_almost_full_2),
-      .fifo_pop        (dec_queue_pop),
+      .fifo_pop        (ref_est_done && !flags_empty),
       .fifo_pop_data   (head_flags),
       .fifo_empty      (flags_empty),
       .fifo_count      (unused_count_2)
   );
 
-  hrs_fifo #(
-      .DEPTH(FIT_DEPTH),
-      .WIDTH($bits(fit_info_t))
-  ) u_fit_queue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fifo_push       (fit_push),
-      .fifo_push_data  (open_fit),
-      .fifo_full       (fit_full),
-      .fifo_almost_full(unused_almost_full_3),
-      .fifo_pop        (dec_fit_pop),
-      .fifo_pop_data   (head_fit),
-      .fifo_empty      (fit_empty),
-      .fifo_count      (unused_count_3)
-  );
-
-  // Reference-complete events not yet taken by a decision
-  logic [CHIRP_COUNT_W-1:0] ended_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ended_q <= '0;
-    end else if (ref_est_done != dec_queue_pop) begin
-      ended_q <= ref_est_done ? ended_q + 1'b1 : ended_q - 1'b1;
-    end
-  end
-
   // ==========================================================================
-  // Seed coefficients by chirp-buffer entry
+  // Settings and seeds by chirp-buffer entry
   // ==========================================================================
 
   // An entry is opened again only after the chirp buffer has read the chirp,
-  // which needs its fit, so the seed stays in place until the decision.
+  // which needs its fit, so both stay in place until the decision.
   hrs_coef_t                    seed_q         [CBUF_ENTRIES];
+  fit_info_t                    settings_q     [CBUF_ENTRIES];
   logic      [CBUF_ENTRY_W-1:0] dec_seed_entry;
+  fit_info_t                    head_fit;
 
   always_ff @(posedge clk) begin
     if (timing_est_open && !timing_est_open_dropped) begin
-      seed_q[timing_est_open_entry] <= timing_est_open_seed;
+      seed_q[timing_est_open_entry]     <= timing_est_open_seed;
+      settings_q[timing_est_open_entry] <= open_fit;
     end
   end
 
@@ -250,11 +235,11 @@ module hrs_estimator
   // ==========================================================================
 
   logic [  CHIRP_DEPTH-1:0] bank_queue_q;
-  logic [  CHIRP_DEPTH-1:0] written_queue_q;
+  logic [  CHIRP_DEPTH-1:0] projected_queue_q;
   logic [CHIRP_COUNT_W-1:0] bank_count_q;
   logic [CHIRP_COUNT_W-1:0] bank_count_next;
   logic [  CHIRP_DEPTH-1:0] bank_queue_next;
-  logic [  CHIRP_DEPTH-1:0] written_queue_next;
+  logic [  CHIRP_DEPTH-1:0] projected_queue_next;
   // Watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                     bank_full;
@@ -263,30 +248,105 @@ module hrs_estimator
   assign bank_full = 32'(bank_count_q) == CHIRP_DEPTH;
 
   always_comb begin
-    bank_queue_next    = bank_queue_q;
-    written_queue_next = written_queue_q;
-    bank_count_next    = bank_count_q;
+    bank_queue_next      = bank_queue_q;
+    projected_queue_next = projected_queue_q;
+    bank_count_next      = bank_count_q;
     if (ref_est_done && bank_count_next != '0) begin
-      bank_queue_next    = bank_queue_next >> 1;
-      written_queue_next = written_queue_next >> 1;
-      bank_count_next    = bank_count_next - 1'b1;
+      bank_queue_next      = bank_queue_next >> 1;
+      projected_queue_next = projected_queue_next >> 1;
+      bank_count_next      = bank_count_next - 1'b1;
     end
     if (timing_est_open && 32'(bank_count_next) != CHIRP_DEPTH) begin
-      bank_queue_next[CHIRP_INDEX_W'(bank_count_next)]    = open_order.basis_bank;
-      written_queue_next[CHIRP_INDEX_W'(bank_count_next)] = open_order.written;
-      bank_count_next = bank_count_next + 1'b1;
+      bank_queue_next[CHIRP_INDEX_W'(bank_count_next)]      = open_order.basis_bank;
+      projected_queue_next[CHIRP_INDEX_W'(bank_count_next)] = open_order.projected;
+      bank_count_next                                       = bank_count_next + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_queue_q    <= '0;
-      written_queue_q <= '0;
-      bank_count_q    <= '0;
+      bank_queue_q      <= '0;
+      projected_queue_q <= '0;
+      bank_count_q      <= '0;
     end else if (ref_est_done || timing_est_open) begin
-      bank_queue_q    <= bank_queue_next;
-      written_queue_q <= written_queue_next;
-      bank_count_q    <= bank_count_next;
+      bank_queue_q      <= bank_queue_next;
+      projected_queue_q <= projected_queue_next;
+      bank_count_q      <= bank_count_next;
+    end
+  end
+
+  // ==========================================================================
+  // Triage at the reference end
+  // ==========================================================================
+
+  // Chirps with an entry and a basis wait for the sequencer in chirp order.
+  // Each holds its own entry until its fit is sent, so four slots suffice.
+  typedef struct packed {
+    logic [CBUF_ENTRY_W-1:0] entry;
+    logic [REJ_W-1:0]        close_causes;
+    logic [15:0]             jumps;
+    logic                    fitted;
+    logic                    buffer;
+  } decision_t;
+
+  decision_t                                triage_decision;
+  decision_t                                head_decision;
+  logic                                     triage_decide;
+  logic                                     triage_unfitted;
+  logic                                     triage_leave;
+  logic                                     triage_drop;
+  logic                                     decision_empty;
+  logic                                     dec_queue_pop;
+  logic                                     proj_fill_buffer;
+  // Watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     decision_full;
+  logic      [$clog2(DECISION_DEPTH+1)-1:0] decision_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     unused_almost_full_3;
+
+  assign triage_decide   = ref_est_done && head_order.written && !head_order.dropped;
+  assign triage_unfitted = ref_est_done && !head_order.written && !head_order.dropped;
+  assign triage_leave    = ref_est_done && (head_order.dropped || !head_order.written);
+  assign triage_drop     = ref_est_done && head_order.projected && head_condemned;
+
+  always_comb begin
+    triage_decision                        = '0;
+    triage_decision.entry                  = head_order.entry;
+    triage_decision.close_causes           = head_close_causes;
+    triage_decision.close_causes[REJ_BUSY] = !head_order.projected;
+    triage_decision.jumps                  = ref_est_jumps;
+    triage_decision.fitted                 = head_order.projected && !head_condemned;
+    triage_decision.buffer                 = proj_fill_buffer;
+  end
+
+  hrs_fifo #(
+      .DEPTH(DECISION_DEPTH),
+      .WIDTH($bits(decision_t))
+  ) u_decision_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fifo_push       (triage_decide),
+      .fifo_push_data  (triage_decision),
+      .fifo_full       (decision_full),
+      .fifo_almost_full(unused_almost_full_3),
+      .fifo_pop        (dec_queue_pop),
+      .fifo_pop_data   (head_decision),
+      .fifo_empty      (decision_empty),
+      .fifo_count      (decision_count)
+  );
+
+  assign head_fit = settings_q[head_decision.entry];
+
+  // Buffers held by projected chirps, from open to release
+  logic dec_proj_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (timing_est_open || triage_drop || dec_proj_release) begin
+      held_q <= held_q + $bits(held_q)'(timing_est_open && open_projected) -
+          $bits(held_q)'(triage_drop) - $bits(held_q)'(dec_proj_release);
     end
   end
 
@@ -330,44 +390,37 @@ module hrs_estimator
   // Projection
   // ==========================================================================
 
-  logic        [ 1:0]       proj_dec_closed;
-  logic        [ 1:0][15:0] proj_dec_jumps;
-  logic                     dec_proj_read_buffer;
-  logic        [ 3:0]       dec_proj_read_row;
-  logic signed [63:0]       proj_dec_read_value;
-  logic                     dec_proj_release;
-  logic                     dec_proj_release_buffer;
-  // Watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                     proj_fill_buffer;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ 1:0] proj_dec_closed;
+  logic               dec_proj_read_buffer;
+  logic        [ 3:0] dec_proj_read_row;
+  logic signed [63:0] proj_dec_read_value;
+  logic               dec_proj_release_buffer;
 
   hrs_est_project #(
       .LOG2_NMAX(LOG2_NMAX)
   ) u_project (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .ref_est_valid          (ref_est_valid),
-      .ref_est_index          (ref_est_index[LOG2_NMAX-1:0]),
-      .ref_est_residual       (ref_est_residual),
-      .ref_est_done           (ref_est_done),
-      .ref_est_jumps          (ref_est_jumps),
-      .queue_proj_bank        (bank_queue_q[0]),
-      .queue_proj_bank_next   (bank_queue_q[1]),
-      .queue_proj_written     (written_queue_q[0]),
-      .queue_proj_written_next(written_queue_q[1]),
-      .proj_basis_rd_en       (proj_basis_rd_en),
-      .proj_basis_rd_bank     (proj_basis_rd_bank),
-      .proj_basis_rd_addr     (proj_basis_rd_addr),
-      .tables_proj_basis      (tables_proj_basis),
-      .proj_dec_closed        (proj_dec_closed),
-      .proj_dec_jumps         (proj_dec_jumps),
-      .dec_proj_read_buffer   (dec_proj_read_buffer),
-      .dec_proj_read_row      (dec_proj_read_row),
-      .proj_dec_read_value    (proj_dec_read_value),
-      .dec_proj_release       (dec_proj_release),
-      .dec_proj_release_buffer(dec_proj_release_buffer),
-      .proj_fill_buffer       (proj_fill_buffer)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ref_est_valid            (ref_est_valid),
+      .ref_est_index            (ref_est_index[LOG2_NMAX-1:0]),
+      .ref_est_residual         (ref_est_residual),
+      .ref_est_done             (ref_est_done),
+      .queue_proj_bank          (bank_queue_q[0]),
+      .queue_proj_bank_next     (bank_queue_q[1]),
+      .queue_proj_projected     (projected_queue_q[0]),
+      .queue_proj_projected_next(projected_queue_q[1]),
+      .queue_proj_discard       (head_condemned),
+      .proj_basis_rd_en         (proj_basis_rd_en),
+      .proj_basis_rd_bank       (proj_basis_rd_bank),
+      .proj_basis_rd_addr       (proj_basis_rd_addr),
+      .tables_proj_basis        (tables_proj_basis),
+      .proj_dec_closed          (proj_dec_closed),
+      .dec_proj_read_buffer     (dec_proj_read_buffer),
+      .dec_proj_read_row        (dec_proj_read_row),
+      .proj_dec_read_value      (proj_dec_read_value),
+      .dec_proj_release         (dec_proj_release),
+      .dec_proj_release_buffer  (dec_proj_release_buffer),
+      .proj_fill_buffer         (proj_fill_buffer)
   );
 
   // ==========================================================================
@@ -394,18 +447,17 @@ module hrs_estimator
       .clk                     (clk),
       .rst_n                   (rst_n),
       .proj_dec_closed         (proj_dec_closed),
-      .proj_dec_jumps          (proj_dec_jumps),
       .dec_proj_read_buffer    (dec_proj_read_buffer),
       .dec_proj_read_row       (dec_proj_read_row),
       .proj_dec_read_value     (proj_dec_read_value),
       .dec_proj_release        (dec_proj_release),
       .dec_proj_release_buffer (dec_proj_release_buffer),
-      .queue_dec_valid         (!order_empty && !flags_empty && ended_q != '0),
-      .queue_dec_written       (head_order.written),
-      .queue_dec_dropped       (head_order.dropped),
-      .queue_dec_entry         (head_order.entry),
-      .queue_dec_basis_bank    (head_order.basis_bank),
-      .queue_dec_close_causes  (head_close_causes),
+      .queue_dec_valid         (!decision_empty),
+      .queue_dec_entry         (head_decision.entry),
+      .queue_dec_fitted        (head_decision.fitted),
+      .queue_dec_buffer        (head_decision.buffer),
+      .queue_dec_jumps         (head_decision.jumps),
+      .queue_dec_close_causes  (head_decision.close_causes),
       .queue_dec_frame         (head_fit.frame),
       .queue_dec_chirp         (head_fit.chirp),
       .queue_dec_profile       (head_fit.profile),
@@ -417,8 +469,10 @@ module hrs_estimator
       .queue_dec_gate_limit    (head_fit.gate_limit),
       .queue_dec_track_shift   (head_fit.track_shift),
       .queue_dec_phase_scale   (head_fit.phase_scale),
+      .queue_dec_basis_bank    (head_fit.basis_bank),
       .dec_queue_pop           (dec_queue_pop),
-      .dec_fit_pop             (dec_fit_pop),
+      .triage_dec_unfitted     (triage_unfitted),
+      .triage_dec_entry        (head_order.entry),
       .dec_seed_entry          (dec_seed_entry),
       .seed_dec_coef           (seed_q[dec_seed_entry]),
       .regs_est_profile_reset  (regs_est_profile_reset),
@@ -463,28 +517,25 @@ module hrs_estimator
   // Basis banks in use, from open to the end of the decision
   // ==========================================================================
 
-  // An unfitted chirp is decided when it leaves the queue, a fitted one when
-  // the sequencer sends it, so two chirps can leave in one cycle.
-  logic [1:0][CHIRP_COUNT_W-1:0] flight_q;
-  logic                          unfitted_done;
-
-  assign unfitted_done = dec_queue_pop && !head_order.written;
+  // A dropped chirp or one without a basis leaves at its triage, any other
+  // when the sequencer sends its fit, so two chirps can leave in one cycle.
+  logic [1:0][FLIGHT_W-1:0] flight_q;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_flight
     logic enter;
-    logic leave_unfitted;
-    logic leave_fitted;
+    logic leave_triage;
+    logic leave_decided;
 
-    assign enter          = timing_est_open && timing_est_open_rec.basis_bank == bank[0];
-    assign leave_unfitted = unfitted_done && head_order.basis_bank == bank[0];
-    assign leave_fitted   = dec_done && dec_done_basis_bank == bank[0];
+    assign enter         = timing_est_open && timing_est_open_rec.basis_bank == bank[0];
+    assign leave_triage  = triage_leave && head_order.basis_bank == bank[0];
+    assign leave_decided = dec_done && dec_done_basis_bank == bank[0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         flight_q[bank] <= '0;
-      end else if (enter || leave_unfitted || leave_fitted) begin
-        flight_q[bank] <= flight_q[bank] + CHIRP_COUNT_W'(enter)
-                        - CHIRP_COUNT_W'(leave_unfitted) - CHIRP_COUNT_W'(leave_fitted);
+      end else if (enter || leave_triage || leave_decided) begin
+        flight_q[bank] <= flight_q[bank] + FLIGHT_W'(enter)
+                        - FLIGHT_W'(leave_triage) - FLIGHT_W'(leave_decided);
       end
     end
 
@@ -496,10 +547,7 @@ module hrs_estimator
   // ==========================================================================
 
   logic                              record_empty;
-  // Watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                              record_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                              unused_almost_full_4;
   logic [$clog2(RECORD_DEPTH+1)-1:0] unused_count_4;
 
@@ -509,7 +557,7 @@ module hrs_estimator
   ) u_records (
       .clk             (clk),
       .rst_n           (rst_n),
-      .fifo_push       (dec_err_valid),
+      .fifo_push       (dec_err_valid && !record_full),
       .fifo_push_data  (dec_err),
       .fifo_full       (record_full),
       .fifo_almost_full(unused_almost_full_4),
@@ -519,6 +567,9 @@ module hrs_estimator
       .fifo_count      (unused_count_4)
   );
 
+  // A record that finds the queue full is lost and reported as a log
+  // overflow, as the register file does for its own log
   assign est_regs_err_valid = !record_empty;
+  assign est_regs_err_lost  = dec_err_valid && record_full;
 
 endmodule

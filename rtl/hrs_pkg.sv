@@ -27,6 +27,7 @@ package hrs_pkg;
   localparam int SLOT_W = $clog2(N_SLOTS);
   localparam int CBUF_ENTRY_W = $clog2(CBUF_ENTRIES);
   localparam int FIT_ID_W = 16;
+  localparam int REJ_W = 9;
   localparam int LOG2N_W = 4;
   localparam int SAMPLE_W = MAX_LOG2N + 1;
   localparam int INDEX_W = MAX_LOG2N;
@@ -170,7 +171,7 @@ package hrs_pkg;
   typedef struct packed {
     hrs_fit_e               decision;
     logic [FIT_ID_W-1:0]    fit_id;       // 0 for seed coefficients
-    logic [7:0]             reject_cause; // one bit per hrs_reject_e
+    logic [REJ_W-1:0]       reject_cause; // one bit per hrs_reject_e
     logic [31:0]            residual;     // energy, 2^-32 turns^2
     logic [15:0]            rms;          // residual RMS, 2^-16 turns
     logic [15:0]            hold_count;
@@ -185,7 +186,8 @@ package hrs_pkg;
     REJ_RESIDUAL   = 4,
     REJ_GATE       = 5,
     REJ_MISALIGNED = 6,
-    REJ_NO_BASIS   = 7
+    REJ_NO_BASIS   = 7,
+    REJ_BUSY       = 8
   } hrs_reject_e;
 
   // One chirp slot of the back end: record, fit and coefficients

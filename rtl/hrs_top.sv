@@ -117,7 +117,9 @@ module hrs_top
   logic                                                       est_regs_fit_accept;
   logic                                                       est_regs_fit_reject;
   logic                                                       est_regs_irq_stale;
-  logic             [  STREAM_W+2:0]                          timing_regs_err_lost;
+  logic             [    STREAM_W+2:0]                        timing_regs_err_lost;
+  logic                                                       est_regs_err_lost;
+  logic             [    STREAM_W+2:0]                        regs_err_lost;
   logic             [             2:0]                        cbuf_regs_entries_used;
 
   // Front end
@@ -298,7 +300,7 @@ module hrs_top
       .est_regs_irq_stale        (est_regs_irq_stale),
       .est_regs_fit_accept       (est_regs_fit_accept),
       .est_regs_fit_reject       (est_regs_fit_reject),
-      .timing_regs_err_lost      (timing_regs_err_lost),
+      .timing_regs_err_lost      (regs_err_lost),
       .regs_est_profile_reset    (regs_est_profile_reset),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
       .cbuf_regs_window_busy     (cbuf_regs_window_busy),
@@ -579,6 +581,7 @@ module hrs_top
       .est_regs_err_valid     (est_regs_err_valid),
       .est_regs_err           (est_regs_err),
       .regs_est_err_ready     (regs_est_err_ready),
+      .est_regs_err_lost      (est_regs_err_lost),
       .est_regs_fit_accept    (est_regs_fit_accept),
       .est_regs_fit_reject    (est_regs_fit_reject),
       .est_regs_irq_stale     (est_regs_irq_stale),
@@ -587,6 +590,10 @@ module hrs_top
       .est_cbuf_fit           (est_cbuf_fit),
       .est_cbuf_coef          (est_cbuf_coef)
   );
+
+  // Records lost in the estimator's queue set the log overflow as those lost
+  // in chirp timing's queue do
+  assign regs_err_lost = timing_regs_err_lost | (STREAM_W + 3)'(est_regs_err_lost);
 
   // ==========================================================================
   // Back-end enable

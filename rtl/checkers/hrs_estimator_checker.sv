@@ -17,11 +17,17 @@ module hrs_estimator_checker
     input logic                                          dec_busy,
     input logic                                          dec_waiting,
     input logic                                          dec_queue_pop,
-    input logic                                          dec_fit_pop,
-    input logic                                          queue_valid,
-    input logic                                          queue_written,
-    input logic                                          fit_empty,
-    input logic                                          fit_push,
+    input logic                                          triage_decide,
+    input logic                                          triage_unfitted,
+    input logic                                          triage_drop,
+    input logic                                          decision_full,
+    input logic            [             2:0]            decision_count,
+    input logic            [             2:0]            unfitted_count,
+    input logic            [             1:0]            held,
+    input logic                                          open_projected,
+    input logic            [            11:0]            dec_chirp,
+    input logic            [            11:0]            open_chirp,
+    input logic                                          open_bank,
     input logic            [             1:0]            proj_dec_closed,
     input logic                                          proj_add,
     input logic                                          proj_add_buffer,
@@ -49,10 +55,10 @@ module hrs_estimator_checker
     input logic                                          tables_forward_basis,
     input logic                                          order_full,
     input logic                                          flags_full,
-    input logic                                          fit_full,
     input logic                                          bank_full,
     input logic                                          record_full,
-    input logic                                          dec_err_valid
+    input logic                                          dec_err_valid,
+    input logic                                          est_regs_err_lost
 );
 
   // Decision of order 7 with the residual RMS, datasheet cycle budget
@@ -153,6 +159,10 @@ module hrs_estimator_checker
         ended
     );
 
+  done_pairing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_est_done |-> ended < closed)
+  else $error("%m: reference complete without a closed chirp");
+
   // The queue bound assumes that a reference completes at most CLOSE_TO_DONE
   // cycles after its close. Close cycles are kept in a ring until then.
   longint cycle;
@@ -177,18 +187,80 @@ module hrs_estimator_checker
         CLOSE_TO_DONE
     );
 
-  // A chirp with a basis must find the sequencer idle when its reference
-  // completes, or the chirps behind it back up. Chirps with a basis that
-  // close closer than the decision time break this rule.
-  fit_spacing_a :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_valid && queue_written |->
-                   !dec_busy && !dec_waiting)
-  else $error("%m: chirp with a basis waits for the sequencer");
+  // ==========================================================================
+  // Decision queue bound
+  // ==========================================================================
 
-  // The sequencer takes only chirps with a basis, whose settings are queued
-  fit_queue_a :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_fit_pop |-> queue_written && !fit_empty)
-  else $error("%m: fitted decision without its settings");
+  // Chirps waiting for the sequencer or the output port, and the one in the
+  // sequencer, each hold a chirp-buffer entry of their own
+  int pending;
+
+  assign pending = int'(decision_count) + int'(unfitted_count) + int'(dec_busy || dec_waiting);
+
+  decision_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(triage_decide && decision_full))
+  else $error("%m: decision queue overflow");
+
+  entry_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pending <= CBUF_ENTRIES)
+  else $error("%m: %0d chirps with an entry pending, more than %0d", pending, CBUF_ENTRIES);
+
+  buffer_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(held) <= 2
+                   && !(timing_est_open && open_projected && held == 2'd2))
+  else $error("%m: more than two accumulator buffers held");
+
+  // A chirp is dropped only with a buffer, and that buffer is held
+  drop_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) triage_drop |-> held != '0)
+  else $error("%m: buffer released that was not held");
+
+  // Chirps with an entry and a basis are decided in the order they opened.
+  // Each one's entry and chirp number are kept here from its open, and every
+  // fit of the sequencer must go to the oldest of them, with that chirp's
+  // settings.
+  localparam int PAIR_DEPTH = 64;
+
+  logic [CBUF_ENTRY_W-1:0] pair_entry_q[PAIR_DEPTH];
+  logic [            11:0] pair_chirp_q[PAIR_DEPTH];
+  int                      pair_in_q;
+  int                      pair_out_q;
+  logic                    seq_fit;
+
+  assign seq_fit = est_cbuf_fit_valid && !est_cbuf_fit.reject_cause[REJ_NO_BASIS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_in_q  <= 0;
+      pair_out_q <= 0;
+    end else begin
+      if (timing_est_open && !timing_est_open_dropped && tables_bank_written[open_bank]) begin
+        pair_entry_q[pair_in_q%PAIR_DEPTH] <= timing_est_open_entry;
+        pair_chirp_q[pair_in_q%PAIR_DEPTH] <= open_chirp;
+        pair_in_q <= pair_in_q + 1;
+      end
+      if (seq_fit) pair_out_q <= pair_out_q + 1;
+    end
+  end
+
+  fit_pairing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_fit |-> pair_out_q < pair_in_q
+      && est_cbuf_fit_entry == pair_entry_q[pair_out_q%PAIR_DEPTH]
+      && dec_chirp == pair_chirp_q[pair_out_q%PAIR_DEPTH])
+  else
+    $error(
+        "%m: fit for entry %0d, chirp %0d, expected entry %0d, chirp %0d",
+        est_cbuf_fit_entry,
+        dec_chirp,
+        pair_entry_q[pair_out_q%PAIR_DEPTH],
+        pair_chirp_q[pair_out_q%PAIR_DEPTH]
+    );
+
+  // A triage takes the chirp that opened first and has not ended
+  triage_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (triage_decide || triage_unfitted) |-> ended < opened)
+  else $error("%m: triage without an open chirp");
 
   // ==========================================================================
   // Accumulator buffers
@@ -260,7 +332,7 @@ module hrs_estimator_checker
   no_basis_fit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       est_cbuf_fit_valid && est_cbuf_fit.reject_cause[REJ_NO_BASIS] |->
-      est_cbuf_fit.decision == FIT_SEED && est_cbuf_fit.reject_cause == 8'h80
+      est_cbuf_fit.decision == FIT_SEED && est_cbuf_fit.reject_cause == REJ_W'(9'h080)
       && est_cbuf_fit.fit_id == '0 && est_cbuf_fit.residual == '0 && est_cbuf_fit.rms == '0
       && est_cbuf_fit.hold_count == '0 && est_cbuf_fit.jumps == '0)
   else $error("%m: fit without a basis carries figures");
@@ -296,17 +368,19 @@ module hrs_estimator_checker
       && !regs_basis_matrix |-> tables_forward_basis)
   else $error("%m: host read of basis bank %0d meets a commit of another sample", regs_basis_bank);
 
-  // Chirps with a basis closer than the decision time back up the queues
+  // The chirp queues are sized for a chirp pulse every cycle
   queue_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !(timing_est_open && order_full) && !(fit_push && fit_full)
+                   !(timing_est_open && order_full)
                    && !(timing_est_close && flags_full)
                    && !(timing_est_open && bank_full && !ref_est_done))
   else $error("%m: chirp queue overflow");
 
+  // A record that finds its queue full is reported as lost
   record_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_err_valid && record_full))
-  else $error("%m: error record lost");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_regs_err_lost == (dec_err_valid && record_full))
+  else $error("%m: error record lost without a report");
 
 endmodule
 
@@ -323,11 +397,17 @@ bind hrs_estimator hrs_estimator_checker #(
     .dec_busy               (dec_busy),
     .dec_waiting            (u_decide.dec_waiting),
     .dec_queue_pop          (dec_queue_pop),
-    .dec_fit_pop            (dec_fit_pop),
-    .queue_valid            (u_decide.queue_dec_valid),
-    .queue_written          (head_order.written),
-    .fit_empty              (fit_empty),
-    .fit_push               (fit_push),
+    .triage_decide          (triage_decide),
+    .triage_unfitted        (triage_unfitted),
+    .triage_drop            (triage_drop),
+    .decision_full          (decision_full),
+    .decision_count         (decision_count),
+    .unfitted_count         (u_decide.unused_unfitted_count),
+    .held                   (held_q),
+    .open_projected         (open_projected),
+    .dec_chirp              (u_decide.chirp_q),
+    .open_chirp             (timing_est_open_rec.chirp[11:0]),
+    .open_bank              (timing_est_open_rec.basis_bank),
     .proj_dec_closed        (proj_dec_closed),
     .proj_add               (u_project.valid_s5),
     .proj_add_buffer        (u_project.buffer_s5),
@@ -355,8 +435,8 @@ bind hrs_estimator hrs_estimator_checker #(
     .tables_forward_basis   (u_tables.forward_basis),
     .order_full             (order_full),
     .flags_full             (flags_full),
-    .fit_full               (fit_full),
     .bank_full              (bank_full),
     .record_full            (record_full),
-    .dec_err_valid          (dec_err_valid)
+    .dec_err_valid          (dec_err_valid),
+    .est_regs_err_lost      (est_regs_err_lost)
 );
