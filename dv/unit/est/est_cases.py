@@ -20,9 +20,12 @@ LEAD = 40
 # Cycles from a chirp's close to its reference-complete event in hrs_top
 CLOSE_TO_DONE = 33
 CLOSE_AHEAD = CLOSE_TO_DONE
-# Closest closes of two chirps with a basis at order 7 (Harar-RSP Interface
-# Datasheet, section 4.2)
-FIT_SPACING = 172
+# Closest closes of two chirps with a basis at order 7 that never wait for
+# the sequencer (Harar-RSP Polynomial Estimator, section 3)
+FIT_SPACING = 174
+# A chirp without a basis leaves the unfitted queue within this many cycles
+# of its reference end, so its entry can open again after them
+UNFITTED_MARGIN = 12
 DRAIN = 400
 TURN = 1 << 24
 CBUF_ENTRIES = 4
@@ -113,6 +116,8 @@ class Builder:
         self.bases = {}
         self.chirp_number = 0
         self.cbuf_entry = 0
+        self.entry_free = [-1] * CBUF_ENTRIES
+        self.entry_margin = [0] * CBUF_ENTRIES
         self.accuracy = []
 
     # Tables -----------------------------------------------------------------
@@ -277,14 +282,34 @@ class Builder:
                                    mis=chirp['flags']['misaligned'],
                                    clip=chirp['flags']['ref_clip'])
             sched.at(done).update(done=1, jumps=spec.get('jumps', 0))
-            pending.append((chirp, samples, spec.get('jumps', 0)))
+            chirp['open_cycle'] = open_cycle
+            chirp['done_cycle'] = done
+            self.decide(chirp, samples, spec.get('jumps', 0))
+            pending.append(chirp)
             open_cycle = close
             start = done if back_to_back else done + spec.get('gap', 300)
         # The next segment starts once every decision is out
         sched.idle(DRAIN)
-        for chirp, samples, jumps in pending:
-            self.model.decide(chirp, samples, jumps)
         return [d for d in self.model.decisions[-len(pending):]]
+
+    def decide(self, chirp, samples, jumps):
+        """Model decision, and the cycle from which the chirp's entry is free."""
+        if not chirp['dropped']:
+            expect(chirp['open_cycle'] > self.entry_free[chirp['entry']],
+                   f'entry {chirp["entry"]} opened again before its fit')
+        status = self.model.decide(chirp, samples, jumps)
+        if not chirp['dropped']:
+            self.entry_free[chirp['entry']] = status['out']
+            self.entry_margin[chirp['entry']] = 0 if chirp['basis_written'] else UNFITTED_MARGIN
+        return status
+
+    def free_entry(self, open_cycle):
+        """Next entry in turn that is surely free at open_cycle, or None."""
+        for step in range(CBUF_ENTRIES):
+            entry = (self.cbuf_entry + step) % CBUF_ENTRIES
+            if open_cycle > self.entry_free[entry] + self.entry_margin[entry]:
+                return entry
+        return None
 
     def timed_chirps(self, specs):
         """Chirps at one beat a clock, each open for its length in cycles.
@@ -314,7 +339,12 @@ class Builder:
                            misaligned=spec.get('misaligned', 0),
                            ref_clip=spec.get('ref_clip', 0)))
             if not chirp['dropped']:
-                self.cbuf_entry = (self.cbuf_entry + 1) % CBUF_ENTRIES
+                entry = self.free_entry(open_cycle)
+                if entry is None:
+                    chirp['dropped'] = 1
+                else:
+                    chirp['entry'] = entry
+                    self.cbuf_entry = (entry + 1) % CBUF_ENTRIES
             self.chirp_number += 1
             residuals = spec['residuals']
             samples = [(n, residuals[n]) for n in range(min(len(residuals), length))]
@@ -334,11 +364,12 @@ class Builder:
                                    mis=chirp['flags']['misaligned'],
                                    clip=chirp['flags']['ref_clip'])
             sched.at(done).update(done=1, jumps=spec.get('jumps', 0))
-            pending.append((chirp, samples, spec.get('jumps', 0)))
+            chirp['open_cycle'] = open_cycle
+            chirp['done_cycle'] = done
+            self.decide(chirp, samples, spec.get('jumps', 0))
+            pending.append(chirp)
             open_cycle = close + spec.get('gap', 0)
         sched.idle(DRAIN)
-        for chirp, samples, jumps in pending:
-            self.model.decide(chirp, samples, jumps)
         return [d for d in self.model.decisions[-len(pending):]]
 
     def reset(self, mask):
@@ -510,7 +541,7 @@ def scenario_corrupt(b):
 
 
 def scenario_dropped(b):
-    """A dropped chirp has no fit output but updates the profile."""
+    """A dropped chirp has no fit output and leaves the profile alone."""
     b.load_bank(1, 500, 9)
     base = dict(profile=0, order=3, bbank=1, gate_limit=6000, track_shift=0)
     first, _ = b.polynomial(1, 3, 1.0, noise=0.0005, coefficients=[0, 1, 0.3, -0.2])
@@ -520,10 +551,9 @@ def scenario_dropped(b):
                   dict(base, residuals=further), dict(base, residuals=first, dropped=1,
                                                      ref_clip=1),
                   dict(base, residuals=further)])
-    expect(d[1]['decision'] == 1 and d[2]['decision'] == 1, 'dropped fit not accepted')
-    expect(d[3]['decision'] == est_ref.FIT_HELD, 'dropped reject')
-    ids = [x['fit_id'] for x in d]
-    expect(ids == [1, 2, 3, 3, 4], f'fit identities with dropped chirps {ids}')
+    expect(d[1]['decision'] is None and d[3]['decision'] is None, 'dropped chirp decided')
+    expect(b.model.accepts + b.model.rejects == 3, 'dropped chirp counted')
+    expect(d[0]['fit_id'] == 1, 'first fit')
 
 
 def scenario_back_to_back(b):
@@ -657,7 +687,7 @@ def scenario_fast_unfitted(b):
     d = b.timed_chirps(specs)
 
     kinds = [(x['decision'], x['fit_id']) for x in d if x['causes'] != 1 << est_ref.REJ_NO_BASIS]
-    expect(kinds == [(1, 1), (3, 1), (1, 2), (3, 2), (1, 3), (1, 4)],
+    expect(kinds == [(1, 1), (3, 1), (1, 2), (3, 2), (None, 0), (1, 3)],
            f'fitted decisions {kinds}')
     expect(b.model.stales == 2, 'two stale events')
     expect(sum(1 for x in d if x['causes'] == 1 << est_ref.REJ_NO_BASIS)
@@ -725,6 +755,80 @@ def scenario_table_reads(b):
     b.schedule.idle(4)
 
 
+def busy(decision):
+    return decision['decision'] is not None and decision['causes'] >> est_ref.REJ_BUSY & 1
+
+
+def fitted_spec(b, profile, bank=0, **changes):
+    residuals, _ = b.polynomial(bank, 7, 1.0, noise=0.0005)
+    base = dict(profile=profile, order=7, bbank=bank, hold_limit=3, residuals=residuals)
+    base.update(changes)
+    return base
+
+
+def scenario_spacing(b):
+    """Chirps with a basis closing 1, 10, 100 and 171 cycles apart."""
+    samples = 8
+    b.load_bank(0, samples, 3)
+    runs = {}
+
+    # One a cycle: a beat each, so every chirp is SHORT
+    specs = [fitted_spec(b, i % 4, length=1, short=1, jumps=i % 3) for i in range(120)]
+    runs[1] = b.timed_chirps(specs)
+
+    for spacing in (10, 100, 171):
+        count = 60 if spacing < 100 else 24
+        specs = [fitted_spec(b, i % 4, length=spacing, ref_clip=int(i % 7 == 3))
+                 for i in range(count)]
+        runs[spacing] = b.timed_chirps(specs)
+
+    expect(any(busy(x) for x in runs[10]), 'no BUSY chirp at 10 cycles')
+    expect(not any(busy(x) for x in runs[171]), 'BUSY chirp at 171 cycles')
+    expect(any(x['decision'] == est_ref.FIT_ACCEPTED for x in runs[171]), 'no fit at 171')
+    expect(any(x['decision'] is None for x in runs[10]), 'no dropped chirp at 10 cycles')
+
+
+def scenario_condemned(b):
+    """Condemned chirps of every kind, spaced and close together."""
+    samples = 64
+    b.load_bank(1, samples, 6)
+    kinds = [dict(short=1, length=samples // 2), dict(long=1), dict(ref_clip=1),
+             dict(misaligned=1), dict(jumps=70), dict(short=1, ref_clip=1, length=3)]
+
+    # Spaced, between accepted fits of one profile
+    specs = []
+    for kind in kinds:
+        specs.append(fitted_spec(b, 1, bank=1, gap=400))
+        specs.append(fitted_spec(b, 1, bank=1, gap=400, **kind))
+    specs.append(fitted_spec(b, 1, bank=1, gap=400))
+    d = b.timed_chirps(specs)
+    expect(all(x['decision'] == est_ref.FIT_HELD for x in d[1:-1:2]), 'condemned not held')
+
+    # Close together on two profiles, some dropped, with BUSY among them
+    specs = []
+    for i in range(40):
+        kind = dict(length=samples)
+        if i % 3:
+            kind.update(kinds[i % len(kinds)])
+        specs.append(fitted_spec(b, 2 + i % 2, bank=1, **kind))
+        if i % 5 == 4:
+            specs[-1]['dropped'] = 1
+    d = b.timed_chirps(specs)
+    expect(any(busy(x) for x in d), 'no BUSY chirp')
+    expect(any(x['decision'] == est_ref.FIT_STALE for x in d), 'no STALE chirp')
+
+
+def scenario_beat_clock(b):
+    """Chirps of S = 8 with a beat every clock and no gap, then spaced again."""
+    samples = 8
+    b.load_bank(0, samples, 3)
+    specs = [fitted_spec(b, i % 2, length=samples) for i in range(300)]
+    specs += [fitted_spec(b, i % 2, length=samples, gap=200) for i in range(8)]
+    d = b.timed_chirps(specs)
+    expect(any(busy(x) for x in d), 'no BUSY chirp')
+    expect(all(x['decision'] == est_ref.FIT_ACCEPTED for x in d[-4:]), 'no recovery')
+
+
 SCENARIOS = {
     'orders': scenario_orders,
     'causes': scenario_causes,
@@ -737,6 +841,9 @@ SCENARIOS = {
     'no_basis': scenario_no_basis,
     'fast_unfitted': scenario_fast_unfitted,
     'table_reads': scenario_table_reads,
+    'spacing': scenario_spacing,
+    'condemned': scenario_condemned,
+    'beat_clock': scenario_beat_clock,
 }
 
 # Fit identity of the last accepted fit before the first chirp, preset by

@@ -18,6 +18,8 @@ FD_FRAC = [40, 40, 36, 31, 27, 24, 21, 19, 18]
 FIT_SEED, FIT_ACCEPTED, FIT_HELD, FIT_STALE = 0, 1, 2, 3
 REJ_SHORT, REJ_LONG, REJ_CLIP, REJ_JUMPS = 0, 1, 2, 3
 REJ_RESIDUAL, REJ_GATE, REJ_MISALIGNED, REJ_NO_BASIS = 4, 5, 6, 7
+REJ_BUSY = 8
+N_BUFFERS = 2
 ERR_FIT_REJECT, ERR_STALE = 12, 13
 FIT_ID_LAST = 0xFFFF
 
@@ -83,6 +85,41 @@ class Profile:
         self.reset_pending = False
 
 
+class Sequencer:
+    """Cycle timing of the decisions (estimator document, section 3).
+
+    Cycles are those of the stimulus rows: open is the row of
+    timing_est_open and done the row of ref_est_done.
+    """
+
+    def __init__(self, coef_extra=16):
+        self.free = 0            # first cycle in which the sequencer is idle
+        self.releases = []       # release cycle of every projected chirp
+        self.coef_extra = coef_extra
+
+    def projected(self, open_cycle):
+        held = sum(1 for r in self.releases if r >= open_cycle)
+        return held < N_BUFFERS
+
+    def schedule(self, done, fitted, accepted, seed, order, new_stale):
+        """Start, judgement and fit output of a chirp with an entry and a basis."""
+        start = max(done + 1, self.free)
+        if fitted:
+            read = max(start, done + 6)
+            release = read + 10
+            judge = read + 65
+        else:
+            release = None
+            judge = start + 1
+        coef = judge + 1 + (order if accepted else 0)
+        if seed:
+            out = coef + 1
+        else:
+            out = coef + self.coef_extra + order + (order + 2) * (order + 1)
+        self.free = out + (2 if new_stale else 1)
+        return start, release, out
+
+
 class Estimator:
     def __init__(self, tables, fit_count=0):
         self.tables = tables
@@ -93,7 +130,8 @@ class Estimator:
         self.accepts = 0
         self.stales = 0
         self.fit_count = fit_count  # identity of the last accepted fit
-        self.decisions = []   # every decision, dropped chirps included
+        self.decisions = []   # every decision, chirps without a basis included
+        self.sequencer = Sequencer()
 
     def reset_profile(self, p):
         self.profiles[p].reset_pending = True
@@ -103,6 +141,7 @@ class Estimator:
         self.profiles = [Profile() for _ in range(4)]
         self.fit_count = 0
         self.tables.reset()
+        self.sequencer = Sequencer(self.sequencer.coef_extra)
 
     def decide_without_basis(self, chirp):
         """Chirp whose bank was not written at open: seed E, nothing changes."""
@@ -116,21 +155,46 @@ class Estimator:
         return status
 
     def decide(self, chirp, samples, jumps):
-        """chirp: dict of the open record and profile, samples: (n, r) list."""
+        """chirp: dict of the open record and profile, samples: (n, r) list.
+
+        chirp['open_cycle'] and chirp['done_cycle'] place the chirp in time,
+        for the buffer rule and the sequencer timing. The decision, its
+        output cycle ('out') and the entry's release are returned.
+        """
         if not chirp['basis_written']:
-            return self.decide_without_basis(chirp)
+            status = self.decide_without_basis(chirp)
+            status['out'] = chirp.get('done_cycle', 0) + 1
+            return status
+        if chirp['dropped']:
+            # Not decided at all: nothing changes
+            status = dict(decision=None, causes=0, residual=0, rms=0, fit_id=0, hold=0,
+                          jumps=0, coef=[0] * N_BASIS, distance=0, out=None)
+            self.decisions.append(status)
+            return status
+        seq = self.sequencer
+        projected = seq.projected(chirp.get('open_cycle', 0))
+        flags = chirp['flags']
+        close_causes = 0
+        close_causes |= flags['short'] << REJ_SHORT
+        close_causes |= flags['long'] << REJ_LONG
+        close_causes |= flags['ref_clip'] << REJ_CLIP
+        close_causes |= flags['misaligned'] << REJ_MISALIGNED
+        fitted = projected and close_causes == 0
+        if projected and not fitted:
+            seq.releases.append(chirp.get('done_cycle', 0))
         tables = self.tables
         bb = chirp['basis_bank']
         order = chirp['order']
         acc = [0] * N_BASIS
         energy = 0
-        for n, r in samples:
-            for k in range(N_BASIS):
-                acc[k] += r * tables.basis[bb][n][k]
-            energy += level(r) ** 2
+        if fitted:
+            for n, r in samples:
+                for k in range(N_BASIS):
+                    acc[k] += r * tables.basis[bb][n][k]
+                energy += level(r) ** 2
         coef = [sat(rnd(a, COEF_SHIFT), 32) for a in acc]
         square_sum = sum(coef[k] ** 2 for k in range(order + 1))
-        residual = min(max(energy - square_sum, 0), (1 << 32) - 1)
+        residual = min(max(energy - square_sum, 0), (1 << 32) - 1) if fitted else 0
 
         prof = self.profiles[chirp['profile']]
         tag = (chirp['samples'], order, bb)
@@ -145,15 +209,13 @@ class Estimator:
         distance = max(magnitude) >> TRACK_FRAC
         gate = has_fit and not stale
 
-        flags = chirp['flags']
-        causes = 0
-        causes |= flags['short'] << REJ_SHORT
-        causes |= flags['long'] << REJ_LONG
-        causes |= flags['ref_clip'] << REJ_CLIP
-        causes |= flags['misaligned'] << REJ_MISALIGNED
+        causes = close_causes
         causes |= (jumps > chirp['jump_limit']) << REJ_JUMPS
-        causes |= (residual > chirp['residual_limit']) << REJ_RESIDUAL
-        causes |= (gate and distance > chirp['gate_limit']) << REJ_GATE
+        if fitted:
+            causes |= (residual > chirp['residual_limit']) << REJ_RESIDUAL
+            causes |= (gate and distance > chirp['gate_limit']) << REJ_GATE
+        if not projected:
+            causes |= 1 << REJ_BUSY
         accept = causes == 0
         new_hold = 0 if accept else min(hold + 1, 0xFFFF)
         new_stale = (not accept) and has_fit and (stale or new_hold >= chirp['hold_limit'])
@@ -177,7 +239,7 @@ class Estimator:
             fit_id = prof.fit_id
 
         # Residual RMS in 2^-16 turns
-        rms = math.isqrt(residual // chirp['samples'])
+        rms = math.isqrt(residual // chirp['samples']) if fitted else 0
 
         prof.has_fit = has_fit or accept
         prof.stale = new_stale
@@ -196,8 +258,13 @@ class Estimator:
         else:
             e = self.phase_coefficients(prof.good, order, bb, chirp['phase_scale'])
 
+        _, release, out = seq.schedule(chirp.get('done_cycle', 0), fitted, accept,
+                                       decision == FIT_SEED, order, new_stale and not stale)
+        if fitted:
+            seq.releases.append(release)
         status = dict(decision=decision, causes=causes, residual=residual, rms=rms,
-                      fit_id=fit_id, hold=new_hold, jumps=jumps, coef=coef, distance=distance)
+                      fit_id=fit_id, hold=new_hold, jumps=jumps, coef=coef, distance=distance,
+                      out=out, projected=projected)
         self.decisions.append(status)
         if not chirp['dropped']:
             self.fits.append((chirp['entry'], decision, causes, residual, rms, fit_id, new_hold,

@@ -36,6 +36,7 @@ module tb_est;
   logic                                est_regs_err_valid;
   hrs_err_rec_t                        est_regs_err;
   logic                                regs_est_err_ready;
+  logic                                est_regs_err_lost;
   logic                                est_regs_fit_accept;
   logic                                est_regs_fit_reject;
   logic                                est_regs_irq_stale;
@@ -78,6 +79,7 @@ module tb_est;
       .est_regs_err_valid     (est_regs_err_valid),
       .est_regs_err           (est_regs_err),
       .regs_est_err_ready     (regs_est_err_ready),
+      .est_regs_err_lost      (est_regs_err_lost),
       .est_regs_fit_accept    (est_regs_fit_accept),
       .est_regs_fit_reject    (est_regs_fit_reject),
       .est_regs_irq_stale     (est_regs_irq_stale),
@@ -277,6 +279,10 @@ module tb_est;
       if (est_regs_fit_reject) seen_rejects++;
       if (est_regs_fit_accept) seen_accepts++;
       if (est_regs_irq_stale) seen_stales++;
+      if (est_regs_err_lost) begin
+        errors++;
+        $error("error record lost");
+      end
     end
   end
 
