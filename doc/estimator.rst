@@ -52,7 +52,7 @@ hrs_est_decide         decision queue, coefficients, residual and RMS, gate,
                        a basis
 hrs_est_coef           PHASE_SCALE and matrix products, E
 hrs_est_mult           three-stage signed multiplier of the projection
-hrs_est_mult_wide      32 x 32 signed multiplier in four stages, or squarer
+hrs_est_mult_wide      32 x 32 signed multiplier in five stages, or squarer
                        in three
 =====================  ======================================================
 
@@ -379,20 +379,20 @@ judgement j, fitted         r + 65
 judgement j, without fit    s + 1
 E started, c                j + 1, or j + 1 + K when accepted
 fit output, SEED            c + 1
-fit output, other           c + 14 + K + (K+2)(K+1)
+fit output, other           c + 16 + K + (K+2)(K+1)
 FIT_REJECT record           the cycle of the fit output
 STALE record                one cycle after the fit output
 sequencer free              one cycle after the last record or output
 ==========================  =================================================
 
 For K = 7 and a sequencer that is free at D + 1, a fitted chirp's fit
-follows D by 172 cycles when accepted, 165 when held or stale and 73 when
-SEED, and a chirp rejected without a fit by 96 cycles when held or stale
-and 4 when SEED. A decision keeps the sequencer for at most 172 cycles at
-K = 7, from s to the next s. A chirp without a basis is decided in cycle
-D + 1 and its fit waits in a queue of four for a cycle in which the
-sequencer sends nothing, so it leaves in cycle D + 2 at the earliest. A
-dropped chirp leaves the queues in cycle D.
+follows D by 174 cycles when accepted, 167 when held or stale and 73 when
+SEED, and a chirp rejected without a fit by 98 cycles when held or stale
+and 4 when SEED. A decision keeps the sequencer for at most 174 cycles at
+K = 7, from s to the next s. A chirp without a basis is decided in cycle D,
+and its fit waits in a queue of four for a cycle in which the sequencer
+sends nothing, so it leaves in cycle D + 1 at the earliest. A dropped chirp
+leaves the queues in cycle D.
 
 The other latencies are listed below. The decision time is checked by an
 assertion in ``hrs_estimator_checker``.
@@ -402,8 +402,8 @@ path                                        cycles
 ==========================================  ==================================
 residual to its accumulation                6
 reference complete to buffer closed         6
-decision, closed buffer to fit output       at most 80 + 2K + (K+2)(K+1),
-                                            166 for K = 7
+decision, closed buffer to fit output       at most 82 + 2K + (K+2)(K+1),
+                                            168 for K = 7
 ==========================================  ==================================
 
 The datasheet bounds the decision at 220 cycles for K = 7 (Harar-RSP
@@ -413,13 +413,13 @@ that bound on every decision.
 A chirp waits in the decision queue only behind chirps that hold a
 chirp-buffer entry and are still undecided, so at most three decisions run
 before it after its reference completes. Its fit therefore follows D by at
-most 1 + 4 x 172 - 1 = 688 cycles at K = 7. Chirps that close at least 172
+most 1 + 4 x 174 - 1 = 696 cycles at K = 7. Chirps that close at least 174
 cycles apart never wait, because each decision then ends before the next
 reference completes, and they are never BUSY (3.2).
 
 The basis banks in use (``est_regs_basis_busy``) count the chirps of each
 bank from ``timing_est_open`` to their decision, which is cycle D for a
-dropped chirp, D + 1 for a chirp without a basis and the fit output for the
+dropped chirp or one without a basis and the fit output for the
 others. The register file refuses host table accesses to a bank in use here
 or in the chirp buffer, so the estimator and the host never meet on a table
 port.
@@ -570,6 +570,20 @@ register, and the tracking filter's next value is shifted and added in two
 stages behind it, so the profile update only selects it. The decision time
 did not change.
 
+The whole top then missed the ideal clock by 57 ps on ten estimator ends:
+the coefficient unit's 17 x 16 middle product, the gate difference and the
+tracking filter's add. Each got one more register stage. The multiplier of
+the coefficient unit forms every half-word product from two byte products of
+the second operand and joins them a stage later, so a product takes five
+stages and E two cycles more (the gap before the matrix products and the
+drain each grew by one). The gate difference is taken in two halves of 24
+and 25 bits with the borrow a cycle later, its magnitude is registered before
+the running maximum, and the tracking filter's next value is added in two
+halves. The distance is whole two cycles before the residual reads it and the
+filter's next value long before the profile update, so only E adds cycles to
+the decision, which grew from 166 to 168 cycles at K = 7. The unit tests of
+section 5 match the model bit for bit after the change.
+
 The figures of ``make synth-unit UNIT=hrs_estimator PARAMS="LOG2_NMAX=11"``
 (large build, slow corner, 3.125 ns clock) are listed below. The first
 column is from the document's earlier revision. The second was measured
@@ -643,8 +657,9 @@ est_tag                change of K, of S and bank, the reset bit of the
                        profile and of another profile
 est_corrupt            four saturated, clipped chirps and one with phase
                        jumps, then a clean fit within the gate of the first
-est_dropped            dropped chirps that accept and reject, and a later fit
-                       that passes the gate only from the dropped fit
+est_dropped            dropped chirps that would accept and reject between fits
+                       of one profile, which leave its state and the counts
+                       alone
 est_back_to_back       six chirps whose references follow each other with
                        no idle cycle, sample 0 in the end cycle
 est_fit_id_wrap        fit identity from 65533 across the wrap to 1 on two
@@ -658,7 +673,7 @@ est_no_basis           chirps on banks never written (dropped ones and
                        back-to-back chirps alternate a marked and an
                        unmarked bank.
 est_fast_unfitted      200 chirps without a basis one a cycle from reset,
-                       then six order 7 fits (S = 8) closing 172 cycles
+                       then six order 7 fits (S = 8) closing 174 cycles
                        apart with one chirp without a basis in every other
                        cycle between them, two STALE decisions and a
                        dropped fit, then 100 more chirps one a cycle
@@ -668,6 +683,27 @@ est_table_reads        reads of both tables of both banks before any write,
                        another word, fits on the tables written back, and
                        reads after a block reset before and after the
                        bank's next write
+=====================  ======================================================
+
+The three tests below drive chirps with a basis at every spacing. Their
+chirp-buffer entries are given as the chirp buffer would, only when the
+model's fit of the entry's last chirp has left, and a chirp that finds none
+is dropped.
+
+=====================  ======================================================
+test                   stimulus
+=====================  ======================================================
+est_spacing            order 7 chirps (S = 8) on four profiles closing one a
+                       cycle (one beat each, SHORT), then 10, 100 and 171
+                       cycles apart with some REF_CLIP; BUSY must occur at 10
+                       and never at 171
+est_condemned          SHORT, LONG, CLIP, MISALIGNED, JUMPS and SHORT with
+                       CLIP, each between accepted fits 400 cycles apart,
+                       then 40 of them mixed with clean chirps of 64 beats
+                       back to back on two profiles, some dropped
+est_beat_clock         300 order 7 chirps of S = 8 with a beat every clock
+                       and no gap on two profiles, then eight chirps 200
+                       cycles apart, of which the last four must be accepted
 =====================  ======================================================
 
 The identity counter of ``est_fit_id_wrap`` starts at 65533. The testbench

@@ -263,7 +263,7 @@ a fit, and one that found both buffers taken is rejected with cause bit 8
 FIT_REJECT record, and apply the last good fit or the seed coefficients.
 The rule for BUSY, in cycles, is given in the estimator's design (Harar-RSP
 Polynomial Estimator, section on accumulator buffers). Chirps that close at
-least 172 cycles apart are never BUSY. No sequence of sequencer pulses,
+least 174 cycles apart are never BUSY. No sequence of sequencer pulses,
 profiles or beats can overflow a queue of the estimator or pair a fit with
 another chirp.
 
@@ -279,10 +279,10 @@ residual to reference complete and closed    8
 decision, order 7, residual RMS included     at most 220
 ===========================================  ============
 
-Chirps that close at least 172 cycles apart always find the estimator
+Chirps that close at least 174 cycles apart always find the estimator
 free. A closer chirp can wait for the decisions of up to three earlier
 chirps that hold chirp-buffer entries, and its decision then follows its
-close by at most 722 cycles.
+close by at most 730 cycles.
 
 The wait fits the chirp period of every supported size. The budget of the
 large build at 25 Msps with a 2 us gap is listed below.
