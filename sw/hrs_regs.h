@@ -354,7 +354,7 @@
 #define HRS_HDR_HOLD_COUNT_MASK     0xFFFFu
 #define HRS_HDR_JUMPS_SHIFT         16u
 #define HRS_HDR_JUMPS_MASK          0xFFFFu
-#define HRS_HDR_REJECT_MASK         0xFFu
+#define HRS_HDR_REJECT_MASK         0x1FFu
 #define HRS_HDR_FIT_ID_SHIFT        16u
 #define HRS_HDR_FIT_ID_MASK         0xFFFFu
 
@@ -363,6 +363,17 @@
 #define HRS_FIT_ACCEPTED            1u
 #define HRS_FIT_HELD                2u
 #define HRS_FIT_STALE               3u
+
+/* Fit rejection causes, header word 7 and FIT_REJECT detail */
+#define HRS_REJ_SHORT               (1u << 0)
+#define HRS_REJ_LONG                (1u << 1)
+#define HRS_REJ_CLIP                (1u << 2)
+#define HRS_REJ_JUMPS               (1u << 3)
+#define HRS_REJ_RESIDUAL            (1u << 4)
+#define HRS_REJ_GATE                (1u << 5)
+#define HRS_REJ_MISALIGNED          (1u << 6)
+#define HRS_REJ_NO_BASIS            (1u << 7)
+#define HRS_REJ_BUSY                (1u << 8)
 
 /* Interference bursts of channel c: word 8 + c / 4, byte c mod 4 */
 #define HRS_HDR_BURST_WORD(c)       (HRS_HDR_BURSTS + (c) / 4u)
