@@ -260,3 +260,82 @@ listed below.
      - None needed. The DMA stages 64 beats per lane with its mark at 56,
        now stated.
      - top_size_alternate and top_size_mix with random memory stalls.
+
+5 Fourth Review
+===============
+
+The estimator lost its rule that chirps with a basis close at least 172
+cycles apart. Chirps are now triaged at the end of their reference, only
+chirps with a chirp-buffer entry and a basis are decided, in chirp order,
+and a chirp without a free accumulator buffer is held with the cause BUSY
+(Harar-RSP Polynomial Estimator, sections 2.5, 3, 3.1 and 3.2). The changed
+design was reviewed before its RTL was written by a reviewer who had only
+the requirements and the design text, and who worked cases through it and
+recomputed the latency bound with a small model of the sequencer's timing.
+The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - An accepted fit, then 20 chirps dropped for lack of an entry while
+       the reference saturates. Dropped chirps were not decided at all, so
+       the profile turned stale only after H decided rejections, about 40
+       chirps late.
+     - medium
+     - A dropped chirp with a written bank counts as one held chirp of its
+       profile. The count is taken by the profile's next chirp that enters
+       the decision queue, in chirp order, and added to h before the
+       rejection rule.
+     - est_dropped (two dropped chirps and a rejection reach STALE at a
+       hold limit of 3), est_spacing, est_beat_clock.
+   * - E2
+     - A host RESET_FIT written while two chirps of the profile wait for
+       the sequencer cleared whichever was decided after the write, so the
+       outcome depended on queueing.
+     - medium
+     - The reset is taken at ``timing_est_open`` by the profile's next
+       chirp with an entry and a basis and travels with its settings. The
+       datasheet states that a bank in use cannot be written, so a queued
+       chirp is decided with the tables of its open.
+     - est_tag and est_no_basis (resets between chirps). No test writes a
+       reset while chirps of the profile are queued.
+   * - E3
+     - The design said the fill pointer moves when a buffer is closed,
+       which could be read as cycle r of the decision, hundreds of cycles
+       after the next chirp starts accumulating.
+     - low
+     - The text states that the pointer moves in cycle D and that the
+       close, the clear and the next chirp's first residual meet in the
+       accumulators in cycle D + 5. The RTL already did so.
+     - est_back_to_back, est_condemned, est_beat_clock, and the checker's
+       assertion that no residual enters a buffer waiting for a decision.
+   * - E4
+     - The design said the checker pairs a fit with the head of the
+       decision queue, which is the next chirp while the sequencer sends
+       the fit of the one before.
+     - low
+     - Text corrected. The sequencer latches the chirp at its start, and
+       the checker pairs every fit with the oldest undecided chirp of its
+       own list in open order.
+     - fit_pairing_a in every estimator unit test.
+   * - E5
+     - A chirp whose only close flag was SHORT of stream 1 fell into no
+       decision kind.
+     - low
+     - Fitted chirps are defined by having no close cause, and only the
+       four flags of the cause table are causes. The RTL keeps only those.
+     - Text only.
+   * - E6
+     - The design's cycle figures mixed values from before and after the
+       extra register stage of the coefficient unit.
+     - low
+     - All figures are those after the stage (174 cycles a decision,
+       696 after the reference end and 730 after the close at K = 7).
+     - est_orders (longest decision 168 cycles at K = 7).

@@ -259,7 +259,9 @@ the causes, the residual, its RMS, the new h and the implausible count.
 
 A chirp with a chirp-buffer entry and a basis that was not fitted, because
 a close flag set a cause or it found no free buffer, is rejected without a
-fit. Its causes are those of its close flags, JUMPS, and BUSY when it had no
+fit. Only the close flags of the table above are causes (SHORT and LONG of
+stream 0, REF_CLIP and MISALIGNED), and a chirp with none of them set has
+clean close flags. Its causes are those of its close flags, JUMPS, and BUSY when it had no
 buffer. RESIDUAL and GATE are not evaluated, and its residual and RMS are
 zero. It is otherwise decided as above, in its turn in chirp order, so the
 profile state, the fit identity and the records follow it exactly as they
@@ -279,10 +281,17 @@ neither ``est_regs_fit_reject`` nor ``est_regs_fit_accept`` nor
 
 A chirp dropped at open is not decided. It has no header and no E, and
 chirp timing logs and counts it (DROPPED), so the estimator neither fits nor
-logs it. It leaves the profile state, the fit identity and the counters as
-they were and pulses nothing. Because no dropped chirp needs the sequencer
-or a record, a run of dropped chirps at one a clock cannot delay the
-decisions of the chirps that are written.
+logs it. When its bank is written it counts as one held chirp of its
+profile, whatever its S, K or bank. Each profile counts such chirps, to at
+most 65535, and the next chirp of the profile that enters the decision
+queue takes the count and clears it. Its decision starts from h plus that
+count, after the clear of 2.6, so a run of dropped chirps moves the profile
+towards STALE as held chirps would. A dropped chirp otherwise leaves the
+profile state, the fit identity and the counters as they were and pulses
+nothing. Because no dropped chirp needs the sequencer or a record, a run of
+dropped chirps at one a clock cannot delay the decisions of the chirps that
+are written. A chirp without a basis, dropped or not, leaves the count
+alone.
 
 2.6 Profile state
 -----------------
@@ -290,9 +299,12 @@ decisions of the chirps that are written.
 Each profile keeps F, T, h, a tag (S, K, basis bank), x_1..x_7 and
 g_1..g_7, all zero after reset. Before a decision the profile is cleared
 (F, T and h to zero) when the chirp's S, K or basis bank differs from the
-tag or when a host reset of the profile is pending. The tag then takes the
-chirp's values. A host reset is held until its profile next decides a
-chirp with a basis.
+tag or when the chirp took a host reset of the profile. The tag then takes
+the chirp's values. A host reset is held until the next chirp of its profile
+with a chirp-buffer entry and a basis opens, which takes it in the cycle of
+its ``timing_est_open``. A reset in that cycle counts for later chirps. The
+reset therefore acts in chirp order, from the first such chirp that opens
+after it, whatever the timing of the decisions.
 
 After the decision, F = F or accepted, T = T' and the new h are stored. An
 accepted fit also updates, for k = 1..K::
@@ -492,12 +504,22 @@ in cycle D. A release in the cycle of an open is not yet counted for that
 open. A chirp that has an entry and a written bank but finds two buffers
 held is not projected and is rejected at its decision with BUSY.
 
-The projection fills the buffers alternately. A buffer that is cleared at
-triage is filled again by the next projected chirp, because the fill pointer
-moves on only when a buffer is closed. With at most two buffers held, the
-buffer that a projected chirp fills is always free when its reference
-starts. The checker flags a reference that enters a buffer still waiting
-for its decision.
+The projection fills the buffers alternately. The fill pointer moves to the
+other buffer in cycle D of a chirp that passes triage as fitted, and stays
+in cycle D of a projected chirp with a close cause, whose buffer is filled
+again by the next projected chirp. The next chirp's first residual arrives
+in cycle D at the earliest (sample 0 in the cycle of ``ref_est_done``) and
+already follows the moved pointer. The close and the clear reach the
+accumulators in cycle D + 5, the stage at which that residual is added, and
+a clear keeps only such a first residual of the next chirp. With at most two
+buffers held, the buffer that a projected chirp fills is always free when
+its reference starts. The checker flags a reference that enters a buffer
+still waiting for its decision.
+
+The register file refuses a host write to a basis or matrix bank while a
+chirp that names it is in the estimator, from its ``timing_est_open`` to its
+decision (3), so a queued chirp is always decided with the tables as they
+were at its open.
 
 3.3 Host port
 -------------

@@ -251,9 +251,11 @@ for seed coefficients. The identity travels with every block of the chirp,
 steps 1 and 3 of every block use the coefficients of that one fit, and the
 header reports it.
 
-A chirp dropped at open is not fitted or decided by the estimator. It
-changes no profile state, fit identity, counter or error log of the
-estimator, because it has no output and chirp timing logs it.
+A chirp dropped at open is not fitted or decided by the estimator, because
+it has no output and chirp timing logs it. When its basis bank is written it
+counts as a held chirp towards its profile's hold count, which the next
+decided chirp of the profile takes, and it changes no other profile state,
+fit identity, counter or error log of the estimator.
 
 A chirp that is written is fitted only when its close flags are clean and
 an accumulator buffer of the estimator was free at its open. The estimator
@@ -570,7 +572,8 @@ Counters are 32 bits and wrap. A write of CNT_CLEAR wins over counter
 events in the same cycle, which are lost. L stands for LOG2_NMAX.
 
 A write of one to CTRL.RESET_FIT bit 8 + p returns profile p to having no
-accepted fit. It takes effect at the profile's next decision, and ENABLE
+accepted fit. It takes effect from the next chirp of the profile that opens
+with a chirp-buffer entry and a written basis bank, in chirp order, and ENABLE
 takes the written bit 0 as usual. CNT_FIT_REJECT counts every rejected fit
 and CNT_FIT_ACCEPT every accepted one. Chirps dropped at open are not
 decided by the estimator and are not counted there.
