@@ -33,6 +33,8 @@ module hrs_est_decide
     input  logic            [             3:0]       queue_dec_track_shift,
     input  logic signed     [            31:0]       queue_dec_phase_scale,
     input  logic                                     queue_dec_basis_bank,
+    input  logic                                     queue_dec_reset,
+    input  logic            [            15:0]       queue_dec_dropped,
     output logic                                     dec_queue_pop,
     // Chirp without a basis at its triage
     input  logic                                     triage_dec_unfitted,
@@ -40,8 +42,6 @@ module hrs_est_decide
     // Seed coefficients of a chirp-buffer entry
     output logic            [CBUF_ENTRY_W-1:0]       dec_seed_entry,
     input  hrs_coef_t                                seed_dec_coef,
-    // Host profile resets
-    input  logic            [  N_PROFILES-1:0]       regs_est_profile_reset,
     // Coefficient unit
     output logic                                     dec_coef_start,
     output logic            [             2:0]       dec_coef_order,
@@ -195,7 +195,6 @@ module hrs_est_decide
   logic [N_PROFILES-1:0][SAMPLE_W-1:0]              tag_samples_q;
   logic [N_PROFILES-1:0][         2:0]              tag_order_q;
   logic [N_PROFILES-1:0]                            tag_bank_q;
-  logic [N_PROFILES-1:0]                            reset_pending_q;
   logic [N_PROFILES-1:0][ N_TRACK-1:0][TRACK_W-1:0] track_q;
   logic [N_PROFILES-1:0][ N_TRACK-1:0][ COEF_W-1:0] good_q;
 
@@ -204,8 +203,13 @@ module hrs_est_decide
   logic                                             has_fit_w;
   logic                                             stale_w;
   logic [          15:0]                            hold_w;
+  logic [          16:0]                            hold_start;
 
-  assign cleared = reset_pending_q[queue_dec_profile]
+  // Chirps of the profile dropped since its last decision count as held
+  assign hold_start = (cleared ? 17'd0 : {1'b0, hold_q[queue_dec_profile]})
+                    + {1'b0, queue_dec_dropped};
+
+  assign cleared = queue_dec_reset
                 || tag_samples_q[queue_dec_profile] != queue_dec_samples
                 || tag_order_q[queue_dec_profile] != queue_dec_order
                 || tag_bank_q[queue_dec_profile] != queue_dec_basis_bank;
@@ -218,23 +222,10 @@ module hrs_est_decide
     end else if (start) begin
       has_fit_w <= has_fit_q[queue_dec_profile] && !cleared;
       stale_w   <= stale_q[queue_dec_profile] && !cleared;
-      hold_w    <= cleared ? '0 : hold_q[queue_dec_profile];
+      hold_w    <= hold_start[16] ? HOLD_MAX : hold_start[15:0];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_pending_q <= '0;
-    end else begin
-      for (int p = 0; p < N_PROFILES; p++) begin
-        if (regs_est_profile_reset[p]) begin
-          reset_pending_q[p] <= 1'b1;
-        end else if (start && queue_dec_profile == PROFILE_W'(p)) begin
-          reset_pending_q[p] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ==========================================================================
   // Sequencer

@@ -88,6 +88,7 @@ module hrs_estimator
     logic                    projected;
     logic [CBUF_ENTRY_W-1:0] entry;
     logic                    basis_bank;
+    logic [PROFILE_W-1:0]    profile;
   } chirp_order_t;
 
   // Flags that reject a fit
@@ -112,9 +113,11 @@ module hrs_estimator
     logic [31:0]          gate_limit;
     logic [3:0]           track_shift;
     logic [31:0]          phase_scale;
+    logic                 reset;
   } fit_info_t;
 
   logic         [                    1:0] tables_bank_written;
+  logic         [         N_PROFILES-1:0] reset_pending_q;
   logic         [$clog2(N_BUFFERS+1)-1:0] held_q;
   logic                                   open_projected;
   chirp_order_t                           open_order;
@@ -148,6 +151,7 @@ module hrs_estimator
     open_order.projected              = open_projected;
     open_order.entry                  = timing_est_open_entry;
     open_order.basis_bank             = timing_est_open_rec.basis_bank;
+    open_order.profile                = timing_est_open_rec.profile;
 
     close_flags                       = '0;
     close_flags.misaligned            = timing_est_close_flags.misaligned;
@@ -168,6 +172,7 @@ module hrs_estimator
     open_fit.gate_limit               = timing_est_open_profile.gate_limit;
     open_fit.track_shift              = timing_est_open_profile.track_shift;
     open_fit.phase_scale              = timing_est_open_profile.phase_scale;
+    open_fit.reset                    = reset_pending_q[timing_est_open_rec.profile];
 
     head_close_causes                 = '0;
     head_close_causes[REJ_SHORT]      = head_flags.short_flag;
@@ -231,6 +236,31 @@ module hrs_estimator
   end
 
   // ==========================================================================
+  // Host profile resets
+  // ==========================================================================
+
+  // A host reset is taken by the next chirp of the profile that opens with an
+  // entry and a basis, so it acts in chirp order whatever the decisions'
+  // timing. A reset in the cycle of such an open counts for later chirps.
+  logic open_decided;
+
+  assign open_decided = timing_est_open && !timing_est_open_dropped && open_order.written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_pending_q <= '0;
+    end else begin
+      for (int p = 0; p < N_PROFILES; p++) begin
+        if (regs_est_profile_reset[p]) begin
+          reset_pending_q[p] <= 1'b1;
+        end else if (open_decided && timing_est_open_rec.profile == PROFILE_W'(p)) begin
+          reset_pending_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Basis bank of each chirp whose reference is still arriving
   // ==========================================================================
 
@@ -287,23 +317,25 @@ module hrs_estimator
     logic [15:0]             jumps;
     logic                    fitted;
     logic                    buffer;
+    logic [15:0]             dropped;
   } decision_t;
 
-  decision_t                                triage_decision;
-  decision_t                                head_decision;
-  logic                                     triage_decide;
-  logic                                     triage_unfitted;
-  logic                                     triage_leave;
-  logic                                     triage_drop;
-  logic                                     decision_empty;
-  logic                                     dec_queue_pop;
-  logic                                     proj_fill_buffer;
+  logic      [              N_PROFILES-1:0][15:0] dropped_count_q;
+  decision_t                                      triage_decision;
+  decision_t                                      head_decision;
+  logic                                           triage_decide;
+  logic                                           triage_unfitted;
+  logic                                           triage_leave;
+  logic                                           triage_drop;
+  logic                                           decision_empty;
+  logic                                           dec_queue_pop;
+  logic                                           proj_fill_buffer;
   // Watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     decision_full;
-  logic      [$clog2(DECISION_DEPTH+1)-1:0] decision_count;
+  logic                                           decision_full;
+  logic      [$clog2(DECISION_DEPTH+1)-1:0]       decision_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     unused_almost_full_3;
+  logic                                           unused_almost_full_3;
 
   assign triage_decide   = ref_est_done && head_order.written && !head_order.dropped;
   assign triage_unfitted = ref_est_done && !head_order.written && !head_order.dropped;
@@ -318,6 +350,23 @@ module hrs_estimator
     triage_decision.jumps                  = ref_est_jumps;
     triage_decision.fitted                 = head_order.projected && !head_condemned;
     triage_decision.buffer                 = proj_fill_buffer;
+    triage_decision.dropped                = dropped_count_q[head_order.profile];
+  end
+
+  // Chirps with a basis dropped since the profile's last chirp that entered
+  // the decision queue, which adds them to its hold count
+  logic triage_dropped;
+
+  assign triage_dropped = ref_est_done && head_order.dropped && head_order.written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_count_q <= '0;
+    end else if (triage_dropped && dropped_count_q[head_order.profile] != '1) begin
+      dropped_count_q[head_order.profile] <= dropped_count_q[head_order.profile] + 16'd1;
+    end else if (triage_decide) begin
+      dropped_count_q[head_order.profile] <= '0;
+    end
   end
 
   hrs_fifo #(
@@ -470,12 +519,13 @@ module hrs_estimator
       .queue_dec_track_shift   (head_fit.track_shift),
       .queue_dec_phase_scale   (head_fit.phase_scale),
       .queue_dec_basis_bank    (head_fit.basis_bank),
+      .queue_dec_reset         (head_fit.reset),
+      .queue_dec_dropped       (head_decision.dropped),
       .dec_queue_pop           (dec_queue_pop),
       .triage_dec_unfitted     (triage_unfitted),
       .triage_dec_entry        (head_order.entry),
       .dec_seed_entry          (dec_seed_entry),
       .seed_dec_coef           (seed_q[dec_seed_entry]),
-      .regs_est_profile_reset  (regs_est_profile_reset),
       .dec_coef_start          (dec_coef_start),
       .dec_coef_order          (dec_coef_order),
       .dec_coef_bank           (dec_coef_bank),
