@@ -541,9 +541,9 @@ def scenario_corrupt(b):
 
 
 def scenario_dropped(b):
-    """A dropped chirp has no fit output and leaves the profile alone."""
+    """A dropped chirp has no fit output and counts as held for its profile."""
     b.load_bank(1, 500, 9)
-    base = dict(profile=0, order=3, bbank=1, gate_limit=6000, track_shift=0)
+    base = dict(profile=0, order=3, bbank=1, gate_limit=6000, track_shift=0, hold_limit=3)
     first, _ = b.polynomial(1, 3, 1.0, noise=0.0005, coefficients=[0, 1, 0.3, -0.2])
     moved, _ = b.polynomial(1, 3, 1.0, noise=0.0005, coefficients=[0, 0.97, 0.33, -0.21])
     further, _ = b.polynomial(1, 3, 1.0, noise=0.0005, coefficients=[0, 0.94, 0.36, -0.22])
@@ -554,6 +554,15 @@ def scenario_dropped(b):
     expect(d[1]['decision'] is None and d[3]['decision'] is None, 'dropped chirp decided')
     expect(b.model.accepts + b.model.rejects == 3, 'dropped chirp counted')
     expect(d[0]['fit_id'] == 1, 'first fit')
+
+    # Two dropped chirps and a rejected one reach the hold limit of 3, and a
+    # dropped chirp of another profile does not count
+    d = b.chirps([dict(base, residuals=first), dict(base, residuals=first, dropped=1),
+                  dict(base, residuals=first, dropped=1, profile=1),
+                  dict(base, residuals=first, dropped=1),
+                  dict(base, residuals=first, ref_clip=1)])
+    expect(d[-1]['decision'] == est_ref.FIT_STALE and d[-1]['hold'] == 3,
+           f'dropped chirps not held {d[-1]["decision"]} {d[-1]["hold"]}')
 
 
 def scenario_back_to_back(b):

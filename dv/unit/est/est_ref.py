@@ -132,8 +132,11 @@ class Estimator:
         self.fit_count = fit_count  # identity of the last accepted fit
         self.decisions = []   # every decision, chirps without a basis included
         self.sequencer = Sequencer()
+        self.dropped = [0] * 4  # chirps with a basis dropped since the last decision
 
     def reset_profile(self, p):
+        """Host reset, taken by the profile's next chirp with an entry and a basis
+        to open, which is the next one decided here."""
         self.profiles[p].reset_pending = True
 
     def reset(self):
@@ -142,6 +145,7 @@ class Estimator:
         self.fit_count = 0
         self.tables.reset()
         self.sequencer = Sequencer(self.sequencer.coef_extra)
+        self.dropped = [0] * 4
 
     def decide_without_basis(self, chirp):
         """Chirp whose bank was not written at open: seed E, nothing changes."""
@@ -166,7 +170,8 @@ class Estimator:
             status['out'] = chirp.get('done_cycle', 0) + 1
             return status
         if chirp['dropped']:
-            # Not decided at all: nothing changes
+            # Not decided: only counted as held by the profile's next decision
+            self.dropped[chirp['profile']] = min(self.dropped[chirp['profile']] + 1, 0xFFFF)
             status = dict(decision=None, causes=0, residual=0, rms=0, fit_id=0, hold=0,
                           jumps=0, coef=[0] * N_BASIS, distance=0, out=None)
             self.decisions.append(status)
@@ -202,7 +207,8 @@ class Estimator:
         prof.reset_pending = False
         has_fit = prof.has_fit and not cleared
         stale = prof.stale and not cleared
-        hold = 0 if cleared else prof.hold
+        hold = min((0 if cleared else prof.hold) + self.dropped[chirp['profile']], 0xFFFF)
+        self.dropped[chirp['profile']] = 0
 
         diff = [(coef[k] << TRACK_FRAC) - prof.track[k - 1] for k in range(1, order + 1)]
         magnitude = [d if d >= 0 else -d - 1 for d in diff]
