@@ -306,7 +306,7 @@ verdicts are listed in the table below.
 A mutant that survives because it does not change the behaviour (an equivalent
 mutant) stays in the table with its verdict.
 
-The mutants of every unit run in CI (``make mutants``). The table holds 38
+The mutants of every unit run in CI (``make mutants``). The table holds 36
 rows. The first draw gave 30 rows across eleven units. Five of them left the
 table because their lines are gone (M0001 with the FFT tag delay, M0009 to
 M0012 with the two-bank chirp buffer, M0026 with the old DC offset of the
@@ -314,7 +314,9 @@ conditioner), and rows M0033 to M0038 were drawn in their place. Rows M0039
 to M0046 are a later draw over the estimator, the reference extractor and
 its CORDIC. M0043 survived the test it was drawn with (est_fast_unfitted,
 which never writes a table after unfitted chirps) and names
-top_est_no_basis, which kills it. M0034 is waived in
+top_est_no_basis, which kills it. M0039 and M0043 later left the table when
+the estimator's triage at the reference end replaced their lines, and
+M0040 to M0042 were re-pointed at their moved statements. M0034 is waived in
 ``dv/mutants_waived.tsv`` with its reason, and no equivalence proof was run
 for it. Every other row is killed by its test. Two rows, M0017 and M0019,
 left the table earlier when their lines moved into ``hrs_phase_rotate``, and
