@@ -604,10 +604,12 @@ the running maximum, and the tracking filter's next value is added in two
 halves. The distance is whole two cycles before the residual reads it and the
 filter's next value long before the profile update, so only E adds cycles to
 the decision, which grew from 166 to 168 cycles at K = 7. The unit tests of
-section 5 match the model bit for bit after the change. With these stages
-and the queues of section 3.1, ``make synth`` gave +41 ps by the estimate
-and +25.7 ps by the ideal clock, with no failing end, and the estimator's
-worst end by the ideal clock was +154 ps, on the projection products.
+section 5 match the model bit for bit after the change. With these stages,
+the queues of section 3.1 and the dropped-chirp counts of 2.5, ``make synth``
+gave +70 ps by the estimate and +23.9 ps by the ideal clock, with no failing
+end. The estimator's worst end by the ideal clock, on the projection
+products, was +154 ps in the run before the dropped-chirp counts were
+added.
 
 The figures of ``make synth-unit UNIT=hrs_estimator PARAMS="LOG2_NMAX=11"``
 (large build, slow corner, 3.125 ns clock) are listed below. The first
