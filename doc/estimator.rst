@@ -607,9 +607,8 @@ the decision, which grew from 166 to 168 cycles at K = 7. The unit tests of
 section 5 match the model bit for bit after the change. With these stages,
 the queues of section 3.1 and the dropped-chirp counts of 2.5, ``make synth``
 gave +70 ps by the estimate and +23.9 ps by the ideal clock, with no failing
-end. The estimator's worst end by the ideal clock, on the projection
-products, was +154 ps in the run before the dropped-chirp counts were
-added.
+end. The estimator's worst end by the ideal clock was +88 ps, from the
+coefficient unit's row shift to E.
 
 The figures of ``make synth-unit UNIT=hrs_estimator PARAMS="LOG2_NMAX=11"``
 (large build, slow corner, 3.125 ns clock) are listed below. The first
