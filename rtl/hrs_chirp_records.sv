@@ -21,6 +21,7 @@ module hrs_chirp_records
     input  logic                                   close_ref_clip,
     input  hrs_err_code_e                          close_drop_code,
     input  logic                                   close_overrun,
+    input  logic                                   close_frame_full,
     input  logic          [            15:0]       close_count,
     input  logic                                   close_timeout,
     input  logic          [   N_STREAMS-1:0][15:0] close_delivered,
@@ -59,6 +60,7 @@ module hrs_chirp_records
     logic                       ref_clip;
     hrs_err_code_e              drop_code;
     logic                       overrun;
+    logic                       frame_full;
     logic [15:0]                count;
     logic [N_STREAMS-1:0][15:0] delivered;
     logic [SAMPLE_W-1:0]        samples;
@@ -125,6 +127,7 @@ module hrs_chirp_records
     snap_in.ref_clip = close_ref_clip;
     snap_in.drop_code = close_drop_code;
     snap_in.overrun = close_overrun;
+    snap_in.frame_full = close_frame_full;
     snap_in.count = close_count;
     snap_in.delivered = close_delivered;
     snap_in.samples = close_samples;
@@ -195,7 +198,7 @@ module hrs_chirp_records
       walk_record.detail = {15'd0, snap_head.ref_clip, snap_head.clip};
     end else if (int'(snap_pos) == POS_DROP) begin
       walk_record.code = snap_head.drop_code;
-      if (snap_head.overrun) begin
+      if (snap_head.overrun || (snap_head.drop_code == ERR_NO_DESC && snap_head.frame_full)) begin
         walk_record.detail = 32'd1;
       end else if (snap_head.drop_code == ERR_OVER_COUNT) begin
         walk_record.detail = 32'(snap_head.count);

@@ -21,12 +21,14 @@ module hrs_chirp_timing
     input  logic                                                regs_timing_parity,
     input  logic                                                regs_timing_desc_empty,
     input  logic             [            15:0]                 regs_timing_desc_count,
+    input  logic                                                dma_timing_frames_full,
     input  logic             [   N_STREAMS-1:0]                 ingest_timing_valid,
     input  logic             [   N_STREAMS-1:0]                 ingest_timing_last,
     input  logic             [   N_STREAMS-1:0][COND_LANES-1:0] ingest_timing_clip,
     input  logic             [   N_STREAMS-1:0]                 ingest_timing_wait,
     output hrs_beat_tag_t    [   N_STREAMS-1:0]                 timing_cond_tag,
     output logic                                                timing_frame_start,
+    output logic                                                timing_desc_take,
     output logic             [            31:0]                 timing_frame_number,
     input  logic                                                cbuf_timing_free,
     input  logic             [CBUF_ENTRY_W-1:0]                 cbuf_timing_free_entry,
@@ -55,6 +57,7 @@ module hrs_chirp_timing
     output hrs_count_evt_t                                      timing_regs_count,
     output logic                                                timing_regs_irq_dropped,
     output logic                                                timing_regs_irq_desc_empty,
+    output logic                                                timing_regs_frame_full,
     output logic                                                timing_regs_chirp_open,
     output logic             [             1:0]                 timing_regs_window_claim,
     output logic             [             1:0]                 timing_regs_basis_claim
@@ -108,6 +111,7 @@ module hrs_chirp_timing
   logic            [            31:0]             frame_number_q;
   logic                                           frame_seen_q;
   logic                                           frame_has_desc_q;
+  logic                                           frame_refused_q;
   logic                                           frame_active_q;
   logic                                           frame_stopped_q;
   logic            [            15:0]             frame_count_q;
@@ -123,6 +127,7 @@ module hrs_chirp_timing
   hrs_err_code_e                                  chirp_drop_code_q;
   logic            [CBUF_ENTRY_W-1:0]             chirp_bank_q;
   logic            [            31:0]             chirp_frame_q;
+  logic                                           chirp_refused_q;
   logic            [            15:0]             chirp_number_q;
   logic            [            15:0]             chirp_count_q;
   logic            [   PROFILE_W-1:0]             chirp_profile_q;
@@ -147,6 +152,8 @@ module hrs_chirp_timing
   // ==========================================================================
 
   logic                                           frame_start;
+  logic                                           desc_take;
+  logic                                           frame_refused;
   logic                                           chirp_request;
   logic            [    SAMPLE_W-1:0]             samples_now;
   hrs_timing_cfg_t                                cfg_now;
@@ -169,6 +176,12 @@ module hrs_chirp_timing
   assign frame_start = frame_pulse_s1 & regs_timing_enable;
   assign chirp_request = chirp_pulse_s1 & regs_timing_enable;
 
+  // Descriptor take. A frame that finds eight frames awaiting completion
+  // leaves the head descriptor queued and runs without one. This one signal
+  // pops the queue and fills the DMA's frame table.
+  assign desc_take = frame_start & ~regs_timing_desc_empty & ~dma_timing_frames_full;
+  assign frame_refused = frame_start & ~regs_timing_desc_empty & dma_timing_frames_full;
+
   // A chirp opened last cycle has its active registers settled only now,
   // so its settings come straight from the registers for one cycle.
   assign samples_now = open_pending_q ? regs_timing_profiles[chirp_profile_q].samples
@@ -188,7 +201,7 @@ module hrs_chirp_timing
 
   // Open and drop decision
   assign open_now      = chirp_request;
-  assign open_has_desc = frame_start ? ~regs_timing_desc_empty : frame_has_desc_q;
+  assign open_has_desc = frame_start ? desc_take : frame_has_desc_q;
   assign open_count    = frame_start ? regs_timing_desc_count : frame_count_q;
   assign open_number   = frame_start ? '0 : frame_chirp_q;
   assign open_counted  = open_in_count && (frame_start || frame_active_q);
@@ -329,6 +342,7 @@ module hrs_chirp_timing
       chirp_drop_code_q <= ERR_NONE;
       chirp_bank_q      <= '0;
       chirp_frame_q     <= '0;
+      chirp_refused_q   <= 1'b0;
       chirp_number_q    <= '0;
       chirp_count_q     <= '0;
       chirp_profile_q   <= '0;
@@ -345,6 +359,7 @@ module hrs_chirp_timing
         chirp_drop_code_q <= open_drop_code;
         chirp_bank_q      <= open_bank;
         chirp_frame_q     <= frame_number_next;
+        chirp_refused_q   <= frame_start ? frame_refused : frame_refused_q;
         chirp_number_q    <= open_number;
         chirp_count_q     <= open_count;
         chirp_profile_q   <= profile_s1;
@@ -522,6 +537,7 @@ module hrs_chirp_timing
       frame_number_q   <= '0;
       frame_seen_q     <= 1'b0;
       frame_has_desc_q <= 1'b0;
+      frame_refused_q  <= 1'b0;
       frame_active_q   <= 1'b0;
       frame_stopped_q  <= 1'b0;
       frame_count_q    <= '0;
@@ -532,13 +548,14 @@ module hrs_chirp_timing
       if (frame_start) begin
         frame_number_q   <= frame_number_next;
         frame_seen_q     <= 1'b1;
-        frame_has_desc_q <= ~regs_timing_desc_empty;
+        frame_has_desc_q <= desc_take;
+        frame_refused_q  <= frame_refused;
         frame_count_q    <= regs_timing_desc_count;
       end
       if (count_end_now) begin
         frame_active_q <= 1'b0;
       end else if (frame_start) begin
-        frame_active_q <= ~regs_timing_desc_empty;
+        frame_active_q <= desc_take;
       end else if (enable_q && !regs_timing_enable) begin
         frame_active_q <= 1'b0;
       end
@@ -564,6 +581,7 @@ module hrs_chirp_timing
   end
 
   assign timing_frame_start  = frame_start;
+  assign timing_desc_take    = desc_take;
   // The new frame's number already in the cycle of its frame start
   assign timing_frame_number = frame_number_next;
 
@@ -680,6 +698,7 @@ module hrs_chirp_timing
       .close_ref_clip   (ref_clip_q),
       .close_drop_code  (close_drop_code),
       .close_overrun    (close_overrun),
+      .close_frame_full (chirp_refused_q),
       .close_count      (chirp_count_q),
       .close_timeout    (timeout_close),
       .close_delivered  (delivered_q),
@@ -738,12 +757,14 @@ module hrs_chirp_timing
       timing_regs_count          <= '0;
       timing_regs_irq_dropped    <= 1'b0;
       timing_regs_irq_desc_empty <= 1'b0;
+      timing_regs_frame_full     <= 1'b0;
       timing_regs_err_lost       <= '0;
     end else begin
       overrun_wait_q             <= drop_at_open & overrun_count;
       timing_regs_count          <= count_now;
       timing_regs_irq_dropped    <= drop_at_open | overrun_now;
       timing_regs_irq_desc_empty <= frame_start & regs_timing_desc_empty;
+      timing_regs_frame_full     <= frame_refused;
       timing_regs_err_lost       <= records_lost;
     end
   end

@@ -26,10 +26,10 @@ module hrs_dma
     output logic                                                    dma_cbuf_release,
     output logic            [    SLOT_W-1:0]                        dma_cbuf_release_slot,
     // Frames
-    input  logic                                                    timing_frame_start,
+    input  logic                                                    timing_desc_take,
     input  logic            [          31:0]                        timing_frame_number,
-    input  logic                                                    regs_desc_empty,
     input  hrs_desc_t                                               regs_desc_head,
+    output logic                                                    dma_timing_frames_full,
     input  logic                                                    timing_dma_frame_end,
     input  hrs_frame_end_t                                          timing_dma_frame_end_info,
     // AXI4 write manager
@@ -248,9 +248,8 @@ module hrs_dma
   ) frames (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .timing_frame_start       (timing_frame_start),
+      .timing_desc_take         (timing_desc_take),
       .timing_frame_number      (timing_frame_number),
-      .regs_desc_empty          (regs_desc_empty),
       .regs_desc_head           (regs_desc_head),
       .frames_full              (frames_full),
       .timing_dma_frame_end     (timing_dma_frame_end),
@@ -270,6 +269,8 @@ module hrs_dma
       .dma_regs_cpl             (dma_regs_cpl),
       .dma_regs_cpl_irq         (dma_regs_cpl_irq)
   );
+
+  assign dma_timing_frames_full = frames_full;
 
   // ==========================================================================
   // Lanes

@@ -11,9 +11,8 @@ module hrs_dma_frames
     input  logic                          clk,
     input  logic                          rst_n,
     // Frame start
-    input  logic                          timing_frame_start,
+    input  logic                          timing_desc_take,
     input  logic            [       31:0] timing_frame_number,
-    input  logic                          regs_desc_empty,
     input  hrs_desc_t                     regs_desc_head,
     output logic                          frames_full,
     // Frame end
@@ -57,9 +56,9 @@ module hrs_dma_frames
   logic      [FRAME_W-1:0]       tail_q;
   logic                          allocate;
   logic                          complete;
+  logic                          full_q;
 
-  assign frames_full = entry_valid_q[tail_q];
-  assign allocate    = timing_frame_start && !regs_desc_empty && !frames_full;
+  assign allocate = timing_desc_take;
 
   // ==========================================================================
   // Lookups
@@ -163,6 +162,19 @@ module hrs_dma_frames
       head_q <= head_q + FRAME_W'(1);
     end
   end
+
+  // Full flag, registered for chirp timing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_q <= 1'b0;
+    end else if (allocate && !complete && tail_q + FRAME_W'(1) == head_q) begin
+      full_q <= 1'b1;
+    end else if (complete && !allocate) begin
+      full_q <= 1'b0;
+    end
+  end
+
+  assign frames_full = full_q;
 
   // ==========================================================================
   // Completion, in frame order

@@ -27,6 +27,7 @@ module hrs_regs
     // Frame timing
     input  logic                                             seq_frame_pulse,
     input  logic                                             timing_frame_start,
+    input  logic                                             timing_desc_take,
     input  logic            [          31:0]                 timing_frame_number,
     // Configuration
     output logic                                             regs_enable,
@@ -61,6 +62,7 @@ module hrs_regs
     // Interrupt events
     input  logic                                             timing_regs_irq_dropped,
     input  logic                                             timing_regs_irq_desc_empty,
+    input  logic                                             timing_regs_frame_full,
     input  logic                                             dma_regs_irq_bresp,
     input  logic                                             est_regs_irq_stale,
     // Status
@@ -124,6 +126,7 @@ module hrs_regs
   localparam logic [APB_ADDR_W-1:0] CNT_LAST = 'h0C4;
   localparam logic [APB_ADDR_W-1:0] BASIS_LOADED = 'h0CC;
   localparam logic [APB_ADDR_W-1:0] CNT_LOG_LOST_ADDR = 'h0D0;
+  localparam logic [APB_ADDR_W-1:0] CNT_FRAME_FULL_ADDR = 'h0D4;
 
   localparam logic [31:0] ID_VALUE = 32'h4852_5350;
   localparam logic [31:0] BUILD_VALUE = {
@@ -149,10 +152,11 @@ module hrs_regs
     CNT_CPL_LOST   = 14,
     CNT_FIT_ACCEPT = 15,
     CNT_STALE      = 16,
-    CNT_LOG_LOST   = 17
+    CNT_LOG_LOST   = 17,
+    CNT_FRAME_FULL = 18
   } counter_e;
 
-  localparam int N_COUNTERS = 18;
+  localparam int N_COUNTERS = 19;
 
   // ==========================================================================
   // Access phase
@@ -178,9 +182,10 @@ module hrs_regs
   assign access = apb_psel && apb_penable;
   assign addr = apb_paddr;
   assign counter_sel = (addr >= CNT_FIRST && addr <= CNT_LAST && addr != CNT_CLEAR &&
-      addr[1:0] == 2'b00) || addr == CNT_LOG_LOST_ADDR;
+      addr[1:0] == 2'b00) || addr == CNT_LOG_LOST_ADDR || addr == CNT_FRAME_FULL_ADDR;
   assign counter_word = addr[6:2];
   assign counter_index = addr == CNT_LOG_LOST_ADDR ? 5'(CNT_LOG_LOST)
+                       : addr == CNT_FRAME_FULL_ADDR ? 5'(CNT_FRAME_FULL)
                        : addr > CNT_CLEAR ? counter_word - 5'd1 : counter_word;
 
   // Held low through reset, so an access started then waits it out
@@ -432,7 +437,7 @@ module hrs_regs
 
   // A frame start that takes a descriptor from a full queue makes room for
   // a push in the same cycle
-  assign desc_taken = timing_frame_start && !regs_desc_empty;
+  assign desc_taken = timing_desc_take && !regs_desc_empty;
 
   always_comb begin
     desc_push_data             = desc_staged_q;
@@ -461,7 +466,7 @@ module hrs_regs
       .rst_n                (rst_n),
       .log_desc_push        (write_commit && addr == DESC_PUSH),
       .log_desc_data        (desc_push_data),
-      .timing_frame_start   (timing_frame_start),
+      .timing_desc_take     (timing_desc_take),
       .regs_desc_empty      (regs_desc_empty),
       .regs_desc_head       (regs_desc_head),
       .log_desc_full        (desc_full),
@@ -582,6 +587,7 @@ module hrs_regs
     counter_step[CNT_STALL] = 8'(!be_en && cbuf_regs_be_busy);
     counter_step[CNT_CPL_LOST] = 8'(cpl_lost);
     counter_step[CNT_LOG_LOST] = 8'(err_lost) + 8'(timing_regs_err_lost);
+    counter_step[CNT_FRAME_FULL] = 8'(timing_regs_frame_full);
     counter_step[CNT_FIT_ACCEPT] = 8'(timing_regs_count.fit_accept) + 8'(dma_regs_count.fit_accept) +
         8'(est_regs_fit_accept);
     counter_step[CNT_STALE] = 8'(timing_regs_count.stale) + 8'(dma_regs_count.stale) +

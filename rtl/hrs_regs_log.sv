@@ -10,7 +10,7 @@ module hrs_regs_log
     // Descriptor queue
     input  logic                  log_desc_push,
     input  hrs_desc_t             log_desc_data,
-    input  logic                  timing_frame_start,
+    input  logic                  timing_desc_take,
     output logic                  regs_desc_empty,
     output hrs_desc_t             regs_desc_head,
     output logic                  log_desc_full,
@@ -59,7 +59,7 @@ module hrs_regs_log
 
   logic desc_pop;
 
-  assign desc_pop = timing_frame_start && !regs_desc_empty;
+  assign desc_pop = timing_desc_take && !regs_desc_empty;
 
   hrs_fifo #(
       .DEPTH(DESC_DEPTH),

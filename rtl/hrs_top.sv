@@ -129,6 +129,8 @@ module hrs_top
   hrs_raw_sample_t  [   N_STREAMS-1:0][  COND_LANES-1:0]      ingest_cond_data;
   hrs_beat_tag_t    [   N_STREAMS-1:0]                        timing_cond_tag;
   logic                                                       timing_frame_start;
+  logic                                                       timing_desc_take;
+  logic                                                       dma_timing_frames_full;
   logic             [            31:0]                        timing_frame_number;
   logic                                                       timing_cbuf_open;
   logic             [CBUF_ENTRY_W-1:0]                        timing_cbuf_open_entry;
@@ -152,6 +154,7 @@ module hrs_top
   hrs_count_evt_t                                             timing_regs_count;
   logic                                                       timing_regs_irq_dropped;
   logic                                                       timing_regs_irq_desc_empty;
+  logic                                                       timing_regs_frame_full;
   logic                                                       timing_regs_chirp_open;
   logic             [             1:0]                        timing_regs_window_claim;
   logic             [             1:0]                        timing_regs_basis_claim;
@@ -269,6 +272,7 @@ module hrs_top
       .irq                       (irq),
       .seq_frame_pulse           (seq_frame_pulse),
       .timing_frame_start        (timing_frame_start),
+      .timing_desc_take          (timing_desc_take),
       .timing_frame_number       (timing_frame_number),
       .regs_enable               (regs_enable),
       .regs_timing_cfg           (regs_timing_cfg),
@@ -295,6 +299,7 @@ module hrs_top
       .be_en                     (be_en),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
+      .timing_regs_frame_full    (timing_regs_frame_full),
       .dma_regs_irq_bresp        (dma_regs_irq_bresp),
       .est_regs_irq_stale        (est_regs_irq_stale),
       .est_regs_fit_accept       (est_regs_fit_accept),
@@ -403,12 +408,14 @@ module hrs_top
       .regs_timing_parity        (regs_cond_parity),
       .regs_timing_desc_empty    (regs_desc_empty),
       .regs_timing_desc_count    (regs_desc_head.chirp_count),
+      .dma_timing_frames_full    (dma_timing_frames_full),
       .ingest_timing_valid       (ingest_timing_valid),
       .ingest_timing_last        (ingest_timing_last),
       .ingest_timing_clip        (ingest_timing_clip),
       .ingest_timing_wait        (ingest_timing_wait),
       .timing_cond_tag           (timing_cond_tag),
       .timing_frame_start        (timing_frame_start),
+      .timing_desc_take          (timing_desc_take),
       .timing_frame_number       (timing_frame_number),
       .cbuf_timing_free          (cbuf_timing_free),
       .cbuf_timing_free_entry    (cbuf_timing_free_entry),
@@ -437,6 +444,7 @@ module hrs_top
       .timing_regs_count         (timing_regs_count),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
+      .timing_regs_frame_full    (timing_regs_frame_full),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
       .timing_regs_window_claim  (timing_regs_window_claim),
       .timing_regs_basis_claim   (timing_regs_basis_claim)
@@ -822,10 +830,10 @@ module hrs_top
       .mit_dma_bursts           (mit_dma_bursts),
       .dma_cbuf_release         (dma_cbuf_release),
       .dma_cbuf_release_slot    (dma_cbuf_release_slot),
-      .timing_frame_start       (timing_frame_start),
+      .timing_desc_take         (timing_desc_take),
       .timing_frame_number      (timing_frame_number),
-      .regs_desc_empty          (regs_desc_empty),
       .regs_desc_head           (regs_desc_head),
+      .dma_timing_frames_full   (dma_timing_frames_full),
       .timing_dma_frame_end     (timing_dma_frame_end),
       .timing_dma_frame_end_info(timing_dma_frame_end_info),
       .m_axi_awid               (m_axi_awid),

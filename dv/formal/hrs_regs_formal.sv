@@ -22,6 +22,7 @@ module hrs_regs_formal
     // Every other input is free
     input logic                                            seq_frame_pulse,
     input logic                                            timing_frame_start,
+    input logic                                            timing_desc_take,
     input logic           [          31:0]                 timing_frame_number,
     input logic                                            dma_regs_cpl_valid,
     input hrs_completion_t                                 dma_regs_cpl,
@@ -40,6 +41,7 @@ module hrs_regs_formal
     input logic                                            est_regs_fit_reject,
     input logic                                            timing_regs_irq_dropped,
     input logic                                            timing_regs_irq_desc_empty,
+    input logic                                            timing_regs_frame_full,
     input logic                                            dma_regs_irq_bresp,
     input logic                                            est_regs_irq_stale,
     input logic                                            timing_regs_chirp_open,
@@ -116,6 +118,7 @@ module hrs_regs_formal
       .irq                       (irq),
       .seq_frame_pulse           (seq_frame_pulse),
       .timing_frame_start        (timing_frame_start),
+      .timing_desc_take          (timing_desc_take),
       .timing_frame_number       (timing_frame_number),
       .regs_enable               (regs_enable),
       .regs_timing_cfg           (regs_timing_cfg),
@@ -145,6 +148,7 @@ module hrs_regs_formal
       .est_regs_fit_reject       (est_regs_fit_reject),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
+      .timing_regs_frame_full    (timing_regs_frame_full),
       .dma_regs_irq_bresp        (dma_regs_irq_bresp),
       .est_regs_irq_stale        (est_regs_irq_stale),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
@@ -321,7 +325,7 @@ module hrs_regs_formal
   // other push with full strobes is taken
   logic desc_taken;
 
-  assign desc_taken = timing_frame_start && desc_count != '0;
+  assign desc_taken = timing_desc_take && desc_count != '0;
 
   regs_desc_push_refused_a :
   assert property (@(posedge clk) !(rst_n && write && apb_paddr == DESC_PUSH

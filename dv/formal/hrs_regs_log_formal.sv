@@ -14,7 +14,7 @@ module hrs_regs_log_formal
     // Every input is free
     input logic            log_desc_push,
     input hrs_desc_t       log_desc_data,
-    input logic            timing_frame_start,
+    input logic            timing_desc_take,
     input logic            dma_regs_cpl_valid,
     input hrs_completion_t dma_regs_cpl,
     input logic            log_cpl_pop,
@@ -61,7 +61,7 @@ module hrs_regs_log_formal
       .rst_n                (rst_n),
       .log_desc_push        (log_desc_push),
       .log_desc_data        (log_desc_data),
-      .timing_frame_start   (timing_frame_start),
+      .timing_desc_take     (timing_desc_take),
       .regs_desc_empty      (regs_desc_empty),
       .regs_desc_head       (regs_desc_head),
       .log_desc_full        (log_desc_full),
@@ -120,7 +120,7 @@ module hrs_regs_log_formal
   logic       cpl_pop_ok;
   logic       cpl_lost;
 
-  assign desc_pop_ok  = timing_frame_start && desc_level_q != '0;
+  assign desc_pop_ok  = timing_desc_take && desc_level_q != '0;
   assign desc_push_ok = log_desc_push && (desc_level_q != 3'(DESC_DEPTH) || desc_pop_ok);
   assign cpl_pop_ok   = log_cpl_pop && cpl_level_q != '0;
   assign cpl_push_ok  = dma_regs_cpl_valid && (cpl_level_q != 3'(CPL_DEPTH) || cpl_pop_ok);
@@ -335,7 +335,7 @@ module hrs_regs_log_formal
       cpl_held_q  <= 1'b0;
       err_held_q  <= 1'b0;
     end else begin
-      desc_held_q <= desc_level_q != '0 && !timing_frame_start;
+      desc_held_q <= desc_level_q != '0 && !timing_desc_take;
       cpl_held_q  <= cpl_level_q != '0 && !log_cpl_pop;
       err_held_q  <= err_level_q != '0 && !log_err_pop;
     end

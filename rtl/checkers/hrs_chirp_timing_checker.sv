@@ -47,7 +47,12 @@ module hrs_chirp_timing_checker
     input logic                             open_window_bank,
     input logic                             open_basis_bank,
     input logic          [             1:0] timing_regs_window_claim,
-    input logic          [             1:0] timing_regs_basis_claim
+    input logic          [             1:0] timing_regs_basis_claim,
+    input logic                             timing_frame_start,
+    input logic                             timing_desc_take,
+    input logic                             regs_timing_desc_empty,
+    input logic                             dma_timing_frames_full,
+    input logic                             frame_has_desc
 );
 
   logic [CBUF_ENTRIES-1:0] owned_q;
@@ -130,6 +135,22 @@ module hrs_chirp_timing_checker
         |-> timing_cond_tag[stream].bank == timing_cond_tag[0].bank)
     else $error("%m: streams write two banks in one cycle");
   end
+
+  // Descriptor take. The queue pop, the DMA's frame table and the frame's
+  // own state follow this one decision.
+  desc_take_rule_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_desc_take == (timing_frame_start && !regs_timing_desc_empty && !dma_timing_frames_full))
+  else $error("%m: descriptor taken against the queue or the frame table");
+
+  desc_take_frame_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_frame_start |=> frame_has_desc == $past(timing_desc_take))
+  else $error("%m: frame descriptor state differs from the take");
+
+  frame_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timing_frame_start && !regs_timing_desc_empty && dma_timing_frames_full);
 
   // Frame ends, one a cycle
   frame_end_single_a :
@@ -287,5 +308,10 @@ bind hrs_chirp_timing hrs_chirp_timing_checker #(
     .open_window_bank        (timing_cbuf_open_rec.window_bank),
     .open_basis_bank         (timing_cbuf_open_rec.basis_bank),
     .timing_regs_window_claim(timing_regs_window_claim),
-    .timing_regs_basis_claim (timing_regs_basis_claim)
+    .timing_regs_basis_claim (timing_regs_basis_claim),
+    .timing_frame_start      (timing_frame_start),
+    .timing_desc_take        (timing_desc_take),
+    .regs_timing_desc_empty  (regs_timing_desc_empty),
+    .dma_timing_frames_full  (dma_timing_frames_full),
+    .frame_has_desc          (frame_has_desc_q)
 );

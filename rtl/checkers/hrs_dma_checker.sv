@@ -27,6 +27,7 @@ module hrs_dma_checker
     input logic                              lookup_found,
     input logic                              frame_allocate,
     input logic                              frames_full,
+    input logic                              tail_valid,
     input logic                              header_push,
     input hrs_chirp_flags_t                  header_flags,
     input logic                              resp_valid,
@@ -169,7 +170,15 @@ module hrs_dma_checker
   // refuses a push while full, so a dropped beat fails there.
   frame_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) frame_allocate |-> !frames_full)
-  else $error("%m: frame descriptor dropped, frame table full");
+  else $error("%m: frame start with a descriptor while the frame table is full");
+
+  // The registered full flag is the table's own state
+  frame_full_flag_a :
+  assert property (@(posedge clk) disable iff (!rst_n) frames_full == tail_valid)
+  else $error("%m: frame table full flag differs from the table");
+
+  frame_table_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) frames_full);
 
   frame_found_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && first_s1 |-> lookup_found)
@@ -255,8 +264,9 @@ bind hrs_dma hrs_dma_checker dma_checker (
     .first_s1      (tag_q[1].first),
     .valid_s1      (valid_q[1]),
     .lookup_found  (lookup_found),
-    .frame_allocate(timing_frame_start && !regs_desc_empty),
+    .frame_allocate(timing_desc_take),
     .frames_full   (frames_full),
+    .tail_valid    (frames.entry_valid_q[frames.tail_q]),
     .header_push   (header_push),
     .header_flags  (cbuf_be_slots[tag_q[5].slot].flags),
     .resp_valid    (resp_valid),

@@ -9,7 +9,7 @@ module hrs_regs_log_checker
     input logic            rst_n,
     input logic            log_desc_push,
     input hrs_desc_t       log_desc_data,
-    input logic            timing_frame_start,
+    input logic            timing_desc_take,
     input logic            regs_desc_empty,
     input hrs_desc_t       regs_desc_head,
     input logic            log_desc_full,
@@ -83,7 +83,7 @@ module hrs_regs_log_checker
     desc_head = desc_size != 0 ? desc_model[0] : '0;
     cpl_head  = cpl_size != 0 ? cpl_model[0] : '0;
     err_head  = err_size != 0 ? err_model[0] : '0;
-    desc_room = desc_size != DESC_DEPTH || timing_frame_start;
+    desc_room = desc_size != DESC_DEPTH || timing_desc_take;
     cpl_room  = cpl_size != CPL_DEPTH || log_cpl_pop;
     err_room  = err_size != ERR_DEPTH || log_err_pop;
     cpl_lost  = dma_regs_cpl_valid && !cpl_room;
@@ -122,7 +122,7 @@ module hrs_regs_log_checker
       overflow_q    <= 1'b0;
     end else begin
       // Room and content are judged before this cycle's pops
-      if (timing_frame_start && desc_size != 0) begin
+      if (timing_desc_take && desc_size != 0) begin
         void'(desc_model.pop_front());
       end
       if (log_desc_push && desc_room) begin
@@ -224,7 +224,7 @@ bind hrs_regs_log hrs_regs_log_checker log_checker (
     .rst_n                 (rst_n),
     .log_desc_push         (log_desc_push),
     .log_desc_data         (log_desc_data),
-    .timing_frame_start    (timing_frame_start),
+    .timing_desc_take      (timing_desc_take),
     .regs_desc_empty       (regs_desc_empty),
     .regs_desc_head        (regs_desc_head),
     .log_desc_full         (log_desc_full),

@@ -34,10 +34,10 @@ module tb_dma
   logic            [   N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts;
   logic                                                    dma_cbuf_release;
   logic            [    SLOT_W-1:0]                        dma_cbuf_release_slot;
-  logic                                                    timing_frame_start;
+  logic                                                    timing_desc_take;
   logic            [          31:0]                        timing_frame_number;
-  logic                                                    regs_desc_empty;
   hrs_desc_t                                               regs_desc_head;
+  logic                                                    dma_timing_frames_full;
   logic                                                    timing_dma_frame_end;
   hrs_frame_end_t                                          timing_dma_frame_end_info;
   logic            [  AXI_ID_W-1:0]                        m_axi_awid;
@@ -84,10 +84,10 @@ module tb_dma
       .mit_dma_bursts           (mit_dma_bursts),
       .dma_cbuf_release         (dma_cbuf_release),
       .dma_cbuf_release_slot    (dma_cbuf_release_slot),
-      .timing_frame_start       (timing_frame_start),
+      .timing_desc_take         (timing_desc_take),
       .timing_frame_number      (timing_frame_number),
-      .regs_desc_empty          (regs_desc_empty),
       .regs_desc_head           (regs_desc_head),
+      .dma_timing_frames_full   (dma_timing_frames_full),
       .timing_dma_frame_end     (timing_dma_frame_end),
       .timing_dma_frame_end_info(timing_dma_frame_end_info),
       .m_axi_awid               (m_axi_awid),
@@ -175,6 +175,7 @@ module tb_dma
   int b_delay[$];
   int outstanding = 0;
   bit b_hold = 1'b0;
+  bit b_block = 1'b0;
   int cycle = 0;
 
   // Burst W beats land once the matching AW is known
@@ -302,8 +303,8 @@ module tb_dma
     regs_dma_err_ready <= ($urandom % 4) != 0;
     if (b_hold) begin
       m_axi_bvalid <= 1'b1;
-    end else if (b_queue.size() > 0 && b_delay[0] <= cycle && ($urandom % 100) >= stall_percent)
-        begin
+    end else if (!b_block && b_queue.size() > 0 && b_delay[0] <= cycle &&
+                 ($urandom % 100) >= stall_percent) begin
       m_axi_bvalid <= 1'b1;
       m_axi_bresp  <= (b_queue[0].addr >= ERR_LO && b_queue[0].addr < ERR_HI) ? 2'b10 : 2'b00;
       m_axi_bid    <= '0;
@@ -535,6 +536,131 @@ module tb_dma
   endtask
 
   // ==========================================================================
+  // Frame starts
+  // ==========================================================================
+
+  localparam int TABLE_FRAMES = 8;
+
+  // Frames with a descriptor whose completion record has not been pushed.
+  // A record pushed in this cycle is still in cpl_expect until the monitor
+  // sees it at the next edge.
+  function automatic int frames_awaiting();
+    return cpl_expect.size() - int'(dma_regs_cpl_valid);
+  endfunction
+
+  // Chirp timing's frame start, at a negative edge. The frame takes the
+  // offered descriptor unless eight frames await completion. Returns
+  // whether it took one.
+  task automatic frame_start(input int number, input bit offered, input hrs_desc_t desc,
+                             output bit taken);
+    bit full;
+    full = frames_awaiting() >= TABLE_FRAMES;
+    if (dma_timing_frames_full !== full)
+      fail($sformatf(
+           "frame %0d: table full flag %b with %0d frames awaiting completion",
+           number,
+           dma_timing_frames_full,
+           frames_awaiting()
+           ));
+    taken               = offered && !full;
+    timing_desc_take    = taken;
+    timing_frame_number = 32'(number);
+    regs_desc_head      = desc;
+    @(negedge clk);
+    timing_desc_take = 1'b0;
+  endtask
+
+  task automatic frame_end(input int number, input int opened, input int dropped);
+    timing_dma_frame_end = 1'b1;
+    timing_dma_frame_end_info.frame = 32'(number);
+    timing_dma_frame_end_info.opened = 16'(opened);
+    timing_dma_frame_end_info.dropped = 16'(dropped);
+    @(negedge clk);
+    timing_dma_frame_end = 1'b0;
+  endtask
+
+  function automatic hrs_desc_t table_desc(input int k);
+    hrs_desc_t desc;
+    desc.base = 32'h2000_0000 + 32'h0010_0000 * k + 32'($urandom % 32'h1_0000);
+    desc.channel_stride = 32'((1 << LOG2_NMAX) * 8 + 32 * ($urandom % 4));
+    desc.chirp_stride = 64 + N_CHANNELS * desc.channel_stride;
+    desc.chirp_count = 16'(2 + k);
+    desc.irq_enable = 1'b1;
+    return desc;
+  endfunction
+
+  // Nine frames start while the memory holds every write response. Frame 0
+  // has a chirp whose writes wait, and frames 1 to 7 have their one chirp
+  // dropped, so all eight await completion behind frame 0. The ninth frame
+  // finds the table full and takes no descriptor. Once the responses flow,
+  // the tenth frame takes the held descriptor, writes and completes.
+  task automatic table_full_case();
+    localparam int BASE = 100;
+    hrs_desc_t descs[TABLE_FRAMES+1];
+    hrs_completion_t want;
+    bit taken;
+    int cpl_before;
+
+    while (cpl_expect.size() > 0 || outstanding > 0) @(negedge clk);
+    for (int k = 0; k <= TABLE_FRAMES; k++) descs[k] = table_desc(k);
+    stall_percent = 0;
+    aw_stall_percent = 10;
+    w_stall_percent = 10;
+    b_block = 1'b1;
+    cpl_before = cpl_seen;
+
+    for (int k = 0; k < TABLE_FRAMES; k++) begin
+      frame_start(BASE + k, 1'b1, descs[k], taken);
+      if (!taken) fail($sformatf("frame %0d of %0d found the table full", k, TABLE_FRAMES));
+      frame_errors[BASE+k] = 0;
+      if (k == 0) begin
+        fork
+          send_chirp(BASE, 0, descs[0]);
+        join_none
+        repeat (200) @(negedge clk);
+      end
+      frame_end(BASE + k, 1, k == 0 ? 0 : 1);
+      want.frame   = 32'(BASE + k);
+      want.written = 16'(k == 0 ? 1 : 0);
+      want.dropped = 16'(k == 0 ? 0 : 1);
+      want.missing = descs[k].chirp_count - 16'd1;
+      want.errors  = 0;
+      cpl_expect.push_back(want);
+    end
+    repeat (50) @(negedge clk);
+    if (cpl_seen != cpl_before) fail("completion while the memory held every response");
+
+    // Ninth frame, no descriptor, so no chirps and no frame end from timing
+    frame_start(BASE + TABLE_FRAMES, 1'b1, descs[TABLE_FRAMES], taken);
+    if (taken) fail("ninth frame took a descriptor with eight frames awaiting completion");
+    repeat (20) @(negedge clk);
+    if (!dma_timing_frames_full) fail("table full flag fell with no completion");
+
+    // Responses flow. The table has room from the cycle the first
+    // completion record is pushed.
+    b_block = 1'b0;
+    while (!dma_regs_cpl_valid) begin
+      if (!dma_timing_frames_full) fail("table full flag fell before a completion record");
+      @(negedge clk);
+    end
+    frame_start(BASE + TABLE_FRAMES + 1, 1'b1, descs[TABLE_FRAMES], taken);
+    if (!taken) fail("tenth frame took no descriptor after a completion");
+    frame_errors[BASE+TABLE_FRAMES+1] = 0;
+    send_chirp(BASE + TABLE_FRAMES + 1, 0, descs[TABLE_FRAMES]);
+    frame_end(BASE + TABLE_FRAMES + 1, 1, 0);
+    want.frame   = 32'(BASE + TABLE_FRAMES + 1);
+    want.written = 16'd1;
+    want.dropped = 16'd0;
+    want.missing = descs[TABLE_FRAMES].chirp_count - 16'd1;
+    want.errors  = 0;
+    cpl_expect.push_back(want);
+    while (cpl_expect.size() > 0 || outstanding > 0) @(negedge clk);
+    if (cpl_seen != cpl_before + TABLE_FRAMES + 1)
+      fail($sformatf("%0d completions after the full table, expected %0d", cpl_seen - cpl_before,
+                     TABLE_FRAMES + 1));
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -544,9 +670,8 @@ module tb_dma
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
     drive_idle();
-    timing_frame_start        = 1'b0;
+    timing_desc_take          = 1'b0;
     timing_frame_number       = '0;
-    regs_desc_empty           = 1'b1;
     regs_desc_head            = '0;
     timing_dma_frame_end      = 1'b0;
     timing_dma_frame_end_info = '0;
@@ -591,13 +716,7 @@ module tb_dma
       desc.irq_enable     = 1'b1;
 
       // Frame pulse
-      timing_frame_start  = 1'b1;
-      timing_frame_number = 32'(frame_number);
-      regs_desc_empty     = !has_desc;
-      regs_desc_head      = desc;
-      @(negedge clk);
-      timing_frame_start = 1'b0;
-      regs_desc_empty    = 1'b1;
+      frame_start(frame_number, has_desc, desc, has_desc);
 
       if (has_desc) begin
         frame_errors[frame_number] = 0;
@@ -629,6 +748,9 @@ module tb_dma
     aw_stall_percent = 10;
     w_stall_percent  = 10;
     while (cpl_expect.size() > 0 || outstanding > 0 || dma_regs_err_valid) @(negedge clk);
+    repeat (50) @(negedge clk);
+    table_full_case();
+    while (dma_regs_err_valid) @(negedge clk);
     repeat (50) @(negedge clk);
 
     // Memory image, beat by beat

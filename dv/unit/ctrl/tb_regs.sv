@@ -32,6 +32,8 @@ module tb_regs
   logic                                             irq;
   logic                                             seq_frame_pulse;
   logic                                             timing_frame_start;
+  logic                                             timing_desc_take;
+  logic                                             frame_table_full;
   logic            [          31:0]                 timing_frame_number;
   logic                                             regs_enable;
   hrs_timing_cfg_t                                  regs_timing_cfg;
@@ -61,6 +63,7 @@ module tb_regs
   logic                                             est_regs_fit_reject;
   logic                                             timing_regs_irq_dropped;
   logic                                             timing_regs_irq_desc_empty;
+  logic                                             timing_regs_frame_full;
   logic                                             dma_regs_irq_bresp;
   logic                                             est_regs_irq_stale;
   logic                                             timing_regs_chirp_open;
@@ -108,6 +111,7 @@ module tb_regs
       .irq                       (irq),
       .seq_frame_pulse           (seq_frame_pulse),
       .timing_frame_start        (timing_frame_start),
+      .timing_desc_take          (timing_desc_take),
       .timing_frame_number       (timing_frame_number),
       .regs_enable               (regs_enable),
       .regs_timing_cfg           (regs_timing_cfg),
@@ -137,6 +141,7 @@ module tb_regs
       .est_regs_fit_reject       (est_regs_fit_reject),
       .timing_regs_irq_dropped   (timing_regs_irq_dropped),
       .timing_regs_irq_desc_empty(timing_regs_irq_desc_empty),
+      .timing_regs_frame_full    (timing_regs_frame_full),
       .dma_regs_irq_bresp        (dma_regs_irq_bresp),
       .est_regs_irq_stale        (est_regs_irq_stale),
       .timing_regs_chirp_open    (timing_regs_chirp_open),
@@ -272,6 +277,10 @@ module tb_regs
     if (data !== want) fail($sformatf("%s %03h reads %h, expected %h", what, addr, data, want));
   endtask
 
+  // Chirp timing's descriptor take, with the DMA's frame table full flag
+  // standing in as frame_table_full
+  assign timing_desc_take = timing_frame_start && !regs_desc_empty && !frame_table_full;
+
   // The pulse at the ports, then chirp timing's frame start one cycle later
   task automatic frame_pulse();
     seq_frame_pulse = 1'b1;
@@ -349,6 +358,7 @@ module tb_regs
     add(12'h0C4, RO, 32'h0, '0, "CNT_STALE");
     add(12'h0CC, RW, 32'h0, 32'h3, "BASIS_LOADED");
     add(12'h0D0, RO, 32'h0, '0, "CNT_LOG_LOST");
+    add(12'h0D4, RO, 32'h0, '0, "CNT_FRAME_FULL");
     for (int p = 0; p < N_PROFILES; p++) begin
       logic [11:0] b;
       b = 12'h100 + 12'(p * 'h40);
@@ -733,10 +743,11 @@ module tb_regs
   endtask
 
   // Counter offsets in map order, CNT_CLEAR left out
-  localparam int N_COUNTERS = 18;
+  localparam int N_COUNTERS = 19;
 
   function automatic logic [11:0] counter_addr(input int k);
     if (k == 17) return 12'h0D0;
+    if (k == 18) return 12'h0D4;
     return k < 15 ? 12'h080 + 12'(4 * k) : 12'h0C0 + 12'(4 * (k - 15));
   endfunction
 
@@ -756,6 +767,8 @@ module tb_regs
       est_regs_fit_accept = $urandom % 2;
       est_regs_fit_reject = $urandom % 2;
       est_regs_irq_stale = $urandom % 2;
+      timing_regs_frame_full = $urandom % 2;
+      want[18] += timing_regs_frame_full;
       want[0] += timing_regs_count.chirps + dma_regs_count.chirps;
       want[1] += timing_regs_count.written + dma_regs_count.written;
       want[2] += timing_regs_count.dropped + dma_regs_count.dropped;
@@ -781,6 +794,7 @@ module tb_regs
     est_regs_fit_accept = 1'b0;
     est_regs_fit_reject = 1'b0;
     est_regs_irq_stale = 1'b0;
+    timing_regs_frame_full = 1'b0;
     for (int k = 0; k < N_COUNTERS; k++) begin
       if (k != 14) expect_read(counter_addr(k), want[k], "counter");
     end
@@ -961,6 +975,44 @@ module tb_regs
       frame_pulse();
     end
     if (!regs_desc_empty) fail("descriptor queue not empty");
+    write(12'h010, 32'h7F);
+  endtask
+
+  // A frame start that finds the frame table full takes no descriptor. The
+  // head stays, a push to the full queue beside it is refused, and the
+  // frame's pulse reaches CNT_FRAME_FULL.
+  task automatic test_frame_table_full();
+    logic [31:0] data;
+    write(12'h0BC, 0);
+    for (int k = 1; k <= 4; k++) write(12'h04C, 32'(k));
+    frame_table_full = 1'b1;
+    start_write(12'h04C, 32'd5);
+    timing_frame_start = 1'b1;
+    timing_frame_number++;
+    end_write(1, "DESC_PUSH beside a frame start on a full queue and a full table");
+    timing_frame_start = 1'b0;
+    timing_regs_frame_full = 1'b1;
+    @(negedge clk);
+    timing_regs_frame_full = 1'b0;
+    read(12'h00C, data);
+    if (data[18:16] != 3'd4 || data[8] != 1'b1)
+      fail($sformatf("STATUS %h after a frame start on a full table", data));
+    if (regs_desc_head.chirp_count != 16'd1) fail("head descriptor left on a full table");
+    expect_read(12'h0D4, 1, "CNT_FRAME_FULL after one refused frame");
+    frame_pulse();
+    frame_pulse();
+    if (regs_desc_head.chirp_count != 16'd1) fail("head descriptor left on a full table");
+
+    // The held descriptor goes to the first frame after the table has room
+    frame_table_full = 1'b0;
+    for (int k = 1; k <= 4; k++) begin
+      if (regs_desc_head.chirp_count != 16'(k)) fail("descriptors out of order after a full table");
+      frame_pulse();
+    end
+    if (!regs_desc_empty) fail("descriptor queue not empty");
+    expect_read(12'h0D4, 1, "CNT_FRAME_FULL unchanged by frame starts");
+    write(12'h0BC, 0);
+    expect_read(12'h0D4, 0, "CNT_FRAME_FULL after CNT_CLEAR");
     write(12'h010, 32'h7F);
   endtask
 
@@ -1385,6 +1437,8 @@ module tb_regs
     apb_pwdata = '0;
     apb_pstrb = '0;
     timing_frame_start = 1'b0;
+    frame_table_full = 1'b0;
+    timing_regs_frame_full = 1'b0;
     seq_frame_pulse = 1'b0;
     timing_frame_number = '0;
     dma_regs_cpl_valid = 1'b0;
@@ -1429,6 +1483,7 @@ module tb_regs
     test_interrupts();
     test_counters();
     test_full_queue_pops();
+    test_frame_table_full();
     test_counter_wrap();
     test_status();
     test_reset_fit();

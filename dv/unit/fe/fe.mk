@@ -38,6 +38,10 @@ $(eval $(call fe_frontend_test,fe_overrun,+scenario=overrun))
 # Chirps opened after ENABLE ended their frame, below and at COUNT
 $(eval $(call fe_frontend_test,fe_enable_drop,+scenario=enable_drop))
 
+# A frame start with descriptors queued and the frame table full, then one
+# after the table has room
+$(eval $(call fe_frontend_test,fe_frame_full,+scenario=frame_full))
+
 # Stray beats after a guard close, next chirp open before their records
 $(eval $(call fe_frontend_test,fe_stray_open,+scenario=stray_open))
 

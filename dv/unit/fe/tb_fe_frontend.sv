@@ -47,6 +47,9 @@ module tb_fe_frontend;
   hrs_coef_t        [  N_PROFILES-1:0]                  regs_seeds;
   logic                                                 regs_parity;
   logic                                                 regs_desc_empty;
+  logic                                                 frames_full;
+  logic                                                 desc_take;
+  logic                                                 irq_frame_full;
   logic             [            15:0]                  regs_desc_count;
   hrs_cond_cfg_t    [             1:0][ COND_LANES-1:0] regs_cond_cfg;
 
@@ -202,12 +205,14 @@ module tb_fe_frontend;
       .regs_timing_parity        (regs_parity),
       .regs_timing_desc_empty    (regs_desc_empty),
       .regs_timing_desc_count    (regs_desc_count),
+      .dma_timing_frames_full    (frames_full),
       .ingest_timing_valid       (ingest_valid),
       .ingest_timing_last        (ingest_last),
       .ingest_timing_clip        (ingest_clip),
       .ingest_timing_wait        (ingest_wait),
       .timing_cond_tag           (timing_tag),
       .timing_frame_start        (frame_start),
+      .timing_desc_take          (desc_take),
       .timing_frame_number       (frame_number),
       .cbuf_timing_free          (cbuf_free),
       .cbuf_timing_free_entry    (cbuf_free_entry),
@@ -236,6 +241,7 @@ module tb_fe_frontend;
       .timing_regs_count         (count_evt),
       .timing_regs_irq_dropped   (irq_dropped),
       .timing_regs_irq_desc_empty(irq_desc_empty),
+      .timing_regs_frame_full    (irq_frame_full),
       .timing_regs_chirp_open    (chirp_open),
       .timing_regs_window_claim  (window_claim),
       .timing_regs_basis_claim   (basis_claim)
@@ -643,6 +649,9 @@ module tb_fe_frontend;
   int               overrun_cycles  [$];
   int               chirps_read;
   int               samples_checked;
+  int               take_events;
+  int               frame_full_events;
+  int               desc_empty_events;
   int               next_entry;
 
   // Estimator events. A chirp pulse at the ports opens a chirp one cycle
@@ -724,6 +733,9 @@ module tb_fe_frontend;
         est_closes.push_back('{cycle: cycle, flags: est_close_flags});
       end
       lost_total += int'(err_lost);
+      take_events += int'(desc_take);
+      frame_full_events += int'(irq_frame_full);
+      desc_empty_events += int'(irq_desc_empty);
       dropped_events += int'(count_evt.dropped);
       irq_dropped_events += int'(irq_dropped);
       for (int stream = 0; stream < N_STREAMS; stream++) begin
@@ -1842,6 +1854,99 @@ module tb_fe_frontend;
     expected_reads += 1;
   endtask
 
+  // ==========================================================================
+  // Frame table full at a frame start
+  // ==========================================================================
+
+  task automatic check_frame_events(input string name, input int takes, input int full,
+                                    input int empty);
+    if (take_events != takes || frame_full_events != full || desc_empty_events != empty) begin
+      fail($sformatf(
+           "%s: %0d takes, %0d table-full and %0d queue-empty pulses, expected %0d %0d %0d",
+           name,
+           take_events,
+           frame_full_events,
+           desc_empty_events,
+           takes,
+           full,
+           empty
+           ));
+    end
+    take_events = 0;
+    frame_full_events = 0;
+    desc_empty_events = 0;
+  endtask
+
+  // Frame 0 takes a descriptor. Frame 1 starts with descriptors queued
+  // but the frame table full, so it takes none and its chirps are NO_DESC
+  // with detail 1. Frame 2 starts after the table has room and takes the
+  // held descriptor. Frame 3 finds both the queue empty and the table
+  // full, which is the empty-queue case.
+  task automatic frame_full_scenario();
+    hrs_err_rec_t expected[$];
+
+    take_events = 0;
+    frame_full_events = 0;
+    desc_empty_events = 0;
+    regs_desc_empty <= 1'b0;
+    regs_desc_count <= 16'd4;
+    run_chirp(frame, 0, plain_chirp(), 1'b1, 1'b1);
+    wait_chirp_closed();
+    settle(20);
+    check_frame_events("frame 0", 1, 0, 0);
+    check_close("frame 0", no_flags());
+    expected = {};
+    check_records("frame 0", expected);
+    drain();
+    expected_reads += 1;
+
+    frames_full <= 1'b1;
+    run_chirp(frame + 1, 0, plain_chirp(), 1'b0, 1'b1);
+    frame++;
+    wait_chirp_closed();
+    run_chirp(frame, 1, plain_chirp(), 1'b0, 1'b0);
+    wait_chirp_closed();
+    settle(20);
+    check_frame_events("frame 1 on a full table", 0, 1, 0);
+    check_frame_end("frame 0 ended by the pulse of frame 1", frame - 1, 1, 0);
+    if (frame_ends.size() != 0) fail("frame end for a frame that took no descriptor");
+    check_no_flags("frame 1", 0);
+    check_dropped_close("frame 1 chirp 0", no_flags());
+    check_dropped_close("frame 1 chirp 1", no_flags());
+    expected = {record(ERR_NO_DESC, frame, 0, 0, 1), record(ERR_NO_DESC, frame, 1, 0, 1)};
+    check_records("chirps of a frame on a full table", expected);
+    drain();
+
+    frames_full <= 1'b0;
+    run_chirp(frame + 1, 0, plain_chirp(), 1'b1, 1'b1);
+    frame++;
+    wait_chirp_closed();
+    settle(20);
+    check_frame_events("frame 2 after the table has room", 1, 0, 0);
+    if (frame_ends.size() != 0) fail("frame end sent for frame 1");
+    check_close("frame 2", no_flags());
+    expected = {};
+    check_records("frame 2", expected);
+    drain();
+    expected_reads += 1;
+
+    regs_desc_empty <= 1'b1;
+    frames_full <= 1'b1;
+    run_chirp(frame + 1, 0, plain_chirp(), 1'b0, 1'b1);
+    frame++;
+    wait_chirp_closed();
+    settle(20);
+    check_frame_events("frame 3, empty queue and full table", 0, 0, 1);
+    check_frame_end("frame 2 ended by the pulse of frame 3", frame - 1, 1, 0);
+    check_dropped_close("frame 3 chirp 0", no_flags());
+    expected = {record(ERR_NO_DESC, frame, 0, 0, 0)};
+    check_records("chirp of a frame with an empty queue and a full table", expected);
+    if (frame_number != 32'(frame))
+      fail($sformatf("frame number %0d, expected %0d", frame_number, frame));
+    frames_full <= 1'b0;
+    drain();
+  endtask
+
   task automatic stray_open_scenario();
     hrs_err_rec_t     expected  [$];
     hrs_chirp_flags_t flags;
@@ -2247,6 +2352,7 @@ module tb_fe_frontend;
     seq_profile = '0;
     regs_enable = 1'b0;
     regs_desc_empty = 1'b1;
+    frames_full = 1'b0;
     regs_desc_count = '0;
     regs_cfg = '0;
     regs_cfg.late_window = 16'(LATE_WINDOW);
@@ -2277,6 +2383,8 @@ module tb_fe_frontend;
       overrun_scenario();
     end else if (scenario == "enable_drop") begin
       enable_drop_scenario();
+    end else if (scenario == "frame_full") begin
+      frame_full_scenario();
     end else if (scenario == "stray_open") begin
       stray_open_scenario();
     end else if (scenario == "table_claim") begin
