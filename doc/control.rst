@@ -166,11 +166,13 @@ error log            16     hrs_err_rec_t   record lost, CNT_LOG_LOST,
 ===================  =====  ==============  =================================
 
 The register file refuses a DESC_PUSH to a full queue only when
-``timing_frame_start`` does not pop the queue in the same cycle.
+``timing_desc_take`` does not pop the queue in the same cycle.
 
-A descriptor is popped at ``timing_frame_start`` when the queue is not
-empty. The head descriptor is on ``regs_desc_head`` in the same cycle, so
-the output DMA latches it at the pulse.
+A descriptor is popped at ``timing_desc_take``, which chirp timing raises at
+``timing_frame_start`` when the queue is not empty and the output DMA's
+frame table has room (section 2.5). The head descriptor is on
+``regs_desc_head`` in the same cycle, so the output DMA latches it at the
+pulse.
 
 One record enters the error log per cycle. A lost completion is logged one
 cycle after it arrives and takes priority over the units, because the
@@ -196,8 +198,9 @@ Each counter adds the matching fields of ``timing_regs_count`` and
 CNT_FIT_ACCEPT and CNT_STALE also add the estimator's one-cycle pulses
 ``est_regs_fit_reject``, ``est_regs_fit_accept`` and ``est_regs_irq_stale``.
 CNT_STALL counts cycles with ``be_en`` low while ``cbuf_regs_be_busy`` is
-high. A write of CNT_CLEAR clears every counter, CNT_FIT_ACCEPT and
-CNT_STALE included, and the events of that cycle are not counted. STATUS
+high. CNT_FRAME_FULL counts the pulses of ``timing_regs_frame_full``. A
+write of CNT_CLEAR clears every counter, CNT_FIT_ACCEPT and CNT_STALE
+included, and the events of that cycle are not counted. STATUS
 bits 14:12 show ``cbuf_regs_entries_used``.
 
 2 Output DMA
@@ -310,8 +313,29 @@ staging buffer always drains below the mark and the enable cannot lock.
 2.5 Frames
 ----------
 
-At ``timing_frame_start`` with ``regs_desc_empty`` low, the frame number and
-the head descriptor are written into the next of eight frame table entries.
+At ``timing_desc_take`` the frame number and the head descriptor are written
+into the next of eight frame table entries. An entry is in use from that
+cycle until its completion record is pushed, and ``dma_timing_frames_full`` is
+high while all eight are in use. It is a flop, set when a take fills the
+last entry without a completion in that cycle and cleared by a completion
+without a take, so a completion record pushed in the cycle of a frame start
+has already cleared it.
+
+Chirp timing makes a single decision for the descriptor queue, the frame
+table and its own frame state, as listed below. The DMA checker asserts that
+``timing_desc_take`` never arrives while the table is full, and that the
+flag matches the entry at the table's tail.
+
+==================  ================  ==============================================
+descriptor queue    frame table       frame start
+==================  ================  ==============================================
+not empty           room              ``timing_desc_take``, descriptor popped
+not empty           full              no take, descriptor kept, chirps NO_DESC
+                                      detail 1, ``timing_regs_frame_full``
+empty               either            no take, chirps NO_DESC detail 0,
+                                      ``timing_regs_irq_desc_empty``
+==================  ================  ==============================================
+
 A frame without a descriptor gets no entry, writes nothing and produces no
 completion. ``timing_dma_frame_end`` marks its frame ended and records
 ``opened`` and ``dropped``. The oldest entry completes when it has ended and
@@ -367,7 +391,9 @@ ctrl_regs        reset value and access type of every register, unmapped
                  ``apb_prdata`` zero in every cycle outside a selected
                  read, pushes into the full completion queue, error log
                  and descriptor queue in the cycle of a CPL_POP, an ERR_POP
-                 and a frame start, pops of empty queues beside a push, a
+                 and a frame start, a frame start on a full frame table
+                 that keeps the head descriptor and refuses the push beside
+                 it, CNT_FRAME_FULL, pops of empty queues beside a push, a
                  lost completion with its CNT_CPL_LOST, CPL_OVF record and
                  FRAME_DONE, CNT_LOG_LOST, and every counter carried across
                  its wrap from 2^32 - 2 (the testbench forces the counters
@@ -377,7 +403,11 @@ ctrl_dma_large   eight frames of one to four chirps with random N, bin span
                  and descriptors (one frame without a descriptor, one
                  wrapping at 2^32, one meeting an error address range),
                  random AWREADY, WREADY and B stalls, every beat compared
-                 with the layout computed by the testbench
+                 with the layout computed by the testbench, then nine frames
+                 started while the memory holds every write response (the
+                 ninth finds ``dma_timing_frames_full`` and takes no
+                 descriptor) and a tenth that takes the held descriptor in
+                 the cycle of the first completion record and completes
 ctrl_dma_small   the same on the small build
 ===============  ============================================================
 

@@ -94,6 +94,14 @@ is NO_DESC whatever its number, because the frame's descriptor is closed. A
 frame ended by reaching COUNT is not stopped, so its later chirps are
 OVER_COUNT with detail COUNT.
 
+A frame start takes a descriptor (``timing_desc_take``) only when the
+descriptor queue is not empty and ``dma_timing_frames_full`` is low. When
+descriptors are queued but the output DMA's frame table is full, the frame
+runs without a descriptor, its chirps are NO_DESC with detail 1 and
+``timing_regs_frame_full`` pulses for CNT_FRAME_FULL. The same take signal
+pops the descriptor queue and fills the frame table, so the three cannot
+disagree.
+
 ``cbuf_timing_overrun`` drops the chirp that is open in its cycle, which
 may be the cycle in which the chirp closes. The chirp must hold a chirp-buffer
 entry and must not have been dropped already, which the bound checker
@@ -157,7 +165,7 @@ MISALIGNED   of the chirp    0 when the stream was skewed, else 1 (``tlast``)
 LATE         of the chirp    0
 CLIP         of the chirp    bit 16 REF_CLIP, 15:0 CLIP
 DROPPED      of the chirp    0 at open, 1 by overrun
-NO_DESC      of the chirp    0
+NO_DESC      of the chirp    1 when the frame table was full, else 0
 OVER_COUNT   of the chirp    COUNT
 TIMEOUT      of the chirp    0
 STRAY        at run start    0, chirp is the number of the next chirp
@@ -515,6 +523,13 @@ fe_enable_drop     The same testbench: ENABLE ends a frame of COUNT 2 after its
                    again, before the next frame pulse. Both must be logged as
                    NO_DESC with detail 0, and the frame end must give one
                    chirp opened.
+fe_frame_full      The same testbench: a frame with a descriptor, then a frame
+                   pulse with a descriptor queued and ``dma_timing_frames_full``
+                   high, whose two chirps must be NO_DESC with detail 1 with no
+                   take, one ``timing_regs_frame_full`` pulse and no frame
+                   end. A frame after the flag falls must take the descriptor
+                   and store its chirp, and a frame with the queue empty and
+                   the flag high must be NO_DESC detail 0 with DESC_EMPTY only.
 fe_stray_open      The same testbench: a uniformly long chirp closed by the
                    guard leaves stray beats in the close cycle and the one
                    after, and the next chirp opens a cycle later, while the

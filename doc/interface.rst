@@ -476,15 +476,30 @@ The completion record holds the frame number, the chirps written, the chirps
 dropped (opened below COUNT but not written), the chirps missing (COUNT less
 the chirps opened below COUNT) and the write errors. A chirp counts as
 written when its header's write response arrives, whatever the response.
-At most eight frames with descriptors may await completion at once. A
-completion that finds the queue full, and no CPL_POP in the same cycle, is
+A completion that finds the queue full, and no CPL_POP in the same cycle, is
 lost. It is counted in CNT_CPL_LOST, and a CPL_OVF record with the frame
 number is written to the error log in the next cycle, ahead of every other
-record. The completions already queued are kept. A frame whose pulse finds
-the descriptor queue empty has no descriptor, writes nothing, raises
-DESC_EMPTY and produces no completion record. FRAME_DONE is raised
+record. The completions already queued are kept. FRAME_DONE is raised
 for a completed frame whose descriptor asks for it even when its completion
 record is lost.
+
+A frame whose pulse finds the descriptor queue empty has no descriptor,
+writes nothing, raises DESC_EMPTY and produces no completion record. Its
+chirps are dropped with code NO_DESC and detail 0.
+
+The block holds up to eight frames that await completion. A frame awaits
+completion from the cycle it takes its descriptor until the cycle its
+completion record is pushed, whether or not that record is then lost. A
+frame whose pulse finds descriptors queued while eight frames await
+completion takes none. The head descriptor stays queued for the next frame
+pulse, and a DESC_PUSH to a full queue in that cycle is refused. The frame
+is then handled as a frame without a descriptor, except that its chirps
+are logged with NO_DESC detail 1, DESC_EMPTY is not raised and
+CNT_FRAME_FULL is incremented. The frame number still advances and the
+shadows are still copied. The check is made in the cycle the frame takes
+its descriptor, and a frame whose completion record is pushed in that
+cycle has already left room. A pulse that finds the descriptor queue empty
+is handled as above whatever the number of frames awaiting completion.
 
 6 Registers
 ===========
@@ -580,6 +595,9 @@ offset   name             type  reset       fields
 0x0CC    BASIS_LOADED     RW    0x0         1:0 LOADED, one bit per basis
                                             bank, 6.7
 0x0D0    CNT_LOG_LOST     RO    0x0         error records lost
+0x0D4    CNT_FRAME_FULL   RO    0x0         frame pulses that took no
+                                            descriptor because eight frames
+                                            awaited completion
 0x100    PROFILE p        SH                profile p at 0x100 + 0x40p, 6.3
 0x200    SEED p           SH    0x0         profile p's E at 0x200 + 0x80p,
                                             6.4
@@ -803,7 +821,9 @@ code  name          source      detail
 6     CLIP          0           bit 16 REF_CLIP, 15:0 CLIP per channel
 7     DROPPED       0           0 no free chirp-buffer entry at open,
                                 1 overrun of the chirp buffer
-8     NO_DESC       0           0
+8     NO_DESC       0           0 no descriptor queued or frame
+                                ended by ENABLE, 1 eight frames
+                                awaiting completion
 9     OVER_COUNT    0           the frame's COUNT
 10    TIMEOUT       0           0
 11    BRESP         0           burst address

@@ -57,6 +57,7 @@
 #define HRS_CNT_STALE          0x0C4u
 #define HRS_BASIS_LOADED       0x0CCu
 #define HRS_CNT_LOG_LOST       0x0D0u
+#define HRS_CNT_FRAME_FULL     0x0D4u
 
 /* Profiles */
 #define HRS_PROFILES           4u
@@ -295,6 +296,10 @@
 /* DROPPED detail */
 #define HRS_DROPPED_NO_ENTRY        0x0u
 #define HRS_DROPPED_OVERRUN         0x1u
+
+/* NO_DESC detail */
+#define HRS_NO_DESC_EMPTY           0x0u
+#define HRS_NO_DESC_FRAME_FULL      0x1u
 
 /* ============================================================================
  * Chirp header in memory, sixteen 32-bit words
