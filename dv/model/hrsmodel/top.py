@@ -486,8 +486,7 @@ class TopModel:
         count["CNT_MISALIGNED"] += int(flags["misaligned"])
         count["CNT_LATE"] += int(flags["late"])
         count["CNT_TIMEOUT"] += int(cap.timeout)
-        if rec["drop"] is None:
-            count["CNT_CLIP"] += clip_samples
+        count["CNT_CLIP"] += clip_samples
         if rec["drop"] is not None:
             count["CNT_DROPPED"] += 1
             self._irq("DROPPED")
