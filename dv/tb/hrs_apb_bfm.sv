@@ -37,10 +37,12 @@ module hrs_apb_bfm
 
   localparam logic [31:0] APB_ADDR_MAX = (32'd1 << APB_ADDR_W) - 1;
 
-  int   log_fd;
-  int   released_edges;
-  logic access_abandoned;
-  int   access_end_cycle = -1000;
+  int          log_fd;
+  int          released_edges;
+  bit          pprot_nonzero;
+  logic [31:0] pprot_state;
+  logic        access_abandoned;
+  int          access_end_cycle = -1000;
 
   // ==========================================================================
   // Reset age
@@ -82,7 +84,7 @@ module hrs_apb_bfm
     apb_paddr   <= address;
     apb_pwdata  <= write ? write_data : '0;
     apb_pstrb   <= write ? strobe : 4'h0;
-    apb_pprot   <= 3'b000;
+    apb_pprot   <= next_pprot();
     @(posedge clk);
     apb_penable <= 1'b1;
 
@@ -145,6 +147,15 @@ module hrs_apb_bfm
                                write ? "W" : "R", address, waits, allowed_min, allowed_max));
   endtask
 
+  // Protection value of the next access, zero unless the case asks for
+  // non-zero values, which the block must ignore
+  function automatic logic [2:0] next_pprot();
+    logic [2:0] value;
+    if (!pprot_nonzero) return 3'b000;
+    value = 3'(next_random(pprot_state) % 32'd7 + 32'd1);
+    return value;
+  endfunction
+
   task automatic apb_write(input logic [APB_ADDR_W-1:0] address,
                            input logic [APB_DATA_W-1:0] data, output logic slave_error);
     logic [APB_DATA_W-1:0] unused;
@@ -203,6 +214,8 @@ module hrs_apb_bfm
     apb_pprot      = 3'b000;
     done           = 1'b0;
     released_edges = 0;
+    pprot_nonzero  = param_value("pprot_nonzero", 0, 1'b0, NAME) != 0;
+    pprot_state    = seed_state(param_value("seed", 1, 1'b1, NAME), 23);
     ended          = 1'b0;
     log_fd         = open_run_file("apb_log.txt", NAME);
     fd             = open_case_file("apb.txt", 1'b0, NAME);

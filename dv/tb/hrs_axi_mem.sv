@@ -326,7 +326,21 @@ module hrs_axi_mem
     idle          = 1'b1;
   end
 
-  assign m_axi_bid = '0;
+  // Write response ID, which the block must ignore. A case can ask for a
+  // non-zero value that changes every cycle.
+  bit          bid_nonzero;
+  logic [31:0] bid_state;
+
+  initial begin
+    bid_nonzero = param_value("bid_nonzero", 0, 1'b0, NAME) != 0;
+    bid_state   = seed_state(param_value("seed", 1, 1'b1, NAME), 29);
+    m_axi_bid   = '0;
+  end
+
+  always @(posedge clk) begin
+    if (bid_nonzero)
+      m_axi_bid <= AXI_ID_W'(next_random(bid_state) % ((32'd1 << AXI_ID_W) - 32'd1) + 32'd1);
+  end
 
   // ==========================================================================
   // End of test

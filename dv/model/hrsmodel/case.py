@@ -31,6 +31,7 @@ class Case:
         self.streams = [dict(cycle=[], tlast=[], i=[], q=[])
                         for _ in range(self.build["streams"])]
         self.mem = dict(stall=(0, 0, 0), holds=[], errs=[], data_first=False)
+        self.bus = dict(pprot_nonzero=False, bid_nonzero=False)
         self.drop_windows = []
         self.allow_partial_before = None
         self.info = {}
@@ -204,6 +205,9 @@ class Case:
             f.write(f"max_cycles {self.max_cycles}\n")
             f.write(f"seed {self.seed}\n")
             f.write(f"n_streams {self.build['streams']}\n")
+            for key, value in self.bus.items():
+                if value:
+                    f.write(f"{key} 1\n")
         with open(os.path.join(out, "pulses.txt"), "w") as f:
             f.write(gen)
             merged = {}
