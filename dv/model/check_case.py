@@ -205,6 +205,7 @@ class Checker:
         log = self.apb_log
         pos = 0
         self.scanned = []
+        self.rows = {}
         cut = [(index, parts) for index, parts in enumerate(self.apb_cmds)
                if self.apb_exp[index].get("cut")]
         if len(cut) != len(self.abandoned):
@@ -245,6 +246,7 @@ class Checker:
             if row["kind"] != kind or row["addr"] != addr:
                 self.fail("apb", f"line {index} ({' '.join(parts)}) meets log entry {row}")
                 return
+            self.rows[index] = row
             self._timeline(index, exp, row, edges)
             want_err = op in ("WE", "WEP", "RE")
             if bool(row["err"]) != want_err:
@@ -383,6 +385,27 @@ class Checker:
                                  f"{got}")
                 return
         self.note(f"{len(pairs)} records read by scan, of {len(self.records)} in the model")
+        self._check_log_count(len(pairs))
+
+    def _check_log_count(self, read):
+        """Every record of the model is either read from the log or counted lost.
+
+        The case must read the whole log by scan reads and then CNT_LOG_LOST
+        (Harar-RSP Interface Datasheet, section 7).
+        """
+        counts = [self.rows[index]["data"] for index, exp in enumerate(self.apb_exp)
+                  if index in self.rows and exp.get("label") == "CNT_LOG_LOST"
+                  and exp["op"] == "D"]
+        if not counts:
+            self.fail("log", "the case reads the log by scan but never reads CNT_LOG_LOST")
+            return
+        lost = counts[-1]
+        if read + lost != len(self.records):
+            self.fail("log", f"{read} records read and CNT_LOG_LOST {lost}, but the model has "
+                             f"{len(self.records)} records")
+        else:
+            self.note(f"{read} records read and {lost} counted lost, as the model's "
+                      f"{len(self.records)}")
 
     # ========================================================================
     # Stats and figures

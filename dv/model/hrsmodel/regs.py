@@ -54,6 +54,7 @@ CNT_BASE = 0x080
 CNT_CLEAR = 0x0BC
 CNT_FIT_ACCEPT = 0x0C0
 CNT_STALE = 0x0C4
+CNT_LOG_LOST = 0x0D0
 PROFILE_BASE = 0x100
 SEED_BASE = 0x200
 COND_BASE = 0x400
@@ -62,11 +63,11 @@ COND_REF = 0x600
 COUNTERS = ("CNT_CHIRPS", "CNT_WRITTEN", "CNT_DROPPED", "CNT_STRAY", "CNT_LONG",
             "CNT_SHORT", "CNT_MISALIGNED", "CNT_LATE", "CNT_CLIP", "CNT_INPUT_WAIT",
             "CNT_BRESP", "CNT_FIT_REJECT", "CNT_TIMEOUT", "CNT_STALL", "CNT_CPL_LOST",
-            "CNT_FIT_ACCEPT", "CNT_STALE")
+            "CNT_FIT_ACCEPT", "CNT_STALE", "CNT_LOG_LOST")
 
-# The last two counters sit after CNT_CLEAR
+# The last three counters sit after CNT_CLEAR
 COUNTER_OFFSET = dict(zip(COUNTERS, [CNT_BASE + 4 * index for index in range(15)]
-                          + [CNT_FIT_ACCEPT, CNT_STALE]))
+                          + [CNT_FIT_ACCEPT, CNT_STALE, CNT_LOG_LOST]))
 COUNTER_AT = {offset: name for name, offset in COUNTER_OFFSET.items()}
 
 PROFILE_REGS = (

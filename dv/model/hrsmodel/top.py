@@ -20,6 +20,10 @@ from .pool import ENTRIES, PoolEstimate
 # back end, stray.
 P_RESET, P_CLOSE, P_FRAME, P_CHIRP, P_APB, P_BACKEND, P_STRAY = range(7)
 
+# A CTRL or DESC_PUSH write decides a pulse of its own cycle, so it goes
+# ahead of the pulses (Harar-RSP Interface Datasheet, sections 2.2 and 6.8).
+P_APB_EARLY = P_CLOSE + 0.5
+
 REG_OPS = ("W", "WE", "WEP", "R", "RE", "D", "POLL", "IRQ", "DRAIN")
 HAZARD_MARGIN = 2
 FRAMES_AWAITING = 8
@@ -204,7 +208,13 @@ class TopModel:
             time += 1
             if time != cmd["exact"]:
                 self.hazard(f"APB command {index} completes at {time}, not at {cmd['exact']}")
-        self._push(time, P_APB, "apb", index)
+        self._push(time, self._apb_priority(cmd), "apb", index)
+
+    @staticmethod
+    def _apb_priority(cmd):
+        if cmd["op"] in ("W", "WE", "WEP") and cmd.get("addr") in (R.CTRL, R.DESC_PUSH):
+            return P_APB_EARLY
+        return P_APB
 
     def _apb_hazards(self):
         edges = self.pulse_times + self.reset_times
@@ -673,8 +683,9 @@ class TopModel:
                 inside[a:b] = True
                 boundary[a:] = k + 1
             on = np.zeros(len(cycles), dtype=bool)
+            # a beat in the cycle of a CTRL write sees the written value
             for time, level in enable:
-                on[np.searchsorted(cycles, time, side="right"):] = level
+                on[np.searchsorted(cycles, time, side="left"):] = level
             stray = ~inside & on
             for reset_cycle, length in self.case.model_resets():
                 stray &= ~((cycles >= reset_cycle) & (cycles < reset_cycle + length + 8))
@@ -715,6 +726,7 @@ class TopModel:
             self._irq("ERROR")
         else:
             rec["lost"] = True
+            st["counters"]["CNT_LOG_LOST"] += 1
             st["log_ovf"] = True
             self._irq("LOG_OVF")
 
@@ -867,8 +879,14 @@ class TopModel:
             st["enable"] = bool(data & 1)
             st["enable_log"].append((self.now, st["enable"]))
             if was and not st["enable"]:
-                if st["open"] is not None:
-                    self.hazard("CTRL.ENABLE cleared while a chirp is open")
+                # The open chirp goes on to its guard or timeout, because the
+                # pulses it would close on are ignored, which the capture
+                # does not know.
+                chirp = st["open"]
+                if chirp is not None and any(self.now <= t <= chirp["close"]
+                                             for t in self.pulse_times):
+                    self.hazard("CTRL.ENABLE cleared while a chirp is open, and a pulse "
+                                "falls before its close")
                 self._end_frame(self.now, "disable")
         st["shadow"][addr] = data & reg.mask
         return True
@@ -945,6 +963,8 @@ class TopModel:
             name = R.COUNTER_AT[addr]
             value = st["counters"][name] & 0xFFFFFFFF
             mask = 0 if name in ("CNT_STALL", "CNT_BRESP") else 0xFFFFFFFF
+            if name == "CNT_LOG_LOST" and self._queue_losses():
+                mask = 0
             return value, mask, True
         if addr == R.WIN_DATA:
             bank, index = st["win_bank"], st["win_index"]
@@ -968,6 +988,15 @@ class TopModel:
         if addr == R.BASIS_ADDR:
             return self._basis_addr(), reg.mask, True
         return st["shadow"][addr], reg.mask, True
+
+    def _queue_losses(self):
+        """True when chirp timing's own record queue may lose records.
+
+        The model logs every record at its event and knows only the losses of
+        a full log, so a case whose records are judged as a run (scan reads)
+        leaves CNT_LOG_LOST to the checker's count of every record.
+        """
+        return any(cmd.get("scan") for cmd in self.case.apb)
 
     def _basis_addr(self):
         st = self.st
