@@ -143,3 +143,9 @@ $(eval $(call top_case_seed,top_linearization_wide,large,$(TOP_TIMEOUT),3))
 $(eval $(call top_case_seed,top_interference,large,$(TOP_TIMEOUT),3))
 $(eval $(call top_case_seed,top_est_wrap_burst,large,$(TOP_TIMEOUT),3))
 $(eval $(call top_case_seed,top_robustness,large,$(TOP_TIMEOUT),5))
+
+# ============================================================================
+# Control interface points
+# ============================================================================
+
+$(eval $(call top_case,top_ctrl_points,small,$(TOP_TIMEOUT)))
