@@ -211,4 +211,62 @@ def top_ctrl_points(seed):
     return case
 
 
-CASES = {f.__name__: f for f in (top_ctrl_points,)}
+# ============================================================================
+# Large build: a chirp lost while the memory holds the back end
+# ============================================================================
+
+GAP_CYCLES = 640
+SHORT_HOLD = 4500
+LONG_HOLD = 45000
+HOLD_AFTER_CLOSE = 1000
+
+
+def top_pool_late(seed):
+    """S = N = 1,024 on 16 channels at 25 Msps with 2 us gaps.
+
+    Chirps 0 to 3 each meet a memory hold of 4,500 cycles between their
+    close and the next, under the datasheet's bound of 5,000 cycles of
+    be_en low, so none may be lost. A hold of 45,000 cycles after the close
+    of chirp 4 then keeps the back end from freeing entries and words while
+    chirps 5 to 8 arrive, so at least one of them is lost at these legal
+    input rates, and chirps 9 and 10 are written again.
+    """
+    rng = np.random.default_rng(seed)
+    case = Case("top_pool_late", seed, "large")
+    n, log2n = 1024, 10
+    chirps = 11
+    write_profile(case, 0, n, log2n)
+    load_window(case, 0, rect_window(n))
+    cstride, hstride = layout(case.build["channels"], n)
+    push_desc(case, 0x30000000, cstride, hstride, chirps, irq=True)
+    case.write(R.IRQ_ENABLE, R.IRQ["DROPPED"], label="IRQ_ENABLE DROPPED")
+    case.write(R.CTRL, 1, label="CTRL.ENABLE")
+    t0 = case.t_hi + 200
+    case.wait(t0 - 100)
+    period = n * BEAT_PERIOD + GAP_CYCLES
+    closes = []
+    for k in range(chirps):
+        t = t0 + int(np.floor(k * period))
+        case.pulse(t, int(k == 0), 1, 0)
+        closes.append(add_chirp(case, rng, t, n, period=BEAT_PERIOD) + GUARD)
+
+    # memory holds after the closes
+    for k in range(4):
+        case.mem["holds"].append((closes[k] + HOLD_AFTER_CLOSE, SHORT_HOLD))
+    hold_start = closes[4] + HOLD_AFTER_CLOSE
+    case.mem["holds"].append((hold_start, LONG_HOLD))
+    case.drop_windows.append((hold_start, hold_start + LONG_HOLD + 4 * int(period)))
+
+    end = t0 + int(chirps * period)
+    case.wait(end + 20000)
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS after the chirps")
+    case.read(R.ERR_HEAD, label="ERR_HEAD first drop")
+    case.read(R.ERR_DETAIL, label="ERR_DETAIL first drop")
+    drain_completions(case, [FIRST_FRAME])
+    read_counters(case)
+    case.end()
+    case.info["holds"] = case.mem["holds"]
+    return case
+
+
+CASES = {f.__name__: f for f in (top_ctrl_points, top_pool_late)}

@@ -149,3 +149,4 @@ $(eval $(call top_case_seed,top_robustness,large,$(TOP_TIMEOUT),5))
 # ============================================================================
 
 $(eval $(call top_case,top_ctrl_points,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_pool_late,large,$(TOP_TIMEOUT)))
