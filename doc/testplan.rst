@@ -173,6 +173,27 @@ top_robustness            large  weak targets (clean SNR 10 to 30 dB) on all
                                  robustness measurement)
 ========================  =====  ===========================================
 
+The cases below show the rules of the control interface at the ports. Both
+drive every APB access with a non-zero ``apb_pprot`` and answer with a
+non-zero ``m_axi_bid`` that changes every cycle.
+
+===============  =====  ======================================================
+case             build  contents
+===============  =====  ======================================================
+top_ctrl_points  small  CTRL.ENABLE written in the cycle of a pulse and one
+                        cycle after it, a beat in the cycle of the write,
+                        DESC_PUSH against a full queue in the cycle of a
+                        frame pulse and in the cycle after it, DESC_PUSH into
+                        an empty queue in the cycle of a frame pulse, six
+                        completions lost on a full queue, clipped samples on
+                        NO_DESC, OVER_COUNT, DROPPED and overrun chirps and
+                        on a LONG beat, four records lost on a full log
+top_pool_late    large  S = N = 1024 on 16 channels at 25 Msps with 2 us
+                        gaps, memory holds of 4,500 cycles between closes
+                        (no chirp may be lost), then a hold of 45,000 cycles
+                        in which chirps are lost, and recovery
+===============  =====  ======================================================
+
 3 Features
 ==========
 
@@ -201,6 +222,8 @@ chirp pulse before the first frame pulse      top_regs             log         c
 chirp pulse with CTRL.ENABLE clear ignored    top_regs,            log         case
                                               top_mem_errors
 ``seq_profile`` sampled only with the pulse   every case           image       case
+non-zero ``apb_pprot`` and ``m_axi_bid``      top_ctrl_points,     apb, image  case
+ignored                                       top_pool_late
 ============================================  ===================  ==========  ======
 
 The sequencer model drives a random profile outside chirp pulses, so every
@@ -396,7 +419,58 @@ records of one chirp in code order             top_flags       log    case
 FIT_REJECT and STALE records, STALE irq        top_est_robust  log    case
 =============================================  ==============  =====  ======
 
-3.7 Reset and flow control
+3.7 Control interface points
+----------------------------
+
+The rules of the pulses, queues and counters that decide a single cycle are
+listed below. The cycle in which a record or a completion reaches its queue,
+and the cycle in which a chirp's records leave chirp timing's queue, are not
+given at the ports, so no top-level case can place a push and a pop in
+exactly one cycle. The unit tests ctrl_regs and fe_control_points drive
+those two rows, and the top-level cases check only that every record is
+either read or counted.
+
+=============================================  ================  ==========  ======
+feature                                        case              check       status
+=============================================  ================  ==========  ======
+ENABLE set by a write in the cycle of a frame  top_ctrl_points   image, log  case
+and chirp pulse: both taken
+ENABLE cleared in the cycle of a chirp pulse:  top_ctrl_points   log         case
+pulse ignored, frame ended with its chirps
+ENABLE written one cycle after a pulse does    top_ctrl_points   image, log  case
+not change that pulse, an open chirp closes
+on its guard with its beats kept
+beat in the cycle of an ENABLE write sees the  top_ctrl_points   log         case
+written value (STRAY)
+DESC_PUSH into a full queue refused in the     top_ctrl_points   apb         case
+cycle of a frame pulse, accepted in the cycle
+after it
+DESC_PUSH in the cycle of a frame pulse gives  top_ctrl_points   image, log  case
+that frame its descriptor
+completion lost on a full queue: CNT_CPL_LOST, top_ctrl_points   log         case
+CPL_OVF record, FRAME_DONE, older
+completions kept
+CLIP record and CNT_CLIP of NO_DESC,           top_ctrl_points   log         case
+OVER_COUNT, DROPPED (detail 0) and overrun
+(detail 1) chirps, clipped LONG beat left
+out
+CNT_LOG_LOST counts records lost on a full     top_ctrl_points   log         case
+log
+every record read or counted in CNT_LOG_LOST,  top_irq_clear,    log         case
+also records lost in chirp timing's queue      top_flag_storm
+chirp closing as the oldest of four leaves     none              log         gap
+the record queue keeps its records
+record or completion arriving in the cycle of  none              log         gap
+ERR_POP or CPL_POP on a full queue is kept
+no chirp lost at 25 Msps, S = N = 1024, with   top_pool_late     image, log  case
+memory holds under 5,000 cycles between
+closes
+chirp lost while a memory hold keeps the back  top_pool_late     log,        case
+end from freeing the pool: DROPPED record,                       figure
+CNT_DROPPED, dropped in the completion
+=============================================  ================  ==========  ======
+
+3.8 Reset and flow control
 --------------------------
 
 The reset and flow-control rules are listed below.
@@ -520,10 +594,12 @@ requirements.
 ==============
 
 The events below should each be seen at least once over the top-level
-cases, and ``make coverage`` counts them. S = 1 is aimed at by
-top_single_sample, INPUT_WAIT by top_input_wait, eight bursts outstanding by
-top_slow_response, the resets while ``bvalid`` is high and during an APB
-access by top_reset_waits, and an event beside a W1C clear by top_irq_clear.
+cases, and ``make coverage`` counts them. A lost completion and a refused
+push into a full descriptor queue are aimed at by top_ctrl_points. S = 1 is
+aimed at by top_single_sample, INPUT_WAIT by top_input_wait, eight bursts
+outstanding by top_slow_response, the resets while ``bvalid`` is high and
+during an APB access by top_reset_waits, and an event beside a W1C clear by
+top_irq_clear.
 FIT_REJECT and STALE need the estimator cases.
 
 * a beat held by ``tready`` low (must never happen)
