@@ -173,9 +173,10 @@ top_robustness            large  weak targets (clean SNR 10 to 30 dB) on all
                                  robustness measurement)
 ========================  =====  ===========================================
 
-The cases below show the rules of the control interface at the ports. Both
-drive every APB access with a non-zero ``apb_pprot`` and answer with a
-non-zero ``m_axi_bid`` that changes every cycle.
+The cases below show the rules of the control interface at the ports.
+top_ctrl_points and top_pool_late drive every APB access with a non-zero
+``apb_pprot`` and answer with a non-zero ``m_axi_bid`` that changes every
+cycle.
 
 ===============  =====  ======================================================
 case             build  contents
@@ -188,6 +189,9 @@ top_ctrl_points  small  CTRL.ENABLE written in the cycle of a pulse and one
                         completions lost on a full queue, clipped samples on
                         NO_DESC, OVER_COUNT, DROPPED and overrun chirps and
                         on a LONG beat, four records lost on a full log
+top_size_mix512  large  the frame of top_size_mix alternating S = N = 2048
+                        and 512, the last sequence of the pool table of the
+                        datasheet, random memory stalls
 top_pool_late    large  S = N = 1024 on 16 channels at 25 Msps with 2 us
                         gaps, memory holds of 4,500 cycles between closes
                         (no chirp may be lost), then a hold of 45,000 cycles
@@ -293,7 +297,8 @@ smaller N after a larger one, 3 (N1 - N2)      top_size_alternate,      image   
 advances later, no drain                       top_size_mix,
                                                top_small_length_change
 sizes alternating at the full sample rate      top_size_alternate,      image, log  case
-without a drop                                 top_size_mix
+without a drop                                 top_size_mix,
+                                               top_size_mix512
 fit decision, residual, hold count, jumps in   top_est_robust,          image       case
 the header                                     top_est_basic_large
 residual RMS and energy, header words 5 and    top_est_basic_large      image       case
@@ -569,9 +574,11 @@ input wait cycles             top_throughput,           0
                               top_size_mix
 dropped samples               top_throughput,           0
                               top_size_alternate,
-                              top_size_mix
+                              top_size_mix,
+                              top_size_mix512
 dropped chirps                top_size_alternate,       0
-                              top_size_mix
+                              top_size_mix,
+                              top_size_mix512
 peak sidelobe ratio vs ideal  top_linearization         within 1 dB
 ISLR vs ideal                 top_linearization         within 1 dB
 peak position error           top_linearization         within 0.05 bin

@@ -233,6 +233,8 @@ def top_pool_late(seed):
     """
     rng = np.random.default_rng(seed)
     case = Case("top_pool_late", seed, "large")
+    case.bus["pprot_nonzero"] = True
+    case.bus["bid_nonzero"] = True
     n, log2n = 1024, 10
     chirps = 11
     write_profile(case, 0, n, log2n)

@@ -1079,6 +1079,10 @@ def top_size_mix(seed):
     return _size_frame("top_size_mix", seed, [2048, 256], 0x28000000)
 
 
+def top_size_mix512(seed):
+    return _size_frame("top_size_mix512", seed, [2048, 512], 0x2C000000)
+
+
 def top_small_length_change(seed):
     rng = np.random.default_rng(seed)
     case = Case("top_small_length_change", seed, "small")
@@ -1456,6 +1460,7 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_input_wait, top_addr_wrap)}
 CASES.update(fit_cases.CASES)
 CASES.update(ctrl_cases.CASES)
+CASES[top_size_mix512.__name__] = top_size_mix512
 
 
 # ============================================================================

@@ -150,3 +150,4 @@ $(eval $(call top_case_seed,top_robustness,large,$(TOP_TIMEOUT),5))
 
 $(eval $(call top_case,top_ctrl_points,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_pool_late,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_size_mix512,large,$(TOP_TIMEOUT)))
