@@ -6,7 +6,7 @@ import numpy as np
 
 from hrsmodel import regs as R
 from hrsmodel.case import Case
-from hrsmodel.frontend import LANES
+from hrsmodel.frontend import LANES, REF_LANE
 from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, POLL_MAX, add_chirp, drain_completions,
                       layout, load_window, push_desc, read_counters, rect_window, tone_samples,
                       write_profile)
@@ -21,12 +21,15 @@ def exact_write(case, cycle, addr, data, refused=False, label=""):
     case.apb[-1]["exact"] = cycle
 
 
-def clipped_data(rng, samples, streams, beats=None, clip_at=()):
-    """Tone data of every stream with full-scale I on lane 1 of stream 0 at clip_at."""
+def clipped_data(rng, samples, streams, beats=None, clip_at=(), ref_clip_at=()):
+    """Tone data of every stream with full-scale I on lane 1 of stream 0 at
+    clip_at, and on the reference lane at ref_clip_at."""
     count = samples if beats is None else beats
     data = [tone_samples(rng, count, LANES) for _ in range(streams)]
     for beat in clip_at:
         data[0][0][beat, 1] = CLIPPED
+    for beat in ref_clip_at:
+        data[0][1][beat, REF_LANE] = -CLIPPED - 1
     return data
 
 
@@ -84,11 +87,13 @@ def top_ctrl_points(seed):
 
     # ENABLE set again with a beat in the cycle of the write, which is a
     # stray beat. The next chirp is NO_DESC, with clipped samples at beats 3
-    # and 200 and one clipped LONG beat, which CLIP and CNT_CLIP leave out.
+    # and 200, a clipped reference sample and one clipped LONG beat, which
+    # CLIP and CNT_CLIP leave out.
     exact_write(case, t, R.CTRL, 1, label="CTRL.ENABLE set with a beat")
     case.beats(0, [t], *tone_samples(rng, 1, LANES), [False])
     t += 300
-    chirp(t, extra=2, data=clipped_data(rng, n, streams, n + 2, clip_at=(3, 200, n + 1)))
+    chirp(t, extra=2, reference=True,
+          data=clipped_data(rng, n, streams, n + 2, clip_at=(3, 200, n + 1), ref_clip_at=(10,)))
     t += step
     case.wait(t - 300)
     case.drain_marker()
@@ -164,8 +169,9 @@ def top_ctrl_points(seed):
     t = last + GUARD + 60
     last = chirp(t, profile=1, samples=big, period=1)
     t = last + GUARD + 60
-    last = chirp(t, profile=1, samples=big, period=1,
-                 data=clipped_data(rng, big, streams, clip_at=(0, 5, 700, 1023)))
+    last = chirp(t, profile=1, samples=big, period=1, reference=True,
+                 data=clipped_data(rng, big, streams, clip_at=(0, 5, 700, 1023),
+                                   ref_clip_at=(800,)))
     t = last + GUARD + 12000
     last = chirp(t, profile=1, samples=big, period=1)
     t = last + GUARD + 200
