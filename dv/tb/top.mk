@@ -151,3 +151,10 @@ $(eval $(call top_case_seed,top_robustness,large,$(TOP_TIMEOUT),5))
 $(eval $(call top_case,top_ctrl_points,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_pool_late,large,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_size_mix512,large,$(TOP_TIMEOUT)))
+
+# Seed 2 of the cases above. top_size_mix512 took 86 s on both simulators and
+# 46 s on the simulator named sim alone, so like its siblings its second seed
+# runs there only.
+$(eval $(call top_case_seed,top_ctrl_points,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_pool_late,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_size_mix512,large,$(TOP_TIMEOUT),2,sim))
