@@ -43,9 +43,9 @@ every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     38     both builds, end to end against the model, with the
+top-level cases     41     both builds, end to end against the model, with the
                            measured figures of the README
-top-level, further  41     the same cases on seed 2 (``<case>_seed2``), and
+top-level, further  44     the same cases on seed 2 (``<case>_seed2``), and
 seeds                      the cases that failed on seeds 3 and 5
 front end           6      conditioner bit-exact, every chirp flag case, the
                            chirp-buffer pool and its overrun, chirps after an
@@ -227,7 +227,8 @@ Each top-level case runs on seed 2 as well, as ``<case>_seed2``, where its
 pre-step and runs took under a minute together. top_throughput,
 top_size_alternate and top_size_mix took 75 s to 101 s on both simulators
 and 35 s to 49 s on the simulator named sim alone, so their second seed runs
-there only. top_robustness took 129 s on both and 64 s on sim alone, and its
+there only. top_size_mix512 took 86 s on both and 46 s on sim alone, and
+is run the same way. top_robustness took 129 s on both and 64 s on sim alone, and its
 second seed is ``top_robustness_seed5``. Every seed-2 case passed on both of
 its simulators, apart from the three known failing ones above.
 

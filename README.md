@@ -82,6 +82,8 @@ simulators, and both gave the same figures.
 | dropped chirps, same frame | 0 | 0 | `make test TESTS=top_size_alternate` |
 | input backpressure cycles, 32-chirp frame, S = N = 2,048 and 256 alternating, 2 us gap, random memory stalls | 0 | 0 | `make test TESTS=top_size_mix` |
 | dropped chirps, same frame | 0 | 0 | `make test TESTS=top_size_mix` |
+| input backpressure cycles, 32-chirp frame, S = N = 2,048 and 512 alternating, 2 us gap, random memory stalls | 0 | 0 | `make test TESTS=top_size_mix512` |
+| dropped chirps, same frame | 0 | 0 | `make test TESTS=top_size_mix512` |
 | SQNR against the float64 model of the same correction | >= 70 dB | 87.95 dB | `make test TESTS=top_sqnr` |
 | peak sidelobe change against an ideal chirp, orders 3 to 7, 2 rad, 100 MHz sweep over S = 768 of N = 1,024, fitted coefficients (uncorrected 2.201 dB) | <= 1 dB | 0.022 dB | `make test TESTS=top_lin_fitted` |
 | integrated sidelobe change, same, fitted coefficients | <= 1 dB | 0.009 dB | `make test TESTS=top_lin_fitted` |
