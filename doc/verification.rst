@@ -227,9 +227,9 @@ Each top-level case runs on seed 2 as well, as ``<case>_seed2``, where its
 pre-step and runs took under a minute together. top_throughput,
 top_size_alternate and top_size_mix took 75 s to 101 s on both simulators
 and 35 s to 49 s on the simulator named sim alone, so their second seed runs
-there only. top_size_mix512 took 86 s on both and 46 s on sim alone, and
-is run the same way. top_robustness took 129 s on both and 64 s on sim alone, and its
-second seed is ``top_robustness_seed5``. Every seed-2 case passed on both of
+there only. top_size_mix512 took 86 s on both and 46 s on sim alone (three
+jobs at a time), and is run the same way. top_robustness took 129 s on both
+and 64 s on sim alone, and its second seed is ``top_robustness_seed5``. Every seed-2 case passed on both of
 its simulators, apart from the three known failing ones above.
 
 The times were measured from the run folders of
