@@ -469,7 +469,7 @@ record or completion arriving in the cycle of  none              log         gap
 ERR_POP or CPL_POP on a full queue is kept
 no chirp lost at 25 Msps, S = N = 1024, with   top_pool_late     image, log  case
 memory holds under 5,000 cycles between
-closes
+closes, CNT_STALL read between the closes
 chirp lost while a memory hold keeps the back  top_pool_late     log,        case
 end from freeing the pool: DROPPED record,                       figure
 CNT_DROPPED, dropped in the completion

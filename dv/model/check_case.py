@@ -449,6 +449,30 @@ class Checker:
         else:
             self.figure("chirps_dropped", len(self.missing), "0", not self.missing)
 
+    def check_stall_bound(self):
+        """CNT_STALL between consecutive reads of a case within its bound.
+
+        A case that claims no chirp may be lost under the stall bound of the
+        Harar-RSP Interface Datasheet, section 4.1, reads CNT_STALL once
+        between each two chirp closes, and fails when the run stalled more.
+        """
+        bound = self.meta["info"].get("stall_bound")
+        if not bound:
+            return
+        values = []
+        for label in bound["labels"]:
+            rows = [self.rows[index]["data"] for index, exp in enumerate(self.apb_exp)
+                    if index in self.rows and exp.get("label") == label]
+            if len(rows) != 1:
+                self.fail("case", f"{len(rows)} reads labelled {label}")
+                return
+            values.append(rows[0])
+        steps = [b - a for a, b in zip(values, values[1:])]
+        if any(step > bound["limit"] or step < 0 for step in steps):
+            self.fail("case", f"CNT_STALL steps {steps} leave the bound of {bound['limit']}")
+        else:
+            self.note(f"CNT_STALL steps between closes {steps}, bound {bound['limit']}")
+
     def bins_from_run(self, chirp):
         index = chirp["index"]
         beats = np.flatnonzero((self.exp_owner == index) & ~self.exp_header)
@@ -638,7 +662,7 @@ class Checker:
             self.fail("input", str(error))
             return self.report()
         for step in (self.check_memory, self.check_apb, self.check_log_scan, self.check_stats,
-                     self.check_figures):
+                     self.check_figures, self.check_stall_bound):
             try:
                 step()
             except Exception as error:                    # noqa: BLE001

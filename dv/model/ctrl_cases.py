@@ -225,6 +225,8 @@ GAP_CYCLES = 640
 SHORT_HOLD = 4500
 LONG_HOLD = 45000
 HOLD_AFTER_CLOSE = 1000
+STALL_READ_AFTER_CLOSE = 500
+STALL_BOUND = 5000
 
 
 def top_pool_late(seed):
@@ -258,9 +260,15 @@ def top_pool_late(seed):
         case.pulse(t, int(k == 0), 1, 0)
         closes.append(add_chirp(case, rng, t, n, period=BEAT_PERIOD) + GUARD)
 
-    # memory holds after the closes
+    # memory holds after the closes, and CNT_STALL read between them so the
+    # checker can confirm the bound held
     for k in range(4):
         case.mem["holds"].append((closes[k] + HOLD_AFTER_CLOSE, SHORT_HOLD))
+    for k in range(5):
+        case.wait(closes[k] + STALL_READ_AFTER_CLOSE)
+        case.read(R.COUNTER_OFFSET["CNT_STALL"], label=f"CNT_STALL after close {k}")
+    case.info["stall_bound"] = dict(labels=[f"CNT_STALL after close {k}" for k in range(5)],
+                                    limit=STALL_BOUND)
     hold_start = closes[4] + HOLD_AFTER_CLOSE
     case.mem["holds"].append((hold_start, LONG_HOLD))
     case.drop_windows.append((hold_start, hold_start + LONG_HOLD + 4 * int(period)))
