@@ -7,8 +7,8 @@ import numpy as np
 from hrsmodel import regs as R
 from hrsmodel.case import Case
 from hrsmodel.frontend import LANES, REF_LANE
-from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, POLL_MAX, add_chirp, drain_completions,
-                      layout, load_window, push_desc, read_counters, rect_window, tone_samples,
+from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, add_chirp, drain_completions, layout,
+                      load_window, push_desc, read_counters, rect_window, tone_samples,
                       write_profile)
 
 CLIPPED = 32767
@@ -281,7 +281,6 @@ def top_pool_late(seed):
     drain_completions(case, [FIRST_FRAME])
     read_counters(case)
     case.end()
-    case.info["holds"] = case.mem["holds"]
     return case
 
 
