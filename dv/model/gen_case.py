@@ -1458,9 +1458,9 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_overrun, top_flag_storm, top_irq_clear,
                                   top_single_sample, top_slow_response, top_data_first, top_reset_waits,
                                   top_input_wait, top_addr_wrap)}
-CASES.update(fit_cases.CASES)
-CASES.update(ctrl_cases.CASES)
 CASES[top_size_mix512.__name__] = top_size_mix512
+CASES.update(ctrl_cases.CASES)
+CASES.update(fit_cases.CASES)
 
 
 # ============================================================================

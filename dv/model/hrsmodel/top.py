@@ -85,6 +85,15 @@ class TopModel:
     def hazard(self, text):
         self.hazards.append(text)
 
+    def _queue_losses(self):
+        """True when chirp timing's own record queue may lose records.
+
+        The model logs every record at its event and knows only the losses of
+        a full log, so a case whose records are judged as a run (scan reads)
+        leaves CNT_LOG_LOST to the checker's count of every record.
+        """
+        return any(cmd.get("scan") for cmd in self.case.apb)
+
     # ========================================================================
     # Reset state
     # ========================================================================
@@ -988,15 +997,6 @@ class TopModel:
         if addr == R.BASIS_ADDR:
             return self._basis_addr(), reg.mask, True
         return st["shadow"][addr], reg.mask, True
-
-    def _queue_losses(self):
-        """True when chirp timing's own record queue may lose records.
-
-        The model logs every record at its event and knows only the losses of
-        a full log, so a case whose records are judged as a run (scan reads)
-        leaves CNT_LOG_LOST to the checker's count of every record.
-        """
-        return any(cmd.get("scan") for cmd in self.case.apb)
 
     def _basis_addr(self):
         st = self.st
