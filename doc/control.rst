@@ -63,7 +63,8 @@ access                     refused when
 any write                  ``apb_pstrb`` is not all ones
 any access                 the address is unmapped or not word aligned
 write of an RO register    always
-DESC_PUSH                  four descriptors are queued, or COUNT is zero
+DESC_PUSH                  four descriptors are queued and no frame start
+                           takes one in that cycle, or COUNT is zero
 CPL_POP, ERR_POP           the queue is empty
 PROF_SIZE                  LOG2N outside 8 to LOG2_NMAX, S outside 1 to
                            2^LOG2N, or ORDER zero
@@ -71,6 +72,7 @@ WIN_DATA, read or write    the bank selected by WIN_ADDR is in use
 BASIS_DATA, read or write  the bank selected by BASIS_ADDR is in use in the
                            chirp buffer or the estimator, or MATRIX is set
                            and the index is 72 or above
+BASIS_LOADED               the write changes the LOADED bit of a bank in use
 =========================  ==================================================
 
 A refused WIN_DATA or BASIS_DATA access leaves the index unchanged. The refusal of a
@@ -87,30 +89,31 @@ unmapped, and their active sets hold the reset values.
 The window and basis ports are listed below. Each carries one access per
 cycle, and read data is taken one cycle after the access.
 
-=======================  =====  =========  ===================================
-port                     dir    width      description
-=======================  =====  =========  ===================================
-regs_win_en              out    1          window table access
-regs_win_we              out    1          write (1) or read (0)
-regs_win_bank            out    1          window bank
-regs_win_addr            out    LOG2_NMAX  index
-regs_win_wdata           out    18         write value
-win_regs_rdata           in     18         read value, one cycle after
-regs_basis_en            out    1          basis or matrix table access
-regs_basis_we            out    1          write (1) or read (0)
-regs_basis_matrix        out    1          matrix (1) or basis (0) table
-regs_basis_bank          out    1          table bank
-regs_basis_addr          out    L+3        word index, L = LOG2_NMAX
-regs_basis_wdata         out    18         write value
-est_regs_basis_rdata     in     18         read value, one cycle after
-est_regs_basis_busy      in     2          basis banks in use in the
-                                           estimator
-timing_regs_window_claim in     2          window banks claimed by chirp
-                                           timing
-timing_regs_basis_claim  in     2          basis banks claimed by chirp
-                                           timing
-regs_est_profile_reset   out    4          CTRL.RESET_FIT, one cycle
-=======================  =====  =========  ===================================
+========================  =====  =========  ===================================
+port                      dir    width      description
+========================  =====  =========  ===================================
+regs_win_en               out    1          window table access
+regs_win_we               out    1          write (1) or read (0)
+regs_win_bank             out    1          window bank
+regs_win_addr             out    LOG2_NMAX  index
+regs_win_wdata            out    18         write value
+win_regs_rdata            in     18         read value, one cycle after
+regs_basis_en             out    1          basis or matrix table access
+regs_basis_we             out    1          write (1) or read (0)
+regs_basis_matrix         out    1          matrix (1) or basis (0) table
+regs_basis_bank           out    1          table bank
+regs_basis_addr           out    L+3        word index, L = LOG2_NMAX
+regs_basis_wdata          out    18         write value
+est_regs_basis_rdata      in     18         read value, one cycle after
+est_regs_basis_busy       in     2          basis banks in use in the
+                                            estimator
+timing_regs_window_claim  in     2          window banks claimed by chirp
+                                            timing
+timing_regs_basis_claim   in     2          basis banks claimed by chirp
+                                            timing
+regs_est_profile_reset    out    4          CTRL.RESET_FIT, one cycle
+regs_est_basis_loaded     out    2          LOADED bit of each basis bank
+========================  =====  =========  ===================================
 
 A window bank is in use while ``cbuf_regs_window_busy`` or
 ``timing_regs_window_claim`` shows it, and a basis bank while
@@ -123,6 +126,14 @@ The basis index is L + 3 bits wide and wraps to zero. A matrix access stops
 at index 72, because the refusal keeps the index there until BASIS_ADDR is
 written. ``regs_est_profile_reset`` pulses one cycle after the CTRL write
 with the written RESET_FIT bits.
+
+``regs_est_basis_loaded`` is the BASIS_LOADED register itself. It changes
+in the cycle after a BASIS_LOADED write or a BASIS_DATA write, which clears
+the bit of the bank selected by BASIS_ADDR. The refusal compares the
+written bits with the current ones and with the banks in use, so a write
+that keeps every bank in use as it is goes through. The estimator samples
+the bit of a chirp's bank when chirp timing opens the chirp, two cycles
+after the chirp pulse, and by then chirp timing already claims the bank.
 
 1.4 Shadows
 -----------
@@ -140,7 +151,9 @@ keep their set until the pulse.
 ------------------------
 
 The queues are ``hrs_fifo`` instances held in flops. Their sizes are given
-below.
+below. An ``hrs_fifo`` takes a push into a full queue in the cycle of a pop,
+because the pop frees the slot that the push writes, so each overflow below
+applies only when the queue is full and not popped in that cycle.
 
 ===================  =====  ==============  =================================
 queue                depth  entry           overflow
@@ -148,9 +161,12 @@ queue                depth  entry           overflow
 descriptors          4      hrs_desc_t      push refused
 completions          4      completion      record lost, CNT_CPL_LOST,
                                             CPL_OVF logged
-error log            16     hrs_err_rec_t   record lost, ERR_STATUS bit 8,
-                                            LOG_OVF
+error log            16     hrs_err_rec_t   record lost, CNT_LOG_LOST,
+                                            ERR_STATUS bit 8, LOG_OVF
 ===================  =====  ==============  =================================
+
+The register file refuses a DESC_PUSH to a full queue only when
+``timing_frame_start`` does not pop the queue in the same cycle.
 
 A descriptor is popped at ``timing_frame_start`` when the queue is not
 empty. The head descriptor is on ``regs_desc_head`` in the same cycle, so
@@ -164,7 +180,8 @@ estimator. A unit whose ready is low keeps its record. A record that finds
 the log full is accepted and lost. ERROR is set for every record written and
 LOG_OVF for every record lost. Chirp timing reports the records lost in its
 own queue on ``timing_regs_err_lost``, a count per cycle, and any nonzero
-count sets ERR_STATUS bit 8 and LOG_OVF in the same way.
+count sets ERR_STATUS bit 8 and LOG_OVF in the same way. CNT_LOG_LOST adds
+both, so it counts every record lost.
 
 1.6 Interrupts and counters
 ---------------------------
@@ -337,6 +354,10 @@ ctrl_regs        reset value and access type of every register, unmapped
                  overflow and clear, records lost in chirp timing,
                  interrupts, counters with the estimator's pulses and
                  CNT_CLEAR beside events, STATUS entries and basis banks,
+                 BASIS_LOADED set, cleared by basis and matrix writes, kept
+                 by refused, partial and address writes, refused changes of
+                 a bank in use or claimed bank, reset, and its copies in
+                 STATUS and on ``regs_est_basis_loaded``,
                  RESET_FIT pulses, window index wrap, busy bank refusal,
                  basis and matrix writes and reads with wrap, matrix index
                  limit and refusal for a bank in use in the chirp buffer or
@@ -344,7 +365,13 @@ ctrl_regs        reset value and access type of every register, unmapped
                  timing in the setup cycle, the access cycle or both, one
                  wait state on table reads, an access held over reset, and
                  ``apb_prdata`` zero in every cycle outside a selected
-                 read
+                 read, pushes into the full completion queue, error log
+                 and descriptor queue in the cycle of a CPL_POP, an ERR_POP
+                 and a frame start, pops of empty queues beside a push, a
+                 lost completion with its CNT_CPL_LOST, CPL_OVF record and
+                 FRAME_DONE, CNT_LOG_LOST, and every counter carried across
+                 its wrap from 2^32 - 2 (the testbench forces the counters
+                 there)
 ctrl_regs_small  the same on the small build
 ctrl_dma_large   eight frames of one to four chirps with random N, bin span
                  and descriptors (one frame without a descriptor, one

@@ -55,6 +55,8 @@
 #define HRS_CNT_CLEAR          0x0BCu
 #define HRS_CNT_FIT_ACCEPT     0x0C0u
 #define HRS_CNT_STALE          0x0C4u
+#define HRS_BASIS_LOADED       0x0CCu
+#define HRS_CNT_LOG_LOST       0x0D0u
 
 /* Profiles */
 #define HRS_PROFILES           4u
@@ -131,6 +133,8 @@
 /* STATUS */
 #define HRS_STATUS_CHIRP_OPEN       (1u << 0)
 #define HRS_STATUS_BE_BUSY          (1u << 1)
+#define HRS_STATUS_LOADED_SHIFT     2u
+#define HRS_STATUS_LOADED_MASK      0x3u
 #define HRS_STATUS_BASIS_SHIFT      4u
 #define HRS_STATUS_BASIS_MASK       0x3u
 #define HRS_STATUS_WINDOW_SHIFT     6u
@@ -207,6 +211,10 @@
 #define HRS_MATRIX_SHIFT_WORD(j)    (8u * (j))
 #define HRS_MATRIX_WORD(j, k)       (8u * (j) + (k))
 #define HRS_MATRIX_SHIFT_MASK       0x3Fu
+
+/* BASIS_LOADED, one bit per bank */
+#define HRS_BASIS_LOADED_BANK(b)    (1u << (b))
+#define HRS_BASIS_LOADED_MASK       0x3u
 
 /* PROF_SIZE */
 #define HRS_PROF_SAMPLES_SHIFT      0u
@@ -354,7 +362,7 @@
 #define HRS_HDR_HOLD_COUNT_MASK     0xFFFFu
 #define HRS_HDR_JUMPS_SHIFT         16u
 #define HRS_HDR_JUMPS_MASK          0xFFFFu
-#define HRS_HDR_REJECT_MASK         0xFFu
+#define HRS_HDR_REJECT_MASK         0x1FFu
 #define HRS_HDR_FIT_ID_SHIFT        16u
 #define HRS_HDR_FIT_ID_MASK         0xFFFFu
 
@@ -363,6 +371,17 @@
 #define HRS_FIT_ACCEPTED            1u
 #define HRS_FIT_HELD                2u
 #define HRS_FIT_STALE               3u
+
+/* Fit rejection causes, header word 7 and FIT_REJECT detail */
+#define HRS_REJ_SHORT               (1u << 0)
+#define HRS_REJ_LONG                (1u << 1)
+#define HRS_REJ_CLIP                (1u << 2)
+#define HRS_REJ_JUMPS               (1u << 3)
+#define HRS_REJ_RESIDUAL            (1u << 4)
+#define HRS_REJ_GATE                (1u << 5)
+#define HRS_REJ_MISALIGNED          (1u << 6)
+#define HRS_REJ_NO_BASIS            (1u << 7)
+#define HRS_REJ_BUSY                (1u << 8)
 
 /* Interference bursts of channel c: word 8 + c / 4, byte c mod 4 */
 #define HRS_HDR_BURST_WORD(c)       (HRS_HDR_BURSTS + (c) / 4u)

@@ -25,6 +25,7 @@ module tb_est;
   logic                                ref_est_done;
   logic             [            15:0] ref_est_jumps;
   logic             [  N_PROFILES-1:0] regs_est_profile_reset;
+  logic             [             1:0] regs_est_basis_loaded;
   logic                                regs_basis_en;
   logic                                regs_basis_we;
   logic                                regs_basis_matrix;
@@ -36,6 +37,7 @@ module tb_est;
   logic                                est_regs_err_valid;
   hrs_err_rec_t                        est_regs_err;
   logic                                regs_est_err_ready;
+  logic                                est_regs_err_lost;
   logic                                est_regs_fit_accept;
   logic                                est_regs_fit_reject;
   logic                                est_regs_irq_stale;
@@ -67,6 +69,7 @@ module tb_est;
       .ref_est_done           (ref_est_done),
       .ref_est_jumps          (ref_est_jumps),
       .regs_est_profile_reset (regs_est_profile_reset),
+      .regs_est_basis_loaded  (regs_est_basis_loaded),
       .regs_basis_en          (regs_basis_en),
       .regs_basis_we          (regs_basis_we),
       .regs_basis_matrix      (regs_basis_matrix),
@@ -78,6 +81,7 @@ module tb_est;
       .est_regs_err_valid     (est_regs_err_valid),
       .est_regs_err           (est_regs_err),
       .regs_est_err_ready     (regs_est_err_ready),
+      .est_regs_err_lost      (est_regs_err_lost),
       .est_regs_fit_accept    (est_regs_fit_accept),
       .est_regs_fit_reject    (est_regs_fit_reject),
       .est_regs_irq_stale     (est_regs_irq_stale),
@@ -257,6 +261,17 @@ module tb_est;
     end
   endtask
 
+  // LOADED stands in for the register file. The cases treat a bank as
+  // loaded from its first carried-out host write until a block reset, so
+  // the bit is set in the cycle after that write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_est_basis_loaded <= '0;
+    end else if (regs_basis_en && regs_basis_we) begin
+      regs_est_basis_loaded[regs_basis_bank] <= 1'b1;
+    end
+  end
+
   // Outputs are checked from the first reset on, because the design starts
   // from random state and rst_n is high for the first nanosecond
   logic started;
@@ -277,6 +292,10 @@ module tb_est;
       if (est_regs_fit_reject) seen_rejects++;
       if (est_regs_fit_accept) seen_accepts++;
       if (est_regs_irq_stale) seen_stales++;
+      if (est_regs_err_lost) begin
+        errors++;
+        $error("error record lost");
+      end
     end
   end
 
