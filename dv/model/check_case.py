@@ -205,6 +205,7 @@ class Checker:
         log = self.apb_log
         pos = 0
         self.scanned = []
+        self.rows = {}
         cut = [(index, parts) for index, parts in enumerate(self.apb_cmds)
                if self.apb_exp[index].get("cut")]
         if len(cut) != len(self.abandoned):
@@ -245,6 +246,7 @@ class Checker:
             if row["kind"] != kind or row["addr"] != addr:
                 self.fail("apb", f"line {index} ({' '.join(parts)}) meets log entry {row}")
                 return
+            self.rows[index] = row
             self._timeline(index, exp, row, edges)
             want_err = op in ("WE", "WEP", "RE")
             if bool(row["err"]) != want_err:
@@ -383,6 +385,27 @@ class Checker:
                                  f"{got}")
                 return
         self.note(f"{len(pairs)} records read by scan, of {len(self.records)} in the model")
+        self._check_log_count(len(pairs))
+
+    def _check_log_count(self, read):
+        """Every record of the model is either read from the log or counted lost.
+
+        The case must read the whole log by scan reads and then CNT_LOG_LOST
+        (Harar-RSP Interface Datasheet, section 7).
+        """
+        counts = [self.rows[index]["data"] for index, exp in enumerate(self.apb_exp)
+                  if index in self.rows and exp.get("label") == "CNT_LOG_LOST"
+                  and exp["op"] == "D"]
+        if not counts:
+            self.fail("log", "the case reads the log by scan but never reads CNT_LOG_LOST")
+            return
+        lost = counts[-1]
+        if read + lost != len(self.records):
+            self.fail("log", f"{read} records read and CNT_LOG_LOST {lost}, but the model has "
+                             f"{len(self.records)} records")
+        else:
+            self.note(f"{read} records read and {lost} counted lost, as the model's "
+                      f"{len(self.records)}")
 
     # ========================================================================
     # Stats and figures
@@ -425,6 +448,30 @@ class Checker:
             self.figure("chirps_dropped_in_stall", len(self.absent), ">=1", len(self.absent) >= 1)
         else:
             self.figure("chirps_dropped", len(self.missing), "0", not self.missing)
+
+    def check_stall_bound(self):
+        """CNT_STALL between consecutive reads of a case within its bound.
+
+        A case that claims no chirp may be lost under the stall bound of the
+        Harar-RSP Interface Datasheet, section 4.1, reads CNT_STALL once
+        between each two chirp closes, and fails when the run stalled more.
+        """
+        bound = self.meta["info"].get("stall_bound")
+        if not bound:
+            return
+        values = []
+        for label in bound["labels"]:
+            rows = [self.rows[index]["data"] for index, exp in enumerate(self.apb_exp)
+                    if index in self.rows and exp.get("label") == label]
+            if len(rows) != 1:
+                self.fail("case", f"{len(rows)} reads labelled {label}")
+                return
+            values.append(rows[0])
+        steps = [b - a for a, b in zip(values, values[1:])]
+        if any(step > bound["limit"] or step < 0 for step in steps):
+            self.fail("case", f"CNT_STALL steps {steps} leave the bound of {bound['limit']}")
+        else:
+            self.note(f"CNT_STALL steps between closes {steps}, bound {bound['limit']}")
 
     def bins_from_run(self, chirp):
         index = chirp["index"]
@@ -615,7 +662,7 @@ class Checker:
             self.fail("input", str(error))
             return self.report()
         for step in (self.check_memory, self.check_apb, self.check_log_scan, self.check_stats,
-                     self.check_figures):
+                     self.check_figures, self.check_stall_bound):
             try:
                 step()
             except Exception as error:                    # noqa: BLE001
