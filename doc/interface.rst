@@ -625,7 +625,10 @@ offset   name             type  reset       fields
 =======  ===============  ====  ==========  ===================================
 
 Counters are 32 bits and wrap from 2^32 - 1 to 0 without a flag. A write of
-CNT_CLEAR wins over counter events in the same cycle, which are lost. L
+CNT_CLEAR wins over counter events in the same cycle, which are lost. A
+counter shows an event from the cycle after it, except CNT_CPL_LOST and
+CNT_LOG_LOST, which show a loss in the log or the completion queue from the
+second cycle after it. L
 stands for LOG2_NMAX.
 
 A write of one to CTRL.RESET_FIT bit 8 + p returns profile p to having no

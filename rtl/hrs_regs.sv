@@ -568,6 +568,22 @@ module hrs_regs
 
   assign counter_clear = write_commit && addr == CNT_CLEAR;
 
+  // The two losses that depend on a host pop in the same cycle are counted
+  // one cycle late, because the pop decode from apb_paddr and the 32-bit
+  // add do not fit one cycle. A clear in the cycle of the loss still wins.
+  logic cpl_lost_q;
+  logic err_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_lost_q <= 1'b0;
+      err_lost_q <= 1'b0;
+    end else begin
+      cpl_lost_q <= cpl_lost && !counter_clear;
+      err_lost_q <= err_lost && !counter_clear;
+    end
+  end
+
   always_comb begin
     counter_step = '0;
     counter_step[CNT_CHIRPS] = 8'(timing_regs_count.chirps) + 8'(dma_regs_count.chirps);
@@ -585,8 +601,8 @@ module hrs_regs
         8'(est_regs_fit_reject);
     counter_step[CNT_TIMEOUT] = 8'(timing_regs_count.timeout) + 8'(dma_regs_count.timeout);
     counter_step[CNT_STALL] = 8'(!be_en && cbuf_regs_be_busy);
-    counter_step[CNT_CPL_LOST] = 8'(cpl_lost);
-    counter_step[CNT_LOG_LOST] = 8'(err_lost) + 8'(timing_regs_err_lost);
+    counter_step[CNT_CPL_LOST] = 8'(cpl_lost_q);
+    counter_step[CNT_LOG_LOST] = 8'(err_lost_q) + 8'(timing_regs_err_lost);
     counter_step[CNT_FRAME_FULL] = 8'(timing_regs_frame_full);
     counter_step[CNT_FIT_ACCEPT] = 8'(timing_regs_count.fit_accept) + 8'(dma_regs_count.fit_accept) +
         8'(est_regs_fit_accept);
