@@ -146,7 +146,7 @@ elab:
 
 # Mutants of the named units, from dv/mutants.tsv
 # Units whose own tests pass; their rows of the mutant table run in CI
-MUTANT_UNITS ?= fft chirp_timing chirp_buffer dma compensate deskew phase_rotate window bin_select \
+MUTANT_UNITS ?= fft chirp_timing chirp_records chirp_buffer dma fifo compensate deskew phase_rotate window bin_select \
                 condition ingest regs est estimator ref_extract cordic_vec
 MUTANT_SIMS  ?= sim
 
