@@ -67,6 +67,11 @@ COUNTERS = ("CNT_CHIRPS", "CNT_WRITTEN", "CNT_DROPPED", "CNT_STRAY", "CNT_LONG",
 # The last two counters sit after CNT_CLEAR
 COUNTER_OFFSET = dict(zip(COUNTERS, [CNT_BASE + 4 * index for index in range(15)]
                           + [CNT_FIT_ACCEPT, CNT_STALE]))
+# Frame pulses refused a descriptor by a full frame table
+CNT_FRAME_FULL = 0x0D4
+COUNTERS += ("CNT_FRAME_FULL",)
+COUNTER_OFFSET["CNT_FRAME_FULL"] = CNT_FRAME_FULL
+
 COUNTER_AT = {offset: name for name, offset in COUNTER_OFFSET.items()}
 
 PROFILE_REGS = (
@@ -103,6 +108,10 @@ ERR_CODES = {
     "DROPPED": 7, "NO_DESC": 8, "OVER_COUNT": 9, "TIMEOUT": 10, "BRESP": 11,
     "FIT_REJECT": 12, "STALE": 13, "INPUT_WAIT": 14, "CPL_OVF": 15,
 }
+
+# NO_DESC details
+NO_DESC_EMPTY = 0
+NO_DESC_FRAME_FULL = 1
 
 N_PROFILES = 4
 N_FD = 9

@@ -294,16 +294,61 @@ class TopModel:
         st["active"] = dict(st["shadow"])
         st["epochs"].append((cycle, dict(st["active"]), False))
         desc = None
+        table_full = False
         if st["desc_q"]:
+            table_full = self._frame_table_full(cycle + 1)
+        if table_full:
+            st["counters"]["CNT_FRAME_FULL"] += 1
+        elif st["desc_q"]:
             desc = st["desc_q"].pop(0)
         else:
             self._irq("DESC_EMPTY")
         st["frame"] = self._new_frame(st["frame_number"], desc, cycle)
+        st["frame"]["table_full"] = table_full
         st["frames"].append(st["frame"])
-        waiting = [f for f in st["frames"] if f["desc"] is not None and not f["completed"]
-                   and not f.get("dead")]
-        if len(waiting) > FRAMES_AWAITING:
-            self.hazard(f"frame pulse at {cycle}: {len(waiting)} frames await completion")
+
+    def _frame_table_full(self, take):
+        """Whether eight frames await completion in the cycle of a take.
+
+        A frame surely awaits when the earliest its record can be pushed is
+        after the take. Model completions are late estimates, so a frame not
+        yet completed in the model may await. A take that the two readings
+        decide differently stops the generator.
+        """
+        st = self.st
+        table = [f for f in st["frames"] if f["desc"] is not None and not f.get("dead")]
+        maybe = sum(1 for f in table if f.get("cpl_time") is None or f["cpl_time"] > take)
+        sure = 0
+        earliest = 0
+        for frame in table:
+            earliest = max(earliest, self._earliest_completion(frame, take))
+            if earliest > take + HAZARD_MARGIN:
+                sure += 1
+        if sure >= FRAMES_AWAITING:
+            return True
+        if maybe >= FRAMES_AWAITING:
+            self.hazard(f"take at {take}: {sure} frames surely and {maybe} maybe await "
+                        "completion")
+        return False
+
+    def _earliest_completion(self, frame, take):
+        """Earliest cycle a frame's completion record can be pushed.
+
+        Every write of a chirp follows its close, and no write is accepted
+        inside a memory hold, so a chirp closed in a hold completes after it.
+        """
+        if frame.get("cpl_time") is not None and frame["cpl_time"] <= take:
+            return frame["cpl_time"]
+        earliest = frame["end_time"] + 1 if frame["ended"] else take + 1
+        for rec in frame["chirps"]:
+            if rec["drop"] is not None:
+                continue
+            done = rec["close"] + 1
+            for start, length in self.case.mem["holds"]:
+                if start <= rec["close"] < start + length:
+                    done = max(done, start + length)
+            earliest = max(earliest, done)
+        return earliest
 
     def _end_frame(self, time, cause="pulse"):
         frame = self.st["frame"]
@@ -474,7 +519,8 @@ class TopModel:
         if rec["drop"] == "DROPPED":
             log("DROPPED", 0, rec.get("drop_detail", 0))
         elif rec["drop"] == "NO_DESC":
-            log("NO_DESC")
+            log("NO_DESC", 0, R.NO_DESC_FRAME_FULL if rec["frame_ref"].get("table_full")
+                and rec["frame_ref"].get("end_cause") != "disable" else R.NO_DESC_EMPTY)
         elif rec["drop"] == "OVER_COUNT":
             log("OVER_COUNT", 0, rec["desc"]["count"])
         if cap.timeout:
@@ -611,6 +657,17 @@ class TopModel:
             frame["completed"] = True
             if frame["desc"] is None:
                 return
+            frame["ready"] = True
+            self._complete_in_order()
+
+    def _complete_in_order(self):
+        """Push the completions of ready frames, oldest first, up to the first not ready."""
+        for frame in self.st["frames"]:
+            if frame["desc"] is None or frame.get("dead") or frame.get("cpl_pushed"):
+                continue
+            if not frame.get("ready"):
+                return
+            frame["cpl_pushed"] = True
             self._push(self.now + 1, P_BACKEND, "complete", frame)
 
     def _on_complete(self, frame):
@@ -622,6 +679,7 @@ class TopModel:
                       missing=frame["desc"]["count"] - frame["opened_below"],
                       errors=tuple(frame["error_bursts"]), frame_index=st["frames"].index(frame))
         frame["record"] = record
+        frame["cpl_time"] = self.now
         if frame["desc"]["irq"]:
             self._irq("FRAME_DONE")
         if len(st["cpl_q"]) < R.CPL_DEPTH:
