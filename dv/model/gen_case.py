@@ -1444,6 +1444,88 @@ def top_addr_wrap(seed):
     return case
 
 
+def top_frame_full(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_frame_full", seed, "large")
+    n, log2n = 256, 8
+    write_profile(case, 0, n, log2n)
+    load_window(case, 0, rect_window(n))
+    cstride, hstride = layout(16, n)
+    bases = [0x4A000000 + 0x40000 * k for k in range(10)]
+
+    def push(k):
+        push_desc(case, bases[k], cstride, hstride, 1, irq=(k == 8))
+
+    def chirp(cycle):
+        case.pulse(cycle, 1, 1, 0)
+        add_chirp(case, rng, cycle, n, period=2)
+
+    for k in range(4):
+        push(k)
+    case.write(R.IRQ_ENABLE, R.IRQ["FRAME_DONE"])
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    # The memory takes no write from just after frame 0's chirp opens, so
+    # frame 0 cannot complete and the seven frames after it wait behind it.
+    # Frames 1 to 3 carry a chirp each, which the four chirp-buffer entries
+    # can hold, and frames 4 to 7 carry none.
+    hold_start = t + 100
+    period = 800
+    for k in range(4):
+        chirp(t + k * period)
+        case.wait(t + k * period + 50)
+        push(k + 4)
+    t = t + 4 * period
+    for k in range(4):
+        case.pulse(t + 100 * k, 1, 0)
+
+    # frame 8 finds the queue empty with the table full
+    t += 500
+    chirp(t)
+    case.wait(t + 700)
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS after an empty queue")
+    case.write(R.IRQ_STATUS, 0x7F, label="IRQ_STATUS clear")
+    case.read(R.CNT_FRAME_FULL, label="CNT_FRAME_FULL after an empty queue")
+    push(8)
+    push(9)
+    case.read(R.STATUS, label="STATUS before the refused take")
+
+    # frame 9 finds D8 queued and eight frames awaiting completion
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    chirp(t)
+    case.wait(t + 700)
+    case.read(R.IRQ_STATUS, label="IRQ_STATUS after the refused take")
+    case.read(R.CNT_FRAME_FULL, label="CNT_FRAME_FULL after the refused take")
+    case.read(R.STATUS, label="STATUS after the refused take")
+    case.read(R.FRAME_NUMBER, label="FRAME_NUMBER after the refused take")
+    hold_end = case.t_hi + 100
+    case.mem["holds"].append((hold_start, hold_end - hold_start))
+
+    # Frames 0 to 7 complete in order with no pop, so 4 to 7 are lost.
+    done_by = hold_end + 6 * backend_cycles(case, log2n) + 2000
+    case.poll(R.COUNTER_OFFSET["CNT_CPL_LOST"], 0xFFFFFFFF, 4, POLL_MAX, done_by,
+              label="completions 4 to 7 lost")
+    case.read(R.STATUS, label="STATUS after the completions")
+    drain_completions(case, [0, 1, 2, 3])
+
+    # frame 10 takes the kept descriptor D8
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    chirp(t)
+    case.wait(t + 700)
+    case.wait_irq(1, POLL_MAX, 0)
+    drain_completions(case, [10])
+    case.read(R.STATUS, label="STATUS at the end")
+    read_counters(case)
+    case.drain_marker(final=True)
+    case.end()
+    case.info["hold"] = (hold_start, hold_end - hold_start)
+    return case
+
+
 CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, top_small_sizes,
                                   top_flags, top_regs, top_mem_errors, top_long_stall,
                                   top_reset, top_throughput, top_sqnr, top_linearization,
@@ -1454,6 +1536,7 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_single_sample, top_slow_response, top_data_first, top_reset_waits,
                                   top_input_wait, top_addr_wrap)}
 CASES.update(fit_cases.CASES)
+CASES["top_frame_full"] = top_frame_full
 
 
 # ============================================================================

@@ -92,6 +92,7 @@ $(eval $(call top_case,top_reset_waits,large,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_input_wait,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_basis_unwritten,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_addr_wrap,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_frame_full,large,$(TOP_TIMEOUT)))
 
 # ============================================================================
 # Further seeds
