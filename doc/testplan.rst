@@ -152,6 +152,11 @@ top_basis_unwritten      small  BASIS_DATA reads of both tables of both banks
 top_addr_wrap            small  a frame of three chirps whose middle chirp
                                 runs across 2^32, the ignored low bits of
                                 BASE and both strides set, memory stalls
+top_frame_full           large  a memory hold keeps eight frames awaiting
+                                completion, a pulse on an empty queue, a
+                                refused take of a queued descriptor, four
+                                completions lost, then a frame that takes
+                                the kept descriptor
 =======================  =====  ==============================================
 
 The cases below measure the linearization at long delays and the
@@ -331,9 +336,12 @@ memory backpressure stalls without loss       top_long_stall,    image, log  cas
                                               top_throughput
 descriptor queue of four, DESC_EMPTY          top_regs           log         case
 completion record, order, queue full          top_regs           log         case
-completion lost on a full queue, CPL_OVF      none               log         gap
+completion lost on a full queue, CPL_OVF      top_frame_full     log         case
 frame end on COUNT, next pulse, ENABLE clear  top_flags,         log         case
                                               top_mem_errors
+frame pulse with eight frames awaiting        top_frame_full     image, log  case
+completion takes no descriptor (NO_DESC
+detail 1, CNT_FRAME_FULL), the next takes it
 ============================================  =================  ==========  ======
 
 3.5 Registers
@@ -540,6 +548,7 @@ FIT_REJECT and STALE need the estimator cases.
 * each error code in the log, and a full log
 * descriptor queue full, empty and refused push
 * completion queue full and lost completion
+* a frame pulse refused a descriptor by a full frame table
 * a W beat taken ahead of its address
 * eight bursts outstanding
 * a burst ending exactly at a 4 KB boundary
