@@ -44,6 +44,7 @@ COVER_POINTS = [
         "log_input_wait_c", "log_cpl_ovf_c", "log_full_c"], "hit"),
     ("descriptor queue full", ["desc_full_c", "desc_drained_c", "desc_refused_c"], "hit"),
     ("completion queue full", ["cpl_full_c", "cpl_lost_c"], "hit"),
+    ("a frame pulse refused a descriptor", ["frame_full_read_c"], "hit"),
     ("a W beat taken ahead of its address", ["c_w_ahead"], "hit"),
     ("eight bursts outstanding", ["outstanding_full_c"], "hit"),
     ("a burst ending exactly at a 4 KB boundary", ["c_end_at_4k"], "hit"),

@@ -353,4 +353,13 @@ module hrs_apb_bfm
     done = 1'b1;
   end
 
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  // CNT_FRAME_FULL read as nonzero
+  frame_full_read_c: cover property (@(posedge clk)
+    rst_n && apb_psel && apb_penable && apb_pready && !apb_pwrite &&
+    apb_paddr == APB_ADDR_W'('h0D4) && apb_prdata != '0);
+
 endmodule
