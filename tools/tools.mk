@@ -131,3 +131,19 @@ pnr_cmd = LAYPNR=$(LAYPNR) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) POPPY=$(POPPY) 
     $(TOOLS_DIR)/pnr.sh out=$(3) top=$(1) files=$(4) config=$(5) \
     params=$(subst $(synth_space),$(synth_comma),$(strip $(2))) \
     "libs=$(SYNTH_CELL_LIBS)" "macros=$(MACROS)" cores=$(NUM_CORES) reset=$(6)
+
+# ============================================================================
+# Gate-level simulation
+# ============================================================================
+
+# The platform's functional cell models, regular Vt, and empty.v for the tap
+# and filler cells. The timing checks and paths are off (-nospecify), and
+# every flip-flop starts at x in the simulator's four states, so no
+# --two-state option is given.
+GATE_CELL_DIR    ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS  = $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) \
+                    $(GATE_CELL_DIR)/empty.v
+
+# $(1) file arguments, $(2) top, $(3) seed, $(4) plusargs
+gate_build_sim = $(POPPY) sim --lint-only -nospecify $(1) --top $(2)
+gate_run_sim   = $(POPPY) sim -nospecify $(1) --top $(2) --seed $(3) $(4)
