@@ -100,7 +100,8 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-unit pnr"
+	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-unit pnr"
+	@echo "release steps: gate-test gate-reset (GATE_BUILD=small or large)"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
 # Lint of both builds with the checkers
@@ -157,6 +158,11 @@ mutants:
 # Synthesis of the large build at the slow corner
 synth:
 	@$(call synth_cmd,$(TOP),$(large_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP))
+
+# Synthesis of the small build, the netlist of the gate-level runs
+.PHONY: synth-small
+synth-small:
+	@$(call synth_cmd,$(TOP),$(small_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP)_small)
 
 # Synthesis of one unit, with its default parameters unless PARAMS names some
 .PHONY: synth-unit
@@ -228,3 +234,85 @@ else
 	printf '%s\n' "$${lines[@]}"; \
 	exit $$status
 endif
+
+# ============================================================================
+# Gate-level runs
+# ============================================================================
+
+# Release steps, outside CI. gate-test runs top-level cases on the netlist of
+# synthesis and judges them against the model as make test does, and
+# gate-reset starts the same netlist with every flip-flop unknown and checks
+# its outputs through reset and its first register accesses. GATE_BUILD
+# selects the build, whose netlist comes from make synth-small (small) or
+# make synth (large). Neither target synthesizes: a missing netlist, or one
+# older than a file of rtl/, fails them.
+GATE_BUILD         ?= small
+GATE_TESTS_small   := top_basic_small
+GATE_TESTS_large   := top_basic_large
+GATE_TESTS         ?= $(GATE_TESTS_$(GATE_BUILD))
+GATE_NETLIST_small := $(BUILD)/synth/$(TOP)_small/netlist.v
+GATE_NETLIST_large := $(BUILD)/synth/$(TOP)/netlist.v
+GATE_NETLIST       ?= $(GATE_NETLIST_$(GATE_BUILD))
+GATE_DIR            = $(BUILD)/gate/$(GATE_BUILD)
+GATE_TIMEOUT       ?= 3600
+
+# The macro models and packages of the design list, the renamed netlist and
+# the shell that gives it the name and parameters of hrs_top
+GATE_MACRO_FILES := $(shell sed -n -E \
+    's@^(rtl/macros/(hrs_macro_pkg|hrs_macro_sp_model|hrs_macro_rf_model|fake[a-z0-9_]+)\.sv)$$@\1@p' \
+    $(DESIGN_F))
+GATE_FILES        = $(if $(filter small,$(GATE_BUILD)),+define+HRS_SMALL) rtl/hrs_pkg.sv \
+                    $(GATE_MACRO_FILES) $(GATE_CELL_MODELS) $(GATE_DIR)/netlist.v \
+                    dv/gate/hrs_top_shell.sv
+GATE_TB_FILES    := $(filter-out -f $(DESIGN_F) $(CHECKERS_F),$(TOP_TB_FILES))
+
+gate_result = result=$$(cat $(1)/result 2>/dev/null || echo "FAIL no result"); \
+    printf '%-6s %s, %s build, %s s\n' "$${result%% *}" $(2) $(GATE_BUILD) $$(($$(date +%s) - start)) \
+      | tee -a $(GATE_DIR)/summary.txt; \
+    [[ $$result == PASS ]] || { echo "       $${result\#FAIL }, log in $(1)"; status=1; };
+
+.PHONY: gate-netlist gate-test gate-reset
+
+gate-netlist:
+	@test -n "$(filter small large,$(GATE_BUILD))" || { echo "gate: GATE_BUILD is small or large"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make \
+	  $(if $(filter small,$(GATE_BUILD)),synth-small,synth) first"; exit 1; }
+	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -1); \
+	  test -z "$$newer" || { echo "gate: $$newer is newer than $(GATE_NETLIST), synthesize again"; exit 1; }
+	@test $(words $(GATE_CELL_MODELS)) -gt 1 || { echo "gate: no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@for model in $(GATE_CELL_MODELS); do \
+	  test -f $$model || { echo "gate: cell model $$model is missing"; exit 1; }; done
+	@mkdir -p $(GATE_DIR)
+	@sed -E '0,/^module $(TOP)\(/s//module $(TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	@test $$(grep -c '^module ' $(GATE_DIR)/netlist.v) -eq 1 && grep -q '^module $(TOP)_netlist(' $(GATE_DIR)/netlist.v \
+	  || { echo "gate: $(GATE_NETLIST) does not hold exactly one module $(TOP)"; exit 1; }
+	@rm -f $(GATE_DIR)/summary.txt
+
+gate-test: gate-netlist
+	@test -n "$(strip $(GATE_TESTS))" || { echo "gate: no test named"; exit 1; }
+	@status=0; \
+	$(foreach t,$(GATE_TESTS), \
+	  echo "gate  $(t), $(GATE_BUILD) netlist"; start=$$(date +%s); \
+	  rm -rf $(GATE_DIR)/$(t) && mkdir -p $(GATE_DIR)/$(t); \
+	  ( $(subst @TEST@,$(GATE_DIR)/$(t),$(call test_pre,$(t))) ) > $(GATE_DIR)/$(t)/pre.log 2>&1 \
+	    && touch $(GATE_DIR)/$(t)/pre.done; \
+	  tools/run_test.sh $(GATE_DIR)/$(t)/sim $(GATE_TIMEOUT) $(GATE_DIR)/$(t)/pre.done \
+	    '$(SIM_FAIL_PATTERN)' \
+	    "$(call gate_build_sim,$(GATE_FILES) $(GATE_TB_FILES),$($(t)_TOP))" \
+	    "$(call gate_run_sim,$(GATE_FILES) $(GATE_TB_FILES),$($(t)_TOP),$(call test_seed,$(t)),$(call test_args,$(t)))" \
+	    "$($(t)_POST)"; \
+	  $(call gate_result,$(GATE_DIR)/$(t)/sim,$(t))) \
+	exit $$status
+
+gate-reset: gate-netlist
+	@status=0; start=$$(date +%s); \
+	echo "gate  power-on reset, $(GATE_BUILD) netlist"; \
+	rm -rf $(GATE_DIR)/power_on && mkdir -p $(GATE_DIR)/power_on; \
+	python3 dv/gate/gen_reset_program.py --build $(GATE_BUILD) --out $(GATE_DIR)/power_on/program.txt \
+	  > $(GATE_DIR)/power_on/pre.log 2>&1 && touch $(GATE_DIR)/power_on/pre.done; \
+	tools/run_test.sh $(GATE_DIR)/power_on/sim $(GATE_TIMEOUT) $(GATE_DIR)/power_on/pre.done \
+	  '$(SIM_FAIL_PATTERN)' \
+	  "$(call gate_build_sim,$(GATE_FILES) dv/gate/tb_hrs_top_power_on.sv,tb_hrs_top_power_on)" \
+	  "$(call gate_run_sim,$(GATE_FILES) dv/gate/tb_hrs_top_power_on.sv,tb_hrs_top_power_on,1,+program=$(GATE_DIR)/power_on/program.txt)"; \
+	$(call gate_result,$(GATE_DIR)/power_on/sim,power_on) \
+	exit $$status
