@@ -144,6 +144,10 @@ GATE_CELL_DIR    ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS  = $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) \
                     $(GATE_CELL_DIR)/empty.v
 
-# $(1) file arguments, $(2) top, $(3) seed, $(4) plusargs
+# Runs take one thread. On a loaded machine, runs on the default threads
+# twice printed "starting anew (without kinds, behind an internal fault: a
+# turn of policy did not end (visit))" and took about ten times as long,
+# with the same result. $(1) file arguments, $(2) top, $(3) seed,
+# $(4) plusargs
 gate_build_sim = $(POPPY) sim --lint-only -nospecify $(1) --top $(2)
-gate_run_sim   = $(POPPY) sim -nospecify $(1) --top $(2) --seed $(3) $(4)
+gate_run_sim   = $(POPPY) sim -nospecify --threads 1 $(1) --top $(2) --seed $(3) $(4)
