@@ -139,6 +139,7 @@ module tb_hrs_top_power_on
   bit    checking = 1'b0;
   bit    in_reset = 1'b0;
   int    reset_edges = 0;
+  int    known_from = -1;
   string phase = "start";
 
   task automatic fail(input string text);
@@ -169,6 +170,7 @@ module tb_hrs_top_power_on
     cycle++;
     if (in_reset) reset_edges++;
     #(PERIOD / 4);
+    if (checking && in_reset && known_from < 0 && !$isunknown(controls())) known_from = reset_edges;
     if (checking && (!in_reset || reset_edges > SETTLE_CYCLES)) begin
       if ($isunknown(controls())) fail($sformatf("unknown control output: %s", control_text()));
       if (in_reset && (s_axis_tready !== '0 || apb_pready !== 1'b0 || m_axi_awvalid !== 1'b0 ||
@@ -387,7 +389,9 @@ module tb_hrs_top_power_on
     in_reset = 1'b1;
     checking = 1'b1;
     phase    = "reset from unknown state";
-    #(PERIOD / 4) clock_on = 1'b1;
+    #(PERIOD / 4);
+    $display("NOTE: in reset, before the first clock edge: %s", control_text());
+    clock_on = 1'b1;
     repeat (RESET_CYCLES) @(negedge clk);
     phase = "after reset";
 
@@ -398,6 +402,7 @@ module tb_hrs_top_power_on
     repeat (IDLE_CYCLES) @(negedge clk);
 
     // The data outputs are not checked, since no valid qualifies them here
+    $display("NOTE: control outputs known from edge %0d of the first reset", known_from);
     $display("NOTE: %0d accesses", accesses);
     $display("NOTE: unknown bits at the end: prdata %0d awid %0d awaddr %0d awlen %0d %s %0d",
              unknown_bits(apb_prdata), unknown_bits(m_axi_awid), unknown_bits(m_axi_awaddr),
