@@ -247,7 +247,7 @@ endif
 # make synth (large). Neither target synthesizes: a missing netlist, or one
 # older than a file of rtl/, fails them.
 GATE_BUILD         ?= small
-GATE_TESTS_small   := top_basic_small
+GATE_TESTS_small   := top_basic_small top_input_wait top_small_sizes
 GATE_TESTS_large   := top_basic_large
 GATE_TESTS         ?= $(GATE_TESTS_$(GATE_BUILD))
 GATE_NETLIST_small := $(BUILD)/synth/$(TOP)_small/netlist.v
