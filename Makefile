@@ -253,6 +253,7 @@ GATE_TESTS         ?= $(GATE_TESTS_$(GATE_BUILD))
 GATE_NETLIST_small := $(BUILD)/synth/$(TOP)_small/netlist.v
 GATE_NETLIST_large := $(BUILD)/synth/$(TOP)/netlist.v
 GATE_NETLIST       ?= $(GATE_NETLIST_$(GATE_BUILD))
+GATE_SYNTH_TARGET   = $(if $(filter small,$(GATE_BUILD)),synth-small,synth)
 GATE_DIR            = $(BUILD)/gate/$(GATE_BUILD)
 GATE_TIMEOUT       ?= 3600
 
@@ -275,8 +276,8 @@ gate_result = result=$$(cat $(1)/result 2>/dev/null || echo "FAIL no result"); \
 
 gate-netlist:
 	@test -n "$(filter small large,$(GATE_BUILD))" || { echo "gate: GATE_BUILD is small or large"; exit 1; }
-	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make \
-	  $(if $(filter small,$(GATE_BUILD)),synth-small,synth) first"; exit 1; }
+	@test -s $(GATE_NETLIST) \
+	  || { echo "gate: no netlist $(GATE_NETLIST), run make $(GATE_SYNTH_TARGET) first"; exit 1; }
 	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -1); \
 	  test -z "$$newer" || { echo "gate: $$newer is newer than $(GATE_NETLIST), synthesize again"; exit 1; }
 	@test $(words $(GATE_CELL_MODELS)) -gt 1 || { echo "gate: no cell models in $(GATE_CELL_DIR)"; exit 1; }

@@ -292,7 +292,7 @@ module tb_hrs_top_power_on
     if (start < 0) return $sformatf("line %0d", line_number);
     while (start < line.len() && line[start] == " ") start++;
     stop = line.len() - 1;
-    while (stop >= start && (line[stop] == "\n" || line[stop] == " ")) stop--;
+    while (stop >= start && line[stop] == " ") stop--;
     return line.substr(start, stop);
   endfunction
 
@@ -319,6 +319,7 @@ module tb_hrs_top_power_on
         line, fd
     ) > 0) begin
       line_number++;
+      if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
       if (line.len() < 2 || line[0] == "#") continue;
       op   = "";
       tail = "";
