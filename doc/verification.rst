@@ -759,3 +759,121 @@ The following was not proved:
   meet the time limit: the DMA proofs run at its full limits (16 beats,
   eight bursts, 64-beat staging, 16-burst queue) and the queues at their full
   depths and widths.
+
+6 Gate-level Runs
+=================
+
+The netlist of synthesis is simulated as a whole top in two release steps,
+which are not part of CI. ``make synth-small`` writes the netlist of the
+small build and ``make synth`` that of the large build, both at the slow
+corner. The netlist runs on the platform's functional cell models with
+timing off, and its memories on the macro models of ``rtl/macros``. Every
+flip-flop and every RAM word starts unknown, and no run gives a random start
+state. The shell ``dv/gate/hrs_top_shell.sv`` gives the netlist the name and
+parameters of ``hrs_top``, so the testbenches instantiate it as they do the
+RTL. The checkers bound into the units are left out, since the netlist has
+no unit hierarchy.
+
+The targets are listed below. ``GATE_BUILD=large`` selects the large build.
+Both fail when the netlist or a cell model is missing, when a file of
+``rtl/`` is newer than the netlist, and on a crash, a missing verdict line or
+a run past ``GATE_TIMEOUT`` (3,600 s).
+
+.. table:: Gate-level targets
+
+   ====================  ==================================  ================================================
+   Target                Cases                               Passes when
+   ====================  ==================================  ================================================
+   ``make gate-test``    small: top_basic_small,             the top testbench passes as in ``make test``,
+                         top_input_wait, top_small_sizes;    its port checker included, and the model's
+                         large: top_basic_large              checker finds the memory image, completion
+                                                             records, error log and counters equal to the
+                                                             model's
+   ``make gate-reset``   the power-on run of section 6.1     every check of section 6.1 holds
+   ====================  ==================================  ================================================
+
+6.1 Power-on run
+----------------
+
+The testbench ``dv/gate/tb_hrs_top_power_on.sv`` drives the netlist from its
+unknown start through reset and its first register accesses. The register
+program is written by ``dv/gate/gen_reset_program.py`` from the register map
+of the reference model, which gives every expected value. The valid inputs
+are held low and ``awready`` and ``wready`` high, while the inputs that no
+valid qualifies (``tdata``, ``tlast``, ``seq_profile``, the APB address,
+data, strobe and protection outside an access, ``bid`` and ``bresp``) are
+left unknown. The control outputs are ``s_axis_tready``, ``apb_pready``,
+``apb_pslverr``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and
+``irq``. The steps and their checks are listed below.
+
+.. table:: Power-on steps
+
+   ================================  ==================================================
+   Step                              Check
+   ================================  ==================================================
+   clock stopped, ``rst_n`` high     some control output is unknown, which shows that
+                                     the start state is unknown
+   ``rst_n`` low for 16 cycles       from the third rising edge on, every control
+                                     output is known and at its reset value
+                                     (Harar-RSP Interface Datasheet, section 9)
+   read of ID, setup phase in the    one to three wait states, the reset value, no
+   first cycle with ``rst_n`` high   error
+   read of every readable register   its reset value in the model's map, every bit of
+                                     ``prdata`` known, no wait state (one for
+                                     BASIS_DATA), no error
+   write and read back of every      the written value under the register's mask
+   plain RW and SH register
+   second reset of 8 cycles, write   the write is taken with one to three wait
+   of IRQ_ENABLE in the first cycle  states and reads back, TIMING0 is back at its
+                                     reset value
+   64 idle cycles                    none beyond the rule below
+   ================================  ==================================================
+
+Every control output is checked on every rising edge after the first reset
+is released, to the end of the run. WIN_DATA is not read at reset, because
+the window RAM is not reset and the host writes it before use. CTRL,
+IRQ_STATUS, ERR_STATUS, WIN_DATA, BASIS_DATA, the profile registers and the
+high words of the seed coefficients are not written, because their writes
+have side effects or are refused for some values.
+
+The checks were tried once by hand on a copy of the small netlist with a
+deliberate test bug: the asynchronous reset pin of the flip-flop
+``u_regs.out_of_reset_q`` tied inactive. The run failed from the
+third edge of reset on, with ``s_axis_tready``, ``apb_pready`` and
+``m_axi_bready`` high in reset. A program line with a wrong ID value also
+failed it. Neither trial is a make target.
+
+6.2 Results
+-----------
+
+The runs below were made on the tree before the RTL was frozen, each on its
+own netlist. Run times are wall-clock on a machine shared with other jobs.
+
+.. table:: Gate-level results
+
+   ===================  =====  =========================  ===========  ======
+   Run                  Build  Netlist                    Run time     Result
+   ===================  =====  =========================  ===========  ======
+   top_basic_small      small  463,354 cells, 106,079 FF  80 s         pass
+   top_input_wait       small  same                       73 s         pass
+   top_small_sizes      small  same                       197 s        pass
+   power-on             small  same                       13 s         pass
+   top_basic_large      large  845,549 cells, 169,135 FF  442 s        pass
+   power-on             large  same                       26 s         pass
+   ===================  =====  =========================  ===========  ======
+
+Synthesis of the small build took 41 s and of the large build 178 s, on
+three threads. In the power-on run every control output read unknown before
+reset (except ``apb_pslverr``), and all were known and at their reset values
+from the assertion of ``rst_n``, before the first clock edge. At the end of
+the run, ``m_axi_wdata`` and ``m_axi_wlast`` were still unknown with
+``m_axi_wvalid`` low, which AXI4 allows, and every other output was known.
+
+6.3 Not covered
+---------------
+
+The runs check function only. No delays are annotated, so setup, hold and
+reset recovery are left to static timing. The netlist is that of synthesis,
+not of layout, because the whole top is not laid out. The cases run without
+memory stalls, error responses or resets during traffic, apart from the
+resets of top_input_wait, and the large build runs one case.
