@@ -245,10 +245,10 @@ endif
 # its outputs through reset and its first register accesses. GATE_BUILD
 # selects the build, whose netlist comes from make synth-small (small) or
 # make synth (large). Neither target synthesizes: a missing netlist, or one
-# older than a file of rtl/, fails them.
+# older than a file of rtl/ or syn/, fails them.
 GATE_BUILD         ?= small
 GATE_TESTS_small   := top_basic_small top_input_wait top_small_sizes
-GATE_TESTS_large   := top_basic_large
+GATE_TESTS_large   := top_basic_large top_reset top_mem_errors
 GATE_TESTS         ?= $(GATE_TESTS_$(GATE_BUILD))
 GATE_NETLIST_small := $(BUILD)/synth/$(TOP)_small/netlist.v
 GATE_NETLIST_large := $(BUILD)/synth/$(TOP)/netlist.v
@@ -278,7 +278,7 @@ gate-netlist:
 	@test -n "$(filter small large,$(GATE_BUILD))" || { echo "gate: GATE_BUILD is small or large"; exit 1; }
 	@test -s $(GATE_NETLIST) \
 	  || { echo "gate: no netlist $(GATE_NETLIST), run make $(GATE_SYNTH_TARGET) first"; exit 1; }
-	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -1); \
+	@newer=$$(find rtl syn -type f -newer $(GATE_NETLIST) | head -1); \
 	  test -z "$$newer" || { echo "gate: $$newer is newer than $(GATE_NETLIST), synthesize again"; exit 1; }
 	@test $(words $(GATE_CELL_MODELS)) -gt 1 || { echo "gate: no cell models in $(GATE_CELL_DIR)"; exit 1; }
 	@for model in $(GATE_CELL_MODELS); do \

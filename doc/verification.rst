@@ -776,8 +776,8 @@ no unit hierarchy.
 
 The targets are listed below. ``GATE_BUILD=large`` selects the large build.
 Both fail when the netlist or a cell model is missing, when a file of
-``rtl/`` is newer than the netlist, and on a crash, a missing verdict line or
-a run past ``GATE_TIMEOUT`` (3,600 s).
+``rtl/`` or ``syn/`` is newer than the netlist, and on a crash, a missing
+verdict line or a run past ``GATE_TIMEOUT`` (3,600 s).
 
 .. table:: Gate-level targets
 
@@ -786,8 +786,8 @@ a run past ``GATE_TIMEOUT`` (3,600 s).
    ====================  ==================================  ================================================
    ``make gate-test``    small: top_basic_small,             the top testbench passes as in ``make test``,
                          top_input_wait, top_small_sizes;    its port checker included, and the model's
-                         large: top_basic_large              checker finds the memory image, completion
-                                                             records, error log and counters equal to the
+                         large: top_basic_large,             checker finds the memory image, completion
+                         top_reset, top_mem_errors           records, error log and counters equal to the
                                                              model's
    ``make gate-reset``   the power-on run of section 6.1     every check of section 6.1 holds
    ====================  ==================================  ================================================
@@ -859,6 +859,8 @@ own netlist. Run times are wall-clock on a machine shared with other jobs.
    top_small_sizes      small  same                       197 s        pass
    power-on             small  same                       13 s         pass
    top_basic_large      large  845,549 cells, 169,135 FF  442 s        pass
+   top_reset            large  same                       213 s        pass
+   top_mem_errors       large  same                       221 s        pass
    power-on             large  same                       26 s         pass
    ===================  =====  =========================  ===========  ======
 
@@ -874,6 +876,7 @@ the run, ``m_axi_wdata`` and ``m_axi_wlast`` were still unknown with
 
 The runs check function only. No delays are annotated, so setup, hold and
 reset recovery are left to static timing. The netlist is that of synthesis,
-not of layout, because the whole top is not laid out. The cases run without
-memory stalls, error responses or resets during traffic, apart from the
-resets of top_input_wait, and the large build runs one case.
+not of layout, because the whole top is not laid out. Memory stalls and error responses are run by top_mem_errors and resets
+during traffic by top_reset, both on the large build only, and a reset
+around an input beat by top_input_wait on the small build. The other cases
+run without stalls.
