@@ -88,6 +88,7 @@ module hrs_regs
     output logic            [          17:0]                 regs_basis_wdata,
     input  logic            [          17:0]                 est_regs_basis_rdata,
     // Estimator control
+    output logic            [           1:0]                 regs_est_basis_loaded,
     output logic            [N_PROFILES-1:0]                 regs_est_profile_reset
 );
 
@@ -121,6 +122,8 @@ module hrs_regs
   localparam logic [APB_ADDR_W-1:0] CNT_FIRST = 'h080;
   localparam logic [APB_ADDR_W-1:0] CNT_CLEAR = 'h0BC;
   localparam logic [APB_ADDR_W-1:0] CNT_LAST = 'h0C4;
+  localparam logic [APB_ADDR_W-1:0] BASIS_LOADED = 'h0CC;
+  localparam logic [APB_ADDR_W-1:0] CNT_LOG_LOST_ADDR = 'h0D0;
 
   localparam logic [31:0] ID_VALUE = 32'h4852_5350;
   localparam logic [31:0] BUILD_VALUE = {
@@ -145,10 +148,11 @@ module hrs_regs
     CNT_STALL      = 13,
     CNT_CPL_LOST   = 14,
     CNT_FIT_ACCEPT = 15,
-    CNT_STALE      = 16
+    CNT_STALE      = 16,
+    CNT_LOG_LOST   = 17
   } counter_e;
 
-  localparam int N_COUNTERS = 17;
+  localparam int N_COUNTERS = 18;
 
   // ==========================================================================
   // Access phase
@@ -173,10 +177,11 @@ module hrs_regs
 
   assign access = apb_psel && apb_penable;
   assign addr = apb_paddr;
-  assign counter_sel = addr >= CNT_FIRST && addr <= CNT_LAST && addr != CNT_CLEAR &&
-      addr[1:0] == 2'b00;
+  assign counter_sel = (addr >= CNT_FIRST && addr <= CNT_LAST && addr != CNT_CLEAR &&
+      addr[1:0] == 2'b00) || addr == CNT_LOG_LOST_ADDR;
   assign counter_word = addr[6:2];
-  assign counter_index = addr > CNT_CLEAR ? counter_word - 5'd1 : counter_word;
+  assign counter_index = addr == CNT_LOG_LOST_ADDR ? 5'(CNT_LOG_LOST)
+                       : addr > CNT_CLEAR ? counter_word - 5'd1 : counter_word;
 
   // Held low through reset, so an access started then waits it out
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,6 +318,39 @@ module hrs_regs
   end
 
   // ==========================================================================
+  // Basis banks loaded
+  // ==========================================================================
+
+  // Setting or clearing LOADED counts as a table write, so a BASIS_LOADED
+  // write that changes the bit of a bank in use is refused. Rewriting the
+  // bit a busy bank already has is carried out, so that the host can load
+  // one bank while chirps use the other.
+  logic [1:0] basis_loaded_q;
+  logic [1:0] loaded_change;
+  logic       loaded_blocked;
+  logic       loaded_write;
+  logic       basis_data_write;
+
+  assign loaded_change    = (setup_wdata_q[1:0] ^ basis_loaded_q) & basis_busy;
+  assign loaded_blocked   = addr == BASIS_LOADED && loaded_change != '0;
+  assign loaded_write     = write_commit && addr == BASIS_LOADED;
+  assign basis_data_write = write_commit && basis_data_sel;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_loaded
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        basis_loaded_q[bank] <= 1'b0;
+      end else if (loaded_write) begin
+        basis_loaded_q[bank] <= setup_wdata_q[bank];
+      end else if (basis_data_write && basis_bank_q == bank[0]) begin
+        basis_loaded_q[bank] <= 1'b0;
+      end
+    end
+  end
+
+  assign regs_est_basis_loaded = basis_loaded_q;
+
+  // ==========================================================================
   // Configuration registers
   // ==========================================================================
 
@@ -378,6 +416,7 @@ module hrs_regs
   hrs_desc_t             desc_staged_q;
   hrs_desc_t             desc_push_data;
   logic                  desc_full;
+  logic                  desc_taken;
   logic            [2:0] desc_count;
   hrs_completion_t       cpl_head;
   logic                  cpl_empty;
@@ -390,6 +429,10 @@ module hrs_regs
   logic                  err_written;
   logic                  err_lost;
   logic                  err_lost_any;
+
+  // A frame start that takes a descriptor from a full queue makes room for
+  // a push in the same cycle
+  assign desc_taken = timing_frame_start && !regs_desc_empty;
 
   always_comb begin
     desc_push_data             = desc_staged_q;
@@ -538,6 +581,7 @@ module hrs_regs
     counter_step[CNT_TIMEOUT] = 8'(timing_regs_count.timeout) + 8'(dma_regs_count.timeout);
     counter_step[CNT_STALL] = 8'(!be_en && cbuf_regs_be_busy);
     counter_step[CNT_CPL_LOST] = 8'(cpl_lost);
+    counter_step[CNT_LOG_LOST] = 8'(err_lost) + 8'(timing_regs_err_lost);
     counter_step[CNT_FIT_ACCEPT] = 8'(timing_regs_count.fit_accept) + 8'(dma_regs_count.fit_accept) +
         8'(est_regs_fit_accept);
     counter_step[CNT_STALE] = 8'(timing_regs_count.stale) + 8'(dma_regs_count.stale) +
@@ -566,6 +610,7 @@ module hrs_regs
     status        = '0;
     status[0]     = timing_regs_chirp_open;
     status[1]     = cbuf_regs_be_busy;
+    status[3:2]   = basis_loaded_q;
     status[5:4]   = basis_busy;
     status[7:6]   = win_busy;
     status[8]     = desc_full;
@@ -631,6 +676,7 @@ module hrs_regs
       WIN_DATA: read_data = win_wait_q ? 32'(win_regs_rdata) : '0;
       BASIS_ADDR: read_data = {11'h0, basis_matrix_q, 3'h0, basis_bank_q, 16'(basis_index_q)};
       BASIS_DATA: read_data = basis_wait_q ? 32'(est_regs_basis_rdata) : '0;
+      BASIS_LOADED: read_data = 32'(basis_loaded_q);
       default: begin
         if (counter_sel) begin
           read_data = counter_q[counter_index];
@@ -650,10 +696,13 @@ module hrs_regs
       if (apb_pstrb != 4'hF || read_only || cfg_refuse) begin
         refuse = 1'b1;
       end
-      if (addr == DESC_PUSH && (desc_full || setup_wdata_q[15:0] == '0)) begin
+      if (addr == DESC_PUSH && ((desc_full && !desc_taken) || setup_wdata_q[15:0] == '0)) begin
         refuse = 1'b1;
       end
       if ((addr == CPL_POP && cpl_empty) || (addr == ERR_POP && err_empty)) begin
+        refuse = 1'b1;
+      end
+      if (loaded_blocked) begin
         refuse = 1'b1;
       end
     end

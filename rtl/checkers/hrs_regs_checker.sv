@@ -33,6 +33,7 @@ module hrs_regs_checker
     input logic          [           1:0] est_regs_basis_busy,
     input logic          [           1:0] timing_regs_window_claim,
     input logic          [           1:0] timing_regs_basis_claim,
+    input logic          [           1:0] basis_loaded,
     input logic                           timing_regs_err_valid,
     input logic                           regs_timing_err_ready,
     input logic                           dma_regs_err_valid,
@@ -44,6 +45,7 @@ module hrs_regs_checker
     input logic          [           4:0] err_count,
     input logic          [     N_IRQ-1:0] apb_pwdata_irq,
     input logic                           seq_frame_pulse,
+    input logic                           desc_taken,
     input logic                           cfg_hit,
     input logic                           dma_regs_cpl_valid,
     input hrs_err_code_e                  timing_err_code,
@@ -252,16 +254,17 @@ module hrs_regs_checker
       apb_psel && apb_penable && apb_pwrite |-> setup_wdata == apb_pwdata)
   else $error("%m: access phase write data differs from the setup-phase copy");
 
+  // A frame start that takes a descriptor makes room in the same cycle
   desc_push_refused_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_write && apb_paddr == DESC_PUSH_OFFSET &&
-      (desc_count == 3'd4 || apb_pwdata[15:0] == '0) |-> apb_pslverr && !desc_push)
+      ((desc_count == 3'd4 && !desc_taken) || apb_pwdata[15:0] == '0) |-> apb_pslverr && !desc_push)
   else $error("%m: descriptor push to a full queue or of COUNT zero not refused");
 
   desc_push_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_write && apb_paddr == DESC_PUSH_OFFSET && apb_pstrb == 4'hF &&
-      desc_count != 3'd4 && apb_pwdata[15:0] != '0 |-> !apb_pslverr && desc_push)
+      (desc_count != 3'd4 || desc_taken) && apb_pwdata[15:0] != '0 |-> !apb_pslverr && desc_push)
   else $error("%m: descriptor push with room refused");
 
   desc_push_only_a :
@@ -342,6 +345,85 @@ module hrs_regs_checker
   else $error("%m: ERR_STATUS disagrees with the log");
 
   // ==========================================================================
+  // Basis banks loaded
+  // ==========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] BASIS_DATA_OFFSET = 'h07C;
+  localparam logic [APB_ADDR_W-1:0] BASIS_LOADED_OFFSET = 'h0CC;
+
+  logic [1:0] bank_busy;
+  logic [1:0] bank_busy_q;
+  logic [1:0] loaded_model;
+  logic [1:0] loaded_q;
+
+  assign bank_busy = cbuf_regs_basis_busy | est_regs_basis_busy | timing_regs_basis_claim;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_model <= '0;
+    end else if (access_write_ok && apb_paddr == BASIS_LOADED_OFFSET) begin
+      loaded_model <= apb_pwdata[1:0];
+    end else if (access_write_ok && apb_paddr == BASIS_DATA_OFFSET) begin
+      loaded_model[regs_basis_bank] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    bank_busy_q <= bank_busy;
+    loaded_q    <= basis_loaded;
+  end
+
+  loaded_reset_a :
+  assert property (@(posedge clk) clocked && !rst_n |-> basis_loaded == '0)
+  else $error("%m: LOADED set in reset");
+
+  loaded_model_a :
+  assert property (@(posedge clk) disable iff (!rst_n) basis_loaded == loaded_model)
+  else $error("%m: LOADED %b, expected %b from the host writes", basis_loaded, loaded_model);
+
+  // A bank in use keeps its LOADED bit, so a chirp's fit never sees it move
+  loaded_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == BASIS_LOADED_OFFSET &&
+      ((apb_pwdata[1:0] ^ basis_loaded) & bank_busy) != '0 |-> apb_pslverr)
+  else $error("%m: BASIS_LOADED write changing a bank in use not refused");
+
+  loaded_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == BASIS_LOADED_OFFSET && apb_pstrb == 4'hF &&
+      ((apb_pwdata[1:0] ^ basis_loaded) & bank_busy) == '0 |-> !apb_pslverr)
+  else $error("%m: BASIS_LOADED write that leaves every bank in use alone refused");
+
+  loaded_still_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((basis_loaded ^ loaded_q) & bank_busy_q) == '0)
+  else $error("%m: LOADED of a basis bank in use changed");
+
+  loaded_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_read && !apb_pslverr && apb_paddr == BASIS_LOADED_OFFSET |->
+      apb_prdata == 32'(basis_loaded))
+  else $error("%m: BASIS_LOADED read disagrees with LOADED");
+
+  loaded_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_read && apb_paddr == STATUS_OFFSET |-> apb_prdata[3:2] == basis_loaded)
+  else $error("%m: STATUS bits 3:2 disagree with LOADED");
+
+  loaded_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_pslverr && apb_paddr == BASIS_LOADED_OFFSET && apb_pstrb == 4'hF);
+
+  loaded_beside_busy_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write_ok && apb_paddr == BASIS_LOADED_OFFSET && bank_busy != '0 &&
+      apb_pwdata[1:0] != basis_loaded);
+
+  loaded_cleared_by_data_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write_ok && apb_paddr == BASIS_DATA_OFFSET && basis_loaded[regs_basis_bank]);
+
+  // ==========================================================================
   // Coverage
   // ==========================================================================
 
@@ -383,7 +465,7 @@ module hrs_regs_checker
     end
   end
 
-  assign record_logged = record_taken && err_count != 5'(ERR_DEPTH);
+  assign record_logged = record_taken && (err_count != 5'(ERR_DEPTH) || err_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,6 +546,19 @@ module hrs_regs_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       dma_regs_cpl_valid && cpl_count == 3'(CPL_DEPTH));
 
+  // Pushes into full queues that pop in the same cycle
+  desc_push_at_take_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      desc_push && desc_taken && desc_count == 3'(DESC_DEPTH));
+
+  cpl_push_at_pop_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dma_regs_cpl_valid && cpl_pop && cpl_count == 3'(CPL_DEPTH));
+
+  log_push_at_pop_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      record_logged && err_pop && err_count == 5'(ERR_DEPTH));
+
   // Window table and shadows
   window_refused_c :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -529,6 +624,7 @@ bind hrs_regs hrs_regs_checker #(
     .est_regs_basis_busy     (est_regs_basis_busy),
     .timing_regs_window_claim(timing_regs_window_claim),
     .timing_regs_basis_claim (timing_regs_basis_claim),
+    .basis_loaded            (basis_loaded_q),
     .timing_regs_err_valid   (timing_regs_err_valid),
     .regs_timing_err_ready   (regs_timing_err_ready),
     .dma_regs_err_valid      (dma_regs_err_valid),
@@ -540,6 +636,7 @@ bind hrs_regs hrs_regs_checker #(
     .err_count               (err_count),
     .apb_pwdata_irq          (apb_pwdata[N_IRQ-1:0]),
     .seq_frame_pulse         (seq_frame_pulse),
+    .desc_taken              (desc_taken),
     .cfg_hit                 (cfg_hit),
     .dma_regs_cpl_valid      (dma_regs_cpl_valid),
     .timing_err_code         (timing_regs_err.code),
