@@ -865,37 +865,47 @@ failed it. Neither trial is a make target.
 6.2 Results
 -----------
 
-The runs below were made on the tree before the RTL was frozen, each on its
-own netlist. Run times are wall-clock on a machine shared with other jobs.
+The runs below were made on the final RTL tree (main at 35d5f1c), each
+build on its own netlist, with ``make synth-small``, ``make synth``,
+``make gate-reset gate-test`` and the same with ``GATE_BUILD=large``. Run
+times are wall-clock, with the netlist's elaboration and the model's case
+and check included, on a machine shared with other jobs.
 
 .. table:: Gate-level results
 
-   ===================  =====  =========================  ===========  ======
-   Run                  Build  Netlist                    Run time     Result
-   ===================  =====  =========================  ===========  ======
-   top_basic_small      small  463,354 cells, 106,079 FF  80 s         pass
-   top_input_wait       small  same                       73 s         pass
-   top_small_sizes      small  same                       197 s        pass
-   power-on             small  same                       13 s         pass
-   top_basic_large      large  845,549 cells, 169,135 FF  442 s        pass
-   top_reset            large  same                       213 s        pass
-   top_mem_errors       large  same                       221 s        pass
-   power-on             large  same                       26 s         pass
-   ===================  =====  =========================  ===========  ======
+   ===================  =====  =========================  ========  ======
+   Run                  Build  Netlist                    Run time  Result
+   ===================  =====  =========================  ========  ======
+   power-on             small  466,974 cells, 106,725 FF  25 s      pass
+   top_basic_small      small  same                       82 s      pass
+   top_input_wait       small  same                       46 s      pass
+   top_small_sizes      small  same                       173 s     pass
+   power-on             large  848,137 cells, 169,773 FF  44 s      pass
+   top_basic_large      large  same                       391 s     pass
+   top_reset            large  same                       178 s     pass
+   top_mem_errors       large  same                       183 s     pass
+   ===================  =====  =========================  ========  ======
 
-Synthesis of the small build took 41 s and of the large build 178 s, on
-three threads. In the power-on run every control output read unknown before
-reset (except ``apb_pslverr``), and all were known and at their reset values
-from the assertion of ``rst_n``, before the first clock edge. At the end of
-the run, ``m_axi_wdata`` and ``m_axi_wlast`` were still unknown with
-``m_axi_wvalid`` low, which AXI4 allows, and every other output was known.
+Synthesis of the small build took 64 s and of the large build 153 s, on
+three threads. In the power-on run of both builds every control output but
+``apb_pslverr`` read unknown before reset, and all were known and at their
+reset values from the assertion of ``rst_n``, before the first clock edge.
+At the end of the run, ``m_axi_wdata`` and ``m_axi_wlast`` were still
+unknown with ``m_axi_wvalid`` low, which AXI4 allows, and every other output
+was known. The same runs passed on the tree of the first freeze (10d02da), except
+that top_reset was stopped before its end there and top_mem_errors was not
+run.
 
 6.3 Not covered
 ---------------
 
 The runs check function only. No delays are annotated, so setup, hold and
 reset recovery are left to static timing. The netlist is that of synthesis,
-not of layout, because the whole top is not laid out. Memory stalls and error responses are run by top_mem_errors and resets
-during traffic by top_reset, both on the large build only, and a reset
-around an input beat by top_input_wait on the small build. The other cases
-run without stalls.
+not of layout, because the whole top is not laid out. Memory stalls and
+error responses are run by top_mem_errors and resets during traffic by
+top_reset, both on the large build only, and a reset around an input beat
+by top_input_wait on the small build. The other cases run without stalls.
+
+The power-on program reads the registers of the model's register map.
+BASIS_LOADED, CNT_LOG_LOST and CNT_FRAME_FULL are in the interface
+datasheet but not yet in that map, so their reset values are not read.
