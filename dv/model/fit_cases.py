@@ -12,8 +12,9 @@ from hrsmodel.estimator import ACCEPTED, CAUSE_BITS, HELD, SEED, STALE
 from hrsmodel.phase import coef_from_poly, phase_turns
 from scenario import (FIRST_FRAME, GUARD, Scene, bank_release_cycles, chirp_train,
                       drain_completions, enable, hann_window, layout, load_basis, load_window,
-                      prof_bins, push_desc, random_cond, read_counters, window_padded,
-                      write_cond, write_fit, write_seed, write_size)
+                      prof_bins, push_desc, random_cond, read_counters, set_loaded,
+                      table_written, window_padded, write_cond, write_fit, write_seed,
+                      write_size)
 
 REF_DELAY = 1.5
 FIT_TOLERANCE_RAD = 0.03
@@ -548,8 +549,9 @@ def top_est_reset(seed):
         return plan
 
     # The tables are loaded once, because RAM contents survive a reset. The
-    # reset clears the bank's written flag, so one word is written again
-    # after each reset, with the value the RAM still holds.
+    # reset clears LOADED and the bank's written flag, so one word is written
+    # again after each reset, with the value the RAM still holds, and LOADED
+    # is set again.
     _, matrix, shifts = load_basis(case, 0, n, log2n)
     load_window(case, 0, hann_window(n))
     configure(0x21000000, 3)
@@ -566,6 +568,8 @@ def top_est_reset(seed):
                            label="CNT_FIT_ACCEPT first cycle after reset")
     case.write(R.BASIS_ADDR, 1 << R.BASIS_MATRIX_BIT, label="BASIS_ADDR matrix 0")
     case.write(R.BASIS_DATA, shifts[0] & 0x3F, label="SH_0 rewritten after reset")
+    table_written(case, 0)
+    set_loaded(case, 0)
 
     # reset in the decision of a rejected fit
     configure(0x22000000, 3)
@@ -581,8 +585,10 @@ def top_est_reset(seed):
     case.read(R.BASIS_ADDR, label="BASIS_ADDR after the first write")
     case.read(R.BASIS_DATA, label="M_11 zero while the bank is unwritten", table=True)
     case.write(R.BASIS_DATA, matrix[1][2] & 0x3FFFF, label="M_12 rewritten after reset")
+    table_written(case, 0)
     case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | 9, label="BASIS_ADDR matrix 9")
     case.read(R.BASIS_DATA, label="M_11 kept through the reset", table=True)
+    set_loaded(case, 0)
 
     # clean frame
     configure(0x23000000, 3)
@@ -611,7 +617,7 @@ def top_est_reset(seed):
 
 
 # ============================================================================
-# Chirps of a basis bank never written since reset
+# Chirps of a basis bank not loaded
 # ============================================================================
 
 def top_est_no_basis(seed):
@@ -674,8 +680,8 @@ def top_est_no_basis(seed):
     case.read(R.IRQ_STATUS, label="IRQ_STATUS before the reset")
     case.read(R.ERR_STATUS, label="ERR_STATUS before the reset")
 
-    # The reset clears the written flags but not the RAM, so one word written
-    # back with its own value makes bank 0 fit again.
+    # The reset clears LOADED but not the RAM, so one word written back with
+    # its own value and LOADED set again make bank 0 fit again.
     quiet = case.t_hi + 200
     case.wait(quiet)
     case.reset(quiet + 20, 10)
@@ -685,6 +691,8 @@ def top_est_no_basis(seed):
     case.wait(last + release)
     case.write(R.BASIS_ADDR, 1 << R.BASIS_MATRIX_BIT, label="BASIS_ADDR matrix 0")
     case.write(R.BASIS_DATA, shifts[0] & 0x3F, label="SH_0 written back")
+    table_written(case, 0)
+    set_loaded(case, 0)
     last = train([chirp()])
     case.wait(case.next_chirp)
     finish(case, [FIRST_FRAME])

@@ -258,9 +258,28 @@ def chirp_train(case, rng, start, plan, period=BEAT_PERIOD, gap=200):
 # Estimator tables and profile
 # ============================================================================
 
-def load_basis(case, bank, samples, log2n):
-    """Basis and matrix of one bank for S samples and N = 2^log2n."""
+def set_loaded(case, bank, loaded=True, refused=False, label=""):
+    """Write BASIS_LOADED with one bank's bit changed and the other kept.
+
+    The case keeps the bits it expects, cleared by its own table writes
+    and resets, so the other bank is written with the value it holds.
+    """
+    bits = (case.basis_loaded & ~(1 << bank)) | (int(loaded) << bank)
+    case.write(R.BASIS_LOADED, bits, refused=refused,
+               label=label or f"BASIS_LOADED bank {bank} {'set' if loaded else 'cleared'}")
+    if not refused:
+        case.basis_loaded = bits
+
+
+def table_written(case, bank):
+    """Note a carried-out BASIS_DATA write, which clears the bank's LOADED bit."""
+    case.basis_loaded &= ~(1 << bank)
+
+
+def load_basis(case, bank, samples, log2n, loaded=True):
+    """Basis and matrix of one bank for S samples and N = 2^log2n, then LOADED."""
     values, matrix, shifts = basis_tables(samples, log2n)
+    table_written(case, bank)
     case.write(R.BASIS_ADDR, bank << R.BASIS_BANK_BIT, label=f"BASIS_ADDR bank {bank}")
     for n in range(samples):
         for k in range(8):
@@ -271,6 +290,8 @@ def load_basis(case, bank, samples, log2n):
         case.write(R.BASIS_DATA, shifts[j] & 0x3F, label=f"SH_{j}")
         for k in range(1, 8):
             case.write(R.BASIS_DATA, matrix[j][k] & 0x3FFFF)
+    if loaded:
+        set_loaded(case, bank)
     return values, matrix, shifts
 
 

@@ -487,7 +487,7 @@ def test_estimator_against_unit_model():
                      gate_limit=int(rng.choice([2 ** 32 - 1, 400])), track_shift=2,
                      phase_scale=int(rng.integers(-2 ** 18, 2 ** 18)), flags=flags,
                      seed=seeds[profile], frame=0, chirp=step, dropped=0, entry=0,
-                     basis_written=True)
+                     basis_written=True, basis_loaded=True)
         jumps = int(rng.integers(0, 14))
         if step in (20, 41):
             ours.reset_profile(profile)

@@ -34,6 +34,7 @@ class Case:
         self.drop_windows = []
         self.allow_partial_before = None
         self.info = {}
+        self.basis_loaded = 0
         self.t_lo = 0
         self.t_hi = 0
 
@@ -159,6 +160,7 @@ class Case:
     def reset(self, cycle, length, on_bvalid_within=None):
         """A reset from cycle, or from the first cycle after a bvalid within the given slack."""
         self.resets.append((int(cycle), int(length)))
+        self.basis_loaded = 0
         if on_bvalid_within is not None:
             self.reset_slack[int(cycle)] = int(on_bvalid_within)
 

@@ -50,8 +50,9 @@ class Unknown(Exception):
 class Tables:
     """Both banks of the basis and matrix RAMs, as the host loaded them.
 
-    The RAM contents survive a reset. The row staging and the written flag of
-    each bank do not, so reset() clears them.
+    The RAM contents survive a reset. The row staging, the written flag of
+    each bank (reads of a bank never written return zero) and its LOADED bit
+    do not, so reset() clears them.
     """
 
     def __init__(self, log2_nmax):
@@ -66,10 +67,15 @@ class Tables:
         self.staging = [0] * (N_BASIS - 1)
         self.staging_known = [False] * (N_BASIS - 1)
         self.written = [False, False]
+        self.loaded = [False, False]
 
     def write(self, matrix, bank, index, value):
-        """A host write that was carried out. Any word marks its bank written."""
+        """A host write that was carried out.
+
+        Any word marks its bank written and clears its LOADED bit.
+        """
         self.written[bank] = True
+        self.loaded[bank] = False
         value &= 0x3FFFF
         if matrix:
             self.matrix[bank, index] = value
@@ -175,7 +181,7 @@ class Estimator:
 
     @staticmethod
     def unfitted(chirp):
-        """Status of a chirp whose basis bank the host has not written since reset.
+        """Status of a chirp whose basis bank was not LOADED at its open.
 
         Nothing of the chirp reaches the profile, the identities, the counters
         or the log, and it applies its seed coefficients.
@@ -187,11 +193,11 @@ class Estimator:
     def decide(self, chirp, residuals, jumps, tables, with_coef=True):
         """Decision of one chirp from its record (dict) and its residuals.
 
-        chirp["basis_written"] is the bank's written flag as the caller
-        sampled it. Without it the flag of the tables is taken as it stands.
+        chirp["basis_loaded"] is the bank's LOADED bit as the caller sampled
+        it. Without it the bit of the tables is taken as it stands.
         """
         bank = chirp["basis_bank"]
-        if not chirp.get("basis_written", tables.written[bank]):
+        if not chirp.get("basis_loaded", tables.loaded[bank]):
             return self.unfitted(chirp)
         order = chirp["order"]
         coef, residual = project(residuals, tables, bank, order)

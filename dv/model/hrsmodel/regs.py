@@ -54,6 +54,7 @@ CNT_BASE = 0x080
 CNT_CLEAR = 0x0BC
 CNT_FIT_ACCEPT = 0x0C0
 CNT_STALE = 0x0C4
+BASIS_LOADED = 0x0CC
 PROFILE_BASE = 0x100
 SEED_BASE = 0x200
 COND_BASE = 0x400
@@ -159,6 +160,7 @@ def register_map(build):
     for name in COUNTERS:
         regs.append(Reg(name, COUNTER_OFFSET[name], "RO", 0x0, 0xFFFFFFFF))
     regs.append(Reg("CNT_CLEAR", CNT_CLEAR, "WO", 0x0, 0x0))
+    regs.append(Reg("BASIS_LOADED", BASIS_LOADED, "RW", 0x0, 0x3))
     for p in range(N_PROFILES):
         for name, offset, reset, mask in PROFILE_REGS:
             regs.append(Reg(f"{name}{p}", PROFILE_BASE + 0x40 * p + offset, "SH", reset, mask,

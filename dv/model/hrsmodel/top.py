@@ -29,7 +29,7 @@ RELEASE_SLACK = 2000
 # Accesses whose outcome a pending fit decision can change
 FIT_READS = {R.COUNTER_OFFSET["CNT_FIT_REJECT"], R.COUNTER_OFFSET["CNT_FIT_ACCEPT"],
              R.COUNTER_OFFSET["CNT_STALE"], R.BASIS_DATA}
-FIT_WRITES = {R.CNT_CLEAR, R.CTRL, R.BASIS_DATA}
+FIT_WRITES = {R.CNT_CLEAR, R.CTRL, R.BASIS_DATA, R.BASIS_LOADED}
 LOG_READS = {R.ERR_HEAD, R.ERR_DETAIL, R.ERR_STATUS, R.IRQ_STATUS, R.STATUS}
 LOG_WRITES = {R.ERR_POP, R.ERR_STATUS, R.IRQ_STATUS}
 
@@ -351,8 +351,9 @@ class TopModel:
         rec["kept"] = effective_count(rec["bin_first"], rec["bin_count"], log2n)
 
         # The bank is in use from the open to the decision, so no host write
-        # can reach it in between and the flag at the open is the one decided.
-        rec["basis_written"] = st["tables"].written[rec["basis_bank"]]
+        # can reach it in between and the LOADED bit at the open is the one
+        # decided.
+        rec["basis_loaded"] = st["tables"].loaded[rec["basis_bank"]]
 
         # close
         limit, cause = 1 << 62, "end"
@@ -495,7 +496,7 @@ class TopModel:
             self._push(max(rec["done_estimate"], self.now + 1), P_BACKEND, "written", rec)
         if self.cond is not None:
             self._push(self.now + DECISION_WAIT, P_BACKEND, "decide", rec)
-            if not rec["basis_written"]:
+            if not rec["basis_loaded"]:
                 return
             resets = [t for t in self.reset_times if t >= self.now]
             rec["decision_window"] = dict(index=rec["index"], close=self.now,
@@ -520,13 +521,13 @@ class TopModel:
         if rec.get("abandoned") or rec["generation"] != st["generation"]:
             return
         bank = rec["basis_bank"]
-        if st["tables"].written[bank] != rec["basis_written"]:
-            self.hazard(f"basis bank {bank} was written between the open and the decision "
-                        f"of {self._name(rec)}")
+        if st["tables"].loaded[bank] != rec["basis_loaded"]:
+            self.hazard(f"LOADED of basis bank {bank} changed between the open and the "
+                        f"decision of {self._name(rec)}")
         residuals, _, jumps = self._reference(rec)
         chirp = dict(rec["fit_regs"], profile=rec["profile"], samples=rec["samples"],
                      order=rec["order"], basis_bank=bank, flags=rec["flags"],
-                     seed=rec["coef"], basis_written=rec["basis_written"])
+                     seed=rec["coef"], basis_loaded=rec["basis_loaded"])
         try:
             status = st["estimator"].decide(chirp, residuals, jumps, st["tables"],
                                             with_coef=rec["drop"] is None)
@@ -860,6 +861,15 @@ class TopModel:
             st["tables"].write(st["basis_matrix"], st["basis_bank"], st["basis_index"], data)
             self._basis_advance()
             return True
+        if addr == R.BASIS_LOADED:
+            # a write that would change the bit of a bank in use is refused whole
+            loaded = st["tables"].loaded
+            for bank in (0, 1):
+                if bool(data >> bank & 1) != loaded[bank] and self._bank_in_use(bank,
+                                                                                 "basis_bank"):
+                    return False
+            st["tables"].loaded = [bool(data & 1), bool(data >> 1 & 1)]
+            return True
         if addr == R.CTRL:
             for profile in range(R.N_PROFILES):
                 if data >> (R.CTRL_RESET_FIT + profile) & 1:
@@ -917,7 +927,7 @@ class TopModel:
         if addr == R.BUILD:
             return R.build_word(self.build), 0xFFFFFFFF, True
         if addr == R.STATUS:
-            return self._status(), 0x00770F01, True
+            return self._status(), 0x00770F0D, True
         if addr == R.IRQ_STATUS:
             return st["irq_status"], 0x7F, True
         if addr == R.FRAME_NUMBER:
@@ -968,7 +978,13 @@ class TopModel:
             return value, mask, True
         if addr == R.BASIS_ADDR:
             return self._basis_addr(), reg.mask, True
+        if addr == R.BASIS_LOADED:
+            return self._loaded_bits(), reg.mask, True
         return st["shadow"][addr], reg.mask, True
+
+    def _loaded_bits(self):
+        loaded = self.st["tables"].loaded
+        return int(loaded[0]) | (int(loaded[1]) << 1)
 
     def _basis_addr(self):
         st = self.st
@@ -989,6 +1005,7 @@ class TopModel:
         st = self.st
         value = 0
         value |= int(st["open"] is not None and st["open"]["close"] > self.now)
+        value |= self._loaded_bits() << 2
         value |= int(len(st["desc_q"]) >= R.DESC_DEPTH) << 8
         value |= int(not st["desc_q"]) << 9
         value |= int(bool(st["cpl_q"])) << 10
