@@ -26,6 +26,7 @@ from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, OPEN_TO_FIRST_BEAT,  # no
                       write_seed)
 import expected as X                                             # noqa: E402
 import fit_cases                                                 # noqa: E402
+import seq_cases                                                 # noqa: E402
 
 # ============================================================================
 # Cases
@@ -1454,6 +1455,7 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_single_sample, top_slow_response, top_data_first, top_reset_waits,
                                   top_input_wait, top_addr_wrap)}
 CASES.update(fit_cases.CASES)
+CASES.update(seq_cases.CASES)
 
 
 # ============================================================================

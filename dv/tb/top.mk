@@ -93,6 +93,16 @@ $(eval $(call top_case,top_input_wait,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_basis_unwritten,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_addr_wrap,small,$(TOP_TIMEOUT)))
 
+# Chirps at any spacing and basis banks used only when LOADED
+$(eval $(call top_case,top_seq_glitch,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_seq_glitch_small,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_seq_short_chirps,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_seq_short_chirps_small,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basis_partial,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basis_partial_large,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basis_switch,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basis_switch_small,small,$(TOP_TIMEOUT)))
+
 # ============================================================================
 # Further seeds
 # ============================================================================

@@ -16,7 +16,10 @@ DECISION_NAMES = ("SEED", "ACCEPTED", "HELD", "STALE")
 
 # rejection causes, bits of header word 7
 CAUSE_BITS = dict(SHORT=0, LONG=1, CLIP=2, JUMPS=3, RESIDUAL=4, GATE=5, MISALIGNED=6,
-                  NO_BASIS=7)
+                  NO_BASIS=7, BUSY=8)
+CAUSE_MASK = 0x1FF
+CLOSE_CAUSES = (1 << CAUSE_BITS["SHORT"]) | (1 << CAUSE_BITS["LONG"]) \
+    | (1 << CAUSE_BITS["CLIP"]) | (1 << CAUSE_BITS["MISALIGNED"])
 
 
 def _rnd(x, k):
@@ -190,6 +193,57 @@ class Estimator:
                     jumps=0, coef=[0] * N_BASIS, distance=0, gate=False, rms=0,
                     became_stale=False, identity=0, applied=list(chirp["seed"]), fitted=False)
 
+    @staticmethod
+    def close_causes(chirp):
+        flags = chirp["flags"]
+        causes = 0
+        causes |= (flags["short"] & 1) << CAUSE_BITS["SHORT"]
+        causes |= (flags["long"] & 1) << CAUSE_BITS["LONG"]
+        causes |= int(flags["ref_clip"]) << CAUSE_BITS["CLIP"]
+        causes |= int(flags["misaligned"]) << CAUSE_BITS["MISALIGNED"]
+        return causes
+
+    def _tag_check(self, chirp):
+        prof = self.profiles[chirp["profile"]]
+        tag = (chirp["samples"], chirp["order"], chirp["basis_bank"])
+        if prof.reset_pending or prof.tag != tag:
+            prof.has_fit = prof.stale = False
+            prof.hold = 0
+        prof.reset_pending = False
+        prof.tag = tag
+        return prof
+
+    def reject_unfitted(self, chirp, jumps, tables, busy, with_coef=True):
+        """A chirp rejected without a projection: close causes, or no buffer (BUSY).
+
+        RESIDUAL and GATE are not evaluated, and the residual and RMS are zero.
+        """
+        order = chirp["order"]
+        bank = chirp["basis_bank"]
+        prof = self._tag_check(chirp)
+        causes = self.close_causes(chirp)
+        causes |= int(jumps > chirp["jump_limit"]) << CAUSE_BITS["JUMPS"]
+        causes |= int(busy) << CAUSE_BITS["BUSY"]
+        was_stale = prof.stale
+        hold = min(prof.hold + 1, 0xFFFF)
+        stale = prof.has_fit and (prof.stale or hold >= chirp["hold_limit"])
+        decision = SEED if not prof.has_fit else STALE if stale else HELD
+        prof.stale = stale
+        prof.hold = hold
+        status = dict(decision=decision, causes=causes, residual=0, hold=hold, jumps=jumps,
+                      coef=[0] * N_BASIS, distance=0, gate=False, rms=0,
+                      became_stale=stale and not was_stale, fitted=True, projected=False)
+        if decision == SEED:
+            status["identity"] = 0
+            status["applied"] = list(chirp["seed"])
+        else:
+            status["identity"] = prof.good_identity
+            status["applied"] = None
+            if with_coef:
+                status["applied"] = phase_coefficients(prof.good, order, tables, bank,
+                                                       chirp["phase_scale"])
+        return status
+
     def decide(self, chirp, residuals, jumps, tables, with_coef=True):
         """Decision of one chirp from its record (dict) and its residuals.
 
@@ -201,15 +255,7 @@ class Estimator:
             return self.unfitted(chirp)
         order = chirp["order"]
         coef, residual = project(residuals, tables, bank, order)
-        prof = self.profiles[chirp["profile"]]
-
-        # tag check
-        tag = (chirp["samples"], order, bank)
-        if prof.reset_pending or prof.tag != tag:
-            prof.has_fit = prof.stale = False
-            prof.hold = 0
-        prof.reset_pending = False
-        prof.tag = tag
+        prof = self._tag_check(chirp)
 
         # gate distance
         diff = [(coef[k] << 16) - prof.track[k - 1] for k in range(1, order + 1)]
@@ -217,12 +263,7 @@ class Estimator:
         gate = prof.has_fit and not prof.stale
 
         # causes
-        flags = chirp["flags"]
-        causes = 0
-        causes |= (flags["short"] & 1) << CAUSE_BITS["SHORT"]
-        causes |= (flags["long"] & 1) << CAUSE_BITS["LONG"]
-        causes |= int(flags["ref_clip"]) << CAUSE_BITS["CLIP"]
-        causes |= int(flags["misaligned"]) << CAUSE_BITS["MISALIGNED"]
+        causes = self.close_causes(chirp)
         causes |= int(jumps > chirp["jump_limit"]) << CAUSE_BITS["JUMPS"]
         causes |= int(residual > chirp["residual_limit"]) << CAUSE_BITS["RESIDUAL"]
         causes |= int(gate and distance > chirp["gate_limit"]) << CAUSE_BITS["GATE"]
@@ -257,7 +298,7 @@ class Estimator:
         status = dict(decision=decision, causes=causes, residual=residual, hold=hold,
                       jumps=jumps, coef=coef, distance=distance, gate=gate,
                       rms=rms(residual, chirp["samples"]), became_stale=stale and not was_stale,
-                      fitted=True)
+                      fitted=True, projected=True)
         if decision == SEED:
             status["identity"] = 0
             status["applied"] = list(chirp["seed"])

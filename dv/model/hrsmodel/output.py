@@ -25,7 +25,7 @@ def header_words(frame, chirp, profile, log2n, e_out, samples, kept, bin_first, 
                 | ((flags["clip"] & 0xFFFF) << 16))
     words[5] = fit.get("rms", 0) & 0xFFFF
     words[6] = (fit.get("hold", 0) & 0xFFFF) | ((fit.get("jumps", 0) & 0xFFFF) << 16)
-    words[7] = (fit.get("causes", 0) & 0xFF) | ((fit.get("identity", 0) & 0xFFFF) << 16)
+    words[7] = (fit.get("causes", 0) & 0x1FF) | ((fit.get("identity", 0) & 0xFFFF) << 16)
     for c, count in enumerate(bursts):
         words[8 + c // 4] |= (min(count, 255) & 0xFF) << (8 * (c % 4))
     words[12] = fit.get("residual", 0) & 0xFFFFFFFF

@@ -26,6 +26,15 @@ FRAMES_AWAITING = 8
 DECISION_WAIT = 256
 RELEASE_SLACK = 2000
 
+# Estimator timing (Harar-RSP Polynomial Estimator, section 3): reference
+# complete D follows the close by one cycle and CLOSE_TO_DONE, the chirp
+# events reach the estimator one cycle after the open, and the estimator's
+# record may wait a few cycles for one without other records.
+CLOSE_TO_DONE = 33
+DONE_AFTER_CLOSE = CLOSE_TO_DONE + 1
+BUFFERS = 2
+RECORD_SLIP = 8
+
 # Accesses whose outcome a pending fit decision can change
 FIT_READS = {R.COUNTER_OFFSET["CNT_FIT_REJECT"], R.COUNTER_OFFSET["CNT_FIT_ACCEPT"],
              R.COUNTER_OFFSET["CNT_STALE"], R.BASIS_DATA}
@@ -105,6 +114,8 @@ class TopModel:
         st["basis_bank"] = 0
         st["basis_matrix"] = 0
         st["estimator"] = Estimator()
+        st["buffers"] = []
+        st["sequencer_free"] = time
         st["tables"].reset()
         st["frame"] = self._new_frame(0, None, time)
         st["open"] = None
@@ -123,7 +134,7 @@ class TopModel:
     def _control(self, clip_info, strays):
         case = self.case
         st = dict(epochs=[], chirps=[], records=[], reads={}, frames=[], strays=strays,
-                  enable_log=[], apb_times={}, drains={}, decisions=[])
+                  enable_log=[], apb_times={}, drains={}, decisions=[], table_banks={})
         nmax = 1 << self.nmax_log2
         st["win"] = [np.zeros(nmax, dtype=np.int64), np.zeros(nmax, dtype=np.int64)]
         st["win_written"] = [np.zeros(nmax, dtype=bool), np.zeros(nmax, dtype=bool)]
@@ -226,6 +237,10 @@ class TopModel:
                     if len(c) and np.any((c >= lo) & (c <= hi)):
                         self.hazard(f"CTRL write {index} meets beats of stream {x}")
 
+    def _unordered(self, time):
+        """True inside a span whose records the case reads without judging their order."""
+        return any(lo <= time <= hi for lo, hi in self.case.info.get("unordered_log", ()))
+
     def _decision_hazards(self):
         """Refuse records, reads or pulses that may fall either side of a decision."""
         st = self.st
@@ -233,22 +248,29 @@ class TopModel:
             lo = fit["close"] - HAZARD_MARGIN
             hi = fit["end"] + HAZARD_MARGIN
             where = f"the decision of {fit['label']} (cycles {fit['close']} to {fit['end']})"
-            if fit["records"]:
+            for time in fit["records"]:
                 for rec in st["records"]:
                     if rec.get("owner") == fit["index"] or rec.get("unit") == "estimator":
                         continue
-                    if not rec.get("uncertain") and lo <= rec["time"] <= hi:
-                        self.hazard(f"{rec['name']} record at {rec['time']} may meet {where}")
-            for pulse in self.pulse_times:
-                if fit["close"] + HAZARD_MARGIN < pulse <= hi:
-                    self.hazard(f"pulse at {pulse} falls inside {where}")
+                    if rec.get("uncertain") or self._unordered(rec["time"]):
+                        continue
+                    if time - HAZARD_MARGIN <= rec["time"] <= time + RECORD_SLIP:
+                        self.hazard(f"{rec['name']} record at {rec['time']} may meet the "
+                                    f"estimator record of {fit['label']} at {time}")
             for index, cmd in enumerate(self.case.apb):
                 op = cmd["op"]
                 if op not in ("W", "WE", "WEP", "R", "RE", "D"):
                     continue
                 reads = FIT_READS | (LOG_READS if fit["records"] else set())
                 writes = FIT_WRITES | (LOG_WRITES if fit["records"] else set())
+                if fit["records"]:
+                    hi = fit["end"] + RECORD_SLIP
                 if cmd["addr"] not in (reads if op in ("R", "RE", "D") else writes):
+                    continue
+
+                # A table write meets only the decisions of chirps on its bank
+                banks = st["table_banks"].get(index)
+                if banks is not None and fit["bank"] not in banks:
                     continue
                 start = cmd["t_lo"] - HAZARD_MARGIN
                 stop = st["apb_times"].get(index, cmd["t_hi"]) + HAZARD_MARGIN
@@ -399,6 +421,7 @@ class TopModel:
         if rec["drop"] is None and not st["win_written"][bank][:1 << log2n].all():
             self.hazard(f"window bank {bank} used before it was loaded")
 
+        self._project(rec)
         st["chirps"].append(rec)
         st["open"] = rec
         if cap.close_cause != "reset":
@@ -418,6 +441,26 @@ class TopModel:
 
         if desc is not None and number + 1 == desc["count"]:
             self._end_frame(cycle)
+
+    def _project(self, rec):
+        """Whether the chirp takes an accumulator buffer, decided as its open reaches
+        the estimator, and then not before the pool has decided a drop at open."""
+        st = self.st
+        rec["entry"] = rec["drop"] is None or rec.get("drop_detail") == 1
+        rec["projected"] = False
+        if not rec["basis_loaded"] or not rec["entry"]:
+            return
+        if rec["may_drop"]:
+            self.hazard(f"{self._name(rec)} may be dropped and names a LOADED basis bank")
+        cycle = rec["open"] + 1
+        held = sum(1 for start, chirp in st["buffers"]
+                   if start <= cycle and (chirp.get("release") is None
+                                          or chirp["release"] >= cycle))
+        if held < BUFFERS:
+            rec["projected"] = True
+            st["buffers"].append((cycle + 1, rec))
+        st["buffers"] = [(start, chirp) for start, chirp in st["buffers"]
+                         if chirp.get("release") is None or chirp["release"] >= cycle]
 
     @staticmethod
     def _signed32(value):
@@ -495,14 +538,7 @@ class TopModel:
         else:
             self._push(max(rec["done_estimate"], self.now + 1), P_BACKEND, "written", rec)
         if self.cond is not None:
-            self._push(self.now + DECISION_WAIT, P_BACKEND, "decide", rec)
-            if not rec["basis_loaded"]:
-                return
-            resets = [t for t in self.reset_times if t >= self.now]
-            rec["decision_window"] = dict(index=rec["index"], close=self.now,
-                                          end=min([self.now + DECISION_WAIT] + resets),
-                                          records=False, label=self._name(rec))
-            st["decisions"].append(rec["decision_window"])
+            self._push(self.now + DONE_AFTER_CLOSE, P_BACKEND, "decide", rec)
 
     # ------------------------------------------------------------------------
     # Fit decision
@@ -517,29 +553,82 @@ class TopModel:
                        lane["clip"][stored, REF_LANE], regs["ref_step"], regs["plaus_limit"])
 
     def _on_decide(self, rec):
+        """Triage in the cycle D of the reference's completion, then the sequencer.
+
+        Chirps with a LOADED bank and an entry are decided in chirp order by
+        the one sequencer, whose cycles follow the estimator document's
+        timing table. The profile state is updated here, in that order, and
+        the counters and records at the fit output.
+        """
         st = self.st
         if rec.get("abandoned") or rec["generation"] != st["generation"]:
             return
+        done = self.now
         bank = rec["basis_bank"]
+        if not rec["entry"]:
+            return
         if st["tables"].loaded[bank] != rec["basis_loaded"]:
             self.hazard(f"LOADED of basis bank {bank} changed between the open and the "
                         f"decision of {self._name(rec)}")
-        residuals, _, jumps = self._reference(rec)
         chirp = dict(rec["fit_regs"], profile=rec["profile"], samples=rec["samples"],
                      order=rec["order"], basis_bank=bank, flags=rec["flags"],
                      seed=rec["coef"], basis_loaded=rec["basis_loaded"])
+        estimator = st["estimator"]
+        if not rec["basis_loaded"]:
+            status = estimator.unfitted(chirp)
+            status["time"] = done + 2
+            rec["fit"] = status
+            return
+
+        residuals, _, jumps = self._reference(rec)
+        order = rec["order"]
+        condemned = bool(estimator.close_causes(chirp)) or not rec["projected"]
+        start = max(done + 1, st["sequencer_free"])
+        with_coef = rec["drop"] is None
         try:
-            status = st["estimator"].decide(chirp, residuals, jumps, st["tables"],
-                                            with_coef=rec["drop"] is None)
+            if condemned:
+                status = estimator.reject_unfitted(chirp, jumps, st["tables"],
+                                                   not rec["projected"], with_coef)
+            else:
+                status = estimator.decide(chirp, residuals, jumps, st["tables"], with_coef)
         except Unknown as error:
-            self.hazard(f"fit of frame {rec['frame']} chirp {rec['chirp']} reads {error}, "
-                        f"which the host never wrote")
+            self.hazard(f"fit of {self._name(rec)} reads {error}, which the host never wrote")
             status = dict(decision=SEED, causes=0, residual=0, hold=0, jumps=jumps, coef=[0] * 8,
                           distance=0, gate=False, rms=0, became_stale=False, identity=0,
                           applied=list(rec["coef"]), fitted=True)
-        status["time"] = self.now
+
+        # sequencer cycles
+        if condemned:
+            judged = start + 1
+            if rec["projected"]:
+                rec["release"] = done
+        else:
+            ready = max(start, done + 6)
+            judged = ready + 65
+            rec["release"] = ready + 10
+        coef_start = judged + 1 + (order if status["decision"] == ACCEPTED else 0)
+        if status["decision"] == SEED:
+            output = coef_start + 1
+        else:
+            output = coef_start + 14 + order + (order + 2) * (order + 1)
+        last = output + int(status["became_stale"])
+        st["sequencer_free"] = last + 1
+        status["time"] = output
+        status["start"] = start
+
+        resets = [t for t in self.reset_times if t >= rec["close"]]
+        window = dict(index=rec["index"], close=rec["close"], end=min([output] + resets),
+                      records=[], label=self._name(rec), bank=bank)
+        st["decisions"].append(window)
+        if resets and resets[0] <= output:
+            return
         rec["fit"] = status
-        if not status["fitted"]:
+        self._push(output, P_BACKEND, "fit_output", (rec, status, window))
+
+    def _on_fit_output(self, payload):
+        rec, status, window = payload
+        st = self.st
+        if rec["generation"] != st["generation"]:
             return
         count = st["counters"]
 
@@ -548,6 +637,7 @@ class TopModel:
                            source=rec["profile"], detail=detail, time=self.now,
                            head_mask=0xFFFFFFFF, detail_mask=0xFFFFFFFF, name=code,
                            owner=rec["index"], unit="estimator"))
+            window["records"].append(self.now)
 
         if status["decision"] == ACCEPTED:
             count["CNT_FIT_ACCEPT"] += 1
@@ -555,10 +645,20 @@ class TopModel:
             count["CNT_FIT_REJECT"] += 1
             log("FIT_REJECT", status["causes"])
         if status["became_stale"]:
-            count["CNT_STALE"] += 1
-            self._irq("STALE")
-            log("STALE", status["hold"])
-        rec["decision_window"]["records"] = bool(status["causes"])
+            self._push(self.now + 1, P_BACKEND, "stale_output", (rec, status, window))
+
+    def _on_stale_output(self, payload):
+        rec, status, window = payload
+        st = self.st
+        if rec["generation"] != st["generation"]:
+            return
+        st["counters"]["CNT_STALE"] += 1
+        self._irq("STALE")
+        self._log(dict(code=R.ERR_CODES["STALE"], frame=rec["frame"], chirp=rec["chirp"],
+                       source=rec["profile"], detail=status["hold"], time=self.now,
+                       head_mask=0xFFFFFFFF, detail_mask=0xFFFFFFFF, name="STALE",
+                       owner=rec["index"], unit="estimator"))
+        window["records"].append(self.now)
 
     @staticmethod
     def _name(rec):
@@ -751,6 +851,11 @@ class TopModel:
         cost = 5 if op in ("R", "D") and cmd["addr"] in (R.WIN_DATA, R.BASIS_DATA) else 4
         self._next_apb(index + 1, self.now + cost)
         if op in ("W", "WE", "WEP"):
+            if cmd["addr"] == R.BASIS_DATA:
+                st["table_banks"][index] = {st["basis_bank"]}
+            elif cmd["addr"] == R.BASIS_LOADED:
+                bits = self._loaded_bits() ^ cmd["data"]
+                st["table_banks"][index] = {bank for bank in (0, 1) if bits >> bank & 1}
             strobe = cmd.get("strobe", 0xF)
             ok = self._write(cmd["addr"], cmd["data"], strobe)
             if ok != (op == "W"):
