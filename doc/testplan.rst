@@ -150,6 +150,30 @@ top_basis_unwritten      small  BASIS_DATA reads of both tables of both banks
 top_addr_wrap            small  a frame of three chirps whose middle chirp
                                 runs across 2^32, the ignored low bits of
                                 BASE and both strides set, memory stalls
+top_seq_glitch           large  a LOADED bank, two fits, then 200 chirp
+                                pulses one a cycle (four stored, two of them
+                                BUSY, the rest dropped at open), records
+                                popped unread, then chirps closing 10, 100
+                                and 171 cycles apart and three fitted chirps
+                                of S = N = 1024
+top_seq_glitch_small     small  the same on the small build
+top_seq_short_chirps     large  S = 8 chirps with a beat every cycle at
+                                order 7, in four frames of six chirps 13,
+                                40, 100 and 180 cycles apart, four stored in
+                                each and the rest dropped at open
+top_seq_short_small      small  the same on the small build
+top_basis_partial        small  a bank written in part and not LOADED, then
+                                completed and LOADED, cleared by one table
+                                write, LOADED writes while the bank is in
+                                use, and a reset that clears LOADED and
+                                keeps the RAM
+top_basis_partial_large  large  the same on the large build
+top_basis_switch         large  bank 1 loaded between the chirps of a frame
+                                on bank 0, PROF_SIZE shadow writes that move
+                                the profile to bank 1 and back at frame
+                                pulses, table and LOADED writes refused on
+                                the bank in use
+top_basis_switch_small   small  the same on the small build
 =======================  =====  ==============================================
 
 The cases below measure the linearization at long delays and the
@@ -286,9 +310,16 @@ gate, hold count, held fit, STALE and          top_est_robust           image, l
 recovery
 profile restarted by a change of S, K or       top_est_review           image       case
 basis bank
-chirp of a basis bank not written since        top_est_no_basis,        image, log  case
-reset left unfitted, with cause NO_BASIS,      every case without a
-seed E and no profile, counter or log change   basis
+chirp of a basis bank not LOADED left          top_est_no_basis,        image, log  case
+unfitted, with cause NO_BASIS, seed E and no   top_basis_partial,
+profile, counter or log change                 every case without a
+                                               basis
+chirps decided in chirp order at any spacing,  top_seq_glitch,          image, log  case
+condemned chirps rejected without a fit, no    top_seq_short_chirps
+decision for a chirp dropped at open
+BUSY for a chirp that finds both accumulator   top_seq_short_chirps,    image, log  case
+buffers held, at the cycles of the estimator   top_seq_glitch
+timing table
 interference mitigation, burst counts          none                     image       waits
 interference mitigation, both repair modes,    top_interference         image,      case
 burst counts in header words 8 to 11                                    figure
@@ -364,8 +395,11 @@ basis and matrix load, auto-increment, reads   every top_est case     apb, image
 with one wait state
 BASIS_DATA reads zero for a bank not written   top_basis_unwritten,   apb         case
 since reset, any written word marks the bank   top_est_reset
-BASIS_DATA refused for a bank in use and for   top_est_review         apb         case
-matrix index 72
+BASIS_DATA refused for a bank in use and for   top_est_review,        apb         case
+matrix index 72                                top_basis_switch
+BASIS_LOADED set, cleared by a table write     top_basis_partial,     apb, image  case
+and by reset, refused only where it would      top_basis_switch
+change a bank in use, STATUS bits 3:2
 CTRL.RESET_FIT, of the profile and of another  top_est_review         image, apb  case
 CNT_FIT_REJECT, CNT_FIT_ACCEPT, CNT_STALE      top_est_robust         log         case
 PROF_REF_STEP, PROF_FIT0 to PROF_FIT3 and      top_est_robust,        image       case

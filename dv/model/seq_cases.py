@@ -246,8 +246,8 @@ def top_seq_short_chirps(seed):
     return _seq_short_chirps("top_seq_short_chirps", "large", seed)
 
 
-def top_seq_short_chirps_small(seed):
-    return _seq_short_chirps("top_seq_short_chirps_small", "small", seed)
+def top_seq_short_small(seed):
+    return _seq_short_chirps("top_seq_short_small", "small", seed)
 
 
 # ============================================================================
@@ -476,6 +476,6 @@ def top_basis_switch_small(seed):
 
 
 CASES = {f.__name__: f for f in (top_seq_glitch, top_seq_glitch_small, top_seq_short_chirps,
-                                  top_seq_short_chirps_small, top_basis_partial,
+                                  top_seq_short_small, top_basis_partial,
                                   top_basis_partial_large, top_basis_switch,
                                   top_basis_switch_small)}

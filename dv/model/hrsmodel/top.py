@@ -35,6 +35,16 @@ DONE_AFTER_CLOSE = CLOSE_TO_DONE + 1
 BUFFERS = 2
 RECORD_SLIP = 8
 
+# Sequencer cycles of one decision (same section): buffer closed from D + 6,
+# released 10 cycles after it is closed, judgement 65 after it is closed
+# (1 after the start without a fit), fit output 14 + K + (K+2)(K+1) after
+# E starts, or 1 for SEED.
+READY_AFTER_DONE = 6
+RELEASE_AFTER_READY = 10
+JUDGE_AFTER_READY = 65
+JUDGE_WITHOUT_FIT = 1
+E_CYCLES_BASE = 14
+
 # Accesses whose outcome a pending fit decision can change
 FIT_READS = {R.COUNTER_OFFSET["CNT_FIT_REJECT"], R.COUNTER_OFFSET["CNT_FIT_ACCEPT"],
              R.COUNTER_OFFSET["CNT_STALE"], R.BASIS_DATA}
@@ -599,18 +609,18 @@ class TopModel:
 
         # sequencer cycles
         if condemned:
-            judged = start + 1
+            judged = start + JUDGE_WITHOUT_FIT
             if rec["projected"]:
                 rec["release"] = done
         else:
-            ready = max(start, done + 6)
-            judged = ready + 65
-            rec["release"] = ready + 10
+            ready = max(start, done + READY_AFTER_DONE)
+            judged = ready + JUDGE_AFTER_READY
+            rec["release"] = ready + RELEASE_AFTER_READY
         coef_start = judged + 1 + (order if status["decision"] == ACCEPTED else 0)
         if status["decision"] == SEED:
             output = coef_start + 1
         else:
-            output = coef_start + 14 + order + (order + 2) * (order + 1)
+            output = coef_start + E_CYCLES_BASE + order + (order + 2) * (order + 1)
         last = output + int(status["became_stale"])
         st["sequencer_free"] = last + 1
         status["time"] = output
