@@ -545,16 +545,21 @@ def test_decision_window_refuses_a_counter_read(after_close, basis, refused):
     from hrsmodel import regs as R
     from hrsmodel.case import Case
     from hrsmodel.top import Hazard, TopModel
-    from scenario import GUARD, OPEN_TO_FIRST_BEAT, add_chirp, enable
+    from scenario import (GUARD, OPEN_TO_FIRST_BEAT, add_chirp, enable, layout, load_window,
+                          push_desc, rect_window)
     rng = np.random.default_rng(5)
     case = Case("window", 1, "small")
 
-    # An unfitted chirp has no decision window.
+    # An unfitted chirp has no decision window, and a dropped one no decision.
     if basis:
         case.write(R.BASIS_ADDR, 1 << R.BASIS_MATRIX_BIT)
         case.write(R.BASIS_DATA, 0)
+        case.write(R.BASIS_LOADED, 1)
+    load_window(case, 0, rect_window(1024))
+    push_desc(case, 0x1000000, *layout(4, 1024), 1)
     enable(case)
-    start = 200
+    case.wait(case.t_hi + 100)
+    start = case.t_hi + 200
     case.pulse(start, 1, 1, 0)
     last = add_chirp(case, rng, start, 1024, period=1)
     assert last == start + OPEN_TO_FIRST_BEAT + 1023
@@ -571,7 +576,7 @@ def test_decision_window_refuses_a_counter_read(after_close, basis, refused):
 
 
 # ============================================================================
-# Basis banks never written since reset
+# Basis banks not LOADED
 # ============================================================================
 
 def test_estimator_no_basis():
@@ -593,17 +598,21 @@ def test_estimator_no_basis():
     assert status["hold"] == status["jumps"] == status["residual"] == status["rms"] == 0
     assert vars(ours.profiles[1]) == before and ours.identity == 0
 
-    # a word of the other bank leaves bank 0 unfitted, a staged row of bank 0 fits it
+    # written words alone leave bank 0 unfitted, LOADED fits it, a write clears it
     tables.write(1, 1, 0, 0)
-    assert ours.decide(chirp, [5] * 64, 3, tables)["causes"] == 0x80
     tables.write(0, 0, 3, 0)
+    assert ours.decide(chirp, [5] * 64, 3, tables)["causes"] == 0x80
+    tables.loaded[0] = True
     status = ours.decide(chirp, [0] * 64, 0, tables)
     assert status["fitted"] and status["decision"] == estimator.ACCEPTED
     assert status["identity"] == 1 and not ours.profiles[1].reset_pending
+    tables.write(0, 0, 3, 0)
+    assert not tables.loaded[0]
 
     # a reset clears the flags and keeps the RAM
+    tables.loaded = [True, True]
     tables.reset()
-    assert tables.matrix_known[1, 0]
+    assert tables.matrix_known[1, 0] and tables.loaded == [False, False]
     assert ours.decide(chirp, [0] * 64, 0, tables)["causes"] == 0x80
 
 
@@ -624,27 +633,30 @@ def test_top_no_basis_flags():
         add_chirp(case, rng, opens[k], samples, period=2)
         case.wait(opens[k] + 1000)
 
-    # Every chirp is dropped for lack of a descriptor, and its silent
-    # reference gives a JUMPS rejection once it is fitted.
+    # Every chirp is dropped for lack of a descriptor, so none is decided,
+    # LOADED or not. A table write clears LOADED and a refused one does not.
     chirp(0)
+    case.write(R.BASIS_LOADED, 1)
     case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | 72)
     case.write(R.BASIS_DATA, 1, refused=True)
-    case.write(R.BASIS_ADDR, 1 << R.BASIS_BANK_BIT)
-    case.write(R.BASIS_DATA, 1)
+    case.read(R.BASIS_LOADED)
     chirp(1)
     case.write(R.BASIS_ADDR, 8 * 3 + 7)
     case.write(R.BASIS_DATA, 1)
+    case.read(R.BASIS_LOADED)
+    case.write(R.BASIS_LOADED, 3)
     chirp(2)
     case.reset(opens[2] + 1500, 10)
     case.wait(opens[2] + 1600)
+    case.read(R.BASIS_LOADED)
     enable(case)
     chirp(3)
     case.end()
     case.finish()
     case.retime()
     st = TopModel(case).run(with_data=False)
-    fits = [rec["fit"] for rec in st["chirps"]]
-    assert [fit["causes"] for fit in fits] == [0x80, 0x80, 1 << 3, 0x80]
-    assert [fit["fitted"] for fit in fits] == [False, False, True, False]
-    assert [rec["name"] for rec in st["records"]].count("FIT_REJECT") == 1
-    assert sum(1 for d in st["decisions"] if d["index"] == 2) == 1 and len(st["decisions"]) == 1
+    assert [rec["basis_loaded"] for rec in st["chirps"]] == [False, True, True, False]
+    assert all(rec.get("fit") is None for rec in st["chirps"])
+    assert [read["value"] for read in st["reads"].values()] == [1, 0, 0]
+    assert "FIT_REJECT" not in [rec["name"] for rec in st["records"]]
+    assert not st["decisions"]
