@@ -37,13 +37,13 @@ RECORD_SLIP = 8
 
 # Sequencer cycles of one decision (same section): buffer closed from D + 6,
 # released 10 cycles after it is closed, judgement 65 after it is closed
-# (1 after the start without a fit), fit output 14 + K + (K+2)(K+1) after
+# (1 after the start without a fit), fit output 16 + K + (K+2)(K+1) after
 # E starts, or 1 for SEED.
 READY_AFTER_DONE = 6
 RELEASE_AFTER_READY = 10
 JUDGE_AFTER_READY = 65
 JUDGE_WITHOUT_FIT = 1
-E_CYCLES_BASE = 14
+E_CYCLES_BASE = 16
 
 # Accesses whose outcome a pending fit decision can change
 FIT_READS = {R.COUNTER_OFFSET["CNT_FIT_REJECT"], R.COUNTER_OFFSET["CNT_FIT_ACCEPT"],
@@ -586,7 +586,7 @@ class TopModel:
         estimator = st["estimator"]
         if not rec["basis_loaded"]:
             status = estimator.unfitted(chirp)
-            status["time"] = done + 2
+            status["time"] = done + 1
             rec["fit"] = status
             return
 
