@@ -43,7 +43,7 @@ every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     38     both builds, end to end against the model, with the
+top-level cases     46     both builds, end to end against the model, with the
                            measured figures of the README
 top-level, further  41     the same cases on seed 2 (``<case>_seed2``), and
 seeds                      the cases that failed on seeds 3 and 5
@@ -248,6 +248,58 @@ only after W data of its burst has been offered. On the RTL they were first
 run against, every read of a bank never written since reset returned the RAM
 contents instead of zero, which fails top_basis_unwritten and the BASIS_DATA
 reads of top_regs and top_est_reset.
+
+2.4 Chirps at any spacing and basis loading
+-------------------------------------------
+
+Eight top-level cases drive the estimator's decision order and the LOADED
+bits of the basis banks. The model decides every chirp at the cycles of the
+estimator's timing table, so a BUSY decision, a record and a counter read
+are judged against one cycle each, and a run that takes another buffer or
+another order fails. The cases are listed below.
+
+.. table:: Fast-chirp and basis-loading cases
+
+   =======================  =====  ==================================================
+   Case                     Build  Rule driven
+   =======================  =====  ==================================================
+   top_seq_glitch           large  a chirp pulse every cycle for 200 cycles on a
+                                   LOADED bank: four chirps stored, two of them
+                                   BUSY, 196 dropped at open and not decided, then
+                                   chirps closing 10, 100 and 171 cycles apart and
+                                   fitted chirps after them
+   top_seq_glitch_small     small  the same
+   top_seq_short_chirps     large  S = 8 at one beat a cycle and K = 7 in bursts 13,
+                                   40, 100 and 180 cycles apart, BUSY in the first
+                                   two bursts only
+   top_seq_short_small      small  the same
+   top_basis_partial        small  a partly written bank never fitted, LOADED set,
+                                   cleared by a table write and by a reset, and
+                                   LOADED writes refused only where they would
+                                   change a bank in use
+   top_basis_partial_large  large  the same
+   top_basis_switch         large  bank 1 loaded while chirps use bank 0, the
+                                   profile moved to bank 1 and back at frame
+                                   pulses, refusals on the bank in use
+   top_basis_switch_small   small  the same
+   =======================  =====  ==================================================
+
+The records of the 200-cycle storm overflow the log, and the order in which
+chirp timing's and the estimator's records reach it is not specified under
+such a load. The case pops them without reading their contents and then
+checks ERR_STATUS, the counters and every later record.
+
+The cases were run on a merge of the model with the register file's LOADED
+bits and the estimator before its queueing change, on both simulators.
+top_basis_partial, top_basis_partial_large, top_basis_switch and
+top_basis_switch_small passed, as did top_regs, top_est_basic_small,
+top_est_basic_large, top_est_no_basis, top_est_reset, top_est_wrap_burst,
+top_lin_fitted and top_basis_unwritten. top_seq_glitch, top_seq_glitch_small,
+top_seq_short_chirps and top_seq_short_small stopped on the estimator's
+spacing assertion or its fit queue overflow and then ran into the cycle
+limit, and top_est_robust and top_est_review gave residuals for chirps that
+the changed estimator rejects without a fit. These six wait for the
+estimator's queueing change.
 
 3 Mutants
 =========
