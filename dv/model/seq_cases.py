@@ -163,8 +163,11 @@ def _seq_glitch(name, build, seed):
         after = decided_in(result, 2)
         kinds = [rec["fit"]["decision"] for rec in storm_fits + after]
         expect([rec["fit"]["decision"] for rec in before] == [ACCEPTED] * 2, "frame 0 fits")
-        expect(kinds == [HELD] * 4 + [HELD, STALE, STALE] + [ACCEPTED] * 3,
+        expect(kinds == [HELD] * 4 + [STALE] * 3 + [ACCEPTED] * 3,
                f"decisions after frame 0 {kinds}")
+        stale = [rec["fit"]["became_stale"] for rec in after]
+        expect(stale == [True] + [False] * 5, "STALE from the dropped chirps of the storm")
+        expect(after[0]["fit"]["hold"] == 4 + storm - 4 + 1, "hold count after the storm")
         busy = [bool(rec["fit"]["causes"] & BUSY) for rec in storm_fits]
         expect(busy == [False, False, True, True], f"BUSY in the storm {busy}")
         ids = [rec["fit"]["identity"] for rec in before + after[3:]]

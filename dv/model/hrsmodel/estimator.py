@@ -170,6 +170,7 @@ class Profile:
         self.good = [0] * 7
         self.good_identity = 0
         self.reset_pending = False
+        self.dropped = 0
 
 
 class Estimator:
@@ -181,6 +182,17 @@ class Estimator:
 
     def reset_profile(self, profile):
         self.profiles[profile].reset_pending = True
+
+    def take_reset(self, profile):
+        """A pending host reset, taken by a chirp with an entry and a basis at its open."""
+        pending = self.profiles[profile].reset_pending
+        self.profiles[profile].reset_pending = False
+        return pending
+
+    def count_dropped(self, profile):
+        """A chirp dropped at open with a basis counts as held for the next decision."""
+        prof = self.profiles[profile]
+        prof.dropped = min(prof.dropped + 1, 0xFFFF)
 
     @staticmethod
     def unfitted(chirp):
@@ -204,13 +216,24 @@ class Estimator:
         return causes
 
     def _tag_check(self, chirp):
+        """Clear of the profile, then the dropped chirps added to its hold count.
+
+        chirp["took_reset"] is the host reset the chirp took at its open.
+        Without it a pending reset is taken here, at the decision.
+        """
         prof = self.profiles[chirp["profile"]]
         tag = (chirp["samples"], chirp["order"], chirp["basis_bank"])
-        if prof.reset_pending or prof.tag != tag:
+        if "took_reset" in chirp:
+            reset = chirp["took_reset"]
+        else:
+            reset = prof.reset_pending
+            prof.reset_pending = False
+        if reset or prof.tag != tag:
             prof.has_fit = prof.stale = False
             prof.hold = 0
-        prof.reset_pending = False
         prof.tag = tag
+        prof.hold = min(prof.hold + prof.dropped, 0xFFFF)
+        prof.dropped = 0
         return prof
 
     def reject_unfitted(self, chirp, jumps, tables, busy, with_coef=True):

@@ -460,6 +460,7 @@ class TopModel:
         rec["projected"] = False
         if not rec["basis_loaded"] or not rec["entry"]:
             return
+        rec["took_reset"] = st["estimator"].take_reset(rec["profile"])
         if rec["may_drop"]:
             self.hazard(f"{self._name(rec)} may be dropped and names a LOADED basis bank")
         cycle = rec["open"] + 1
@@ -576,13 +577,16 @@ class TopModel:
         done = self.now
         bank = rec["basis_bank"]
         if not rec["entry"]:
+            if rec["basis_loaded"]:
+                st["estimator"].count_dropped(rec["profile"])
             return
         if st["tables"].loaded[bank] != rec["basis_loaded"]:
             self.hazard(f"LOADED of basis bank {bank} changed between the open and the "
                         f"decision of {self._name(rec)}")
         chirp = dict(rec["fit_regs"], profile=rec["profile"], samples=rec["samples"],
                      order=rec["order"], basis_bank=bank, flags=rec["flags"],
-                     seed=rec["coef"], basis_loaded=rec["basis_loaded"])
+                     seed=rec["coef"], basis_loaded=rec["basis_loaded"],
+                     took_reset=rec.get("took_reset", False))
         estimator = st["estimator"]
         if not rec["basis_loaded"]:
             status = estimator.unfitted(chirp)
@@ -989,6 +993,12 @@ class TopModel:
             for profile in range(R.N_PROFILES):
                 if data >> (R.CTRL_RESET_FIT + profile) & 1:
                     st["estimator"].reset_profile(profile)
+
+                    # taken by the next chirp of the profile one cycle after its open
+                    for cycle, _, chirp, which in self.case.pulses:
+                        if chirp and which == profile and abs(cycle + 1 - self.now) <= 3:
+                            self.hazard(f"RESET_FIT of profile {profile} at {self.now} meets "
+                                        f"the chirp pulse at {cycle}")
             was = st["enable"]
             st["enable"] = bool(data & 1)
             st["enable_log"].append((self.now, st["enable"]))
