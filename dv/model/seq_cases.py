@@ -12,9 +12,9 @@ from hrsmodel.phase import coef_from_poly
 from fit_cases import (REF_DELAY, expect, finish, fits, quiet_reference_conditioner,
                        ref_chirp, setup_profile)
 from scenario import (BEAT_PERIOD, FIRST_FRAME, Scene, add_chirp, backend_cycles,
-                      bank_release_cycles, chirp_train, enable, hann_window, layout, load_basis, load_window,
-                      push_desc, random_cond, read_counters, set_loaded, table_written,
-                      write_seed, write_size)
+                      bank_release_cycles, chirp_train, enable, hann_window, layout,
+                      load_basis, load_window, push_desc, random_cond, read_counters,
+                      set_loaded, table_written, write_seed, write_size)
 
 LIMITS = dict(jump_limit=16, hold_limit=8, residual_limit=100000, gate_limit=2000)
 NO_BASIS = 1 << CAUSE_BITS["NO_BASIS"]
