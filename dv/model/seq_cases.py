@@ -13,8 +13,8 @@ from fit_cases import (REF_DELAY, expect, finish, fits, quiet_reference_conditio
                        ref_chirp, setup_profile)
 from scenario import (BEAT_PERIOD, FIRST_FRAME, Scene, add_chirp, backend_cycles,
                       bank_release_cycles, chirp_train, enable, hann_window, layout,
-                      load_basis, load_window, push_desc, random_cond, read_counters,
-                      set_loaded, table_written, write_seed, write_size)
+                      load_basis, load_window, push_desc, random_cond, set_loaded,
+                      table_written, write_seed, write_size)
 
 LIMITS = dict(jump_limit=16, hold_limit=8, residual_limit=100000, gate_limit=2000)
 NO_BASIS = 1 << CAUSE_BITS["NO_BASIS"]
@@ -226,7 +226,6 @@ def _seq_short_chirps(name, build, seed):
             t += spacing
         t += rest
     case.wait(t)
-    read_counters(case)
     finish(case, [FIRST_FRAME + k for k in range(len(spacings))])
 
     def check(result):
