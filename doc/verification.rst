@@ -289,17 +289,43 @@ chirp timing's and the estimator's records reach it is not specified under
 such a load. The case pops them without reading their contents and then
 checks ERR_STATUS, the counters and every later record.
 
-The cases were run on a merge of the model with the register file's LOADED
-bits and the estimator before its queueing change, on both simulators.
-top_basis_partial, top_basis_partial_large, top_basis_switch and
-top_basis_switch_small passed, as did top_regs, top_est_basic_small,
-top_est_basic_large, top_est_no_basis, top_est_reset, top_est_wrap_burst,
-top_lin_fitted and top_basis_unwritten. top_seq_glitch, top_seq_glitch_small,
-top_seq_short_chirps and top_seq_short_small stopped on the estimator's
-spacing assertion or its fit queue overflow and then ran into the cycle
-limit, and top_est_robust and top_est_review gave residuals for chirps that
-the changed estimator rejects without a fit. These six wait for the
-estimator's queueing change.
+The cases were run in two partial merges, on both simulators, because the
+register file's LOADED bits and the estimator's queueing change were made
+apart. The results are listed below. In the second merge the register file
+had no BASIS_LOADED, so for that run only the model took a bank as LOADED
+from its first written word and the cases wrote no BASIS_LOADED.
+
+.. table:: Runs of the estimator cases before integration
+
+   ==========================  ================================  ================================
+   Case                        LOADED bits, earlier estimator    queueing change, no LOADED bits
+   ==========================  ================================  ================================
+   top_seq_glitch              failed (spacing assertion,        passed
+                               fit queue overflow, cycle limit)
+   top_seq_glitch_small        failed (same)                     passed
+   top_seq_short_chirps        failed (same)                     passed
+   top_seq_short_small         failed (same)                     passed
+   top_basis_partial           passed                            not run
+   top_basis_partial_large     passed                            not run
+   top_basis_switch            passed                            not run
+   top_basis_switch_small      passed                            not run
+   top_est_robust              failed (residuals of chirps now   passed
+                               rejected without a fit)
+   top_est_review              failed (same)                     passed
+   top_est_basic_small         passed                            passed
+   top_est_basic_large         passed                            passed
+   top_lin_fitted              passed                            passed
+   top_est_wrap_burst          passed                            passed
+   top_est_reset               passed                            passed
+   top_est_no_basis            passed                            passed
+   top_basis_unwritten         passed                            not run
+   top_regs                    passed                            not run
+   ==========================  ================================  ================================
+
+Each failure in the first column is a rule of the queueing change and was
+expected of the earlier estimator. The glitch cases run about 250,000
+cycles (large) and 160,000 cycles (small), in under 20 s a simulator, and
+their case generation takes about a minute.
 
 3 Mutants
 =========
