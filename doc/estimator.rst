@@ -19,35 +19,40 @@ two accumulator buffers. When a chirp's reference is complete its buffer is
 closed and the next chirp's reference fills the other buffer, from the same
 cycle on if need be.
 
-A sequencer then decides the closed chirp in a bounded number of cycles. It
-reads the accumulators, forms the coefficients c_0 to c_7, the residual
-energy and its RMS, compares the fit with the profile's tracking filter,
-accepts or rejects it, numbers an accepted fit, updates the profile and
-computes E with one shared multiplier. The fit status and E go to the
-chirp-buffer entry of the chirp through the buffer's estimator port. A
-dropped chirp has no chirp-buffer entry, so nothing is sent for it, but its
-decision updates the profile, the fit identity, the counters and the error
-log like any other. A chirp whose basis bank holds no basis yet is not
-fitted and takes its profile's seed coefficients (2.5). Such a chirp takes
-no accumulator buffer and does not pass the sequencer. It is decided in the
-cycle after its reference completes, so chirps without a basis can follow
-each other at one a clock. The estimator never waits for the back end.
+A sequencer then decides the chirps one at a time, in chirp order. For a
+fitted chirp it reads the accumulators, forms the coefficients c_0 to c_7,
+the residual energy and its RMS, compares the fit with the profile's
+tracking filter, accepts or rejects it, numbers an accepted fit, updates the
+profile and computes E with one shared multiplier. The fit status and E go
+to the chirp-buffer entry of the chirp through the buffer's estimator port.
+
+Only a chirp with a chirp-buffer entry and a basis reaches the sequencer,
+and it is fitted only when its close flags are clean and it found an
+accumulator buffer free at its open. Any other chirp of that kind is
+rejected without a fit (2.5), with its FIT_REJECT record, in its turn. A
+chirp whose basis bank is not loaded is not fitted and takes its
+profile's seed coefficients, and a chirp dropped at open is not decided at
+all. Neither of these passes the sequencer, so they can follow each other
+at one a clock. Every queue of the estimator has room by construction for
+any sequence of chirp pulses and beats (3.1), and the estimator never waits
+for the back end.
 
 The units of the estimator are listed below.
 
 =====================  ======================================================
 module                 job
 =====================  ======================================================
-hrs_estimator          chirp queues, seed coefficients, basis banks in use,
-                       error records
+hrs_estimator          chirp queues, triage, buffer allocation, settings and
+                       seeds by entry, basis banks in use, error records
 hrs_est_tables         basis and matrix RAMs, host port, write stage, row
                        staging
 hrs_est_project        basis read, products, double-buffered accumulators
-hrs_est_decide         coefficients, residual and RMS, gate, decision, fit
-                       identity, profile state, chirps without a basis
+hrs_est_decide         decision queue, coefficients, residual and RMS, gate,
+                       decision, fit identity, profile state, chirps without
+                       a basis
 hrs_est_coef           PHASE_SCALE and matrix products, E
 hrs_est_mult           three-stage signed multiplier of the projection
-hrs_est_mult_wide      32 x 32 signed multiplier in four stages, or squarer
+hrs_est_mult_wide      32 x 32 signed multiplier in five stages, or squarer
                        in three
 =====================  ======================================================
 
@@ -79,6 +84,7 @@ ref_est_implausible      in     1          not used, see 2.2
 ref_est_done             in     1          reference complete, one cycle
 ref_est_jumps            in     16         implausible samples of the chirp
 regs_est_profile_reset   in     4          profile fit resets, one cycle
+regs_est_basis_loaded    in     2          LOADED bit of each basis bank
 regs_basis_en            in     1          host table access
 regs_basis_we            in     1          host write
 regs_basis_matrix        in     1          matrix (1) or basis (0) table
@@ -90,6 +96,7 @@ est_regs_basis_busy      out    2          basis banks in use here
 est_regs_err_valid       out    1          error record valid
 est_regs_err             out    record     error record (hrs_err_rec_t)
 regs_est_err_ready       in     1          record taken
+est_regs_err_lost        out    1          error record lost, one cycle
 est_regs_fit_accept      out    1          accepted fit, one cycle
 est_regs_fit_reject      out    1          rejected fit, one cycle
 est_regs_irq_stale       out    1          a profile became stale, one cycle
@@ -127,7 +134,8 @@ gives exactly one ``ref_est_done``. In ``hrs_top`` it follows
 ``timing_est_close`` by exactly 33 cycles (5 cycles of delay ahead of the
 extractor and 28 in it). The estimator queues the open record and close
 flags of every chirp and pairs them in order with the reference-complete
-events (3.1).
+events (3.1). The head of those queues is taken in the cycle of
+``ref_est_done``, which is the triage of the chirp (3.1).
 
 A residual in the cycle of ``ref_est_done`` belongs to the closing chirp,
 unless its index is 0, in which case it is the next chirp's first sample.
@@ -182,9 +190,10 @@ For every residual of a chirp, with v = sat(rnd(r, 8), 24)::
 
 The accumulators of a buffer start at zero. Implausible samples enter the
 sums with the residual that the extractor gave them (the coasted
-prediction), and the jump limit rejects a chirp with too many of them. A
-chirp without a basis (2.5) reads no basis word and takes no buffer, and
-its residuals are not accumulated.
+prediction), and the jump limit rejects a chirp with too many of them. Only
+a projected chirp (3.2) reads basis words and accumulates. A chirp without
+a basis, a dropped chirp and a chirp that found no free buffer read no basis
+word and take no buffer.
 
 2.3 Coefficients and residual
 -----------------------------
@@ -225,9 +234,14 @@ JUMPS         3    implausible samples > jump limit
 RESIDUAL      4    residual > residual limit
 GATE          5    the gate is active and distance > gate limit
 MISALIGNED    6    MISALIGNED
-NO_BASIS      7    the chirp's basis bank had not been written at its open
+NO_BASIS      7    the chirp's basis bank was not loaded at its open
                    (no other bit is then set)
+BUSY          8    the chirp found both accumulator buffers taken at its
+                   open (3.2)
 ============  ===  ==========================================================
+
+The causes are nine bits wide. The implausible count is the one given with
+``ref_est_done``.
 
 The fit is accepted when no cause is set. With h the profile's hold count,
 H the hold limit, F whether the profile has an accepted fit and T whether it
@@ -244,18 +258,41 @@ A profile becomes stale when T' is set and T was not. That raises
 ``est_regs_fit_accept``. The status sent is the decision, the fit identity,
 the causes, the residual, its RMS, the new h and the implausible count.
 
+A chirp with a chirp-buffer entry and a basis that was not fitted, because
+a close flag set a cause or it found no free buffer, is rejected without a
+fit. Only the close flags of the table above are causes (SHORT and LONG of
+stream 0, REF_CLIP and MISALIGNED), and a chirp with none of them set has
+clean close flags. Its causes are those of its close flags, JUMPS, and BUSY when it had no
+buffer. RESIDUAL and GATE are not evaluated, and its residual and RMS are
+zero. It is otherwise decided as above, in its turn in chirp order, so the
+profile state, the fit identity and the records follow it exactly as they
+would follow a fitted chirp that was rejected.
+
 A bank counts as written from the first host write of any word of its basis
 or matrix table that the register file carries out, and reset clears the
 mark. The mark of the chirp's bank is taken in the cycle of
 ``timing_est_open``, so a write carried out in that cycle counts only for
 later chirps. A chirp whose bank was not written at its open is not fitted.
-Its decision is SEED with the causes 0x80 (NO_BASIS alone), and its fit
+Its decision is SEED with the causes 0x080 (NO_BASIS alone), and its fit
 identity, residual, RMS, hold count and implausible count are zero. Its E
 are the profile's seed coefficients. It leaves the profile state of 2.6, a
 pending host reset included, and the fit identity as they were. It pulses
 neither ``est_regs_fit_reject`` nor ``est_regs_fit_accept`` nor
-``est_regs_irq_stale`` and logs nothing. A dropped chirp follows the same
-rule.
+``est_regs_irq_stale`` and logs nothing.
+
+A chirp dropped at open is not decided. It has no header and no E, and
+chirp timing logs and counts it (DROPPED), so the estimator neither fits nor
+logs it. When its bank is written it counts as one held chirp of its
+profile, whatever its S, K or bank. Each profile counts such chirps, to at
+most 65535, and the next chirp of the profile that enters the decision
+queue takes the count and clears it. Its decision starts from h plus that
+count, after the clear of 2.6, so a run of dropped chirps moves the profile
+towards STALE as held chirps would. A dropped chirp otherwise leaves the
+profile state, the fit identity and the counters as they were and pulses
+nothing. Because no dropped chirp needs the sequencer or a record, a run of
+dropped chirps at one a clock cannot delay the decisions of the chirps that
+are written. A chirp without a basis, dropped or not, leaves the count
+alone.
 
 2.6 Profile state
 -----------------
@@ -263,9 +300,12 @@ rule.
 Each profile keeps F, T, h, a tag (S, K, basis bank), x_1..x_7 and
 g_1..g_7, all zero after reset. Before a decision the profile is cleared
 (F, T and h to zero) when the chirp's S, K or basis bank differs from the
-tag or when a host reset of the profile is pending. The tag then takes the
-chirp's values. A host reset is held until its profile next decides a
-chirp with a basis.
+tag or when the chirp took a host reset of the profile. The tag then takes
+the chirp's values. A host reset is held until the next chirp of its profile
+with a chirp-buffer entry and a basis opens, which takes it in the cycle of
+its ``timing_est_open``. A reset in that cycle counts for later chirps. The
+reset therefore acts in chirp order, from the first such chirp that opens
+after it, whatever the timing of the decisions.
 
 After the decision, F = F or accepted, T = T' and the new h are stored. An
 accepted fit also updates, for k = 1..K::
@@ -283,8 +323,9 @@ The estimator counts accepted fits over all profiles in a 16-bit register
 I, zero after reset. An accepted decision sets I to I + 1, or to 1 when I is
 65535, stores the new I as the profile's fit identity and reports it. HELD
 and STALE report the profile's stored identity, which names the fit whose g
-the chirp applies, and SEED reports 0. A dropped chirp's decision advances
-I like any other.
+the chirp applies, and SEED reports 0. The sequencer reads the identity and
+g of a held chirp in the same decision, and no other decision runs between
+them, so a chirp never applies coefficients of two different fits.
 
 2.8 Residual RMS
 ----------------
@@ -321,7 +362,52 @@ never inverted on chip.
 3 Timing
 ========
 
-The latencies are listed below. The decision time is checked by an
+Every chirp passes triage in the cycle of its ``ref_est_done`` (cycle D),
+when the head of the chirp queues is taken. In ``hrs_top`` D is 33 cycles
+after ``timing_est_close``. Triage sorts the chirp into one of the decision
+kinds listed below.
+
+====================  ======================================================
+kind                  chirps
+====================  ======================================================
+fitted                entry, basis, clean close flags, projected (3.2)
+rejected without fit  entry, basis, and a close cause or no buffer
+without a basis       bank not written at open, entry or not
+dropped               no chirp-buffer entry, bank written
+====================  ======================================================
+
+Fitted chirps and chirps rejected without a fit enter the decision queue
+in cycle D and are taken by the sequencer in chirp order, one at a time. The
+sequencer takes the head in cycle s, the later of D + 1 and the cycle in
+which it becomes free. The cycles of a decision are counted from s as listed
+below, with r = max(s, D + 6), the first cycle in which the chirp's buffer
+is closed, and j the cycle of the judgement, in which the profile state,
+the hold count and the fit identity are written.
+
+==========================  =================================================
+step                        cycle
+==========================  =================================================
+buffer released (fitted)    r + 10
+judgement j, fitted         r + 65
+judgement j, without fit    s + 1
+E started, c                j + 1, or j + 1 + K when accepted
+fit output, SEED            c + 1
+fit output, other           c + 16 + K + (K+2)(K+1)
+FIT_REJECT record           the cycle of the fit output
+STALE record                one cycle after the fit output
+sequencer free              one cycle after the last record or output
+==========================  =================================================
+
+For K = 7 and a sequencer that is free at D + 1, a fitted chirp's fit
+follows D by 174 cycles when accepted, 167 when held or stale and 73 when
+SEED, and a chirp rejected without a fit by 98 cycles when held or stale
+and 4 when SEED. A decision keeps the sequencer for at most 174 cycles at
+K = 7, from s to the next s. A chirp without a basis is decided in cycle D,
+and its fit waits in a queue of four for a cycle in which the sequencer
+sends nothing, so it leaves in cycle D + 1 at the earliest. A dropped chirp
+leaves the queues in cycle D.
+
+The other latencies are listed below. The decision time is checked by an
 assertion in ``hrs_estimator_checker``.
 
 ==========================================  ==================================
@@ -329,89 +415,114 @@ path                                        cycles
 ==========================================  ==================================
 residual to its accumulation                6
 reference complete to buffer closed         6
-reference complete to decision start        1
-decision, closed buffer to fit output       at most 80 + 2K + (K+2)(K+1),
-                                            166 for K = 7
-chirp without a basis, reference complete   2, one more for each fit that
-to fit output                               the sequencer sends meanwhile
+decision, closed buffer to fit output       at most 82 + 2K + (K+2)(K+1),
+                                            168 for K = 7
 ==========================================  ==================================
 
 The datasheet bounds the decision at 220 cycles for K = 7 (Harar-RSP
 Interface Datasheet, section 4.2), and ``hrs_estimator_checker`` asserts
-that bound on every decision. The testbench prints the longest decision of
-each run, and ``est_orders`` gave 166 cycles for K = 7.
+that bound on every decision.
 
-A chirp with a basis leaves the queue for the sequencer one cycle after its
-reference completes, and the sequencer then waits five cycles for its buffer
-to close. It can take the next chirp with a basis when that chirp's
-reference completes 172 cycles or more later (1 + 5 + 166 for K = 7). A
-chirp with a basis whose reference completes sooner waits at the head of the
-queue and holds up every chirp behind it, so chirps whose bank is written
-must close at least 172 cycles apart (Harar-RSP Interface Datasheet, section
-4.2). ``hrs_estimator_checker`` flags a chirp with a basis that finds the
-sequencer busy. In ``est_fast_unfitted`` with the fits 171 cycles apart, a
-probe run on Verilator not kept as a test, the flag fired, and the run
-stopped there. The spacing also keeps the accumulator buffers
-apart. A buffer is freed 10 cycles after its decision starts, long before
-the chirp with a basis after next starts filling it, and the checker flags a
-reference that enters a buffer still waiting for its decision.
-
-A chirp without a basis leaves the queue one cycle after its reference
-completes, whatever the sequencer is doing, and its fit waits in a queue of
-four for a cycle in which the sequencer sends nothing. Only chirps with a
-chirp-buffer entry wait there, and the chirp buffer has four entries, so
-that queue never fills.
+A chirp waits in the decision queue only behind chirps that hold a
+chirp-buffer entry and are still undecided, so at most three decisions run
+before it after its reference completes. Its fit therefore follows D by at
+most 1 + 4 x 174 - 1 = 696 cycles at K = 7. Chirps that close at least 174
+cycles apart never wait, because each decision then ends before the next
+reference completes, and they are never BUSY (3.2).
 
 The basis banks in use (``est_regs_basis_busy``) count the chirps of each
-bank from ``timing_est_open`` to the end of their decision. The register
-file refuses host table accesses to a bank in use here or in the chirp
-buffer, so the estimator and the host never meet on a table port.
+bank from ``timing_est_open`` to their decision, which is cycle D for a
+dropped chirp or one without a basis and the fit output for the
+others. The register file refuses host table accesses to a bank in use here
+or in the chirp buffer, so the estimator and the host never meet on a table
+port.
 
 3.1 Chirp queues
 ----------------
 
-A chirp enters the queues at ``timing_est_open`` and leaves them when it is
-decided. Open records and close flags are queued for every chirp, the fit
-settings only for chirps with a basis, and the seed coefficients are kept by
-chirp-buffer entry. With the spacing above, at most two chirps with a basis
-wait for the sequencer at a time. The depths are listed below.
+The queues of the estimator are listed below. The first three only follow
+the extractor's pipeline and give up their head in cycle D, whatever the
+sequencer does. The others hold chirps with a chirp-buffer entry, so they
+are bounded by the chirp buffer's four entries.
 
 ======================  =======  =============================================
 queue                   depth    contents
 ======================  =======  =============================================
-chirp order             36       basis written, dropped, entry, basis bank
+chirp order             36       basis written, dropped, entry, basis bank,
+                                 projected
 close flags             36       SHORT[0], LONG[0], REF_CLIP, MISALIGNED
-basis bank              36       bank and written mark of the chirps whose
+basis bank              36       bank and projected mark of the chirps whose
                                  reference is still arriving
 fit settings            4        frame, chirp, profile, S, K and the
-                                 profile's limits, chirps with a basis only
+                                 profile's limits, by chirp-buffer entry
 seed coefficients       4        one set for each chirp-buffer entry
+decision queue          4        entry, close causes, implausible count,
+                                 projected mark and buffer
 unfitted fits           4        entries of chirps without a basis waiting
                                  for the output port
 error records           4        FIT_REJECT and STALE records
 ======================  =======  =============================================
 
 The depth of 36 is CLOSE_TO_DONE + 3, and it holds chirps at the highest
-rate the inputs allow, a chirp pulse every cycle. A chirp closes at least one
-cycle after it opens and only one chirp is open at a time, so at most one
-chirp closes in a cycle. Every chirp is decided in the cycle after its
-reference completes, CLOSE_TO_DONE + 1 cycles after its close, as long as
-chirps with a basis keep the spacing above. When a chirp opens in cycle t,
-the chirp before it closes in the same cycle, and the chirps still queued
-are those that closed in cycles t - 34 to t, 35 at most. The oldest of them
-leaves in cycle t, but the FIFO does not count a slot freed in the cycle of
-a push, so the queue needs one entry more. The close flags are pushed at
-the close, so they need 35, and the basis bank queue, which gives up its
-head in the cycle of ``ref_est_done``, needs 34. The three are given the
-same depth. ``est_fast_unfitted`` drives that rate and the testbench
-reported at most 35 chirps in the order queue. The checker asserts that a
-reference completes at most CLOSE_TO_DONE cycles after its close and that
-no queue overflows.
+rate the inputs allow, a chirp pulse every cycle. A chirp closes at least
+one cycle after it opens and only one chirp is open at a time, so at most
+one chirp closes in a cycle. When a chirp opens in cycle t, the chirp before
+it closes in the same cycle, and the chirps still queued are those that
+closed in cycles t - 33 to t, with the new one 35 at most. The oldest of them
+can leave in cycle t, but the FIFO does not count a slot freed in the cycle
+of a push, so the queue needs one entry more. The close flags and basis bank
+queues hold fewer. The checker asserts that a reference completes at most
+CLOSE_TO_DONE cycles after its close and that no queue overflows.
 
-The busy count of each basis bank can reach the order queue's depth, so it
-is 6 bits wide.
+A chirp enters the decision queue or the unfitted queue only with a
+chirp-buffer entry, and it keeps that entry until its fit is sent. The chirp
+buffer opens an entry again only after the fit of its last chirp has
+arrived, which the checker asserts, so the decision queue, the unfitted
+queue and the sequencer together hold at most four chirps, each with an
+entry of its own. The fit settings and seeds are kept by entry for the same
+reason.
 
-3.2 Host port
+An error record waits in its queue until the register file takes it, which
+it does only in a cycle without a record of chirp timing or the output DMA.
+A record that finds the queue full is lost, and ``est_regs_err_lost`` sets
+ERR_STATUS bit 8 and LOG_OVF in the same way as a record lost in chirp
+timing's queue. The sequencer makes at most two records a decision, so no
+record is lost while the register file takes one in every few cycles.
+
+The busy count of each basis bank can reach the order queue's depth plus
+the four chirps with an entry, so it is 6 bits wide.
+
+3.2 Accumulator buffers
+-----------------------
+
+A chirp is projected when, in the cycle of its ``timing_est_open``, it has a
+chirp-buffer entry, its bank is written and fewer than two projected chirps
+hold a buffer. A projected chirp holds a buffer from the cycle after its
+``timing_est_open`` until it releases it. A chirp that passes triage as
+fitted releases it in cycle r + 10 of its decision (3). A projected chirp
+with a close cause has its buffer cleared instead of closed and releases it
+in cycle D. A release in the cycle of an open is not yet counted for that
+open. A chirp that has an entry and a written bank but finds two buffers
+held is not projected and is rejected at its decision with BUSY.
+
+The projection fills the buffers alternately. The fill pointer moves to the
+other buffer in cycle D of a chirp that passes triage as fitted, and stays
+in cycle D of a projected chirp with a close cause, whose buffer is filled
+again by the next projected chirp. The next chirp's first residual arrives
+in cycle D at the earliest (sample 0 in the cycle of ``ref_est_done``) and
+already follows the moved pointer. The close and the clear reach the
+accumulators in cycle D + 5, the stage at which that residual is added, and
+a clear keeps only such a first residual of the next chirp. With at most two
+buffers held, the buffer that a projected chirp fills is always free when
+its reference starts. The checker flags a reference that enters a buffer
+still waiting for its decision.
+
+The register file refuses a host write to a basis or matrix bank while a
+chirp that names it is in the estimator, from its ``timing_est_open`` to its
+decision (3), so a queued chirp is always decided with the tables as they
+were at its open.
+
+3.3 Host port
 -------------
 
 The register file carries out one host table access at a time on the
@@ -422,8 +533,7 @@ write passes a register stage and reaches the RAMs and the row staging one
 cycle after the access. The register file decides a write late in the cycle
 from the APB address, and only the stage's valid flag takes that decision,
 so the address no longer reaches the matrix flops or the RAM enables in one
-cycle. The written mark of the bank is still set in the cycle of the
-access, so a chirp that opens in the next cycle finds its bank written.
+cycle.
 
 A read in the cycle after a write of the same word would find the RAM not
 yet written, so it takes the value from the write stage. For a basis word
@@ -435,8 +545,10 @@ of another sample of the same bank in that cycle cannot be served. The
 checker asserts that it never occurs.
 
 A read of either table of a bank not written since reset returns zero. The
-RAMs keep their contents through a reset, and a bank shows them again from
-its first write after the reset.
+tables keep a mark of each bank's first write for these reads alone, and
+the mark does not decide whether a chirp is fitted. The RAMs keep their
+contents through a reset, and a bank shows them again from its first write
+after the reset.
 
 The host port timing is listed below.
 
@@ -445,10 +557,10 @@ path                                        cycles
 ==========================================  ==================================
 host read to ``est_regs_basis_rdata``       1, held until the next read
 host write to the RAM or row staging        1
-host write to the bank's written mark       1
+host write to the bank's read mark          1
 ==========================================  ==================================
 
-3.3 Synthesis
+3.4 Synthesis
 -------------
 
 The products of the decision and of E are pipelined so that no stage of
@@ -472,7 +584,7 @@ before the projection multipliers, which adds one cycle from a residual to
 its accumulation and from a reference's end to its buffer's close.
 
 Three more paths were cut after the whole top missed the ideal clock on
-them. The host write stage of 3.2 keeps the APB address decode off the
+them. The host write stage of 3.3 keeps the APB address decode off the
 matrix flops and the basis RAM enables. The projection multiplier forms four
 quarter products (17 x 10 bits for the basis, 17 x 13 for the energy
 square), adds them in pairs and then joins the halves. That is one stage
@@ -481,6 +593,24 @@ reference its buffer one cycle later. The gate difference is stored from its
 register, and the tracking filter's next value is shifted and added in two
 stages behind it, so the profile update only selects it. The decision time
 did not change.
+
+The whole top then missed the ideal clock by 57 ps on ten estimator ends:
+the coefficient unit's 17 x 16 middle product, the gate difference and the
+tracking filter's add. Each got one more register stage. The multiplier of
+the coefficient unit forms every half-word product from two byte products of
+the second operand and joins them a stage later, so a product takes five
+stages and E two cycles more (the gap before the matrix products and the
+drain each grew by one). The gate difference is taken in two halves of 24
+and 25 bits with the borrow a cycle later, its magnitude is registered before
+the running maximum, and the tracking filter's next value is added in two
+halves. The distance is whole two cycles before the residual reads it and the
+filter's next value long before the profile update, so only E adds cycles to
+the decision, which grew from 166 to 168 cycles at K = 7. The unit tests of
+section 5 match the model bit for bit after the change. With these stages,
+the queues of section 3.1 and the dropped-chirp counts of 2.5, ``make synth``
+gave +70 ps by the estimate and +23.9 ps by the ideal clock, with no failing
+end. The estimator's worst end by the ideal clock was +88 ps, from the
+coefficient unit's row shift to E.
 
 The figures of ``make synth-unit UNIT=hrs_estimator PARAMS="LOG2_NMAX=11"``
 (large build, slow corner, 3.125 ns clock) are listed below. The first
@@ -534,7 +664,11 @@ powers of n over S samples, quantized, and some words are read back. A
 read is compared in the cycle after it, in which the register file samples
 it. The record port is stalled at random. A refused host write is driven as the
 register file presents it, with the write strobe and no enable, and a block
-reset holds ``rst_n`` low for one cycle. The tests are declared in
+reset holds ``rst_n`` low for one cycle. The testbench stands in for the
+register file's LOADED bits. It sets a bank's bit in the cycle after the
+first host write to the bank and clears both bits at a block reset, so a
+case loads a bank and marks it loaded with the same writes. The tests are
+declared in
 ``dv/unit/est/est.mk`` and listed below. Each generator also checks the
 scenario's expected decisions, so a model change that loses a case fails
 the pre-step.
@@ -555,8 +689,9 @@ est_tag                change of K, of S and bank, the reset bit of the
                        profile and of another profile
 est_corrupt            four saturated, clipped chirps and one with phase
                        jumps, then a clean fit within the gate of the first
-est_dropped            dropped chirps that accept and reject, and a later fit
-                       that passes the gate only from the dropped fit
+est_dropped            dropped chirps that would accept and reject between fits
+                       of one profile, which leave its state and the counts
+                       alone
 est_back_to_back       six chirps whose references follow each other with
                        no idle cycle, sample 0 in the end cycle
 est_fit_id_wrap        fit identity from 65533 across the wrap to 1 on two
@@ -570,7 +705,7 @@ est_no_basis           chirps on banks never written (dropped ones and
                        back-to-back chirps alternate a marked and an
                        unmarked bank.
 est_fast_unfitted      200 chirps without a basis one a cycle from reset,
-                       then six order 7 fits (S = 8) closing 172 cycles
+                       then six order 7 fits (S = 8) closing 174 cycles
                        apart with one chirp without a basis in every other
                        cycle between them, two STALE decisions and a
                        dropped fit, then 100 more chirps one a cycle
@@ -582,13 +717,35 @@ est_table_reads        reads of both tables of both banks before any write,
                        bank's next write
 =====================  ======================================================
 
+The three tests below drive chirps with a basis at every spacing. Their
+chirp-buffer entries are given as the chirp buffer would, only when the
+model's fit of the entry's last chirp has left, and a chirp that finds none
+is dropped.
+
+=====================  ======================================================
+test                   stimulus
+=====================  ======================================================
+est_spacing            order 7 chirps (S = 8) on four profiles closing one a
+                       cycle (one beat each, SHORT), then 10, 100 and 171
+                       cycles apart with some REF_CLIP; BUSY must occur at 10
+                       and never at 171
+est_condemned          SHORT, LONG, CLIP, MISALIGNED, JUMPS and SHORT with
+                       CLIP, each between accepted fits 400 cycles apart,
+                       then 40 of them mixed with clean chirps of 64 beats
+                       back to back on two profiles, some dropped
+est_beat_clock         300 order 7 chirps of S = 8 with a beat every clock
+                       and no gap on two profiles, then eight chirps 200
+                       cycles apart, of which the last four must be accepted
+=====================  ======================================================
+
 The identity counter of ``est_fit_id_wrap`` starts at 65533. The testbench
 forces the counter to that value for one cycle after reset and releases it,
 because reaching the wrap from zero would take 65,533 decisions.
 
 The register window is tested in ``ctrl_regs`` and ``ctrl_regs_small``
 (auto-increment, wrap, wait state, refusal for a bank in use in the chirp
-buffer or the estimator, matrix index limit, RESET_FIT and the counter).
+buffer or the estimator, matrix index limit, the LOADED bits, RESET_FIT
+and the counter).
 
 6 Limitations
 =============
@@ -604,21 +761,20 @@ The phase coefficients saturate when PHASE_SCALE x r exceeds what E can
 hold (Harar-RSP Numeric Format, phase synthesizer). The host keeps
 PHASE_SCALE within that range.
 
-A bank is marked by its first write, so a chirp that opens while the host
-is part way through loading that bank is fitted from the RAM as it stands,
-words never written included, and a host read of such a word returns what
-the RAM holds. The host must load a bank completely before it opens chirps
-that name it.
+The block does not check that the host wrote every word of a bank before it
+set the bank's LOADED bit. A bank set loaded with words never written since
+reset is fitted from whatever the RAM holds there, and a host read of such
+a word returns the same.
 
 A host read of another sample of a basis bank in the cycle of a commit to
-that bank is not served (3.2). The register file never issues one, and the
+that bank is not served (3.3). The register file never issues one, and the
 checker asserts it, but the tables do not enforce it.
 
 The pairing of open records, close flags and reference-complete events
-assumes that the extractor sees every chirp's open and close exactly once.
-The queue depths of section 3.1 assume that a reference completes at most
-CLOSE_TO_DONE cycles after its close and that chirps with a basis keep the
-spacing of section 3. Both are checked by assertions but not enforced.
+assumes that the extractor sees every chirp's open and close exactly once,
+and the depth of the chirp queues assumes that a reference completes at most
+CLOSE_TO_DONE cycles after its close. Both hold by the extractor's fixed
+pipeline in ``hrs_top`` and are checked by assertions but not enforced.
 
 The seed coefficients are kept by chirp-buffer entry, which relies on the
 chirp buffer opening an entry again only after the fit of its last chirp

@@ -116,7 +116,12 @@ are handled in the order below, and all of them may fall in one cycle.
 
 A chirp pulse before the first frame pulse after reset opens a chirp of frame
 0, which has no descriptor. Frame and chirp pulses while CTRL.ENABLE is
-clear are ignored. A chirp that opens after its frame was ended by clearing
+clear are ignored. A pulse is judged by the value ENABLE holds after every
+write whose access phase completes in or before the cycle of the pulse, so
+a write of ENABLE in the cycle of a pulse decides that pulse. Clearing
+ENABLE ends the frame in progress (section 5.4) but does not close an open
+chirp, which closes on its guard or on CLOSE_TIMEOUT and keeps its stored
+beats. A chirp that opens after its frame was ended by clearing
 CTRL.ENABLE is dropped with code NO_DESC, because that frame's descriptor
 has been closed.
 
@@ -128,9 +133,10 @@ has been closed.
 
 At open the block captures the chirp record from the active registers and
 the profile named by ``seq_profile``: S (SAMPLES), N = 2^LOG2N, fit order,
-basis and window banks, bin span, reference phase step, deskew curvature and
-mitigation settings. The chirp number counts chirp pulses within the frame
-from 0. Register writes after the open never reach that chirp.
+basis and window banks, whether the basis bank is loaded (section 6.7), bin
+span, reference phase step, deskew curvature and mitigation settings. The
+chirp number counts chirp pulses within the frame from 0. Register writes
+after the open never reach that chirp.
 
 A chirp is dropped whole at open, and nothing of it is written to memory,
 when its frame has no descriptor (code NO_DESC), when its chirp number is at
@@ -175,10 +181,14 @@ MISALIGNED      the first beats of two streams arrived more than SKEW_WINDOW
 LATE            some stream delivered no beat within LATE_WINDOW cycles
                 after the open. Its beats are stored when they come.
 TIMEOUT         the chirp closed on CLOSE_TIMEOUT.
-CLIP[c]         a stored sample of channel c was clipped (Harar-RSP Numeric
-                Format, clip flag).
-REF_CLIP        a stored reference sample was clipped.
+CLIP[c]         a sample of channel c at beats 0 to S-1 was clipped
+                (Harar-RSP Numeric Format, clip flag), whether the chirp is
+                stored or dropped.
+REF_CLIP        a reference sample at beats 0 to S-1 was clipped.
 ==============  ==============================================================
+
+A dropped chirp writes no header, so its clipped samples show only in its
+CLIP record and in CNT_CLIP.
 
 A discarded beat while no chirp is open and CTRL.ENABLE is set is a STRAY
 beat, counted in CNT_STRAY. A chirp whose streams all deliver more than S
@@ -222,6 +232,27 @@ sequence (S = N)           samples held at most, per channel
 2,048 and 512 alternating  3,250
 =========================  =============================================
 
+A chirp of an input within these limits is lost only when the back end
+falls behind. It is dropped when all four entries are held at its open, or
+when one of its samples needs a word that an earlier chirp still holds. A
+chirp holds its entry and its words from its open until its last word has
+been read, and a freed word can be taken from the second cycle after that
+read. A chirp dropped by overrun holds no words but keeps its entry until it
+has closed and its fit is decided, and entries are handed out again only in
+open order. The back end reads a chirp once it is closed and decided
+(section 4.2), a back-end slot is free and the chirp before it has been
+read, and the read takes C/P x N cycles of ``be_en``. A slot is held until
+the chirp's header has been accepted by the memory. Every cycle with
+``be_en`` low, which memory backpressure causes (section 8), moves each later
+free one cycle later.
+
+The input alone therefore never loses a chirp, and none of the sequences
+above loses one while ``be_en`` stays high. For S = N = 1,024 throughout, no
+chirp is lost while ``be_en`` is low for at most 5,000 cycles between two
+consecutive chirp closes, because every chirp is then read before the next
+one closes (decision wait, read and stall add up to 13,459 of the 13,747
+cycles of the chirp period).
+
 4.2 Phase coefficients
 ----------------------
 
@@ -236,13 +267,13 @@ rejected, or of the profile's seed coefficients (registers SEED p, zero
 after reset, which gives e(n) = 0) while the profile has no accepted fit.
 The decision, the fit status and E are fixed once for the chirp.
 
-A chirp whose basis bank has not been written by the host since reset is
-not fitted, because the bank holds no basis. Its decision is SEED with
-rejection cause bit 7 (NO_BASIS) set in header word 7, it applies its
-profile's seed coefficients, and it changes no profile state, counter or
-error log. A block that never loads a basis therefore corrects every chirp
-with the host's seed coefficients. A bank counts as written from the first
-host write of any word of its basis or matrix table.
+A chirp whose basis bank is not loaded at its chirp pulse (BASIS_LOADED,
+section 6.7) is not fitted. Its decision is SEED with rejection cause bit 7
+(NO_BASIS) alone set in header word 7, and its fit identity, residual and
+RMS are zero. It applies its profile's seed coefficients, even when the
+profile has an accepted fit, and it changes no profile state, fit identity,
+counter, interrupt or error log. A block that never loads a basis therefore
+corrects every chirp with the host's seed coefficients.
 
 Every fit has an identity. The estimator numbers accepted fits from 1 in
 the order they are decided, over all profiles, and wraps from 65535 to 1.
@@ -251,9 +282,27 @@ for seed coefficients. The identity travels with every block of the chirp,
 steps 1 and 3 of every block use the coefficients of that one fit, and the
 header reports it.
 
-The back end reads a chirp only once its decision is in. The decision
-follows the chirp's close by at most 256 cycles, as listed below, and the
-estimator never waits for the back end.
+A chirp dropped at open is not fitted or decided by the estimator, because
+it has no output and chirp timing logs it. When its basis bank is written it
+counts as a held chirp towards its profile's hold count, which the next
+decided chirp of the profile takes, and it changes no other profile state,
+fit identity, counter or error log of the estimator.
+
+A chirp that is written is fitted only when its close flags are clean and
+an accumulator buffer of the estimator was free at its open. The estimator
+has two. A chirp whose close flags set a rejection cause is rejected without
+a fit, and one that found both buffers taken is rejected with cause bit 8
+(BUSY). Both are decided in chirp order like a fitted chirp, with a
+FIT_REJECT record, and apply the last good fit or the seed coefficients.
+The rule for BUSY, in cycles, is given in the estimator's design (Harar-RSP
+Polynomial Estimator, section on accumulator buffers). Chirps that close at
+least 174 cycles apart are never BUSY. No sequence of sequencer pulses,
+profiles or beats can overflow a queue of the estimator or pair a fit with
+another chirp.
+
+The back end reads a chirp only once its decision is in. The decision of a
+chirp that finds the estimator free follows its close by at most 256
+cycles, as listed below, and the estimator never waits for the back end.
 
 ===========================================  ============
 step                                         cycles
@@ -263,9 +312,10 @@ residual to reference complete and closed    8
 decision, order 7, residual RMS included     at most 220
 ===========================================  ============
 
-Chirps whose basis bank has been written must close at least 172 cycles
-apart. Closer ones delay the decisions of the chirps behind them, and a run
-of chirps at one a cycle can then overflow the estimator's chirp queue.
+Chirps that close at least 174 cycles apart always find the estimator
+free. A closer chirp can wait for the decisions of up to three earlier
+chirps that hold chirp-buffer entries, and its decision then follows its
+close by at most 730 cycles.
 
 The wait fits the chirp period of every supported size. The budget of the
 large build at 25 Msps with a 2 us gap is listed below.
@@ -417,7 +467,7 @@ word   bits         field
 5      15:0         fit residual RMS, 2^-16 turns
 6      15:0         hold count
 6      31:16        implausible reference samples
-7      7:0          fit rejection causes
+7      8:0          fit rejection causes
 7      31:16        fit identity (0 for seed coefficients)
 8-11   8 per chan   interference bursts of channel c at word 8 + c/4, byte
                     c mod 4, saturating at 255
@@ -446,9 +496,12 @@ dropped (opened below COUNT but not written), the chirps missing (COUNT less
 the chirps opened below COUNT) and the write errors. A chirp counts as
 written when its header's write response arrives, whatever the response.
 At most eight frames with descriptors may await completion at once. A
-completion that finds the queue full is lost, logged with code CPL_OVF and counted. A frame whose
-pulse finds the descriptor queue empty has no descriptor, writes nothing,
-raises DESC_EMPTY and produces no completion record. FRAME_DONE is raised
+completion that finds the queue full, and no CPL_POP in the same cycle, is
+lost. It is counted in CNT_CPL_LOST, and a CPL_OVF record with the frame
+number is written to the error log in the next cycle, ahead of every other
+record. The completions already queued are kept. A frame whose pulse finds
+the descriptor queue empty has no descriptor, writes nothing, raises
+DESC_EMPTY and produces no completion record. FRAME_DONE is raised
 for a completed frame whose descriptor asks for it even when its completion
 record is lost.
 
@@ -486,6 +539,7 @@ offset   name             type  reset       fields
 0x008    CTRL             RW    0x0         0 ENABLE, 11:8 RESET_FIT
                                             (write one, reads zero)
 0x00C    STATUS           RO    0x200       0 chirp open, 1 back end busy,
+                                            3:2 basis banks loaded,
                                             5:4 basis banks in use,
                                             7:6 window banks in use,
                                             8 descriptor queue full,
@@ -531,8 +585,8 @@ offset   name             type  reset       fields
 0x094    CNT_SHORT        RO    0x0         chirps with SHORT
 0x098    CNT_MISALIGNED   RO    0x0         chirps with MISALIGNED
 0x09C    CNT_LATE         RO    0x0         chirps with LATE
-0x0A0    CNT_CLIP         RO    0x0         clipped receive samples
-                                            stored
+0x0A0    CNT_CLIP         RO    0x0         clipped receive samples at
+                                            beats 0 to S-1
 0x0A4    CNT_INPUT_WAIT   RO    0x0         cycles of tvalid with tready low
 0x0A8    CNT_BRESP        RO    0x0         error responses
 0x0AC    CNT_FIT_REJECT   RO    0x0         rejected fits
@@ -542,6 +596,9 @@ offset   name             type  reset       fields
 0x0BC    CNT_CLEAR        WO    0x0         any write clears every counter
 0x0C0    CNT_FIT_ACCEPT   RO    0x0         accepted fits
 0x0C4    CNT_STALE        RO    0x0         profiles that became stale
+0x0CC    BASIS_LOADED     RW    0x0         1:0 LOADED, one bit per basis
+                                            bank, 6.7
+0x0D0    CNT_LOG_LOST     RO    0x0         error records lost
 0x100    PROFILE p        SH                profile p at 0x100 + 0x40p, 6.3
 0x200    SEED p           SH    0x0         profile p's E at 0x200 + 0x80p,
                                             6.4
@@ -549,13 +606,16 @@ offset   name             type  reset       fields
 0x600    COND_REF         SH                reference lane, 6.6
 =======  ===============  ====  ==========  ===================================
 
-Counters are 32 bits and wrap. A write of CNT_CLEAR wins over counter
-events in the same cycle, which are lost. L stands for LOG2_NMAX.
+Counters are 32 bits and wrap from 2^32 - 1 to 0 without a flag. A write of
+CNT_CLEAR wins over counter events in the same cycle, which are lost. L
+stands for LOG2_NMAX.
 
 A write of one to CTRL.RESET_FIT bit 8 + p returns profile p to having no
-accepted fit. It takes effect at the profile's next decision, and ENABLE
+accepted fit. It takes effect from the next chirp of the profile that opens
+with a chirp-buffer entry and a written basis bank, in chirp order, and ENABLE
 takes the written bit 0 as usual. CNT_FIT_REJECT counts every rejected fit
-and CNT_FIT_ACCEPT every accepted one, dropped chirps included.
+and CNT_FIT_ACCEPT every accepted one. Chirps dropped at open are not
+decided by the estimator and are not counted there.
 
 6.3 Profiles
 ------------
@@ -663,11 +723,11 @@ not advance, because the bank's one port belongs to the window unit while a
 chirp uses it.
 
 A chirp makes the banks of its profile in use from the cycle after its
-chirp pulse. A WIN_DATA or BASIS_DATA access that completes in the cycle of
-the pulse is carried out, and the chirp uses the written value. When the
-chirp pulse falls in the cycle of a frame pulse, the profile's new banks are
-not yet active, so every window and basis bank is in use in the cycle after
-the pulse.
+chirp pulse. A WIN_DATA, BASIS_DATA or BASIS_LOADED access that completes
+in the cycle of the pulse is carried out, and the chirp uses the written
+value. When the chirp pulse falls in the cycle of a frame pulse, the
+profile's new banks are not yet active, so every window and basis bank is
+in use in the cycle after the pulse.
 
 The basis table has two banks of 2^L samples with eight values each,
 p_0(n) to p_7(n), with 1.0 = 2^17. The matrix table has two banks of 72
@@ -685,14 +745,61 @@ reset returns zero, although the RAM keeps its contents through a reset. A
 basis bank is in use while a chirp that names it is open, waits for its fit
 or in the chirp buffer, or is in the back end.
 
+Each basis bank has a LOADED bit in BASIS_LOADED, which STATUS bits 3:2
+also show. Only the chirps of a loaded bank are fitted (section 4.2). The
+host sets the bit once it has written the basis samples and the matrix
+words that the bank's chirps use. A write of BASIS_LOADED sets the bit of
+each bank to the written value. Every BASIS_DATA write that is carried out
+clears the bit of its bank, whichever table it writes, so a bank is never
+fitted while it is partly rewritten. Refused writes, reads, BASIS_ADDR
+writes and frame pulses leave the bits as they are, and reset clears both.
+Table reads do not depend on LOADED. The block does not check which words
+were written before the bit was set, and a word not written since reset
+holds an undefined value.
+
+Setting or clearing LOADED counts as a table write. A write of BASIS_LOADED
+that would change the bit of a bank in use is refused and changes neither
+bit. A write that keeps the bit of every bank in use is carried out, so the
+host can load one bank while chirps use the other, and then set its bit by
+reading BASIS_LOADED and writing it back with that bit set.
+
+A chirp takes the LOADED bit of its basis bank at its chirp pulse, together
+with the chirp record. From the next cycle the bank is in use, so the bit
+cannot change under the chirp. A profile switch at a frame pulse to another
+basis bank applies to the chirps opened after that pulse, each with the bit
+of its own bank. The outcome of each host access that meets a chirp on a
+basis bank is listed below.
+
+============================================  ===============================
+host access                                   outcome
+============================================  ===============================
+BASIS_DATA read or write to a bank in use     refused, LOADED unchanged
+BASIS_LOADED write changing a bank in use     refused, neither bit changes
+BASIS_LOADED write keeping every bank in use  carried out
+BASIS_DATA write in the chirp pulse cycle     carried out, the bank is not
+                                              loaded and the chirp is not
+                                              fitted
+BASIS_LOADED write in the chirp pulse cycle   carried out, the chirp uses
+                                              the new bit
+============================================  ===============================
+
 6.8 Descriptor and completion queues
 ------------------------------------
 
 A write of DESC_PUSH pushes a descriptor made of the staged DESC_BASE,
 DESC_CSTRIDE and DESC_HSTRIDE and the written COUNT and IRQ. It is refused
-when the queue holds four descriptors or COUNT is zero. CPL_FRAME to
+when COUNT is zero, or when the queue holds four descriptors and no frame
+pulse takes one in that cycle. A frame pulse takes its descriptor one cycle
+after the pulse, so a descriptor pushed by a write that completes in or
+before the cycle of the pulse belongs to that frame. CPL_FRAME to
 CPL_ERRORS show the oldest completion record (zero when none). A write of
 CPL_POP removes it and is refused when the queue is empty.
+
+Every queue takes a push in the cycle in which its oldest entry is removed,
+even when it is full. A DESC_PUSH in the cycle in which a frame pulse takes
+a descriptor from a full queue is accepted, and a completion or error record
+that arrives in the cycle of a CPL_POP or ERR_POP is kept. A pop of an empty
+queue is refused even when a push arrives in the same cycle.
 
 7 Error Log
 ===========
@@ -701,7 +808,8 @@ Every error sets a status bit, a counter where one is listed, and a record in
 a 16-entry log. A record holds a code, the low 12 bits of the frame and chirp
 numbers, a source (stream or channel) and a 32-bit detail. ERR_HEAD and
 ERR_DETAIL show the oldest record. A write of ERR_POP removes it and is
-refused when the log is empty. A record that finds the log full is lost, and
+refused when the log is empty. A record that finds the log full, and no
+ERR_POP in the same cycle, is lost. It is counted in CNT_LOG_LOST, and
 ERR_STATUS bit 8 and LOG_OVF are set. The codes are listed below.
 
 ====  ============  ==========  ==================================================
@@ -732,12 +840,18 @@ stream where the source is a stream. STRAY and INPUT_WAIT records carry the
 number of the next chirp of the current frame in their chirp field.
 Records from different units that meet in one cycle are written in the
 order chirp timing, output DMA, estimator. Chirp timing keeps the records of
-up to four closed chirps while they wait for the log. A record that finds
-that queue full is lost in the same way as one that finds the log full, so
-ERR_STATUS bit 8 and LOG_OVF are set and no record is lost without them.
-The estimator's records are written when a chirp's fit is decided, one
-FIT_REJECT for every rejected fit and then one STALE when the profile
-becomes stale.
+up to four closed chirps while they wait for the log. A chirp that closes
+while four wait loses its records, unless the oldest leaves in that cycle.
+A stray or input-wait run whose stream still has the record of its previous
+run of that kind waiting loses its record. These records are lost in the
+same way as one that finds the log full, so they are counted in
+CNT_LOG_LOST and set ERR_STATUS bit 8 and LOG_OVF, and no record is lost
+without them.
+The estimator's records are written when a chirp's fit is decided, in chirp
+order, one FIT_REJECT for every rejected fit and then one STALE when the
+profile becomes stale. The estimator keeps up to four records while they
+wait for the log, and a record that finds that queue full is lost in the
+same way, counted in CNT_LOG_LOST with ERR_STATUS bit 8 and LOG_OVF set.
 
 8 Flow Control
 ==============
@@ -764,7 +878,8 @@ of the whole block. While in reset:
 - writes in flight are abandoned, so the AXI subordinate must share this
   reset.
 
-RAM contents are not reset, and nothing reads them before writing them. An
+RAM contents are not reset, and both LOADED bits are cleared, so a fit reads
+a basis table only after the host has set its bank loaded again. An
 APB access started in the first cycle after ``rst_n`` rises is held with
 wait states until the block leaves reset and then completes normally. After
 reset the block is disabled (CTRL.ENABLE clear).

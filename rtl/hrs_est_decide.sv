@@ -9,20 +9,18 @@ module hrs_est_decide
     input  logic                                     rst_n,
     // Closed accumulator buffers
     input  logic            [             1:0]       proj_dec_closed,
-    input  logic            [             1:0][15:0] proj_dec_jumps,
     output logic                                     dec_proj_read_buffer,
     output logic            [             3:0]       dec_proj_read_row,
     input  logic signed     [            63:0]       proj_dec_read_value,
     output logic                                     dec_proj_release,
     output logic                                     dec_proj_release_buffer,
-    // Oldest undecided chirp, and the fit settings of the oldest one with a
-    // basis
+    // Oldest undecided chirp with an entry and a basis, and its settings
     input  logic                                     queue_dec_valid,
-    input  logic                                     queue_dec_written,
-    input  logic                                     queue_dec_dropped,
     input  logic            [CBUF_ENTRY_W-1:0]       queue_dec_entry,
-    input  logic                                     queue_dec_basis_bank,
-    input  logic            [             7:0]       queue_dec_close_causes,
+    input  logic                                     queue_dec_fitted,
+    input  logic                                     queue_dec_buffer,
+    input  logic            [            15:0]       queue_dec_jumps,
+    input  logic            [       REJ_W-1:0]       queue_dec_close_causes,
     input  logic            [            11:0]       queue_dec_frame,
     input  logic            [            11:0]       queue_dec_chirp,
     input  logic            [   PROFILE_W-1:0]       queue_dec_profile,
@@ -34,13 +32,16 @@ module hrs_est_decide
     input  logic            [            31:0]       queue_dec_gate_limit,
     input  logic            [             3:0]       queue_dec_track_shift,
     input  logic signed     [            31:0]       queue_dec_phase_scale,
+    input  logic                                     queue_dec_basis_bank,
+    input  logic                                     queue_dec_reset,
+    input  logic            [            15:0]       queue_dec_dropped,
     output logic                                     dec_queue_pop,
-    output logic                                     dec_fit_pop,
+    // Chirp without a basis at its triage
+    input  logic                                     triage_dec_unfitted,
+    input  logic            [CBUF_ENTRY_W-1:0]       triage_dec_entry,
     // Seed coefficients of a chirp-buffer entry
     output logic            [CBUF_ENTRY_W-1:0]       dec_seed_entry,
     input  hrs_coef_t                                seed_dec_coef,
-    // Host profile resets
-    input  logic            [  N_PROFILES-1:0]       regs_est_profile_reset,
     // Coefficient unit
     output logic                                     dec_coef_start,
     output logic            [             2:0]       dec_coef_order,
@@ -70,6 +71,8 @@ module hrs_est_decide
   localparam int COEF_W = 32;
   localparam int TRACK_W = 48;
   localparam int TRACK_FRAC = 16;
+  localparam int TRACK_HALF_W = 24;
+  localparam int DIFF_LOW_W = 24;
   localparam int DIFF_W = TRACK_W + 1;
   localparam int SUM_W = 66;
   localparam int SUM_HALF_W = 32;
@@ -105,7 +108,7 @@ module hrs_est_decide
   state_e                         state_q;
   logic                           buffer_q;
   logic                           start;
-  logic            [         7:0] judge_causes;
+  logic            [   REJ_W-1:0] judge_causes;
   logic                           judge_accept;
   logic                           judge_gate;
   logic            [        15:0] judge_hold;
@@ -115,19 +118,18 @@ module hrs_est_decide
   logic            [SAMPLE_W-1:0] queue_samples_q;
 
   logic                           read_go;
-  logic                           unfitted_take;
+  logic                           fitted_q;
 
-  // A chirp with a basis goes to the sequencer, which then waits for its
-  // buffer to close. A chirp without one is decided as it leaves the queue.
-  assign start         = state_q == S_IDLE && queue_dec_valid && queue_dec_written;
-  assign read_go       = (start || state_q == S_CLOSE) && proj_dec_closed[buffer_q];
-  assign unfitted_take = queue_dec_valid && !queue_dec_written;
+  // A fitted chirp waits for its buffer to close. A chirp rejected without a
+  // fit goes straight to the judgement.
+  assign start = state_q == S_IDLE && queue_dec_valid;
+  assign read_go = (start && queue_dec_fitted && proj_dec_closed[queue_dec_buffer])
+                || (state_q == S_CLOSE && proj_dec_closed[buffer_q]);
 
   // ==========================================================================
   // Chirp of the decision
   // ==========================================================================
 
-  logic                           dropped_q;
   logic        [CBUF_ENTRY_W-1:0] entry_q;
   logic        [            11:0] frame_q;
   logic        [            11:0] chirp_q;
@@ -140,12 +142,14 @@ module hrs_est_decide
   logic        [            31:0] gate_limit_q;
   logic        [             3:0] track_shift_q;
   logic signed [            31:0] phase_scale_q;
-  logic        [             7:0] close_causes_q;
+  logic        [       REJ_W-1:0] close_causes_q;
   logic        [            15:0] jumps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dropped_q        <= 1'b0;
+      fitted_q         <= 1'b0;
+      buffer_q         <= 1'b0;
+      jumps_q          <= '0;
       entry_q          <= '0;
       frame_q          <= '0;
       chirp_q          <= '0;
@@ -160,7 +164,9 @@ module hrs_est_decide
       phase_scale_q    <= '0;
       close_causes_q   <= '0;
     end else if (start) begin
-      dropped_q        <= queue_dec_dropped;
+      fitted_q         <= queue_dec_fitted;
+      buffer_q         <= queue_dec_buffer;
+      jumps_q          <= queue_dec_jumps;
       entry_q          <= queue_dec_entry;
       frame_q          <= queue_dec_frame;
       chirp_q          <= queue_dec_chirp;
@@ -177,16 +183,7 @@ module hrs_est_decide
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      jumps_q <= '0;
-    end else if (read_go) begin
-      jumps_q <= proj_dec_jumps[buffer_q];
-    end
-  end
-
-  assign dec_queue_pop = start || unfitted_take;
-  assign dec_fit_pop   = start;
+  assign dec_queue_pop = start;
 
   // ==========================================================================
   // Profile state
@@ -198,7 +195,6 @@ module hrs_est_decide
   logic [N_PROFILES-1:0][SAMPLE_W-1:0]              tag_samples_q;
   logic [N_PROFILES-1:0][         2:0]              tag_order_q;
   logic [N_PROFILES-1:0]                            tag_bank_q;
-  logic [N_PROFILES-1:0]                            reset_pending_q;
   logic [N_PROFILES-1:0][ N_TRACK-1:0][TRACK_W-1:0] track_q;
   logic [N_PROFILES-1:0][ N_TRACK-1:0][ COEF_W-1:0] good_q;
 
@@ -207,8 +203,13 @@ module hrs_est_decide
   logic                                             has_fit_w;
   logic                                             stale_w;
   logic [          15:0]                            hold_w;
+  logic [          16:0]                            hold_start;
 
-  assign cleared = reset_pending_q[queue_dec_profile]
+  // Chirps of the profile dropped since its last decision count as held
+  assign hold_start = (cleared ? 17'd0 : {1'b0, hold_q[queue_dec_profile]})
+                    + {1'b0, queue_dec_dropped};
+
+  assign cleared = queue_dec_reset
                 || tag_samples_q[queue_dec_profile] != queue_dec_samples
                 || tag_order_q[queue_dec_profile] != queue_dec_order
                 || tag_bank_q[queue_dec_profile] != queue_dec_basis_bank;
@@ -221,23 +222,10 @@ module hrs_est_decide
     end else if (start) begin
       has_fit_w <= has_fit_q[queue_dec_profile] && !cleared;
       stale_w   <= stale_q[queue_dec_profile] && !cleared;
-      hold_w    <= cleared ? '0 : hold_q[queue_dec_profile];
+      hold_w    <= hold_start[16] ? HOLD_MAX : hold_start[15:0];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_pending_q <= '0;
-    end else begin
-      for (int p = 0; p < N_PROFILES; p++) begin
-        if (regs_est_profile_reset[p]) begin
-          reset_pending_q[p] <= 1'b1;
-        end else if (start && queue_dec_profile == PROFILE_W'(p)) begin
-          reset_pending_q[p] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ==========================================================================
   // Sequencer
@@ -255,7 +243,6 @@ module hrs_est_decide
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= S_IDLE;
-      buffer_q      <= 1'b0;
       row_q         <= '0;
       drain_q       <= '0;
       step_q        <= '0;
@@ -266,8 +253,10 @@ module hrs_est_decide
           if (read_go) begin
             state_q <= S_READ;
             row_q   <= '0;
-          end else if (start) begin
+          end else if (start && queue_dec_fitted) begin
             state_q <= S_CLOSE;
+          end else if (start) begin
+            state_q <= S_JUDGE;
           end
         end
         S_CLOSE: begin
@@ -317,7 +306,7 @@ module hrs_est_decide
           end
         end
         S_COEF: begin
-          state_q <= !dropped_q && est_fit_q.decision != FIT_SEED ? S_WAIT : S_SEND;
+          state_q <= est_fit_q.decision != FIT_SEED ? S_WAIT : S_SEND;
         end
         S_WAIT: begin
           if (coef_dec_done) begin
@@ -325,8 +314,7 @@ module hrs_est_decide
           end
         end
         S_SEND: begin
-          buffer_q <= ~buffer_q;
-          state_q  <= new_stale_q ? S_STALE : S_IDLE;
+          state_q <= new_stale_q ? S_STALE : S_IDLE;
         end
         default: state_q <= S_IDLE;
       endcase
@@ -433,28 +421,47 @@ module hrs_est_decide
   // Squares and gate distance
   // ==========================================================================
 
-  logic                                   in_order_s2;
-  logic                                   square_valid_s3;
-  logic                                   square_valid_s4;
-  logic                                   square_valid_s5;
-  logic signed [       63:0]              square_s5;
-  logic        [  SUM_W-1:0]              square_sum;
-  logic                                   gate_valid_s3;
-  logic signed [ DIFF_W-1:0]              diff_s3;
-  logic signed [TRACK_W-1:0]              track_s3;
-  logic        [        2:0]              gate_row_s3;
-  logic                                   gate_valid_s4;
-  logic        [        2:0]              gate_row_s4;
-  logic signed [TRACK_W-1:0]              track_s4;
-  logic signed [TRACK_W-1:0]              track_step_s4;
-  logic        [N_TRACK-1:0][TRACK_W-1:0] track_next_q;
-  logic        [ DIFF_W-2:0]              magnitude_s3;
-  logic        [ DIFF_W-2:0]              distance_max_q;
+  logic                                                in_order_s2;
+  logic                                                square_valid_s3;
+  logic                                                square_valid_s4;
+  logic                                                square_valid_s5;
+  logic signed [                    63:0]              square_s5;
+  logic        [               SUM_W-1:0]              square_sum;
+  logic                                                gate_valid_s3;
+  logic        [                     2:0]              gate_row_s3;
+  logic        [            DIFF_LOW_W:0]              diff_low_s3;
+  logic signed [                    31:0]              coef_s3;
+  logic signed [             TRACK_W-1:0]              track_s3;
+  logic                                                gate_valid_s4;
+  logic        [                     2:0]              gate_row_s4;
+  logic signed [              DIFF_W-1:0]              diff_s4;
+  logic signed [             TRACK_W-1:0]              track_s4;
+  logic                                                gate_valid_s5;
+  logic        [                     2:0]              gate_row_s5;
+  logic        [              DIFF_W-2:0]              magnitude_s4;
+  logic        [              DIFF_W-2:0]              magnitude_s5;
+  logic signed [             TRACK_W-1:0]              track_s5;
+  logic signed [             TRACK_W-1:0]              track_step_s5;
+  logic                                                gate_valid_s6;
+  logic        [                     2:0]              gate_row_s6;
+  logic        [        TRACK_HALF_W-1:0]              track_low_s6;
+  logic                                                track_carry_s6;
+  logic        [TRACK_W-TRACK_HALF_W-1:0]              track_high_s6;
+  logic        [TRACK_W-TRACK_HALF_W-1:0]              track_step_high_s6;
+  logic        [          TRACK_HALF_W:0]              track_low_sum;
+  logic        [             N_TRACK-1:0][TRACK_W-1:0] track_next_q;
+  logic        [              DIFF_W-2:0]              distance_max_q;
+  logic        [            DIFF_LOW_W:0]              diff_low_now;
+  logic signed [   DIFF_W-DIFF_LOW_W-1:0]              diff_high_now;
 
-  logic signed [ DIFF_W-1:0]              diff_now;
-
+  // The gate difference c * 2^16 - x is taken in two halves, the upper one
+  // with the borrow a cycle later
   assign in_order_s2 = coef_valid_s2 && coef_row_s2 <= order_q;
-  assign diff_now    = (DIFF_W'(coef_s2) <<< TRACK_FRAC) - DIFF_W'(track_s2);
+  assign diff_low_now  = {1'b0, coef_s2[DIFF_LOW_W-TRACK_FRAC-1:0], TRACK_FRAC'(0)}
+                       - {1'b0, track_s2[DIFF_LOW_W-1:0]};
+  assign diff_high_now = (DIFF_W - DIFF_LOW_W)'(coef_s3 >>> (DIFF_LOW_W - TRACK_FRAC))
+                       - (DIFF_W - DIFF_LOW_W)'(track_s3 >>> DIFF_LOW_W)
+                       - (DIFF_W - DIFF_LOW_W)'(diff_low_s3[DIFF_LOW_W]);
 
   hrs_est_mult_wide #(
       .SQUARE(1'b1)
@@ -468,27 +475,46 @@ module hrs_est_decide
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_valid_s3 <= 1'b0;
-      square_valid_s4 <= 1'b0;
-      square_valid_s5 <= 1'b0;
-      gate_valid_s3   <= 1'b0;
-      gate_row_s3     <= '0;
-      diff_s3         <= '0;
-      track_s3        <= '0;
-      gate_valid_s4   <= 1'b0;
-      gate_row_s4     <= '0;
-      track_s4        <= '0;
-      track_step_s4   <= '0;
-      track_next_q    <= '0;
+      square_valid_s3    <= 1'b0;
+      square_valid_s4    <= 1'b0;
+      square_valid_s5    <= 1'b0;
+      gate_valid_s3      <= 1'b0;
+      gate_row_s3        <= '0;
+      diff_low_s3        <= '0;
+      coef_s3            <= '0;
+      track_s3           <= '0;
+      gate_valid_s4      <= 1'b0;
+      gate_row_s4        <= '0;
+      diff_s4            <= '0;
+      track_s4           <= '0;
+      gate_valid_s5      <= 1'b0;
+      gate_row_s5        <= '0;
+      magnitude_s5       <= '0;
+      track_s5           <= '0;
+      track_step_s5      <= '0;
+      gate_valid_s6      <= 1'b0;
+      gate_row_s6        <= '0;
+      track_low_s6       <= '0;
+      track_carry_s6     <= 1'b0;
+      track_high_s6      <= '0;
+      track_step_high_s6 <= '0;
+      track_next_q       <= '0;
     end else begin
       square_valid_s3 <= in_order_s2;
       square_valid_s4 <= square_valid_s3;
       square_valid_s5 <= square_valid_s4;
       gate_valid_s3   <= in_order_s2 && coef_row_s2 != '0;
       if (in_order_s2 && coef_row_s2 != '0) begin
-        diff_s3     <= diff_now;
-        track_s3    <= track_s2;
         gate_row_s3 <= coef_row_s2;
+        diff_low_s3 <= diff_low_now;
+        coef_s3     <= coef_s2;
+        track_s3    <= track_s2;
+      end
+      gate_valid_s4 <= gate_valid_s3;
+      if (gate_valid_s3) begin
+        gate_row_s4 <= gate_row_s3;
+        diff_s4     <= {diff_high_now, diff_low_s3[DIFF_LOW_W-1:0]};
+        track_s4    <= track_s3;
       end
       // The tracking filter's next value is formed here, well ahead of the
       // profile update, which then only selects it. The update behind the
@@ -496,28 +522,44 @@ module hrs_est_decide
       // and the add in one cycle. The step is taken modulo 2^48, because the
       // updated value always lies between the old one and the new
       // coefficient.
-      gate_valid_s4 <= gate_valid_s3;
-      if (gate_valid_s3) begin
-        gate_row_s4   <= gate_row_s3;
-        track_s4      <= track_s3;
-        track_step_s4 <= TRACK_W'(diff_s3 >>> track_shift_q);
-      end
+      gate_valid_s5 <= gate_valid_s4;
       if (gate_valid_s4) begin
-        track_next_q[gate_row_s4-3'd1] <= track_s4 + track_step_s4;
+        gate_row_s5   <= gate_row_s4;
+        magnitude_s5  <= magnitude_s4;
+        track_s5      <= track_s4;
+        track_step_s5 <= TRACK_W'(diff_s4 >>> track_shift_q);
+      end
+      // The next value is added in two halves, the upper one with the carry
+      // a cycle later
+      gate_valid_s6 <= gate_valid_s5;
+      if (gate_valid_s5) begin
+        gate_row_s6        <= gate_row_s5;
+        track_low_s6       <= track_low_sum[TRACK_HALF_W-1:0];
+        track_carry_s6     <= track_low_sum[TRACK_HALF_W];
+        track_high_s6      <= track_s5[TRACK_W-1:TRACK_HALF_W];
+        track_step_high_s6 <= track_step_s5[TRACK_W-1:TRACK_HALF_W];
+      end
+      if (gate_valid_s6) begin
+        track_next_q[gate_row_s6-3'd1] <= {
+          track_high_s6 + track_step_high_s6 + (TRACK_W - TRACK_HALF_W)'(track_carry_s6),
+          track_low_s6
+        };
       end
     end
   end
 
   // |d| taken as d, or -d - 1 below zero
-  assign magnitude_s3 = diff_s3[DIFF_W-1] ? ~diff_s3[DIFF_W-2:0] : diff_s3[DIFF_W-2:0];
+  assign magnitude_s4 = diff_s4[DIFF_W-1] ? ~diff_s4[DIFF_W-2:0] : diff_s4[DIFF_W-2:0];
+  assign track_low_sum = {1'b0, track_s5[TRACK_HALF_W-1:0]}
+                       + {1'b0, track_step_s5[TRACK_HALF_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       distance_max_q <= '0;
     end else if (start) begin
       distance_max_q <= '0;
-    end else if (gate_valid_s3 && magnitude_s3 > distance_max_q) begin
-      distance_max_q <= magnitude_s3;
+    end else if (gate_valid_s5 && magnitude_s5 > distance_max_q) begin
+      distance_max_q <= magnitude_s5;
     end
   end
 
@@ -600,6 +642,9 @@ module hrs_est_decide
     if (!rst_n) begin
       residual_q <= '0;
       distance_q <= '0;
+    end else if (start) begin
+      residual_q <= '0;
+      distance_q <= '0;
     end else if (state_q == S_RESIDUAL) begin
       residual_q <= residual_clamped;
       distance_q <= distance_max_q[DIFF_W-2:TRACK_FRAC];
@@ -638,6 +683,9 @@ module hrs_est_decide
       partial_q <= '0;
       root_q    <= '0;
     end else begin
+      if (start) begin
+        root_q <= '0;
+      end
       unique case (state_q)
         S_RESIDUAL: begin
           work_q    <= residual_clamped;
@@ -667,8 +715,8 @@ module hrs_est_decide
   always_comb begin
     judge_causes = close_causes_q;
     judge_causes[REJ_JUMPS] = jumps_q > jump_limit_q;
-    judge_causes[REJ_RESIDUAL] = residual_q > residual_limit_q;
-    judge_causes[REJ_GATE] = judge_gate && distance_q > gate_limit_q;
+    judge_causes[REJ_RESIDUAL] = fitted_q && residual_q > residual_limit_q;
+    judge_causes[REJ_GATE] = fitted_q && judge_gate && distance_q > gate_limit_q;
     judge_accept = judge_causes == '0;
     judge_hold = judge_accept ? '0 : hold_w == HOLD_MAX ? hold_w : hold_w + 16'd1;
     judge_stale = !judge_accept && has_fit_w && (stale_w || judge_hold >= hold_limit_q);
@@ -788,7 +836,7 @@ module hrs_est_decide
   // Coefficients E
   // ==========================================================================
 
-  assign dec_coef_start   = state_q == S_COEF && !dropped_q && est_fit_q.decision != FIT_SEED;
+  assign dec_coef_start   = state_q == S_COEF && est_fit_q.decision != FIT_SEED;
   assign dec_coef_order   = order_q;
   assign dec_coef_bank    = basis_bank_q;
   assign dec_coef_scale   = phase_scale_q;
@@ -831,7 +879,7 @@ module hrs_est_decide
     no_basis_fit.reject_cause[REJ_NO_BASIS] = 1'b1;
   end
 
-  assign unfitted_push = unfitted_take && !queue_dec_dropped;
+  assign unfitted_push = triage_dec_unfitted;
 
   hrs_fifo #(
       .DEPTH(CBUF_ENTRIES),
@@ -840,7 +888,7 @@ module hrs_est_decide
       .clk             (clk),
       .rst_n           (rst_n),
       .fifo_push       (unfitted_push),
-      .fifo_push_data  (queue_dec_entry),
+      .fifo_push_data  (triage_dec_entry),
       .fifo_full       (unfitted_full),
       .fifo_almost_full(unused_unfitted_almost_full),
       .fifo_pop        (unfitted_send),
@@ -873,7 +921,7 @@ module hrs_est_decide
   logic seq_send;
   logic seq_seed;
 
-  assign seq_send            = state_q == S_SEND && !dropped_q;
+  assign seq_send            = state_q == S_SEND;
   assign seq_seed            = est_fit_q.decision == FIT_SEED;
   assign unfitted_send       = !unfitted_empty && !seq_send;
 
