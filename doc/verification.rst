@@ -45,7 +45,7 @@ group               tests  scope
 ==================  =====  ====================================================
 top-level cases     46     both builds, end to end against the model, with the
                            measured figures of the README
-top-level, further  41     the same cases on seed 2 (``<case>_seed2``), and
+top-level, further  51     the same cases on seed 2 (``<case>_seed2``), and
 seeds                      the cases that failed on seeds 3 and 5
 front end           6      conditioner bit-exact, every chirp flag case, the
                            chirp-buffer pool and its overrun, chirps after an
@@ -65,10 +65,10 @@ estimator           11     fits, host table reads, every rejection cause,
 primitives          3      FIFO, skid, every RAM tiling
 ==================  =====  ====================================================
 
-Eight tests are listed as known failing in ``dv/known_failing.txt``,
+Six tests are listed as known failing in ``dv/known_failing.txt``,
 each with its reason. They run, and their failure does not fail
 ``make test``. top_linearization_wide and top_interference miss a figure of
-merit on seed 1. The other six are the runs on seeds 2 and 3 that failed
+merit on seed 1. The other four are their runs on seeds 2 and 3
 (section 2.2). Every other run passed in the last full ``make test``,
 which was run before the further seeds were declared (184 runs on the two
 simulators), and every other run of the further seeds passed in the run of

@@ -147,6 +147,14 @@ $(eval $(call top_case_seed,top_input_wait,small,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_data_first,large,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_basis_unwritten,small,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_addr_wrap,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_seq_glitch,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_seq_glitch_small,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_seq_short_chirps,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_seq_short_small,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basis_partial,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basis_partial_large,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basis_switch,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basis_switch_small,small,$(TOP_TIMEOUT),2))
 
 # Seeds on which a case failed, kept as they were found, and seeds 4 and 5 of
 # the reference burst case
