@@ -307,43 +307,39 @@ chirp timing's and the estimator's records reach it is not specified under
 such a load. The case pops them without reading their contents and then
 checks ERR_STATUS, the counters and every later record.
 
-The cases were run in two partial merges, on both simulators, because the
-register file's LOADED bits and the estimator's queueing change were made
-apart. The results are listed below. In the second merge the register file
-had no BASIS_LOADED, so for that run only the model took a bank as LOADED
-from its first written word and the cases wrote no BASIS_LOADED.
+The cases and the estimator cases were run on the integrated design, with
+the register file's LOADED bits and the estimator's queueing change, on both
+simulators. Every run listed below passed.
 
-.. table:: Runs of the estimator cases before integration
+.. table:: Runs of the estimator cases on the integrated design
 
-   ==========================  ================================  ================================
-   Case                        LOADED bits, earlier estimator    queueing change, no LOADED bits
-   ==========================  ================================  ================================
-   top_seq_glitch              failed (spacing assertion,        passed
-                               fit queue overflow, cycle limit)
-   top_seq_glitch_small        failed (same)                     passed
-   top_seq_short_chirps        failed (same)                     passed
-   top_seq_short_small         failed (same)                     passed
-   top_basis_partial           passed                            not run
-   top_basis_partial_large     passed                            not run
-   top_basis_switch            passed                            not run
-   top_basis_switch_small      passed                            not run
-   top_est_robust              failed (residuals of chirps now   passed
-                               rejected without a fit)
-   top_est_review              failed (same)                     passed
-   top_est_basic_small         passed                            passed
-   top_est_basic_large         passed                            passed
-   top_lin_fitted              passed                            passed
-   top_est_wrap_burst          passed                            passed
-   top_est_reset               passed                            passed
-   top_est_no_basis            passed                            passed
-   top_basis_unwritten         passed                            not run
-   top_regs                    passed                            not run
-   ==========================  ================================  ================================
+   ============================================  ====  =======
+   Tests                                         Runs  Passed
+   ============================================  ====  =======
+   the eight cases above and their seed-2 runs   32    32
+   top_est_basic_large, top_est_basic_small,     40    40
+   top_lin_fitted, top_est_robust,
+   top_est_wrap_burst, top_est_review,
+   top_est_reset, top_est_no_basis,
+   top_basis_unwritten, top_regs and their
+   seed-2 runs
+   top_flag_storm, top_irq_clear, top_overrun,   10    10
+   top_long_stall, top_single_sample
+   ============================================  ====  =======
 
-Each failure in the first column is a rule of the queueing change and was
-expected of the earlier estimator. The glitch cases run about 250,000
-cycles (large) and 160,000 cycles (small), in under 20 s a simulator, and
-their case generation takes about a minute.
+The runs were started with ``make test TESTS="<tests>"`` in three groups.
+top_est_robust, top_est_robust_seed2 and top_est_review pass and have left
+``dv/known_failing.txt``.
+
+Before the integration, the earlier estimator stopped the four fast-chirp
+cases on its spacing assertion or a fit queue overflow and then ran into the
+cycle limit, and gave top_est_robust and top_est_review residuals for
+chirps that the changed estimator rejects without a fit. With the queueing
+change alone, and a bank taken as LOADED from its first written word for
+that run only, the fast-chirp cases and the estimator cases already matched
+the model. The glitch cases run about 250,000 cycles (large) and 160,000
+cycles (small) in under 20 s a simulator, and every pre-step of the eight
+takes under 10 s. Each of them also runs on seed 2 (``<case>_seed2``).
 
 3 Mutants
 =========
