@@ -24,6 +24,7 @@ from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, OPEN_TO_FIRST_BEAT,  # no
                       enable, hann_window, layout, load_window, push_desc, random_cond,
                       read_counters, rect_window, tone_samples, write_cond, write_profile,
                       write_seed)
+import ctrl_cases                                                # noqa: E402
 import expected as X                                             # noqa: E402
 import fit_cases                                                 # noqa: E402
 import seq_cases                                                 # noqa: E402
@@ -1079,6 +1080,10 @@ def top_size_mix(seed):
     return _size_frame("top_size_mix", seed, [2048, 256], 0x28000000)
 
 
+def top_size_mix512(seed):
+    return _size_frame("top_size_mix512", seed, [2048, 512], 0x2C000000)
+
+
 def top_small_length_change(seed):
     rng = np.random.default_rng(seed)
     case = Case("top_small_length_change", seed, "small")
@@ -1454,6 +1459,8 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_overrun, top_flag_storm, top_irq_clear,
                                   top_single_sample, top_slow_response, top_data_first, top_reset_waits,
                                   top_input_wait, top_addr_wrap)}
+CASES[top_size_mix512.__name__] = top_size_mix512
+CASES.update(ctrl_cases.CASES)
 CASES.update(fit_cases.CASES)
 CASES.update(seq_cases.CASES)
 

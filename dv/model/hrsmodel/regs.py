@@ -59,15 +59,16 @@ PROFILE_BASE = 0x100
 SEED_BASE = 0x200
 COND_BASE = 0x400
 COND_REF = 0x600
+CNT_LOG_LOST = 0x0D0
 
 COUNTERS = ("CNT_CHIRPS", "CNT_WRITTEN", "CNT_DROPPED", "CNT_STRAY", "CNT_LONG",
             "CNT_SHORT", "CNT_MISALIGNED", "CNT_LATE", "CNT_CLIP", "CNT_INPUT_WAIT",
             "CNT_BRESP", "CNT_FIT_REJECT", "CNT_TIMEOUT", "CNT_STALL", "CNT_CPL_LOST",
-            "CNT_FIT_ACCEPT", "CNT_STALE")
+            "CNT_FIT_ACCEPT", "CNT_STALE", "CNT_LOG_LOST")
 
-# The last two counters sit after CNT_CLEAR
+# The last three counters sit after CNT_CLEAR
 COUNTER_OFFSET = dict(zip(COUNTERS, [CNT_BASE + 4 * index for index in range(15)]
-                          + [CNT_FIT_ACCEPT, CNT_STALE]))
+                          + [CNT_FIT_ACCEPT, CNT_STALE, CNT_LOG_LOST]))
 COUNTER_AT = {offset: name for name, offset in COUNTER_OFFSET.items()}
 
 PROFILE_REGS = (
