@@ -492,9 +492,15 @@ def test_estimator_against_unit_model():
         if step in (20, 41):
             ours.reset_profile(profile)
             model.reset_profile(profile)
-        got = ours.decide(chirp, residuals[:delivered].tolist(), jumps, tables)
+        # chirps far apart, so every one takes a buffer; a close cause rejects without a fit
+        chirp.update(open_cycle=1000 * step, done_cycle=1000 * step + 500)
+        condemned = bool(estimator.Estimator.close_causes(chirp))
+        if condemned:
+            got = ours.reject_unfitted(chirp, jumps, tables, busy=False)
+        else:
+            got = ours.decide(chirp, residuals[:delivered].tolist(), jumps, tables)
         want = model.decide(chirp, list(enumerate(residuals[:delivered].tolist())), jumps)
-        for key in ("decision", "causes", "residual", "hold", "distance"):
+        for key in ("decision", "causes", "residual", "hold") + (() if condemned else ("distance",)):
             assert got[key] == want[key], (step, key)
         assert got["coef"] == want["coef"]
         assert got["applied"] == model.fits[-1][-1]
