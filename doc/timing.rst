@@ -212,7 +212,7 @@ interpolation reciprocal to its product        -151 ps  42
 (``u_mitigate`` repair and detector)
 ``apb_paddr`` to the flops of the estimator's  -147 ps  613
 basis and matrix tables
-projection residual register to the first     -146 ps  46
+projection residual register to the first      -146 ps  46
 products (``u_estimator.u_project``)
 gate subtraction of the estimator's decision   -62 ps   4
 =============================================  =======  ====

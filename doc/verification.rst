@@ -43,9 +43,9 @@ every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     41     both builds, end to end against the model, with the
+top-level cases     49     both builds, end to end against the model, with the
                            measured figures of the README
-top-level, further  46     the same cases on seed 2 (``<case>_seed2``), and
+top-level, further  54     the same cases on seed 2 (``<case>_seed2``), and
 seeds                      the cases that failed on seeds 3 and 5
 front end           6      conditioner bit-exact, every chirp flag case, the
                            chirp-buffer pool and its overrun, chirps after an
@@ -65,10 +65,10 @@ estimator           11     fits, host table reads, every rejection cause,
 primitives          3      FIFO, skid, every RAM tiling
 ==================  =====  ====================================================
 
-Eight tests are listed as known failing in ``dv/known_failing.txt``,
+Six tests are listed as known failing in ``dv/known_failing.txt``,
 each with its reason. They run, and their failure does not fail
 ``make test``. top_linearization_wide and top_interference miss a figure of
-merit on seed 1. The other six are the runs on seeds 2 and 3 that failed
+merit on seed 1. The other four are their runs on seeds 2 and 3
 (section 2.2). Every other run passed in the last full ``make test``,
 which was run before the further seeds were declared (184 runs on the two
 simulators), and every other run of the further seeds passed in the run of
@@ -267,6 +267,80 @@ only after W data of its burst has been offered. On the RTL they were first
 run against, every read of a bank never written since reset returned the RAM
 contents instead of zero, which fails top_basis_unwritten and the BASIS_DATA
 reads of top_regs and top_est_reset.
+
+2.4 Chirps at any spacing and basis loading
+-------------------------------------------
+
+Eight top-level cases drive the estimator's decision order and the LOADED
+bits of the basis banks. The model decides every chirp at the cycles of the
+estimator's timing table, so a BUSY decision, a record and a counter read
+are judged against one cycle each, and a run that takes another buffer or
+another order fails. The cases are listed below.
+
+.. table:: Fast-chirp and basis-loading cases
+
+   =======================  =====  ==================================================
+   Case                     Build  Rule driven
+   =======================  =====  ==================================================
+   top_seq_glitch           large  a chirp pulse every cycle for 200 cycles on a
+                                   LOADED bank: four chirps stored, two of them
+                                   BUSY, 196 dropped at open and not decided, then
+                                   chirps closing 10, 100 and 171 cycles apart and
+                                   fitted chirps after them
+   top_seq_glitch_small     small  the same
+   top_seq_short_chirps     large  S = 8 at one beat a cycle and K = 7 in bursts 13,
+                                   40, 100 and 180 cycles apart, BUSY in the first
+                                   two bursts only
+   top_seq_short_small      small  the same
+   top_basis_partial        small  a partly written bank never fitted, LOADED set,
+                                   cleared by a table write and by a reset, and
+                                   LOADED writes refused only where they would
+                                   change a bank in use
+   top_basis_partial_large  large  the same
+   top_basis_switch         large  bank 1 loaded while chirps use bank 0, the
+                                   profile moved to bank 1 and back at frame
+                                   pulses, refusals on the bank in use
+   top_basis_switch_small   small  the same
+   =======================  =====  ==================================================
+
+The records of the 200-cycle storm overflow the log, and the order in which
+chirp timing's and the estimator's records reach it is not specified under
+such a load. The case pops them without reading their contents and then
+checks ERR_STATUS, the counters and every later record.
+
+The cases and the estimator cases were run on the integrated design, with
+the register file's LOADED bits and the estimator's queueing change, on both
+simulators. Every run listed below passed.
+
+.. table:: Runs of the estimator cases on the integrated design
+
+   ============================================  ====  =======
+   Tests                                         Runs  Passed
+   ============================================  ====  =======
+   the eight cases above and their seed-2 runs   32    32
+   top_est_basic_large, top_est_basic_small,     40    40
+   top_lin_fitted, top_est_robust,
+   top_est_wrap_burst, top_est_review,
+   top_est_reset, top_est_no_basis,
+   top_basis_unwritten, top_regs and their
+   seed-2 runs
+   top_flag_storm, top_irq_clear, top_overrun,   10    10
+   top_long_stall, top_single_sample
+   ============================================  ====  =======
+
+The runs were started with ``make test TESTS="<tests>"`` in three groups.
+top_est_robust, top_est_robust_seed2 and top_est_review pass and have left
+``dv/known_failing.txt``.
+
+Before the integration, the earlier estimator stopped the four fast-chirp
+cases on its spacing assertion or a fit queue overflow and then ran into the
+cycle limit, and gave top_est_robust and top_est_review residuals for
+chirps that the changed estimator rejects without a fit. With the queueing
+change alone, and a bank taken as LOADED from its first written word for
+that run only, the fast-chirp cases and the estimator cases already matched
+the model. The glitch cases run about 250,000 cycles (large) and 160,000
+cycles (small) in under 20 s a simulator, and every pre-step of the eight
+takes under 10 s. Each of them also runs on seed 2 (``<case>_seed2``).
 
 3 Mutants
 =========

@@ -27,6 +27,7 @@ from scenario import (BEAT_PERIOD, FIRST_FRAME, GUARD, OPEN_TO_FIRST_BEAT,  # no
 import ctrl_cases                                                # noqa: E402
 import expected as X                                             # noqa: E402
 import fit_cases                                                 # noqa: E402
+import seq_cases                                                 # noqa: E402
 
 # ============================================================================
 # Cases
@@ -1544,6 +1545,7 @@ CASES[top_size_mix512.__name__] = top_size_mix512
 CASES.update(ctrl_cases.CASES)
 CASES.update(fit_cases.CASES)
 CASES["top_frame_full"] = top_frame_full
+CASES.update(seq_cases.CASES)
 
 
 # ============================================================================

@@ -94,6 +94,16 @@ $(eval $(call top_case,top_basis_unwritten,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_addr_wrap,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_frame_full,large,$(TOP_TIMEOUT)))
 
+# Chirps at any spacing and basis banks used only when LOADED
+$(eval $(call top_case,top_seq_glitch,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_seq_glitch_small,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_seq_short_chirps,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_seq_short_small,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basis_partial,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basis_partial_large,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basis_switch,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_basis_switch_small,small,$(TOP_TIMEOUT)))
+
 # ============================================================================
 # Further seeds
 # ============================================================================
@@ -138,6 +148,14 @@ $(eval $(call top_case_seed,top_input_wait,small,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_data_first,large,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_basis_unwritten,small,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_addr_wrap,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_seq_glitch,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_seq_glitch_small,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_seq_short_chirps,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_seq_short_small,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basis_partial,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basis_partial_large,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basis_switch,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_basis_switch_small,small,$(TOP_TIMEOUT),2))
 
 # Seeds on which a case failed, kept as they were found, and seeds 4 and 5 of
 # the reference burst case

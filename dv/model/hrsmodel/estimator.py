@@ -16,7 +16,10 @@ DECISION_NAMES = ("SEED", "ACCEPTED", "HELD", "STALE")
 
 # rejection causes, bits of header word 7
 CAUSE_BITS = dict(SHORT=0, LONG=1, CLIP=2, JUMPS=3, RESIDUAL=4, GATE=5, MISALIGNED=6,
-                  NO_BASIS=7)
+                  NO_BASIS=7, BUSY=8)
+CAUSE_MASK = 0x1FF
+CLOSE_CAUSES = (1 << CAUSE_BITS["SHORT"]) | (1 << CAUSE_BITS["LONG"]) \
+    | (1 << CAUSE_BITS["CLIP"]) | (1 << CAUSE_BITS["MISALIGNED"])
 
 
 def _rnd(x, k):
@@ -50,8 +53,9 @@ class Unknown(Exception):
 class Tables:
     """Both banks of the basis and matrix RAMs, as the host loaded them.
 
-    The RAM contents survive a reset. The row staging and the written flag of
-    each bank do not, so reset() clears them.
+    The RAM contents survive a reset. The row staging, the written flag of
+    each bank (reads of a bank never written return zero) and its LOADED bit
+    do not, so reset() clears them.
     """
 
     def __init__(self, log2_nmax):
@@ -66,10 +70,15 @@ class Tables:
         self.staging = [0] * (N_BASIS - 1)
         self.staging_known = [False] * (N_BASIS - 1)
         self.written = [False, False]
+        self.loaded = [False, False]
 
     def write(self, matrix, bank, index, value):
-        """A host write that was carried out. Any word marks its bank written."""
+        """A host write that was carried out.
+
+        Any word marks its bank written and clears its LOADED bit.
+        """
         self.written[bank] = True
+        self.loaded[bank] = False
         value &= 0x3FFFF
         if matrix:
             self.matrix[bank, index] = value
@@ -161,6 +170,7 @@ class Profile:
         self.good = [0] * 7
         self.good_identity = 0
         self.reset_pending = False
+        self.dropped = 0
 
 
 class Estimator:
@@ -173,9 +183,20 @@ class Estimator:
     def reset_profile(self, profile):
         self.profiles[profile].reset_pending = True
 
+    def take_reset(self, profile):
+        """A pending host reset, taken by a chirp with an entry and a basis at its open."""
+        pending = self.profiles[profile].reset_pending
+        self.profiles[profile].reset_pending = False
+        return pending
+
+    def count_dropped(self, profile):
+        """A chirp dropped at open with a basis counts as held for the next decision."""
+        prof = self.profiles[profile]
+        prof.dropped = min(prof.dropped + 1, 0xFFFF)
+
     @staticmethod
     def unfitted(chirp):
-        """Status of a chirp whose basis bank the host has not written since reset.
+        """Status of a chirp whose basis bank was not LOADED at its open.
 
         Nothing of the chirp reaches the profile, the identities, the counters
         or the log, and it applies its seed coefficients.
@@ -184,26 +205,80 @@ class Estimator:
                     jumps=0, coef=[0] * N_BASIS, distance=0, gate=False, rms=0,
                     became_stale=False, identity=0, applied=list(chirp["seed"]), fitted=False)
 
+    @staticmethod
+    def close_causes(chirp):
+        flags = chirp["flags"]
+        causes = 0
+        causes |= (flags["short"] & 1) << CAUSE_BITS["SHORT"]
+        causes |= (flags["long"] & 1) << CAUSE_BITS["LONG"]
+        causes |= int(flags["ref_clip"]) << CAUSE_BITS["CLIP"]
+        causes |= int(flags["misaligned"]) << CAUSE_BITS["MISALIGNED"]
+        return causes
+
+    def _tag_check(self, chirp):
+        """Clear of the profile, then the dropped chirps added to its hold count.
+
+        chirp["took_reset"] is the host reset the chirp took at its open.
+        Without it a pending reset is taken here, at the decision.
+        """
+        prof = self.profiles[chirp["profile"]]
+        tag = (chirp["samples"], chirp["order"], chirp["basis_bank"])
+        if "took_reset" in chirp:
+            reset = chirp["took_reset"]
+        else:
+            reset = prof.reset_pending
+            prof.reset_pending = False
+        if reset or prof.tag != tag:
+            prof.has_fit = prof.stale = False
+            prof.hold = 0
+        prof.tag = tag
+        prof.hold = min(prof.hold + prof.dropped, 0xFFFF)
+        prof.dropped = 0
+        return prof
+
+    def reject_unfitted(self, chirp, jumps, tables, busy, with_coef=True):
+        """A chirp rejected without a projection: close causes, or no buffer (BUSY).
+
+        RESIDUAL and GATE are not evaluated, and the residual and RMS are zero.
+        """
+        order = chirp["order"]
+        bank = chirp["basis_bank"]
+        prof = self._tag_check(chirp)
+        causes = self.close_causes(chirp)
+        causes |= int(jumps > chirp["jump_limit"]) << CAUSE_BITS["JUMPS"]
+        causes |= int(busy) << CAUSE_BITS["BUSY"]
+        was_stale = prof.stale
+        hold = min(prof.hold + 1, 0xFFFF)
+        stale = prof.has_fit and (prof.stale or hold >= chirp["hold_limit"])
+        decision = SEED if not prof.has_fit else STALE if stale else HELD
+        prof.stale = stale
+        prof.hold = hold
+        status = dict(decision=decision, causes=causes, residual=0, hold=hold, jumps=jumps,
+                      coef=[0] * N_BASIS, distance=0, gate=False, rms=0,
+                      became_stale=stale and not was_stale, fitted=True, projected=False)
+        if decision == SEED:
+            status["identity"] = 0
+            status["applied"] = list(chirp["seed"])
+        else:
+            status["identity"] = prof.good_identity
+            status["applied"] = None
+            if with_coef:
+                status["applied"] = phase_coefficients(prof.good, order, tables, bank,
+                                                       chirp["phase_scale"])
+        return status
+
     def decide(self, chirp, residuals, jumps, tables, with_coef=True):
         """Decision of one chirp from its record (dict) and its residuals.
 
-        chirp["basis_written"] is the bank's written flag as the caller
-        sampled it. Without it the flag of the tables is taken as it stands.
+        chirp["basis_loaded"] is the bank's LOADED bit as the caller sampled
+        it. Without it the bit of the tables is taken as it stands.
         """
         bank = chirp["basis_bank"]
-        if not chirp.get("basis_written", tables.written[bank]):
+        if not chirp.get("basis_loaded", tables.loaded[bank]):
             return self.unfitted(chirp)
         order = chirp["order"]
         coef, residual = project(residuals, tables, bank, order)
-        prof = self.profiles[chirp["profile"]]
-
-        # tag check
-        tag = (chirp["samples"], order, bank)
-        if prof.reset_pending or prof.tag != tag:
-            prof.has_fit = prof.stale = False
-            prof.hold = 0
-        prof.reset_pending = False
-        prof.tag = tag
+        prof = self._tag_check(chirp)
 
         # gate distance
         diff = [(coef[k] << 16) - prof.track[k - 1] for k in range(1, order + 1)]
@@ -211,12 +286,7 @@ class Estimator:
         gate = prof.has_fit and not prof.stale
 
         # causes
-        flags = chirp["flags"]
-        causes = 0
-        causes |= (flags["short"] & 1) << CAUSE_BITS["SHORT"]
-        causes |= (flags["long"] & 1) << CAUSE_BITS["LONG"]
-        causes |= int(flags["ref_clip"]) << CAUSE_BITS["CLIP"]
-        causes |= int(flags["misaligned"]) << CAUSE_BITS["MISALIGNED"]
+        causes = self.close_causes(chirp)
         causes |= int(jumps > chirp["jump_limit"]) << CAUSE_BITS["JUMPS"]
         causes |= int(residual > chirp["residual_limit"]) << CAUSE_BITS["RESIDUAL"]
         causes |= int(gate and distance > chirp["gate_limit"]) << CAUSE_BITS["GATE"]
@@ -251,7 +321,7 @@ class Estimator:
         status = dict(decision=decision, causes=causes, residual=residual, hold=hold,
                       jumps=jumps, coef=coef, distance=distance, gate=gate,
                       rms=rms(residual, chirp["samples"]), became_stale=stale and not was_stale,
-                      fitted=True)
+                      fitted=True, projected=True)
         if decision == SEED:
             status["identity"] = 0
             status["applied"] = list(chirp["seed"])

@@ -30,10 +30,29 @@ FRAMES_AWAITING = 8
 DECISION_WAIT = 256
 RELEASE_SLACK = 2000
 
+# Estimator timing (Harar-RSP Polynomial Estimator, section 3): reference
+# complete D follows the close by one cycle and CLOSE_TO_DONE, the chirp
+# events reach the estimator one cycle after the open, and the estimator's
+# record may wait a few cycles for one without other records.
+CLOSE_TO_DONE = 33
+DONE_AFTER_CLOSE = CLOSE_TO_DONE + 1
+BUFFERS = 2
+RECORD_SLIP = 8
+
+# Sequencer cycles of one decision (same section): buffer closed from D + 6,
+# released 10 cycles after it is closed, judgement 65 after it is closed
+# (1 after the start without a fit), fit output 16 + K + (K+2)(K+1) after
+# E starts, or 1 for SEED.
+READY_AFTER_DONE = 6
+RELEASE_AFTER_READY = 10
+JUDGE_AFTER_READY = 65
+JUDGE_WITHOUT_FIT = 1
+E_CYCLES_BASE = 16
+
 # Accesses whose outcome a pending fit decision can change
 FIT_READS = {R.COUNTER_OFFSET["CNT_FIT_REJECT"], R.COUNTER_OFFSET["CNT_FIT_ACCEPT"],
              R.COUNTER_OFFSET["CNT_STALE"], R.BASIS_DATA}
-FIT_WRITES = {R.CNT_CLEAR, R.CTRL, R.BASIS_DATA}
+FIT_WRITES = {R.CNT_CLEAR, R.CTRL, R.BASIS_DATA, R.BASIS_LOADED}
 LOG_READS = {R.ERR_HEAD, R.ERR_DETAIL, R.ERR_STATUS, R.IRQ_STATUS, R.STATUS}
 LOG_WRITES = {R.ERR_POP, R.ERR_STATUS, R.IRQ_STATUS}
 
@@ -118,6 +137,8 @@ class TopModel:
         st["basis_bank"] = 0
         st["basis_matrix"] = 0
         st["estimator"] = Estimator()
+        st["buffers"] = []
+        st["sequencer_free"] = time
         st["tables"].reset()
         st["frame"] = self._new_frame(0, None, time)
         st["open"] = None
@@ -136,7 +157,7 @@ class TopModel:
     def _control(self, clip_info, strays):
         case = self.case
         st = dict(epochs=[], chirps=[], records=[], reads={}, frames=[], strays=strays,
-                  enable_log=[], apb_times={}, drains={}, decisions=[])
+                  enable_log=[], apb_times={}, drains={}, decisions=[], table_banks={})
         nmax = 1 << self.nmax_log2
         st["win"] = [np.zeros(nmax, dtype=np.int64), np.zeros(nmax, dtype=np.int64)]
         st["win_written"] = [np.zeros(nmax, dtype=bool), np.zeros(nmax, dtype=bool)]
@@ -245,6 +266,10 @@ class TopModel:
                     if len(c) and np.any((c >= lo) & (c <= hi)):
                         self.hazard(f"CTRL write {index} meets beats of stream {x}")
 
+    def _unordered(self, time):
+        """True inside a span whose records the case reads without judging their order."""
+        return any(lo <= time <= hi for lo, hi in self.case.info.get("unordered_log", ()))
+
     def _decision_hazards(self):
         """Refuse records, reads or pulses that may fall either side of a decision."""
         st = self.st
@@ -252,22 +277,29 @@ class TopModel:
             lo = fit["close"] - HAZARD_MARGIN
             hi = fit["end"] + HAZARD_MARGIN
             where = f"the decision of {fit['label']} (cycles {fit['close']} to {fit['end']})"
-            if fit["records"]:
+            for time in fit["records"]:
                 for rec in st["records"]:
                     if rec.get("owner") == fit["index"] or rec.get("unit") == "estimator":
                         continue
-                    if not rec.get("uncertain") and lo <= rec["time"] <= hi:
-                        self.hazard(f"{rec['name']} record at {rec['time']} may meet {where}")
-            for pulse in self.pulse_times:
-                if fit["close"] + HAZARD_MARGIN < pulse <= hi:
-                    self.hazard(f"pulse at {pulse} falls inside {where}")
+                    if rec.get("uncertain") or self._unordered(rec["time"]):
+                        continue
+                    if time - HAZARD_MARGIN <= rec["time"] <= time + RECORD_SLIP:
+                        self.hazard(f"{rec['name']} record at {rec['time']} may meet the "
+                                    f"estimator record of {fit['label']} at {time}")
             for index, cmd in enumerate(self.case.apb):
                 op = cmd["op"]
                 if op not in ("W", "WE", "WEP", "R", "RE", "D"):
                     continue
                 reads = FIT_READS | (LOG_READS if fit["records"] else set())
                 writes = FIT_WRITES | (LOG_WRITES if fit["records"] else set())
+                if fit["records"]:
+                    hi = fit["end"] + RECORD_SLIP
                 if cmd["addr"] not in (reads if op in ("R", "RE", "D") else writes):
+                    continue
+
+                # A table write meets only the decisions of chirps on its bank
+                banks = st["table_banks"].get(index)
+                if banks is not None and fit["bank"] not in banks:
                     continue
                 start = cmd["t_lo"] - HAZARD_MARGIN
                 stop = st["apb_times"].get(index, cmd["t_hi"]) + HAZARD_MARGIN
@@ -415,8 +447,9 @@ class TopModel:
         rec["kept"] = effective_count(rec["bin_first"], rec["bin_count"], log2n)
 
         # The bank is in use from the open to the decision, so no host write
-        # can reach it in between and the flag at the open is the one decided.
-        rec["basis_written"] = st["tables"].written[rec["basis_bank"]]
+        # can reach it in between and the LOADED bit at the open is the one
+        # decided.
+        rec["basis_loaded"] = st["tables"].loaded[rec["basis_bank"]]
 
         # close
         limit, cause = 1 << 62, "end"
@@ -462,6 +495,7 @@ class TopModel:
         if rec["drop"] is None and not st["win_written"][bank][:1 << log2n].all():
             self.hazard(f"window bank {bank} used before it was loaded")
 
+        self._project(rec)
         st["chirps"].append(rec)
         st["open"] = rec
         if cap.close_cause != "reset":
@@ -481,6 +515,27 @@ class TopModel:
 
         if desc is not None and number + 1 == desc["count"]:
             self._end_frame(cycle)
+
+    def _project(self, rec):
+        """Whether the chirp takes an accumulator buffer, decided as its open reaches
+        the estimator, and then not before the pool has decided a drop at open."""
+        st = self.st
+        rec["entry"] = rec["drop"] is None or rec.get("drop_detail") == 1
+        rec["projected"] = False
+        if not rec["basis_loaded"] or not rec["entry"]:
+            return
+        rec["took_reset"] = st["estimator"].take_reset(rec["profile"])
+        if rec["may_drop"]:
+            self.hazard(f"{self._name(rec)} may be dropped and names a LOADED basis bank")
+        cycle = rec["open"] + 1
+        held = sum(1 for start, chirp in st["buffers"]
+                   if start <= cycle and (chirp.get("release") is None
+                                          or chirp["release"] >= cycle))
+        if held < BUFFERS:
+            rec["projected"] = True
+            st["buffers"].append((cycle + 1, rec))
+        st["buffers"] = [(start, chirp) for start, chirp in st["buffers"]
+                         if chirp.get("release") is None or chirp["release"] >= cycle]
 
     @staticmethod
     def _signed32(value):
@@ -558,14 +613,7 @@ class TopModel:
         else:
             self._push(max(rec["done_estimate"], self.now + 1), P_BACKEND, "written", rec)
         if self.cond is not None:
-            self._push(self.now + DECISION_WAIT, P_BACKEND, "decide", rec)
-            if not rec["basis_written"]:
-                return
-            resets = [t for t in self.reset_times if t >= self.now]
-            rec["decision_window"] = dict(index=rec["index"], close=self.now,
-                                          end=min([self.now + DECISION_WAIT] + resets),
-                                          records=False, label=self._name(rec))
-            st["decisions"].append(rec["decision_window"])
+            self._push(self.now + DONE_AFTER_CLOSE, P_BACKEND, "decide", rec)
 
     # ------------------------------------------------------------------------
     # Fit decision
@@ -580,29 +628,85 @@ class TopModel:
                        lane["clip"][stored, REF_LANE], regs["ref_step"], regs["plaus_limit"])
 
     def _on_decide(self, rec):
+        """Triage in the cycle D of the reference's completion, then the sequencer.
+
+        Chirps with a LOADED bank and an entry are decided in chirp order by
+        the one sequencer, whose cycles follow the estimator document's
+        timing table. The profile state is updated here, in that order, and
+        the counters and records at the fit output.
+        """
         st = self.st
         if rec.get("abandoned") or rec["generation"] != st["generation"]:
             return
+        done = self.now
         bank = rec["basis_bank"]
-        if st["tables"].written[bank] != rec["basis_written"]:
-            self.hazard(f"basis bank {bank} was written between the open and the decision "
-                        f"of {self._name(rec)}")
-        residuals, _, jumps = self._reference(rec)
+        if not rec["entry"]:
+            if rec["basis_loaded"]:
+                st["estimator"].count_dropped(rec["profile"])
+            return
+        if st["tables"].loaded[bank] != rec["basis_loaded"]:
+            self.hazard(f"LOADED of basis bank {bank} changed between the open and the "
+                        f"decision of {self._name(rec)}")
         chirp = dict(rec["fit_regs"], profile=rec["profile"], samples=rec["samples"],
                      order=rec["order"], basis_bank=bank, flags=rec["flags"],
-                     seed=rec["coef"], basis_written=rec["basis_written"])
+                     seed=rec["coef"], basis_loaded=rec["basis_loaded"],
+                     took_reset=rec.get("took_reset", False))
+        estimator = st["estimator"]
+        if not rec["basis_loaded"]:
+            status = estimator.unfitted(chirp)
+            status["time"] = done + 1
+            rec["fit"] = status
+            return
+
+        residuals, _, jumps = self._reference(rec)
+        order = rec["order"]
+        condemned = bool(estimator.close_causes(chirp)) or not rec["projected"]
+        start = max(done + 1, st["sequencer_free"])
+        with_coef = rec["drop"] is None
         try:
-            status = st["estimator"].decide(chirp, residuals, jumps, st["tables"],
-                                            with_coef=rec["drop"] is None)
+            if condemned:
+                status = estimator.reject_unfitted(chirp, jumps, st["tables"],
+                                                   not rec["projected"], with_coef)
+            else:
+                status = estimator.decide(chirp, residuals, jumps, st["tables"], with_coef)
         except Unknown as error:
-            self.hazard(f"fit of frame {rec['frame']} chirp {rec['chirp']} reads {error}, "
-                        f"which the host never wrote")
+            self.hazard(f"fit of {self._name(rec)} reads {error}, which the host never wrote")
             status = dict(decision=SEED, causes=0, residual=0, hold=0, jumps=jumps, coef=[0] * 8,
                           distance=0, gate=False, rms=0, became_stale=False, identity=0,
                           applied=list(rec["coef"]), fitted=True)
-        status["time"] = self.now
+
+        # sequencer cycles
+        if condemned:
+            judged = start + JUDGE_WITHOUT_FIT
+            if rec["projected"]:
+                rec["release"] = done
+        else:
+            ready = max(start, done + READY_AFTER_DONE)
+            judged = ready + JUDGE_AFTER_READY
+            rec["release"] = ready + RELEASE_AFTER_READY
+        coef_start = judged + 1 + (order if status["decision"] == ACCEPTED else 0)
+        if status["decision"] == SEED:
+            output = coef_start + 1
+        else:
+            output = coef_start + E_CYCLES_BASE + order + (order + 2) * (order + 1)
+        last = output + int(status["became_stale"])
+        st["sequencer_free"] = last + 1
+        status["time"] = output
+        status["start"] = start
+
+        resets = [t for t in self.reset_times if t >= rec["close"]]
+        window = dict(index=rec["index"], close=rec["close"], end=min([output] + resets),
+                      records=[], label=self._name(rec), bank=bank)
+        st["decisions"].append(window)
+        if resets and resets[0] <= output:
+            return
         rec["fit"] = status
-        if not status["fitted"]:
+        self._push(output, P_BACKEND, "fit_output", (rec, status, window))
+
+    def _on_fit_output(self, payload):
+        rec, status, window = payload
+        st = self.st
+        if rec["generation"] != st["generation"]:
             return
         count = st["counters"]
 
@@ -611,6 +715,7 @@ class TopModel:
                            source=rec["profile"], detail=detail, time=self.now,
                            head_mask=0xFFFFFFFF, detail_mask=0xFFFFFFFF, name=code,
                            owner=rec["index"], unit="estimator"))
+            window["records"].append(self.now)
 
         if status["decision"] == ACCEPTED:
             count["CNT_FIT_ACCEPT"] += 1
@@ -618,10 +723,20 @@ class TopModel:
             count["CNT_FIT_REJECT"] += 1
             log("FIT_REJECT", status["causes"])
         if status["became_stale"]:
-            count["CNT_STALE"] += 1
-            self._irq("STALE")
-            log("STALE", status["hold"])
-        rec["decision_window"]["records"] = bool(status["causes"])
+            self._push(self.now + 1, P_BACKEND, "stale_output", (rec, status, window))
+
+    def _on_stale_output(self, payload):
+        rec, status, window = payload
+        st = self.st
+        if rec["generation"] != st["generation"]:
+            return
+        st["counters"]["CNT_STALE"] += 1
+        self._irq("STALE")
+        self._log(dict(code=R.ERR_CODES["STALE"], frame=rec["frame"], chirp=rec["chirp"],
+                       source=rec["profile"], detail=status["hold"], time=self.now,
+                       head_mask=0xFFFFFFFF, detail_mask=0xFFFFFFFF, name="STALE",
+                       owner=rec["index"], unit="estimator"))
+        window["records"].append(self.now)
 
     @staticmethod
     def _name(rec):
@@ -828,6 +943,11 @@ class TopModel:
         cost = 5 if op in ("R", "D") and cmd["addr"] in (R.WIN_DATA, R.BASIS_DATA) else 4
         self._next_apb(index + 1, self.now + cost)
         if op in ("W", "WE", "WEP"):
+            if cmd["addr"] == R.BASIS_DATA:
+                st["table_banks"][index] = {st["basis_bank"]}
+            elif cmd["addr"] == R.BASIS_LOADED:
+                bits = self._loaded_bits() ^ cmd["data"]
+                st["table_banks"][index] = {bank for bank in (0, 1) if bits >> bank & 1}
             strobe = cmd.get("strobe", 0xF)
             ok = self._write(cmd["addr"], cmd["data"], strobe)
             if ok != (op == "W"):
@@ -938,10 +1058,25 @@ class TopModel:
             st["tables"].write(st["basis_matrix"], st["basis_bank"], st["basis_index"], data)
             self._basis_advance()
             return True
+        if addr == R.BASIS_LOADED:
+            # a write that would change the bit of a bank in use is refused whole
+            loaded = st["tables"].loaded
+            for bank in (0, 1):
+                if bool(data >> bank & 1) != loaded[bank] and self._bank_in_use(bank,
+                                                                                 "basis_bank"):
+                    return False
+            st["tables"].loaded = [bool(data & 1), bool(data >> 1 & 1)]
+            return True
         if addr == R.CTRL:
             for profile in range(R.N_PROFILES):
                 if data >> (R.CTRL_RESET_FIT + profile) & 1:
                     st["estimator"].reset_profile(profile)
+
+                    # taken by the next chirp of the profile one cycle after its open
+                    for cycle, _, chirp, which in self.case.pulses:
+                        if chirp and which == profile and abs(cycle + 1 - self.now) <= 3:
+                            self.hazard(f"RESET_FIT of profile {profile} at {self.now} meets "
+                                        f"the chirp pulse at {cycle}")
             was = st["enable"]
             st["enable"] = bool(data & 1)
             st["enable_log"].append((self.now, st["enable"]))
@@ -1001,7 +1136,7 @@ class TopModel:
         if addr == R.BUILD:
             return R.build_word(self.build), 0xFFFFFFFF, True
         if addr == R.STATUS:
-            return self._status(), 0x00770F01, True
+            return self._status(), 0x00770F0D, True
         if addr == R.IRQ_STATUS:
             return st["irq_status"], 0x7F, True
         if addr == R.FRAME_NUMBER:
@@ -1054,7 +1189,13 @@ class TopModel:
             return value, mask, True
         if addr == R.BASIS_ADDR:
             return self._basis_addr(), reg.mask, True
+        if addr == R.BASIS_LOADED:
+            return self._loaded_bits(), reg.mask, True
         return st["shadow"][addr], reg.mask, True
+
+    def _loaded_bits(self):
+        loaded = self.st["tables"].loaded
+        return int(loaded[0]) | (int(loaded[1]) << 1)
 
     def _basis_addr(self):
         st = self.st
@@ -1075,6 +1216,7 @@ class TopModel:
         st = self.st
         value = 0
         value |= int(st["open"] is not None and st["open"]["close"] > self.now)
+        value |= self._loaded_bits() << 2
         value |= int(len(st["desc_q"]) >= R.DESC_DEPTH) << 8
         value |= int(not st["desc_q"]) << 9
         value |= int(bool(st["cpl_q"])) << 10
