@@ -812,7 +812,9 @@ DESC_CSTRIDE and DESC_HSTRIDE and the written COUNT and IRQ. It is refused
 when COUNT is zero, or when the queue holds four descriptors and no frame
 pulse takes one in that cycle. A frame pulse takes its descriptor one cycle
 after the pulse, so a descriptor pushed by a write that completes in or
-before the cycle of the pulse belongs to that frame. CPL_FRAME to
+before the cycle of the pulse belongs to that frame. Whether the frame takes
+one is decided by ENABLE in the cycle of the pulse, so a write that clears
+ENABLE in the cycle after the pulse does not stop the take. CPL_FRAME to
 CPL_ERRORS show the oldest completion record (zero when none). A write of
 CPL_POP removes it and is refused when the queue is empty.
 
