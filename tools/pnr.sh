@@ -13,6 +13,7 @@
 #   macros  every memory macro module of the design
 #   cores   cores for the flow and the checker
 #   reset   a testbench that runs the routed netlist through reset (optional)
+#   budget  wall-clock budget of eqcheck in seconds
 #
 # Runs the OpenROAD flow to its final report with laypnr as the engine, then
 # eqcheck on the routed netlist against the RTL. Fails on a flow error, an
@@ -24,7 +25,7 @@
 
 set -uo pipefail
 
-declare -A arg=([params]= [macros]= [cores]=2 [reset]=)
+declare -A arg=([params]= [macros]= [cores]=2 [reset]= [budget]=7200)
 for word in "$@"; do
   [[ $word =~ ^([a-z]+)=(.*)$ ]] || { echo "pnr: word not NAME=VALUE: $word" >&2; exit 2; }
   arg[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
@@ -167,6 +168,23 @@ done
   > "$eq/ref.log" 2>&1 || fail "the reference was not written, log in $eq/ref.log"
 [[ -f $eq/ref.v.boxes ]] || : > "$eq/ref.v.boxes"
 
+# The stages name the macros as cells without a module, and eqcheck then
+# leaves the whole ladder out. Each stage of a copy gets the port modules of
+# the boxes, which the hints need only to parse, since nothing in them is
+# believed.
+hints=synth/stages
+if grep -q '^module' "$eq/ref.v.boxes"; then
+  hints=eq/stages
+  cp -r "$stages" "$eq/stages" || fail "the stages were not copied"
+  while IFS= read -r -d '' stage; do
+    case $stage in
+      *.v) cat "$eq/ref.v.boxes" >> "$stage" ;;
+      *.v.gz) { gzip -dc "$stage" && cat "$eq/ref.v.boxes"; } | gzip > "$stage.new" &&
+        mv "$stage.new" "$stage" ;;
+    esac || fail "the boxes were not added to $stage"
+  done < <(find "$eq/stages" -type f \( -name '*.v' -o -name '*.v.gz' \) -print0)
+fi
+
 # An x of the reference may take any value only where the findings name one
 golden_x=free
 grep -qE '^(x|undriven|full_case|parallel_case)\b' "$eq/ref.findings" && golden_x=dont_care
@@ -189,9 +207,9 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
-hints: ['synth/stages']
+hints: ['$hints']
 threads: ${arg[cores]}
-budget_wall_s: 3600
+budget_wall_s: ${arg[budget]}
 report_json: 'equiv.json'
 log_file: 'equiv.log'
 JOB

@@ -124,10 +124,15 @@ synth_comma := ,
 # the RTL. The flow and the checker get NUM_CORES cores.
 NUM_CORES       ?= 2
 
+# Wall-clock budget of eqcheck (s). The estimator took 467 s to give up and
+# the mitigation was still searching after 350 s, so the budget is wide.
+EQ_BUDGET_S     ?= 7200
+
 # $(1) top, $(2) parameters as NAME=VALUE, $(3) result folder holding synth/,
 # $(4) file list, $(5) layout settings, $(6) reset testbench of the routed
 # netlist (none when empty)
 pnr_cmd = LAYPNR=$(LAYPNR) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) POPPY=$(POPPY) \
     $(TOOLS_DIR)/pnr.sh out=$(3) top=$(1) files=$(4) config=$(5) \
     params=$(subst $(synth_space),$(synth_comma),$(strip $(2))) \
-    "libs=$(SYNTH_CELL_LIBS)" "macros=$(MACROS)" cores=$(NUM_CORES) reset=$(6)
+    "libs=$(SYNTH_CELL_LIBS)" "macros=$(MACROS)" cores=$(NUM_CORES) reset=$(6) \
+    budget=$(EQ_BUDGET_S)
