@@ -207,7 +207,8 @@ PNR_UNITS  ?= hrs_skid hrs_fifo hrs_ingest hrs_bin_select hrs_chirp_timing hrs_w
               hrs_ref_extract hrs_chirp_buffer hrs_deskew \
               hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
               hrs_dma hrs_condition hrs_regs hrs_estimator hrs_mitigate \
-              hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=29,W_OUT=32,FIXED=1
+              hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=22,W_OUT=22,INVERSE=1 \
+              hrs_fft@W_IN=29,W_OUT=32,FIXED=1
 PNR_OUT     = $(BUILD)/pnr/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS))))
 
 pnr:
