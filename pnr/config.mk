@@ -87,6 +87,10 @@ else
   export CORE_UTILIZATION ?= $(MOST_UTILIZATION)
 endif
 
+# Each macro is nudged after placement so that its pin column lies between
+# two M5 tracks (macro_grid.tcl).
+export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
+
 # ============================================================================
 # Timing repair
 # ============================================================================
