@@ -87,8 +87,8 @@ else
   export CORE_UTILIZATION ?= $(MOST_UTILIZATION)
 endif
 
-# Each macro is nudged after placement so that its pin column lies between
-# two M5 tracks (macro_grid.tcl).
+# A macro whose pin column an M5 track crosses is nudged after placement so
+# that the column lies between two tracks (macro_grid.tcl).
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
 # ============================================================================

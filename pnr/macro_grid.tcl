@@ -2,44 +2,88 @@
 # macro_grid.tcl : macro pins set between the M5 tracks
 # ----------------------------------------------------------------------------
 
-# Runs after macro placement. The macros bring their pins out on M4 at the
-# macro edge, three M4 tracks apart. Where an M5 track crosses the pin
-# column, the router takes every pin up through a via on that one track, and
-# neighbouring pins then short and break the end-of-line rules on M4 to M6
-# (hrs_mitigate, 503 violations). Each macro is moved by less than one M5
-# pitch, so that its pin centres lie half-way between two M5 tracks and the
-# pins are left on M4.
+# Runs after macro placement. The macros bring their pins out on M4 at one
+# edge. Where an M5 track crosses that pin column, the router may take every
+# pin up through a via on the one track, and neighbouring pins then short
+# (hrs_mitigate, 503 violations on M4 to M6). Such a macro is moved by less
+# than one M5 pitch, so that its pin centres lie half-way between two M5
+# tracks and the pins are left on M4. It moves to the side with more room,
+# and stays where it is if either side would then be under 2 um from
+# another macro, since macros placed closer than that were seen to break
+# the M4 spacing rule between them.
 
 set block [ord::get_db_block]
 set tech [[ord::get_db] getTech]
-set xs [[$block findTrackGrid [$tech findLayer M5]] getGridX]
-set origin [lindex $xs 0]
-set pitch [expr {[lindex $xs 1] - $origin}]
+set dbu [$block getDbUnitsPerMicron]
+set tracks [[$block findTrackGrid [$tech findLayer M5]] getGridX]
+set origin [lindex $tracks 0]
+set pitch [expr {[lindex $tracks 1] - $origin}]
+set least_gap [expr {2 * $dbu}]
 
+set macros {}
 foreach inst [$block getInsts] {
-  if {![[$inst getMaster] isBlock]} {
-    continue
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros $inst
   }
+}
 
-  # First signal pin on M4
-  set centre ""
-  foreach iterm [$inst getITerms] {
-    if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
+# Room on each side, to the nearest macro beside it
+proc side_gaps {inst macros} {
+  set box [$inst getBBox]
+  set left 1e12
+  set right 1e12
+  foreach other $macros {
+    if {$other eq $inst} {
       continue
     }
-    set box [$iterm getBBox]
-    set centre [expr {([$box xMin] + [$box xMax]) / 2}]
-    break
+    set other_box [$other getBBox]
+    if {[$other_box yMax] <= [$box yMin] || [$other_box yMin] >= [$box yMax]} {
+      continue
+    }
+    if {[$other_box xMax] <= [$box xMin]} {
+      set left [expr {min($left, [$box xMin] - [$other_box xMax])}]
+    } elseif {[$other_box xMin] >= [$box xMax]} {
+      set right [expr {min($right, [$other_box xMin] - [$box xMax])}]
+    }
   }
-  if {$centre eq ""} {
+  return [list $left $right]
+}
+
+foreach inst $macros {
+  # Column of the first signal pin
+  set low ""
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] eq "SIGNAL"} {
+      set box [$iterm getBBox]
+      set low [$box xMin]
+      set high [$box xMax]
+      break
+    }
+  }
+  if {$low eq ""} {
     continue
   }
 
-  # Nearest point half-way between tracks
+  # Only a column that a track crosses
+  set track [expr {$origin + int(ceil(double($low - $origin) / $pitch)) * $pitch}]
+  if {$track > $high} {
+    continue
+  }
+
+  # Shifts to the right and to the left that centre the column between tracks
+  set centre [expr {($low + $high) / 2}]
   set half [expr {$origin + $pitch / 2}]
-  set target [expr {$half + round(double($centre - $half) / $pitch) * $pitch}]
-  set shift [expr {$target - $centre}]
-  if {$shift == 0} {
+  set right_shift [expr {($half - $centre) % $pitch}]
+  set left_shift [expr {$right_shift - $pitch}]
+
+  lassign [side_gaps $inst $macros] left right
+  if {$right - $right_shift >= $left + $left_shift} {
+    set shift $right_shift
+  } else {
+    set shift $left_shift
+  }
+  if {min($left + $shift, $right - $shift) < $least_gap} {
+    puts "macro_grid: [$inst getName] left in place, other macros too close"
     continue
   }
 
