@@ -8,9 +8,9 @@
 # (hrs_mitigate, 503 violations on M4 to M6). Such a macro is moved by less
 # than one M5 pitch, so that its pin centres lie half-way between two M5
 # tracks and the pins are left on M4. It moves to the side with more room,
-# and stays where it is if either side would then be under 2 um from
-# another macro, since macros placed closer than that were seen to break
-# the M4 spacing rule between them.
+# and stays where it is if it would then come within 2 um of another macro.
+# Macros that placement sets some 70 nm apart (hrs_window) break the M4
+# spacing rule between them when one of them moves closer.
 
 set block [ord::get_db_block]
 set tech [[ord::get_db] getTech]
