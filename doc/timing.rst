@@ -591,6 +591,10 @@ wires are then extracted, the unit is timed at two corners, and the routed
 netlist is checked for equivalence with the RTL. The tools behind each step
 are listed in ``tools/``.
 
+Every unit is laid out whole, the FFT engines included (143,000 to 161,000
+cells after layout), from the one configuration and constraint file of
+section 6.1. No unit was reduced in size or split into its sub-units.
+
 6.1 Settings
 ------------
 
@@ -611,12 +615,20 @@ core                 40% utilization, square, 2 um from the die edge
 pins                 on M4 and M5, at least 4 tracks apart
 pin-bound core       side widened to 4 port bits per um of die edge, and the
                      utilization lowered to match
+macro placement      automatic, then a macro whose pin column an M5 track
+                     crosses moved by less than one M5 pitch, so that the
+                     column lies between two tracks
 placement density    0.60
 hold repair margin   20 ps
 routing layers       M2 to M7, clock from M4 (platform)
 parasitics           extraction of the routed wires with the platform's rules
 constraints          ``pnr/hrs_unit.sdc``
 sign-off figures     ``pnr/signoff.tcl``, run after the final report
+equivalence          the routed netlist against the RTL, with every memory
+                     macro a black box with ports on both sides
+checker guidance     the inner stages of synthesis, each given the port
+                     declarations of the memory macros
+checker time limit   7,200 s of wall-clock time (``EQ_BUDGET_S``)
 ===================  ==========================================================
 
 The constraints keep the unit figures of section 1 (period 3125 ps, setup
@@ -644,6 +656,30 @@ the default, ``make pnr UNIT=hrs_mitigate`` (3,779 port bits) packed the
 pins along one edge, and the router left 468 spacing faults and shorts on
 M5 beside them.
 
+The memory macros bring their pins out on M4 at one edge, three M4 tracks
+apart. Where an M5 track crosses that pin column, the router takes every
+pin up through a via on the same track, and neighbouring pins then short.
+``make pnr UNIT=hrs_mitigate`` left 503 violations on M4 to M6 at the pins
+of its two register-file macros, and 343 with the macro halo widened from
+10 um to 20 um. The hook ``pnr/macro_grid.tcl`` therefore moves each placed
+macro whose pin column an M5 track crosses by less than one M5 pitch
+(48 nm), so that the pin centres lie half-way between two M5 tracks and the
+pins are left on M4. With it the same unit routed with no violation. A
+macro moves to the side with more room, and is left in place if it would
+come within 2 um of another macro. A first form of the hook moved every
+macro, and left two M4 spacing violations on ``hrs_window``, where it
+brought macros that placement had set 72 and 73 nm apart to 64 nm.
+
+The equivalence check compares the routed netlist with the RTL, with every
+memory macro a black box on both sides. The inner stages of synthesis guide
+the checker, and they name the macros without declaring their ports. The
+checker could not read such a stage and searched without any guidance, which
+left ``hrs_estimator`` undecided. The stages are therefore given the port
+declarations of the macros before the check. The guidance only steers the
+search and is not taken as proof, so the claim is unchanged. On the
+synthesized netlist of ``hrs_estimator`` the check without guidance ended
+undecided after about 900 s, and with it gave a proof in about 100 s.
+
 6.2 Pass rule
 -------------
 
@@ -664,6 +700,12 @@ equivalence            a proof that the routed netlist equals the RTL,
 reset                  only for a unit with a reset testbench, every
                        control output known in reset and after it
 =====================  ==================================================
+
+Where the RTL reads past the end of an array, simulation gives x and the
+netlist may hold any value. For a unit with such a read the check lets
+the netlist take any value where the RTL gives x, so the proof says
+nothing of the value read there. Of the units of section 6.3 these are
+``hrs_mitigate`` and ``hrs_estimator``.
 
 6.3 Results
 -----------
