@@ -591,7 +591,7 @@ wires are then extracted, the unit is timed at two corners, and the routed
 netlist is checked for equivalence with the RTL. The tools behind each step
 are listed in ``tools/``.
 
-Every unit is laid out whole, the FFT engines included (143,000 to 161,000
+Every unit is laid out whole, the FFT engines included (144,000 to 159,000
 cells after layout), from the one configuration and constraint file of
 section 6.1. No unit was reduced in size or split into its sub-units.
 
@@ -677,8 +677,9 @@ checker could not read such a stage and searched without any guidance, which
 left ``hrs_estimator`` undecided. The stages are therefore given the port
 declarations of the macros before the check. The guidance only steers the
 search and is not taken as proof, so the claim is unchanged. On the
-synthesized netlist of ``hrs_estimator`` the check without guidance ended
-undecided after about 900 s, and with it gave a proof in about 100 s.
+synthesized netlist of ``hrs_estimator`` at commit 20cd118 the check
+without guidance ended undecided after about 900 s, and with it gave a
+proof in about 100 s.
 
 6.2 Pass rule
 -------------
@@ -710,65 +711,125 @@ nothing of the value read there. Of the units of section 6.3 these are
 6.3 Results
 -----------
 
-The figures below were taken from one run of ``make pnr`` over the units
-of ``PNR_UNITS`` on two cores, stopped after ``hrs_estimator``, and from
-one run of ``make pnr UNIT=hrs_mitigate``. Each row is also given by
-``make pnr UNIT=<unit>`` with the parameters named. Cells and area count
-the routed netlist without tap, filler and decap cells, memory macros
-included, and so exceed the figures of section 3 by the buffers, clock tree
-and hold cells that layout adds. Slacks are worst slacks in ps at the corner
-named. DRC is the router's count of violations, and every run had no
-unrouted net. The time is that of the flow plus that of the equivalence
-check. The runs were made on the RTL before the changes of sections 5.5
-and 5.6 and before the chirp timing and register fixes of the same work, so
-the rows of ``hrs_mitigate``, ``hrs_estimator``, ``hrs_chirp_timing`` and
-``hrs_regs`` describe that earlier RTL and were not run again.
+Every row below is one run of the command in its first column, with
+``NUM_CORES=3`` and ``JOBS=3``, and the settings of section 6.1. The rows
+of ``hrs_skid``, ``hrs_ingest``, ``hrs_bin_select``, ``hrs_window``,
+``hrs_deskew``, ``hrs_compensate`` and ``hrs_condition`` were run on the RTL
+of commit 20cd118, those of ``hrs_estimator``, ``hrs_chirp_buffer``,
+``hrs_mitigate`` and FFT engines A and B on commit 10d02da, and the others
+on the final tree (commit 35d5f1c). For every unit run before the final
+tree, synthesis of the final tree gives a netlist identical, byte for byte,
+to that of the run. The rows of ``hrs_skid``, ``hrs_ingest``,
+``hrs_bin_select``, ``hrs_deskew``, ``hrs_compensate`` and
+``hrs_condition`` were run before the macro shift of section 6.1 was added.
+They hold no macro, so the shift moves nothing in them.
 
-============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
-unit (parameters)                             cells   area      setup   setup   hold   hold   DRC   equiv.      time (s)
-                                                      (um2)     WC      BC      WC     BC
-============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
-hrs_skid                                      353     43        1853    2026    38     22     0     proved      65 + 1
-hrs_fifo                                      1,350   173       1664    1938    32     20     0     proved      59 + 1
-hrs_ingest                                    1,304   148       1251    1741    32     20     0     proved      53 + 3
-hrs_bin_select                                2,208   263       1009    1617    29     20     0     proved      65 + 2
-hrs_chirp_timing                              15,838  1,800     360     897     44     17     0     proved      124 + 11
-hrs_window                                    10,422  5,589     1092    1730    43     19     0     proved      111 + 5
-hrs_ref_extract                               13,368  1,881     942     1894    32     18     0     proved      62 + 6
-hrs_chirp_buffer                              71,408  117,248   357     897     12     11     0     proved      228 + 24
-hrs_deskew                                    29,268  3,921     227     1223    38     18     0     proved      88 + 18
-hrs_compensate (W_IN=22 STEP3=1)              33,492  4,416     1220    1831    26     15     0     proved      120 + 17
-hrs_compensate (W_IN=18 NORMALIZE=1)          33,482  4,405     1192    1721    36     18     0     proved      105 + 18
-hrs_dma                                       39,921  7,185     169     801     35     16     0     proved      130 + 11
-hrs_condition                                 38,540  5,102     715     1463    30     17     0     proved      106 + 18
-hrs_regs                                      77,449  10,630    42      685     50     18     0     proved      299 + 22
-hrs_estimator                                 90,689  37,769    301     1367    35     16     0     undecided   391 + 467
-hrs_mitigate                                  56,550  8,213     538     1596    36     17     0     stopped     132 + 350
-============================================  ======  ========  ======  ======  =====  =====  ====  ==========  =========
+Cells and area count the routed netlist without tap, filler and decap
+cells, memory macros included, and so exceed the figures of section 3 by the
+buffers, clock tree and hold cells that layout adds. Slacks are worst slacks
+in ps at the corner named. DRC is the router's count of violations, and
+every run had no unrouted net. The time is that of the flow plus that of the
+equivalence check, in s. The machine was shared with other jobs, so the
+times of units of one size differ by up to several times.
 
-Every unit of the table passes every check but two, whose equivalence
-check gave no proof. Both were laid out, routed and timed without a miss,
-and both count as misses of the pass rule until the check ends in a proof.
+=============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
+command                                                        cells    area     setup  setup  hold  hold  DRC  equiv.     time (s)
+                                                                        (um2)    WC     BC     WC    BC
+=============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
+``make pnr UNIT=hrs_skid``                                     353      43       1,853  2,026  38    22    0    proved     37 + 0
+``make pnr UNIT=hrs_fifo``                                     1,358    174      1,658  1,935  32    22    0    proved     47 + 2
+``make pnr UNIT=hrs_ingest``                                   1,304    148      1,251  1,741  32    20    0    proved     44 + 1
+``make pnr UNIT=hrs_bin_select``                               2,208    263      1,009  1,617  29    20    0    proved     88 + 3
+``make pnr UNIT=hrs_chirp_timing``                             16,519   1,936    341    895    36    19    0    proved     114 + 11
+``make pnr UNIT=hrs_window``                                   10,404   5,584    1,048  1,747  34    19    0    proved     100 + 7
+``make pnr UNIT=hrs_ref_extract``                              13,782   1,933    908    1,891  39    18    0    proved     42 + 6
+``make pnr UNIT=hrs_chirp_buffer``                             74,016   117,442  466    951    42    3     0    undecided  339 + 974
+``make pnr UNIT=hrs_deskew``                                   29,268   3,921    227    1,223  38    18    0    proved     731 + 70
+``make pnr UNIT=hrs_compensate PARAMS="W_IN=22 STEP3=1"``      33,492   4,416    1,220  1,831  26    15    0    proved     438 + 85
+``make pnr UNIT=hrs_compensate PARAMS="W_IN=18 NORMALIZE=1"``  33,482   4,405    1,192  1,721  36    18    0    proved     325 + 46
+``make pnr UNIT=hrs_dma``                                      39,880   7,181    182    811    37    17    0    proved     92 + 15
+``make pnr UNIT=hrs_condition``                                38,540   5,102    715    1,463  30    17    0    proved     276 + 24
+``make pnr UNIT=hrs_regs``                                     75,157   10,424   -94    624    43    13    0    proved     298 + 26
+``make pnr UNIT=hrs_estimator``                                96,168   38,862   348    1,335  17    15    0    proved     393 + 63
+``make pnr UNIT=hrs_mitigate``                                 59,231   8,402    534    1,507  22    15    0    proved     193 + 44
+``make pnr UNIT=hrs_fft PARAMS="W_IN=22 W_OUT=22"``            145,818  52,664   982    1,714  37    14    0    proved     348 + 99
+``make pnr UNIT=hrs_fft PARAMS="W_IN=22 W_OUT=22 INVERSE=1"``  144,388  52,500   952    1,649  28    16    0    proved     424 + 49
+``make pnr UNIT=hrs_fft PARAMS="W_IN=29 W_OUT=32 FIXED=1"``    158,806  56,073   510    1,593  20    9     0    proved     293 + 61
+=============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
 
-- ``hrs_estimator`` ended with no answer (exit 2). The checker could not
-  read the stages of synthesis that guide it, because they hold the memory
-  macros (``fakeram_512x8``) without their ports, and found no relation
-  between the registers without a named reset.
-- ``hrs_mitigate`` was stopped by hand after about 350 s of search, for
-  lack of session time, while the checker was still searching. Its figures
-  come from ``make pnr UNIT=hrs_mitigate`` with the settings of this
-  section, run on its own before the list.
+Seventeen of the nineteen runs pass every check of section 6.2. Two miss
+one check each, and both count as misses of the pass rule.
 
-The two FFT engines (127,000 and 138,000 cells in synthesis) were not laid
-out, for lack of session time, and have no row. ``hrs_regs`` and
-``hrs_estimator`` are past 40,000 cells and were laid out whole.
+- ``hrs_regs`` misses setup at WC by 94.5 ps on the APB read path from
+  ``apb_paddr[6]`` through the address decode and the read-data multiplexer
+  to ``apb_prdata[1]``, a path with no register. The unit constraints give
+  it one period less the two port budgets of 781 ps. The whole top gives
+  the same path two periods (section 1), which the unit constraints do not
+  carry. The core of this unit is sized by its 7,447 port bits, at 4%
+  utilization, so the decode lies far from some of its pins. A second run
+  with the placement density raised from 0.60 to 0.75 missed by 274 ps on
+  the same kind of path. The figure in the table is the better of the two.
+- ``hrs_chirp_buffer`` passes every check but equivalence, which ended
+  with no answer after 974 s (exit 2). The checker found no relation
+  between the registers of the RTL and of the netlist, and left 2,558
+  registers of the RTL unknown. The same unit before its split into
+  sub-modules was proved in 24 s (an earlier run of this section).
 
-The smallest setup slacks are those of ``hrs_regs`` (42 ps at WC) and
-``hrs_dma`` (169 ps at WC). The smallest hold slacks at BC are some 15 to
-20 ps on most units, close to the repair margin, and 11 ps on
-``hrs_chirp_buffer``. The antenna check after detailed route found no net
-or pin violation on any unit of the table. That count was read from the
-router logs by hand and is not part of the pass rule.
+The smallest setup slacks of the passing units are those of ``hrs_dma``
+(182 ps at WC) and ``hrs_deskew`` (227 ps at WC). The smallest hold slacks
+at BC are 3 ps on ``hrs_chirp_buffer`` and 9 ps on FFT engine C, below the
+repair margin of 20 ps, and 13 to 22 ps on the other units.
+
+FFT engines A and B differ only in ``INVERSE``, which swaps the butterfly
+outputs, and both were run.
+
+The antenna check after detailed route found no net or pin violation on any
+unit of the table. That count was read from the router logs and is not part
+of the pass rule.
+
+The table below names, for every module of the design file list, the runs
+of the table above that hold it.
+
+========================================================  ============================================
+module                                                    laid out in
+========================================================  ============================================
+``hrs_skid``                                              ``hrs_skid``
+``hrs_fifo``                                              ``hrs_fifo``, ``hrs_chirp_timing``,
+                                                          ``hrs_dma``, ``hrs_regs``,
+                                                          ``hrs_estimator``, the FFT engines
+``hrs_ram_sp``, ``hrs_macro_sp``                          ``hrs_window``, ``hrs_chirp_buffer``,
+                                                          ``hrs_estimator``, the FFT engines
+``hrs_ram_1r1w``, ``hrs_macro_rf``                        ``hrs_mitigate``, ``hrs_estimator``
+``hrs_ingest``                                            ``hrs_ingest``
+``hrs_condition``                                         ``hrs_condition``
+``hrs_chirp_timing``, ``hrs_chirp_records``               ``hrs_chirp_timing``
+``hrs_chirp_buffer`` and its three sub-modules            ``hrs_chirp_buffer``
+``hrs_mitigate``, ``hrs_mit_detect``, ``hrs_mit_repair``  ``hrs_mitigate``
+``hrs_ref_extract``, ``hrs_cordic_vec``                   ``hrs_ref_extract``
+``hrs_estimator`` and the six ``hrs_est_*`` modules       ``hrs_estimator``
+``hrs_sincos``, ``hrs_rotate``, ``hrs_phase_rotate``      ``hrs_deskew``, both ``hrs_compensate`` runs
+``hrs_compensate``                                        both ``hrs_compensate`` runs
+``hrs_deskew``                                            ``hrs_deskew``
+``hrs_window``                                            ``hrs_window``
+``hrs_bin_select``                                        ``hrs_bin_select``
+``hrs_fft`` and the nine ``hrs_fft_*`` modules            the three ``hrs_fft`` runs
+``hrs_dma`` and the four ``hrs_dma_*`` modules            ``hrs_dma``
+``hrs_regs``, ``hrs_regs_cfg``, ``hrs_regs_log``          ``hrs_regs``
+``hrs_reset_sync``                                        none
+``hrs_top``                                               none
+========================================================  ============================================
+
+``hrs_top`` is assembled from the units and was not laid out. Its own logic
+is the reset synchronizer ``hrs_reset_sync`` (two flip-flops) and a delay
+line of five stages that carries the chirp open and close and the
+reference settings to the extractor (210 flip-flops). Neither is in any
+unit, so neither was laid out or checked for equivalence after layout.
+``hrs_reset_sync`` cannot be run on its own with the unit constraints,
+which name the reset input ``rst_n``. This logic is timed only by the
+synthesis of the whole top (section 4). The macro files (``fakeram*``,
+``fakeregfile*``) and their simulation models (``hrs_macro_sp_model``,
+``hrs_macro_rf_model``) hold no logic in synthesis, and the macros are
+placed from the abstracts of the platform.
 
 6.4 Reset from unknown values
 -----------------------------
