@@ -87,6 +87,10 @@ else
   export CORE_UTILIZATION ?= $(MOST_UTILIZATION)
 endif
 
+# A macro whose pin column an M5 track crosses is nudged after placement so
+# that the column lies between two tracks (macro_grid.tcl).
+export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
+
 # ============================================================================
 # Timing repair
 # ============================================================================
