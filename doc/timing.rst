@@ -772,8 +772,17 @@ one check each, and both count as misses of the pass rule.
 - ``hrs_chirp_buffer`` passes every check but equivalence, which ended
   with no answer after 974 s (exit 2). The checker found no relation
   between the registers of the RTL and of the netlist, and left 2,558
-  registers of the RTL unknown. The same unit before its split into
-  sub-modules was proved in 24 s (an earlier run of this section).
+  registers of the RTL unknown. Synthesis merged bits 437 to 439 of the
+  slot records (``u_entries.slot_q``), and the same bits of the other three
+  slots, into one register each. A second check, run by hand with the
+  reset named, ended with no answer after 1,390 s, naming
+  ``cbuf_be_slots[439]`` as the output it could not relate to the RTL.
+  Synthesis also removed bit 11 of the four entry base registers
+  (``u_entries.entry_base_q``), which have no reset, as constant. A third
+  check by hand, in the mode that lets registers settle for a few cycles,
+  found the designs apart at a RAM address pin from such a bit, but from a
+  state that no run of the checker reached. The same unit before its split
+  into sub-modules was proved in 24 s (an earlier run of this section).
 
 The smallest setup slacks of the passing units are those of ``hrs_dma``
 (182 ps at WC) and ``hrs_deskew`` (227 ps at WC). The smallest hold slacks
