@@ -397,7 +397,7 @@ module tb_dma
       };
       5: word = {16'h0, slot.fit.rms};
       6: word = {slot.fit.jumps, slot.fit.hold_count};
-      7: word = {slot.fit.fit_id, 8'h0, slot.fit.reject_cause};
+      7: word = {slot.fit.fit_id, 7'h0, slot.fit.reject_cause};
       8, 9, 10, 11: word = bursts[4*(w-8)+:4];
       12: word = slot.fit.residual;
       default: word = '0;
