@@ -634,7 +634,7 @@ checker time limit   7,200 s of wall-clock time (``EQ_BUDGET_S``)
 The constraints keep the unit figures of section 1 (period 3125 ps, setup
 uncertainty 150 ps, hold uncertainty 30 ps, port delays of 781 ps max and
 40 ps min on every input and output). Layout builds the clock tree, so the
-constraints differ from those of synthesis in two places.
+constraints differ from those of synthesis in three places.
 
 - The port delays are taken from the clock pin of one flip-flop of the unit
   rather than from the clock root. In the top the registers on the far side
@@ -646,7 +646,13 @@ constraints differ from those of synthesis in two places.
 - ``rst_n`` is not cut. Recovery and removal at the asynchronous clear pins
   are timed from the port delays, through the reset tree that layout builds.
 
-There is no timing exception in the layout constraints.
+- The APB ports of ``hrs_regs`` are ports of the top. The paths from the
+  held APB inputs to ``apb_prdata``, ``apb_pready`` and ``apb_pslverr`` get
+  two clocks, the exception of the constraints of the top (section 1),
+  because the host holds its address from the setup phase and samples the
+  answer at the end of the access phase. Other units have no such ports.
+
+This is the only timing exception in the layout constraints.
 
 The core is sized from the cell area of synthesis. A unit whose ports need
 more pin slots than the edge of a 40% core holds gets a larger core at a
@@ -716,10 +722,11 @@ Every row below is one run of the command in its first column, with
 of ``hrs_skid``, ``hrs_ingest``, ``hrs_bin_select``, ``hrs_window``,
 ``hrs_deskew``, ``hrs_compensate`` and ``hrs_condition`` were run on the RTL
 of commit 20cd118, those of ``hrs_estimator``, ``hrs_chirp_buffer``,
-``hrs_mitigate`` and FFT engines A and B on commit 10d02da, and the others
-on the final tree (commit 35d5f1c). For every unit run before the final
-tree, synthesis of the final tree gives a netlist identical, byte for byte,
-to that of the run. The rows of ``hrs_skid``, ``hrs_ingest``,
+``hrs_mitigate`` and FFT engines A and B on commit 10d02da, that of
+``hrs_regs`` on commit b79f442, and the others on commit 35d5f1c. For every
+unit run before the final tree, synthesis of the final tree gives a netlist
+identical, byte for byte, to that of the run, except ``hrs_regs``, whose
+RTL changed after 35d5f1c and was run again. The rows of ``hrs_skid``, ``hrs_ingest``,
 ``hrs_bin_select``, ``hrs_deskew``, ``hrs_compensate`` and
 ``hrs_condition`` were run before the macro shift of section 6.1 was added.
 They hold no macro, so the shift moves nothing in them.
@@ -749,7 +756,7 @@ command                                                        cells    area    
 ``make pnr UNIT=hrs_compensate PARAMS="W_IN=18 NORMALIZE=1"``  33,482   4,405    1,192  1,721  36    18    0    proved     325 + 46
 ``make pnr UNIT=hrs_dma``                                      39,880   7,181    182    811    37    17    0    proved     92 + 15
 ``make pnr UNIT=hrs_condition``                                38,540   5,102    715    1,463  30    17    0    proved     276 + 24
-``make pnr UNIT=hrs_regs``                                     75,157   10,424   -94    624    43    13    0    proved     298 + 26
+``make pnr UNIT=hrs_regs``                                     76,328   10,481   -86    601    42    19    0    proved     329 + 20
 ``make pnr UNIT=hrs_estimator``                                96,168   38,862   348    1,335  17    15    0    proved     393 + 63
 ``make pnr UNIT=hrs_mitigate``                                 59,231   8,402    534    1,507  22    15    0    proved     193 + 44
 ``make pnr UNIT=hrs_fft PARAMS="W_IN=22 W_OUT=22"``            145,818  52,664   982    1,714  37    14    0    proved     348 + 99
@@ -760,15 +767,17 @@ command                                                        cells    area    
 Seventeen of the nineteen runs pass every check of section 6.2. Two miss
 one check each, and both count as misses of the pass rule.
 
-- ``hrs_regs`` misses setup at WC by 94.5 ps on the APB read path from
-  ``apb_paddr[6]`` through the address decode and the read-data multiplexer
-  to ``apb_prdata[1]``, a path with no register. The unit constraints give
-  it one period less the two port budgets of 781 ps. The whole top gives
-  the same path two periods (section 1), which the unit constraints do not
-  carry. The core of this unit is sized by its 7,447 port bits, at 4%
-  utilization, so the decode lies far from some of its pins. A second run
-  with the placement density raised from 0.60 to 0.75 missed by 274 ps on
-  the same kind of path. The figure in the table is the better of the two.
+- ``hrs_regs`` misses setup at WC by 86.3 ps on a path through the unit
+  from the input ``timing_regs_basis_claim`` (a bank claimed by chirp
+  timing) through the bank-busy refusal and the read-data multiplexer to
+  ``apb_prdata``. The unit constraints charge both port budgets of 781 ps
+  to such a path. In the top its start is a flip-flop of chirp timing, and
+  synthesis of the whole top meets it (section 4). Two runs without the APB
+  exception of section 6.1 missed by 94.5 ps (on the path from
+  ``apb_paddr`` to ``apb_prdata``) and, with the placement density raised
+  from 0.60 to 0.75, by 274 ps. The core of this unit is sized by its 7,447
+  port bits, at 4% utilization, so the decode lies far from some of its
+  pins. The row gives the third run, with the exception.
 - ``hrs_chirp_buffer`` passes every check but equivalence, which ended
   with no answer after 974 s (exit 2). The checker found no relation
   between the registers of the RTL and of the netlist, and left 2,558

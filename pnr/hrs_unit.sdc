@@ -63,6 +63,22 @@ set_input_delay -max $port_max -clock clk -reference_pin $clock_reference [get_p
 set_input_delay -min $port_min -clock clk -reference_pin $clock_reference [get_ports rst_n]
 
 # ============================================================================
+# Host bus
+# ============================================================================
+
+# The APB ports of the register file are ports of the top, whose host holds
+# address, control and write data from the setup phase through the access
+# phase and samples the answer only at the end of the access phase. They get
+# the same two-clock path as in the constraints of synthesis of the top.
+# Other units have no such ports.
+set apb_held [get_ports -quiet {apb_psel apb_pwrite apb_paddr* apb_pwdata* apb_pstrb* apb_pprot*}]
+set apb_answer [get_ports -quiet {apb_prdata* apb_pready apb_pslverr}]
+if {[llength $apb_held] > 0 && [llength $apb_answer] > 0} {
+  set_multicycle_path 2 -setup -from $apb_held -to $apb_answer
+  set_multicycle_path 1 -hold -from $apb_held -to $apb_answer
+}
+
+# ============================================================================
 # Drive and load
 # ============================================================================
 
