@@ -7,6 +7,9 @@ frequency-domain deskew, second rotation), and writes windowed range spectra
 to memory over a 256-bit AXI4 write port. It runs on one clock at 320 MHz and
 targets ASAP7.
 
+This is release 1.0. The release sign-off and what it did not cover are
+listed under "Release sign-off" below.
+
 ## Block diagram
 
 ```
@@ -30,9 +33,18 @@ targets ASAP7.
   and DROPPED reporting, chirp records captured at open, four profiles.
 - Per-channel DC removal, 2x2 IQ matrix and complex gain.
 - Per-chirp phase-error estimation from the reference lane: CORDIC phase
-  extraction with unwrapping and plausibility limits, a polynomial fit of
-  order 1 to 7 against a host-loaded basis, a tracking gate, held and stale
-  fits, and a fit identity and residual RMS in every chirp header.
+  extraction with unwrapping, phase and magnitude plausibility limits, a
+  polynomial fit of order 1 to 7 against a host-loaded basis, a tracking
+  gate, held and stale fits, and a fit identity and residual RMS in every
+  chirp header.
+- Chirps at any spacing. Every queue has room by a stated bound or refuses
+  with a counted record, so pulses one a clock or chirps of a few beats never
+  overflow a queue or pair a fit with another chirp. A chirp that finds the
+  estimator's two accumulator buffers taken is held with its own cause
+  (BUSY), and chirps condemned at close are held without a fit.
+- Basis banks used only once the host marks them loaded (BASIS_LOADED). A
+  write into a bank clears its mark, and a chirp on an unloaded bank takes
+  its seed coefficients.
 - Phase-error correction from nine forward-difference coefficients per
   chirp, quadratic-phase deskew by a second-order recurrence, block floating
   point radix-2^2 SDF FFTs at run-time sizes 256 to 2,048.
@@ -44,8 +56,10 @@ targets ASAP7.
 - Window table, exponent alignment, bin span selection, chirp-major output
   with a 64-byte header per chirp, frame descriptors and completion records.
 - APB4 registers with shadow copies applied at the frame pulse, a 16-entry
-  error log, counters and a level interrupt. C register header in
-  `sw/hrs_regs.h`.
+  error log, counters and a level interrupt. Every place where two requests
+  meet on one queue, register or bank has a stated outcome in the interface
+  datasheet, and every lost record, completion or refused frame is counted.
+  C register header in `sw/hrs_regs.h`.
 
 ## Using it
 
@@ -59,7 +73,10 @@ targets ASAP7.
 | `make coverage-report` | the same report, read from the runs of `make test COVERAGE=1` |
 | `make formal` | the proofs in `dv/formal` |
 | `make synth` | synthesis of the large build at the slow corner |
-| `make pnr [UNIT=u PARAMS=...]` | layout of each unit at the WC and BC corners, with an equivalence check of the routed netlist |
+| `make synth-small` | synthesis of the small build at the slow corner, the netlist of the small gate-level runs |
+| `make pnr [UNIT=u PARAMS=...]` | release step: layout of each unit at the WC and BC corners, with an equivalence check of the routed netlist |
+| `make gate-test [GATE_BUILD=large]` | release step: top-level cases on the synthesized netlist, checked against the model |
+| `make gate-reset [GATE_BUILD=large]` | release step: the synthesized netlist from unknown state through reset and its first register accesses |
 
 The test command is `make test`; `.ci/run` installs what it needs and runs
 lint, elab, the mutants, the proofs, the tests with coverage counted, and the
