@@ -6,6 +6,8 @@
 Harar-RSP Architecture
 ===========================
 
+:Release: 1.0
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Control and Output
 ==============================
 
+:Release: 1.0
+
 1 Registers
 ===========
 

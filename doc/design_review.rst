@@ -6,6 +6,8 @@
 Harar-RSP Design Review
 =========================
 
+:Release: 1.0
+
 1 Method
 ========
 

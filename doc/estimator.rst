@@ -6,6 +6,8 @@
 Harar-RSP Polynomial Estimator
 ================================
 
+:Release: 1.0
+
 1 Design
 ========
 

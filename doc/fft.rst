@@ -6,6 +6,8 @@
 Harar-RSP FFT Engine
 ======================
 
+:Release: 1.0
+
 1 Design
 ========
 

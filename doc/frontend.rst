@@ -6,6 +6,8 @@
 Harar-RSP Front End
 ===========================
 
+:Release: 1.0
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Interface Datasheet
 ==============================
 
+:Release: 1.0
+
 1 Overview
 ==========
 

@@ -6,6 +6,8 @@
 Harar-RSP Interference Mitigation
 ====================================
 
+:Release: 1.0
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Numeric Format
 ==========================
 
+:Release: 1.0
+
 1 Conventions
 =============
 

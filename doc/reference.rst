@@ -6,6 +6,8 @@
 Harar-RSP Reference Extractor
 =================================
 
+:Release: 1.0
+
 1 Design
 ========
 

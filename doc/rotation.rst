@@ -6,6 +6,8 @@
 Harar-RSP Rotation and Output Units
 ====================================
 
+:Release: 1.0
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Test Plan
 ========================
 
+:Release: 1.0
+
 1 Method
 ========
 

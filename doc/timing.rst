@@ -6,6 +6,8 @@
 Harar-RSP Synthesis and Timing Sheet
 =====================================
 
+:Release: 1.0
+
 1 Setup
 =======
 
@@ -184,6 +186,30 @@ the design anew. A run of the same tree with ``apb_penable`` in the gate of
 ``apb_prdata`` missed by 102 ps by the estimate on that port-to-port path,
 and the gate was taken out again (Harar-RSP Control and Output, section
 1.1). The earlier runs below led to the changes of section 5.
+
+The release tree adds the estimator's extra register stages and queueing,
+the basis LOADED state, the control interface rules and the frame-table
+refusal. In a first run of it the ideal-clock report missed by 128.8 ps on
+15 ends, all from ``apb_paddr`` through the pop decode of the error log and
+the completion queue into CNT_LOG_LOST and CNT_CPL_LOST. The register file
+now counts those two losses one cycle late, and the ``make synth`` run of
+the release tree is listed below.
+
+=================  =======================
+item               value
+=================  =======================
+estimate slack     +54 ps
+ideal-clock slack  +18.4 ps
+failing ends       0 of the 5,000 listed
+cells              849,124
+registers          169,775
+area               363,957 um2
+=================  =======================
+
+The latest path by the estimate runs from the register file's deferred-write
+flag to ``apb_prdata`` on the two-cycle APB read path, and the worst end by
+the ideal clock from the block-exponent peak register of FFT engine A to the
+address of a reorder RAM macro, as in the first run above.
 
 The run before those changes, with the reference extractor, the estimator,
 the chirp-buffer pool and the FFT engines of section 5.3 in the top, took
@@ -907,11 +933,10 @@ The items below were not run or are not closed.
   bracket what layout of the top may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis. Layout times them for each unit (section 6).
-- The top meets the clock by the estimate (+63 ps) and misses by the
-  ideal-clock report (-57 ps, 10 ends in the estimator) on the final tree,
-  after meeting both (+18.6 ps) on the tree before the chirp timing and
-  register fixes (section 4). The figures of one unit in the top move by up
-  to about 200 ps when another unit changes, as the item below shows.
+- The release tree meets the clock by both reports (+54 ps and +18.4 ps,
+  section 4), with margins that are small against the moves of up to about
+  200 ps that one unit's figures show when another unit changes, as the
+  item below shows.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.

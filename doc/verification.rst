@@ -6,6 +6,8 @@
 Harar-RSP Verification Sheet
 =================================
 
+:Release: 1.0
+
 1 Method
 ========
 

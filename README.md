@@ -118,31 +118,56 @@ simulators, and both gave the same figures.
 | same, interpolation repair (anchors of 8 samples) | <= 1 dB | 0.74 dB | `make test TESTS=top_robustness` |
 | target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
-| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +63 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | -57 ps, 10 ends (missed; +18.6 ps before the control fixes) | `make synth` |
-| units routed at 3.125 ns with no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved | all | 14 of 18 (estimator undecided, mitigation stopped, FFT engines A and C not run), on the RTL before this work's timing and control fixes | `make pnr` |
-| mutants killed, of 38 in the table | all but at most two waived | 37 killed, 1 waived | `make mutants` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +54 ps | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +18.4 ps, 0 failing ends | `make synth` |
+| unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines included | all 19 | 17 of 19 (missed: `hrs_regs` setup at WC -86.3 ps, `hrs_chirp_buffer` equivalence undecided) | `make pnr` |
+| mutants killed, of 51 in the table | all but at most two waived | 49 killed, 2 waived (one proved equivalent) | `make mutants` |
 | line coverage of the design RTL, all tests | >= 90% | 99.3% | `make coverage` |
 | branch coverage, same | >= 90% | 98.8% | `make coverage` |
-| test plan cover points hit | all 18 | 18 | `make coverage` |
-| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues | all | 334 of 334 (331 unbounded, 3 to depth 24); 16 of 16 cover points reached | `make formal` |
+| test plan cover points hit | all | all | `make coverage` |
+| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues | all | 340 of 340 (337 unbounded, 3 to depth 24); 18 of 18 cover points reached | `make formal` |
+
+The table below adds the figures of the new top-level cases and of the
+gate-level release steps.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| chirp pulses one a cycle for 200 cycles, then 10, 100 and 171 cycles apart, then fitted chirps of S = 1,024: decisions, records, headers and counters equal to the model, large and small | exact | exact | `make test TESTS="top_seq_glitch top_seq_glitch_small"` |
+| chirps of S = 8 with a beat every clock, BUSY decisions, large and small | exact | exact | `make test TESTS="top_seq_short_chirps top_seq_short_small"` |
+| partly loaded bank never fitted, bank 1 loaded while chirps use bank 0, profiles switched at a frame pulse | exact | exact | `make test TESTS="top_basis_partial top_basis_switch"` |
+| a frame start while eight frames await completion takes no descriptor | exact | exact | `make test TESTS=top_frame_full` |
+| chirps lost with the memory held under 5,000 cycles between closes, S = N = 1,024, 16 channels | 0 | 0 | `make test TESTS=top_pool_late` |
+| netlist of the small build, three top-level cases, memory image against the model | exact | exact | `make gate-test` |
+| netlist of the large build, three top-level cases (memory stalls and errors, reset in traffic) | exact | exact | `make gate-test GATE_BUILD=large` |
+| control outputs known in reset and after it, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make gate-reset` |
 
 The synthesis estimate includes wires and the clock tree as the synthesis
-tool predicts them for layout; the ideal-clock report times the same netlist
-with wires by fan-out only. Layout has not been run, so neither is a sign-off
-figure (Harar-RSP Synthesis and Timing Sheet, section 4).
+tool predicts them for layout. The ideal-clock report times the same netlist
+with wires by fan-out only (Harar-RSP Synthesis and Timing Sheet, section
+4). The layout figures are those of routed units at both corners (the same
+sheet, section 6).
+
+## Release sign-off
+
+Release 1.0 was signed off on the tree of this README by the steps below.
+
+| step | ran | result |
+|---|---|---|
+| lint, elab, mutants, formal, tests with coverage | `.ci/run` on a clean clone | passed, figures above |
+| synthesis of the whole large build at the slow corner | `make synth` | met 3.125 ns on both reports |
+| layout of every unit at WC and BC with equivalence of the routed netlist | `make pnr`, 19 unit runs | 17 passed every check, 2 missed one check each (known issues) |
+| equivalence of the routed estimator, mitigation and FFT engines | part of `make pnr` | proved |
+| top-level cases on the synthesized netlist | `make gate-test` and `make gate-test GATE_BUILD=large` | 6 of 6 passed |
+| reset from unknown values, control outputs, first access after reset | `make gate-reset`, both builds | passed |
+
+The sign-off did not run these: layout of the whole top or of `hrs_top`'s
+own glue, a routed netlist of the whole top, gate-level runs with delays,
+reset from unknown values of any routed netlist but `hrs_fifo`, a formal
+proof of the estimator's queue bounds, and DRC or LVS beyond the router's
+own checks (the PDK has no other sign-off deck here).
 
 ## Known issues
 
-- The whole top meets 3.125 ns by the synthesis estimate (+63 ps) but not
-  by the ideal-clock report of the same netlist (-57 ps on 10 ends, all in
-  the estimator's coefficient multiply and decision filter, `make synth`).
-  The tree before the chirp timing and register fixes, with the same
-  estimator RTL, met both (+72 ps and +18.6 ps), so the move comes from
-  synthesis sizing the design anew; the figures of one unit in the top have
-  moved by up to about 200 ps when another unit changed. Three rounds of
-  RTL changes took the report from -499 ps to these figures. Listed as a
-  miss (Harar-RSP Synthesis and Timing Sheet, sections 4 and 7).
 - `top_linearization_wide` misses the peak sidelobe target (1.181 dB against
   1 dB) for a 100 MHz sweep with S = N, where the target is 115 samples
   away. The deskew advances the target by its delay circularly, so the part
@@ -170,32 +195,66 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   interpolates strong low-frequency tones worse than an anchor of 1
   (ANCHOR = 3). No top case drives ANCHOR 1 to 3. A burst found only by the
   window test can end up to 7 samples early.
-- Chirps whose basis bank is loaded must close at least 172 cycles apart,
-  or the estimator's queue overflows (asserted in its checker, not
-  enforced). Chirps of a bank that was never written have no such limit.
-- One written word marks a whole basis bank as loaded, so a partly loaded
-  bank is fitted from unwritten words, and a host read of a word never
-  written in a marked bank returns whatever the RAM holds. A bank not
-  written since reset reads zero.
-- The whole-top proofs stop at units: the DMA's lane and burst modules, the
-  register queues, overflow flag and STATUS, and the chirp-buffer control at
-  a small size. Three chirp-buffer properties are proved to depth 24 only
-  (write-queue overflow, no write into a held word, no read ahead of a
-  queued write). Counters, RESET_FIT and the table ports are not proved.
+- The layout sign-off misses on two of its 19 unit runs (`make pnr`,
+  Harar-RSP Synthesis and Timing Sheet, section 6.3). `hrs_regs` misses
+  setup at WC by 86.3 ps on a path that enters the unit at
+  `timing_regs_basis_claim` and leaves it at `apb_prdata`. The unit
+  constraints charge a port budget of 781 ps at each end, while in the top
+  the path starts at a flip-flop of chirp timing and whole-top synthesis
+  meets it. Three runs were made (best figure above). The equivalence check
+  of the routed `hrs_chirp_buffer` ended undecided after 974 s, where the
+  same unit before its split into four modules was proved in 24 s. Both are
+  listed as misses of the release sign-off.
+- Hold slack at BC is 3 ps on `hrs_chirp_buffer` and 9 ps on FFT engine C,
+  below the 20 ps repair margin though not negative. `hrs_reset_sync` and
+  the glue of `hrs_top` (a five-stage delay line) are in no unit run, so
+  they were timed by whole-top synthesis only and never laid out.
+- The gate-level runs use the synthesis netlist with the cell models'
+  timing off. No routed netlist of the whole top exists, and no delays were
+  annotated. Only `hrs_fifo` has a routed-netlist reset run.
+- A chirp dropped at open is not decided by the estimator (it has no header
+  and no coefficients), so it makes no FIT_REJECT record and is not counted
+  in CNT_FIT_REJECT. It adds one to its profile's hold count, so a run of
+  drops still leads to STALE. A chirp that finds both accumulator buffers
+  taken is rejected with BUSY, which depends on the cycle timing of the
+  estimator's sequencer (Harar-RSP Polynomial Estimator, section 3.2). The
+  decision-queue bound of four chirps is asserted in simulation and not
+  proved, because the estimator is too large for the formal setup.
+- A decision can follow its chirp's close by up to 730 cycles when chirps
+  with a basis close closer than 174 cycles apart. The model's estimate of
+  the back end's read start still assumes 256 cycles, and the margin of the
+  sample pool covers the difference.
+- BASIS_LOADED is not checked against the words written, so a host that
+  sets it on a partly written bank gets fits from words never written since
+  reset. No top-level case sets LOADED on a partly written bank or writes
+  RESET_FIT while chirps of its profile wait for a decision.
+- The reference extractor flags a sample outside its phase window or more
+  than a quarter away from the average magnitude of good samples. With a
+  plausibility limit above 32 a burst stronger than the reference can still
+  be accepted step by step and slip the unwrap by 2 pi. A burst weaker than
+  about 0.9 of the reference can be partly accepted, and only the residual
+  limit catches those samples, whose reset value catches nothing. A chirp
+  whose reference has up to the jump limit of flagged samples (64 at reset)
+  still updates the coefficients, so a host that wants every burst held must
+  set the jump limit to 0 (Harar-RSP Reference Extractor, sections 2.4 and
+  5).
+- The cycle in which a record or completion reaches its queue is not seen
+  at the ports, so the same-cycle rules of ERR_POP, CPL_POP and a chirp
+  closing as the oldest of four leaves chirp timing's record queue are shown
+  by the unit tests `ctrl_regs` and `fe_control_points`. The top-level
+  cases check that every record is read or counted in CNT_LOG_LOST.
+- A frame refused a descriptor by a full frame table and holding no chirp
+  leaves no error record. CNT_FRAME_FULL counts it, with no interrupt.
+- Under a storm of chirp-timing records the estimator's own records can be
+  lost. Each is counted in CNT_LOG_LOST and sets LOG_OVF.
+- The wires between the four modules of the chirp buffer keep the names
+  they had inside one module rather than the source_destination_meaning
+  rule.
 - Verilator 5.052 zero-extends a signed size cast in the reference
   extractor when the estimator is elaborated in the same design. The RTL
   sign-extends by replication there, and an assertion checks the step. A
   second cast of the same kind in the estimator is harmless; lint does not
   guard against others.
-- The whole top is far past 40,000 cells, so `make pnr` lays out unit by
-  unit from one config (`pnr/config.mk`) and one SDC (`pnr/hrs_unit.sdc`).
-  It was run on 16 units of the RTL before the mitigation, estimator,
-  chirp timing and register changes of this work, and not again after them.
-  The estimator's equivalence check ended undecided, the mitigation's was
-  stopped for time, and FFT engines A and C were not laid out, so the
-  release sign-off is not complete (Harar-RSP Synthesis and Timing Sheet,
-  section 6). Hold slack at BC is 11 to 20 ps on most units. Only the FIFO's
-  routed netlist was run from unknown values through reset.
 - The 1 GHz linearization case does not tell a corrected chirp from an
   uncorrected one (0.37 dB uncorrected); `top_lin_fitted`,
   `top_linearization_wide` and `top_linearization_padded` do.
@@ -209,8 +268,9 @@ figure (Harar-RSP Synthesis and Timing Sheet, section 4).
   for it, and the simulator named sim randomizes the start state of the
   named modules only.
 - CI runs lint, elab, the mutants, the proofs, the tests with coverage and
-  the coverage report in one pass. A clean-clone `.ci/run` took 18 minutes
-  on eight cores with nothing else running. The layout flow (`make pnr`) is
-  not part of it.
-- Mutant M0034 (chirp buffer) is waived as equivalent by reasoning; no
-  equivalence proof was run for it.
+  the coverage report in one pass. A clean-clone `.ci/run` took 26 minutes
+  on eight cores shared with layout and gate-level runs. The release steps
+  (`make pnr`, `make gate-test`, `make gate-reset`) are not part of it.
+- Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
+  proof run for it. M0055 (reference extractor) is waived as proved
+  equivalent by an equivalence proof of the unit against its mutated copy.
