@@ -816,7 +816,10 @@ one check each, and both count as misses of the pass rule.
   (``u_entries.entry_base_q``), which have no reset, as constant. A third
   check by hand, in the mode that lets registers settle for a few cycles,
   found the designs apart at a RAM address pin from such a bit, but from a
-  state that no run of the checker reached. The same unit before its split
+  state that no run of the checker reached. A fourth attempt laid out a
+  copy of the RTL in which the entry base and end registers have an
+  asynchronous reset, and its check also ended with no answer (exit 2,
+  about 700 s), so that change was not kept. The same unit before its split
   into sub-modules was proved in 24 s (an earlier run of this section).
 
 The smallest setup slacks of the passing units are those of ``hrs_dma``
