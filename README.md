@@ -122,7 +122,7 @@ simulators, and both gave the same figures.
 | worst slack, same netlist, ideal-clock report | >= 0 | +18.4 ps, 0 failing ends | `make synth` |
 | unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines included | all 19 | 17 of 19 (missed: `hrs_regs` setup at WC -86.3 ps, `hrs_chirp_buffer` equivalence undecided) | `make pnr` |
 | mutants killed, of 51 in the table | all but at most two waived | 49 killed, 2 waived (one proved equivalent) | `make mutants` |
-| line coverage of the design RTL, all tests | >= 90% | 99.3% | `make coverage` |
+| line coverage of the design RTL, all tests | >= 90% | 99.4% | `make coverage` |
 | branch coverage, same | >= 90% | 98.8% | `make coverage` |
 | test plan cover points hit | all | all | `make coverage` |
 | properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues | all | 340 of 340 (337 unbounded, 3 to depth 24); 18 of 18 cover points reached | `make formal` |
@@ -268,8 +268,8 @@ own checks (the PDK has no other sign-off deck here).
   for it, and the simulator named sim randomizes the start state of the
   named modules only.
 - CI runs lint, elab, the mutants, the proofs, the tests with coverage and
-  the coverage report in one pass. A clean-clone `.ci/run` took 26 minutes
-  on eight cores shared with layout and gate-level runs. The release steps
+  the coverage report in one pass. A clean-clone `.ci/run` took 19.5
+  minutes on eight cores (338 test runs passed, 12 known failing). The release steps
   (`make pnr`, `make gate-test`, `make gate-reset`) are not part of it.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
   proof run for it. M0055 (reference extractor) is waived as proved
