@@ -1,0 +1,596 @@
+.. ----------------------------------------------------------------------------
+.. frame_interface.rst : frame processor interface datasheet
+.. ----------------------------------------------------------------------------
+
+==============================================
+Harar-RSP Frame Processor Interface Datasheet
+==============================================
+
+1 Overview
+==========
+
+``hrs_frame_top`` turns the range cube of a frame, as the range processor
+writes it (Harar-RSP Interface Datasheet, section 5), into a range-Doppler
+cube and a power map. The host pushes jobs into a queue. A job reads the
+chirp headers of its frame, then the cube tile by tile over the AXI4 read
+port, turns every tile on chip, runs the Doppler FFT for every range bin and
+channel, and writes one row per range bin and one power row per range bin
+over the AXI4 write port. Its completion record is then pushed into a
+completion queue. This release runs plain jobs (one transmitter slot). TDM
+and DDMA jobs are rejected with cause MODE.
+
+1.1 Builds
+----------
+
+The block is built in two sizes, selected by its parameters. The range
+processor of the same build writes the cube.
+
+==============  ===========  ===========  ====================================
+parameter       large        small        meaning
+==============  ===========  ===========  ====================================
+N_CHANNELS      16           4            receive channels C
+N_LANES         2            1            samples per clock P
+==============  ===========  ===========  ====================================
+
+The limits that follow from the build are listed below.
+
+================================  ===========  ===========
+limit                             large        small
+================================  ===========  ===========
+Doppler size N_D                  16 to 512    16 to 512
+chirps M                          1 to 512     1 to 512
+words per range bin, M x C        8,192        2,048
+words per row, N_D x V            8,192        2,048
+tile buffer, words per half       32,768       8,192
+rows R                            1 to 2,048   1 to 2,048
+================================  ===========  ===========
+
+1.2 Ports
+---------
+
+The ports of ``hrs_frame_top`` are listed below. Every input is sampled on
+the rising edge of ``clk``, and every output is driven from a flip-flop or
+from logic of flip-flops and inputs of the same cycle, as the AXI4 and APB4
+protocols allow. The AXI4 read and write ports are 256 bits wide with
+32-bit addresses. Signals of AXI4 not listed (lock, QoS, region, user) are
+not present, and a subordinate must take them as zero.
+
+=====================  =====  ======  ===========================================
+port                   dir    width   meaning
+=====================  =====  ======  ===========================================
+clk                    in     1       clock, 320 MHz
+rst_n                  in     1       asynchronous reset, active low
+range_done_valid       in     1       range processor frame completion strobe
+range_done_number      in     32      its frame number
+range_active           in     1       range processor out of reset
+apb_psel               in     1       APB4 select
+apb_penable            in     1       APB4 enable
+apb_pwrite             in     1       APB4 write
+apb_paddr              in     12      APB4 byte address
+apb_pwdata             in     32      APB4 write data
+apb_pstrb              in     4       APB4 write strobes
+apb_pprot              in     3       APB4 protection, ignored
+apb_prdata             out    32      APB4 read data
+apb_pready             out    1       APB4 ready
+apb_pslverr            out    1       APB4 error
+m_axi_arid             out    4       read ID, always 0
+m_axi_araddr           out    32      read address
+m_axi_arlen            out    8       beats - 1, at most 15
+m_axi_arsize           out    3       always 5 (32 bytes)
+m_axi_arburst          out    2       always 1 (INCR)
+m_axi_arcache          out    4       always 0
+m_axi_arprot           out    3       always 0
+m_axi_arvalid          out    1       read address valid
+m_axi_arready          in     1       read address ready
+m_axi_rid              in     4       read ID, ignored
+m_axi_rdata            in     256     read data
+m_axi_rresp            in     2       read response
+m_axi_rlast            in     1       last beat of a burst
+m_axi_rvalid           in     1       read data valid
+m_axi_rready           out    1       high outside reset
+m_axi_awid             out    4       write ID, always 0
+m_axi_awaddr           out    32      write address
+m_axi_awlen            out    8       beats - 1, at most 15
+m_axi_awsize           out    3       always 5 (32 bytes)
+m_axi_awburst          out    2       always 1 (INCR)
+m_axi_awcache          out    4       always 0
+m_axi_awprot           out    3       always 0
+m_axi_awvalid          out    1       write address valid
+m_axi_awready          in     1       write address ready
+m_axi_wdata            out    256     write data
+m_axi_wstrb            out    32      all ones
+m_axi_wlast            out    1       last beat of a burst
+m_axi_wvalid           out    1       write data valid
+m_axi_wready           in     1       write data ready
+m_axi_bid              in     4       write ID, ignored
+m_axi_bresp            in     2       write response
+m_axi_bvalid           in     1       write response valid
+m_axi_bready           out    1       high outside reset
+irq                    out    1       level interrupt
+=====================  =====  ======  ===========================================
+
+The three ``range_*`` inputs come from the ports ``frame_done_valid``,
+``frame_done_number`` and ``active`` of ``hrs_top``. The strobe is high for
+one cycle in the cycle in which the range processor pushes a frame's
+completion record, and ``range_active`` is low while ``hrs_top`` is in
+reset.
+
+2 Jobs
+======
+
+2.1 Descriptor
+--------------
+
+The host writes the fields of a job into staging registers (section 6.2)
+and pushes it with a write of JOB_PUSH. The fields are listed below.
+
+================  ==============================================================
+field             meaning
+================  ==============================================================
+ID                16-bit tag chosen by the host, echoed in rows and records
+CUBE_BASE         byte address of chirp 0's header, bits 5 to 0 ignored
+CHIRP_STRIDE      bytes from one chirp to the next, bits 5 to 0 ignored
+CHANNEL_STRIDE    bytes from one channel to the next, bits 4 to 0 ignored
+FRAME             frame number of the range cube
+PROFILE, LOG2N,   the header fields every used chirp must carry
+S, BIN_FIRST
+M                 chirps in the frame
+LOG2ND            Doppler size N_D = 2^LOG2ND
+OFFSET            first range bin of the job, counted from BIN_FIRST
+R                 range bins (rows) of the job
+MODE              0 plain, 1 TDM, 2 DDMA
+T, LOG2B          transmitter slots and DDMA bands (TDM and DDMA only)
+WIN_BANK          Doppler window bank
+WAIT              start only once the range processor has completed FRAME
+IRQ               raise JOB_DONE when the job completes
+ROW_BASE          byte address of row 0, bits 4 to 0 ignored
+ROW_STRIDE        bytes from one row to the next, bits 4 to 0 ignored
+POWER_BASE        byte address of power row 0, bits 4 to 0 ignored
+POWER_STRIDE      bytes from one power row to the next, bits 4 to 0 ignored
+================  ==============================================================
+
+Chirp k of the cube has its header at CUBE_BASE + k x CHIRP_STRIDE and
+channel c's kept bin BIN_FIRST + i at CUBE_BASE + k x CHIRP_STRIDE + 64 +
+c x CHANNEL_STRIDE + 8i. The job uses bins BIN_FIRST + OFFSET to BIN_FIRST
++ OFFSET + R - 1, and row r holds bin BIN_FIRST + OFFSET + r. Addresses wrap
+at 2^32.
+
+2.2 Checks
+----------
+
+A job is checked when it reaches the head of the queue, before it waits
+for its frame. A job that fails a check is rejected. The checks and their
+cause bits are listed below, where C is the build's channel count and
+V = C in plain mode.
+
+====  =============  ============================================================
+bit   cause          the job fails when
+====  =============  ============================================================
+0     DOPPLER_SIZE   LOG2ND is below 4 or above 9
+1     MODE           MODE is not 0 (TDM and DDMA are not built in this release)
+2     CHIRPS         M = 0, or M > N_D
+3     WORDS          M x C or N_D x V exceeds the words per range bin of the
+                     build (section 1.1)
+4     ROWS           R = 0 or R > 2,048
+5     OFFSET         OFFSET is not a multiple of 4
+====  =============  ============================================================
+
+A rejected job makes no memory access. It writes one REJECT record with
+its causes into the error log, adds one to CNT_REJECTED, raises REJECT and
+pushes a completion record with status REJECTED, its causes and zero
+counts. The next job is checked in the following cycle.
+
+2.3 Start rule
+--------------
+
+The block keeps the frame number of the last range completion it has seen
+(LAST_FRAME) with a valid bit. A strobe on ``range_done_valid`` sets the
+valid bit and the number at the end of its cycle. The block's own reset and
+``range_active`` low clear the valid bit, and ``range_active`` low in the
+cycle of a strobe wins. A strobe is therefore never lost while the block is
+out of reset, and no job starts on a number from before either block's
+reset.
+
+A job at the head of the queue that passes its checks starts when both of
+these hold:
+
+- WAIT is clear, or the valid bit is set and LAST_FRAME is at or past
+  FRAME as serial numbers, that is (LAST_FRAME - FRAME) mod 2^32 < 2^31,
+- the previous job has issued every read of its tiles, and at most one job
+  is in flight (a job is in flight from its start to its completion).
+
+The rule is evaluated on the registered LAST_FRAME, so a strobe in cycle t
+can start a waiting job in cycle t + 1 at the earliest. A completion that
+arrives before the job is queued starts it as soon as it reaches the head.
+A job pushed into an empty queue in cycle t reaches the head in cycle t + 1.
+
+The host must not let the range processor write a cube again before the
+job that reads it has completed. A WAIT job whose frame never completes
+waits until it is flushed.
+
+2.4 Flush
+---------
+
+A write of CTRL with FLUSH set removes every job in the queue that has not
+started. A job that starts in the cycle of the write is not removed. Each
+removed job gets a completion record with status FLUSHED and zero counts,
+pushed one per cycle in queue order, and adds one to CNT_FLUSHED. Jobs in
+flight are not stopped. A JOB_PUSH after the flush write is queued behind
+the flushed jobs and is not removed.
+
+2.5 Processing
+--------------
+
+A job first reads the 64-byte header of every chirp 0 to M - 1, in chirp
+order, as one 2-beat burst each. Chirp k is used when every condition below
+holds, and is missing otherwise:
+
+- no read error in its header burst,
+- header word 0 (frame number) equals FRAME, and word 1 bits 15:0 (chirp
+  number) equal k,
+- its profile, LOG2N, S and BIN_FIRST equal the job's,
+- its effective bin count is at least OFFSET + R.
+
+A missing chirp is not read again, its samples are zero, and it is counted
+in the job's missing chirps. The chirps of another length after a chirp
+length change of the range processor are therefore missing, never mixed in.
+When the header pass ends with missing chirps, one MISSING record with the
+count is written to the error log and CNT_MISSING is advanced by the count.
+
+The range bins are then read in tiles of G consecutive bins, G the largest
+multiple of 4 with G x M x C at most the tile half of the build, capped at
+64. Tile j holds rows jG to min(R, (j + 1)G) - 1. For each used chirp k in
+ascending order, and for each channel c in ascending order, the tile's bins
+of that chirp and channel are read as one burst of ceil(bins / 4) beats,
+split where it would cross a 4 KB boundary. The next job's header pass can
+overlap the processing of the previous job's last tiles.
+
+Every row is then computed as section 3 gives and written as section 4
+gives. The job completes when every write of every row has its response.
+
+2.6 Job cost
+------------
+
+The Doppler FFT takes P words per clock, so a job takes about
+N_D x V x R / P cycles, plus the header pass, the first tile fill and the
+last row drain. The host must budget for that figure. A job with M < N_D
+pays for the padding, so it can take longer than its frame. The throughput
+job of section 8 is the budget's reference case.
+
+3 Numerics
+==========
+
+3.1 Alignment
+-------------
+
+The operators are those of the Harar-RSP Numeric Format, section 1. A range
+cube word w of chirp k stands for w x 2^e_k, where e_k is the chirp's output
+exponent (header word 1, bits 31:24), and every component of the chirp lies
+in -2^L_k to 2^L_k - 1, where L_k is its PEAK_BITS (header word 13,
+bits 5:0). Over the used chirps the job's frame exponent is::
+
+    E_f = max_k(L_k + e_k) - 17
+
+and E_f = 0 when every chirp is missing. Chirp k's shift is
+s_k = E_f - e_k, and each component of its words is aligned to::
+
+    a = rnd(w, s_k)        (0 when s_k >= 33; a left shift when s_k < 0)
+
+so every aligned component lies in -2^17 to 2^17 and the tile word is 19
+bits wide (I and Q).
+
+3.2 Normalization and window
+----------------------------
+
+For each range bin b of a tile, pk_b is the largest absolute component of
+its aligned words over all used chirps and channels of the job, and::
+
+    n_b = 17 - bitlen(pk_b)    for 0 < pk_b < 2^17, else 0
+
+Sample n (0 to N_D - 1) of a channel of bin b is::
+
+    x[n] = rnd((a[n] << n_b) * WIN[n], 17)     for n < M and chirp n used
+    x[n] = 0                                   otherwise
+
+with WIN[n] entry n of the job's window bank, an unsigned 18-bit value with
+1.0 = 2^17. x is 20 bits wide (I and Q).
+
+3.3 Doppler FFT
+---------------
+
+The Doppler FFT is the forward transform of the Harar-RSP Numeric Format,
+section 5, in fixed mode with W_IN = 20, LOG2_NMAX = 9 and W_OUT = 28, so
+its shift is R_D = 1, and its twiddle table is that of N_MAX = 512::
+
+    X[d] = sat(rnd(v[d], 1), 28)
+
+for d = 0 to N_D - 1 in natural order. No stage can overflow and the
+saturation is never reached.
+
+3.4 Row exponent and cells
+--------------------------
+
+Every word of row b is written as its Doppler FFT output, sign-extended to
+32 bits (I and Q). The row exponent is::
+
+    E_row = E_f - n_b + 1       when the row peak is above 0, else 0
+
+so a written word X stands for X x 2^E_row in the units of the range
+cube's words times 2^e_k, the same units for every chirp. The row peak is
+the largest absolute component of the row's written words. A row of a job
+whose chirps are all missing is zero with exponent 0.
+
+3.5 Power
+---------
+
+The power of cell d is the exact sum over the row's virtual channels v of
+I_v^2 + Q_v^2 of its written words, S_d < 2^63. It is written as a 32-bit
+word::
+
+    PE = bitlen(S_d) - 22, PM = S_d >> PE     for S_d >= 2^22
+    PE = 0,                PM = S_d           otherwise
+
+with PE in bits 31:26, PM in bits 25:4 and BAND in bits 3:0 (0 in plain
+mode). The power is PM x 2^PE x 2^(2 E_row) in the units of section 3.4,
+so within a row the words compare as unsigned integers after a shift right
+by 4, and rows on different exponents compare after 2(E_row1 - E_row2) is
+added to PE. No legal V or full-scale row can overflow the word.
+
+4 Output Memory
+===============
+
+4.1 Rows
+--------
+
+Row r of a job is written at A = ROW_BASE + r x ROW_STRIDE: a 32-byte
+header, then the cells. Cell d (Doppler bin d, natural FFT order, bins
+N_D / 2 and above standing for negative frequencies) is at A + 32 + 8 V d,
+and its word for virtual channel v at 8 v from there, with I in the low 32
+bits and Q in the high 32 bits, both signed and little-endian. In plain
+mode v = c. A row occupies 32 + 8 V N_D bytes.
+
+The row header is eight 32-bit words, word w at byte 4w. Reserved bits are
+zero.
+
+=====  ===========  ===========================================================
+word   bits         field
+=====  ===========  ===========================================================
+0      31:0         frame number
+1      15:0         job ID
+1      31:16        row index r
+2      10:0         range bin BIN_FIRST + OFFSET + r (modulo 2^11)
+3      7:0          row exponent E_row, signed
+3      11:8         LOG2ND
+3      13:12        mode
+3      19:16        T
+3      22:20        LOG2B
+4      31:0         row peak
+5      15:0         chirps missing in the job
+6      0            a read error zeroed data of this row
+6      1            every chirp of the job is missing
+7                   reserved
+=====  ===========  ===========================================================
+
+4.2 Power rows
+--------------
+
+Power row r is written at POWER_BASE + r x POWER_STRIDE, one 32-bit power
+word per cell (section 3.5), cell d at byte 4d, so it occupies 4 N_D bytes.
+
+4.3 Write rules
+---------------
+
+Bursts are INCR of 32-byte beats with every strobe set, at most 16 beats,
+and never cross a 4 KB boundary. Up to eight bursts are outstanding. The W
+data of a burst is offered from the cycle its address is offered and never
+waits for ``m_axi_awready``. The header, cells and power row of a row can
+be written in any order, and rows in any order within a job. A write
+response other than OKAY is counted in CNT_BRESP and the job's write
+errors, logged with the burst address and raises BRESP. The job still
+completes.
+
+4.4 Read rules
+--------------
+
+Reads use ARID 0, so data returns in request order. Bursts are INCR of
+32-byte beats, at most 16 beats, and never cross a 4 KB boundary. Up to 64
+bursts are outstanding. ``m_axi_rready`` is high outside reset, because a
+burst is requested only when its space in the tile buffer is free. A read
+response other than OKAY on any beat zeroes the data of that beat. The
+burst is counted once in CNT_RRESP and the job's read errors, logged once
+with its address, and raises RRESP. A header burst with an error makes its
+chirp missing. A tile burst with an error sets bit 0 of word 6 in the
+headers of the tile's rows.
+
+5 Completion
+============
+
+When a job completes, is rejected or is flushed, its completion record is
+pushed into a four-entry queue, and JOB_DONE is raised if the job asked for
+it with IRQ (done jobs only). Records are pushed in job order. The record
+holds the fields below.
+
+================  =============================================================
+field             meaning
+================  =============================================================
+ID                the job's ID
+STATUS            0 DONE, 1 REJECTED, 2 FLUSHED
+CAUSE             rejection causes (section 2.2), 0 otherwise
+FRAME             the job's FRAME
+ROWS              rows written (R when done, else 0)
+MISSING           chirps missing
+READ_ERRORS       read bursts with an error response
+WRITE_ERRORS      write bursts with an error response
+================  =============================================================
+
+A record that finds the queue full, and no CPL_POP in the same cycle, is
+lost. It is counted in CNT_CPL_LOST and a CPL_OVF record with the job ID
+and the frame number as detail is written to the error log. JOB_DONE is
+still raised for a done job that asked for it.
+
+6 Registers
+===========
+
+6.1 Access
+----------
+
+Registers are 32 bits wide on a 12-bit APB4 byte address. A write with
+``apb_pstrb`` other than all ones is refused. An access to an unmapped
+address, a write to a read-only register and a refused write complete with
+``apb_pslverr`` high and change nothing. A read of a write-only register
+returns zero. Every access completes in its access phase without wait
+states. The access types are RW, RO, W1C and WO as in the range
+processor's datasheet.
+
+6.2 Map
+-------
+
+The registers are listed below with their reset values.
+
+=======  ================  ====  ==========  ====================================
+offset   name              type  reset       fields
+=======  ================  ====  ==========  ====================================
+0x000    ID                RO    0x48524650  block identifier
+0x004    BUILD             RO    build       4:0 N_CHANNELS, 13:12 N_LANES,
+                                             19:16 LOG2 of the largest N_D (9)
+0x008    CTRL              WO    0x0         0 FLUSH
+0x00C    STATUS            RO    0x0         0 job in flight, 1 job running
+                                             its header pass, 2 LAST_FRAME
+                                             valid, 3 ``range_active``,
+                                             6:4 jobs queued, 10:8 completions
+                                             queued, 13:12 window banks in use
+0x010    LAST_FRAME        RO    0x0         last range completion seen
+0x014    IRQ_STATUS        W1C   0x0         one bit per interrupt (6.4)
+0x018    IRQ_ENABLE        RW    0x0         one bit per interrupt
+0x040    JOB_CUBE_BASE     RW    0x0         CUBE_BASE
+0x044    JOB_CHIRP_STRIDE  RW    0x0         CHIRP_STRIDE
+0x048    JOB_CHAN_STRIDE   RW    0x0         CHANNEL_STRIDE
+0x04C    JOB_FRAME         RW    0x0         FRAME
+0x050    JOB_EXPECT        RW    0x0         1:0 PROFILE, 7:4 LOG2N, 19:8 S,
+                                             30:20 BIN_FIRST
+0x054    JOB_SIZE          RW    0x0         10:0 M, 19:16 LOG2ND
+0x058    JOB_BINS          RW    0x0         10:0 OFFSET, 27:16 R
+0x05C    JOB_MODE          RW    0x0         1:0 MODE, 7:4 T, 10:8 LOG2B,
+                                             12 WIN_BANK, 13 WAIT, 14 IRQ
+0x060    JOB_ROW_BASE      RW    0x0         ROW_BASE
+0x064    JOB_ROW_STRIDE    RW    0x0         ROW_STRIDE
+0x068    JOB_POWER_BASE    RW    0x0         POWER_BASE
+0x06C    JOB_POWER_STRIDE  RW    0x0         POWER_STRIDE
+0x070    JOB_PUSH          WO    --          15:0 ID; pushes the staged job
+0x080    CPL_JOB           RO    0x0         15:0 ID, 17:16 STATUS,
+                                             31:24 CAUSE
+0x084    CPL_FRAME         RO    0x0         FRAME
+0x088    CPL_ROWS          RO    0x0         11:0 ROWS, 31:16 MISSING
+0x08C    CPL_ERRORS        RO    0x0         15:0 READ_ERRORS,
+                                             31:16 WRITE_ERRORS
+0x090    CPL_POP           WO    --          removes the oldest record
+0x0A0    ERR_HEAD          RO    0x0         3:0 code, 31:16 job ID
+0x0A4    ERR_DETAIL        RO    0x0         detail
+0x0A8    ERR_POP           WO    --          removes the oldest record
+0x0AC    ERR_STATUS        RO    0x0         4:0 records held, 8 a record was
+                                             lost (cleared with LOG_OVF)
+0x0C0    CNT_JOBS          RO    0x0         jobs done
+0x0C4    CNT_JOB_REFUSED   RO    0x0         JOB_PUSH writes refused
+0x0C8    CNT_REJECTED      RO    0x0         jobs rejected
+0x0CC    CNT_FLUSHED       RO    0x0         jobs flushed
+0x0D0    CNT_MISSING       RO    0x0         chirps missing
+0x0D4    CNT_RRESP         RO    0x0         read bursts with an error
+0x0D8    CNT_BRESP         RO    0x0         write bursts with an error
+0x0DC    CNT_CPL_LOST      RO    0x0         completion records lost
+0x0E0    CNT_LOG_LOST      RO    0x0         error records lost
+0x100    WIN_ADDR          RW    0x0         8:0 index, 12 bank
+0x104    WIN_DATA          WO    --          17:0 value; written at WIN_ADDR,
+                                             which then advances by one
+=======  ================  ====  ==========  ====================================
+
+Counters are 32 bits and wrap. ERR_HEAD and ERR_DETAIL and the CPL
+registers read zero when their queue is empty.
+
+6.3 Queues and tables
+---------------------
+
+A write of JOB_PUSH pushes a job made of the staged registers and the
+written ID. It is refused, and counted in CNT_JOB_REFUSED, when the queue
+holds four jobs and no job leaves the queue (starts, is rejected or is
+flushed) in that cycle. A write of CPL_POP or ERR_POP removes the oldest
+entry and is refused when its queue is empty, even when a push arrives in
+the same cycle. Every queue takes a push in the cycle in which its oldest
+entry is removed, even when it is full.
+
+A write of WIN_DATA stores the value at entry WIN_ADDR[8:0] of bank
+WIN_ADDR[12] and then advances the index by one (from 511 to 0). It is
+refused when the bank is in use. A bank is in use from the cycle in which a
+job that names it starts until the cycle in which its completion record is
+pushed, so a window write in a job's start cycle to its bank is refused.
+The window banks are RAM and are not reset, so a job must only use a bank
+that the host has written. Window entries are read back by no register.
+
+6.4 Interrupts
+--------------
+
+``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. The bits
+are set by the events below and cleared by writing one.
+
+===  ===========  ===================================================
+bit  name         set when
+===  ===========  ===================================================
+0    JOB_DONE     a done job with IRQ set pushes its completion
+1    ERROR        any record is written to the error log
+2    LOG_OVF      a record is lost because the error log is full
+3    RRESP        a read response other than OKAY
+4    BRESP        a write response other than OKAY
+5    REJECT       a job is rejected
+===  ===========  ===================================================
+
+7 Error Log
+===========
+
+The error log holds 16 records. A record holds a code, the job ID and a
+32-bit detail. Records that meet in one cycle are written in the order job
+sequencer, cube fetch, cube writer. A record that finds the log full, and
+no ERR_POP in the same cycle, is lost, counted in CNT_LOG_LOST, and sets
+ERR_STATUS bit 8 and LOG_OVF. The codes are listed below.
+
+====  ==========  ==============================================================
+code  name        detail
+====  ==========  ==============================================================
+1     REJECT      rejection causes
+2     MISSING     chirps missing, written when the header pass ends
+3     RRESP       address of the read burst
+4     BRESP       address of the write burst
+5     CPL_OVF     the job's FRAME
+====  ==========  ==============================================================
+
+8 Flow Control and Throughput
+=============================
+
+The read side stops only when both tile halves are taken. The Doppler path
+stops only when both row halves of the cell buffer are full, and the cube
+writer drains a full row half at its own pace. Nothing is dropped inside
+the block, so backpressure on either AXI port only slows the job.
+
+The throughput job (M = 32, C = 16, R = 1,024, N_D = 32) passes its 524,288
+words through the FFT at two a clock in 262,144 cycles and must complete
+within 439,910 cycles of its start with random stalls on every AXI channel
+and a read latency of 32 to 128 cycles. Four such jobs back to back never
+fill the job queue when the host pushes one every 439,910 cycles.
+
+9 Reset
+=======
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset on the second rising edge of
+``clk`` after ``rst_n`` rises. While in reset:
+
+- ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+  ``m_axi_bready``, ``apb_pready`` and ``irq`` are low,
+- every register, queue, counter, state machine and the error log return to
+  their reset values, and no job is in flight,
+- reads and writes in flight are abandoned, so the AXI subordinate must
+  tolerate a manager reset with transfers in flight,
+- a strobe on ``range_done_valid`` is lost.
+
+An APB access started in the first cycle after ``rst_n`` rises is held with
+wait states until the block leaves reset and then completes normally. The
+window banks are not reset. A reset of the range processor alone clears
+LAST_FRAME's valid bit through ``range_active`` and changes nothing else.

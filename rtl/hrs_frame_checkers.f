@@ -1,0 +1,4 @@
+// ----------------------------------------------------------------------------
+// hrs_frame_checkers.f : frame processor bound assertion checkers
+// ----------------------------------------------------------------------------
+

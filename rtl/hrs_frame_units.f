@@ -1,0 +1,11 @@
+// ----------------------------------------------------------------------------
+// hrs_frame_units.f : frame processor units and top, without shared files
+// ----------------------------------------------------------------------------
+
+// ============================================================================
+// Units
+// ============================================================================
+
+// ============================================================================
+// Top
+// ============================================================================
