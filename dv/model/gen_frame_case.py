@@ -1,0 +1,758 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# gen_frame_case.py : writes one frame processor case folder
+# ----------------------------------------------------------------------------
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from hrsmodel import frame as F                                  # noqa: E402
+from hrsmodel.frame_case import FrameCase, job_cycles            # noqa: E402
+from hrsmodel.numerics import rnd_away                           # noqa: E402
+
+# ============================================================================
+# Memory plan
+# ============================================================================
+
+CUBE_A = 0x10000000
+CUBE_B = 0x18000000
+CUBE_C = 0x1C000000
+ROWS_A = 0x40000000
+ROWS_B = 0x48000000
+POWER_A = 0x60000000
+POWER_B = 0x68000000
+
+FRAME = 0x00001234
+BUDGET = 439910
+
+
+def rect_window(n, value=1 << F.DWIN_FRAC):
+    return np.full(n, value, dtype=np.int64), np.full(n, value / 2.0 ** F.DWIN_FRAC)
+
+
+def hann_window(n):
+    ideal = 0.5 - 0.5 * np.cos(2 * np.pi * (np.arange(n) + 0.5) / n)
+    return rnd_away(ideal * 2 ** F.DWIN_FRAC), ideal
+
+
+def random_words(rng, shape, bits):
+    """Components uniform in -2^L to 2^L - 1, with L reached in every chirp."""
+    bits = np.asarray(bits)[:, None, None]
+    low, high = -(1 << bits), (1 << bits)
+    span = (high - low).astype(np.float64)
+    out_i = (low + np.floor(rng.random(shape) * span)).astype(np.int64)
+    out_q = (low + np.floor(rng.random(shape) * span)).astype(np.int64)
+    out_i[:, 0, 0] = (1 << bits[:, 0, 0]) - 1
+    return out_i, out_q
+
+
+def random_cube(rng, chirps, channels, count, bits_range=(8, 24), exp_range=(-12, 5)):
+    bits = rng.integers(bits_range[0], bits_range[1] + 1, chirps)
+    e_out = rng.integers(exp_range[0], exp_range[1] + 1, chirps)
+    data_i, data_q = random_words(rng, (chirps, channels, count), bits)
+    return data_i, data_q, e_out
+
+
+def tone_cube(rng, chirps, channels, count, doppler_bin, doppler_size, range_cycles=0.013,
+              amplitude=2.0 ** 20, noise=2.0 ** 4, exp_range=(-6, 2)):
+    """A target at one Doppler bin, as words on per-chirp exponents."""
+    k = np.arange(chirps)[:, None, None]
+    c = np.arange(channels)[None, :, None]
+    i = np.arange(count)[None, None, :]
+    phase = 2 * np.pi * (doppler_bin * k / doppler_size + range_cycles * i + 0.37 * c)
+    signal = amplitude * (0.6 + 0.4 * np.cos(2 * np.pi * i / 17.0)) * np.exp(1j * phase)
+    signal = signal + noise * (rng.standard_normal(signal.shape)
+                               + 1j * rng.standard_normal(signal.shape))
+    e_out = rng.integers(exp_range[0], exp_range[1] + 1, chirps)
+    scale = 2.0 ** -e_out[:, None, None]
+    limit = 2.0 ** 31 - 1
+    data_i = np.clip(np.round(signal.real * scale), -limit, limit).astype(np.int64)
+    data_q = np.clip(np.round(signal.imag * scale), -limit, limit).astype(np.int64)
+    return data_i, data_q, e_out
+
+
+def row_bytes(build, log2nd):
+    return F.ROW_HEADER_BYTES + 8 * F.FRAME_BUILDS[build]["channels"] * (1 << log2nd)
+
+
+# ============================================================================
+# Job of one range cube
+# ============================================================================
+
+def plain_job(case, rng, *, chirps, log2nd, rows, bin_first=0, offset=0, job_id=1,
+              frame=FRAME, win=None, win_bank=0, cube=CUBE_A, row_base=ROWS_A,
+              power_base=POWER_A, data=None, extra_bins=3, row_gap=0, power_gap=0,
+              cube_args=None, push=True, low_bits=True, **job):
+    """Cube, window and staging of one plain job; pushes it unless push is False."""
+    channels = case.channels
+    count = offset + rows + extra_bins
+    if data is None:
+        data = random_cube(rng, chirps, channels, count)
+    data_i, data_q, e_out = data
+    if win is not False:
+        values, ideal = win if win is not None else hann_window(chirps)
+        case.load_window(win_bank, values, ideal)
+    args = dict(profile=1, log2n=10, samples=777, bin_first=bin_first)
+    args.update(cube_args or {})
+    layout = case.add_cube(rng, cube, frame, chirps, data_i, data_q, e_out, **args)
+    nd = 1 << log2nd
+    fields = dict(
+        cube_base=cube | (0x15 if low_bits else 0),
+        chirp_stride=layout["chirp_stride"] | (0x2A if low_bits else 0),
+        channel_stride=layout["channel_stride"] | (0x11 if low_bits else 0),
+        frame=frame, profile=args["profile"], log2n=args["log2n"], samples=args["samples"],
+        bin_first=bin_first, chirps=chirps, log2nd=log2nd, offset=offset, rows=rows,
+        mode=0, slots=0, log2b=0, win_bank=win_bank, wait=0, irq=1,
+        row_base=row_base | (0x7 if low_bits else 0),
+        row_stride=row_bytes(case.build, log2nd) + row_gap,
+        power_base=power_base, power_stride=4 * nd + power_gap)
+    fields.update(job)
+    case.stage(**fields)
+    if push:
+        case.push(job_id)
+    return layout
+
+
+def basic_setup(case):
+    case.write("IRQ_ENABLE", 0x3F)
+
+
+# ============================================================================
+# Plain jobs
+# ============================================================================
+
+def plain_sizes(chirps, log2nd, rows, bin_first, offset, extra=None):
+    def make(name, seed, build):
+        rng = np.random.default_rng(seed)
+        case = FrameCase(name, seed, build)
+        basic_setup(case)
+        plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, bin_first=bin_first,
+                  offset=offset, row_gap=64 if rows < 64 else 0, power_gap=32,
+                  **(extra or {}))
+        case.sync(4 * case.job_time())
+        case.finish()
+        return case
+    return make
+
+
+def frame_rows_max(name, seed, build):
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    data = random_cube(rng, 16, case.channels, 2048, bits_range=(4, 30))
+    plain_job(case, rng, chirps=16, log2nd=4, rows=2048, bin_first=0, offset=0,
+              data=data, extra_bins=0, cube_args=dict(log2n=11, samples=2048))
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+def frame_two_banks(name, seed, build):
+    """Two jobs on one cube with different windows, rows and bins, back to back."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    data = random_cube(rng, 24, case.channels, 120)
+    plain_job(case, rng, chirps=24, log2nd=5, rows=40, bin_first=33, offset=60, data=data,
+              extra_bins=120 - 100, job_id=0x11, win=hann_window(24))
+    values, ideal = rect_window(24, (1 << 18) - 1)
+    case.load_window(1, values, ideal)
+    case.stage(offset=16, rows=9, win_bank=1, row_base=ROWS_B, power_base=POWER_B, irq=0)
+    case.push(0x12)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+# ============================================================================
+# Figures: SQNR, Doppler tone, full-scale power
+# ============================================================================
+
+def frame_sqnr(name, seed, build):
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    chirps, log2nd, rows, tone = 64, 6, 32, 11
+    data = tone_cube(rng, chirps, case.channels, rows + 8, tone, 1 << log2nd)
+    plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, bin_first=3, offset=4,
+              data=data, extra_bins=4)
+    case.sync(4 * case.job_time())
+    case.figure(kind="sqnr", job=0, target=70.0, name="sqnr_db")
+    case.figure(kind="tone_bin", job=0, bin=tone, name="doppler_tone_bin")
+    case.finish()
+    return case
+
+
+def frame_power_full(name, seed, build):
+    """Full-scale cells in every channel: the power sum needs far more than 32 bits."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    chirps, log2nd, rows = 512, 9, 4
+    count = rows + 4
+    top = (1 << 20) - 1
+    signs = np.where(rng.random((1, case.channels, count)) < 0.5, -1, 1)
+    data_i = np.broadcast_to(np.where(signs > 0, top, -top - 1), (chirps, case.channels, count))
+    data_q = np.broadcast_to(np.where(signs > 0, -top - 1, top), (chirps, case.channels, count))
+    plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, offset=0,
+              data=(data_i, data_q, np.full(chirps, -3)), extra_bins=4,
+              win=rect_window(chirps, (1 << 18) - 1))
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+# ============================================================================
+# Missing chirps
+# ============================================================================
+
+def frame_missing(name, seed, build):
+    """Wrong frame, dropped and stale chirps, wrong chirp number, short bins, length changes."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    chirps, rows = 16, 24
+    headers = {
+        2: dict(frame=FRAME - 1),           # stale header of the previous frame
+        5: dict(chirp=6),                   # chirp number wrong
+        7: dict(count=4 + rows - 1),        # effective bins one short
+        9: dict(samples=776),               # S alone changed
+        10: dict(profile=2),
+        12: dict(log2n=9, samples=777),     # chirp length change, N changed
+        13: dict(log2n=9, samples=777),
+        14: dict(bin_first=2),
+    }
+    data = random_cube(rng, chirps, case.channels, rows + 8)
+    plain_job(case, rng, chirps=chirps, log2nd=5, rows=rows, bin_first=1, offset=4, data=data,
+              extra_bins=4, cube_args=dict(headers=headers, skip=(3,)), job_id=0x21)
+
+    # next job on another cube, its header pass overlaps the first job's tiles
+    data = random_cube(rng, 20, case.channels, 30)
+    headers = {k: dict(frame=FRAME + 7) for k in (0, 19)}
+    plain_job(case, rng, chirps=20, log2nd=5, rows=26, offset=0, data=data, extra_bins=4,
+              cube=CUBE_B, row_base=ROWS_B, power_base=POWER_B, frame=FRAME + 1, win_bank=1,
+              cube_args=dict(headers=headers), job_id=0x22)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+def frame_all_missing(name, seed, build):
+    """Every chirp missing: zero rows at exponent 0, no tile read."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    data = random_cube(rng, 12, case.channels, 40)
+    stale = {k: dict(frame=FRAME + 2) for k in range(12)}
+    plain_job(case, rng, chirps=12, log2nd=4, rows=13, offset=8, data=data, extra_bins=19,
+              frame=FRAME + 3, job_id=0x31, cube_args=dict(headers=stale))
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+# ============================================================================
+# Rejected jobs
+# ============================================================================
+
+ILLEGAL = [
+    dict(log2nd=3, chirps=8),                     # DOPPLER_SIZE
+    dict(log2nd=10, chirps=16),                   # DOPPLER_SIZE, WORDS
+    dict(mode=1),                                 # MODE
+    dict(mode=2),
+    dict(mode=3),
+    dict(chirps=0),                               # CHIRPS
+    dict(chirps=17),
+    dict(chirps=1024, log2nd=9),                  # CHIRPS, WORDS
+    dict(rows=0),                                 # ROWS
+    dict(rows=2049),
+    dict(offset=6),                               # OFFSET
+    dict(offset=1, rows=0, chirps=0, log2nd=2),   # several at once
+]
+
+
+def frame_illegal(name, seed, build):
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    base = dict(chirps=16, log2nd=4, rows=8, offset=4, mode=0, slots=0, log2b=0)
+    plain_job(case, rng, push=False, **base)
+    for index, bad in enumerate(ILLEGAL):
+        fields = dict(base)
+        fields.update(bad)
+        case.stage(**fields)
+        case.push(0x100 + index)
+        case.idle(40)
+        case.sync()
+        case.drain_completions(1)
+        case.drain_log()
+        case.read("IRQ_STATUS")
+        case.write("IRQ_STATUS", 0x3F)
+    case.finish()
+    return case
+
+
+def frame_offset_reject(name, seed, build):
+    """A bin offset not a multiple of 4 is rejected; the legal job behind it runs."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    plain_job(case, rng, chirps=16, log2nd=4, rows=10, offset=10, job_id=0x41, bin_first=7)
+    case.idle(40)
+    case.sync()
+    case.stage(offset=12)
+    case.push(0x42)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+# ============================================================================
+# Memory errors
+# ============================================================================
+
+def frame_read_error(name, seed, build):
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    chirps, rows = 16, 40
+    layout = plain_job(case, rng, chirps=chirps, log2nd=4, rows=rows, offset=0, push=False)
+    header3 = CUBE_A + 3 * layout["chirp_stride"]
+    case.read_error(header3, header3 + 64)
+    # one tile burst: chirp 6, channel 1, the second tile
+    g = F.tile_bins(chirps, build)
+    tile = CUBE_A + 6 * layout["chirp_stride"] + 64 + layout["channel_stride"] + 8 * g
+    case.read_error(tile, tile + 32)
+    case.push(0x51)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+def frame_write_error(name, seed, build):
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    log2nd = 4
+    plain_job(case, rng, chirps=16, log2nd=log2nd, rows=12, offset=0, push=False)
+    stride = row_bytes(build, log2nd)
+    case.write_error(ROWS_A + 5 * stride, ROWS_A + 6 * stride)
+    case.write_error(POWER_A + 8 * 64, POWER_A + 9 * 64)
+    case.notes.append("write bursts are the design's choice; the checker takes the error "
+                      "bursts from the run's write log")
+    case.push(0x61)
+    case.sync(4 * case.job_time())
+    case.finish(log_reads=17)
+    return case
+
+
+# ============================================================================
+# Queues
+# ============================================================================
+
+def small_job(case, rng, job_id, **fields):
+    plain_job(case, rng, chirps=16, log2nd=4, rows=8, offset=0, job_id=job_id, **fields)
+
+
+def frame_job_queue_full(name, seed, build):
+    """Five WAIT jobs on a frame not yet done: the fifth push is refused."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    small_job(case, rng, 0x71, wait=1, push=False)
+    for index in range(5):
+        case.stage(row_base=ROWS_A + index * 0x10000, power_base=POWER_A + index * 0x1000)
+        case.push(0x71 + index)
+    case.idle(30)
+    case.read("STATUS")
+    case.read("CNT_JOB_REFUSED")
+    case.range_done(FRAME)
+    case.sync(4 * 4 * case.job_time())
+    case.finish()
+    return case
+
+
+def frame_cpl_full(name, seed, build):
+    """Five jobs complete with no CPL_POP: the fifth record is lost."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    small_job(case, rng, 0x81, push=False)
+    for index in range(5):
+        case.stage(row_base=ROWS_A + index * 0x10000, power_base=POWER_A + index * 0x1000,
+                   irq=index % 2)
+        case.push(0x81 + index)
+        case.idle(50)
+    case.sync(4 * 5 * case.job_time())
+    case.read("CNT_CPL_LOST")
+    case.finish()
+    return case
+
+
+def frame_flush(name, seed, build):
+    """Queued WAIT jobs flushed; a push after the flush runs."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    small_job(case, rng, 0x91, wait=1, frame=FRAME, push=False)
+    for index in range(3):
+        case.stage(row_base=ROWS_A + index * 0x10000, power_base=POWER_A + index * 0x1000)
+        case.push(0x91 + index)
+    case.idle(30)
+    case.read("STATUS")
+    case.write("CTRL", 1)
+    case.stage(wait=0, row_base=ROWS_B)
+    case.push(0x95)
+    case.sync(4 * case.job_time())
+    case.range_done(FRAME)
+    case.idle(100)
+    case.sync()
+    case.finish()
+    return case
+
+
+# ============================================================================
+# Start rule
+# ============================================================================
+
+def frame_wait(name, seed, build):
+    """WAIT jobs started by a completion before and after they are queued, and across the wrap."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+
+    def wait_job(index, frame, job_id):
+        small_job(case, rng, job_id, wait=1, frame=frame, win=None if index == 0 else False,
+                  cube=CUBE_A + index * 0x100000, row_base=ROWS_A + index * 0x10000,
+                  power_base=POWER_A + index * 0x1000)
+        return 4 * case.job_time()
+
+    # completion before the job is queued
+    case.range_done(FRAME)
+    case.sync(wait_job(0, FRAME, 0xA1))
+
+    # queued first, then the completion: earlier numbers do not start it
+    limit = wait_job(1, FRAME + 2, 0xA2)
+    case.range_done(FRAME + 1)
+    case.idle(50)
+    case.read("STATUS")
+    case.read("LAST_FRAME")
+    case.range_done(FRAME + 2)
+    case.sync(limit)
+
+    # a number past the job's frame starts it at once
+    case.range_done(FRAME + 10)
+    case.sync(wait_job(2, FRAME + 4, 0xA3))
+
+    # across the wrap: 0xFFFFFFFE and 0x00000002 are before 0x00000003
+    case.range_done(0xFFFFFFFE)
+    limit = wait_job(3, 0x00000003, 0xA4)
+    case.idle(50)
+    case.read("STATUS")
+    case.range_done(0x00000002)
+    case.idle(50)
+    case.read("STATUS")
+    case.range_done(0x00000003)
+    case.sync(limit)
+
+    # and 0xFFFFFFF0 is before 0x00000003
+    case.sync(wait_job(4, 0xFFFFFFF0, 0xA5))
+    case.finish()
+    return case
+
+
+def frame_range_active(name, seed, build):
+    """range_active low clears LAST_FRAME valid and drops strobes; no start on an old number."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    case.range_done(FRAME + 1)
+    case.range_active(0)
+    case.idle(5)
+    case.read("STATUS")
+    small_job(case, rng, 0xB1, wait=1, frame=FRAME)
+    case.idle(50)
+    case.read("STATUS")
+    case.range_done(FRAME + 1)                      # lost while range_active is low
+    case.idle(20)
+    case.range_active(1)
+    case.idle(50)
+    case.read("STATUS")
+    case.read("LAST_FRAME")
+    case.range_done(FRAME)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+def frame_window_busy(name, seed, build):
+    """Window writes to a bank in use are refused; the other bank takes them."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    plain_job(case, rng, chirps=32, log2nd=5, rows=400, offset=0, job_id=0xC1)
+    case.idle(60)
+    case.read("STATUS")
+    case.write("WIN_ADDR", 5)
+    case.write("WIN_DATA", 0x1234)
+    case.read("WIN_ADDR")
+    case.write("WIN_ADDR", (1 << 12) | 511)
+    case.write("WIN_DATA", 0x2345)
+    case.read("WIN_ADDR")
+    case.sync(4 * case.job_time())
+    case.read("STATUS")
+    # the same window again, now accepted, then a second job on it
+    values, ideal = hann_window(32)
+    case.load_window(0, values, ideal)
+    case.stage(rows=20, row_base=ROWS_B, power_base=POWER_B)
+    case.push(0xC2)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+# ============================================================================
+# Registers
+# ============================================================================
+
+def frame_regs(name, seed, build):
+    case = FrameCase(name, seed, build)
+    for reg in ("ID", "BUILD", "CTRL", "STATUS", "LAST_FRAME", "IRQ_STATUS", "IRQ_ENABLE",
+                "CPL_JOB", "CPL_FRAME", "CPL_ROWS", "CPL_ERRORS", "ERR_HEAD", "ERR_DETAIL",
+                "ERR_STATUS", "WIN_ADDR", "WIN_DATA", "JOB_PUSH", "CPL_POP", "ERR_POP"):
+        case.read(reg)
+    case.read_counters()
+    for reg in ("JOB_CUBE_BASE", "JOB_CHIRP_STRIDE", "JOB_CHAN_STRIDE", "JOB_FRAME",
+                "JOB_EXPECT", "JOB_SIZE", "JOB_BINS", "JOB_MODE", "JOB_ROW_BASE",
+                "JOB_ROW_STRIDE", "JOB_POWER_BASE", "JOB_POWER_STRIDE"):
+        case.read(reg)
+        case.write(reg, 0xFFFFFFC0)
+        case.read(reg)
+        case.write(reg, 0x5A5A5A40)
+        case.read(reg)
+    case.write("IRQ_ENABLE", 0xFFFFFFFF)
+    case.read("IRQ_ENABLE")
+    case.write("IRQ_ENABLE", 0)
+    # read-only and unmapped
+    for addr in (0x000, 0x004, 0x00C, 0x010, 0x080, 0x0AC, 0x0C0, 0x0E0, 0x01C, 0x074,
+                 0x0B0, 0x108, 0xFFC):
+        case.write(addr, 0x12345678)
+    for addr in (0x01C, 0x074, 0x0B0, 0x108, 0xFFC):
+        case.read(addr)
+    case.read("ID")
+    case.read("CNT_JOB_REFUSED")
+    # pops on empty queues are refused
+    case.write("CPL_POP", 0)
+    case.write("ERR_POP", 0)
+    case.write("IRQ_STATUS", 0x3F)
+    # window address advances and wraps
+    case.write("WIN_ADDR", 0x1FFE | 0xFFFFE000)
+    case.read("WIN_ADDR")
+    for v in range(3):
+        case.write("WIN_DATA", 0x3FFFF - v)
+        case.read("WIN_ADDR")
+    case.write("WIN_ADDR", 0x10)
+    case.write("WIN_DATA", 0xFFFFFFFF)
+    case.read("WIN_ADDR")
+    case.write("CTRL", 1)
+    case.read("CNT_FLUSHED")
+    case.read("STATUS")
+    case.expect_irq()
+    case.emit("end")
+    return case
+
+
+# ============================================================================
+# Resets
+# ============================================================================
+
+def frame_reset(event, count):
+    def make(name, seed, build):
+        rng = np.random.default_rng(seed)
+        case = FrameCase(name, seed, build)
+        basic_setup(case)
+        plain_job(case, rng, chirps=16, log2nd=4, rows=100, offset=0, push=False)
+        staged = dict(case.staged)
+        case.reset_at(event, count)
+        case.push(0xD1)
+        case.idle(case.job_time())
+        case.reset_done(event, "after_reset")
+        case.read("ID")
+        case.read("STATUS")
+        case.read("JOB_SIZE")
+        case.read_counters()
+        # the window banks keep their contents through reset
+        basic_setup(case)
+        case.stage(**staged)
+        case.push(0xD2)
+        case.sync(4 * case.job_time())
+        case.finish()
+        return case
+    return make
+
+
+def frame_reset_between(name, seed, build):
+    """Reset between jobs, with a register access in the first cycle after it."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    case.range_done(FRAME)
+    small_job(case, rng, 0xE1)
+    case.sync(4 * case.job_time())
+    staged = dict(case.staged)
+    case.reset(7)
+    case.read("ID")
+    case.read("STATUS")
+    case.read("LAST_FRAME")
+    case.read("CNT_JOBS")
+    case.read("CPL_JOB")
+    case.read("IRQ_STATUS")
+    case.read("JOB_ROW_BASE")
+    case.reset(3)
+    case.write("IRQ_ENABLE", 0x3F)
+    case.read("IRQ_ENABLE")
+    # LAST_FRAME's valid bit went with the reset: a WAIT job waits for a new strobe
+    case.stage(**dict(staged, wait=1, row_base=ROWS_B, power_base=POWER_B))
+    case.push(0xE2)
+    case.idle(50)
+    case.read("STATUS")
+    case.range_done(FRAME)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+# ============================================================================
+# Throughput
+# ============================================================================
+
+def throughput_job(case, rng, job_id, row_base, power_base, push=True):
+    chirps, log2nd, rows = 32, 5, 1024
+    data = random_cube(rng, chirps, case.channels, rows + 4, bits_range=(10, 26))
+    plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, offset=4, bin_first=0,
+              data=data, extra_bins=0, job_id=job_id, row_base=row_base, power_base=power_base,
+              push=push)
+
+
+def stalls(case, percent=20, latency=(32, 128)):
+    for channel in ("ar", "r", "aw", "w", "b"):
+        case.mem_stalls(channel, percent)
+    case.read_latency(*latency)
+
+
+def frame_throughput(name, seed, build):
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case)
+    throughput_job(case, rng, 0xF1, ROWS_A, POWER_A, push=False)
+    case.mark("job_start")
+    case.push(0xF1)
+    case.sync(2 * BUDGET)
+    case.mark("job_done")
+    case.figure(kind="cycles", start="job_start", stop="job_done", target=BUDGET,
+                name="throughput_job_cycles")
+    case.finish()
+    return case
+
+
+def frame_throughput_queue(name, seed, build):
+    """Four throughput jobs pushed one every 439,910 cycles: none waits in the queue."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case)
+    throughput_job(case, rng, 0xF1, ROWS_A, POWER_A, push=False)
+    for index in range(4):
+        case.stage(row_base=ROWS_A + index * 0x01000000, power_base=POWER_A + index * 0x100000,
+                   irq=0)
+        case.mark(f"push{index}")
+        case.push(0xF1 + index)
+        case.idle(BUDGET - 40)
+        case.settle()
+        case.mark(f"budget{index}")
+        case.read("STATUS")
+        case.figure(kind="cycles", start=f"push{index}", stop=f"budget{index}", target=BUDGET,
+                    name=f"throughput_job{index}_cycles")
+    case.read("CNT_JOB_REFUSED")
+    case.finish()
+    return case
+
+
+def frame_short_bursts(name, seed, build):
+    """M = 512, R = 64: one-beat bursts at a read latency of 100 cycles."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    case.read_latency(100, 100)
+    chirps, log2nd, rows = 512, 9, 64
+    data = random_cube(rng, chirps, case.channels, rows, bits_range=(6, 20))
+    plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, offset=0, data=data,
+              extra_bins=0, push=False)
+    case.mark("job_start")
+    case.push(0xF8)
+    case.sync(4 * job_cycles(build, chirps, rows, log2nd, 100))
+    case.mark("job_done")
+    case.figure(kind="cycles", start="job_start", stop="job_done", target=None,
+                name="short_burst_job_cycles")
+    case.finish()
+    return case
+
+
+# ============================================================================
+# Case table
+# ============================================================================
+
+CASES = {
+    "frame_regs": frame_regs,
+    "frame_m16": plain_sizes(16, 4, 37, bin_first=5, offset=8),
+    "frame_m32": plain_sizes(32, 6, 100, bin_first=100, offset=12),
+    "frame_m64": plain_sizes(64, 6, 70, bin_first=1, offset=64),
+    "frame_m128": plain_sizes(128, 7, 20, bin_first=700, offset=4),
+    "frame_m512": plain_sizes(512, 9, 8, bin_first=2, offset=0),
+    "frame_r1": plain_sizes(3, 4, 1, bin_first=9, offset=20),
+    "frame_rows_max": frame_rows_max,
+    "frame_two_jobs": frame_two_banks,
+    "frame_sqnr": frame_sqnr,
+    "frame_power_full": frame_power_full,
+    "frame_missing": frame_missing,
+    "frame_all_missing": frame_all_missing,
+    "frame_illegal": frame_illegal,
+    "frame_offset_reject": frame_offset_reject,
+    "frame_read_error": frame_read_error,
+    "frame_write_error": frame_write_error,
+    "frame_job_queue_full": frame_job_queue_full,
+    "frame_cpl_full": frame_cpl_full,
+    "frame_flush": frame_flush,
+    "frame_wait": frame_wait,
+    "frame_range_active": frame_range_active,
+    "frame_window_busy": frame_window_busy,
+    "frame_reset_read": frame_reset("r", 45),
+    "frame_reset_write": frame_reset("w", 20),
+    "frame_reset_between": frame_reset_between,
+    "frame_throughput": frame_throughput,
+    "frame_throughput_queue": frame_throughput_queue,
+    "frame_short_bursts": frame_short_bursts,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--build", choices=sorted(F.FRAME_BUILDS), default="large")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    case = CASES[args.case](args.case, args.seed, args.build)
+    case.write_folder(args.out)
+    print(f"{args.case}: {len(case.lines)} program lines, {len(case.top.results)} jobs done, "
+          f"{sum(len(r.reads) for r in case.top.results)} read bursts")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,276 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# test_frame_model.py : self-tests of the frame processor model
+# ----------------------------------------------------------------------------
+
+import os
+import subprocess
+import sys
+import tempfile
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+from hrsmodel import frame as F                                  # noqa: E402
+from hrsmodel.frame_top import FrameTop, OFFSETS                 # noqa: E402
+from hrsmodel.numerics import bitlen                             # noqa: E402
+
+RNG = np.random.default_rng(2027)
+
+
+# ============================================================================
+# Alignment
+# ============================================================================
+
+def test_align_rounds_half_up():
+    words = np.array([5, 6, 7, -5, -6, -7, 2 ** 31 - 1, -2 ** 31])
+    assert F.align(words, 2).tolist() == [1, 2, 2, -1, -1, -2, 2 ** 29, -2 ** 29]
+    assert F.align(words, 0).tolist() == words.tolist()
+    assert F.align(np.array([3, -3]), -4).tolist() == [48, -48]
+    assert F.align(words, 33).tolist() == [0] * len(words)
+    assert F.align(np.array([-2 ** 31, 2 ** 31 - 1]), 32).tolist() == [0, 0]
+    assert F.align(np.array([-2 ** 31, 2 ** 31 - 1]), 31).tolist() == [-1, 1]
+
+
+def test_aligned_words_stay_within_bounds():
+    for _ in range(200):
+        bits = int(RNG.integers(0, 32))
+        e_k = int(RNG.integers(-20, 10))
+        top = int(RNG.integers(bits, 40)) + e_k
+        frame_exp = top - F.TILE_ALIGN
+        words = np.array([-(1 << bits), (1 << bits) - 1, 0, -1])
+        aligned = F.align(words, frame_exp - e_k)
+        assert np.abs(aligned).max() <= 1 << F.TILE_ALIGN
+
+
+def test_frame_exponent():
+    headers = [dict(peak_bits=20, e_out=-3), dict(peak_bits=25, e_out=-6),
+               dict(peak_bits=31, e_out=5)]
+    assert F.frame_exponent([True, True, False], headers) == 2
+    assert F.frame_exponent([False, False, True], headers) == 19
+    assert F.frame_exponent([False] * 3, headers) == 0
+
+
+# ============================================================================
+# Normalization
+# ============================================================================
+
+def test_bin_norm():
+    peaks = np.array([0, 1, 2, 3, 1 << 16, (1 << 17) - 1, 1 << 17])
+    assert F.bin_norm(peaks).tolist() == [0, 16, 15, 15, 0, 0, 0]
+    peaks = RNG.integers(1, 1 << 17, 1000)
+    norm = F.bin_norm(peaks)
+    assert np.all(peaks << norm < 1 << 17) and np.all(peaks << norm >= 1 << 16)
+
+
+def test_window_input_width():
+    # the largest aligned component times the largest window entry fits 20 bits
+    for a in ((1 << 17), -(1 << 17)):
+        x = int(F.rnd(np.int64(a) * ((1 << 18) - 1), F.DWIN_FRAC))
+        assert -(1 << (F.W_DIN - 1)) <= x < 1 << (F.W_DIN - 1)
+
+
+# ============================================================================
+# Doppler FFT and power
+# ============================================================================
+
+def test_doppler_fft_against_numpy():
+    for log2nd in range(4, 10):
+        n = 1 << log2nd
+        re = RNG.integers(-2 ** 18, 2 ** 18, (3, n))
+        im = RNG.integers(-2 ** 18, 2 ** 18, (3, n))
+        out_re, out_im = F.doppler_fft(re, im, log2nd)
+        ref = np.fft.fft(re + 1j * im, axis=-1) / 2
+        error = np.abs(out_re + 1j * out_im - ref).max()
+        assert error < 2 ** -15 * np.abs(ref).max() + 4 * log2nd
+
+
+def test_doppler_fft_full_scale_does_not_saturate():
+    n, log2nd = 512, 9
+    x = np.full(n, (1 << 18) - 1)
+    out_re, out_im = F.doppler_fft(x, -x, log2nd)
+    assert out_re[0] == (n * ((1 << 18) - 1) + 1) >> 1
+    assert np.abs(out_re).max() < (1 << (F.W_DOUT - 1)) - 1
+
+
+def test_power_word_format():
+    assert F.power_word(np.int64(0)) == 0
+    assert F.power_word(np.int64((1 << 22) - 1)) == ((1 << 22) - 1) << 4
+    assert F.power_word(np.int64(1 << 22)) == (1 << 26) | ((1 << 21) << 4)
+    value = (1 << 40) + 12345
+    word = int(F.power_word(np.int64(value)))
+    assert word >> 26 == 41 - 22
+    assert (word >> 4) & ((1 << 22) - 1) == value >> (41 - 22)
+
+
+def test_power_at_full_scale():
+    # 16 channels of full-scale cells, I and Q: the exact sum needs 58 bits
+    cell = (1 << 26)
+    total = 16 * 2 * cell * cell
+    assert total >= 1 << 57 and total < 1 << 63
+    word = int(F.power_word(np.int64(total)))
+    assert word >> 26 == bitlen(total) - 22 == 36
+    assert F.power_value(np.int64(word)) == total
+    # within a row, words compare as unsigned integers after a shift by 4
+    values = np.sort(RNG.integers(0, 1 << 62, 400))
+    words = F.power_word(values) >> 4
+    assert np.all(np.diff(words) >= 0)
+
+
+# ============================================================================
+# Start rule
+# ============================================================================
+
+def test_serial_compare():
+    assert F.serial_at_or_past(5, 5)
+    assert F.serial_at_or_past(6, 5)
+    assert not F.serial_at_or_past(4, 5)
+    assert F.serial_at_or_past(2, 0xFFFFFFFE)
+    assert not F.serial_at_or_past(0xFFFFFFFE, 3)
+    assert F.serial_at_or_past(0x7FFFFFFF, 0)
+    assert not F.serial_at_or_past(0x80000000, 0)
+
+
+def test_wait_job_rule():
+    top = FrameTop("small", F.Memory())
+    for name, value in (("JOB_SIZE", 16 | (4 << 16)), ("JOB_BINS", 4 << 16),
+                        ("JOB_FRAME", 3), ("JOB_MODE", 1 << 13)):
+        top.write(OFFSETS[name], value)
+    top.range_done(0xFFFFFFFE)
+    top.write(OFFSETS["JOB_PUSH"], 1)
+    assert len(top.job_queue) == 1
+    top.set_range_active(0)
+    top.range_done(3)
+    top.set_range_active(1)
+    assert len(top.job_queue) == 1 and not top.last_valid
+    top.range_done(3)
+    assert not top.job_queue and top.in_flight
+
+
+# ============================================================================
+# Tiles and reads
+# ============================================================================
+
+def test_tile_bins():
+    assert F.tile_bins(32, "large") == 64
+    assert F.tile_bins(64, "large") == 32
+    assert F.tile_bins(512, "large") == 4
+    assert F.tile_bins(100, "large") == 20
+    assert F.tile_bins(512, "small") == 4
+    assert F.tile_bins(1, "small") == 64
+
+
+def test_split_burst():
+    assert F.split_burst(0x1000, 16) == [(0x1000, 16)]
+    assert F.split_burst(0x1FC0, 4) == [(0x1FC0, 2), (0x2000, 2)]
+    assert F.split_burst(0xFFFFFFE0, 2) == [(0xFFFFFFE0, 1), (0, 1)]
+
+
+# ============================================================================
+# Cases through the checker
+# ============================================================================
+
+def loopback_run(case_dir, run_dir):
+    """A run as a design equal to the model would log it, one write burst a beat."""
+    import json
+    from hrsmodel.frame_top import Replay, parse_program
+    with open(os.path.join(case_dir, "expected", "case.json")) as f:
+        build = json.load(f)["build"]
+    program = parse_program(os.path.join(case_dir, "program.txt"))
+    write_errors = [(int(w[1], 0), int(w[2], 0)) for _, w in program if w[0] == "write_error"]
+    first = Replay(build, F.memory_from_beats(F.read_hex(os.path.join(case_dir, "mem_init.hex"))))
+    first.run(program)
+    first.top.settle()
+    error_beats = [a for res in first.top.results for a in sorted(res.write_beats())
+                   if F.in_ranges(a, write_errors)]
+    replay = Replay(build, F.memory_from_beats(F.read_hex(os.path.join(case_dir, "mem_init.hex"))),
+                    error_beats)
+    replay.run(program)
+    replay.top.settle()
+    os.makedirs(run_dir, exist_ok=True)
+    with open(os.path.join(run_dir, "apb.log"), "w") as f:
+        for e in replay.expect:
+            if e["kind"] == "irq":
+                f.write(f"irq {e['data']}\n")
+            else:
+                f.write(f"{e['kind']} {e['addr']:03x} {e['data']:08x} {e['slverr']}\n")
+    cycle, marks = 0, {}
+    reads, writes = [], []
+    done = iter(replay.top.results)
+    for kind, mark, plan in replay.top.segments:
+        res = next(done) if kind == "full" else replay.top.aborted[0]
+        cut = len(plan) if kind == "full" else len(plan) // 2
+        for addr, beats in plan[:cut]:
+            cycle += 1
+            reads.append(f"{cycle} {addr:08x} {beats - 1}")
+        beats = sorted(res.write_beats())
+        for addr in beats[:len(beats) if kind == "full" else 1]:
+            cycle += 1
+            resp = 2 if kind == "full" and addr in error_beats else 0
+            writes.append(f"{cycle} {addr:08x} 0\n{cycle + 1} B {resp}")
+        if mark:
+            cycle += 10
+            marks[mark] = cycle
+    with open(os.path.join(run_dir, "axi_reads.log"), "w") as f:
+        f.write("".join(line + "\n" for line in reads))
+    with open(os.path.join(run_dir, "axi_writes.log"), "w") as f:
+        f.write("".join(line + "\n" for line in writes))
+    with open(os.path.join(run_dir, "events.log"), "w") as f:
+        for name in replay.marks:
+            f.write(f"mark {name} {marks.get(name, cycle)}\n")
+        f.write(f"end {cycle + 10}\n")
+    image = {a: d for a, d in replay.top.output.items() if a not in error_beats}
+    F.write_hex(os.path.join(run_dir, "mem_final.hex"), sorted(image.items()))
+
+
+def run_case(name, build, tmp):
+    case_dir = os.path.join(tmp, name, "case")
+    run_dir = os.path.join(tmp, name, "run")
+    subprocess.run([sys.executable, os.path.join(HERE, "gen_frame_case.py"), "--case", name,
+                    "--seed", "1", "--build", build, "--out", case_dir], check=True,
+                   capture_output=True)
+    loopback_run(case_dir, run_dir)
+    return case_dir, run_dir
+
+
+def check(case_dir, run_dir):
+    result = subprocess.run([sys.executable, os.path.join(HERE, "check_frame_case.py"),
+                             "--case", case_dir, "--run", run_dir], capture_output=True, text=True)
+    return result.returncode, result.stdout
+
+
+def test_loopback_passes_and_a_changed_byte_fails():
+    with tempfile.TemporaryDirectory() as tmp:
+        for name in ("frame_m16", "frame_missing", "frame_illegal", "frame_wait",
+                     "frame_write_error", "frame_reset_read"):
+            case_dir, run_dir = run_case(name, "small", tmp)
+            code, out = check(case_dir, run_dir)
+            assert code == 0, out
+        path = os.path.join(run_dir, "mem_final.hex")
+        lines = open(path).read().splitlines()
+        addr, data = lines[3].split()
+        lines[3] = f"{addr} {data[:-1]}{'0' if data[-1] != '0' else '1'}"
+        open(path, "w").write("\n".join(lines) + "\n")
+        code, out = check(case_dir, run_dir)
+        assert code != 0 and "FAIL memory" in out, out
+
+
+def main():
+    tests = [(name, fn) for name, fn in sorted(globals().items())
+             if name.startswith("test_") and callable(fn)]
+    failed = 0
+    for name, fn in tests:
+        try:
+            fn()
+            print(f"PASS {name}")
+        except Exception as error:  # noqa: BLE001
+            failed += 1
+            print(f"FAIL {name}: {type(error).__name__}: {error}")
+    print(f"{len(tests) - failed} passed, {failed} failed")
+    return failed == 0
+
+
+if __name__ == "__main__":
+    sys.exit(0 if main() else 1)
