@@ -49,9 +49,9 @@ rows R                            1 to 2,048   1 to 2,048
 ---------
 
 The ports of ``hrs_frame_top`` are listed below. Every input is sampled on
-the rising edge of ``clk``, and every output is driven from a flip-flop or
-from logic of flip-flops and inputs of the same cycle, as the AXI4 and APB4
-protocols allow. The AXI4 read and write ports are 256 bits wide with
+the rising edge of ``clk``. Every AXI4 output and ``irq`` is driven from a
+flip-flop. The APB4 outputs may depend on the APB4 inputs of the same
+cycle. The AXI4 read and write ports are 256 bits wide with
 32-bit addresses. Signals of AXI4 not listed (lock, QoS, region, user) are
 not present, and a subordinate must take them as zero.
 
@@ -173,6 +173,7 @@ bit   cause          the job fails when
                      build (section 1.1)
 4     ROWS           R = 0 or R > 2,048
 5     OFFSET         OFFSET is not a multiple of 4
+6     SLOTS          TDM or DDMA with T outside 1 to 12 or LOG2B above 4
 ====  =============  ============================================================
 
 A rejected job makes no memory access. It writes one REJECT record with
@@ -242,8 +243,15 @@ multiple of 4 with G x M x C at most the tile half of the build, capped at
 64. Tile j holds rows jG to min(R, (j + 1)G) - 1. For each used chirp k in
 ascending order, and for each channel c in ascending order, the tile's bins
 of that chirp and channel are read as one burst of ceil(bins / 4) beats,
-split where it would cross a 4 KB boundary. The next job's header pass can
-overlap the processing of the previous job's last tiles.
+split where it would cross a 4 KB boundary. A tile of a job whose chirps
+are all missing makes no read and is complete as soon as it is issued. The
+next job's header pass can overlap the processing of the previous job's
+last tiles.
+
+The Doppler FFT needs N1 - N2 idle advances between the last sample of a
+block of N1 points and the first sample of a following block of N2 < N1
+points (Harar-RSP FFT Engine, section 4). The first block of a job whose
+N_D is smaller than the previous job's therefore waits that long.
 
 Every row is then computed as section 3 gives and written as section 4
 gives. The job completes when every write of every row has its response.
@@ -269,15 +277,22 @@ exponent (header word 1, bits 31:24), and every component of the chirp lies
 in -2^L_k to 2^L_k - 1, where L_k is its PEAK_BITS (header word 13,
 bits 5:0). Over the used chirps the job's frame exponent is::
 
-    E_f = max_k(L_k + e_k) - 17
+    E_f = max_k(L_k + e_k) - 22
 
 and E_f = 0 when every chirp is missing. Chirp k's shift is
 s_k = E_f - e_k, and each component of its words is aligned to::
 
-    a = rnd(w, s_k)        (0 when s_k >= 33; a left shift when s_k < 0)
+    a = sat(rnd(w, s_k), 24)   (rnd gives 0 when s_k >= 33 and is a left
+                                shift when s_k < 0)
 
-so every aligned component lies in -2^17 to 2^17 and the tile word is 19
-bits wide (I and Q).
+so every aligned component of a chirp whose PEAK_BITS is right lies in
+-2^22 to 2^22, and the tile word is 24 bits wide (I and Q). The saturation
+only guards against a header whose PEAK_BITS is too small.
+
+E_f follows the largest kept bin of every used chirp, not only the job's
+bins. A job whose bins are far weaker than the strongest kept bin of its
+chirps therefore keeps fewer bits. With 22 bits of alignment, bins 40 dB
+below the strongest one still keep about 15 bits.
 
 3.2 Normalization and window
 ----------------------------
@@ -285,7 +300,7 @@ bits wide (I and Q).
 For each range bin b of a tile, pk_b is the largest absolute component of
 its aligned words over all used chirps and channels of the job, and::
 
-    n_b = 17 - bitlen(pk_b)    for 0 < pk_b < 2^17, else 0
+    n_b = 22 - bitlen(pk_b)    for 0 < pk_b < 2^22, else 0
 
 Sample n (0 to N_D - 1) of a channel of bin b is::
 
@@ -293,16 +308,16 @@ Sample n (0 to N_D - 1) of a channel of bin b is::
     x[n] = 0                                   otherwise
 
 with WIN[n] entry n of the job's window bank, an unsigned 18-bit value with
-1.0 = 2^17. x is 20 bits wide (I and Q).
+1.0 = 2^17. x is 25 bits wide (I and Q).
 
 3.3 Doppler FFT
 ---------------
 
 The Doppler FFT is the forward transform of the Harar-RSP Numeric Format,
-section 5, in fixed mode with W_IN = 20, LOG2_NMAX = 9 and W_OUT = 28, so
-its shift is R_D = 1, and its twiddle table is that of N_MAX = 512::
+section 5, in fixed mode with W_IN = 25, LOG2_NMAX = 9 and W_OUT = 32, so
+its shift is R_D = 2, and its twiddle table is that of N_MAX = 512::
 
-    X[d] = sat(rnd(v[d], 1), 28)
+    X[d] = sat(rnd(v[d], 2), 32)
 
 for d = 0 to N_D - 1 in natural order. No stage can overflow and the
 saturation is never reached.
@@ -310,10 +325,10 @@ saturation is never reached.
 3.4 Row exponent and cells
 --------------------------
 
-Every word of row b is written as its Doppler FFT output, sign-extended to
-32 bits (I and Q). The row exponent is::
+Every word of row b is written as its Doppler FFT output, 32 bits (I and
+Q). The row exponent is::
 
-    E_row = E_f - n_b + 1       when the row peak is above 0, else 0
+    E_row = E_f - n_b + 2       when the row peak is above 0, else 0
 
 so a written word X stands for X x 2^E_row in the units of the range
 cube's words times 2^e_k, the same units for every chirp. The row peak is
@@ -324,8 +339,8 @@ whose chirps are all missing is zero with exponent 0.
 ---------
 
 The power of cell d is the exact sum over the row's virtual channels v of
-I_v^2 + Q_v^2 of its written words, S_d < 2^63. It is written as a 32-bit
-word::
+I_v^2 + Q_v^2 of its written words, S_d < 2^70 for every legal V. It is
+written as a 32-bit word::
 
     PE = bitlen(S_d) - 22, PM = S_d >> PE     for S_d >= 2^22
     PE = 0,                PM = S_d           otherwise
@@ -407,8 +422,12 @@ headers of the tile's rows.
 
 When a job completes, is rejected or is flushed, its completion record is
 pushed into a four-entry queue, and JOB_DONE is raised if the job asked for
-it with IRQ (done jobs only). Records are pushed in job order. The record
-holds the fields below.
+it with IRQ (done jobs only). Records are pushed in the order in which
+jobs finish. A job finishes when its last write response is in, and a
+rejected or flushed job when it leaves the queue. When a done job and a
+rejected or flushed job finish in one cycle, the done job's record is
+pushed first and the other one cycle later. The record holds the fields
+below.
 
 ================  =============================================================
 field             meaning
@@ -419,8 +438,8 @@ CAUSE             rejection causes (section 2.2), 0 otherwise
 FRAME             the job's FRAME
 ROWS              rows written (R when done, else 0)
 MISSING           chirps missing
-READ_ERRORS       read bursts with an error response
-WRITE_ERRORS      write bursts with an error response
+READ_ERRORS       read bursts with an error response, saturating at 65,535
+WRITE_ERRORS      write bursts with an error response, saturating at 65,535
 ================  =============================================================
 
 A record that finds the queue full, and no CPL_POP in the same cycle, is
@@ -521,7 +540,8 @@ A write of WIN_DATA stores the value at entry WIN_ADDR[8:0] of bank
 WIN_ADDR[12] and then advances the index by one (from 511 to 0). It is
 refused when the bank is in use. A bank is in use from the cycle in which a
 job that names it starts until the cycle in which its completion record is
-pushed, so a window write in a job's start cycle to its bank is refused.
+pushed, whether or not the completion queue keeps the record, so a window
+write in a job's start cycle to its bank is refused.
 The window banks are RAM and are not reset, so a job must only use a bank
 that the host has written. Window entries are read back by no register.
 
@@ -529,7 +549,8 @@ that the host has written. Window entries are read back by no register.
 --------------
 
 ``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. The bits
-are set by the events below and cleared by writing one.
+are set by the events below and cleared by writing one. An event in the
+cycle of a write that clears its bit leaves the bit set.
 
 ===  ===========  ===================================================
 bit  name         set when
@@ -546,8 +567,9 @@ bit  name         set when
 ===========
 
 The error log holds 16 records. A record holds a code, the job ID and a
-32-bit detail. Records that meet in one cycle are written in the order job
-sequencer, cube fetch, cube writer. A record that finds the log full, and
+32-bit detail. Records that meet in one cycle are written in the order
+CPL_OVF, job sequencer, cube fetch, cube writer. The job sequencer gives
+its own records one at a time in the order of their events. A record that finds the log full, and
 no ERR_POP in the same cycle, is lost, counted in CNT_LOG_LOST, and sets
 ERR_STATUS bit 8 and LOG_OVF. The codes are listed below.
 
@@ -594,3 +616,13 @@ An APB access started in the first cycle after ``rst_n`` rises is held with
 wait states until the block leaves reset and then completes normally. The
 window banks are not reset. A reset of the range processor alone clears
 LAST_FRAME's valid bit through ``range_active`` and changes nothing else.
+
+10 Limits
+=========
+
+A chirp's header is written once every bin burst of the chirp has been
+issued, before their responses. A range frame with write errors can
+therefore leave stale bins under a header that carries the right frame
+number, and the frame processor cannot see it. The host must check the
+range processor's completion record (its write errors) before it uses the
+rows of a job on that frame.

@@ -45,16 +45,16 @@ package hrs_frame_pkg;
   // ==========================================================================
 
   localparam int W_RANGE = 32;  // range cube I and Q
-  localparam int W_TILE = 19;  // tile word I and Q
-  localparam int TILE_ALIGN = 17;  // aligned peak bit
+  localparam int W_TILE = 24;  // tile word I and Q
+  localparam int TILE_ALIGN = 22;  // aligned peak bit
   localparam int W_DWCOEF = 18;  // Doppler window, 1.0 = 2^17
   localparam int DWIN_FRAC = 17;
-  localparam int W_DIN = 20;  // Doppler FFT input
-  localparam int W_DOUT = 28;  // Doppler FFT output
-  localparam int R_D = W_DIN + LOG2_NDMAX - W_DOUT;  // fixed FFT shift, 1
+  localparam int W_DIN = 25;  // Doppler FFT input
+  localparam int W_DOUT = 32;  // Doppler FFT output
+  localparam int R_D = W_DIN + LOG2_NDMAX - W_DOUT;  // fixed FFT shift, 2
   localparam int W_CELL = 32;  // written cell I and Q
   localparam int W_FEXP = 8;  // signed exponents
-  localparam int W_POWER_SUM = 64;  // exact power sum, below 2^63
+  localparam int W_POWER_SUM = 72;  // exact power sum, below 2^70
   localparam int POWER_MANT_W = 22;
   localparam int POWER_EXP_W = 6;
   localparam int BAND_W = 4;
@@ -116,9 +116,9 @@ package hrs_frame_pkg;
     REJ_MODE         = 1,  // mode not supported
     REJ_CHIRPS       = 2,  // M against N_D and T
     REJ_WORDS        = 3,  // M x C or N_D x V over the build
-    REJ_ROWS         = 4,  // R = 0
+    REJ_ROWS         = 4,  // R = 0 or above 2,048
     REJ_OFFSET       = 5,  // bin offset not a multiple of 4
-    REJ_SLOTS        = 6   // T or B out of range
+    REJ_SLOTS        = 6   // T or LOG2B out of range, TDM and DDMA
   } hrs_job_reject_e;
 
   localparam int JOB_REJ_W = 8;
