@@ -263,9 +263,12 @@ def frame_all_missing(name, seed, build):
 ILLEGAL = [
     dict(log2nd=3, chirps=8),                     # DOPPLER_SIZE
     dict(log2nd=10, chirps=16),                   # DOPPLER_SIZE, WORDS
-    dict(mode=1),                                 # MODE
-    dict(mode=2),
+    dict(mode=1, slots=4, log2b=0),               # MODE
+    dict(mode=2, slots=12, log2b=4),
     dict(mode=3),
+    dict(mode=1, slots=0),                        # MODE, SLOTS
+    dict(mode=2, slots=2, log2b=5),
+    dict(mode=1, slots=13, log2b=1),
     dict(chirps=0),                               # CHIRPS
     dict(chirps=17),
     dict(chirps=1024, log2nd=9),                  # CHIRPS, WORDS
@@ -390,6 +393,31 @@ def frame_cpl_full(name, seed, build):
         case.idle(50)
     case.sync(4 * 5 * case.job_time())
     case.read("CNT_CPL_LOST")
+    case.finish()
+    return case
+
+
+def frame_order(name, seed, build):
+    """Rejected and flushed jobs finish ahead of a job in flight."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    plain_job(case, rng, chirps=32, log2nd=5, rows=200, offset=0, job_id=0x191)
+    limit = 4 * case.job_time()
+    case.idle(60)
+    case.stage(offset=2, row_base=ROWS_B)
+    case.push(0x192)
+    case.stage(offset=0, wait=1, frame=FRAME + 1)
+    case.push(0x193)
+    case.stage(offset=6)
+    case.push(0x194)
+    case.idle(20)
+    case.read("STATUS")
+    case.write("CTRL", 1)
+    case.idle(20)
+    case.read("STATUS")
+    case.read("CPL_JOB")
+    case.sync(limit)
     case.finish()
     return case
 
@@ -729,6 +757,7 @@ CASES = {
     "frame_job_queue_full": frame_job_queue_full,
     "frame_cpl_full": frame_cpl_full,
     "frame_flush": frame_flush,
+    "frame_order": frame_order,
     "frame_wait": frame_wait,
     "frame_range_active": frame_range_active,
     "frame_window_busy": frame_window_busy,

@@ -15,7 +15,6 @@ sys.path.insert(0, HERE)
 
 from hrsmodel import frame as F                                  # noqa: E402
 from hrsmodel.frame_top import FrameTop, OFFSETS                 # noqa: E402
-from hrsmodel.numerics import bitlen                             # noqa: E402
 
 RNG = np.random.default_rng(2027)
 
@@ -25,9 +24,9 @@ RNG = np.random.default_rng(2027)
 # ============================================================================
 
 def test_align_rounds_half_up():
-    words = np.array([5, 6, 7, -5, -6, -7, 2 ** 31 - 1, -2 ** 31])
-    assert F.align(words, 2).tolist() == [1, 2, 2, -1, -1, -2, 2 ** 29, -2 ** 29]
-    assert F.align(words, 0).tolist() == words.tolist()
+    words = np.array([5, 6, 7, -5, -6, -7, 2 ** 24 - 1, -2 ** 24])
+    assert F.align(words, 2).tolist() == [1, 2, 2, -1, -1, -2, 2 ** 22, -2 ** 22]
+    assert F.align(words[:6], 0).tolist() == words[:6].tolist()
     assert F.align(np.array([3, -3]), -4).tolist() == [48, -48]
     assert F.align(words, 33).tolist() == [0] * len(words)
     assert F.align(np.array([-2 ** 31, 2 ** 31 - 1]), 32).tolist() == [0, 0]
@@ -45,11 +44,17 @@ def test_aligned_words_stay_within_bounds():
         assert np.abs(aligned).max() <= 1 << F.TILE_ALIGN
 
 
+def test_align_saturates_on_a_wrong_peak_bits():
+    words = np.array([1 << 30, -(1 << 30), 1, 0])
+    assert F.align(words, -10).tolist() == [2 ** 23 - 1, -(2 ** 23 - 1), 1024, 0]
+    assert F.align(words, -100).tolist() == [2 ** 23 - 1, -(2 ** 23 - 1), 2 ** 23 - 1, 0]
+
+
 def test_frame_exponent():
     headers = [dict(peak_bits=20, e_out=-3), dict(peak_bits=25, e_out=-6),
                dict(peak_bits=31, e_out=5)]
-    assert F.frame_exponent([True, True, False], headers) == 2
-    assert F.frame_exponent([False, False, True], headers) == 19
+    assert F.frame_exponent([True, True, False], headers) == -3
+    assert F.frame_exponent([False, False, True], headers) == 14
     assert F.frame_exponent([False] * 3, headers) == 0
 
 
@@ -58,16 +63,16 @@ def test_frame_exponent():
 # ============================================================================
 
 def test_bin_norm():
-    peaks = np.array([0, 1, 2, 3, 1 << 16, (1 << 17) - 1, 1 << 17])
-    assert F.bin_norm(peaks).tolist() == [0, 16, 15, 15, 0, 0, 0]
-    peaks = RNG.integers(1, 1 << 17, 1000)
+    peaks = np.array([0, 1, 2, 3, 1 << 21, (1 << 22) - 1, 1 << 22, 1 << 23])
+    assert F.bin_norm(peaks).tolist() == [0, 21, 20, 20, 0, 0, 0, 0]
+    peaks = RNG.integers(1, 1 << 22, 1000)
     norm = F.bin_norm(peaks)
-    assert np.all(peaks << norm < 1 << 17) and np.all(peaks << norm >= 1 << 16)
+    assert np.all(peaks << norm < 1 << 22) and np.all(peaks << norm >= 1 << 21)
 
 
 def test_window_input_width():
     # the largest aligned component times the largest window entry fits 20 bits
-    for a in ((1 << 17), -(1 << 17)):
+    for a in ((1 << 22), -(1 << 22), (1 << 23) - 1, -(1 << 23) + 1):
         x = int(F.rnd(np.int64(a) * ((1 << 18) - 1), F.DWIN_FRAC))
         assert -(1 << (F.W_DIN - 1)) <= x < 1 << (F.W_DIN - 1)
 
@@ -79,19 +84,19 @@ def test_window_input_width():
 def test_doppler_fft_against_numpy():
     for log2nd in range(4, 10):
         n = 1 << log2nd
-        re = RNG.integers(-2 ** 18, 2 ** 18, (3, n))
-        im = RNG.integers(-2 ** 18, 2 ** 18, (3, n))
+        re = RNG.integers(-2 ** 23, 2 ** 23, (3, n))
+        im = RNG.integers(-2 ** 23, 2 ** 23, (3, n))
         out_re, out_im = F.doppler_fft(re, im, log2nd)
-        ref = np.fft.fft(re + 1j * im, axis=-1) / 2
+        ref = np.fft.fft(re + 1j * im, axis=-1) / 2 ** F.R_D
         error = np.abs(out_re + 1j * out_im - ref).max()
         assert error < 2 ** -15 * np.abs(ref).max() + 4 * log2nd
 
 
 def test_doppler_fft_full_scale_does_not_saturate():
     n, log2nd = 512, 9
-    x = np.full(n, (1 << 18) - 1)
+    x = np.full(n, (1 << 24) - 1)
     out_re, out_im = F.doppler_fft(x, -x, log2nd)
-    assert out_re[0] == (n * ((1 << 18) - 1) + 1) >> 1
+    assert out_re[0] == (n * ((1 << 24) - 1) + 2) >> 2
     assert np.abs(out_re).max() < (1 << (F.W_DOUT - 1)) - 1
 
 
@@ -106,16 +111,17 @@ def test_power_word_format():
 
 
 def test_power_at_full_scale():
-    # 16 channels of full-scale cells, I and Q: the exact sum needs 58 bits
-    cell = (1 << 26)
-    total = 16 * 2 * cell * cell
-    assert total >= 1 << 57 and total < 1 << 63
-    word = int(F.power_word(np.int64(total)))
-    assert word >> 26 == bitlen(total) - 22 == 36
-    assert F.power_value(np.int64(word)) == total
+    # 16 channels of full-scale cells, I and Q: the exact sum passes 2^64
+    cell = np.full((1, 16, 1), (1 << 31) - 1, dtype=np.int64)
+    total = F.power_sum(cell, -cell)[0, 0]
+    assert total == 32 * ((1 << 31) - 1) ** 2 and total >= 1 << 66 and total < 1 << 70
+    word = int(F.power_word(total))
+    assert word >> 26 == total.bit_length() - 22 == 45
+    assert (word >> 4) & ((1 << 22) - 1) == total >> 45
     # within a row, words compare as unsigned integers after a shift by 4
-    values = np.sort(RNG.integers(0, 1 << 62, 400))
-    words = F.power_word(values) >> 4
+    values = sorted(int(v) << int(s) for v, s in zip(RNG.integers(0, 1 << 62, 400),
+                                                     RNG.integers(0, 8, 400)))
+    words = F.power_word(np.array(values, dtype=object)) >> 4
     assert np.all(np.diff(words) >= 0)
 
 

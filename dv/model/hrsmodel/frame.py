@@ -24,13 +24,18 @@ LOG2_NDMIN = 4
 LOG2_NDMAX = 9
 MAX_ROWS = 2048
 MAX_TILE_BINS = 64
-TILE_ALIGN = 17
+TILE_ALIGN = 22
+W_TILE = 24
 DWIN_FRAC = 17
-W_DIN = 20
-W_DOUT = 28
+W_DIN = 25
+W_DOUT = 32
 R_D = W_DIN + LOG2_NDMAX - W_DOUT
 POWER_MANT_W = 22
 SHIFT_ZERO = 33
+SHIFT_LEFT_MAX = 24          # a non-zero word shifted this far saturates
+MAX_SLOTS = 12
+MAX_LOG2B = 4
+COUNT_MAX = 65535
 
 BEAT = 32
 CHIRP_HEADER_BYTES = 64
@@ -48,6 +53,7 @@ CHIRPS = 2
 WORDS = 3
 ROWS = 4
 OFFSET = 5
+SLOTS = 6
 
 # Completion status
 DONE = 0
@@ -260,6 +266,8 @@ def reject_causes(job, build):
         causes |= 1 << ROWS
     if job.offset % 4:
         causes |= 1 << OFFSET
+    if job.mode in (1, 2) and not (1 <= job.slots <= MAX_SLOTS and job.log2b <= MAX_LOG2B):
+        causes |= 1 << SLOTS
     return causes
 
 
@@ -308,10 +316,10 @@ def frame_exponent(used, headers):
 
 
 def align(words, shift):
-    """a = rnd(w, s), zero when s >= 33, a left shift when s < 0."""
+    """a = sat(rnd(w, s), 24): zero when s >= 33, a left shift when s < 0."""
     shift = np.asarray(shift, dtype=np.int64)
-    out = rnd(words, np.minimum(shift, SHIFT_ZERO - 1))
-    return np.where(shift >= SHIFT_ZERO, 0, out)
+    out = rnd(words, np.clip(shift, -SHIFT_LEFT_MAX, SHIFT_ZERO - 1))
+    return sat(np.where(shift >= SHIFT_ZERO, 0, out), W_TILE)
 
 
 def bin_norm(peak_value):
@@ -321,11 +329,20 @@ def bin_norm(peak_value):
 
 
 def power_word(total, band=0):
-    total = np.asarray(total, dtype=np.int64)
-    length = bitlen(total)
-    pe = np.where(total >= (1 << POWER_MANT_W), length - POWER_MANT_W, 0)
-    pm = total >> pe
-    return (pe << 26) | (pm << 4) | (band & 0xF)
+    """Power word of exact sums (Python integers, they can pass 2^64)."""
+    def one(value):
+        value = int(value)
+        pe = max(value.bit_length() - POWER_MANT_W, 0)
+        return (pe << 26) | ((value >> pe) << 4) | (band & 0xF)
+    total = np.asarray(total, dtype=object)
+    return np.vectorize(one, otypes=[np.int64])(total) if total.ndim else np.int64(one(total))
+
+
+def power_sum(out_i, out_q):
+    """Exact sum over the channel axis (1) of I^2 + Q^2, as Python integers."""
+    i = out_i.astype(object)
+    q = out_q.astype(object)
+    return (i * i + q * q).sum(axis=1)
 
 
 def power_value(word):
@@ -450,8 +467,7 @@ def run_job(job, build, mem, windows, read_errors=()):
     # row exponent, peak and power
     row_peak = np.maximum(np.abs(out_i), np.abs(out_q)).max(axis=(1, 2))
     row_exp = np.where(row_peak > 0, res.frame_exp - norm + R_D, 0)
-    total = (out_i * out_i + out_q * out_q).sum(axis=1)            # (R, N_D)
-    pwords = power_word(total)
+    pwords = power_word(power_sum(out_i, out_q))                   # (R, N_D)
     res.cells = (out_i, out_q)
     res.row_exp = row_exp
     res.row_peak = row_peak

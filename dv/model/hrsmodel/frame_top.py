@@ -156,7 +156,8 @@ class FrameTop:
     def push_completion(self, job, status, cause=0, rows=0, missing=0, read_errors=0,
                         write_errors=0):
         record = dict(id=job.id, status=status, cause=cause, frame=job.frame, rows=rows,
-                      missing=missing, read_errors=read_errors, write_errors=write_errors)
+                      missing=missing, read_errors=min(read_errors, F.COUNT_MAX),
+                      write_errors=min(write_errors, F.COUNT_MAX))
         if len(self.cpl_queue) >= CPL_QUEUE_DEPTH:
             self.counters["CNT_CPL_LOST"] += 1
             self.log_record(ERR_CPL_OVF, job.id, job.frame)
