@@ -51,9 +51,12 @@ def random_words(rng, shape, bits):
     return out_i, out_q
 
 
-def random_cube(rng, chirps, channels, count, bits_range=(8, 24), exp_range=(-12, 5)):
-    bits = rng.integers(bits_range[0], bits_range[1] + 1, chirps)
-    e_out = rng.integers(exp_range[0], exp_range[1] + 1, chirps)
+def random_cube(rng, chirps, channels, count, bits_range=(8, 24), exp_range=(-12, 5),
+                bits=None, e_out=None):
+    if bits is None:
+        bits = rng.integers(bits_range[0], bits_range[1] + 1, chirps)
+    if e_out is None:
+        e_out = rng.integers(exp_range[0], exp_range[1] + 1, chirps)
     data_i, data_q = random_words(rng, (chirps, channels, count), bits)
     return data_i, data_q, e_out
 
@@ -126,14 +129,22 @@ def basic_setup(case):
 # Plain jobs
 # ============================================================================
 
-def plain_sizes(chirps, log2nd, rows, bin_first, offset, extra=None):
+# Chirp exponents that give left shifts (chirp 0), shifts of 32 and 33 (chirps 3
+# and 2) and a dominant chirp of 31 peak bits (chirp 1): E_f = 31 - 20 - 22 = -11
+WIDE_BITS = [2, 31, 31, 31, 9, 20, 14, 5, 30, 25, 0, 18, 11, 27, 16, 3]
+WIDE_EXPS = [8, -20, -44, -43, 0, -12, -4, 6, -22, -15, 3, -9, -1, -17, -6, 7]
+
+
+def plain_sizes(chirps, log2nd, rows, bin_first, offset, wide=False):
     def make(name, seed, build):
         rng = np.random.default_rng(seed)
         case = FrameCase(name, seed, build)
         basic_setup(case)
+        count = offset + rows + 3
+        extra = dict(bits=np.array(WIDE_BITS), e_out=np.array(WIDE_EXPS)) if wide else {}
+        data = random_cube(rng, chirps, case.channels, count, **extra)
         plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, bin_first=bin_first,
-                  offset=offset, row_gap=64 if rows < 64 else 0, power_gap=32,
-                  **(extra or {}))
+                  offset=offset, row_gap=64 if rows < 64 else 0, power_gap=32, data=data)
         case.sync(4 * case.job_time())
         case.finish()
         return case
@@ -738,7 +749,7 @@ def frame_short_bursts(name, seed, build):
 
 CASES = {
     "frame_regs": frame_regs,
-    "frame_m16": plain_sizes(16, 4, 37, bin_first=5, offset=8),
+    "frame_m16": plain_sizes(16, 4, 37, bin_first=5, offset=8, wide=True),
     "frame_m32": plain_sizes(32, 6, 100, bin_first=100, offset=12),
     "frame_m64": plain_sizes(64, 6, 70, bin_first=1, offset=64),
     "frame_m128": plain_sizes(128, 7, 20, bin_first=700, offset=4),
