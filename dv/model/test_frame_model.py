@@ -175,6 +175,88 @@ def test_split_burst():
 
 
 # ============================================================================
+# One job against a scalar reading of the datasheet
+# ============================================================================
+
+def scalar_rnd(x, k):
+    return (x + (1 << (k - 1))) >> k if k > 0 else x << -k
+
+
+def scalar_sat(x, width):
+    limit = (1 << (width - 1)) - 1
+    return max(-limit, min(limit, x))
+
+
+def test_job_against_scalar_reference():
+    import struct
+    from hrsmodel.fft import fft_core
+    from hrsmodel.frame_case import FrameCase
+    case = FrameCase("scalar", 3, "small")
+    rng = np.random.default_rng(3)
+    chirps, rows, offset, count, nd = 5, 6, 4, 12, 16
+    bits = [3, 30, 12, 0, 21]
+    e_out = [6, -15, -40, 2, -3]
+    data_i = np.zeros((chirps, 4, count), dtype=np.int64)
+    data_q = np.zeros((chirps, 4, count), dtype=np.int64)
+    for k in range(chirps):
+        data_i[k] = rng.integers(-(1 << bits[k]), 1 << bits[k], (4, count))
+        data_q[k] = rng.integers(-(1 << bits[k]), 1 << bits[k], (4, count))
+    layout = case.add_cube(rng, 0x2000, 77, chirps, data_i, data_q, e_out, profile=2, log2n=9,
+                           samples=300, bin_first=9, headers={3: dict(samples=301)})
+    job = F.Job(id=5, cube_base=0x2000, chirp_stride=layout["chirp_stride"],
+                channel_stride=layout["channel_stride"], frame=77, profile=2, log2n=9,
+                samples=300, bin_first=9, chirps=chirps, log2nd=4, offset=offset, rows=rows,
+                mode=0, slots=0, log2b=0, win_bank=1, wait=0, irq=0, row_base=0x9000,
+                row_stride=0x300, power_base=0xA000, power_stride=0x40)
+    win = rng.integers(0, 1 << 18, 512)
+    error_at = 0x2000 + 2 * layout["chirp_stride"] + 64 + 3 * layout["channel_stride"] + 32
+    res = F.run_job(job, "small", case.mem, [None, win], [(error_at, error_at + 32)])
+
+    # scalar reading
+    used = [k != 3 for k in range(chirps)]
+    peaks = [max(bits[k] if bits[k] else 0, 0) for k in range(chirps)]
+    frame_exp = max(peaks[k] + e_out[k] for k in range(chirps) if used[k]) - 22
+    a = {}
+    for k in range(chirps):
+        base = 0x2000 + k * layout["chirp_stride"] + 64
+        for c in range(4):
+            for r in range(rows):
+                addr = base + c * layout["channel_stride"] + 8 * (offset + r)
+                wi, wq = struct.unpack("<ii", bytes(case.mem.read(addr, 8)))
+                if (k, c) == (2, 3):
+                    wi = wq = 0          # the whole burst has the error response
+                s = frame_exp - e_out[k]
+                a[k, c, r] = tuple(0 if not used[k] else scalar_sat(scalar_rnd(w, s), 24)
+                                   for w in (wi, wq))
+    for r in range(rows):
+        pk = max(abs(v) for k in range(chirps) for c in range(4) for v in a[k, c, r])
+        norm = 22 - pk.bit_length() if 0 < pk < 1 << 22 else 0
+        out = []
+        for c in range(4):
+            x = [(scalar_rnd((a[n, c, r][0] << norm) * int(win[n]), 17),
+                  scalar_rnd((a[n, c, r][1] << norm) * int(win[n]), 17))
+                 if n < chirps and used[n] else (0, 0) for n in range(nd)]
+            v_re, v_im = fft_core(np.array([p[0] for p in x]), np.array([p[1] for p in x]), 4,
+                                  False, 9)
+            out.append([(scalar_sat(scalar_rnd(int(i), 2), 32),
+                         scalar_sat(scalar_rnd(int(q), 2), 32)) for i, q in zip(v_re, v_im)])
+        peak = max(abs(v) for c in range(4) for cell in out[c] for v in cell)
+        row_exp = frame_exp - norm + 2 if peak else 0
+        words = [77, 5 | (r << 16), 9 + offset + r, (row_exp & 0xFF) | (4 << 8), peak, 1,
+                 1, 0]
+        cells = [out[c][d][j] for d in range(nd) for c in range(4) for j in (0, 1)]
+        want = struct.pack("<8I", *words) + struct.pack(f"<{len(cells)}i", *cells)
+        assert bytes(res.rows[0x9000 + r * 0x300]) == want, f"row {r}"
+        power = []
+        for d in range(nd):
+            total = sum(out[c][d][0] ** 2 + out[c][d][1] ** 2 for c in range(4))
+            pe = max(total.bit_length() - 22, 0)
+            power.append((pe << 26) | ((total >> pe) << 4))
+        assert bytes(res.power[0xA000 + r * 0x40]) == struct.pack(f"<{nd}I", *power), f"power {r}"
+    assert res.missing == 1 and res.read_errors == 1 and res.frame_exp == frame_exp
+
+
+# ============================================================================
 # Cases through the checker
 # ============================================================================
 
