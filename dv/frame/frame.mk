@@ -9,9 +9,9 @@
 FRAME_TB_FILES := -f rtl/hrs_frame.f -f rtl/hrs_frame_checkers.f \
     dv/tb/hrs_tb_pkg.sv \
     dv/frame/hrs_frame_tb_pkg.sv \
+    dv/frame/hrs_frame_port_checker.sv \
     dv/frame/hrs_frame_axi_mem.sv \
     dv/frame/hrs_frame_host.sv \
-    dv/frame/hrs_frame_port_checker.sv \
     dv/frame/hrs_frame_tb_top.sv
 
 FRAME_SEED    ?= 1
