@@ -163,7 +163,7 @@ def frame_rows_max(name, seed, build):
     return case
 
 
-def frame_two_banks(name, seed, build):
+def frame_two_jobs(name, seed, build):
     """Two jobs on one cube with different windows, rows and bins, back to back."""
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
@@ -756,7 +756,7 @@ CASES = {
     "frame_m512": plain_sizes(512, 9, 8, bin_first=2, offset=0),
     "frame_r1": plain_sizes(3, 4, 1, bin_first=9, offset=20),
     "frame_rows_max": frame_rows_max,
-    "frame_two_jobs": frame_two_banks,
+    "frame_two_jobs": frame_two_jobs,
     "frame_sqnr": frame_sqnr,
     "frame_power_full": frame_power_full,
     "frame_missing": frame_missing,

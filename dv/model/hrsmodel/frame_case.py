@@ -59,9 +59,11 @@ class FrameCase:
 
     def emit(self, text):
         self.lines.append(text)
-        words = text.split("#", 1)[0].split() if not text.startswith("#@") else None
         if text.startswith("#@"):
-            words = ["@" + w if i == 0 else w for i, w in enumerate(text[2:].split())]
+            words = text[2:].split()
+            words[0] = "@" + words[0]
+        else:
+            words = text.split("#", 1)[0].split()
         if words:
             self.replay.step(len(self.lines), words)
 

@@ -401,8 +401,8 @@ class Replay:
     def step(self, number, words):
         top = self.top
         op = words[0]
-        arg = [parse_number(w) for w in words[1:]] if op not in ("mark", "reset_at", "@reset_done",
-                                                                  "mem_stalls") else words[1:]
+        named = op in ("mark", "reset_at", "@reset_done", "mem_stalls")
+        arg = words[1:] if named else [parse_number(w) for w in words[1:]]
         if op == "write":
             addr, data = arg
             slverr = top.write(addr, data)
