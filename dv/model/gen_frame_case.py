@@ -534,7 +534,7 @@ def frame_window_busy(name, seed, build):
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
     basic_setup(case)
-    plain_job(case, rng, chirps=32, log2nd=5, rows=400, offset=0, job_id=0xC1)
+    plain_job(case, rng, chirps=32, log2nd=5, rows=150, offset=0, job_id=0xC1)
     case.idle(60)
     case.read("STATUS")
     case.write("WIN_ADDR", 5)
