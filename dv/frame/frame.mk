@@ -54,45 +54,45 @@ frame_case_large = $(eval $(call frame_run,$(1),$(1),large,$(2),$(FRAME_SEED)))
 # ============================================================================
 
 # Registers and plain jobs
-$(call frame_case,frame_regs,$(FRAME_TIMEOUT))
-$(call frame_case,frame_m16,$(FRAME_TIMEOUT))
-$(call frame_case,frame_m32,$(FRAME_TIMEOUT))
-$(call frame_case,frame_m64,$(FRAME_TIMEOUT))
-$(call frame_case,frame_m128,$(FRAME_TIMEOUT))
-$(call frame_case,frame_m512,$(FRAME_TIMEOUT))
-$(call frame_case,frame_r1,$(FRAME_TIMEOUT))
-$(call frame_case,frame_rows_max,$(FRAME_TIMEOUT))
-$(call frame_case,frame_two_jobs,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_regs,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_m16,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_m32,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_m64,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_m128,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_m512,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_r1,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_rows_max,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_two_jobs,$(FRAME_TIMEOUT))
 
 # Numerics
-$(call frame_case,frame_sqnr,$(FRAME_TIMEOUT))
-$(call frame_case,frame_power_full,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_sqnr,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_power_full,$(FRAME_TIMEOUT))
 
 # Missing chirps and rejected jobs
-$(call frame_case,frame_missing,$(FRAME_TIMEOUT))
-$(call frame_case,frame_all_missing,$(FRAME_TIMEOUT))
-$(call frame_case,frame_illegal,$(FRAME_TIMEOUT))
-$(call frame_case,frame_offset_reject,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_missing,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_all_missing,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_illegal,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_offset_reject,$(FRAME_TIMEOUT))
 
 # Memory errors
-$(call frame_case,frame_read_error,$(FRAME_TIMEOUT))
-$(call frame_case,frame_write_error,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_read_error,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_write_error,$(FRAME_TIMEOUT))
 
 # Queues, start rule and window banks
-$(call frame_case,frame_job_queue_full,$(FRAME_TIMEOUT))
-$(call frame_case,frame_cpl_full,$(FRAME_TIMEOUT))
-$(call frame_case,frame_flush,$(FRAME_TIMEOUT))
-$(call frame_case,frame_order,$(FRAME_TIMEOUT))
-$(call frame_case,frame_wait,$(FRAME_TIMEOUT))
-$(call frame_case,frame_range_active,$(FRAME_TIMEOUT))
-$(call frame_case,frame_window_busy,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_job_queue_full,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_cpl_full,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_flush,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_order,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_wait,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_range_active,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_window_busy,$(FRAME_TIMEOUT))
 
 # Resets
-$(call frame_case,frame_reset_read,$(FRAME_TIMEOUT))
-$(call frame_case,frame_reset_write,$(FRAME_TIMEOUT))
-$(call frame_case,frame_reset_between,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_reset_read,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_reset_write,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_reset_between,$(FRAME_TIMEOUT))
 
 # Throughput, large build only
-$(call frame_case_large,frame_throughput,2400)
-$(call frame_case_large,frame_throughput_queue,3600)
-$(call frame_case_large,frame_short_bursts,2400)
+$(call frame_case_large,frame_top_throughput,2400)
+$(call frame_case_large,frame_top_throughput_queue,3600)
+$(call frame_case_large,frame_top_short_bursts,2400)

@@ -92,6 +92,18 @@ def read_events(path):
 # Checker
 # ============================================================================
 
+def reset_marks(program):
+    """Marks at the resets of a program: the mark of every reset_done, and the
+    mark just before every reset command."""
+    out = []
+    for index, (_, words) in enumerate(program):
+        if words[0] == "@reset_done":
+            out.append(words[2])
+        elif words[0] == "reset" and index and program[index - 1][1][0] == "mark":
+            out.append(program[index - 1][1][1])
+    return out
+
+
 class Checker:
     def __init__(self, case_dir, run_dir):
         self.case_dir = case_dir
@@ -124,17 +136,40 @@ class Checker:
         self.marks, self.end = read_events(os.path.join(run, "events.log"))
         self.final = F.read_hex(os.path.join(run, "mem_final.hex"))
 
-        # write bursts and their responses pair up in order, as every ID is 0
-        if len(self.b) > len(self.aw):
-            self.fail("axi", f"{len(self.b)} write responses for {len(self.aw)} bursts")
-        self.error_bursts = [(addr, length) for (_, addr, length), (_, resp)
-                             in zip(self.aw, self.b) if resp != 0]
+        # Write bursts and their responses pair up in order, as every ID is 0,
+        # between resets. A reset abandons the bursts still waiting for one.
+        self.reset_marks = reset_marks(self.program)
+        self.error_bursts = []
+        for first, last, aw, b in self.write_segments():
+            if len(b) > len(aw):
+                self.fail("axi", f"{len(b)} write responses for {len(aw)} bursts between cycles "
+                          f"{first} and {last}")
+            if last is None and len(b) != len(aw):
+                self.fail("axi", f"{len(aw)} write bursts after the last reset but {len(b)} "
+                          "responses")
+            self.error_bursts += [(addr, length) for (_, addr, length), (_, resp)
+                                  in zip(aw, b) if resp != 0]
 
         mem = F.memory_from_beats(self.init)
         self.replay = Replay(self.build, mem, [addr for addr, _ in self.error_bursts])
         self.replay.run(self.program)
         self.replay.top.settle()
         self.top = self.replay.top
+
+    def write_segments(self):
+        """Write bursts and responses between the resets of the program."""
+        cuts = []
+        for name in self.reset_marks:
+            if name not in self.marks:
+                self.fail("reset", f"mark {name} not in events.log")
+            else:
+                cuts.append(self.marks[name])
+        bounds = [None] + sorted(cuts) + [None]
+        for first, last in zip(bounds[:-1], bounds[1:]):
+            def inside(cycle):
+                return (first is None or cycle >= first) and (last is None or cycle < last)
+            yield (first, last, [w for w in self.aw if inside(w[0])],
+                   [r for r in self.b if inside(r[0])])
 
     # ========================================================================
     # APB
@@ -244,8 +279,6 @@ class Checker:
         for cycle, addr, length in bad[:MAX_REPORT]:
             self.fail("axi", f"write burst {addr:08x} len {length} at cycle {cycle} leaves the "
                       "jobs' rows and power rows")
-        if len(self.b) != len(self.aw):
-            self.fail("axi", f"{len(self.aw)} write bursts but {len(self.b)} responses")
         leftover = list(self.top.bresp_oracle)
         if leftover:
             self.fail("axi", f"{len(leftover)} write error responses outside every job, first "
@@ -398,8 +431,10 @@ class Checker:
         for area, text in self.failures:
             print(f"FAIL {area}: {text}")
         ok = not self.failures
-        print(f"CHECK {'PASSED' if ok else 'FAILED'}: {os.path.basename(self.case_dir.rstrip('/'))}, "
-              f"{len(self.failures)} failures")
+        name = os.path.basename(self.case_dir.rstrip("/"))
+        if name == "case":
+            name = os.path.basename(os.path.dirname(self.case_dir.rstrip("/")))
+        print(f"CHECK {'PASSED' if ok else 'FAILED'}: {name}, {len(self.failures)} failures")
         return ok
 
 

@@ -415,7 +415,7 @@ def frame_order(name, seed, build):
     basic_setup(case)
     plain_job(case, rng, chirps=32, log2nd=5, rows=200, offset=0, job_id=0x191)
     limit = 4 * case.job_time()
-    case.idle(60)
+    case.idle(400)
     case.stage(offset=2, row_base=ROWS_B)
     case.push(0x192)
     case.stage(offset=0, wait=1, frame=FRAME + 1)
@@ -535,7 +535,7 @@ def frame_window_busy(name, seed, build):
     case = FrameCase(name, seed, build)
     basic_setup(case)
     plain_job(case, rng, chirps=32, log2nd=5, rows=150, offset=0, job_id=0xC1)
-    case.idle(60)
+    case.idle(400)
     case.read("STATUS")
     case.write("WIN_ADDR", 5)
     case.write("WIN_DATA", 0x1234)
@@ -748,36 +748,36 @@ def frame_short_bursts(name, seed, build):
 # ============================================================================
 
 CASES = {
-    "frame_regs": frame_regs,
-    "frame_m16": plain_sizes(16, 4, 37, bin_first=5, offset=8, wide=True),
-    "frame_m32": plain_sizes(32, 6, 100, bin_first=100, offset=12),
-    "frame_m64": plain_sizes(64, 6, 70, bin_first=1, offset=64),
-    "frame_m128": plain_sizes(128, 7, 20, bin_first=700, offset=4),
-    "frame_m512": plain_sizes(512, 9, 8, bin_first=2, offset=0),
-    "frame_r1": plain_sizes(3, 4, 1, bin_first=9, offset=20),
-    "frame_rows_max": frame_rows_max,
-    "frame_two_jobs": frame_two_jobs,
-    "frame_sqnr": frame_sqnr,
-    "frame_power_full": frame_power_full,
-    "frame_missing": frame_missing,
-    "frame_all_missing": frame_all_missing,
-    "frame_illegal": frame_illegal,
-    "frame_offset_reject": frame_offset_reject,
-    "frame_read_error": frame_read_error,
-    "frame_write_error": frame_write_error,
-    "frame_job_queue_full": frame_job_queue_full,
-    "frame_cpl_full": frame_cpl_full,
-    "frame_flush": frame_flush,
-    "frame_order": frame_order,
-    "frame_wait": frame_wait,
-    "frame_range_active": frame_range_active,
-    "frame_window_busy": frame_window_busy,
-    "frame_reset_read": frame_reset("r", 45),
-    "frame_reset_write": frame_reset("w", 20),
-    "frame_reset_between": frame_reset_between,
-    "frame_throughput": frame_throughput,
-    "frame_throughput_queue": frame_throughput_queue,
-    "frame_short_bursts": frame_short_bursts,
+    "frame_top_regs": frame_regs,
+    "frame_top_m16": plain_sizes(16, 4, 37, bin_first=5, offset=8, wide=True),
+    "frame_top_m32": plain_sizes(32, 6, 100, bin_first=100, offset=12),
+    "frame_top_m64": plain_sizes(64, 6, 70, bin_first=1, offset=64),
+    "frame_top_m128": plain_sizes(128, 7, 20, bin_first=700, offset=4),
+    "frame_top_m512": plain_sizes(512, 9, 8, bin_first=2, offset=0),
+    "frame_top_r1": plain_sizes(3, 4, 1, bin_first=9, offset=20),
+    "frame_top_rows_max": frame_rows_max,
+    "frame_top_two_jobs": frame_two_jobs,
+    "frame_top_sqnr": frame_sqnr,
+    "frame_top_power_full": frame_power_full,
+    "frame_top_missing": frame_missing,
+    "frame_top_all_missing": frame_all_missing,
+    "frame_top_illegal": frame_illegal,
+    "frame_top_offset_reject": frame_offset_reject,
+    "frame_top_read_error": frame_read_error,
+    "frame_top_write_error": frame_write_error,
+    "frame_top_job_queue_full": frame_job_queue_full,
+    "frame_top_cpl_full": frame_cpl_full,
+    "frame_top_flush": frame_flush,
+    "frame_top_order": frame_order,
+    "frame_top_wait": frame_wait,
+    "frame_top_range_active": frame_range_active,
+    "frame_top_window_busy": frame_window_busy,
+    "frame_top_reset_read": frame_reset("r", 45),
+    "frame_top_reset_write": frame_reset("w", 20),
+    "frame_top_reset_between": frame_reset_between,
+    "frame_top_throughput": frame_throughput,
+    "frame_top_throughput_queue": frame_throughput_queue,
+    "frame_top_short_bursts": frame_short_bursts,
 }
 
 

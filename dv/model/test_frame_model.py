@@ -331,8 +331,8 @@ def check(case_dir, run_dir):
 
 def test_loopback_passes_and_a_changed_byte_fails():
     with tempfile.TemporaryDirectory() as tmp:
-        for name in ("frame_m16", "frame_missing", "frame_illegal", "frame_wait",
-                     "frame_write_error", "frame_reset_read"):
+        for name in ("frame_top_m16", "frame_top_missing", "frame_top_illegal",
+                     "frame_top_wait", "frame_top_write_error", "frame_top_reset_read"):
             case_dir, run_dir = run_case(name, "small", tmp)
             code, out = check(case_dir, run_dir)
             assert code == 0, out

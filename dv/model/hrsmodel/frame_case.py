@@ -52,6 +52,7 @@ class FrameCase:
         self.float_windows = {}
         self.notes = []
         self.staged = {}
+        self.resets = 0
 
     # ========================================================================
     # Program
@@ -94,6 +95,8 @@ class FrameCase:
         self.emit(f"range_active {int(level)}")
 
     def reset(self, cycles):
+        self.resets += 1
+        self.mark(f"reset{self.resets}")
         self.emit(f"reset {int(cycles)}")
 
     def reset_at(self, event, count):
