@@ -525,6 +525,19 @@ def frame_range_active(name, seed, build):
     case.read("LAST_FRAME")
     case.range_done(FRAME)
     case.sync(4 * case.job_time())
+
+    # a strobe in a cycle with range_active low is lost, even the first such cycle
+    case.range_active(0)
+    case.range_done(FRAME + 5)
+    case.range_active(1)
+    case.idle(10)
+    case.read("STATUS")
+    plain_job(case, rng, chirps=16, log2nd=4, rows=8, offset=0, job_id=0xB2, wait=1,
+              frame=FRAME + 5, win=False, cube=CUBE_B, row_base=ROWS_B, power_base=POWER_B)
+    case.idle(50)
+    case.read("STATUS")
+    case.range_done(FRAME + 5)
+    case.sync(4 * case.job_time())
     case.finish()
     return case
 
