@@ -43,8 +43,9 @@ the completion record.
 Two jobs can be in flight, in chirp-table copies 0 and 1, taken in turn.
 The copy travels with every tile, beat, block and output beat, and
 ``job_run[copy]`` (``hrs_job_run_t``) holds the fields each unit needs.
-The job sequencer keeps a copy's fields constant from the job's start until
-its completion.
+The job sequencer keeps a copy's descriptor fields and tile size constant
+from the job's start, and its frame exponent and missing counts from the
+end of its header pass, until its completion.
 
 2 Boundaries
 ============
@@ -64,7 +65,8 @@ regs_job_valid             regs   logic                   the job queue is not e
 regs_job_head              regs   hrs_job_t               the oldest job
 job_regs_pop               job    logic                   the head leaves the queue (start, reject or
                                                           flush)
-regs_job_flush             regs   logic                   one-cycle FLUSH request
+regs_job_flush             regs   logic                   the head job is removed by a FLUSH, held
+                                                          while such jobs remain
 job_regs_cpl_valid         job    logic                   push a completion record
 job_regs_cpl               job    hrs_job_cpl_t           the record
 job_regs_irq_done          job    logic                   a done job with IRQ set completes
@@ -107,8 +109,9 @@ fetch_job_lookup_copy      fetch  logic                            copy
 fetch_job_lookup_chirp     fetch  logic [CHIRP_W-1:0]              chirp k
 job_fetch_lookup_used      job    logic                            chirp k is used, next cycle
 job_fetch_lookup_shift     job    logic signed [SHIFT_W-1:0]       s_k clamped to 33, next cycle
-fetch_job_reads_done       fetch  logic                            every read of the last tile
-                                                                   of the job in flight is issued
+fetch_job_reads_done       fetch  logic                            one-cycle pulse, every read of
+                                                                   the last tile of the newest job
+                                                                   in flight is issued
 fetch_job_read_error       fetch  logic                            a read burst had an error
 fetch_job_read_error_copy  fetch  logic                            its copy
 =========================  =====  ===============================  ================================
