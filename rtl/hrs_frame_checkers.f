@@ -2,3 +2,7 @@
 // hrs_frame_checkers.f : frame processor bound assertion checkers
 // ----------------------------------------------------------------------------
 
+// ============================================================================
+// Units
+// ============================================================================
+rtl/checkers/hrs_frame_job_checker.sv

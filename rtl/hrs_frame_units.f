@@ -5,6 +5,7 @@
 // ============================================================================
 // Units
 // ============================================================================
+rtl/hrs_frame_job.sv
 
 // ============================================================================
 // Top
