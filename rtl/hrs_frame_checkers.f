@@ -5,4 +5,5 @@
 // ============================================================================
 // Units
 // ============================================================================
+rtl/checkers/hrs_frame_regs_checker.sv
 rtl/checkers/hrs_frame_job_checker.sv

@@ -5,6 +5,8 @@
 // ============================================================================
 // Units
 // ============================================================================
+rtl/hrs_frame_regs_log.sv
+rtl/hrs_frame_regs.sv
 rtl/hrs_frame_job.sv
 
 // ============================================================================

@@ -2,7 +2,22 @@
 # frame_ctrl.mk : unit tests of the frame registers and job sequencer
 # ----------------------------------------------------------------------------
 
-FRAME_CTRL_FILES := -f rtl/hrs_frame.f -f rtl/hrs_frame_checkers.f
+# The queue and RAM checkers of the shared primitives are bound here too
+FRAME_CTRL_FILES := -f rtl/hrs_frame.f -f rtl/hrs_frame_checkers.f \
+                    rtl/checkers/hrs_fifo_checker.sv rtl/checkers/hrs_ram_checker.sv
+
+TESTS += frame_regs
+frame_regs_TOP   := tb_frame_regs
+frame_regs_FILES := $(FRAME_CTRL_FILES) dv/unit/frame/ctrl/tb_frame_regs.sv
+frame_regs_ARGS  := +seed=41
+frame_regs_DUT   := hrs_frame_regs
+
+TESTS += frame_regs_small
+frame_regs_small_TOP   := tb_frame_regs_small
+frame_regs_small_FILES := $(FRAME_CTRL_FILES) dv/unit/frame/ctrl/tb_frame_regs.sv \
+                          dv/unit/frame/ctrl/tb_frame_regs_small.sv
+frame_regs_small_ARGS  := +seed=42
+frame_regs_small_DUT   := hrs_frame_regs
 
 TESTS += frame_job
 frame_job_TOP   := tb_frame_job

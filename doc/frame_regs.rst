@@ -1,0 +1,187 @@
+.. ----------------------------------------------------------------------------
+.. frame_regs.rst : registers of the frame processor
+.. ----------------------------------------------------------------------------
+
+==========================
+Harar-RSP Frame Registers
+==========================
+
+1 Design
+========
+
+``hrs_frame_regs`` is the APB4 subordinate of the frame processor. It holds
+the register map of the Harar-RSP Frame Processor Interface Datasheet,
+section 6, the job and completion queues, the error log, the counters, the
+interrupt and the two Doppler window banks. Its parameters are
+``N_CHANNELS`` and ``N_LANES``, which only the BUILD register reads. It is
+built from the modules below.
+
+=====================  ======================================================
+module                 contents
+=====================  ======================================================
+hrs_frame_regs         access phase, decode, refusals, read data, staging
+                       registers, flush count, interrupts, counters, window
+                       banks
+hrs_frame_regs_log     job queue, completion queue, error log
+=====================  ======================================================
+
+2 Access
+========
+
+Every access completes in its access phase with ``apb_pready`` high.
+``apb_pready`` comes from a flop that reset clears and the first clock after
+reset sets, so an access started in reset or in the first cycle after it
+waits and then completes normally. The write data is registered in the
+setup phase and every write takes that copy, as in the range processor's
+register file. ``apb_prdata`` is the register value while a read is
+selected and not refused, and zero otherwise.
+
+The refusals are listed below. A refused access completes with
+``apb_pslverr`` high and changes nothing.
+
+========================  ====================================================
+access                    refused when
+========================  ====================================================
+any access                the address is unmapped or not word aligned
+any write                 ``apb_pstrb`` is not all ones
+write of an RO register   always
+JOB_PUSH                  four jobs are queued and none leaves in that cycle
+CPL_POP, ERR_POP          the queue is empty, even with a push in that cycle
+WIN_DATA write            the bank selected by WIN_ADDR is in use
+========================  ====================================================
+
+Every refused JOB_PUSH write adds one to CNT_JOB_REFUSED, whether the
+queue was full or the strobes were not all ones. The staging registers keep
+only their fields, so reserved bits read zero. Reads of the WO registers
+(CTRL, JOB_PUSH, CPL_POP, ERR_POP, WIN_DATA) return zero.
+
+3 Queues and Error Log
+======================
+
+3.1 Queues
+----------
+
+The job and completion queues are ``hrs_fifo`` instances in flops, whose
+head is visible in the cycle after a push. Each takes a push in the cycle
+its head is removed, even when full. The queues are listed below.
+
+===========  =====  ===============  ==============================================
+queue        depth  entry            overflow
+===========  =====  ===============  ==============================================
+jobs         4      hrs_job_t        JOB_PUSH refused, CNT_JOB_REFUSED
+completions  4      hrs_job_cpl_t    record lost, CNT_CPL_LOST, CPL_OVF logged
+error log    16     record           record lost, CNT_LOG_LOST, ERR_STATUS bit 8,
+                                     LOG_OVF
+===========  =====  ===============  ==============================================
+
+A JOB_PUSH takes the staged fields and the written ID. The job sequencer
+pops the head with ``job_regs_pop``, which also makes room for a push in
+the same cycle.
+
+3.2 Flush
+---------
+
+A CTRL write with FLUSH set loads a flush count with the jobs queued in
+that cycle, less one when ``job_regs_pop`` removes the head in the same
+cycle. ``regs_job_flush`` is high while the count is nonzero, and every
+pop lowers it by one. The job sequencer removes the head with a FLUSHED
+completion in every cycle in which it is high, so a job started in the
+cycle of the write stays, and jobs pushed later are not removed.
+
+3.3 Error log
+-------------
+
+The log is a 16-entry circular buffer of flops that takes up to four
+records per cycle. It is not an ``hrs_fifo``, because the job sequencer,
+the fetch and the writer can each give a record in the same cycle and
+their records have no ready. The records of one cycle are written in the
+order below.
+
+=====  =================  =====================================================
+order  source             records
+=====  =================  =====================================================
+1      registers          CPL_OVF of a completion lost in the previous cycle
+2      job sequencer      REJECT, MISSING
+3      cube fetch         RRESP
+4      cube writer        BRESP
+=====  =================  =====================================================
+
+A lost completion is logged one cycle after the push that lost it, because
+the loss depends on a CPL_POP of the same cycle. It is written first in
+that cycle, as the datasheet orders CPL_OVF ahead of the units. The record
+carries the job ID and the job's FRAME as detail.
+
+With h records held and a pop in the cycle, 16 - h + 1 slots are free,
+else 16 - h. The records of the cycle take the free slots in order, and
+the rest are lost. Each lost record adds one to CNT_LOG_LOST, and any loss
+sets LOG_OVF. ERR_STATUS bit 8 reads LOG_OVF itself, so it clears when a
+write of IRQ_STATUS clears LOG_OVF, unless a record is lost in the same
+cycle. ERROR is set when any record is written.
+
+4 Counters and Interrupts
+=========================
+
+Every counter is 32 bits and wraps. The increments of a cycle are
+registered and added one cycle later, so a counter shows an event two
+cycles after it. The sources are listed below.
+
+=================  ======================================================
+counter            incremented by
+=================  ======================================================
+CNT_JOBS           ``job_regs_count.job_done``
+CNT_JOB_REFUSED    a refused JOB_PUSH
+CNT_REJECTED       ``job_regs_count.rejected``
+CNT_FLUSHED        ``job_regs_count.flushed``
+CNT_MISSING        ``job_regs_count.missing``, the count at once
+CNT_RRESP          ``fetch_regs_rresp``
+CNT_BRESP          ``write_regs_bresp``
+CNT_CPL_LOST       a completion that finds the queue full without a pop
+CNT_LOG_LOST       the records lost in the cycle, 0 to 4
+=================  ======================================================
+
+IRQ_STATUS bits are set one cycle after their events and cleared by
+writing one. An event in the cycle of a clearing write leaves its bit set.
+``irq`` is a flop loaded with the OR of the next IRQ_STATUS and IRQ_ENABLE
+values, so it changes in the same cycle as the bits. JOB_DONE is set by
+``job_regs_irq_done`` whether or not the completion queue took the record.
+The events are listed below.
+
+===========  ==================================================
+bit          event
+===========  ==================================================
+JOB_DONE     ``job_regs_irq_done``
+ERROR        a record written to the error log
+LOG_OVF      a record lost
+RRESP        ``fetch_regs_rresp``
+BRESP        ``write_regs_bresp``
+REJECT       ``job_regs_count.rejected``
+===========  ==================================================
+
+5 Window Banks
+==============
+
+Each bank is a 512 x 18 one-port RAM behind ``hrs_ram_sp``, which maps it
+to macros. The host writes a bank through WIN_DATA, and the corner turn
+reads with ``turn_regs_win_addr``, bit 9 the bank and bits 8:0 the index,
+and gets the entry on ``regs_turn_win_coef`` one cycle later. A bank is
+read only while it is in use and written only while it is not, so the two
+never meet on one RAM. The turn's address has no valid, and a bank in use
+is read in every cycle.
+
+A bank is in use while ``job_regs_win_claim`` shows it, which the job
+sequencer raises in the start cycle of a job that names the bank and
+lowers in the cycle after the job's completion record is pushed, whether
+or not the completion queue keeps the record. STATUS
+bits 13:12 show it. A refused WIN_DATA write leaves the index unchanged.
+The banks are not reset and no register reads them.
+
+6 Checker
+=========
+
+``hrs_frame_regs_checker`` is bound to every instance. It asserts that
+``apb_pready`` and ``irq`` are low in reset and that no access completes
+there, that ``apb_pslverr`` only ends an access, that read data is zero
+outside a selected read, that the master holds a waiting access, that the
+queues stay within their depths, that every pop and push follows its rule,
+that a window bank in use is never written and that ``irq`` follows status
+and enable.
