@@ -135,16 +135,17 @@ module tb_frame_job
     int                    causes;
     int                    grain;
     bit                    flushed;
-    logic     [15:0][31:0] words        [$];
-    bit                    hdr_error    [$];
-    bit                    used         [$];
-    int                    shift        [$];
+    logic     [15:0][31:0] words                                            [$];
+    bit                    hdr_error                                        [$];
+    bit                    used                                             [$];
+    int                    shift                                            [$];
     int                    frame_exp;
     int                    missing;
     bit                    all_missing;
     int                    read_errors;
     int                    write_errors;
     int                    copy;
+    bit                    saturate;  // error counts start near their limit
   endclass
 
   JobPlan expect_order[$];  // every pushed job, in push order
@@ -395,6 +396,13 @@ module tb_frame_job
     end
 
     // Read errors of the job, then its last read
+    if (plan.saturate) begin
+      if (copy == 0) force dut.read_errors_q[0] = 16'hFFFE;
+      else force dut.read_errors_q[1] = 16'hFFFE;
+      @(negedge clk);
+      if (copy == 0) release dut.read_errors_q[0];
+      else release dut.read_errors_q[1];
+    end
     for (int e = 0; e < plan.read_errors; e++) begin
       fetch_job_read_error      = 1'b1;
       fetch_job_read_error_copy = copy[0];
@@ -474,6 +482,13 @@ module tb_frame_job
         while (writer_hold) @(negedge clk);
         plan = writer_plans.pop_front();
         repeat ($urandom_range(0, writer_delay_max)) @(negedge clk);
+        if (plan.saturate) begin
+          if (plan.copy == 0) force dut.write_errors_q[0] = 16'hFFFE;
+          else force dut.write_errors_q[1] = 16'hFFFE;
+          @(negedge clk);
+          if (plan.copy == 0) release dut.write_errors_q[0];
+          else release dut.write_errors_q[1];
+        end
         for (int e = 0; e < plan.write_errors; e++) begin
           write_job_error      = 1'b1;
           write_job_error_copy = plan.copy[0];
@@ -765,6 +780,17 @@ module tb_frame_job
     if (pop_cycle.size() != pops + 3) fail("the third job did not start");
   endtask
 
+
+  // Error counts saturate at 65,535
+  task automatic test_saturation();
+    JobPlan plan;
+    plan = simple_plan(16'h600, 32'd0, 1'b0);
+    plan.saturate = 1'b1;
+    plan.read_errors = 3;
+    plan.write_errors = 2;
+    push_job(plan);
+    wait_idle();
+  endtask
   // Flush with a start in the cycle of the write, and pushes after it
   task automatic test_flush();
     JobPlan plans[4];
@@ -841,8 +867,8 @@ module tb_frame_job
         want.status = JOB_DONE;
         want.rows = plan.job.rows;
         want.missing = 16'(plan.missing);
-        want.read_errors = 16'(plan.read_errors);
-        want.write_errors = 16'(plan.write_errors);
+        want.read_errors = plan.saturate ? 16'hFFFF : 16'(plan.read_errors);
+        want.write_errors = plan.saturate ? 16'hFFFF : 16'(plan.write_errors);
         done++;
         missing += plan.missing;
         if (plan.job.irq) irqs++;
@@ -925,6 +951,7 @@ module tb_frame_job
     test_start_rule();
     test_in_flight();
     test_flush();
+    test_saturation();
     test_vectors();
     check_completions();
 
