@@ -33,6 +33,29 @@ tile plan             tile size G and the tile stream to the fetch
 completion            completion record, error records and count events
 ====================  =========================================================
 
+1.1 Ports
+---------
+
+The ports are listed below. The unit boundaries are those of the Harar-RSP
+Frame Processor Design, and only the ports outside them are given one by
+one.
+
+=========================  =====  ======  =====================================
+port                       dir    width   meaning
+=========================  =====  ======  =====================================
+clk                        in     1       clock
+rst_n                      in     1       asynchronous reset, active low, from
+                                          the reset synchronizer
+range_done_valid           in     1       range processor completion strobe
+range_done_number          in     32      its frame number
+range_active               in     1       range processor out of reset
+registers boundary         both           section 2.1 of the design
+cube fetch boundary        both           section 2.2 of the design
+turn_job_lookup_*          in             section 2.4 of the design
+job_turn_lookup_used       out    1       section 2.4 of the design
+write_job_*                in             section 2.5 of the design
+=========================  =====  ======  =====================================
+
 2 Head of the Queue
 ===================
 
@@ -40,9 +63,9 @@ completion            completion record, error records and count events
 ----------
 
 The head job is checked in every cycle in which the queue is not empty. The
-checks and cause bits are those of the datasheet, section 2.2, evaluated
-from the head fields alone, with V = C. A job that fails any check is
-rejected: it leaves the queue, and its REJECT record, the rejected count
+checks and cause bits are those of the interface datasheet, section 2.2,
+evaluated from the head fields alone, with V = C. A job that fails any check
+is rejected: it leaves the queue, and its REJECT record, the rejected count
 event and its REJECTED completion follow one cycle later (section 6). The
 next head is checked in the following cycle.
 
@@ -83,14 +106,14 @@ priority over the checks at the head.
 3.1 Header results
 ------------------
 
-At the start the sequencer raises ``job_fetch_hdr_valid`` with the job's
-copy until the fetch takes it. Each header pulse is checked in its own
-cycle and its results are registered. One cycle later the chirp table entry
-is written and the running results are updated. Chirp k is used when the
-burst had no error, word 0 equals FRAME, word 1 bits 15:0 equal k, PROFILE
-(word 1 bits 17:16), LOG2N (word 1 bits 23:20), S (word 2 bits 11:0) and
-BIN_FIRST (word 3 bits 10:0) equal the job's, and the effective bin count
-(word 2 bits 27:16) is at least OFFSET + R. A used chirp updates the
+From the cycle after the start the sequencer raises ``job_fetch_hdr_valid``
+with the job's copy until the fetch takes it. Each header pulse is checked
+in its own cycle and its results are registered. One cycle later the chirp
+table entry is written and the running results are updated. Chirp k is used
+when the burst had no error, word 0 equals FRAME, word 1 bits 15:0 equal k,
+PROFILE (word 1 bits 17:16), LOG2N (word 1 bits 23:20), S (word 2 bits 11:0)
+and BIN_FIRST (word 3 bits 10:0) equal the job's, and the effective bin
+count (word 2 bits 27:16) is at least OFFSET + R. A used chirp updates the
 running maximum of L_k + e_k, with L_k from word 13 bits 5:0 and e_k from
 word 1 bits 31:24. A missing chirp adds one to the missing count.
 
@@ -113,10 +136,11 @@ all_missing    every chirp missing
 E_f lies in -150 to 168 for any header values, and the 8-bit field of
 ``job_run`` and of the row header cannot hold the ends of that range. The
 saturated value is used everywhere, for the shifts too, so the data and the
-row exponents stay consistent. With L_k + e_k below -106 the shifts are
-then too small and the tile's saturation takes the excess. When chirps are missing, a MISSING record with the
-count goes to the error log and the missing count event carries the count,
-in the same cycle.
+row exponents stay consistent. With every L_k + e_k below -106 the shifts
+are then too small and the tile's saturation takes the excess.
+
+When chirps are missing, a MISSING record with the count goes to the error
+log, and the missing count event carries the count in the same cycle.
 
 3.3 Chirp table
 ---------------

@@ -25,6 +25,29 @@ hrs_frame_regs         access phase, decode, refusals, read data, staging
 hrs_frame_regs_log     job queue, completion queue, error log
 =====================  ======================================================
 
+1.1 Ports
+---------
+
+The ports are listed below. The unit boundaries are those of the Harar-RSP
+Frame Processor Design, and only the ports outside them are given one by
+one.
+
+========================  =====  ======  =========================================
+port                      dir    width   meaning
+========================  =====  ======  =========================================
+clk                       in     1       clock
+rst_n                     in     1       asynchronous reset, active low, from the
+                                         reset synchronizer
+apb_*                     both           APB4 port of the interface datasheet
+irq                       out    1       level interrupt, from a flop
+range_active              in     1       STATUS bit 3
+job sequencer boundary    both           section 2.1 of the design
+turn_regs_win_addr        in     10      section 2.4 of the design
+regs_turn_win_coef        out    18      section 2.4 of the design
+fetch_regs_*              in             records and RRESP events, section 2.6
+write_regs_*              in             records and BRESP events, section 2.6
+========================  =====  ======  =========================================
+
 2 Access
 ========
 
@@ -107,9 +130,9 @@ order  source             records
 =====  =================  =====================================================
 
 A lost completion is logged one cycle after the push that lost it, because
-the loss depends on a CPL_POP of the same cycle. It is written first in
-that cycle, as the datasheet orders CPL_OVF ahead of the units. The record
-carries the job ID and the job's FRAME as detail.
+the loss depends on a CPL_POP of the same cycle. It is written first in that
+cycle, as the interface datasheet orders CPL_OVF ahead of the units. The
+record carries the job ID and the job's FRAME as detail.
 
 With h records held and a pop in the cycle, 16 - h + 1 slots are free,
 else 16 - h. The records of the cycle take the free slots in order, and
@@ -169,11 +192,11 @@ never meet on one RAM. The turn's address has no valid, and a bank in use
 is read in every cycle.
 
 A bank is in use while ``job_regs_win_claim`` shows it, which the job
-sequencer raises in the start cycle of a job that names the bank and
-lowers in the cycle after the job's completion record is pushed, whether
-or not the completion queue keeps the record. STATUS
-bits 13:12 show it. A refused WIN_DATA write leaves the index unchanged.
-The banks are not reset and no register reads them.
+sequencer raises in the start cycle of a job that names the bank and lowers
+in the cycle after the job's completion record is pushed, whether or not the
+completion queue keeps the record. STATUS bits 13:12 show it. A refused
+WIN_DATA write leaves the index unchanged. The banks are not reset and no
+register reads them.
 
 6 Checker
 =========
