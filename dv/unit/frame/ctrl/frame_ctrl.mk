@@ -35,3 +35,9 @@ frame_job_small_ARGS  := +seed=44 +cases=$(BUILD)/tests/frame_job_small
 frame_job_small_PRE   := python3 dv/unit/frame/ctrl/job_ref.py --seed 44 --channels 4 \
                          --out $(BUILD)/tests/frame_job_small
 frame_job_small_DUT   := hrs_frame_job
+
+TESTS += frame_ctrl
+frame_ctrl_TOP   := tb_frame_ctrl
+frame_ctrl_FILES := $(FRAME_CTRL_FILES) dv/unit/frame/ctrl/tb_frame_ctrl.sv
+frame_ctrl_ARGS  := +seed=45
+frame_ctrl_DUT   := hrs_frame_regs hrs_frame_job
