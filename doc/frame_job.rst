@@ -142,6 +142,12 @@ are then too small and the tile's saturation takes the excess.
 When chirps are missing, a MISSING record with the count goes to the error
 log, and the missing count event carries the count in the same cycle.
 
+The range processor's header lists word 13 as reserved (Harar-RSP Interface
+Datasheet, section 5.3), so until it writes PEAK_BITS there, L_k reads zero
+and E_f falls 22 below the largest e_k. The shifts are then negative and the
+tile's saturation clips every word of magnitude 2 or more. The unit test drives
+PEAK_BITS directly and does not cover a cube of the range processor.
+
 3.3 Chirp table
 ---------------
 
