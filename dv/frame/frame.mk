@@ -92,6 +92,11 @@ $(call frame_case,frame_top_reset_read,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_reset_write,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_reset_between,$(FRAME_TIMEOUT))
 
+# Stress
+$(call frame_case,frame_top_size_mix,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_wrap,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_log_full,$(FRAME_TIMEOUT))
+
 # Throughput, large build only
 $(call frame_case_large,frame_top_throughput,2400)
 $(call frame_case_large,frame_top_throughput_queue,3600)

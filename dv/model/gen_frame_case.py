@@ -135,17 +135,19 @@ WIDE_BITS = [2, 31, 31, 31, 9, 20, 14, 5, 30, 25, 0, 18, 11, 27, 16, 3]
 WIDE_EXPS = [8, -20, -44, -43, 0, -12, -4, 6, -22, -15, 3, -9, -1, -17, -6, 7]
 
 
-def plain_sizes(chirps, log2nd, rows, bin_first, offset, wide=False):
+def plain_sizes(chirps, log2nd, rows, bin_first, offset, wide=False, stall=False):
     def make(name, seed, build):
         rng = np.random.default_rng(seed)
         case = FrameCase(name, seed, build)
         basic_setup(case)
+        if stall:
+            stalls(case, percent=25, latency=(2, 120))
         count = offset + rows + 3
         extra = dict(bits=np.array(WIDE_BITS), e_out=np.array(WIDE_EXPS)) if wide else {}
         data = random_cube(rng, chirps, case.channels, count, **extra)
         plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, bin_first=bin_first,
                   offset=offset, row_gap=64 if rows < 64 else 0, power_gap=32, data=data)
-        case.sync(4 * case.job_time())
+        case.sync(4 * case.job_time(120 if stall else 2))
         case.finish()
         return case
     return make
@@ -227,6 +229,7 @@ def frame_missing(name, seed, build):
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
     basic_setup(case)
+    stalls(case, percent=25, latency=(2, 120))
     chirps, rows = 16, 24
     headers = {
         2: dict(frame=FRAME - 1),           # stale header of the previous frame
@@ -334,6 +337,7 @@ def frame_read_error(name, seed, build):
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
     basic_setup(case)
+    stalls(case, percent=25, latency=(2, 120))
     chirps, rows = 16, 40
     layout = plain_job(case, rng, chirps=chirps, log2nd=4, rows=rows, offset=0, push=False)
     header3 = CUBE_A + 3 * layout["chirp_stride"]
@@ -352,6 +356,7 @@ def frame_write_error(name, seed, build):
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
     basic_setup(case)
+    stalls(case, percent=25, latency=(2, 120))
     log2nd = 4
     plain_job(case, rng, chirps=16, log2nd=log2nd, rows=12, offset=0, push=False)
     stride = row_bytes(build, log2nd)
@@ -396,6 +401,7 @@ def frame_cpl_full(name, seed, build):
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
     basic_setup(case)
+    stalls(case, percent=25, latency=(2, 120))
     small_job(case, rng, 0x81, push=False)
     for index in range(5):
         case.stage(row_base=ROWS_A + index * 0x10000, power_base=POWER_A + index * 0x1000,
@@ -757,6 +763,78 @@ def frame_short_bursts(name, seed, build):
 
 
 # ============================================================================
+# Stress
+# ============================================================================
+
+def frame_size_mix(name, seed, build):
+    """Jobs back to back on falling and rising N_D, under random stalls."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case, percent=30, latency=(2, 150))
+    values, ideal = hann_window(128)
+    case.load_window(0, values, ideal)
+    values, ideal = hann_window(20)
+    case.load_window(1, values, ideal)
+    plan = [(100, 9, 8, 0), (16, 4, 70, 1), (128, 7, 12, 0), (20, 5, 33, 1)]
+    for index, (chirps, log2nd, rows, bank) in enumerate(plan):
+        headers = {3: dict(frame=FRAME - 1)} if index == 2 else None
+        plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, offset=4 * index,
+                  bin_first=index, win=False, win_bank=bank, cube=CUBE_A + index * 0x01000000,
+                  row_base=ROWS_A + index * 0x01000000, power_base=POWER_A + index * 0x100000,
+                  job_id=0x301 + index, cube_args=dict(headers=headers))
+    case.sync(4 * 4 * case.job_time(150) + 4 * job_cycles(build, 100, 8, 9, 150))
+    case.finish()
+    return case
+
+
+def frame_wrap(name, seed, build):
+    """A cube, then rows, then power rows that wrap at 2^32, one job each."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    chirps, log2nd, rows = 16, 4, 20
+    size = row_bytes(build, log2nd)
+    channel_stride = 8 * 32
+    chirp_stride = 64 + case.channels * channel_stride
+    strides = dict(channel_stride=channel_stride, chirp_stride=chirp_stride)
+    top = 1 << 32
+    plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, offset=8,
+              cube=top - 5 * chirp_stride - 0x40, cube_args=strides, extra_bins=4,
+              low_bits=False, job_id=0x501, **strides)
+    case.sync(4 * case.job_time())
+    plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, offset=8, win=False,
+              cube=CUBE_B, row_base=top - 3 * size - 0x40, power_base=POWER_B, job_id=0x502)
+    case.sync(4 * case.job_time())
+    case.stage(row_base=ROWS_B, power_base=top - 2 * 4 * (1 << log2nd) - 0x20)
+    case.push(0x503)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+def frame_log_full(name, seed, build):
+    """Header read errors on 20 chirps: the error log fills and loses records."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    layout = plain_job(case, rng, chirps=20, log2nd=5, rows=6, offset=0, push=False)
+    case.read_error(CUBE_A, CUBE_A + 20 * layout["chirp_stride"])
+    case.push(0x401)
+    case.sync(4 * case.job_time())
+    case.read("ERR_STATUS")
+    case.read("IRQ_STATUS")
+    case.read("CNT_LOG_LOST")
+    case.drain_log(16)
+    case.read("ERR_STATUS")
+    case.write("IRQ_STATUS", 1 << 2)
+    case.read("ERR_STATUS")
+    case.read("IRQ_STATUS")
+    case.finish()
+    return case
+
+
+# ============================================================================
 # Case table
 # ============================================================================
 
@@ -765,8 +843,8 @@ CASES = {
     "frame_top_m16": plain_sizes(16, 4, 37, bin_first=5, offset=8, wide=True),
     "frame_top_m32": plain_sizes(32, 6, 100, bin_first=100, offset=12),
     "frame_top_m64": plain_sizes(64, 6, 70, bin_first=1, offset=64),
-    "frame_top_m128": plain_sizes(128, 7, 20, bin_first=700, offset=4),
-    "frame_top_m512": plain_sizes(512, 9, 8, bin_first=2, offset=0),
+    "frame_top_m128": plain_sizes(128, 7, 20, bin_first=700, offset=4, stall=True),
+    "frame_top_m512": plain_sizes(512, 9, 8, bin_first=2, offset=0, stall=True),
     "frame_top_r1": plain_sizes(3, 4, 1, bin_first=9, offset=20),
     "frame_top_rows_max": frame_rows_max,
     "frame_top_two_jobs": frame_two_jobs,
@@ -788,6 +866,9 @@ CASES = {
     "frame_top_reset_read": frame_reset("r", 45),
     "frame_top_reset_write": frame_reset("w", 20),
     "frame_top_reset_between": frame_reset_between,
+    "frame_top_size_mix": frame_size_mix,
+    "frame_top_wrap": frame_wrap,
+    "frame_top_log_full": frame_log_full,
     "frame_top_throughput": frame_throughput,
     "frame_top_throughput_queue": frame_throughput_queue,
     "frame_top_short_bursts": frame_short_bursts,

@@ -141,6 +141,8 @@ def test_serial_compare():
 
 def test_wait_job_rule():
     top = FrameTop("small", F.Memory())
+    for _ in range(16):
+        top.write(OFFSETS["WIN_DATA"], 1 << 17)
     for name, value in (("JOB_SIZE", 16 | (4 << 16)), ("JOB_BINS", 4 << 16),
                         ("JOB_FRAME", 3), ("JOB_MODE", 1 << 13)):
         top.write(OFFSETS[name], value)

@@ -190,6 +190,9 @@ class FrameTop:
                 return
             if self.in_flight:
                 return
+            if not self.window_written[job.win_bank][:job.chirps].all():
+                raise ValueError(f"job {job.id:04x} uses window entries of bank {job.win_bank} "
+                                 "that were never written")
             self.job_queue.popleft()
             self.in_flight.append(job)
             self.banks_in_use[job.win_bank] += 1
