@@ -49,6 +49,10 @@ frame_case = $(eval $(call frame_run,$(1),$(1),large,$(2),$(FRAME_SEED))) \
 # Large build only
 frame_case_large = $(eval $(call frame_run,$(1),$(1),large,$(2),$(FRAME_SEED)))
 
+# Both builds on a further seed $(3), named case_seedN and case_small_seedN
+frame_case_seed = $(eval $(call frame_run,$(1)_seed$(3),$(1),large,$(2),$(3))) \
+    $(eval $(call frame_run,$(1)_small_seed$(3),$(1),small,$(2),$(3)))
+
 # ============================================================================
 # Cases
 # ============================================================================
@@ -96,6 +100,9 @@ $(call frame_case,frame_top_reset_between,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_size_mix,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_wrap,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_log_full,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_random,$(FRAME_TIMEOUT))
+$(call frame_case_seed,frame_top_random,$(FRAME_TIMEOUT),2)
+$(call frame_case_seed,frame_top_random,$(FRAME_TIMEOUT),3)
 
 # Throughput, large build only
 $(call frame_case_large,frame_top_throughput,2400)

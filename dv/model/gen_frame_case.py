@@ -834,6 +834,67 @@ def frame_log_full(name, seed, build):
     return case
 
 
+def frame_random(name, seed, build):
+    """Jobs of random shape, one at a time: missing chirps, errors, WAIT and illegal jobs."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case, percent=int(rng.integers(0, 40)), latency=(2, int(rng.integers(2, 160))))
+    for bank in (0, 1):
+        values = rng.integers(0, 1 << 18, 512)
+        case.load_window(bank, values, values / 2.0 ** F.DWIN_FRAC)
+    frame = int(rng.integers(0, 1 << 32))
+    case.range_done(frame)
+    for index in range(6):
+        chirps = int(rng.integers(1, 65))
+        log2nd = int(rng.integers(max(4, (chirps - 1).bit_length()), 8))
+        rows = int(rng.integers(1, 90))
+        offset = 4 * int(rng.integers(0, 8))
+        count = offset + rows + int(rng.integers(0, 9))
+        frame = (frame + 1) & F.MASK32
+        headers = {}
+        for k in range(chirps):
+            roll = rng.random()
+            if roll < 0.04:
+                headers[k] = dict(frame=frame - 1)
+            elif roll < 0.06:
+                headers[k] = dict(count=offset + rows - 1)
+            elif roll < 0.08:
+                headers[k] = dict(samples=555)
+        data = random_cube(rng, chirps, case.channels, count,
+                           bits_range=(0, int(rng.integers(4, 32))), exp_range=(-16, 6))
+        cube = CUBE_A + index * 0x00800000
+        layout = case.add_cube(rng, cube, frame, chirps, data[0], data[1], data[2], profile=3,
+                               log2n=11, samples=2000, bin_first=index * 7,
+                               channel_stride=32 * (-(-count // 4) + int(rng.integers(0, 3))),
+                               headers=headers)
+        fields = dict(cube_base=cube, chirp_stride=layout["chirp_stride"],
+                      channel_stride=layout["channel_stride"], frame=frame, profile=3, log2n=11,
+                      samples=2000, bin_first=index * 7, chirps=chirps, log2nd=log2nd,
+                      offset=offset, rows=rows, mode=0, slots=0, log2b=0,
+                      win_bank=int(rng.integers(0, 2)), wait=int(rng.random() < 0.3), irq=1,
+                      row_base=ROWS_A + index * 0x00800000,
+                      row_stride=row_bytes(build, log2nd) + 32 * int(rng.integers(0, 3)),
+                      power_base=POWER_A + index * 0x00100000,
+                      power_stride=4 * (1 << log2nd) + 32 * int(rng.integers(0, 3)))
+        if rng.random() < 0.15:
+            fields.update(rng.choice([dict(offset=offset + 2), dict(rows=0), dict(mode=2),
+                                      dict(log2nd=10)]))
+        if rng.random() < 0.3:
+            chirp = int(rng.integers(0, chirps))
+            at = cube + chirp * layout["chirp_stride"] + 64 * int(rng.random() < 0.5)
+            case.read_error(at, at + 32)
+        case.stage(**fields)
+        case.push(0x600 + index)
+        if fields["wait"]:
+            case.idle(30)
+            case.range_done(frame)
+        case.idle(30)
+        case.sync(4 * job_cycles(build, chirps, rows, log2nd, 160))
+    case.finish()
+    return case
+
+
 # ============================================================================
 # Case table
 # ============================================================================
@@ -869,6 +930,7 @@ CASES = {
     "frame_top_size_mix": frame_size_mix,
     "frame_top_wrap": frame_wrap,
     "frame_top_log_full": frame_log_full,
+    "frame_top_random": frame_random,
     "frame_top_throughput": frame_throughput,
     "frame_top_throughput_queue": frame_throughput_queue,
     "frame_top_short_bursts": frame_short_bursts,
