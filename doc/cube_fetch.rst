@@ -1,0 +1,181 @@
+.. ----------------------------------------------------------------------------
+.. cube_fetch.rst : AXI4 read manager of the frame processor
+.. ----------------------------------------------------------------------------
+
+======================
+Harar-RSP Cube Fetch
+======================
+
+1 Design
+========
+
+``hrs_cube_fetch`` is the AXI4 read manager of the frame processor. It
+reads the chirp headers of a job for the job sequencer, then the tiles that
+the job sequencer issues, and passes every read beat to the corner turn
+with a tag that gives its place in the tile buffer. Reads use ARID 0, so
+data returns in request order, and the tag of every burst waits in an
+ordered queue until its last beat. ``m_axi_rready`` is high outside reset.
+The unit is built from the parts below.
+
+==================  ============================================================
+part                job
+==================  ============================================================
+header walker       one 2-beat burst per chirp 0 to M - 1 of a header pass
+chirp walker        chirp-table lookup of every chirp of a tile, used chirps
+                    with their address into the chirp queue (four entries)
+burst maker         for each queued chirp and each channel, the tile's bursts,
+                    split at 4 KB
+address register    the AR channel, loaded from the header walker or the burst
+                    maker
+tag queue           one entry per burst requested and not yet complete (64)
+read path           beat numbering, error zeroing, header assembly, tile
+                    completion, error records
+==================  ============================================================
+
+The parameter is N_CHANNELS (C), the build's channel count.
+
+2 Operation
+===========
+
+2.1 Header pass
+---------------
+
+A header pass is taken with ``job_fetch_hdr_valid`` when no other header
+pass is being requested. The walker then requests chirp k at
+CUBE_BASE + k x CHIRP_STRIDE, bits 5 to 0 cleared, with ARLEN 1, for k = 0
+to M - 1, one burst a cycle when the address channel and the tag queue
+allow. A header is 64-byte aligned, so it never crosses 4 KB. The two
+beats of a chirp are collected and handed over whole on
+``fetch_job_hdr_valid``, one cycle after the last beat, with the chirp
+number, the 16 words (word w in bits 32w + 31 to 32w of its beat) and
+``fetch_job_hdr_error``. A beat with an error response gives zero words.
+``fetch_job_hdr_done`` is a pulse in the cycle after the header of chirp
+M - 1 is handed over.
+
+2.2 Tiles
+---------
+
+A tile is taken with ``job_fetch_tile_valid`` when the chirp walker is idle
+and the next tile half is free. The halves are filled in turn, starting
+with half 0 after reset. A half is free when ``turn_fetch_half_free`` is
+high for it and the fetch holds no claim on it. The claim is made when the
+tile is taken. It is dropped once the tile has been handed over and
+``turn_fetch_half_free`` has been seen low for that half, so the corner
+turn must hold it low for at least one cycle after
+``fetch_turn_tile_valid`` and before it rises again.
+
+The chirp walker looks up every chirp 0 to M - 1 of the job, one a cycle,
+through ``fetch_job_lookup_*``, and keeps the beat address of each chirp's
+channel 0 at the tile's first bin as a running sum:
+
+    A_k = (CUBE_BASE + k x CHIRP_STRIDE + 64 + 8 (OFFSET + row_first)) / 32
+
+with CUBE_BASE and CHIRP_STRIDE taken with bits 5 to 0 cleared. A used
+chirp is held back until the next used chirp or the end of the walk is
+found, so the entry of the tile's last used chirp carries a last flag. A
+lookup is made only while the chirp queue has room for its result.
+
+The burst maker takes the head of the chirp queue and gives, for channel
+c = 0 to C - 1, ceil(bins / 4) beats from A_k + c x CHANNEL_STRIDE / 32
+(CHANNEL_STRIDE with bits 4 to 0 cleared), as one burst, or as two when
+the beats cross a 4 KB boundary. A tile has at most 64 bins, so a burst
+is at most 16 beats. The channel addresses are kept as a running sum too,
+so the unit has no multiplier.
+
+2.3 Address channel and throughput
+----------------------------------
+
+The address register is loaded when it is empty or its burst is taken in
+that cycle, and the tag queue is not full. Its tag enters the queue in the
+same cycle, so the queue counts every burst from the cycle it is offered
+to its last beat, and at most 64 are outstanding. The burst maker wins
+over the header walker, which only runs once every read of the previous
+job has been issued.
+
+One burst leaves each cycle while the subordinate takes them, the chirp
+queue holds a chirp and the tag queue is not full. The short-burst job
+(M = 512, R = 64, G = 4, one-beat bursts) needs one read beat every two
+cycles at a read latency of 100 cycles, that is 50 bursts outstanding, which
+the queue allows. A run of missing chirps stalls the burst maker for one
+cycle per chirp.
+
+2.4 Read path
+-------------
+
+Every R beat is numbered within its burst, and its tag is that of the head
+of the tag queue, with the beat index in the tile (four bins a beat) set to
+the burst's first beat plus the beat's number. The beat and its data are
+given to the corner turn one cycle after the R beat, the data zeroed when
+the response is not OKAY. The tag's error flag is set on a beat with an
+error response and on every later beat of its burst. The head leaves the
+queue with RLAST.
+
+After the last beat of a tile, ``fetch_turn_tile_valid`` is raised for one
+cycle with the half and the tile, one cycle after that beat is given. A
+tile of a job whose chirps are all missing has no bursts. It is handed over
+once no burst is outstanding and the read path is empty.
+
+``fetch_job_reads_done`` is a one-cycle pulse when the address channel
+takes the last burst of a tile marked last, or when such a tile has no
+bursts and is handed over.
+
+2.5 Read errors
+---------------
+
+A burst with an error response on any beat is reported once, one cycle
+after its last beat: ``fetch_regs_err_valid`` with an RRESP record (code 3,
+the job's ID and the burst's byte address), ``fetch_regs_rresp`` for the
+counter and the interrupt, and ``fetch_job_read_error`` with the burst's
+copy. Header bursts and tile bursts are reported alike.
+
+3 Interfaces
+============
+
+The ports other than the AXI4 read channels of the Frame Processor
+Interface Datasheet and the boundaries of the Frame Processor Design are
+listed below.
+
+=========================  =====  ======================  =========================================
+signal                     dir    type                    meaning
+=========================  =====  ======================  =========================================
+fetch_regs_err_valid       out    logic                   one RRESP record
+fetch_regs_err             out    hrs_frame_err_rec_t     the record
+fetch_regs_rresp           out    logic                   CNT_RRESP increment and RRESP interrupt
+=========================  =====  ======================  =========================================
+
+4 Storage and timing
+====================
+
+The storage of the unit is listed below. Every part is in flip-flops.
+
+==================  ========  ========  =========================================
+storage             entries   bits      contents
+==================  ========  ========  =========================================
+tag queue           64        55        kind, copy, half, chirp, channel, first
+                                        beat, shift, last flags, beat address
+chirp queue         4         44        chirp, shift, beat address, half, last
+header words        1         256       the first beat of a header
+==================  ========  ========  =========================================
+
+Every path from a flop to a flop has at most one 27-bit adder or one
+compare of the 4 KB room, and every output is driven from a flop, except
+``fetch_job_tile_ready`` and ``fetch_job_hdr_ready``, which are logic of
+flops and ``turn_fetch_half_free``, and ``m_axi_rready``.
+
+5 Verification
+==============
+
+The bound checker ``hrs_cube_fetch_checker`` asserts that ARLEN is at most
+15, that no burst crosses 4 KB, that ARVALID and the burst stay stable
+until ARREADY, that the tag queue holds at most 64 bursts and counts every
+burst from its offer to its last beat, that RREADY is high outside reset,
+that RLAST comes on the counted last beat of every burst, and that the
+chirp and tag queues never overflow.
+
+The unit test ``axi_fetch`` runs the unit on the small and large builds
+against an AXI memory model with random AR stalls, random read latency and
+error responses on chosen bursts. A Python reference of the Frame
+Processor Interface Datasheet, section 2.5, gives the address and length
+of every burst and the tag and data of every beat, and the test compares
+all of them, the header words and errors, the tile hand-overs, the error
+records and the number of bursts outstanding.
