@@ -35,13 +35,17 @@ set out [dict get $options out]
 # Sources from the file list
 # ============================================================================
 
+# A line "-f LIST" reads a nested list, its paths relative to the
+# repository root as in the other tools
 proc read_file_list {path} {
   set channel [open $path r]
   set files {}
   foreach line [split [read $channel] "\n"] {
     regsub {//.*$} $line "" line
     set line [string trim $line]
-    if {$line ne ""} {
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lappend files {*}[read_file_list $nested]
+    } elseif {$line ne ""} {
       lappend files $line
     }
   }
