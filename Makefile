@@ -1,5 +1,5 @@
 # ----------------------------------------------------------------------------
-# Makefile : lint, tests and synthesis checks of the range processor
+# Makefile : lint, tests and synthesis checks of both processors
 # ----------------------------------------------------------------------------
 
 SHELL        := bash
@@ -26,6 +26,12 @@ MACROS       := $(sort $(basename $(notdir $(wildcard rtl/macros/fake*.sv))))
 BUILDS       := large small
 large_PARAMS := N_CHANNELS=16 N_STREAMS=4 N_LANES=2 LOG2_NMAX=11
 small_PARAMS := N_CHANNELS=4 N_STREAMS=1 N_LANES=1 LOG2_NMAX=10
+
+FRAME_TOP          := hrs_frame_top
+FRAME_F            := rtl/hrs_frame.f
+FRAME_CHECKERS_F   := rtl/hrs_frame_checkers.f
+frame_large_PARAMS := N_CHANNELS=16 N_LANES=2
+frame_small_PARAMS := N_CHANNELS=4 N_LANES=1
 
 # ============================================================================
 # Test declarations
@@ -100,7 +106,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-unit pnr"
+	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-frame synth-unit pnr"
 	@echo "release steps: gate-test gate-reset (GATE_BUILD=small or large)"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
@@ -110,6 +116,10 @@ lint:
 	  $(call lint_verilator,-f $(DESIGN_F) -f $(CHECKERS_F),$(TOP),$($(b)_PARAMS)) && \
 	  echo "lint  slang $(b)" && \
 	  $(call lint_slang,-f $(DESIGN_F) -f $(CHECKERS_F),$(TOP),$($(b)_PARAMS)) && ) true
+	@$(foreach b,$(BUILDS),echo "lint  verilator frame $(b)" && \
+	  $(call lint_verilator,-f $(FRAME_F) -f $(FRAME_CHECKERS_F),$(FRAME_TOP),$(frame_$(b)_PARAMS)) && \
+	  echo "lint  slang frame $(b)" && \
+	  $(call lint_slang,-f $(FRAME_F) -f $(FRAME_CHECKERS_F),$(FRAME_TOP),$(frame_$(b)_PARAMS)) && ) true
 	@echo "lint passed"
 
 # Tests, in parallel, then one summary
@@ -143,6 +153,9 @@ elab:
 	@$(foreach b,$(BUILDS),echo "elab  $(b)" && \
 	  tools/elab.sh $(BUILD)/elab/$(b).log \
 	    $(call elab_check,$(TOP),$($(b)_PARAMS),$(MACROS),$(DESIGN_F)) && ) true
+	@$(foreach b,$(BUILDS),echo "elab  frame $(b)" && \
+	  tools/elab.sh $(BUILD)/elab/frame_$(b).log \
+	    $(call elab_check,$(FRAME_TOP),$(frame_$(b)_PARAMS),$(MACROS),$(FRAME_F)) && ) true
 	@echo "elab passed"
 
 # Mutants of the named units, from dv/mutants.tsv
@@ -158,6 +171,11 @@ mutants:
 # Synthesis of the large build at the slow corner
 synth:
 	@$(call synth_cmd,$(TOP),$(large_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP))
+
+# Synthesis of the frame processor's large build at the slow corner
+.PHONY: synth-frame
+synth-frame:
+	@$(call synth_cmd,$(FRAME_TOP),$(frame_large_PARAMS),syn/hrs_frame_top.sdc,$(FRAME_F),$(BUILD)/synth/$(FRAME_TOP))
 
 # Synthesis of the small build, the netlist of the gate-level runs
 .PHONY: synth-small
