@@ -2,3 +2,13 @@
 // hrs_frame_checkers.f : frame processor bound assertion checkers
 // ----------------------------------------------------------------------------
 
+// ============================================================================
+// Primitives
+// ============================================================================
+rtl/checkers/hrs_fifo_checker.sv
+
+// ============================================================================
+// Units
+// ============================================================================
+rtl/checkers/hrs_cube_fetch_checker.sv
+rtl/checkers/hrs_cube_write_checker.sv

@@ -5,6 +5,8 @@
 // ============================================================================
 // Units
 // ============================================================================
+rtl/hrs_cube_fetch.sv
+rtl/hrs_cube_write.sv
 
 // ============================================================================
 // Top
