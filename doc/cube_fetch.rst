@@ -14,8 +14,10 @@ reads the chirp headers of a job for the job sequencer, then the tiles that
 the job sequencer issues, and passes every read beat to the corner turn
 with a tag that gives its place in the tile buffer. Reads use ARID 0, so
 data returns in request order, and the tag of every burst waits in an
-ordered queue until its last beat. ``m_axi_rready`` is high outside reset.
-The unit is built from the parts below.
+ordered queue until its last beat. ``m_axi_rready`` is a flip-flop that is
+cleared by reset and set on the first clock edge after it. Every AXI4
+output is a flip-flop or a constant. The unit is built from the parts
+below.
 
 ==================  ============================================================
 part                job
@@ -112,8 +114,11 @@ queue with RLAST.
 
 After the last beat of a tile, ``fetch_turn_tile_valid`` is raised for one
 cycle with the half and the tile, one cycle after that beat is given. A
-tile of a job whose chirps are all missing has no bursts. It is handed over
-once no burst is outstanding and the read path is empty.
+tile of a job whose chirps are all missing (``all_missing`` of its copy)
+is not walked and has no bursts. It is handed over in the cycle after the
+chirp queue and the tag queue are both empty, so tiles are handed over in
+the order they were taken, and at once when the tiles before it are
+complete.
 
 ``fetch_job_reads_done`` is a one-cycle pulse when the address channel
 takes the last burst of a tile marked last, or when such a tile has no
@@ -153,29 +158,49 @@ storage             entries   bits      contents
 ==================  ========  ========  =========================================
 tag queue           64        55        kind, copy, half, chirp, channel, first
                                         beat, shift, last flags, beat address
-chirp queue         4         44        chirp, shift, beat address, half, last
+chirp queue         4         45        chirp, shift, beat address, half, last
 header words        1         256       the first beat of a header
 ==================  ========  ========  =========================================
 
-Every path from a flop to a flop has at most one 27-bit adder or one
-compare of the 4 KB room, and every output is driven from a flop, except
-``fetch_job_tile_ready`` and ``fetch_job_hdr_ready``, which are logic of
-flops and ``turn_fetch_half_free``, and ``m_axi_rready``.
+The longest paths are the tile's first beat address (a 12-bit and a 27-bit
+adder) and the burst maker (a queue read, the 4 KB room and the channel
+address adder). Every output is driven from a flop or is a constant, except
+``fetch_job_tile_ready``, ``fetch_job_hdr_ready`` and
+``fetch_job_lookup_*``, which are logic of flops, and of
+``turn_fetch_half_free`` for the first.
 
 5 Verification
 ==============
 
 The bound checker ``hrs_cube_fetch_checker`` asserts that ARLEN is at most
 15, that no burst crosses 4 KB, that ARVALID and the burst stay stable
-until ARREADY, that the tag queue holds at most 64 bursts and counts every
-burst from its offer to its last beat, that RREADY is high outside reset,
-that RLAST comes on the counted last beat of every burst, and that the
-chirp and tag queues never overflow.
+until ARREADY, that the tag queue counts every burst from its offer to its
+last beat and holds at most 64, that RREADY is high from the first cycle
+after reset, that RLAST comes on the counted last beat of every burst and
+no beat comes without a burst, that beats and tiles go only to a half the
+fetch holds, and that the header pass ends after its last header. The FIFO
+checker of ``hrs_fifo`` covers the chirp and tag queues.
 
-The unit test ``axi_fetch`` runs the unit on the small and large builds
-against an AXI memory model with random AR stalls, random read latency and
-error responses on chosen bursts. A Python reference of the Frame
-Processor Interface Datasheet, section 2.5, gives the address and length
-of every burst and the tag and data of every beat, and the test compares
-all of them, the header words and errors, the tile hand-overs, the error
-records and the number of bursts outstanding.
+The unit tests run the unit against an AXI memory model with random read
+latency and error responses on two address ranges, and against stand-ins of
+the job sequencer and the corner turn that hold each half for a random
+time. A Python reference of the Frame Processor Interface Datasheet,
+sections 2.1, 2.5 and 4.4, gives the address and length of every burst, the
+tag and data of every beat, the header words and errors, the tile
+hand-overs, the error records and the burst count at each
+``fetch_job_reads_done``, and the testbench compares all of them. Each run
+has six jobs on two copies: normal jobs, one whose chirps are all missing
+and the short-burst job (M = 512, G = 4, one-beat bursts). The tests are
+listed below.
+
+=========================  =====  ===================================================
+test                       build  memory
+=========================  =====  ===================================================
+axi_fetch_large            large  30% AR and R stalls, latency 1 to 60
+axi_fetch_small            small  the same
+axi_fetch_rate             large  no stalls, latency 40, at least 98% of the cycles
+                                  of the short-burst job's tiles issue a burst
+axi_fetch_outstanding      large  an R beat at most every two cycles, latency 100,
+                                  the short-burst tiles keep at least 49% and
+                                  exactly 64 bursts are outstanding at the peak
+=========================  =====  ===================================================

@@ -24,7 +24,10 @@ beat queue          64 beats of 256 bits, a 1R1W register file behind
                     ``hrs_fifo``
 burst queue         16 closed bursts, pushed three cycles after their last
                     beat
+issue register      the burst taken from the burst queue, one cycle ahead of
+                    the AW register
 address register    the AW channel
+data register       the W channel
 W queue             the length of every burst offered and not yet written (8)
 response queue      address, copy and job-last flag of every burst offered
                     and without its response (8)
@@ -64,19 +67,23 @@ cycle before a push and the bursts that are still in the three-cycle delay.
 2.3 Address and data channels
 -----------------------------
 
-A burst is offered when the burst queue holds one, the address register is
-empty or its burst is taken in that cycle, and the W and response queues are
-not full. Its length enters the W queue in the same cycle, so
-``m_axi_wvalid`` rises in the cycle in which ``m_axi_awvalid`` rises unless
-an earlier burst's data is still being written. W beats leave the beat
-queue in order, and ``m_axi_wlast`` is set on the counted last beat of each
-burst. At most eight bursts are outstanding, from their offer to their
+Every AXI4 output is a flip-flop or a constant. A burst leaves the burst
+queue into the issue register when that register is free or moves on, and
+the W and response queues are not full. Its length enters the W queue in
+the same cycle, and the burst moves into the AW register one cycle later,
+when the AW register is empty or its burst is taken. The W register loads a
+beat when the W queue and the beat queue both hold one and the register is
+empty or its beat is taken, so ``m_axi_wvalid`` rises in the cycle in which
+``m_axi_awvalid`` rises, or earlier when the AW channel is stalled, unless
+an earlier burst's data is still being written. W beats leave the beat queue
+in order, and ``m_axi_wlast`` is set on the counted last beat of each burst.
+At most eight bursts are outstanding, from the issue register to their
 response.
 
 2.4 Responses
 -------------
 
-``m_axi_bready`` is high outside reset. Responses come in order, so each is
+``m_axi_bready`` is set on the first clock edge after reset. Responses come in order, so each is
 matched with the oldest entry of the response queue. A response other than
 OKAY gives, one cycle later, ``write_regs_err_valid`` with a BRESP record
 (code 4, the job's ID and the burst's byte address), ``write_regs_bresp``
@@ -116,24 +123,39 @@ region starts       4         27        next row and power row of each copy
 ==================  ========  ========  =========================================
 
 Every path from a flop to a flop has at most one 27-bit adder, and every
-output is driven from a flop or a queue's registered output, except
-``write_cell_ready``, which is logic of flops.
+output is driven from a flop, except ``write_cell_ready``, which is logic of
+flops.
 
 5 Verification
 ==============
 
-The bound checker ``hrs_cube_write_checker`` asserts the AW and W rules
-(AWLEN at most 15, no 4 KB crossing, AWVALID and the burst stable until
-AWREADY),
-WLAST on the counted beat of each burst, that W is offered whenever an
-address is offered and no earlier burst's data is pending, that at most
-eight bursts are outstanding, that responses never outnumber addresses, and
-the row order of each copy.
+The bound checker ``hrs_cube_write_checker`` asserts that AWLEN is at most
+15 and equals the length the burst queue gave, that no burst crosses 4 KB,
+that AWVALID and the burst stay stable until AWREADY, that WLAST comes on
+the counted last beat of each burst, that W is offered whenever an address
+is offered whose data is not all written, that a burst's beats follow each
+other without a gap, that at most eight bursts are outstanding, that no
+response comes before the address and the last beat of its burst, that
+BREADY is high from the first cycle after reset, and that the input stream
+gives rows 0, 1, 2 and so on per copy, each as a row region and a power
+region, with the job's last beat at the end of a power row. The FIFO checker
+of ``hrs_fifo`` covers the four queues.
 
-The unit test ``axi_write`` sends jobs of random sizes through the unit on
-the small and large builds against an AXI memory model with random AW, W
-and B stalls and error responses on chosen bursts. A Python reference of
-the Frame Processor Interface Datasheet, section 4, gives the bursts, their
-addresses and the memory image, and the test checks every burst, the
-memory written, the error records and that ``write_job_done`` comes after
-the last response of each job.
+The unit tests send six jobs on two copies (N_D = 512 first, then sizes 16
+to 512, rows and strides at random, bases anywhere in the 32-bit space and
+one job's rows across an error range) through the unit, against an AXI
+memory model that answers SLVERR for a burst with a beat in the error
+range. A Python reference of the Frame Processor Interface Datasheet,
+section 4, gives every burst's address and length, the memory image and the
+error records, and the testbench compares them, the memory written and the
+job done pulses, each of which must follow the response of its job's last
+burst. The tests are listed below.
+
+=========================  =====  ===================================================
+test                       build  memory and input
+=========================  =====  ===================================================
+axi_write_large            large  30% AW, W and B stalls, 20% input gaps
+axi_write_small            small  the same
+axi_write_fast             large  no stalls and no input gaps, at least 90% of the
+                                  cycles from the first beat to the last take a beat
+=========================  =====  ===================================================

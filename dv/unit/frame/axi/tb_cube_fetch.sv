@@ -359,30 +359,42 @@ module tb_cube_fetch
         measure_job = j;
       end
 
-      job_fetch_hdr_valid <= 1'b1;
-      job_fetch_hdr_copy  <= jobs[j].copy[0];
-      @(posedge clk);
-      while (!fetch_job_hdr_ready) @(posedge clk);
+      job_fetch_hdr_valid = 1'b1;
+      job_fetch_hdr_copy  = jobs[j].copy[0];
       @(negedge clk);
-      job_fetch_hdr_valid <= 1'b0;
-      job_fetch_hdr_copy  <= 1'($urandom);
+      while (hdr_taken == j) @(negedge clk);
+      job_fetch_hdr_valid = 1'b0;
+      job_fetch_hdr_copy  = 1'($urandom);
 
       while (hdr_done_seen <= j) @(negedge clk);
       for (int t = 0; t < jobs[j].tiles; t++) begin
         repeat ($urandom_range(0, 2)) @(negedge clk);
-        job_fetch_tile_valid     <= 1'b1;
-        job_fetch_tile.copy      <= COPY_W'(jobs[j].copy);
-        job_fetch_tile.row_first <= ROW_W'(jobs[j].tile_row[t]);
-        job_fetch_tile.bin_count <= TILE_BINS_W'(jobs[j].tile_bins[t]);
-        job_fetch_tile.last      <= jobs[j].tile_last[t] != 0;
-        @(posedge clk);
-        while (!fetch_job_tile_ready) @(posedge clk);
+        job_fetch_tile_valid     = 1'b1;
+        job_fetch_tile.copy      = COPY_W'(jobs[j].copy);
+        job_fetch_tile.row_first = ROW_W'(jobs[j].tile_row[t]);
+        job_fetch_tile.bin_count = TILE_BINS_W'(jobs[j].tile_bins[t]);
+        job_fetch_tile.last      = jobs[j].tile_last[t] != 0;
         @(negedge clk);
-        job_fetch_tile_valid <= 1'b0;
-        job_fetch_tile       <= hrs_tile_t'($urandom);
+        while (tiles_taken == tiles_before[j] + t) @(negedge clk);
+        job_fetch_tile_valid = 1'b0;
+        job_fetch_tile       = hrs_tile_t'($urandom);
       end
     end
   endtask
+
+  // Handshakes are counted on the rising edge, and the stand-in waits for
+  // the count on the falling edge
+  int hdr_taken = 0;
+  int tiles_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && job_fetch_hdr_valid && fetch_job_hdr_ready) begin
+      hdr_taken <= hdr_taken + 1;
+    end
+    if (rst_n && job_fetch_tile_valid && fetch_job_tile_ready) begin
+      tiles_taken <= tiles_taken + 1;
+    end
+  end
 
   // Chirp table, one cycle after the lookup
   logic lookup_q;

@@ -200,30 +200,39 @@ module tb_cube_write
   int stream_last = -1;
   int beats_sent = 0;
 
+  // Handshakes are counted on the rising edge, and the stand-in waits for
+  // the count on the falling edge
+  int beats_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cell_write_valid && write_cell_ready) begin
+      beats_taken <= beats_taken + 1;
+      if (stream_first < 0) begin
+        stream_first <= cycle;
+      end
+      stream_last <= cycle;
+    end
+  end
+
   task automatic send_beat(input hrs_write_kind_e kind, input int copy, input int row,
                            input bit region_last, input bit job_last);
     while (($urandom % 100) < in_stall) begin
-      cell_write_valid <= 1'b0;
-      cell_write_data  <= {8{$urandom}};
-      cell_write_tag   <= hrs_write_tag_t'($urandom);
+      cell_write_valid = 1'b0;
+      cell_write_data  = {8{$urandom}};
+      cell_write_tag   = hrs_write_tag_t'($urandom);
       @(negedge clk);
     end
-    cell_write_valid           <= 1'b1;
-    cell_write_data            <= beat_data(beats_sent);
-    cell_write_tag.kind        <= kind;
-    cell_write_tag.copy        <= COPY_W'(copy);
-    cell_write_tag.row         <= ROW_W'(row);
-    cell_write_tag.region_last <= region_last;
-    cell_write_tag.job_last    <= job_last;
-    @(posedge clk);
-    while (!write_cell_ready) @(posedge clk);
-    if (stream_first < 0) begin
-      stream_first = cycle;
-    end
-    stream_last = cycle;
+    cell_write_valid           = 1'b1;
+    cell_write_data            = beat_data(beats_sent);
+    cell_write_tag.kind        = kind;
+    cell_write_tag.copy        = COPY_W'(copy);
+    cell_write_tag.row         = ROW_W'(row);
+    cell_write_tag.region_last = region_last;
+    cell_write_tag.job_last    = job_last;
     beats_sent++;
     @(negedge clk);
-    cell_write_valid <= 1'b0;
+    while (beats_taken != beats_sent) @(negedge clk);
+    cell_write_valid = 1'b0;
   endtask
 
   task automatic run_jobs();
@@ -500,6 +509,18 @@ module tb_cube_write
       $display("TEST FAILED with %0d errors", errors);
     end
     $finish;
+  end
+
+  initial begin
+    if ($test$plusargs("debug")) begin
+      forever begin
+        repeat (2000) @(posedge clk);
+        $display(
+            "cycle %0d: %0d beats sent, %0d taken, %0d bursts, %0d responses, %0d jobs done %b %b %b %b",
+            cycle, beats_sent, beats_taken, aw_count, b_count, jobs_done, cell_write_valid,
+            write_cell_ready, dut.beat_full, dut.burst_almost_full);
+      end
+    end
   end
 
   initial begin
