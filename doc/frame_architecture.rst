@@ -203,3 +203,32 @@ and every earlier beat has its response.
 carry the RRESP and BRESP records, and ``fetch_regs_rresp`` and
 ``write_regs_bresp`` the counter increments. The registers write records
 that meet in one cycle in the order job, fetch, write.
+
+3 Top
+=====
+
+``hrs_frame_top`` holds the units and no logic of its own. ``rst_n`` passes
+through ``hrs_reset_sync``, whose output resets every unit, so the block
+leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+``range_active`` goes to the registers (STATUS bit 3) and to the job
+sequencer (LAST_FRAME's valid bit), and ``irq`` comes from the registers.
+The Doppler FFT is an instance of ``hrs_fft`` with the parameters below.
+Its idle flag ``fft_empty`` is used by no unit.
+
+============  ==========================  =========================================
+parameter     value                       meaning
+============  ==========================  =========================================
+N_LANES       N_LANES of the top          samples per clock P
+LOG2_NMAX     9                           largest N_D, 512
+LOG2_NMIN     4                           smallest N_D, 16
+W_IN          25                          input width, I and Q
+W_OUT         32                          output width, so R_D = 2
+INVERSE       0                           forward transform
+FIXED         1                           fixed mode, no block exponent
+SB_T          ``hrs_dop_sb_t``            block sideband
+============  ==========================  =========================================
+
+The build parameters N_CHANNELS and N_LANES pass to every unit that takes
+them. ``make lint`` and ``make elab`` check both builds, and
+``make synth-frame`` synthesizes the large build at the slow corner with
+the constraints of ``syn/hrs_frame_top.sdc``.

@@ -11,3 +11,4 @@ rtl/hrs_cube_write.sv
 // ============================================================================
 // Top
 // ============================================================================
+rtl/hrs_frame_top.sv
