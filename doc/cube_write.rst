@@ -19,7 +19,7 @@ for ``m_axi_awready``. The unit is built from the parts below.
 ==================  ============================================================
 part                job
 ==================  ============================================================
-burst former        addresses of every beat, burst boundaries
+burst former        tag register, addresses of every beat, burst boundaries
 beat queue          64 beats of 256 bits, a 1R1W register file behind
                     ``hrs_fifo``
 burst queue         16 closed bursts, pushed three cycles after their last
@@ -52,17 +52,20 @@ rows of a copy arrive as 0, 1, 2 and so on.
 2.2 Bursts
 ----------
 
-A burst opens at the first beat of a region or after a closed burst, and
-closes on the beat that is the sixteenth of the burst, the last of its
-region, or the last of a 4 KB page. Every beat enters the beat queue as it
-is taken. The closed burst (beat address, length, copy and whether it holds
-the job's last beat) enters the burst queue three cycles later, which is the
-time the beat queue takes to show a pushed beat at its output, so every beat
-of a burst is readable when its address is offered.
+Every beat enters the beat queue as it is taken, and its tag is registered
+and worked on in the next cycle. A burst opens at the first beat of a
+region or after a closed burst, and closes on the beat that is the
+sixteenth of the burst, the last of its region, or the last of a 4 KB page.
+The closed burst (beat address, length, copy and whether it holds the job's
+last beat) enters the burst queue three cycles after its last beat was
+taken (the tag register and a two-stage delay line), which is the time the
+beat queue takes to show a pushed beat at its output, so every beat of a
+burst is readable when its address is offered.
 
-``write_cell_ready`` is high while the beat queue holds at most 62 beats and
-the burst queue at most 11 bursts. The margins cover a beat taken in the
-cycle before a push and the bursts that are still in the three-cycle delay.
+``write_cell_ready`` is high while the beat queue is not full and the burst
+queue holds at most 11 bursts. The margin covers the bursts that are still
+in the tag register and the delay line and the one the taken beat may
+close.
 
 2.3 Address and data channels
 -----------------------------

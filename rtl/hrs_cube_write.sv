@@ -49,9 +49,10 @@ module hrs_cube_write
   localparam int BEAT_DEPTH = 64;
   localparam int BURST_DEPTH = 16;
   // The beat queue's RAM shows a pushed beat at its output three cycles
-  // later, so a closed burst waits as long before it can be offered
-  localparam int CLOSE_DELAY = 3;
-  localparam int BURST_ROOM = BURST_DEPTH - CLOSE_DELAY - 1;
+  // later, so a closed burst waits as long before it can be offered: one
+  // cycle in the tag register and two in the delay line
+  localparam int CLOSE_DELAY = 2;
+  localparam int BURST_ROOM = BURST_DEPTH - CLOSE_DELAY - 2;
   localparam int OUTSTANDING = FP_MAX_OUTSTANDING_WRITES;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -65,49 +66,68 @@ module hrs_cube_write
     logic              job_last;
   } burst_t;
 
-  logic                        unused_beat_almost_full;
-  logic                        unused_wjob_almost_full;
-  logic                        unused_resp_almost_full;
+  logic                            unused_beat_almost_full;
+  logic                            unused_wjob_almost_full;
+  logic                            unused_resp_almost_full;
 
   // ==========================================================================
   // Burst former
   // ==========================================================================
 
-  logic                        in_take;
-  logic                        beat_full;
-  logic                        burst_almost_full;
-  logic                        region_open_q;
-  beat_addr_t                  region_next_q;
-  beat_addr_t [JOB_COPIES-1:0] row_next_q;
-  beat_addr_t [JOB_COPIES-1:0] power_next_q;
-  beat_addr_t                  region_base;
-  beat_addr_t                  region_stride;
-  beat_addr_t                  region_start;
-  beat_addr_t                  beat_addr;
-  logic                        burst_open_q;
-  beat_addr_t                  burst_addr_q;
-  logic       [     LEN_W-1:0] burst_len_q;
-  logic                        burst_first;
-  burst_t                      closed;
-  logic                        close;
-  logic                        power_kind;
-  logic                        first_row;
+  logic                            in_take;
+  logic                            tag_valid_q;
+  hrs_write_tag_t                  tag_q;
+  logic                            beat_full;
+  logic                            burst_almost_full;
+  logic                            region_open_q;
+  beat_addr_t                      region_next_q;
+  beat_addr_t     [JOB_COPIES-1:0] row_next_q;
+  beat_addr_t     [JOB_COPIES-1:0] power_next_q;
+  beat_addr_t                      region_base;
+  beat_addr_t                      region_stride;
+  beat_addr_t                      region_start;
+  beat_addr_t                      beat_addr;
+  logic                            burst_open_q;
+  beat_addr_t                      burst_addr_q;
+  logic           [     LEN_W-1:0] burst_len_q;
+  logic                            burst_first;
+  burst_t                          closed;
+  logic                            close;
+  logic                            power_kind;
+  logic                            first_row;
 
   assign write_cell_ready = !beat_full && !burst_almost_full;
   assign in_take = cell_write_valid && write_cell_ready;
-  assign power_kind = cell_write_tag.kind == WRITE_POWER;
-  assign first_row = cell_write_tag.row == '0;
+
+  // The beat enters the beat queue as it is taken, and its tag is worked on
+  // one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+    end else begin
+      tag_valid_q <= in_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      tag_q <= cell_write_tag;
+    end
+  end
+
+  assign power_kind = tag_q.kind == WRITE_POWER;
+  assign first_row  = tag_q.row == '0;
 
   // Bases and strides are taken with bits 4 to 0 cleared
   always_comb begin
     if (power_kind) begin
-      region_base   = job_run[cell_write_tag.copy].power_base[31:5];
-      region_stride = job_run[cell_write_tag.copy].power_stride[31:5];
-      region_start  = first_row ? region_base : power_next_q[cell_write_tag.copy];
+      region_base   = job_run[tag_q.copy].power_base[31:5];
+      region_stride = job_run[tag_q.copy].power_stride[31:5];
+      region_start  = first_row ? region_base : power_next_q[tag_q.copy];
     end else begin
-      region_base   = job_run[cell_write_tag.copy].row_base[31:5];
-      region_stride = job_run[cell_write_tag.copy].row_stride[31:5];
-      region_start  = first_row ? region_base : row_next_q[cell_write_tag.copy];
+      region_base   = job_run[tag_q.copy].row_base[31:5];
+      region_stride = job_run[tag_q.copy].row_stride[31:5];
+      region_start  = first_row ? region_base : row_next_q[tag_q.copy];
     end
   end
 
@@ -118,9 +138,9 @@ module hrs_cube_write
   always_comb begin
     closed.addr     = burst_first ? beat_addr : burst_addr_q;
     closed.len      = burst_first ? '0 : burst_len_q + LEN_W'(1);
-    closed.copy     = cell_write_tag.copy;
-    closed.job_last = cell_write_tag.job_last;
-    close           = cell_write_tag.region_last || closed.len == '1 || beat_addr[PAGE_W-1:0] == '1;
+    closed.copy     = tag_q.copy;
+    closed.job_last = tag_q.job_last;
+    close           = tag_q.region_last || closed.len == '1 || beat_addr[PAGE_W-1:0] == '1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,8 +150,8 @@ module hrs_cube_write
       burst_open_q  <= 1'b0;
       burst_addr_q  <= '0;
       burst_len_q   <= '0;
-    end else if (in_take) begin
-      region_open_q <= !cell_write_tag.region_last;
+    end else if (tag_valid_q) begin
+      region_open_q <= !tag_q.region_last;
       region_next_q <= beat_addr + BEAT_ADDR_W'(1);
       burst_open_q  <= !close;
       burst_addr_q  <= closed.addr;
@@ -145,7 +165,7 @@ module hrs_cube_write
       if (!rst_n) begin
         row_next_q[c]   <= '0;
         power_next_q[c] <= '0;
-      end else if (in_take && !region_open_q && cell_write_tag.copy == COPY_W'(c)) begin
+      end else if (tag_valid_q && !region_open_q && tag_q.copy == COPY_W'(c)) begin
         if (power_kind) begin
           power_next_q[c] <= region_start + region_stride;
         end else begin
@@ -191,7 +211,7 @@ module hrs_cube_write
     if (!rst_n) begin
       delay_valid_q <= '0;
     end else begin
-      delay_valid_q <= {delay_valid_q[CLOSE_DELAY-2:0], in_take && close};
+      delay_valid_q <= {delay_valid_q[CLOSE_DELAY-2:0], tag_valid_q && close};
     end
   end
 

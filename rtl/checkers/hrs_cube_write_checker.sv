@@ -244,7 +244,7 @@ bind hrs_cube_write hrs_cube_write_checker #(
     .m_axi_bready  (m_axi_bready),
     .burst_pop     (burst_pop),
     .burst_len     (burst_head.len),
-    .in_take       (in_take),
-    .cell_write_tag(cell_write_tag),
+    .in_take       (tag_valid_q),
+    .cell_write_tag(tag_q),
     .region_open_q (region_open_q)
 );
