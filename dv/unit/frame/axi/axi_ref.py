@@ -54,6 +54,10 @@ def fetch_job(rng, channels, kind):
     job = {"id": rng.randrange(1 << 16)}
     if kind == "short":
         chirps, rows, missing = 512, 8, 0.02
+    elif kind == "tiles":
+        chirps, rows, missing = 96, rng.randrange(90, 130), 0.25
+    elif kind == "narrow":
+        chirps, rows, missing = rng.randrange(1, 3), rng.randrange(400, 640), 0.0
     elif kind == "empty":
         chirps, rows, missing = rng.randrange(1, 9), rng.randrange(1, 30), 1.0
     else:
@@ -74,7 +78,7 @@ def fetch_job(rng, channels, kind):
 def fetch_case(args):
     rng = random.Random(args.seed)
     channels = args.channels
-    kinds = ["normal", "normal", "empty", "normal", "short", "normal", "normal", "normal"]
+    kinds = ["normal", "tiles", "empty", "normal", "short", "narrow", "normal", "normal"]
     jobs = [fetch_job(rng, channels, kind) for kind in kinds[:args.jobs]]
     # Headers of the first job close together, so several fall in the error range
     jobs[0]["chirp_stride"] = 64 * rng.randrange(1, 4)

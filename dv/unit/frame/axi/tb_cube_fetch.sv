@@ -132,6 +132,7 @@ module tb_cube_fetch
   int min_ar_rate;  // percent of cycles with a burst taken during the 512-chirp tiles
   int want_outstanding;  // the bound must be reached exactly when set
   int cycle = 0;
+  bit debug = $test$plusargs("debug");
   string dir;
 
   task automatic fail(input string message);
@@ -318,6 +319,27 @@ module tb_cube_fetch
   int copy_shift[JOB_COPIES][$];
   int measure_job = -1;
 
+  // Handshakes are counted on the rising edge, and the stand-in waits for
+  // the count on the falling edge
+  int hdr_taken = 0;
+  int tiles_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && job_fetch_hdr_valid && fetch_job_hdr_ready) begin
+      hdr_taken <= hdr_taken + 1;
+    end
+    if (rst_n && job_fetch_tile_valid && fetch_job_tile_ready) begin
+      tiles_taken <= tiles_taken + 1;
+      if (debug) begin
+        $display("cycle %0d: tile %0d taken, halves free %b", cycle, tiles_taken,
+                 turn_fetch_half_free);
+      end
+    end
+    if (rst_n && fetch_turn_tile_valid && debug) begin
+      $display("cycle %0d: tile handed over in half %0d", cycle, fetch_turn_tile_half);
+    end
+  end
+
   task automatic load_copy(input int j);
     hrs_job_run_t run;
     run                      = '0;
@@ -382,20 +404,6 @@ module tb_cube_fetch
     end
   endtask
 
-  // Handshakes are counted on the rising edge, and the stand-in waits for
-  // the count on the falling edge
-  int hdr_taken = 0;
-  int tiles_taken = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && job_fetch_hdr_valid && fetch_job_hdr_ready) begin
-      hdr_taken <= hdr_taken + 1;
-    end
-    if (rst_n && job_fetch_tile_valid && fetch_job_tile_ready) begin
-      tiles_taken <= tiles_taken + 1;
-    end
-  end
-
   // Chirp table, one cycle after the lookup
   logic lookup_q;
   logic lookup_copy_q;
@@ -427,20 +435,25 @@ module tb_cube_fetch
   // Corner turn stand-in
   // ==========================================================================
 
-  // A half is held from its hand-over for a random time, as if read
+  // A half is held from its hand-over for a random time, as if read. Its
+  // free flag falls one to six cycles after the hand-over, and the fetch
+  // must keep out of the half from the hand-over on.
+  int turn_lag [2] = '{0, 0};
   int turn_hold[2] = '{0, 0};
   bit turn_busy[2] = '{1'b0, 1'b0};
 
   always @(negedge clk) begin
     for (int h = 0; h < 2; h++) begin
       if (turn_busy[h]) begin
-        if (turn_hold[h] == 0) begin
+        if (turn_lag[h] > 0) begin
+          turn_lag[h]--;
+        end else if (turn_hold[h] == 0) begin
           turn_busy[h] = 1'b0;
         end else begin
           turn_hold[h]--;
         end
       end
-      turn_fetch_half_free[h] <= !turn_busy[h];
+      turn_fetch_half_free[h] <= !turn_busy[h] || turn_lag[h] > 0;
     end
   end
 
@@ -701,7 +714,10 @@ module tb_cube_fetch
                  ));
           end
           turn_busy[fetch_turn_tile_half] = 1'b1;
-          turn_hold[fetch_turn_tile_half] = $urandom_range(2, 120);
+          turn_lag[fetch_turn_tile_half] = $urandom_range(0, 6);
+          // Some holds outlast the next tile's fill, so the fetch waits
+          turn_hold[fetch_turn_tile_half] = ($urandom % 100) < 30 ? $urandom_range(2000, 12000) :
+              $urandom_range(2, 120);
         end
         tiles_given++;
       end
