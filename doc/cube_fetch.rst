@@ -175,22 +175,26 @@ address adder). Every output is driven from a flop or is a constant, except
 The bound checker ``hrs_cube_fetch_checker`` asserts that ARLEN is at most
 15, that no burst crosses 4 KB, that ARVALID and the burst stay stable
 until ARREADY, that the tag queue counts every burst from its offer to its
-last beat and holds at most 64, that RREADY is high from the first cycle
-after reset, that RLAST comes on the counted last beat of every burst and
+last beat and holds at most 64, that RREADY is high from the first clock
+edge after reset, that RLAST comes on the counted last beat of every burst and
 no beat comes without a burst, that beats and tiles go only to a half the
 fetch holds, and that the header pass ends after its last header. The FIFO
 checker of ``hrs_fifo`` covers the chirp and tag queues.
 
 The unit tests run the unit against an AXI memory model with random read
 latency and error responses on two address ranges, and against stand-ins of
-the job sequencer and the corner turn that hold each half for a random
-time. A Python reference of the Frame Processor Interface Datasheet,
-sections 2.1, 2.5 and 4.4, gives the address and length of every burst, the
-tag and data of every beat, the header words and errors, the tile
-hand-overs, the error records and the burst count at each
-``fetch_job_reads_done``, and the testbench compares all of them. Each run
-has six jobs on two copies: normal jobs, one whose chirps are all missing
-and the short-burst job (M = 512, G = 4, one-beat bursts). The tests are
+the job sequencer and the corner turn. The turn's stand-in lowers a half's
+free flag up to six cycles after the hand-over and holds the half for a
+random time, long enough in some cases that the fetch must wait for it, and
+fails a beat into a half from its hand-over until its release. A Python
+reference of the Frame Processor Interface Datasheet, sections 2.1, 2.5 and
+4.4, gives the address and length of every burst, the tag and data of every
+beat, the header words and errors, the tile hand-overs, the error records
+and the burst count at each ``fetch_job_reads_done``, and the testbench
+compares all of them. Each run has six jobs on two copies: two jobs of up
+to 32 chirps, one of 96 chirps and five or more tiles, one whose chirps are
+all missing, the short-burst job (M = 512, G = 4, one-beat bursts) and one
+of one or two chirps with seven or more tiles. The tests are
 listed below.
 
 =========================  =====  ===================================================

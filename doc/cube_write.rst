@@ -139,7 +139,7 @@ the counted last beat of each burst, that W is offered whenever an address
 is offered whose data is not all written, that a burst's beats follow each
 other without a gap, that at most eight bursts are outstanding, that no
 response comes before the address and the last beat of its burst, that
-BREADY is high from the first cycle after reset, and that the input stream
+BREADY is high from the first clock edge after reset, and that the input stream
 gives rows 0, 1, 2 and so on per copy, each as a row region and a power
 region, with the job's last beat at the end of a power row. The FIFO checker
 of ``hrs_fifo`` covers the four queues.
