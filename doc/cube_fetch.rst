@@ -176,8 +176,8 @@ The bound checker ``hrs_cube_fetch_checker`` asserts that ARLEN is at most
 15, that no burst crosses 4 KB, that ARVALID and the burst stay stable
 until ARREADY, that the tag queue counts every burst from its offer to its
 last beat and holds at most 64, that RREADY is high from the first clock
-edge after reset, that RLAST comes on the counted last beat of every burst and
-no beat comes without a burst, that beats and tiles go only to a half the
+edge after reset, that RLAST comes on the counted last beat of every burst
+and no beat comes without a burst, that beats and tiles go only to a half the
 fetch holds, and that the header pass ends after its last header. The FIFO
 checker of ``hrs_fifo`` covers the chirp and tag queues.
 

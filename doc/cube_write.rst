@@ -86,8 +86,9 @@ response.
 2.4 Responses
 -------------
 
-``m_axi_bready`` is set on the first clock edge after reset. Responses come in order, so each is
-matched with the oldest entry of the response queue. A response other than
+``m_axi_bready`` is set on the first clock edge after reset. Responses
+come in order, so each is matched with the oldest entry of the response
+queue. A response other than
 OKAY gives, one cycle later, ``write_regs_err_valid`` with a BRESP record
 (code 4, the job's ID and the burst's byte address), ``write_regs_bresp``
 and ``write_job_error`` with the copy. The response of a burst that holds the
@@ -139,9 +140,9 @@ the counted last beat of each burst, that W is offered whenever an address
 is offered whose data is not all written, that a burst's beats follow each
 other without a gap, that at most eight bursts are outstanding, that no
 response comes before the address and the last beat of its burst, that
-BREADY is high from the first clock edge after reset, and that the input stream
-gives rows 0, 1, 2 and so on per copy, each as a row region and a power
-region, with the job's last beat at the end of a power row. The FIFO checker
+BREADY is high from the first clock edge after reset, and that the input
+stream gives rows 0, 1, 2 and so on per copy, each as a row region and a
+power region, with the job's last beat at the end of a power row. The FIFO checker
 of ``hrs_fifo`` covers the four queues.
 
 The unit tests send six jobs on two copies (N_D = 512 first, then sizes 16
