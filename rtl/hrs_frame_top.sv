@@ -321,13 +321,20 @@ module hrs_frame_top
   // Corner turn
   // ==========================================================================
 
+  // The corner turn takes the copies as an unpacked array
+  hrs_job_run_t turn_job_run[JOB_COPIES];
+
+  for (genvar c = 0; c < JOB_COPIES; c++) begin : g_turn_run
+    assign turn_job_run[c] = job_run[c];
+  end
+
   hrs_corner_turn #(
       .N_CHANNELS(N_CHANNELS),
       .N_LANES   (N_LANES)
   ) u_turn (
       .clk                  (clk),
       .rst_n                (core_rst_n),
-      .job_run              (job_run),
+      .job_run              (turn_job_run),
       .turn_fetch_half_free (turn_fetch_half_free),
       .fetch_turn_beat_valid(fetch_turn_beat_valid),
       .fetch_turn_beat      (fetch_turn_beat),
