@@ -558,6 +558,7 @@ module hrs_cube_fetch
   always_ff @(posedge clk) begin
     if (r_take && !tag_head.header) begin
       fetch_turn_beat.half    <= tag_head.half;
+      fetch_turn_beat.copy    <= tag_head.copy;
       fetch_turn_beat.chirp   <= tag_head.chirp;
       fetch_turn_beat.channel <= tag_head.channel;
       fetch_turn_beat.beat    <= tag_head.beat + r_count_q;

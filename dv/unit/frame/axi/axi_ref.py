@@ -137,8 +137,8 @@ def fetch_case(args):
                             beat_addr = (addr + BEAT * b) & MASK32
                             bad = in_region(beat_addr, region)
                             sticky |= bad
-                            beats.append((half, k, c, beat, job["shift"][k], int(sticky),
-                                          int(bad), beat_addr))
+                            beats.append((half, copy, k, c, beat, job["shift"][k],
+                                          int(sticky), int(bad), beat_addr))
                             beat += 1
                         if sticky:
                             errors.append((job["id"], addr))

@@ -174,6 +174,7 @@ module tb_cube_fetch
 
   typedef struct {
     int          half;
+    int          copy;
     int          chirp;
     int          channel;
     int          beat;
@@ -265,8 +266,9 @@ module tb_cube_fetch
       int signed shift;
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d",
               b.half,
+              b.copy,
               b.chirp,
               b.channel,
               b.beat,
@@ -274,7 +276,7 @@ module tb_cube_fetch
               b.error,
               b.zero,
               v[0]
-          ) != 8) begin
+          ) != 9) begin
         break;
       end
       b.shift = shift;
@@ -640,23 +642,26 @@ module tb_cube_fetch
           logic [FP_AXI_DATA_W-1:0] want;
           e = exp_beat[beat_count];
           want = e.zero != 0 ? '0 : beat_data(e.addr);
-          if (int'(fetch_turn_beat.half) != e.half || int'(fetch_turn_beat.chirp) != e.chirp ||
+          if (int'(fetch_turn_beat.half) != e.half || int'(fetch_turn_beat.copy) != e.copy ||
+              int'(fetch_turn_beat.chirp) != e.chirp ||
               int'(fetch_turn_beat.channel) != e.channel || int'(fetch_turn_beat.beat) != e.beat ||
               int'(fetch_turn_beat.shift) != e.shift || int'(fetch_turn_beat.error) != e.error ||
               fetch_turn_beat_data != want) begin
             fail($sformatf(
                  {
-                   "beat %0d: half %0d chirp %0d channel %0d beat %0d shift %0d error %0d",
-                   ", expected %0d %0d %0d %0d %0d %0d at %h%s"
+                   "beat %0d: half %0d copy %0d chirp %0d channel %0d beat %0d shift %0d",
+                   " error %0d, expected %0d %0d %0d %0d %0d %0d %0d at %h%s"
                  },
                  beat_count,
                  fetch_turn_beat.half,
+                 fetch_turn_beat.copy,
                  fetch_turn_beat.chirp,
                  fetch_turn_beat.channel,
                  fetch_turn_beat.beat,
                  fetch_turn_beat.shift,
                  fetch_turn_beat.error,
                  e.half,
+                 e.copy,
                  e.chirp,
                  e.channel,
                  e.beat,
