@@ -7,6 +7,7 @@
 // Shared packages hold constants for every unit, so a single build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/hrs_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/macros/hrs_macro_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/hrs_frame_pkg.sv"
 
 // The bound checkers sample the core reset in disable iff clauses, and
 // lint reads that as a synchronous use of an asynchronous reset net
