@@ -65,15 +65,16 @@ listed under "Release sign-off" below.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds of both processors |
 | `make test` | unit and top-level tests on both simulators |
-| `make elab` | synthesis lint of both builds |
+| `make elab` | synthesis lint of both builds of both processors |
 | `make mutants UNITS="..."` | runs the mutant table rows of those units |
 | `make coverage` | line, branch and test-plan cover points over every test |
 | `make coverage-report` | the same report, read from the runs of `make test COVERAGE=1` |
 | `make formal` | the proofs in `dv/formal` |
 | `make synth` | synthesis of the large build at the slow corner |
 | `make synth-small` | synthesis of the small build at the slow corner, the netlist of the small gate-level runs |
+| `make synth-frame` | synthesis of the frame processor's large build at the slow corner |
 | `make pnr [UNIT=u PARAMS=...]` | release step: layout of each unit at the WC and BC corners, with an equivalence check of the routed netlist |
 | `make gate-test [GATE_BUILD=large]` | release step: top-level cases on the synthesized netlist, checked against the model |
 | `make gate-reset [GATE_BUILD=large]` | release step: the synthesized netlist from unknown state through reset and its first register accesses |
