@@ -10,5 +10,7 @@ rtl/checkers/hrs_fifo_checker.sv
 // ============================================================================
 // Units
 // ============================================================================
+rtl/checkers/hrs_frame_regs_checker.sv
+rtl/checkers/hrs_frame_job_checker.sv
 rtl/checkers/hrs_cube_fetch_checker.sv
 rtl/checkers/hrs_cube_write_checker.sv
