@@ -3,11 +3,6 @@
 // ----------------------------------------------------------------------------
 
 // ============================================================================
-// Primitives
-// ============================================================================
-rtl/checkers/hrs_fifo_checker.sv
-
-// ============================================================================
 // Units
 // ============================================================================
 rtl/checkers/hrs_frame_regs_checker.sv

@@ -3,7 +3,9 @@
 # ----------------------------------------------------------------------------
 
 AXI_DIR   := dv/unit/frame/axi
-AXI_FILES := -f rtl/hrs_frame.f -f rtl/hrs_frame_checkers.f
+# The queue and RAM checkers of the shared primitives are bound here too
+AXI_FILES := -f rtl/hrs_frame.f -f rtl/hrs_frame_checkers.f \
+             rtl/checkers/hrs_fifo_checker.sv rtl/checkers/hrs_ram_checker.sv
 AXI_REF   := python3 $(AXI_DIR)/axi_ref.py
 
 # ============================================================================
