@@ -486,9 +486,10 @@ reason.
 
 An error record waits in its queue until the register file takes it, which
 it does only in a cycle without a record of chirp timing or the output DMA.
-A record that finds the queue full is lost, and ``est_regs_err_lost`` sets
-ERR_STATUS bit 8 and LOG_OVF in the same way as a record lost in chirp
-timing's queue. The sequencer makes at most two records a decision, so no
+A record that finds the queue full is kept when the register file takes the
+oldest record in the same cycle, as in every other record queue of the
+block. Otherwise it is lost, and ``est_regs_err_lost`` sets ERR_STATUS bit 8
+and LOG_OVF in the same way as a record lost in chirp timing's queue. The sequencer makes at most two records a decision, so no
 record is lost while the register file takes one in every few cycles.
 
 The busy count of each basis bank can reach the order queue's depth plus
@@ -739,6 +740,12 @@ est_beat_clock         300 order 7 chirps of S = 8 with a beat every clock
                        and no gap on two profiles, then eight chirps 200
                        cycles apart, of which the last four must be accepted
 =====================  ======================================================
+
+In ``est_record_pop`` eight rejected chirps make eight FIT_REJECT records
+while the record port is held. The testbench opens the port only in a cycle
+in which a record meets a full queue, so the fifth to eighth records are
+pushed in the cycle of a pop. Every record must arrive in order, none may be
+reported lost, and at least one such meeting must occur.
 
 The identity counter of ``est_fit_id_wrap`` starts at 65533. The testbench
 forces the counter to that value for one cycle after reset and releases it,

@@ -877,8 +877,9 @@ without them.
 The estimator's records are written when a chirp's fit is decided, in chirp
 order, one FIT_REJECT for every rejected fit and then one STALE when the
 profile becomes stale. The estimator keeps up to four records while they
-wait for the log, and a record that finds that queue full is lost in the
-same way, counted in CNT_LOG_LOST with ERR_STATUS bit 8 and LOG_OVF set.
+wait for the log. A record that finds that queue full is kept if the oldest
+leaves in that cycle, and is otherwise lost in the same way, counted in
+CNT_LOG_LOST with ERR_STATUS bit 8 and LOG_OVF set.
 
 8 Flow Control
 ==============

@@ -597,8 +597,15 @@ module hrs_estimator
 
   logic                              record_empty;
   logic                              record_full;
+  logic                              record_pop;
+  logic                              record_room;
   logic                              unused_almost_full_4;
   logic [$clog2(RECORD_DEPTH+1)-1:0] unused_count_4;
+
+  // A full queue keeps a record in the cycle in which the register file
+  // takes its oldest one, as every other record queue of the block does
+  assign record_pop  = regs_est_err_ready && !record_empty;
+  assign record_room = !record_full || record_pop;
 
   hrs_fifo #(
       .DEPTH(RECORD_DEPTH),
@@ -606,19 +613,19 @@ module hrs_estimator
   ) u_records (
       .clk             (clk),
       .rst_n           (rst_n),
-      .fifo_push       (dec_err_valid && !record_full),
+      .fifo_push       (dec_err_valid && record_room),
       .fifo_push_data  (dec_err),
       .fifo_full       (record_full),
       .fifo_almost_full(unused_almost_full_4),
-      .fifo_pop        (regs_est_err_ready && !record_empty),
+      .fifo_pop        (record_pop),
       .fifo_pop_data   (est_regs_err),
       .fifo_empty      (record_empty),
       .fifo_count      (unused_count_4)
   );
 
-  // A record that finds the queue full is lost and reported as a log
-  // overflow, as the register file does for its own log
+  // A record that finds no room is lost and reported as a log overflow, as
+  // the register file does for its own log
   assign est_regs_err_valid = !record_empty;
-  assign est_regs_err_lost  = dec_err_valid && record_full;
+  assign est_regs_err_lost  = dec_err_valid && !record_room;
 
 endmodule

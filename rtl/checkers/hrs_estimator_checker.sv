@@ -57,6 +57,7 @@ module hrs_estimator_checker
     input logic                                          flags_full,
     input logic                                          bank_full,
     input logic                                          record_full,
+    input logic                                          record_pop,
     input logic                                          dec_err_valid,
     input logic                                          est_regs_err_lost
 );
@@ -376,11 +377,14 @@ module hrs_estimator_checker
                    && !(timing_est_open && bank_full && !ref_est_done))
   else $error("%m: chirp queue overflow");
 
-  // A record that finds its queue full is reported as lost
+  // A record is lost only on a full queue with no pop in its cycle
   record_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      est_regs_err_lost == (dec_err_valid && record_full))
+      est_regs_err_lost == (dec_err_valid && record_full && !record_pop))
   else $error("%m: error record lost without a report");
+
+  record_kept_c :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_err_valid && record_full && record_pop);
 
 endmodule
 
@@ -437,6 +441,7 @@ bind hrs_estimator hrs_estimator_checker #(
     .flags_full             (flags_full),
     .bank_full              (bank_full),
     .record_full            (record_full),
+    .record_pop             (record_pop),
     .dec_err_valid          (dec_err_valid),
     .est_regs_err_lost      (est_regs_err_lost)
 );

@@ -78,7 +78,7 @@ class Schedule:
     COLUMNS = ['open', 'dropped', 'entry', 'profile', 'samples', 'order', 'bbank', 'jlim', 'hlim',
                'rlim', 'glim', 'shift', 'scale', 'frame', 'chirp', 'close', 'short', 'long',
                'mis', 'clip', 'valid', 'index', 'residual', 'done', 'jumps', 'reset', 'tw',
-               'tr', 'tmatrix', 'tbank', 'taddr', 'tdata', 'trefused', 'rst']
+               'tr', 'tmatrix', 'tbank', 'taddr', 'tdata', 'trefused', 'rst', 'rhold']
 
     def __init__(self):
         self.cycles = []
@@ -838,6 +838,23 @@ def scenario_beat_clock(b):
     expect(all(x['decision'] == est_ref.FIT_ACCEPTED for x in d[-4:]), 'no recovery')
 
 
+def scenario_record_pop(b):
+    """Rejected chirps whose records meet a pop on a full record queue."""
+    b.load_bank(0, 256, 8)
+    first = b.schedule.now()
+    specs = []
+    for i in range(9):
+        residuals, _ = b.polynomial(0, 3, 0.8, noise=0.0005)
+        specs.append(dict(profile=0, order=3, bbank=0, hold_limit=100, residuals=residuals,
+                          ref_clip=int(i > 0)))
+    d = b.chirps(specs)
+    expect(sum(x['decision'] == est_ref.FIT_HELD for x in d) == 8, 'rejected chirps not held')
+    expect(len(b.model.records) == 8, f'{len(b.model.records)} records, expected 8')
+    for cycle in range(first, b.schedule.now()):
+        b.schedule.at(cycle)['rhold'] = 1
+    b.schedule.idle(DRAIN)
+
+
 SCENARIOS = {
     'orders': scenario_orders,
     'causes': scenario_causes,
@@ -853,6 +870,7 @@ SCENARIOS = {
     'spacing': scenario_spacing,
     'condemned': scenario_condemned,
     'beat_clock': scenario_beat_clock,
+    'record_pop': scenario_record_pop,
 }
 
 # Fit identity of the last accepted fit before the first chirp, preset by

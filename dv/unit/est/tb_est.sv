@@ -7,7 +7,7 @@ module tb_est;
 
   localparam int LOG2_NMAX = 11;
   localparam int MAX_CYCLES = 400_000;
-  localparam int N_COLUMNS = 34;
+  localparam int N_COLUMNS = 35;
 
   logic                                clk;
   logic                                rst_n;
@@ -281,9 +281,14 @@ module tb_est;
 
   assign checking = started && rst_n;
 
-  // Records are taken on the clock edge that pops them
+  // Records are taken on the clock edge that pops them. A loss depends on
+  // the pop in its cycle, so it is judged on the same edge.
   always @(posedge clk) begin
     if (checking && est_regs_err_valid && regs_est_err_ready) check_record();
+    if (checking && est_regs_err_lost) begin
+      errors++;
+      $error("error record lost");
+    end
   end
 
   always @(negedge clk) begin
@@ -292,10 +297,6 @@ module tb_est;
       if (est_regs_fit_reject) seen_rejects++;
       if (est_regs_fit_accept) seen_accepts++;
       if (est_regs_irq_stale) seen_stales++;
-      if (est_regs_err_lost) begin
-        errors++;
-        $error("error record lost");
-      end
     end
   end
 
@@ -321,7 +322,33 @@ module tb_est;
   end
 
   // Record port backpressure, as when other units log first
-  always @(negedge clk) regs_est_err_ready <= ($urandom % 4) != 0;
+  // While the case holds the port, it is opened only in a cycle in which a
+  // record meets a full queue, so that the push and the pop fall together.
+  logic record_hold;
+  logic ready_draw;
+  int   records_kept_on_pop;
+  bit   record_hold_seen;
+
+  initial begin
+    record_hold         = 1'b0;
+    records_kept_on_pop = 0;
+    record_hold_seen    = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    ready_draw = ($urandom % 4) != 0;
+    if (record_hold) begin
+      regs_est_err_ready <= dut.dec_err_valid && dut.record_full;
+    end else begin
+      regs_est_err_ready <= ready_draw;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (checking && dut.dec_err_valid && dut.record_full && regs_est_err_ready) begin
+      records_kept_on_pop++;
+    end
+  end
 
   // Host table reads
   // The register file samples the read data in the cycle after the read, so
@@ -506,12 +533,20 @@ module tb_est;
       end
       // Block reset for one cycle
       rst_n = v[33] == 0;
+      record_hold = v[34] != 0;
+      if (record_hold) record_hold_seen = 1'b1;
       @(negedge clk);
       cycles++;
     end
     $fclose(fd);
     idle_inputs();
+    record_hold = 1'b0;
     repeat (600) @(negedge clk);
+
+    if (record_hold_seen && records_kept_on_pop == 0) begin
+      $error("no record met a pop on a full record queue");
+      errors++;
+    end
 
     if (fits.size() != 0) begin
       $error("%0d fits never came", fits.size());
@@ -531,6 +566,7 @@ module tb_est;
     $display("longest decision %0d cycles", busy_longest);
     $display("deepest chirp queue %0d chirps", queue_deepest);
     $display("table reads checked %0d", reads_checked);
+    $display("records pushed on a full queue in a pop %0d", records_kept_on_pop);
     if (errors == 0) begin
       $display("TEST PASSED %0d cycles, %0d fits", cycles, seen_fits);
     end else begin

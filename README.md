@@ -245,16 +245,6 @@ own checks (the PDK has no other sign-off deck here).
   cases check that every record is read or counted in CNT_LOG_LOST.
 - A frame refused a descriptor by a full frame table and holding no chirp
   leaves no error record. CNT_FRAME_FULL counts it, with no interrupt.
-- Under a storm of chirp-timing records the estimator's own records can be
-  lost. Each is counted in CNT_LOG_LOST and sets LOG_OVF. The estimator's
-  four-record queue refuses a record when it is full even in the cycle in
-  which the register file takes its oldest record, unlike the register
-  file's own queues and chirp timing's, which keep such a push. The
-  estimator document states this rule, so the record is counted, never lost
-  silently. The change to keep it (push when full in the cycle of a pop, as
-  `hrs_fifo` allows) was tried and not kept, because it would have left the
-  estimator's layout, the gate-level runs and the synthesis figures of this
-  release describing other RTL.
 - The wires between the four modules of the chirp buffer keep the names
   they had inside one module rather than the source_destination_meaning
   rule.
