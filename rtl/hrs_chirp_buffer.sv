@@ -77,8 +77,8 @@ module hrs_chirp_buffer
 
   // Even cycles read the RAMs, odd cycles write them
   logic phase_q;
-  logic read_phase;
-  logic write_phase;
+  logic cbuf_read_phase;
+  logic cbuf_write_phase;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,8 +88,8 @@ module hrs_chirp_buffer
     end
   end
 
-  assign read_phase  = !phase_q;
-  assign write_phase = phase_q;
+  assign cbuf_read_phase  = !phase_q;
+  assign cbuf_write_phase = phase_q;
 
   // ==========================================================================
   // Open and close, aligned with the beats
@@ -104,11 +104,11 @@ module hrs_chirp_buffer
   logic [   ALIGN_DELAY:1][CBUF_ENTRY_W-1:0] open_entry_delay_q;
   logic [   CLOSE_DELAY:1]                   close_delay_q;
   logic [   CLOSE_DELAY:1][CBUF_ENTRY_W-1:0] close_entry_delay_q;
-  logic                                      open_align;
-  logic [CBUF_ENTRY_W-1:0]                   open_align_entry;
-  logic                                      close_align;
-  logic                                      close_final;
-  logic [CBUF_ENTRY_W-1:0]                   close_final_entry;
+  logic                                      cbuf_open_align;
+  logic [CBUF_ENTRY_W-1:0]                   cbuf_open_align_entry;
+  logic                                      cbuf_write_close_align;
+  logic                                      cbuf_entries_close_final;
+  logic [CBUF_ENTRY_W-1:0]                   cbuf_entries_close_final_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,52 +137,52 @@ module hrs_chirp_buffer
     end
   end
 
-  assign open_align        = open_delay_q[ALIGN_DELAY];
-  assign open_align_entry  = open_entry_delay_q[ALIGN_DELAY];
-  assign close_align       = close_delay_q[ALIGN_DELAY];
-  assign close_final       = close_delay_q[CLOSE_DELAY];
-  assign close_final_entry = close_entry_delay_q[CLOSE_DELAY];
+  assign cbuf_open_align                = open_delay_q[ALIGN_DELAY];
+  assign cbuf_open_align_entry          = open_entry_delay_q[ALIGN_DELAY];
+  assign cbuf_write_close_align         = close_delay_q[ALIGN_DELAY];
+  assign cbuf_entries_close_final       = close_delay_q[CLOSE_DELAY];
+  assign cbuf_entries_close_final_entry = close_entry_delay_q[CLOSE_DELAY];
 
   // ==========================================================================
   // Signals between the sides
   // ==========================================================================
 
   // Write side
-  logic                                                     head_queued;
-  logic                                                     write_end;
-  logic        [CBUF_ENTRY_W-1:0]                           write_entry_q;
-  logic        [       PTR_W-1:0]                           write_ptr_next;
-  logic                                                     beat_live;
-  logic        [CBUF_ENTRY_W-1:0]                           beat_entry;
-  logic        [   N_STREAMS-1:0]                           beat_valid;
-  logic        [   N_STREAMS-1:0]                           beat_accept;
-  logic                                                     overrun_now;
-  logic        [   N_STREAMS-1:0]                           queue_pop;
-  logic        [   N_STREAMS-1:0][  ADDR_W-1:0]             write_addr;
-  logic        [   N_STREAMS-1:0][RX_LANES-1:0][PAIR_W-1:0] write_data;
+  logic                                                     write_entries_head_queued;
+  logic                                                     write_entries_end;
+  logic        [CBUF_ENTRY_W-1:0]                           write_entries_entry_q;
+  logic        [       PTR_W-1:0]                           write_entries_ptr_next;
+  logic                                                     write_entries_beat_live;
+  logic        [CBUF_ENTRY_W-1:0]                           write_entries_beat_entry;
+  logic        [   N_STREAMS-1:0]                           write_entries_beat_valid;
+  logic        [   N_STREAMS-1:0]                           write_entries_beat_accept;
+  logic                                                     write_entries_overrun_now;
+  logic        [   N_STREAMS-1:0]                           write_ram_queue_pop;
+  logic        [   N_STREAMS-1:0][  ADDR_W-1:0]             write_ram_addr;
+  logic        [   N_STREAMS-1:0][RX_LANES-1:0][PAIR_W-1:0] write_ram_data;
 
   // Entries
-  logic                                                     read_start;
-  logic        [CBUF_ENTRY_W-1:0]                           head_entry;
-  logic        [      ADDR_W-1:0]                           head_base;
-  logic        [       PTR_W-1:0]                           head_end;
-  logic        [   N_STREAMS-1:0][SAMPLE_W-1:0]             head_received;
-  logic        [     LOG2N_W-1:0]                           head_log2n;
-  logic        [       PTR_W-1:0]                           head_size;
-  logic signed [       W_EXP-1:0]                           head_exp;
-  logic        [    FIT_ID_W-1:0]                           head_fit_id;
-  logic        [       GAP_W-1:0]                           head_gap;
-  logic        [      SLOT_W-1:0]                           free_slot;
+  logic                                                     entries_read_start;
+  logic        [CBUF_ENTRY_W-1:0]                           entries_head_entry;
+  logic        [      ADDR_W-1:0]                           entries_read_head_base;
+  logic        [       PTR_W-1:0]                           entries_read_head_end;
+  logic        [   N_STREAMS-1:0][SAMPLE_W-1:0]             entries_read_head_received;
+  logic        [     LOG2N_W-1:0]                           entries_read_head_log2n;
+  logic        [       PTR_W-1:0]                           entries_read_head_size;
+  logic signed [       W_EXP-1:0]                           entries_read_head_exp;
+  logic        [    FIT_ID_W-1:0]                           entries_read_head_fit_id;
+  logic        [       GAP_W-1:0]                           entries_read_head_gap;
+  logic        [      SLOT_W-1:0]                           entries_read_free_slot;
 
   // Read side and RAMs
-  logic                                                     fetch_active_q;
-  logic                                                     fetch_done;
-  logic        [CBUF_ENTRY_W-1:0]                           fetch_entry_q;
-  logic        [       PTR_W-1:0]                           fetch_end_q;
-  logic                                                     hand_valid_q;
-  logic        [      ADDR_W-1:0]                           fetch_addr;
-  logic        [  N_CHANNELS-1:0]                           ram_read;
-  logic        [  N_CHANNELS-1:0][  PAIR_W-1:0]             ram_rdata;
+  logic                                                     read_entries_fetch_active_q;
+  logic                                                     read_fetch_done;
+  logic        [CBUF_ENTRY_W-1:0]                           read_entries_fetch_entry_q;
+  logic        [       PTR_W-1:0]                           read_write_fetch_end_q;
+  logic                                                     read_entries_hand_valid_q;
+  logic        [      ADDR_W-1:0]                           read_ram_addr;
+  logic        [  N_CHANNELS-1:0]                           read_ram_en;
+  logic        [  N_CHANNELS-1:0][  PAIR_W-1:0]             ram_read_data;
 
   // ==========================================================================
   // Write side
@@ -193,35 +193,35 @@ module hrs_chirp_buffer
       .LOG2_NMAX (LOG2_NMAX),
       .COND_DELAY(COND_DELAY)
   ) u_write (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cond_cbuf_valid    (cond_cbuf_valid),
-      .cond_cbuf_data     (cond_cbuf_data),
-      .cond_cbuf_clip     (cond_cbuf_clip),
-      .cond_cbuf_tag      (cond_cbuf_tag),
-      .timing_cbuf_tag    (timing_cbuf_tag),
-      .timing_cbuf_open   (timing_cbuf_open),
-      .timing_cbuf_close  (timing_cbuf_close),
-      .cbuf_timing_overrun(cbuf_timing_overrun),
-      .write_phase        (write_phase),
-      .open_align         (open_align),
-      .open_align_entry   (open_align_entry),
-      .close_align        (close_align),
-      .fetch_done         (fetch_done),
-      .fetch_end_q        (fetch_end_q),
-      .head_entry         (head_entry),
-      .head_queued        (head_queued),
-      .write_end          (write_end),
-      .write_entry_q      (write_entry_q),
-      .write_ptr_next     (write_ptr_next),
-      .beat_live          (beat_live),
-      .beat_entry         (beat_entry),
-      .beat_valid         (beat_valid),
-      .beat_accept        (beat_accept),
-      .overrun_now        (overrun_now),
-      .queue_pop          (queue_pop),
-      .write_addr         (write_addr),
-      .write_data         (write_data)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cond_cbuf_valid          (cond_cbuf_valid),
+      .cond_cbuf_data           (cond_cbuf_data),
+      .cond_cbuf_clip           (cond_cbuf_clip),
+      .cond_cbuf_tag            (cond_cbuf_tag),
+      .timing_cbuf_tag          (timing_cbuf_tag),
+      .timing_cbuf_open         (timing_cbuf_open),
+      .timing_cbuf_close        (timing_cbuf_close),
+      .cbuf_timing_overrun      (cbuf_timing_overrun),
+      .cbuf_write_phase         (cbuf_write_phase),
+      .cbuf_open_align          (cbuf_open_align),
+      .cbuf_open_align_entry    (cbuf_open_align_entry),
+      .cbuf_write_close_align   (cbuf_write_close_align),
+      .read_fetch_done          (read_fetch_done),
+      .read_write_fetch_end_q   (read_write_fetch_end_q),
+      .entries_head_entry       (entries_head_entry),
+      .write_entries_head_queued(write_entries_head_queued),
+      .write_entries_end        (write_entries_end),
+      .write_entries_entry_q    (write_entries_entry_q),
+      .write_entries_ptr_next   (write_entries_ptr_next),
+      .write_entries_beat_live  (write_entries_beat_live),
+      .write_entries_beat_entry (write_entries_beat_entry),
+      .write_entries_beat_valid (write_entries_beat_valid),
+      .write_entries_beat_accept(write_entries_beat_accept),
+      .write_entries_overrun_now(write_entries_overrun_now),
+      .write_ram_queue_pop      (write_ram_queue_pop),
+      .write_ram_addr           (write_ram_addr),
+      .write_ram_data           (write_ram_data)
   );
 
   // ==========================================================================
@@ -233,60 +233,60 @@ module hrs_chirp_buffer
       .LOG2_NMAX    (LOG2_NMAX),
       .HAS_ESTIMATOR(HAS_ESTIMATOR)
   ) u_entries (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .cond_cbuf_data         (cond_cbuf_data),
-      .cond_cbuf_clip         (cond_cbuf_clip),
-      .cond_cbuf_tag          (cond_cbuf_tag),
-      .timing_cbuf_open       (timing_cbuf_open),
-      .timing_cbuf_open_entry (timing_cbuf_open_entry),
-      .timing_cbuf_open_rec   (timing_cbuf_open_rec),
-      .timing_cbuf_open_coef  (timing_cbuf_open_coef),
-      .timing_cbuf_close      (timing_cbuf_close),
-      .timing_cbuf_close_entry(timing_cbuf_close_entry),
-      .timing_cbuf_close_flags(timing_cbuf_close_flags),
-      .cbuf_timing_free       (cbuf_timing_free),
-      .cbuf_timing_free_entry (cbuf_timing_free_entry),
-      .est_cbuf_fit_valid     (est_cbuf_fit_valid),
-      .est_cbuf_fit_entry     (est_cbuf_fit_entry),
-      .est_cbuf_fit           (est_cbuf_fit),
-      .est_cbuf_coef          (est_cbuf_coef),
-      .cbuf_be_slots          (cbuf_be_slots),
-      .cbuf_be_slot_valid     (cbuf_be_slot_valid),
-      .dma_cbuf_release       (dma_cbuf_release),
-      .dma_cbuf_release_slot  (dma_cbuf_release_slot),
-      .cbuf_regs_entries_used (cbuf_regs_entries_used),
-      .cbuf_regs_window_busy  (cbuf_regs_window_busy),
-      .cbuf_regs_basis_busy   (cbuf_regs_basis_busy),
-      .cbuf_regs_be_busy      (cbuf_regs_be_busy),
-      .open_align             (open_align),
-      .open_align_entry       (open_align_entry),
-      .close_final            (close_final),
-      .close_final_entry      (close_final_entry),
-      .write_end              (write_end),
-      .write_entry_q          (write_entry_q),
-      .write_ptr_next         (write_ptr_next),
-      .beat_live              (beat_live),
-      .beat_entry             (beat_entry),
-      .beat_valid             (beat_valid),
-      .beat_accept            (beat_accept),
-      .overrun_now            (overrun_now),
-      .head_queued            (head_queued),
-      .fetch_active_q         (fetch_active_q),
-      .fetch_done             (fetch_done),
-      .fetch_entry_q          (fetch_entry_q),
-      .hand_valid_q           (hand_valid_q),
-      .read_start             (read_start),
-      .head_entry             (head_entry),
-      .head_base              (head_base),
-      .head_end               (head_end),
-      .head_received          (head_received),
-      .head_log2n             (head_log2n),
-      .head_size              (head_size),
-      .head_exp               (head_exp),
-      .head_fit_id            (head_fit_id),
-      .head_gap               (head_gap),
-      .free_slot              (free_slot)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .cond_cbuf_data                (cond_cbuf_data),
+      .cond_cbuf_clip                (cond_cbuf_clip),
+      .cond_cbuf_tag                 (cond_cbuf_tag),
+      .timing_cbuf_open              (timing_cbuf_open),
+      .timing_cbuf_open_entry        (timing_cbuf_open_entry),
+      .timing_cbuf_open_rec          (timing_cbuf_open_rec),
+      .timing_cbuf_open_coef         (timing_cbuf_open_coef),
+      .timing_cbuf_close             (timing_cbuf_close),
+      .timing_cbuf_close_entry       (timing_cbuf_close_entry),
+      .timing_cbuf_close_flags       (timing_cbuf_close_flags),
+      .cbuf_timing_free              (cbuf_timing_free),
+      .cbuf_timing_free_entry        (cbuf_timing_free_entry),
+      .est_cbuf_fit_valid            (est_cbuf_fit_valid),
+      .est_cbuf_fit_entry            (est_cbuf_fit_entry),
+      .est_cbuf_fit                  (est_cbuf_fit),
+      .est_cbuf_coef                 (est_cbuf_coef),
+      .cbuf_be_slots                 (cbuf_be_slots),
+      .cbuf_be_slot_valid            (cbuf_be_slot_valid),
+      .dma_cbuf_release              (dma_cbuf_release),
+      .dma_cbuf_release_slot         (dma_cbuf_release_slot),
+      .cbuf_regs_entries_used        (cbuf_regs_entries_used),
+      .cbuf_regs_window_busy         (cbuf_regs_window_busy),
+      .cbuf_regs_basis_busy          (cbuf_regs_basis_busy),
+      .cbuf_regs_be_busy             (cbuf_regs_be_busy),
+      .cbuf_open_align               (cbuf_open_align),
+      .cbuf_open_align_entry         (cbuf_open_align_entry),
+      .cbuf_entries_close_final      (cbuf_entries_close_final),
+      .cbuf_entries_close_final_entry(cbuf_entries_close_final_entry),
+      .write_entries_end             (write_entries_end),
+      .write_entries_entry_q         (write_entries_entry_q),
+      .write_entries_ptr_next        (write_entries_ptr_next),
+      .write_entries_beat_live       (write_entries_beat_live),
+      .write_entries_beat_entry      (write_entries_beat_entry),
+      .write_entries_beat_valid      (write_entries_beat_valid),
+      .write_entries_beat_accept     (write_entries_beat_accept),
+      .write_entries_overrun_now     (write_entries_overrun_now),
+      .write_entries_head_queued     (write_entries_head_queued),
+      .read_entries_fetch_active_q   (read_entries_fetch_active_q),
+      .read_fetch_done               (read_fetch_done),
+      .read_entries_fetch_entry_q    (read_entries_fetch_entry_q),
+      .read_entries_hand_valid_q     (read_entries_hand_valid_q),
+      .entries_read_start            (entries_read_start),
+      .entries_head_entry            (entries_head_entry),
+      .entries_read_head_base        (entries_read_head_base),
+      .entries_read_head_end         (entries_read_head_end),
+      .entries_read_head_received    (entries_read_head_received),
+      .entries_read_head_log2n       (entries_read_head_log2n),
+      .entries_read_head_size        (entries_read_head_size),
+      .entries_read_head_exp         (entries_read_head_exp),
+      .entries_read_head_fit_id      (entries_read_head_fit_id),
+      .entries_read_head_gap         (entries_read_head_gap),
+      .entries_read_free_slot        (entries_read_free_slot)
   );
 
   // ==========================================================================
@@ -299,33 +299,33 @@ module hrs_chirp_buffer
       .N_LANES   (N_LANES),
       .LOG2_NMAX (LOG2_NMAX)
   ) u_read (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .be_en         (be_en),
-      .cbuf_be_valid (cbuf_be_valid),
-      .cbuf_be_data  (cbuf_be_data),
-      .cbuf_be_clip  (cbuf_be_clip),
-      .cbuf_be_sb    (cbuf_be_sb),
-      .read_phase    (read_phase),
-      .read_start    (read_start),
-      .head_entry    (head_entry),
-      .head_base     (head_base),
-      .head_end      (head_end),
-      .head_received (head_received),
-      .head_log2n    (head_log2n),
-      .head_size     (head_size),
-      .head_exp      (head_exp),
-      .head_fit_id   (head_fit_id),
-      .head_gap      (head_gap),
-      .free_slot     (free_slot),
-      .fetch_active_q(fetch_active_q),
-      .fetch_done    (fetch_done),
-      .fetch_entry_q (fetch_entry_q),
-      .fetch_end_q   (fetch_end_q),
-      .hand_valid_q  (hand_valid_q),
-      .fetch_addr    (fetch_addr),
-      .ram_read      (ram_read),
-      .ram_rdata     (ram_rdata)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .be_en                      (be_en),
+      .cbuf_be_valid              (cbuf_be_valid),
+      .cbuf_be_data               (cbuf_be_data),
+      .cbuf_be_clip               (cbuf_be_clip),
+      .cbuf_be_sb                 (cbuf_be_sb),
+      .cbuf_read_phase            (cbuf_read_phase),
+      .entries_read_start         (entries_read_start),
+      .entries_head_entry         (entries_head_entry),
+      .entries_read_head_base     (entries_read_head_base),
+      .entries_read_head_end      (entries_read_head_end),
+      .entries_read_head_received (entries_read_head_received),
+      .entries_read_head_log2n    (entries_read_head_log2n),
+      .entries_read_head_size     (entries_read_head_size),
+      .entries_read_head_exp      (entries_read_head_exp),
+      .entries_read_head_fit_id   (entries_read_head_fit_id),
+      .entries_read_head_gap      (entries_read_head_gap),
+      .entries_read_free_slot     (entries_read_free_slot),
+      .read_entries_fetch_active_q(read_entries_fetch_active_q),
+      .read_fetch_done            (read_fetch_done),
+      .read_entries_fetch_entry_q (read_entries_fetch_entry_q),
+      .read_write_fetch_end_q     (read_write_fetch_end_q),
+      .read_entries_hand_valid_q  (read_entries_hand_valid_q),
+      .read_ram_addr              (read_ram_addr),
+      .read_ram_en                (read_ram_en),
+      .ram_read_data              (ram_read_data)
   );
 
 
@@ -337,7 +337,7 @@ module hrs_chirp_buffer
 
   always_comb begin
     for (int channel = 0; channel < N_CHANNELS; channel++) begin
-      ram_write[channel] = queue_pop[channel/RX_LANES];
+      ram_write[channel] = write_ram_queue_pop[channel/RX_LANES];
     end
   end
 
@@ -350,11 +350,11 @@ module hrs_chirp_buffer
         .WIDTH(PAIR_W)
     ) u_ram (
         .clk      (clk),
-        .ram_en   (ram_write[channel] | ram_read[channel]),
+        .ram_en   (ram_write[channel] | read_ram_en[channel]),
         .ram_we   (ram_write[channel]),
-        .ram_addr (write_phase ? write_addr[STREAM] : fetch_addr),
-        .ram_wdata(write_data[STREAM][LANE]),
-        .ram_rdata(ram_rdata[channel])
+        .ram_addr (cbuf_write_phase ? write_ram_addr[STREAM] : read_ram_addr),
+        .ram_wdata(write_ram_data[STREAM][LANE]),
+        .ram_rdata(ram_read_data[channel])
     );
   end
 

@@ -35,34 +35,34 @@ module hrs_chirp_buffer_entries
     output logic             [             1:0]               cbuf_regs_window_busy,
     output logic             [             1:0]               cbuf_regs_basis_busy,
     output logic                                              cbuf_regs_be_busy,
-    input  logic                                              open_align,
-    input  logic             [CBUF_ENTRY_W-1:0]               open_align_entry,
-    input  logic                                              close_final,
-    input  logic             [CBUF_ENTRY_W-1:0]               close_final_entry,
-    input  logic                                              write_end,
-    input  logic             [CBUF_ENTRY_W-1:0]               write_entry_q,
-    input  logic             [     LOG2_NMAX:0]               write_ptr_next,
-    input  logic                                              beat_live,
-    input  logic             [CBUF_ENTRY_W-1:0]               beat_entry,
-    input  logic             [   N_STREAMS-1:0]               beat_valid,
-    input  logic             [   N_STREAMS-1:0]               beat_accept,
-    input  logic                                              overrun_now,
-    input  logic                                              head_queued,
-    input  logic                                              fetch_active_q,
-    input  logic                                              fetch_done,
-    input  logic             [CBUF_ENTRY_W-1:0]               fetch_entry_q,
-    input  logic                                              hand_valid_q,
-    output logic                                              read_start,
-    output logic             [CBUF_ENTRY_W-1:0]               head_entry,
-    output logic             [   LOG2_NMAX-1:0]               head_base,
-    output logic             [     LOG2_NMAX:0]               head_end,
-    output logic             [   N_STREAMS-1:0][SAMPLE_W-1:0] head_received,
-    output logic             [     LOG2N_W-1:0]               head_log2n,
-    output logic             [     LOG2_NMAX:0]               head_size,
-    output logic signed      [       W_EXP-1:0]               head_exp,
-    output logic             [    FIT_ID_W-1:0]               head_fit_id,
-    output logic             [   LOG2_NMAX+1:0]               head_gap,
-    output logic             [      SLOT_W-1:0]               free_slot
+    input  logic                                              cbuf_open_align,
+    input  logic             [CBUF_ENTRY_W-1:0]               cbuf_open_align_entry,
+    input  logic                                              cbuf_entries_close_final,
+    input  logic             [CBUF_ENTRY_W-1:0]               cbuf_entries_close_final_entry,
+    input  logic                                              write_entries_end,
+    input  logic             [CBUF_ENTRY_W-1:0]               write_entries_entry_q,
+    input  logic             [     LOG2_NMAX:0]               write_entries_ptr_next,
+    input  logic                                              write_entries_beat_live,
+    input  logic             [CBUF_ENTRY_W-1:0]               write_entries_beat_entry,
+    input  logic             [   N_STREAMS-1:0]               write_entries_beat_valid,
+    input  logic             [   N_STREAMS-1:0]               write_entries_beat_accept,
+    input  logic                                              write_entries_overrun_now,
+    input  logic                                              write_entries_head_queued,
+    input  logic                                              read_entries_fetch_active_q,
+    input  logic                                              read_fetch_done,
+    input  logic             [CBUF_ENTRY_W-1:0]               read_entries_fetch_entry_q,
+    input  logic                                              read_entries_hand_valid_q,
+    output logic                                              entries_read_start,
+    output logic             [CBUF_ENTRY_W-1:0]               entries_head_entry,
+    output logic             [   LOG2_NMAX-1:0]               entries_read_head_base,
+    output logic             [     LOG2_NMAX:0]               entries_read_head_end,
+    output logic             [   N_STREAMS-1:0][SAMPLE_W-1:0] entries_read_head_received,
+    output logic             [     LOG2N_W-1:0]               entries_read_head_log2n,
+    output logic             [     LOG2_NMAX:0]               entries_read_head_size,
+    output logic signed      [       W_EXP-1:0]               entries_read_head_exp,
+    output logic             [    FIT_ID_W-1:0]               entries_read_head_fit_id,
+    output logic             [   LOG2_NMAX+1:0]               entries_read_head_gap,
+    output logic             [      SLOT_W-1:0]               entries_read_free_slot
 );
 
   localparam int ADDR_W = LOG2_NMAX;
@@ -121,7 +121,7 @@ module hrs_chirp_buffer_entries
 
   assign pending = alloc_q - head_q;
   assign pending_after_open = pending + (CBUF_ENTRY_W + 1)'(timing_cbuf_open);
-  assign head_entry = head_q[CBUF_ENTRY_W-1:0];
+  assign entries_head_entry = head_q[CBUF_ENTRY_W-1:0];
 
   // The entry named by an open in this cycle is no longer offered, because
   // chirp timing may open the next chirp in the same cycle. An entry freed
@@ -131,7 +131,7 @@ module hrs_chirp_buffer_entries
   assign cbuf_timing_free = !entry_used_q[offer_entry]
                           && pending_after_open < (CBUF_ENTRY_W + 1)'(CBUF_ENTRIES);
 
-  assign head_skip = pending != '0 && entry_overrun_q[head_entry];
+  assign head_skip = pending != '0 && entry_overrun_q[entries_head_entry];
 
   // ==========================================================================
   // Chirp peak
@@ -146,14 +146,14 @@ module hrs_chirp_buffer_entries
     if (!rst_n) begin
       peak_valid_p1 <= '0;
     end else begin
-      peak_valid_p1 <= beat_accept;
+      peak_valid_p1 <= write_entries_beat_accept;
     end
   end
 
   always_ff @(posedge clk) begin
-    peak_entry_p1 <= beat_entry;
+    peak_entry_p1 <= write_entries_beat_entry;
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      if (beat_valid[stream]) begin
+      if (write_entries_beat_valid[stream]) begin
         for (int lane = 0; lane < RX_LANES; lane++) begin
           peak_lane_p1[stream][lane] <= cond_cbuf_clip[stream][lane] ? '0 : larger(
               magnitude(cond_cbuf_data[stream][lane].i), magnitude(cond_cbuf_data[stream][lane].q));
@@ -245,16 +245,16 @@ module hrs_chirp_buffer_entries
     logic writing;
 
     assign opening = timing_cbuf_open && timing_cbuf_open_entry == CBUF_ENTRY_W'(entry);
-    assign closing = close_final && close_final_entry == CBUF_ENTRY_W'(entry);
+    assign closing = cbuf_entries_close_final && cbuf_entries_close_final_entry == CBUF_ENTRY_W'(entry);
     assign fitting = HAS_ESTIMATOR && est_cbuf_fit_valid
                    && est_cbuf_fit_entry == CBUF_ENTRY_W'(entry);
-    assign overrunning = overrun_now && beat_entry == CBUF_ENTRY_W'(entry);
-    assign writing = beat_live && beat_entry == CBUF_ENTRY_W'(entry);
+    assign overrunning = write_entries_overrun_now && write_entries_beat_entry == CBUF_ENTRY_W'(entry);
+    assign writing = write_entries_beat_live && write_entries_beat_entry == CBUF_ENTRY_W'(entry);
 
     // An overrun chirp holds no room, so its entry goes with its decision.
     // It waits for its own close as well, because a close still in the delay
     // line would otherwise mark the entry's next chirp closed.
-    assign entry_release[entry] = (fetch_done && fetch_entry_q == CBUF_ENTRY_W'(entry))
+    assign entry_release[entry] = (read_fetch_done && read_entries_fetch_entry_q == CBUF_ENTRY_W'(entry))
         || (entry_used_q[entry] && entry_overrun_q[entry] && entry_fit_q[entry]
             && entry_closed_q[entry]);
 
@@ -303,7 +303,7 @@ module hrs_chirp_buffer_entries
           entry_peak_q[entry] <= larger(entry_peak_q[entry], peak_level_p3);
         end
         for (int stream = 0; stream < N_STREAMS; stream++) begin
-          if (writing && beat_accept[stream]) begin
+          if (writing && write_entries_beat_accept[stream]) begin
             entry_received_q[entry][stream] <= SAMPLE_W'(cond_cbuf_tag[stream].index) + 1'b1;
           end
         end
@@ -311,11 +311,11 @@ module hrs_chirp_buffer_entries
       if (timing_cbuf_close && timing_cbuf_close_entry == CBUF_ENTRY_W'(entry)) begin
         entry_flags_q[entry] <= timing_cbuf_close_flags;
       end
-      if (open_align && open_align_entry == CBUF_ENTRY_W'(entry)) begin
-        entry_base_q[entry] <= write_ptr_next;
+      if (cbuf_open_align && cbuf_open_align_entry == CBUF_ENTRY_W'(entry)) begin
+        entry_base_q[entry] <= write_entries_ptr_next;
       end
-      if (write_end && write_entry_q == CBUF_ENTRY_W'(entry)) begin
-        entry_end_q[entry] <= write_ptr_next;
+      if (write_entries_end && write_entries_entry_q == CBUF_ENTRY_W'(entry)) begin
+        entry_end_q[entry] <= write_entries_ptr_next;
       end
     end
   end
@@ -342,19 +342,19 @@ module hrs_chirp_buffer_entries
   logic                          last_valid_q;
   logic           [   PTR_W-1:0] last_size;
 
-  assign head_rec = entry_rec_q[head_entry];
-  assign head_ready = pending != '0 && !entry_overrun_q[head_entry] && entry_closed_q[head_entry]
-                    && entry_fit_q[head_entry];
-  assign read_start = head_ready && slot_available && !fetch_active_q && !hand_valid_q
-                    && !head_queued;
+  assign head_rec = entry_rec_q[entries_head_entry];
+  assign head_ready = pending != '0 && !entry_overrun_q[entries_head_entry] && entry_closed_q[entries_head_entry]
+                    && entry_fit_q[entries_head_entry];
+  assign entries_read_start = head_ready && slot_available && !read_entries_fetch_active_q && !read_entries_hand_valid_q
+                    && !write_entries_head_queued;
 
   always_comb begin
     slot_available = 1'b0;
-    free_slot = '0;
+    entries_read_free_slot = '0;
     for (int slot = N_SLOTS - 1; slot >= 0; slot--) begin
       if (!slot_valid_q[slot]) begin
         slot_available = 1'b1;
-        free_slot = SLOT_W'(slot);
+        entries_read_free_slot = SLOT_W'(slot);
       end
     end
   end
@@ -363,21 +363,21 @@ module hrs_chirp_buffer_entries
   always_comb begin
     head_bitlen = '0;
     for (int position = 0; position < PEAK_W; position++) begin
-      if (entry_peak_q[head_entry][position]) begin
+      if (entry_peak_q[entries_head_entry][position]) begin
         head_bitlen = BITLEN_W'(position + 1);
       end
     end
-    head_exp = W_EXP'(signed'({1'b0, head_bitlen})) - W_EXP'(W_MANT);
+    entries_read_head_exp = W_EXP'(signed'({1'b0, head_bitlen})) - W_EXP'(W_MANT);
   end
 
   // Gap behind a larger chirp, 3 (N1 - N2) advances
-  assign head_size = PTR_W'(1) << head_rec.log2n;
+  assign entries_read_head_size = PTR_W'(1) << head_rec.log2n;
   assign last_size = PTR_W'(1) << last_log2n_q;
 
   always_comb begin
     logic [GAP_W-1:0] difference;
-    difference = GAP_W'(last_size - head_size);
-    head_gap   = last_valid_q && last_size > head_size ? (difference << 1) + difference : '0;
+    difference = GAP_W'(last_size - entries_read_head_size);
+    entries_read_head_gap   = last_valid_q && last_size > entries_read_head_size ? (difference << 1) + difference : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -385,7 +385,7 @@ module hrs_chirp_buffer_entries
       head_q       <= '0;
       last_log2n_q <= '0;
       last_valid_q <= 1'b0;
-    end else if (read_start) begin
+    end else if (entries_read_start) begin
       head_q       <= head_q + 1'b1;
       last_log2n_q <= head_rec.log2n;
       last_valid_q <= 1'b1;
@@ -398,11 +398,11 @@ module hrs_chirp_buffer_entries
   // Chirp handed to the read side
   // ==========================================================================
 
-  assign head_base     = entry_base_q[head_entry][ADDR_W-1:0];
-  assign head_end      = entry_end_q[head_entry];
-  assign head_received = entry_received_q[head_entry];
-  assign head_log2n    = head_rec.log2n;
-  assign head_fit_id   = entry_fit_status_q[head_entry].fit_id;
+  assign entries_read_head_base     = entry_base_q[entries_head_entry][ADDR_W-1:0];
+  assign entries_read_head_end      = entry_end_q[entries_head_entry];
+  assign entries_read_head_received = entry_received_q[entries_head_entry];
+  assign entries_read_head_log2n    = head_rec.log2n;
+  assign entries_read_head_fit_id   = entry_fit_status_q[entries_head_entry].fit_id;
 
   // ==========================================================================
   // Slots
@@ -413,7 +413,7 @@ module hrs_chirp_buffer_entries
       slot_valid_q <= '0;
     end else begin
       for (int slot = 0; slot < N_SLOTS; slot++) begin
-        if (read_start && free_slot == SLOT_W'(slot)) begin
+        if (entries_read_start && entries_read_free_slot == SLOT_W'(slot)) begin
           slot_valid_q[slot] <= 1'b1;
         end else if (dma_cbuf_release && dma_cbuf_release_slot == SLOT_W'(slot)) begin
           slot_valid_q[slot] <= 1'b0;
@@ -423,12 +423,12 @@ module hrs_chirp_buffer_entries
   end
 
   always_ff @(posedge clk) begin
-    if (read_start) begin
-      slot_q[free_slot].rec       <= head_rec;
-      slot_q[free_slot].flags     <= entry_flags_q[head_entry];
-      slot_q[free_slot].fit       <= entry_fit_status_q[head_entry];
-      slot_q[free_slot].exp_chirp <= head_exp;
-      slot_q[free_slot].coef      <= entry_coef_q[head_entry];
+    if (entries_read_start) begin
+      slot_q[entries_read_free_slot].rec       <= head_rec;
+      slot_q[entries_read_free_slot].flags     <= entry_flags_q[entries_head_entry];
+      slot_q[entries_read_free_slot].fit       <= entry_fit_status_q[entries_head_entry];
+      slot_q[entries_read_free_slot].exp_chirp <= entries_read_head_exp;
+      slot_q[entries_read_free_slot].coef      <= entry_coef_q[entries_head_entry];
     end
   end
 

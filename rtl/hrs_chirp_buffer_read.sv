@@ -17,26 +17,26 @@ module hrs_chirp_buffer_read
     output hrs_cond_sample_t [     N_LANES-1:0]               cbuf_be_data,
     output logic             [     N_LANES-1:0]               cbuf_be_clip,
     output hrs_block_sb_t                                     cbuf_be_sb,
-    input  logic                                              read_phase,
-    input  logic                                              read_start,
-    input  logic             [CBUF_ENTRY_W-1:0]               head_entry,
-    input  logic             [   LOG2_NMAX-1:0]               head_base,
-    input  logic             [     LOG2_NMAX:0]               head_end,
-    input  logic             [   N_STREAMS-1:0][SAMPLE_W-1:0] head_received,
-    input  logic             [     LOG2N_W-1:0]               head_log2n,
-    input  logic             [     LOG2_NMAX:0]               head_size,
-    input  logic signed      [       W_EXP-1:0]               head_exp,
-    input  logic             [    FIT_ID_W-1:0]               head_fit_id,
-    input  logic             [   LOG2_NMAX+1:0]               head_gap,
-    input  logic             [      SLOT_W-1:0]               free_slot,
-    output logic                                              fetch_active_q,
-    output logic                                              fetch_done,
-    output logic             [CBUF_ENTRY_W-1:0]               fetch_entry_q,
-    output logic             [     LOG2_NMAX:0]               fetch_end_q,
-    output logic                                              hand_valid_q,
-    output logic             [   LOG2_NMAX-1:0]               fetch_addr,
-    output logic             [  N_CHANNELS-1:0]               ram_read,
-    input  hrs_cbuf_word_t   [  N_CHANNELS-1:0][         1:0] ram_rdata
+    input  logic                                              cbuf_read_phase,
+    input  logic                                              entries_read_start,
+    input  logic             [CBUF_ENTRY_W-1:0]               entries_head_entry,
+    input  logic             [   LOG2_NMAX-1:0]               entries_read_head_base,
+    input  logic             [     LOG2_NMAX:0]               entries_read_head_end,
+    input  logic             [   N_STREAMS-1:0][SAMPLE_W-1:0] entries_read_head_received,
+    input  logic             [     LOG2N_W-1:0]               entries_read_head_log2n,
+    input  logic             [     LOG2_NMAX:0]               entries_read_head_size,
+    input  logic signed      [       W_EXP-1:0]               entries_read_head_exp,
+    input  logic             [    FIT_ID_W-1:0]               entries_read_head_fit_id,
+    input  logic             [   LOG2_NMAX+1:0]               entries_read_head_gap,
+    input  logic             [      SLOT_W-1:0]               entries_read_free_slot,
+    output logic                                              read_entries_fetch_active_q,
+    output logic                                              read_fetch_done,
+    output logic             [CBUF_ENTRY_W-1:0]               read_entries_fetch_entry_q,
+    output logic             [     LOG2_NMAX:0]               read_write_fetch_end_q,
+    output logic                                              read_entries_hand_valid_q,
+    output logic             [   LOG2_NMAX-1:0]               read_ram_addr,
+    output logic             [  N_CHANNELS-1:0]               read_ram_en,
+    input  hrs_cbuf_word_t   [  N_CHANNELS-1:0][         1:0] ram_read_data
 );
 
   localparam int ADDR_W = LOG2_NMAX;
@@ -72,7 +72,7 @@ module hrs_chirp_buffer_read
   logic [  AHEAD_W-1:0]               ahead_samples_q;
   logic                               take_now;
 
-  assign fetch_addr = fetch_base_q + fetch_word_q;
+  assign read_ram_addr = fetch_base_q + fetch_word_q;
   assign fetch_sample = SAMPLE_W'({fetch_word_q, 1'b0});
   assign fetch_received = fetch_received_q[(int'(fetch_group_q)*N_LANES)/RX_LANES];
   assign fetch_keep[0] = fetch_sample < fetch_received;
@@ -80,34 +80,34 @@ module hrs_chirp_buffer_read
 
   // Room for a word once this cycle's sample has left
   assign fetch_room = ahead_samples_q - AHEAD_W'(take_now) <= AHEAD_W'(AHEAD_SAMPLES - 2);
-  assign fetch_issue = fetch_active_q && read_phase && fetch_room;
+  assign fetch_issue = read_entries_fetch_active_q && cbuf_read_phase && fetch_room;
   assign fetch_block_end = fetch_word_q == fetch_last_word_q;
   assign fetch_chirp_end = fetch_block_end && fetch_group_q == GROUP_W'(N_GROUPS - 1);
-  assign fetch_done = fetch_issue && fetch_chirp_end;
+  assign read_fetch_done = fetch_issue && fetch_chirp_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_active_q   <= 1'b0;
-      fetch_entry_q    <= '0;
-      fetch_group_q    <= '0;
-      fetch_word_q     <= '0;
-      fetch_f1_q       <= 1'b0;
-      fetch_keep_f1_q  <= '0;
-      fetch_group_f1_q <= '0;
+      read_entries_fetch_active_q <= 1'b0;
+      read_entries_fetch_entry_q  <= '0;
+      fetch_group_q               <= '0;
+      fetch_word_q                <= '0;
+      fetch_f1_q                  <= 1'b0;
+      fetch_keep_f1_q             <= '0;
+      fetch_group_f1_q            <= '0;
     end else begin
       fetch_f1_q <= fetch_issue;
       if (fetch_issue) begin
         fetch_keep_f1_q  <= fetch_keep;
         fetch_group_f1_q <= fetch_group_q;
       end
-      if (read_start) begin
-        fetch_active_q <= 1'b1;
-        fetch_entry_q  <= head_entry;
-        fetch_group_q  <= '0;
-        fetch_word_q   <= '0;
+      if (entries_read_start) begin
+        read_entries_fetch_active_q <= 1'b1;
+        read_entries_fetch_entry_q <= entries_head_entry;
+        fetch_group_q <= '0;
+        fetch_word_q <= '0;
       end else if (fetch_issue) begin
         if (fetch_chirp_end) begin
-          fetch_active_q <= 1'b0;
+          read_entries_fetch_active_q <= 1'b0;
         end
         if (fetch_block_end) begin
           fetch_word_q  <= '0;
@@ -120,11 +120,11 @@ module hrs_chirp_buffer_read
   end
 
   always_ff @(posedge clk) begin
-    if (read_start) begin
-      fetch_base_q      <= head_base;
-      fetch_end_q       <= head_end;
-      fetch_received_q  <= head_received;
-      fetch_last_word_q <= ADDR_W'((head_size >> 1) - PTR_W'(1));
+    if (entries_read_start) begin
+      fetch_base_q           <= entries_read_head_base;
+      read_write_fetch_end_q <= entries_read_head_end;
+      fetch_received_q       <= entries_read_head_received;
+      fetch_last_word_q      <= ADDR_W'((entries_read_head_size >> 1) - PTR_W'(1));
     end
   end
 
@@ -134,7 +134,7 @@ module hrs_chirp_buffer_read
 
   always_comb begin
     for (int channel = 0; channel < N_CHANNELS; channel++) begin
-      ram_read[channel] = fetch_issue && fetch_keep[0] && int'(fetch_group_q) == channel / N_LANES;
+      read_ram_en[channel] = fetch_issue && fetch_keep[0] && int'(fetch_group_q) == channel / N_LANES;
     end
   end
 
@@ -173,7 +173,7 @@ module hrs_chirp_buffer_read
     if (fetch_f1_q) begin
       for (int lane = 0; lane < N_LANES; lane++) begin
         logic [PAIR_W-1:0] word;
-        word = ram_rdata[int'(fetch_group_f1_q)*N_LANES+lane];
+        word = ram_read_data[int'(fetch_group_f1_q)*N_LANES+lane];
         if (!fetch_keep_f1_q[0]) begin
           word[WORD_W-1:0] = '0;
         end
@@ -226,7 +226,7 @@ module hrs_chirp_buffer_read
   hrs_cbuf_word_t [  N_LANES-1:0] out_word_q;
   hrs_block_sb_t                  out_sb_q;
 
-  assign out_start = !out_active_q && hand_valid_q && idle_q >= hand_gap_q;
+  assign out_start = !out_active_q && read_entries_hand_valid_q && idle_q >= hand_gap_q;
   assign take_now = be_en && ahead_samples_q != '0 && (out_active_q || out_start);
   assign take_sample = out_active_q ? out_sample_q : '0;
   assign take_group = out_active_q ? out_group_q : '0;
@@ -236,16 +236,16 @@ module hrs_chirp_buffer_read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hand_valid_q <= 1'b0;
-      out_active_q <= 1'b0;
-      out_sample_q <= '0;
-      out_group_q  <= '0;
-      idle_q       <= '1;
+      read_entries_hand_valid_q <= 1'b0;
+      out_active_q              <= 1'b0;
+      out_sample_q              <= '0;
+      out_group_q               <= '0;
+      idle_q                    <= '1;
     end else begin
-      if (read_start) begin
-        hand_valid_q <= 1'b1;
+      if (entries_read_start) begin
+        read_entries_hand_valid_q <= 1'b1;
       end else if (take_now && !out_active_q) begin
-        hand_valid_q <= 1'b0;
+        read_entries_hand_valid_q <= 1'b0;
       end
       if (take_now) begin
         out_active_q <= !take_chirp_end;
@@ -264,13 +264,13 @@ module hrs_chirp_buffer_read
   end
 
   always_ff @(posedge clk) begin
-    if (read_start) begin
-      hand_slot_q   <= free_slot;
-      hand_log2n_q  <= head_log2n;
-      hand_last_q   <= LOG2_NMAX'(head_size - PTR_W'(1));
-      hand_exp_q    <= head_exp;
-      hand_fit_id_q <= head_fit_id;
-      hand_gap_q    <= head_gap;
+    if (entries_read_start) begin
+      hand_slot_q   <= entries_read_free_slot;
+      hand_log2n_q  <= entries_read_head_log2n;
+      hand_last_q   <= LOG2_NMAX'(entries_read_head_size - PTR_W'(1));
+      hand_exp_q    <= entries_read_head_exp;
+      hand_fit_id_q <= entries_read_head_fit_id;
+      hand_gap_q    <= entries_read_head_gap;
     end
     if (take_now && !out_active_q) begin
       out_slot_q   <= hand_slot_q;

@@ -19,25 +19,25 @@ module hrs_chirp_buffer_write
     input  logic                                                    timing_cbuf_open,
     input  logic                                                    timing_cbuf_close,
     output logic                                                    cbuf_timing_overrun,
-    input  logic                                                    write_phase,
-    input  logic                                                    open_align,
-    input  logic             [CBUF_ENTRY_W-1:0]                     open_align_entry,
-    input  logic                                                    close_align,
-    input  logic                                                    fetch_done,
-    input  logic             [     LOG2_NMAX:0]                     fetch_end_q,
-    input  logic             [CBUF_ENTRY_W-1:0]                     head_entry,
-    output logic                                                    head_queued,
-    output logic                                                    write_end,
-    output logic             [CBUF_ENTRY_W-1:0]                     write_entry_q,
-    output logic             [     LOG2_NMAX:0]                     write_ptr_next,
-    output logic                                                    beat_live,
-    output logic             [CBUF_ENTRY_W-1:0]                     beat_entry,
-    output logic             [   N_STREAMS-1:0]                     beat_valid,
-    output logic             [   N_STREAMS-1:0]                     beat_accept,
-    output logic                                                    overrun_now,
-    output logic             [   N_STREAMS-1:0]                     queue_pop,
-    output logic             [   N_STREAMS-1:0][LOG2_NMAX-1:0]      write_addr,
-    output hrs_cbuf_word_t   [   N_STREAMS-1:0][ REF_LANE-1:0][1:0] write_data
+    input  logic                                                    cbuf_write_phase,
+    input  logic                                                    cbuf_open_align,
+    input  logic             [CBUF_ENTRY_W-1:0]                     cbuf_open_align_entry,
+    input  logic                                                    cbuf_write_close_align,
+    input  logic                                                    read_fetch_done,
+    input  logic             [     LOG2_NMAX:0]                     read_write_fetch_end_q,
+    input  logic             [CBUF_ENTRY_W-1:0]                     entries_head_entry,
+    output logic                                                    write_entries_head_queued,
+    output logic                                                    write_entries_end,
+    output logic             [CBUF_ENTRY_W-1:0]                     write_entries_entry_q,
+    output logic             [     LOG2_NMAX:0]                     write_entries_ptr_next,
+    output logic                                                    write_entries_beat_live,
+    output logic             [CBUF_ENTRY_W-1:0]                     write_entries_beat_entry,
+    output logic             [   N_STREAMS-1:0]                     write_entries_beat_valid,
+    output logic             [   N_STREAMS-1:0]                     write_entries_beat_accept,
+    output logic                                                    write_entries_overrun_now,
+    output logic             [   N_STREAMS-1:0]                     write_ram_queue_pop,
+    output logic             [   N_STREAMS-1:0][LOG2_NMAX-1:0]      write_ram_addr,
+    output hrs_cbuf_word_t   [   N_STREAMS-1:0][ REF_LANE-1:0][1:0] write_ram_data
 );
 
   localparam int DEPTH = 2 ** LOG2_NMAX;
@@ -84,21 +84,21 @@ module hrs_chirp_buffer_write
   // A close that reaches the write side ends the open chirp. An open with
   // no close before it ends it too, so a missing close cannot merge two
   // chirps.
-  assign write_end      = write_active_q && (close_align || open_align);
-  assign closing_words  = write_end && !write_overrun_q ? write_words_q : '0;
-  assign write_ptr_next = write_ptr_q + closing_words;
-  assign free_ptr_next  = fetch_done ? fetch_end_q : free_ptr_q;
+  assign write_entries_end = write_active_q && (cbuf_write_close_align || cbuf_open_align);
+  assign closing_words = write_entries_end && !write_overrun_q ? write_words_q : '0;
+  assign write_entries_ptr_next = write_ptr_q + closing_words;
+  assign free_ptr_next = read_fetch_done ? read_write_fetch_end_q : free_ptr_q;
 
   // Beats of the cycle of an open belong to the new chirp
-  assign beat_live      = open_align || (write_active_q && !close_align);
-  assign beat_entry     = open_align ? open_align_entry : write_entry_q;
-  assign live_overrun   = !open_align && write_overrun_q;
+  assign write_entries_beat_live = cbuf_open_align || (write_active_q && !cbuf_write_close_align);
+  assign write_entries_beat_entry = cbuf_open_align ? cbuf_open_align_entry : write_entries_entry_q;
+  assign live_overrun = !cbuf_open_align && write_overrun_q;
 
   always_comb begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      beat_valid[stream] = cond_cbuf_valid[stream] && cond_cbuf_tag[stream].store;
-      beat_pair[stream]  = PTR_W'(cond_cbuf_tag[stream].index >> 1);
-      beat_odd[stream]   = cond_cbuf_tag[stream].index[0];
+      write_entries_beat_valid[stream] = cond_cbuf_valid[stream] && cond_cbuf_tag[stream].store;
+      beat_pair[stream] = PTR_W'(cond_cbuf_tag[stream].index >> 1);
+      beat_odd[stream] = cond_cbuf_tag[stream].index[0];
     end
   end
 
@@ -106,7 +106,7 @@ module hrs_chirp_buffer_write
   // earlier and reaches this side through a delay line. That decision used
   // a room no larger than this one, so every beat it leaves alone fits and
   // no second compare is needed here.
-  assign overrun_now = beat_live && !live_overrun && overrun_align;
+  assign write_entries_overrun_now = write_entries_beat_live && !live_overrun && overrun_align;
 
   // Words the beats reach, taken before the overrun decision so that the
   // compare does not lead the maximum. An overrun clears the count anyway.
@@ -116,8 +116,8 @@ module hrs_chirp_buffer_write
     logic [STREAM_SLOTS-1:0][PTR_W-1:0] reach;
     reach = '0;
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      beat_accept[stream] = beat_valid[stream] && beat_live && !live_overrun && !overrun_now;
-      if (beat_valid[stream] && beat_live && !live_overrun) begin
+      write_entries_beat_accept[stream] = write_entries_beat_valid[stream] && write_entries_beat_live && !live_overrun && !write_entries_overrun_now;
+      if (write_entries_beat_valid[stream] && write_entries_beat_live && !live_overrun) begin
         reach[stream] = beat_pair[stream] + PTR_W'(1);
       end
     end
@@ -131,27 +131,27 @@ module hrs_chirp_buffer_write
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_active_q  <= 1'b0;
-      write_entry_q   <= '0;
-      write_overrun_q <= 1'b0;
-      write_words_q   <= '0;
-      write_ptr_q     <= '0;
-      free_ptr_q      <= '0;
-      room_q          <= PTR_W'(DEPTH);
+      write_active_q        <= 1'b0;
+      write_entries_entry_q <= '0;
+      write_overrun_q       <= 1'b0;
+      write_words_q         <= '0;
+      write_ptr_q           <= '0;
+      free_ptr_q            <= '0;
+      room_q                <= PTR_W'(DEPTH);
     end else begin
-      write_ptr_q <= write_ptr_next;
+      write_ptr_q <= write_entries_ptr_next;
       free_ptr_q  <= free_ptr_next;
-      room_q      <= PTR_W'(DEPTH) - (write_ptr_next - free_ptr_q);
-      if (open_align) begin
-        write_active_q  <= 1'b1;
-        write_entry_q   <= open_align_entry;
-        write_overrun_q <= overrun_now;
-        write_words_q   <= overrun_now ? '0 : beat_words;
+      room_q      <= PTR_W'(DEPTH) - (write_entries_ptr_next - free_ptr_q);
+      if (cbuf_open_align) begin
+        write_active_q <= 1'b1;
+        write_entries_entry_q <= cbuf_open_align_entry;
+        write_overrun_q <= write_entries_overrun_now;
+        write_words_q <= write_entries_overrun_now ? '0 : beat_words;
       end else begin
-        if (write_end) begin
+        if (write_entries_end) begin
           write_active_q <= 1'b0;
         end
-        if (overrun_now) begin
+        if (write_entries_overrun_now) begin
           write_overrun_q <= 1'b1;
           write_words_q   <= '0;
         end else if (beat_words > write_words_q) begin
@@ -184,16 +184,16 @@ module hrs_chirp_buffer_write
   always_comb begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
       // A half pair left at the close goes out with its second sample zero
-      push_flush[stream] = write_end && !write_overrun_q && half_valid_q[stream];
-      queue_push[stream] = push_flush[stream] || (beat_accept[stream] && beat_odd[stream]);
-      queue_pop[stream] = write_phase && queue_count_q[stream] != '0;
+      push_flush[stream] = write_entries_end && !write_overrun_q && half_valid_q[stream];
+      queue_push[stream] = push_flush[stream] || (write_entries_beat_accept[stream] && beat_odd[stream]);
+      write_ram_queue_pop[stream] = cbuf_write_phase && queue_count_q[stream] != '0;
       queue_tail[stream] = QUEUE_W'((int'(queue_head_q[stream]) + int'(queue_count_q[stream]))
                                     % QUEUE_DEPTH);
       // The tail slot takes every stored odd beat, accepted or not, so the
       // overrun decision does not reach the data enables. It is never the
       // head of a full queue.
-      queue_load[stream] = (push_flush[stream] || (beat_valid[stream] && beat_odd[stream]))
-                         && (queue_count_q[stream] != QUEUE_W'(QUEUE_DEPTH) || queue_pop[stream]);
+      queue_load[stream] = (push_flush[stream] || (write_entries_beat_valid[stream] && beat_odd[stream]))
+                         && (queue_count_q[stream] != QUEUE_W'(QUEUE_DEPTH) || write_ram_queue_pop[stream]);
       pair_addr[stream] = write_ptr_q[ADDR_W-1:0] + half_pair_q[stream];
       for (int lane = 0; lane < RX_LANES; lane++) begin
         hrs_cbuf_word_t odd_word;
@@ -215,23 +215,23 @@ module hrs_chirp_buffer_write
       queue_count_q <= '0;
     end else begin
       for (int stream = 0; stream < N_STREAMS; stream++) begin
-        if (beat_accept[stream] && !beat_odd[stream]) begin
+        if (write_entries_beat_accept[stream] && !beat_odd[stream]) begin
           half_valid_q[stream] <= 1'b1;
-        end else if (queue_push[stream] || overrun_now) begin
+        end else if (queue_push[stream] || write_entries_overrun_now) begin
           half_valid_q[stream] <= 1'b0;
         end
-        if (queue_pop[stream]) begin
+        if (write_ram_queue_pop[stream]) begin
           queue_head_q[stream] <= queue_next(queue_head_q[stream]);
         end
         queue_count_q[stream] <= queue_count_q[stream] + QUEUE_W'(queue_push[stream])
-                               - QUEUE_W'(queue_pop[stream]);
+                               - QUEUE_W'(write_ram_queue_pop[stream]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      if (beat_valid[stream] && !beat_odd[stream]) begin
+      if (write_entries_beat_valid[stream] && !beat_odd[stream]) begin
         half_pair_q[stream] <= ADDR_W'(beat_pair[stream]);
         for (int lane = 0; lane < RX_LANES; lane++) begin
           half_word_q[stream][lane].clip <= cond_cbuf_clip[stream][lane];
@@ -241,7 +241,7 @@ module hrs_chirp_buffer_write
       end
       if (queue_load[stream]) begin
         queue_addr_q[stream][queue_tail[stream]]  <= pair_addr[stream];
-        queue_entry_q[stream][queue_tail[stream]] <= write_entry_q;
+        queue_entry_q[stream][queue_tail[stream]] <= write_entries_entry_q;
         queue_data_q[stream][queue_tail[stream]]  <= pair_data[stream];
       end
     end
@@ -255,13 +255,13 @@ module hrs_chirp_buffer_write
   // close reaches the entry well after its last pair in normal operation, so
   // this holds by timing alone, and the check keeps it true by construction.
   always_comb begin
-    head_queued = 1'b0;
+    write_entries_head_queued = 1'b0;
     for (int stream = 0; stream < N_STREAMS; stream++) begin
       for (int position = 0; position < QUEUE_DEPTH; position++) begin
         queue_held[stream][position] = QUEUE_W'((position + QUEUE_DEPTH - int'(queue_head_q[stream]))
                                                 % QUEUE_DEPTH) < queue_count_q[stream];
-        if (queue_held[stream][position] && queue_entry_q[stream][position] == head_entry) begin
-          head_queued = 1'b1;
+        if (queue_held[stream][position] && queue_entry_q[stream][position] == entries_head_entry) begin
+          write_entries_head_queued = 1'b1;
         end
       end
     end
@@ -273,8 +273,8 @@ module hrs_chirp_buffer_write
 
   always_comb begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      write_addr[stream] = queue_addr_q[stream][queue_head_q[stream]];
-      write_data[stream] = queue_data_q[stream][queue_head_q[stream]];
+      write_ram_addr[stream] = queue_addr_q[stream][queue_head_q[stream]];
+      write_ram_data[stream] = queue_data_q[stream][queue_head_q[stream]];
     end
   end
 

@@ -305,14 +305,14 @@ module hrs_chirp_buffer_formal
         shadow_base_q[shadow_tail_q] <= dut.u_write.write_ptr_q;
         shadow_tail_q <= shadow_tail_q == 2'd2 ? 2'd0 : shadow_tail_q + 2'd1;
       end
-      if (dut.queue_pop[0]) begin
+      if (dut.write_ram_queue_pop[0]) begin
         shadow_head_q <= shadow_head_q == 2'd2 ? 2'd0 : shadow_head_q + 2'd1;
       end
     end
   end
 
   assign older_words  = shadow_base_q[shadow_head_q] - dut.u_write.free_ptr_q;
-  assign write_offset = {1'b0, dut.write_addr[0] - dut.u_write.free_ptr_q[ADDR_W-1:0]};
+  assign write_offset = {1'b0, dut.write_ram_addr[0] - dut.u_write.free_ptr_q[ADDR_W-1:0]};
 
   always_comb begin
     queued_here = 1'b0;
@@ -320,7 +320,7 @@ module hrs_chirp_buffer_formal
       logic [1:0] slot;
       slot = 2'((int'(dut.u_write.queue_head_q[0]) + position) % QUEUE_DEPTH);
       if (position < int'(dut.u_write.queue_count_q[0])
-          && dut.u_write.queue_addr_q[0][slot] == dut.fetch_addr) begin
+          && dut.u_write.queue_addr_q[0][slot] == dut.read_ram_addr) begin
         queued_here = 1'b1;
       end
     end
@@ -333,7 +333,7 @@ module hrs_chirp_buffer_formal
   logic                                 word_read;
 
   assign word_read = dut.u_read.fetch_issue && dut.u_read.fetch_keep[0];
-  assign fetched_final = fetched_q[dut.fetch_entry_q] + COUNT_W'(word_read);
+  assign fetched_final = fetched_q[dut.read_entries_fetch_entry_q] + COUNT_W'(word_read);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,10 +341,10 @@ module hrs_chirp_buffer_formal
       fetched_q <= '0;
     end else begin
       if (dut.u_write.queue_push[0]) begin
-        pushed_q[dut.write_entry_q] <= pushed_q[dut.write_entry_q] + 1'b1;
+        pushed_q[dut.write_entries_entry_q] <= pushed_q[dut.write_entries_entry_q] + 1'b1;
       end
       if (word_read) begin
-        fetched_q[dut.fetch_entry_q] <= fetched_final;
+        fetched_q[dut.read_entries_fetch_entry_q] <= fetched_final;
       end
       if (timing_cbuf_open) begin
         pushed_q[timing_cbuf_open_entry]  <= '0;
@@ -414,7 +414,7 @@ module hrs_chirp_buffer_formal
   logic              head_waiting;
   logic [WAIT_W-1:0] wait_q;
 
-  assign head_waiting = dut.u_entries.head_ready && dut.u_entries.slot_available && !dut.read_start;
+  assign head_waiting = dut.u_entries.head_ready && dut.u_entries.slot_available && !dut.entries_read_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,7 +443,7 @@ module hrs_chirp_buffer_formal
 
   always_comb begin
     for (int entry = 0; entry < CBUF_ENTRIES; entry++) begin
-      pending_set[entry] = {1'b0, CBUF_ENTRY_W'(CBUF_ENTRY_W'(entry) - dut.head_entry)}
+      pending_set[entry] = {1'b0, CBUF_ENTRY_W'(CBUF_ENTRY_W'(entry) - dut.entries_head_entry)}
           < dut.u_entries.pending;
     end
   end
@@ -451,9 +451,9 @@ module hrs_chirp_buffer_formal
   assign newest_entry = dut.u_entries.alloc_q[CBUF_ENTRY_W-1:0] - 1'b1;
   assign chirp_entry  = chirp_entry_q;
   assign close_entry  = timing_cbuf_close_entry;
-  assign align_entry  = dut.open_align_entry;
-  assign write_entry  = dut.write_entry_q;
-  assign fetch_entry  = dut.fetch_entry_q;
+  assign align_entry  = dut.cbuf_open_align_entry;
+  assign write_entry  = dut.write_entries_entry_q;
+  assign fetch_entry  = dut.read_entries_fetch_entry_q;
   assign chirp_live   = chirp_open_q && !chirp_dropped_q && !open_pending_q;
 
   for (genvar entry = 0; entry < CBUF_ENTRIES; entry++) begin : g_entry
@@ -464,7 +464,7 @@ module hrs_chirp_buffer_formal
     cbuf_inv_awaiting_write_a :
     assert property (@(posedge clk) !rst_n || !awaiting_q[entry]
                      || !(dut.u_write.write_active_q && write_entry == CBUF_ENTRY_W'(entry))
-                     || (dut.close_align && dut.close_entry_delay_q[1] == CBUF_ENTRY_W'(entry)));
+                     || (dut.cbuf_write_close_align && dut.close_entry_delay_q[1] == CBUF_ENTRY_W'(entry)));
 
     cbuf_inv_pending_a :
     assert property (@(posedge clk) !rst_n || !pending_set[entry]
@@ -474,7 +474,7 @@ module hrs_chirp_buffer_formal
     cbuf_inv_held_a :
     assert property (@(posedge clk) !rst_n || !owned_q[entry] || pending_set[entry]
                      || dut.u_entries.entry_overrun_q[entry]
-                     || (dut.fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry)));
+                     || (dut.read_entries_fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry)));
 
     cbuf_inv_closed_a :
     assert property (@(posedge clk) !rst_n || !dut.u_entries.entry_closed_q[entry]
@@ -485,7 +485,7 @@ module hrs_chirp_buffer_formal
       assert property (@(posedge clk) !rst_n || !(dut.close_delay_q[stage]
                        && dut.close_entry_delay_q[stage] == CBUF_ENTRY_W'(entry))
                        || (owned_q[entry] && !dut.u_entries.entry_closed_q[entry]
-                           && !(dut.fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry))));
+                           && !(dut.read_entries_fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry))));
     end
   end
 
@@ -502,17 +502,17 @@ module hrs_chirp_buffer_formal
   logic                               any_member;
 
   assign span = dut.u_write.write_ptr_q - dut.u_write.free_ptr_q;
-  assign any_member = dut.fetch_active_q || dut.u_entries.pending != '0;
-  assign oldest = dut.fetch_active_q ? fetch_entry : dut.head_entry;
+  assign any_member = dut.read_entries_fetch_active_q || dut.u_entries.pending != '0;
+  assign oldest = dut.read_entries_fetch_active_q ? fetch_entry : dut.entries_head_entry;
   assign newest = dut.u_entries.pending != '0
-      ? CBUF_ENTRY_W'(dut.head_entry + dut.u_entries.pending - 1'b1)
+      ? CBUF_ENTRY_W'(dut.entries_head_entry + dut.u_entries.pending - 1'b1)
                                     : fetch_entry;
 
   always_comb begin
     for (int entry = 0; entry < CBUF_ENTRIES; entry++) begin
       member[entry] = pending_set[entry]
-                    || (dut.fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry));
-      base_ok[entry] = member[entry] && !(dut.open_align && align_entry == CBUF_ENTRY_W'(entry));
+                    || (dut.read_entries_fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry));
+      base_ok[entry] = member[entry] && !(dut.cbuf_open_align && align_entry == CBUF_ENTRY_W'(entry));
       end_ok[entry] = base_ok[entry]
                     && !(dut.u_write.write_active_q && write_entry == CBUF_ENTRY_W'(entry));
       base_off[entry] = dut.u_entries.entry_base_q[entry] - dut.u_write.free_ptr_q;
@@ -521,8 +521,8 @@ module hrs_chirp_buffer_formal
   end
 
   cbuf_inv_fetch_copy_a :
-  assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
-                   || (dut.fetch_end_q == dut.u_entries.entry_end_q[fetch_entry]
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_fetch_active_q
+                   || (dut.read_write_fetch_end_q == dut.u_entries.entry_end_q[fetch_entry]
                        && dut.u_read.fetch_base_q
                            == dut.u_entries.entry_base_q[fetch_entry][ADDR_W-1:0]));
 
@@ -543,7 +543,7 @@ module hrs_chirp_buffer_formal
                    || stored_words[write_entry] <= (SAMPLE_W + 1)'(dut.u_write.write_words_q));
 
   cbuf_inv_fetch_received_a :
-  assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_fetch_active_q
                    || dut.u_read.fetch_received_q == dut.u_entries.entry_received_q[fetch_entry]);
 
   // Stored beats in the conditioner delay against the received counts
@@ -579,7 +579,7 @@ module hrs_chirp_buffer_formal
   assert property (@(posedge clk) !rst_n || !store_arrive
                    || dut.u_entries.entry_overrun_q[entry_arrive]
                    || (index_arrive == next_index[entry_arrive]
-                       && entry_arrive == dut.beat_entry && dut.beat_live));
+                       && entry_arrive == dut.write_entries_beat_entry && dut.write_entries_beat_live));
 
   cbuf_inv_behind_a :
   assert property (@(posedge clk) !rst_n || !store_behind
@@ -608,7 +608,7 @@ module hrs_chirp_buffer_formal
                        : !dut.u_write.half_valid_q[0]));
 
   cbuf_inv_fetch_word_a :
-  assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_fetch_active_q
                    || (dut.u_read.fetch_word_q <= dut.u_read.fetch_last_word_q
                        && PTR_W'(dut.u_read.fetch_last_word_q)
                           == (PTR_W'(1) << dut.u_entries.entry_rec_q[fetch_entry].log2n) / 2
@@ -644,8 +644,8 @@ module hrs_chirp_buffer_formal
       + (POS_W'(dut.u_read.fetch_word_q) << 1);
   assign hand_total = POS_W'(N_GROUPS) * (POS_W'(dut.u_read.hand_last_q) + 1'b1);
   assign buffered = POS_W'(dut.u_read.ahead_samples_q) + (dut.u_read.fetch_f1_q ? POS_W'(2) : '0);
-  assign next_buffered = !dut.hand_valid_q ? '0 : dut.fetch_active_q ? fetch_issued : hand_total;
-  assign fetch_on_out = dut.u_read.out_active_q && dut.fetch_active_q && !dut.hand_valid_q;
+  assign next_buffered = !dut.read_entries_hand_valid_q ? '0 : dut.read_entries_fetch_active_q ? fetch_issued : hand_total;
+  assign fetch_on_out = dut.u_read.out_active_q && dut.read_entries_fetch_active_q && !dut.read_entries_hand_valid_q;
 
   cbuf_inv_out_pos_a :
   assert property (@(posedge clk) !rst_n || !dut.u_read.out_active_q
@@ -654,7 +654,7 @@ module hrs_chirp_buffer_formal
                        && ((dut.u_read.out_last_q + 1'b1) & dut.u_read.out_last_q) == '0));
 
   cbuf_inv_hand_size_a :
-  assert property (@(posedge clk) !rst_n || !dut.hand_valid_q
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_hand_valid_q
                    || (dut.u_read.hand_last_q != '0
                        && ((dut.u_read.hand_last_q + 1'b1) & dut.u_read.hand_last_q) == '0));
 
@@ -669,26 +669,26 @@ module hrs_chirp_buffer_formal
   cbuf_inv_buffer_idle_a :
   assert property (@(posedge clk) !rst_n || dut.u_read.out_active_q
                    || (buffered == next_buffered
-                       && (dut.hand_valid_q || !dut.fetch_active_q)));
+                       && (dut.read_entries_hand_valid_q || !dut.read_entries_fetch_active_q)));
 
   cbuf_inv_buffer_size_a :
-  assert property (@(posedge clk) !rst_n || !(dut.hand_valid_q && dut.fetch_active_q)
+  assert property (@(posedge clk) !rst_n || !(dut.read_entries_hand_valid_q && dut.read_entries_fetch_active_q)
                    || POS_W'(dut.u_read.hand_last_q) + 1'b1 == fetch_size);
 
   cbuf_inv_flight_a :
-  assert property (@(posedge clk) !rst_n || !dut.u_read.fetch_f1_q || dut.write_phase);
+  assert property (@(posedge clk) !rst_n || !dut.u_read.fetch_f1_q || dut.cbuf_write_phase);
 
   cbuf_inv_even_a :
-  assert property (@(posedge clk) !rst_n || !(fetch_on_out && dut.read_phase)
+  assert property (@(posedge clk) !rst_n || !(fetch_on_out && dut.cbuf_read_phase)
                    || dut.u_read.ahead_samples_q >= 3'd2);
 
   cbuf_inv_odd_a :
-  assert property (@(posedge clk) !rst_n || !(dut.fetch_active_q && dut.write_phase)
+  assert property (@(posedge clk) !rst_n || !(dut.read_entries_fetch_active_q && dut.cbuf_write_phase)
                    || dut.u_read.fetch_f1_q || dut.u_read.ahead_samples_q >= 3'd3
                    || fetch_issued == '0);
 
   cbuf_inv_odd_out_a :
-  assert property (@(posedge clk) !rst_n || !(dut.u_read.out_active_q && dut.write_phase)
+  assert property (@(posedge clk) !rst_n || !(dut.u_read.out_active_q && dut.cbuf_write_phase)
                    || dut.u_read.ahead_samples_q != '0);
 
   // Pairs pushed and words read against the received counts
@@ -701,7 +701,7 @@ module hrs_chirp_buffer_formal
                                                                       : fetch_stored;
 
   cbuf_inv_fetched_a :
-  assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_fetch_active_q
                    || fetched_q[fetch_entry]
                       == COUNT_W'(dut.u_read.fetch_group_q) * fetch_stored + fetch_word_count);
 
@@ -714,7 +714,7 @@ module hrs_chirp_buffer_formal
   assign gap_left = dut.u_read.idle_q >= dut.u_read.hand_gap_q
       ? '0 : POS_W'(dut.u_read.hand_gap_q - dut.u_read.idle_q);
   assign prime_left = dut.u_read.ahead_samples_q != '0 ? '0 : dut.u_read.fetch_f1_q ? POS_W'(1)
-                    : dut.read_phase ? POS_W'(2) : POS_W'(3);
+                    : dut.cbuf_read_phase ? POS_W'(2) : POS_W'(3);
   logic [POS_W-1:0] queue_left;
 
   always_comb begin
@@ -723,16 +723,16 @@ module hrs_chirp_buffer_formal
       logic [1:0] slot;
       slot = 2'((int'(dut.u_write.queue_head_q[0]) + position) % QUEUE_DEPTH);
       if (position < int'(dut.u_write.queue_count_q[0])
-          && dut.u_write.queue_entry_q[0][slot] == dut.head_entry) begin
-        queue_left = POS_W'(2 * position) + (dut.write_phase ? POS_W'(1) : POS_W'(2));
+          && dut.u_write.queue_entry_q[0][slot] == dut.entries_head_entry) begin
+        queue_left = POS_W'(2 * position) + (dut.cbuf_write_phase ? POS_W'(1) : POS_W'(2));
       end
     end
   end
 
   assign owed = queue_left + (dut.u_read.out_active_q
-              ? out_left + (dut.hand_valid_q
+              ? out_left + (dut.read_entries_hand_valid_q
                             ? POS_W'(dut.u_read.hand_gap_q) + POS_W'(3) + hand_total : '0)
-              : (dut.hand_valid_q ? gap_left + prime_left + hand_total : '0));
+              : (dut.read_entries_hand_valid_q ? gap_left + prime_left + hand_total : '0));
 
   cbuf_inv_wait_a :
   assert property (@(posedge clk) !rst_n || !head_waiting
@@ -749,15 +749,15 @@ module hrs_chirp_buffer_formal
   assert property (@(posedge clk) !rst_n || base_ok != '0 || span == '0);
 
   cbuf_inv_fetch_next_a :
-  assert property (@(posedge clk) !rst_n || !(dut.fetch_active_q && dut.u_entries.pending != '0)
-                   || !base_ok[dut.head_entry]
+  assert property (@(posedge clk) !rst_n || !(dut.read_entries_fetch_active_q && dut.u_entries.pending != '0)
+                   || !base_ok[dut.entries_head_entry]
                    || dut.u_entries.entry_end_q[fetch_entry]
-                       == dut.u_entries.entry_base_q[dut.head_entry]);
+                       == dut.u_entries.entry_base_q[dut.entries_head_entry]);
 
   cbuf_inv_write_newest_a :
   assert property (@(posedge clk) !rst_n || !dut.u_write.write_active_q
                    || write_entry == newest_entry
-                   || (dut.open_align && align_entry == newest_entry
+                   || (dut.cbuf_open_align && align_entry == newest_entry
                        && write_entry == CBUF_ENTRY_W'(newest_entry - 1'b1)));
 
   for (genvar entry = 0; entry < CBUF_ENTRIES; entry++) begin : g_ring
@@ -786,7 +786,7 @@ module hrs_chirp_buffer_formal
 
     cbuf_inv_unfetched_a :
     assert property (@(posedge clk) !rst_n || !owned_q[entry]
-                     || (dut.fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry))
+                     || (dut.read_entries_fetch_active_q && fetch_entry == CBUF_ENTRY_W'(entry))
                      || fetched_q[entry] == '0);
 
     cbuf_inv_pushed_a :
@@ -805,7 +805,7 @@ module hrs_chirp_buffer_formal
 
     cbuf_inv_adjacent_a :
     assert property (@(posedge clk) !rst_n || !(pending_set[entry] && pending_set[next_entry]
-                     && CBUF_ENTRY_W'(next_entry - dut.head_entry) != '0)
+                     && CBUF_ENTRY_W'(next_entry - dut.entries_head_entry) != '0)
                      || !end_ok[entry] || !base_ok[next_entry]
                      || dut.u_entries.entry_end_q[entry] == dut.u_entries.entry_base_q[next_entry]);
 
@@ -823,7 +823,7 @@ module hrs_chirp_buffer_formal
                        && !dut.u_entries.entry_fit_q[close_entry]
                        && !dut.u_entries.entry_closed_q[close_entry]
                        && ((dut.u_write.write_active_q && write_entry == close_entry)
-                           || (dut.open_align && align_entry == close_entry))));
+                           || (dut.cbuf_open_align && align_entry == close_entry))));
 
   cbuf_inv_chirp_a :
   assert property (@(posedge clk) !rst_n || !chirp_live
@@ -832,10 +832,10 @@ module hrs_chirp_buffer_formal
                        && !dut.u_entries.entry_closed_q[chirp_entry]
                        && chirp_entry == newest_entry
                        && ((dut.u_write.write_active_q && write_entry == chirp_entry)
-                           || (dut.open_align && align_entry == chirp_entry))));
+                           || (dut.cbuf_open_align && align_entry == chirp_entry))));
 
   cbuf_inv_fetch_a :
-  assert property (@(posedge clk) !rst_n || !dut.fetch_active_q
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_fetch_active_q
                    || (owned_q[fetch_entry] && dut.u_entries.entry_closed_q[fetch_entry]
                        && dut.u_entries.entry_fit_q[fetch_entry]
                        && !dut.u_entries.entry_overrun_q[fetch_entry]
@@ -849,12 +849,12 @@ module hrs_chirp_buffer_formal
                            == dut.u_write.write_overrun_q));
 
   cbuf_inv_hand_gap_a :
-  assert property (@(posedge clk) !rst_n || !dut.hand_valid_q
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_hand_valid_q
                    || (dut.u_read.hand_gap_q == hand_gap && dut.u_entries.last_valid_q
                        && dut.u_entries.last_log2n_q == dut.u_read.hand_log2n_q));
 
   cbuf_inv_last_size_a :
-  assert property (@(posedge clk) !rst_n || dut.hand_valid_q
+  assert property (@(posedge clk) !rst_n || dut.read_entries_hand_valid_q
                    || (dut.u_entries.last_valid_q == start_seen_q
                        && (!start_seen_q || dut.u_entries.last_log2n_q == start_log2n_q)));
 
@@ -874,7 +874,7 @@ module hrs_chirp_buffer_formal
                    || cbuf_be_sb.slot == dut.u_read.out_slot_q);
 
   cbuf_inv_hand_slot_a :
-  assert property (@(posedge clk) !rst_n || !dut.hand_valid_q
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_hand_valid_q
                    || (cbuf_be_slot_valid[dut.u_read.hand_slot_q]
                        && !slot_done_q[dut.u_read.hand_slot_q]
                        && !(dut.u_read.out_active_q
@@ -896,7 +896,7 @@ module hrs_chirp_buffer_formal
                        && dut.u_read.out_active_q == !(cbuf_be_sb.last && cbuf_be_sb.chirp_last)));
 
   cbuf_inv_open_align_a :
-  assert property (@(posedge clk) !rst_n || !dut.open_align
+  assert property (@(posedge clk) !rst_n || !dut.cbuf_open_align
                    || (owned_q[align_entry] && !dut.u_entries.entry_closed_q[align_entry]
                        && !dut.u_entries.entry_fit_q[align_entry] && !awaiting_q[align_entry]
                        && !dut.u_entries.entry_overrun_q[align_entry] && align_entry == newest_entry
@@ -913,19 +913,19 @@ module hrs_chirp_buffer_formal
   logic [PTR_W-1:0] write_words_next;
   logic [PTR_W-1:0] write_live_room;
 
-  assign write_active_next  = dut.open_align || (dut.u_write.write_active_q && !dut.write_end);
-  assign write_overrun_next = dut.overrun_now || (!dut.open_align && dut.u_write.write_overrun_q);
-  assign write_words_next   = dut.overrun_now ? '0
-                            : dut.open_align ? dut.u_write.beat_words
+  assign write_active_next  = dut.cbuf_open_align || (dut.u_write.write_active_q && !dut.write_entries_end);
+  assign write_overrun_next = dut.write_entries_overrun_now || (!dut.cbuf_open_align && dut.u_write.write_overrun_q);
+  assign write_words_next   = dut.write_entries_overrun_now ? '0
+                            : dut.cbuf_open_align ? dut.u_write.beat_words
                             : dut.u_write.beat_words > dut.u_write.write_words_q
                                 ? dut.u_write.beat_words
                             : dut.u_write.write_words_q;
-  assign write_live_room    = dut.open_align
+  assign write_live_room    = dut.cbuf_open_align
       ? dut.u_write.room_q - dut.u_write.closing_words : dut.u_write.room_q;
 
   cbuf_inv_early_state_a :
   assert property (@(posedge clk) !rst_n
-                   || (dut.u_write.early_ptr_q == dut.write_ptr_next
+                   || (dut.u_write.early_ptr_q == dut.write_entries_ptr_next
                        && dut.u_write.early_active_q == write_active_next
                        && dut.u_write.early_overrun_q == write_overrun_next
                        && dut.u_write.early_words_q == write_words_next));
@@ -943,12 +943,12 @@ module hrs_chirp_buffer_formal
 
   cbuf_inv_overrun_live_a :
   assert property (@(posedge clk) !rst_n || !dut.u_write.overrun_align
-                   || (dut.beat_live && !dut.u_write.live_overrun));
+                   || (dut.write_entries_beat_live && !dut.u_write.live_overrun));
 
   cbuf_inv_beat_fits_a :
-  assert property (@(posedge clk) !rst_n || dut.u_write.overrun_align || !dut.beat_live
+  assert property (@(posedge clk) !rst_n || dut.u_write.overrun_align || !dut.write_entries_beat_live
                    || dut.u_write.live_overrun
-                   || !dut.beat_valid[0] || dut.u_write.beat_pair[0] < write_live_room);
+                   || !dut.write_entries_beat_valid[0] || dut.u_write.beat_pair[0] < write_live_room);
 
 `endif
 
@@ -973,11 +973,11 @@ module hrs_chirp_buffer_formal
 
   cbuf_open_at_pointer_a :
   assert property (@(posedge clk) !rst_n || !dut.u_write.write_active_q
-                   || dut.u_entries.entry_base_q[dut.write_entry_q] == dut.u_write.write_ptr_q);
+                   || dut.u_entries.entry_base_q[dut.write_entries_entry_q] == dut.u_write.write_ptr_q);
 
   cbuf_read_at_free_pointer_a :
-  assert property (@(posedge clk) !rst_n || !dut.read_start
-                   || dut.u_entries.entry_base_q[dut.head_entry] == dut.u_write.free_ptr_q);
+  assert property (@(posedge clk) !rst_n || !dut.entries_read_start
+                   || dut.u_entries.entry_base_q[dut.entries_head_entry] == dut.u_write.free_ptr_q);
 
   cbuf_pair_in_room_a :
   assert property (@(posedge clk) !rst_n || !dut.u_write.queue_push[0]
@@ -987,10 +987,10 @@ module hrs_chirp_buffer_formal
 
   cbuf_read_in_room_a :
   assert property (@(posedge clk) !rst_n || !word_read
-                   || {1'b0, dut.fetch_addr
-                             - dut.u_entries.entry_base_q[dut.fetch_entry_q][ADDR_W-1:0]}
-                      < dut.u_entries.entry_end_q[dut.fetch_entry_q]
-                        - dut.u_entries.entry_base_q[dut.fetch_entry_q]);
+                   || {1'b0, dut.read_ram_addr
+                             - dut.u_entries.entry_base_q[dut.read_entries_fetch_entry_q][ADDR_W-1:0]}
+                      < dut.u_entries.entry_end_q[dut.read_entries_fetch_entry_q]
+                        - dut.u_entries.entry_base_q[dut.read_entries_fetch_entry_q]);
 
   // Overrun leaves the pointer at the chirp's start
   cbuf_overrun_holds_nothing_a :
@@ -998,18 +998,18 @@ module hrs_chirp_buffer_formal
                    || dut.u_write.write_words_q == '0);
 
   cbuf_overrun_pointer_a :
-  assert property (@(posedge clk) !rst_n || !(dut.write_end && dut.u_write.write_overrun_q)
-                   || dut.write_ptr_next == dut.u_entries.entry_base_q[dut.write_entry_q]);
+  assert property (@(posedge clk) !rst_n || !(dut.write_entries_end && dut.u_write.write_overrun_q)
+                   || dut.write_entries_ptr_next == dut.u_entries.entry_base_q[dut.write_entries_entry_q]);
 
   // Nothing read twice or skipped
   cbuf_pair_order_a :
-  assert property (@(posedge clk) !rst_n || !(dut.beat_accept[0] && dut.u_write.beat_odd[0])
+  assert property (@(posedge clk) !rst_n || !(dut.write_entries_beat_accept[0] && dut.u_write.beat_odd[0])
                    || (dut.u_write.half_valid_q[0]
                        && {1'b0, dut.u_write.half_pair_q[0]} == dut.u_write.beat_pair[0]));
 
   cbuf_read_once_a :
-  assert property (@(posedge clk) !rst_n || !dut.fetch_done
-                   || fetched_final == COUNT_W'(READS_PER_PAIR) * pushed_q[dut.fetch_entry_q]);
+  assert property (@(posedge clk) !rst_n || !dut.read_fetch_done
+                   || fetched_final == COUNT_W'(READS_PER_PAIR) * pushed_q[dut.read_entries_fetch_entry_q]);
 
   // Entries used in order and freed exactly once
   cbuf_open_in_order_a :
@@ -1029,17 +1029,17 @@ module hrs_chirp_buffer_formal
                        && !dut.u_entries.entry_fit_q[est_cbuf_fit_entry]));
 
   cbuf_read_closed_a :
-  assert property (@(posedge clk) !rst_n || !dut.read_start
-                   || (owned_q[dut.head_entry] && dut.u_entries.entry_closed_q[dut.head_entry]
-                       && !dut.u_entries.entry_overrun_q[dut.head_entry]));
+  assert property (@(posedge clk) !rst_n || !dut.entries_read_start
+                   || (owned_q[dut.entries_head_entry] && dut.u_entries.entry_closed_q[dut.entries_head_entry]
+                       && !dut.u_entries.entry_overrun_q[dut.entries_head_entry]));
 
   cbuf_fetch_owned_a :
-  assert property (@(posedge clk) !rst_n || !dut.fetch_active_q || owned_q[dut.fetch_entry_q]);
+  assert property (@(posedge clk) !rst_n || !dut.read_entries_fetch_active_q || owned_q[dut.read_entries_fetch_entry_q]);
 
   cbuf_close_names_open_a :
-  assert property (@(posedge clk) !rst_n || !dut.close_align
+  assert property (@(posedge clk) !rst_n || !dut.cbuf_write_close_align
                    || (dut.u_write.write_active_q
-                       && dut.write_entry_q == dut.close_entry_delay_q[1]));
+                       && dut.write_entries_entry_q == dut.close_entry_delay_q[1]));
 
   // Read-ahead and the size gap
   cbuf_ahead_bound_a :
@@ -1055,7 +1055,7 @@ module hrs_chirp_buffer_formal
 
   // Slots
   cbuf_slot_take_free_a :
-  assert property (@(posedge clk) !rst_n || !dut.read_start || !cbuf_be_slot_valid[dut.free_slot]);
+  assert property (@(posedge clk) !rst_n || !dut.entries_read_start || !cbuf_be_slot_valid[dut.entries_read_free_slot]);
 
   cbuf_block_slot_valid_a :
   assert property (@(posedge clk) !rst_n || !cbuf_be_valid || cbuf_be_slot_valid[cbuf_be_sb.slot]);
@@ -1082,11 +1082,11 @@ module hrs_chirp_buffer_formal
   // ==========================================================================
 
   cbuf_queue_overflow_a :
-  assert property (@(posedge clk) !rst_n || !dut.u_write.queue_push[0] || dut.queue_pop[0]
+  assert property (@(posedge clk) !rst_n || !dut.u_write.queue_push[0] || dut.write_ram_queue_pop[0]
                    || dut.u_write.queue_count_q[0] != 2'(QUEUE_DEPTH));
 
   cbuf_write_free_word_a :
-  assert property (@(posedge clk) !rst_n || !dut.queue_pop[0] || write_offset >= older_words);
+  assert property (@(posedge clk) !rst_n || !dut.write_ram_queue_pop[0] || write_offset >= older_words);
 
   cbuf_read_after_write_a :
   assert property (@(posedge clk) !rst_n || !word_read || !queued_here);

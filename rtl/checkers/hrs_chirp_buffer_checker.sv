@@ -11,69 +11,69 @@ module hrs_chirp_buffer_checker
     parameter int LOG2_NMAX = 11,
     parameter int GROUP_W = 3
 ) (
-    input logic                                                              clk,
-    input logic                                                              rst_n,
-    input logic                                                              timing_cbuf_open,
-    input logic             [CBUF_ENTRY_W-1:0]                               timing_cbuf_open_entry,
-    input logic                                                              est_cbuf_fit_valid,
-    input logic             [CBUF_ENTRY_W-1:0]                               est_cbuf_fit_entry,
-    input logic             [CBUF_ENTRIES-1:0]                               entry_used_q,
-    input logic             [CBUF_ENTRIES-1:0]                               entry_closed_q,
-    input logic             [CBUF_ENTRIES-1:0]                               entry_fit_q,
-    input logic             [CBUF_ENTRIES-1:0]                               entry_overrun_q,
-    input logic             [CBUF_ENTRIES-1:0]                               entry_release,
-    input logic             [CBUF_ENTRIES-1:0][  LOG2_NMAX:0]                entry_base_q,
-    input logic             [CBUF_ENTRIES-1:0][  LOG2_NMAX:0]                entry_end_q,
-    input logic             [  CBUF_ENTRY_W:0]                               alloc_q,
-    input logic             [  CBUF_ENTRY_W:0]                               head_q,
-    input logic                                                              close_align,
-    input logic             [CBUF_ENTRY_W-1:0]                               close_align_entry,
-    input logic                                                              write_active_q,
-    input logic             [CBUF_ENTRY_W-1:0]                               write_entry_q,
-    input logic                                                              write_overrun_q,
-    input logic                                                              write_end,
-    input logic             [     LOG2_NMAX:0]                               write_words_q,
-    input logic             [     LOG2_NMAX:0]                               write_ptr_q,
-    input logic             [     LOG2_NMAX:0]                               write_ptr_next,
-    input logic             [     LOG2_NMAX:0]                               free_ptr_q,
-    input logic             [     LOG2_NMAX:0]                               room_q,
-    input logic                                                              beat_live,
-    input logic             [   N_STREAMS-1:0]                               beat_valid,
-    input logic             [   N_STREAMS-1:0]                               beat_accept,
-    input logic             [   N_STREAMS-1:0]                               beat_odd,
-    input logic             [   N_STREAMS-1:0][  LOG2_NMAX:0]                beat_pair,
-    input logic             [   N_STREAMS-1:0]                               half_valid_q,
-    input logic             [   N_STREAMS-1:0][LOG2_NMAX-1:0]                half_pair_q,
-    input logic             [   N_STREAMS-1:0]                               queue_push,
-    input logic             [   N_STREAMS-1:0]                               queue_pop,
-    input logic             [   N_STREAMS-1:0][          1:0]                queue_count_q,
-    input logic             [   N_STREAMS-1:0][          1:0]                queue_head_q,
-    input logic             [   N_STREAMS-1:0][          2:0][LOG2_NMAX-1:0] queue_addr_q,
-    input logic             [   N_STREAMS-1:0][LOG2_NMAX-1:0]                pair_addr,
-    input logic             [   N_STREAMS-1:0][LOG2_NMAX-1:0]                write_addr,
-    input logic                                                              read_start,
-    input logic                                                              head_ready,
-    input logic                                                              slot_available,
-    input logic             [CBUF_ENTRY_W-1:0]                               head_entry,
-    input logic                                                              fetch_active_q,
-    input logic                                                              fetch_issue,
-    input logic                                                              fetch_done,
-    input logic             [     GROUP_W-1:0]                               fetch_group_q,
-    input logic             [CBUF_ENTRY_W-1:0]                               fetch_entry_q,
-    input logic             [   LOG2_NMAX-1:0]                               fetch_addr,
-    input logic                                                              fetch_stored,
-    input logic             [             2:0]                               ahead_samples_q,
-    input logic                                                              out_active_q,
-    input logic             [     N_SLOTS-1:0]                               slot_valid_q,
-    input hrs_slot_t        [     N_SLOTS-1:0]                               slot_q,
-    input logic             [      SLOT_W-1:0]                               free_slot,
-    input logic                                                              dma_cbuf_release,
-    input logic             [      SLOT_W-1:0]                               dma_cbuf_release_slot,
-    input logic                                                              be_en,
-    input logic                                                              cbuf_be_valid,
-    input hrs_cond_sample_t [     N_LANES-1:0]                               cbuf_be_data,
-    input logic             [     N_LANES-1:0]                               cbuf_be_clip,
-    input hrs_block_sb_t                                                     cbuf_be_sb
+    input logic clk,
+    input logic rst_n,
+    input logic timing_cbuf_open,
+    input logic [CBUF_ENTRY_W-1:0] timing_cbuf_open_entry,
+    input logic est_cbuf_fit_valid,
+    input logic [CBUF_ENTRY_W-1:0] est_cbuf_fit_entry,
+    input logic [CBUF_ENTRIES-1:0] entry_used_q,
+    input logic [CBUF_ENTRIES-1:0] entry_closed_q,
+    input logic [CBUF_ENTRIES-1:0] entry_fit_q,
+    input logic [CBUF_ENTRIES-1:0] entry_overrun_q,
+    input logic [CBUF_ENTRIES-1:0] entry_release,
+    input logic [CBUF_ENTRIES-1:0][LOG2_NMAX:0] entry_base_q,
+    input logic [CBUF_ENTRIES-1:0][LOG2_NMAX:0] entry_end_q,
+    input logic [CBUF_ENTRY_W:0] alloc_q,
+    input logic [CBUF_ENTRY_W:0] head_q,
+    input logic cbuf_write_close_align,
+    input logic [CBUF_ENTRY_W-1:0] close_align_entry,
+    input logic write_active_q,
+    input logic [CBUF_ENTRY_W-1:0] write_entries_entry_q,
+    input logic write_overrun_q,
+    input logic write_entries_end,
+    input logic [LOG2_NMAX:0] write_words_q,
+    input logic [LOG2_NMAX:0] write_ptr_q,
+    input logic [LOG2_NMAX:0] write_entries_ptr_next,
+    input logic [LOG2_NMAX:0] free_ptr_q,
+    input logic [LOG2_NMAX:0] room_q,
+    input logic write_entries_beat_live,
+    input logic [N_STREAMS-1:0] write_entries_beat_valid,
+    input logic [N_STREAMS-1:0] write_entries_beat_accept,
+    input logic [N_STREAMS-1:0] beat_odd,
+    input logic [N_STREAMS-1:0][LOG2_NMAX:0] beat_pair,
+    input logic [N_STREAMS-1:0] half_valid_q,
+    input logic [N_STREAMS-1:0][LOG2_NMAX-1:0] half_pair_q,
+    input logic [N_STREAMS-1:0] queue_push,
+    input logic [N_STREAMS-1:0] write_ram_queue_pop,
+    input logic [N_STREAMS-1:0][1:0] queue_count_q,
+    input logic [N_STREAMS-1:0][1:0] queue_head_q,
+    input logic [N_STREAMS-1:0][2:0][LOG2_NMAX-1:0] queue_addr_q,
+    input logic [N_STREAMS-1:0][LOG2_NMAX-1:0] pair_addr,
+    input logic [N_STREAMS-1:0][LOG2_NMAX-1:0] write_ram_addr,
+    input logic entries_read_start,
+    input logic head_ready,
+    input logic slot_available,
+    input logic [CBUF_ENTRY_W-1:0] entries_head_entry,
+    input logic read_entries_fetch_active_q,
+    input logic fetch_issue,
+    input logic read_fetch_done,
+    input logic [GROUP_W-1:0] fetch_group_q,
+    input logic [CBUF_ENTRY_W-1:0] read_entries_fetch_entry_q,
+    input logic [LOG2_NMAX-1:0] read_ram_addr,
+    input logic fetch_stored,
+    input logic [2:0] ahead_samples_q,
+    input logic out_active_q,
+    input logic [N_SLOTS-1:0] slot_valid_q,
+    input hrs_slot_t [N_SLOTS-1:0] slot_q,
+    input logic [SLOT_W-1:0] entries_read_free_slot,
+    input logic dma_cbuf_release,
+    input logic [SLOT_W-1:0] dma_cbuf_release_slot,
+    input logic be_en,
+    input logic cbuf_be_valid,
+    input hrs_cond_sample_t [N_LANES-1:0] cbuf_be_data,
+    input logic [N_LANES-1:0] cbuf_be_clip,
+    input hrs_block_sb_t cbuf_be_sb
 );
 
   localparam int DEPTH = 2 ** LOG2_NMAX;
@@ -105,7 +105,7 @@ module hrs_chirp_buffer_checker
 
   open_at_pointer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_active_q |-> entry_base_q[write_entry_q] == write_ptr_q)
+      write_active_q |-> entry_base_q[write_entries_entry_q] == write_ptr_q)
   else $error("%m: open chirp does not start at the write pointer");
 
   overrun_holds_nothing_a :
@@ -114,21 +114,21 @@ module hrs_chirp_buffer_checker
 
   overrun_pointer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_end && write_overrun_q |-> write_ptr_next == entry_base_q[write_entry_q])
+      write_entries_end && write_overrun_q |-> write_entries_ptr_next == entry_base_q[write_entries_entry_q])
   else $error("%m: overrun chirp moved the write pointer");
 
   read_at_free_pointer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_start |-> entry_base_q[head_entry] == free_ptr_q)
+      entries_read_start |-> entry_base_q[entries_head_entry] == free_ptr_q)
   else $error("%m: chirp read out of ring order");
 
   beat_in_chirp_a :
-  assert property (@(posedge clk) disable iff (!rst_n) |beat_valid |-> beat_live)
+  assert property (@(posedge clk) disable iff (!rst_n) |write_entries_beat_valid |-> write_entries_beat_live)
   else $error("%m: stored beat with no chirp open at the write side");
 
   close_names_open_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      close_align |-> write_active_q && write_entry_q == close_align_entry)
+      cbuf_write_close_align |-> write_active_q && write_entries_entry_q == close_align_entry)
   else $error("%m: close of entry %0d, which is not open", close_align_entry);
 
   // ==========================================================================
@@ -151,7 +151,7 @@ module hrs_chirp_buffer_checker
           shadow_base_q[stream][shadow_tail_q[stream]] <= write_ptr_q;
           shadow_tail_q[stream] <= shadow_tail_q[stream] == 2'd2 ? 2'd0 : shadow_tail_q[stream] + 2'd1;
         end
-        if (queue_pop[stream]) begin
+        if (write_ram_queue_pop[stream]) begin
           shadow_head_q[stream] <= shadow_head_q[stream] == 2'd2 ? 2'd0 : shadow_head_q[stream] + 2'd1;
         end
       end
@@ -164,22 +164,22 @@ module hrs_chirp_buffer_checker
 
     // Words of the chirps older than the pair's own, counted from the oldest
     assign older_words  = shadow_base_q[stream][shadow_head_q[stream]] - free_ptr_q;
-    assign write_offset = {1'b0, write_addr[stream] - free_ptr_q[ADDR_W-1:0]};
+    assign write_offset = {1'b0, write_ram_addr[stream] - free_ptr_q[ADDR_W-1:0]};
 
     queue_overflow_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        queue_push[stream] && !queue_pop[stream] |-> queue_count_q[stream] != 2'(QUEUE_DEPTH))
+        queue_push[stream] && !write_ram_queue_pop[stream] |-> queue_count_q[stream] != 2'(QUEUE_DEPTH))
     else $error("%m: write queue of stream %0d overflows", stream);
 
     pair_order_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        beat_accept[stream] && beat_odd[stream]
+        write_entries_beat_accept[stream] && beat_odd[stream]
         |-> half_valid_q[stream] && {1'b0, half_pair_q[stream]} == beat_pair[stream])
     else $error("%m: stream %0d odd sample without its pair", stream);
 
     pair_start_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        beat_accept[stream] && !beat_odd[stream] |-> !half_valid_q[stream] || write_end)
+        write_entries_beat_accept[stream] && !beat_odd[stream] |-> !half_valid_q[stream] || write_entries_end)
     else $error("%m: stream %0d even sample over a waiting half", stream);
 
     pair_in_room_a :
@@ -197,7 +197,7 @@ module hrs_chirp_buffer_checker
       for (int position = 0; position < QUEUE_DEPTH; position++) begin
         logic [1:0] slot;
         slot = 2'((int'(queue_head_q[stream]) + position) % QUEUE_DEPTH);
-        if (position < int'(queue_count_q[stream]) && queue_addr_q[stream][slot] == fetch_addr) begin
+        if (position < int'(queue_count_q[stream]) && queue_addr_q[stream][slot] == read_ram_addr) begin
           queued_here = 1'b1;
         end
       end
@@ -207,16 +207,16 @@ module hrs_chirp_buffer_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         fetch_issue && fetch_stored && (int'(fetch_group_q) * N_LANES) / REF_LANE == stream
         |-> !queued_here)
-    else $error("%m: stream %0d word %0d read before its write", stream, fetch_addr);
+    else $error("%m: stream %0d word %0d read before its write", stream, read_ram_addr);
 
     write_free_word_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        queue_pop[stream] |-> write_offset >= older_words)
+        write_ram_queue_pop[stream] |-> write_offset >= older_words)
     else
       $error(
           "%m: stream %0d writes word %0d, %0d words held before its chirp from %0d",
           stream,
-          write_addr[stream],
+          write_ram_addr[stream],
           older_words,
           free_ptr_q
       );
@@ -244,9 +244,9 @@ module hrs_chirp_buffer_checker
 
   read_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_start |-> entry_used_q[head_entry] && entry_closed_q[head_entry]
-                     && !entry_overrun_q[head_entry])
-  else $error("%m: read of entry %0d, which is not closed", head_entry);
+      entries_read_start |-> entry_used_q[entries_head_entry] && entry_closed_q[entries_head_entry]
+                     && !entry_overrun_q[entries_head_entry])
+  else $error("%m: read of entry %0d, which is not closed", entries_head_entry);
 
   for (genvar entry = 0; entry < CBUF_ENTRIES; entry++) begin : g_entry
     release_used_a :
@@ -256,7 +256,7 @@ module hrs_chirp_buffer_checker
 
     release_read_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fetch_done && fetch_entry_q == CBUF_ENTRY_W'(entry) |-> !entry_overrun_q[entry])
+        read_fetch_done && read_entries_fetch_entry_q == CBUF_ENTRY_W'(entry) |-> !entry_overrun_q[entry])
     else $error("%m: overrun entry %0d read", entry);
   end
 
@@ -274,7 +274,7 @@ module hrs_chirp_buffer_checker
     end
   end
 
-  assign fetched_final = fetched_q[fetch_entry_q] + COUNT_W'(fetch_issue && fetch_stored);
+  assign fetched_final = fetched_q[read_entries_fetch_entry_q] + COUNT_W'(fetch_issue && fetch_stored);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,10 +282,10 @@ module hrs_chirp_buffer_checker
       fetched_q <= '0;
     end else begin
       if (pushed_now != '0) begin
-        pushed_q[write_entry_q] <= pushed_q[write_entry_q] + pushed_now;
+        pushed_q[write_entries_entry_q] <= pushed_q[write_entries_entry_q] + pushed_now;
       end
       if (fetch_issue && fetch_stored) begin
-        fetched_q[fetch_entry_q] <= fetched_final;
+        fetched_q[read_entries_fetch_entry_q] <= fetched_final;
       end
       if (timing_cbuf_open) begin
         pushed_q[timing_cbuf_open_entry]  <= '0;
@@ -296,21 +296,21 @@ module hrs_chirp_buffer_checker
 
   read_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_done |-> fetched_final == COUNT_W'(READS_PER_PAIR) * pushed_q[fetch_entry_q])
+      read_fetch_done |-> fetched_final == COUNT_W'(READS_PER_PAIR) * pushed_q[read_entries_fetch_entry_q])
   else
     $error(
         "%m: entry %0d read %0d words, %0d pairs stored",
-        fetch_entry_q,
+        read_entries_fetch_entry_q,
         fetched_final,
-        pushed_q[fetch_entry_q]
+        pushed_q[read_entries_fetch_entry_q]
     );
 
   read_in_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_issue && fetch_stored
-      |-> {1'b0, fetch_addr - entry_base_q[fetch_entry_q][ADDR_W-1:0]}
-          < entry_end_q[fetch_entry_q] - entry_base_q[fetch_entry_q])
-  else $error("%m: read of word %0d outside its chirp", fetch_addr);
+      |-> {1'b0, read_ram_addr - entry_base_q[read_entries_fetch_entry_q][ADDR_W-1:0]}
+          < entry_end_q[read_entries_fetch_entry_q] - entry_base_q[read_entries_fetch_entry_q])
+  else $error("%m: read of word %0d outside its chirp", read_ram_addr);
 
   // A closed and decided chirp with a free slot waits at most for the
   // chirp being read out, the gap after it and the fetch of the next one
@@ -322,7 +322,7 @@ module hrs_chirp_buffer_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
-    end else if (!(head_ready && slot_available && !read_start)) begin
+    end else if (!(head_ready && slot_available && !entries_read_start)) begin
       wait_q <= '0;
     end else if (be_en && wait_q != WAIT_W'(PROGRESS_BOUND)) begin
       wait_q <= wait_q + 1'b1;
@@ -335,7 +335,7 @@ module hrs_chirp_buffer_checker
 
   fetch_entry_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_active_q |-> entry_used_q[fetch_entry_q])
+      read_entries_fetch_active_q |-> entry_used_q[read_entries_fetch_entry_q])
   else $error("%m: fetch of a free entry");
 
   // ==========================================================================
@@ -419,8 +419,8 @@ module hrs_chirp_buffer_checker
   else $error("%m: slot %0d released while free", dma_cbuf_release_slot);
 
   slot_take_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> !slot_valid_q[free_slot])
-  else $error("%m: read started into slot %0d, which is in use", free_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) entries_read_start |-> !slot_valid_q[entries_read_free_slot])
+  else $error("%m: read started into slot %0d, which is in use", entries_read_free_slot);
 
   block_slot_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -490,67 +490,67 @@ bind hrs_chirp_buffer hrs_chirp_buffer_checker #(
     .LOG2_NMAX (LOG2_NMAX),
     .GROUP_W   (GROUP_W)
 ) u_cbuf_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .timing_cbuf_open      (timing_cbuf_open),
-    .timing_cbuf_open_entry(timing_cbuf_open_entry),
-    .est_cbuf_fit_valid    (est_cbuf_fit_valid),
-    .est_cbuf_fit_entry    (est_cbuf_fit_entry),
-    .entry_used_q          (u_entries.entry_used_q),
-    .entry_closed_q        (u_entries.entry_closed_q),
-    .entry_fit_q           (u_entries.entry_fit_q),
-    .entry_overrun_q       (u_entries.entry_overrun_q),
-    .entry_release         (u_entries.entry_release),
-    .entry_base_q          (u_entries.entry_base_q),
-    .entry_end_q           (u_entries.entry_end_q),
-    .alloc_q               (u_entries.alloc_q),
-    .head_q                (u_entries.head_q),
-    .close_align           (close_align),
-    .close_align_entry     (close_entry_delay_q[ALIGN_DELAY]),
-    .write_active_q        (u_write.write_active_q),
-    .write_entry_q         (write_entry_q),
-    .write_overrun_q       (u_write.write_overrun_q),
-    .write_end             (write_end),
-    .write_words_q         (u_write.write_words_q),
-    .write_ptr_q           (u_write.write_ptr_q),
-    .write_ptr_next        (write_ptr_next),
-    .free_ptr_q            (u_write.free_ptr_q),
-    .room_q                (u_write.room_q),
-    .beat_live             (beat_live),
-    .beat_valid            (beat_valid),
-    .beat_accept           (beat_accept),
-    .beat_odd              (u_write.beat_odd),
-    .beat_pair             (u_write.beat_pair),
-    .half_valid_q          (u_write.half_valid_q),
-    .half_pair_q           (u_write.half_pair_q),
-    .queue_push            (u_write.queue_push),
-    .queue_pop             (queue_pop),
-    .queue_count_q         (u_write.queue_count_q),
-    .queue_head_q          (u_write.queue_head_q),
-    .queue_addr_q          (u_write.queue_addr_q),
-    .pair_addr             (u_write.pair_addr),
-    .write_addr            (write_addr),
-    .read_start            (read_start),
-    .head_ready            (u_entries.head_ready),
-    .slot_available        (u_entries.slot_available),
-    .head_entry            (head_entry),
-    .fetch_active_q        (fetch_active_q),
-    .fetch_issue           (u_read.fetch_issue),
-    .fetch_done            (fetch_done),
-    .fetch_group_q         (u_read.fetch_group_q),
-    .fetch_entry_q         (fetch_entry_q),
-    .fetch_addr            (fetch_addr),
-    .fetch_stored          (u_read.fetch_keep[0]),
-    .ahead_samples_q       (u_read.ahead_samples_q),
-    .out_active_q          (u_read.out_active_q),
-    .slot_valid_q          (u_entries.slot_valid_q),
-    .slot_q                (u_entries.slot_q),
-    .free_slot             (free_slot),
-    .dma_cbuf_release      (dma_cbuf_release),
-    .dma_cbuf_release_slot (dma_cbuf_release_slot),
-    .be_en                 (be_en),
-    .cbuf_be_valid         (cbuf_be_valid),
-    .cbuf_be_data          (cbuf_be_data),
-    .cbuf_be_clip          (cbuf_be_clip),
-    .cbuf_be_sb            (cbuf_be_sb)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .timing_cbuf_open           (timing_cbuf_open),
+    .timing_cbuf_open_entry     (timing_cbuf_open_entry),
+    .est_cbuf_fit_valid         (est_cbuf_fit_valid),
+    .est_cbuf_fit_entry         (est_cbuf_fit_entry),
+    .entry_used_q               (u_entries.entry_used_q),
+    .entry_closed_q             (u_entries.entry_closed_q),
+    .entry_fit_q                (u_entries.entry_fit_q),
+    .entry_overrun_q            (u_entries.entry_overrun_q),
+    .entry_release              (u_entries.entry_release),
+    .entry_base_q               (u_entries.entry_base_q),
+    .entry_end_q                (u_entries.entry_end_q),
+    .alloc_q                    (u_entries.alloc_q),
+    .head_q                     (u_entries.head_q),
+    .cbuf_write_close_align     (cbuf_write_close_align),
+    .close_align_entry          (close_entry_delay_q[ALIGN_DELAY]),
+    .write_active_q             (u_write.write_active_q),
+    .write_entries_entry_q      (write_entries_entry_q),
+    .write_overrun_q            (u_write.write_overrun_q),
+    .write_entries_end          (write_entries_end),
+    .write_words_q              (u_write.write_words_q),
+    .write_ptr_q                (u_write.write_ptr_q),
+    .write_entries_ptr_next     (write_entries_ptr_next),
+    .free_ptr_q                 (u_write.free_ptr_q),
+    .room_q                     (u_write.room_q),
+    .write_entries_beat_live    (write_entries_beat_live),
+    .write_entries_beat_valid   (write_entries_beat_valid),
+    .write_entries_beat_accept  (write_entries_beat_accept),
+    .beat_odd                   (u_write.beat_odd),
+    .beat_pair                  (u_write.beat_pair),
+    .half_valid_q               (u_write.half_valid_q),
+    .half_pair_q                (u_write.half_pair_q),
+    .queue_push                 (u_write.queue_push),
+    .write_ram_queue_pop        (write_ram_queue_pop),
+    .queue_count_q              (u_write.queue_count_q),
+    .queue_head_q               (u_write.queue_head_q),
+    .queue_addr_q               (u_write.queue_addr_q),
+    .pair_addr                  (u_write.pair_addr),
+    .write_ram_addr             (write_ram_addr),
+    .entries_read_start         (entries_read_start),
+    .head_ready                 (u_entries.head_ready),
+    .slot_available             (u_entries.slot_available),
+    .entries_head_entry         (entries_head_entry),
+    .read_entries_fetch_active_q(read_entries_fetch_active_q),
+    .fetch_issue                (u_read.fetch_issue),
+    .read_fetch_done            (read_fetch_done),
+    .fetch_group_q              (u_read.fetch_group_q),
+    .read_entries_fetch_entry_q (read_entries_fetch_entry_q),
+    .read_ram_addr              (read_ram_addr),
+    .fetch_stored               (u_read.fetch_keep[0]),
+    .ahead_samples_q            (u_read.ahead_samples_q),
+    .out_active_q               (u_read.out_active_q),
+    .slot_valid_q               (u_entries.slot_valid_q),
+    .slot_q                     (u_entries.slot_q),
+    .entries_read_free_slot     (entries_read_free_slot),
+    .dma_cbuf_release           (dma_cbuf_release),
+    .dma_cbuf_release_slot      (dma_cbuf_release_slot),
+    .be_en                      (be_en),
+    .cbuf_be_valid              (cbuf_be_valid),
+    .cbuf_be_data               (cbuf_be_data),
+    .cbuf_be_clip               (cbuf_be_clip),
+    .cbuf_be_sb                 (cbuf_be_sb)
 );

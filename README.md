@@ -245,9 +245,6 @@ own checks (the PDK has no other sign-off deck here).
   cases check that every record is read or counted in CNT_LOG_LOST.
 - A frame refused a descriptor by a full frame table and holding no chirp
   leaves no error record. CNT_FRAME_FULL counts it, with no interrupt.
-- The wires between the four modules of the chirp buffer keep the names
-  they had inside one module rather than the source_destination_meaning
-  rule.
 - Verilator 5.052 zero-extends a signed size cast in the reference
   extractor when the estimator is elaborated in the same design. The RTL
   sign-extends by replication there, and an assertion checks the step. A
