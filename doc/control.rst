@@ -217,8 +217,9 @@ memory as a 256-bit AXI4 manager. It is built from the modules listed below.
 ================  ===========================================================
 module            contents
 ================  ===========================================================
-hrs_dma           input pipeline, block address arithmetic, error queue,
-                  counters and the back-end enable
+hrs_dma           input pipeline, block address arithmetic, peak bits
+                  of each slot, error queue, counters and the back-end
+                  enable
 hrs_dma_lane      beat packing, burst cutting, staging and burst queue of
                   one lane (one instance per lane)
 hrs_dma_burst     header queue, burst arbitration, AW, W and B channels,
@@ -246,6 +247,18 @@ s4     chirp x CHIRP_STRIDE as two 8 x 32 products, channel x CHANNEL_STRIDE,
        BASE + 64
 s5     chirp address A and channel addresses summed, bins reach the lanes
 =====  =======================================================================
+
+In s5 every bin also adds to the chirp's PEAK_BITS (header word 13). For
+each component the bits that differ from its sign bit are found from the
+s4 data and registered with the bin, and the words of a chirp are ORed
+together. In the cycle of the chirp's last bin, which pushes its header,
+the bit length of that word is stored in a six-bit register of the chirp's
+slot, and the collection starts again at zero. The header's second beat
+reads that register. It leaves at the earliest two cycles after the push,
+and a slot is given to another chirp only after its header data has left,
+so the value read is always the chirp's own and complete. The checker
+asserts that no header is pushed for a slot whose previous header has not
+left.
 
 The beat position of a bin is its index less BIN_FIRST, modulo four, so bin
 i of a run lands at byte 8(i mod 4) of its beat. A beat is staged when its
@@ -275,7 +288,8 @@ come from that lane's staging buffer, or a header, whose two beats are
 formed from ``cbuf_be_slots`` of its slot. A job's beats are offered once its
 burst's address is offered, and may precede the AW handshake, because a
 manager must not wait for ``m_axi_awready`` before ``m_axi_wvalid``. The second header beat takes the slot's burst
-counts from mitigation's table (``mit_dma_bursts``). ``dma_cbuf_release``
+counts from mitigation's table (``mit_dma_bursts``) and the slot's peak
+bits. ``dma_cbuf_release``
 pulses one cycle after the last header beat is accepted.
 
 The response queue holds the address, frame, chirp and kind of each
@@ -404,7 +418,9 @@ ctrl_regs_small  the same on the small build
 ctrl_dma_large   eight frames of one to four chirps with random N, bin span
                  and descriptors (one frame without a descriptor, one
                  wrapping at 2^32, one meeting an error address range),
-                 random AWREADY, WREADY and B stalls, every beat compared
+                 bins scaled per chirp so that PEAK_BITS takes 0, 31 and
+                 values between, random AWREADY, WREADY and B stalls,
+                 every beat (header word 13 included) compared
                  with the layout computed by the testbench, then nine frames
                  started while the memory holds every write response (the
                  ninth finds ``dma_timing_frames_full`` and takes no

@@ -80,6 +80,9 @@ m_axi_bresp            in     2
 m_axi_bvalid           in     1
 m_axi_bready           out    1
 irq                    out    1               interrupt, level high
+frame_done_valid       out    1               frame completion, one cycle
+frame_done_number      out    32              frame number, with the strobe
+active                 out    1               high once out of reset
 =====================  =====  ==============  ================================
 
 The block is a write-only AXI4 manager and has no read channels.
@@ -474,7 +477,8 @@ word   bits         field
 8-11   8 per chan   interference bursts of channel c at word 8 + c/4, byte
                     c mod 4, saturating at 255
 12     31:0         fit residual energy, 2^-32 turns^2
-13-15               reserved
+13     5:0          PEAK_BITS
+14-15               reserved
 =====  ===========  ===========================================================
 
 A written bin w stands for w x 2^e_out (Harar-RSP Numeric Format, bin
@@ -482,6 +486,14 @@ selection and output). The effective bin count is BIN_COUNT, truncated so
 that no bin past N-1 is kept. When the effective count is not a multiple of
 four, the last beat of each channel is padded with zero bins, so a channel
 occupies ceil(count / 4) beats.
+
+PEAK_BITS is the smallest L from 0 to 32 such that every component (I and
+Q) of every kept bin of every channel of the chirp, as written, lies in
+-2^L to 2^L - 1. The padding bins do not count. A chirp whose components
+are all 0 or -1 gives 0, and since a component is 32 bits the largest value
+reached is 31. The output DMA collects the value from the bins as it packs
+them and keeps it with the chirp's slot, so it is complete when the header
+is written.
 
 5.4 Frames and completion
 -------------------------
@@ -503,6 +515,13 @@ number is written to the error log in the next cycle, ahead of every other
 record. The completions already queued are kept. FRAME_DONE is raised
 for a completed frame whose descriptor asks for it even when its completion
 record is lost.
+
+``frame_done_valid`` is high for one cycle in the cycle in which a
+completion record is pushed, with the frame number on
+``frame_done_number``. The strobe is given for every pushed record, also
+one that is then lost because the queue is full, and never for a frame
+without a descriptor. Strobes therefore come in frame order, one per frame
+that stops awaiting completion.
 
 A frame whose pulse finds the descriptor queue empty has no descriptor,
 writes nothing, raises DESC_EMPTY and produces no completion record. Its
@@ -899,8 +918,12 @@ synchronizer, so the block leaves reset on the second rising edge of ``clk``
 after ``rst_n`` rises. The block has one clock domain, so this is the reset
 of the whole block. While in reset:
 
-- ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``
-  and ``apb_pready`` are low, and ``irq`` is low,
+- ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+  ``apb_pready``, ``irq`` and ``frame_done_valid`` are low,
+- ``active`` is low. It is driven by the synchronized reset, so it falls
+  with ``rst_n`` without waiting for a clock edge and rises on the second
+  rising edge of ``clk`` after ``rst_n`` rises, in the cycle in which the
+  block leaves reset,
 - every register, queue, counter, state machine and error log returns to its
   reset value, and no chirp is open,
 - writes in flight are abandoned, so the AXI subordinate must share this

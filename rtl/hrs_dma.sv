@@ -105,6 +105,7 @@ module hrs_dma
   logic           [5:1]                           valid_q;
   tag_t           [5:1]                           tag_q;
   logic           [5:1][N_LANES-1:0][2*W_OUT-1:0] data_q;
+  logic                                           header_push;
 
   assign in_rec   = cbuf_be_slots[bs_dma_sb.slot].rec;
   assign in_valid = be_en && bs_dma_valid;
@@ -137,6 +138,68 @@ module hrs_dma
         tag_q[s]  <= tag_q[s-1];
         data_q[s] <= data_q[s-1];
       end
+    end
+  end
+
+  // ==========================================================================
+  // Peak bits
+  // ==========================================================================
+
+  // A component needs L bits beside its sign when it lies in -2^L to
+  // 2^L - 1, which is the length of the component XOR its sign. The OR of
+  // those words over a chirp has the chirp's PEAK_BITS as its length.
+  logic [  W_OUT-1:0]             peak_part_s4;
+  logic [  W_OUT-1:0]             peak_mask_s4;
+  logic [  W_OUT-1:0]             peak_mask_s5;
+  logic [  W_OUT-1:0]             peak_chirp_q;
+  logic [  W_OUT-1:0]             peak_total_s5;
+  logic [ W_PEAK-1:0]             peak_bits_s5;
+  logic [N_SLOTS-1:0][W_PEAK-1:0] slot_peak_bits_q;
+
+  always_comb begin
+    peak_mask_s4 = '0;
+    for (int l = 0; l < N_LANES; l++) begin
+      for (int part = 0; part < 2; part++) begin
+        peak_part_s4 = data_q[4][l][part*W_OUT+:W_OUT];
+        peak_mask_s4 |= peak_part_s4 ^ {W_OUT{peak_part_s4[W_OUT-1]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      peak_mask_s5 <= peak_mask_s4;
+    end
+  end
+
+  // The chirp's last bin closes its total and starts the next chirp at zero
+  assign peak_total_s5 = peak_chirp_q | peak_mask_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_chirp_q <= '0;
+    end else if (valid_q[5]) begin
+      peak_chirp_q <= header_push ? '0 : peak_total_s5;
+    end
+  end
+
+  always_comb begin
+    peak_bits_s5 = '0;
+    for (int b = 0; b < W_OUT; b++) begin
+      if (peak_total_s5[b]) begin
+        peak_bits_s5 = W_PEAK'(b + 1);
+      end
+    end
+  end
+
+  // Kept by slot until the header is written. The header's data leaves at
+  // least two cycles after its push, and the slot is taken by another chirp
+  // only after that data has left, so the value read is always final.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_peak_bits_q <= '0;
+    end else if (header_push) begin
+      slot_peak_bits_q[tag_q[5].slot] <= peak_bits_s5;
     end
   end
 
@@ -319,7 +382,6 @@ module hrs_dma
   // Bursts
   // ==========================================================================
 
-  logic header_push;
   logic err_full;
 
   assign header_push = valid_q[5] && tag_q[5].last && tag_q[5].chirp_last;
@@ -344,6 +406,7 @@ module hrs_dma
       .header_slot          (tag_q[5].slot),
       .header_frame_index   (frame_index_s5),
       .header_chirp         (chirp_s5),
+      .header_peak_bits     (slot_peak_bits_q),
       .cbuf_be_slots        (cbuf_be_slots),
       .mit_dma_bursts       (mit_dma_bursts),
       .dma_cbuf_release     (dma_cbuf_release),

@@ -26,6 +26,7 @@ module hrs_dma_burst
     input  logic      [    SLOT_W-1:0]                        header_slot,
     input  logic      [   FRAME_W-1:0]                        header_frame_index,
     input  logic      [          11:0]                        header_chirp,
+    input  logic      [   N_SLOTS-1:0][      W_PEAK-1:0]      header_peak_bits,
     input  hrs_slot_t [   N_SLOTS-1:0]                        cbuf_be_slots,
     input  logic      [   N_SLOTS-1:0][MAX_CHANNELS-1:0][7:0] mit_dma_bursts,
     output logic                                              dma_cbuf_release,
@@ -318,10 +319,11 @@ module hrs_dma_burst
   hrs_dma_header #(
       .LOG2_NMAX(LOG2_NMAX)
   ) header (
-      .header_slot  (cbuf_be_slots[job_head.slot]),
-      .header_bursts(mit_dma_bursts[job_head.slot]),
-      .header_beat  (beat_q[0]),
-      .header_data  (header_beat)
+      .header_slot     (cbuf_be_slots[job_head.slot]),
+      .header_bursts   (mit_dma_bursts[job_head.slot]),
+      .header_peak_bits(header_peak_bits[job_head.slot]),
+      .header_beat     (beat_q[0]),
+      .header_data     (header_beat)
   );
 
   assign m_axi_wvalid = !job_empty && (job_head.header || !lane_beat_empty[job_head.lane]);

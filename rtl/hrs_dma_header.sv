@@ -9,12 +9,14 @@ module hrs_dma_header
 ) (
     input  hrs_slot_t                         header_slot,
     input  logic      [MAX_CHANNELS-1:0][7:0] header_bursts,
+    input  logic      [      W_PEAK-1:0]      header_peak_bits,
     input  logic                              header_beat,
     output logic      [  AXI_DATA_W-1:0]      header_data
 );
 
   localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
   localparam int RESIDUAL_WORD = 12 - WORDS_PER_BEAT;
+  localparam int PEAK_WORD = 13 - WORDS_PER_BEAT;
   localparam logic signed [W_EXP-1:0] R_C = W_EXP'(W_WIN + LOG2_NMAX - W_OUT);
 
   hrs_chirp_rec_t                            rec;
@@ -40,7 +42,7 @@ module hrs_dma_header
   end
 
   // Words 8 to 11 hold the interference burst counts, four channels a word,
-  // and word 12 the residual energy
+  // word 12 the residual energy and word 13 the peak bits
   always_comb begin
     words = '0;
     if (!header_beat) begin
@@ -73,6 +75,7 @@ module hrs_dma_header
         words[w] = header_bursts[4*w+:4];
       end
       words[RESIDUAL_WORD] = header_slot.fit.residual;
+      words[PEAK_WORD][W_PEAK-1:0] = header_peak_bits;
     end
   end
 

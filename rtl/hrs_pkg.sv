@@ -47,6 +47,7 @@ package hrs_pkg;
   localparam int W_WIN = 29;
   localparam int W_WCOEF = 18;
   localparam int W_OUT = 32;
+  localparam int W_PEAK = 6;
   localparam int W_EXP = 8;
   localparam int W_COEF = 18;
   localparam int W_DC = 34;
@@ -124,27 +125,27 @@ package hrs_pkg;
   } hrs_mit_mode_e;
 
   typedef struct packed {
-    logic                   enable;
-    hrs_mit_mode_e          mode;
-    logic [1:0]             anchor;      // end-point length, 8 >> anchor
-    logic [7:0]             threshold;   // factor, 4 fractional bits
-    logic [15:0]            level_seed;
+    logic          enable;
+    hrs_mit_mode_e mode;
+    logic [1:0]    anchor;      // end-point length, 8 >> anchor
+    logic [7:0]    threshold;   // factor, 4 fractional bits
+    logic [15:0]   level_seed;
   } hrs_mit_cfg_t;
 
   typedef struct packed {
-    logic [31:0]            frame;       // frame number since reset
-    logic [15:0]            chirp;       // chirp number within the frame
-    logic [PROFILE_W-1:0]   profile;
-    logic [SAMPLE_W-1:0]    samples;     // S, 1 to 2^LOG2N
-    logic [LOG2N_W-1:0]     log2n;       // 8 to LOG2_NMAX
-    logic [2:0]             order;       // fit order K, 1 to 7
-    logic                   basis_bank;
-    logic                   window_bank;
-    logic [INDEX_W-1:0]     bin_first;
-    logic [SAMPLE_W-1:0]    bin_count;   // multiple of four
-    logic signed [31:0]     ref_step;    // REF_PHASE_STEP, 2^-32 turns
-    logic signed [W_CURV-1:0] curvature; // DESKEW_CURVATURE, 2^-16 turns
-    hrs_mit_cfg_t           mit;
+    logic [31:0]              frame;        // frame number since reset
+    logic [15:0]              chirp;        // chirp number within the frame
+    logic [PROFILE_W-1:0]     profile;
+    logic [SAMPLE_W-1:0]      samples;      // S, 1 to 2^LOG2N
+    logic [LOG2N_W-1:0]       log2n;        // 8 to LOG2_NMAX
+    logic [2:0]               order;        // fit order K, 1 to 7
+    logic                     basis_bank;
+    logic                     window_bank;
+    logic [INDEX_W-1:0]       bin_first;
+    logic [SAMPLE_W-1:0]      bin_count;    // multiple of four
+    logic signed [31:0]       ref_step;     // REF_PHASE_STEP, 2^-32 turns
+    logic signed [W_CURV-1:0] curvature;    // DESKEW_CURVATURE, 2^-16 turns
+    hrs_mit_cfg_t             mit;
   } hrs_chirp_rec_t;
 
   // ==========================================================================
@@ -169,13 +170,13 @@ package hrs_pkg;
   } hrs_fit_e;
 
   typedef struct packed {
-    hrs_fit_e               decision;
-    logic [FIT_ID_W-1:0]    fit_id;       // 0 for seed coefficients
-    logic [REJ_W-1:0]       reject_cause; // one bit per hrs_reject_e
-    logic [31:0]            residual;     // energy, 2^-32 turns^2
-    logic [15:0]            rms;          // residual RMS, 2^-16 turns
-    logic [15:0]            hold_count;
-    logic [15:0]            jumps;        // implausible reference samples
+    hrs_fit_e            decision;
+    logic [FIT_ID_W-1:0] fit_id;        // 0 for seed coefficients
+    logic [REJ_W-1:0]    reject_cause;  // one bit per hrs_reject_e
+    logic [31:0]         residual;      // energy, 2^-32 turns^2
+    logic [15:0]         rms;           // residual RMS, 2^-16 turns
+    logic [15:0]         hold_count;
+    logic [15:0]         jumps;         // implausible reference samples
   } hrs_fit_status_t;
 
   typedef enum int unsigned {
@@ -192,11 +193,11 @@ package hrs_pkg;
 
   // One chirp slot of the back end: record, fit and coefficients
   typedef struct packed {
-    hrs_chirp_rec_t         rec;
-    hrs_chirp_flags_t       flags;
-    hrs_fit_status_t        fit;
+    hrs_chirp_rec_t          rec;
+    hrs_chirp_flags_t        flags;
+    hrs_fit_status_t         fit;
     logic signed [W_EXP-1:0] exp_chirp;
-    hrs_coef_t              coef;
+    hrs_coef_t               coef;
   } hrs_slot_t;
 
   // ==========================================================================
@@ -204,14 +205,14 @@ package hrs_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic                    first;      // sample 0 of the block
-    logic                    last;       // sample N-1 of the block
-    logic                    chirp_last; // last channel group of the chirp
+    logic                    first;       // sample 0 of the block
+    logic                    last;        // sample N-1 of the block
+    logic                    chirp_last;  // last channel group of the chirp
     logic [SLOT_W-1:0]       slot;
-    logic [FIT_ID_W-1:0]     fit_id;     // fit of the slot's coefficients
-    logic [CHANNEL_W-1:0]    group;      // channels group*P to group*P+P-1
+    logic [FIT_ID_W-1:0]     fit_id;      // fit of the slot's coefficients
+    logic [CHANNEL_W-1:0]    group;       // channels group*P to group*P+P-1
     logic [LOG2N_W-1:0]      log2n;
-    logic signed [W_EXP-1:0] exponent;   // block exponent
+    logic signed [W_EXP-1:0] exponent;    // block exponent
   } hrs_block_sb_t;
 
   // ==========================================================================
@@ -219,26 +220,26 @@ package hrs_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0]  base;
-    logic [31:0]            chirp_stride;
-    logic [31:0]            channel_stride;
-    logic [15:0]            chirp_count;
-    logic                   irq_enable;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [31:0]           chirp_stride;
+    logic [31:0]           channel_stride;
+    logic [15:0]           chirp_count;
+    logic                  irq_enable;
   } hrs_desc_t;
 
   typedef struct packed {
-    logic [31:0]            frame;
-    logic [15:0]            written;
-    logic [15:0]            dropped;    // opened below COUNT, not written
-    logic [15:0]            missing;    // COUNT less opened below COUNT
-    logic [15:0]            errors;     // write responses other than OKAY
+    logic [31:0] frame;
+    logic [15:0] written;
+    logic [15:0] dropped;  // opened below COUNT, not written
+    logic [15:0] missing;  // COUNT less opened below COUNT
+    logic [15:0] errors;   // write responses other than OKAY
   } hrs_completion_t;
 
   // Frame end, from chirp timing to the output DMA
   typedef struct packed {
-    logic [31:0]            frame;
-    logic [15:0]            opened;     // chirps opened below COUNT
-    logic [15:0]            dropped;    // of those, dropped at open
+    logic [31:0] frame;
+    logic [15:0] opened;   // chirps opened below COUNT
+    logic [15:0] dropped;  // of those, dropped at open
   } hrs_frame_end_t;
 
   // ==========================================================================
@@ -265,11 +266,11 @@ package hrs_pkg;
   } hrs_err_code_e;
 
   typedef struct packed {
-    hrs_err_code_e          code;
-    logic [11:0]            frame;      // low bits of the frame number
-    logic [11:0]            chirp;
-    logic [CHANNEL_W-1:0]   source;     // channel or stream
-    logic [31:0]            detail;
+    hrs_err_code_e        code;
+    logic [11:0]          frame;   // low bits of the frame number
+    logic [11:0]          chirp;
+    logic [CHANNEL_W-1:0] source;  // channel or stream
+    logic [31:0]          detail;
   } hrs_err_rec_t;
 
   // ==========================================================================
@@ -293,31 +294,31 @@ package hrs_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [15:0]            late_window;
-    logic [15:0]            skew_window;
-    logic [23:0]            close_timeout;
-    logic [7:0]             close_guard;
-    logic [14:0]            clip_level;
+    logic [15:0] late_window;
+    logic [15:0] skew_window;
+    logic [23:0] close_timeout;
+    logic [7:0]  close_guard;
+    logic [14:0] clip_level;
   } hrs_timing_cfg_t;
 
   typedef struct packed {
-    logic [SAMPLE_W-1:0]    samples;
-    logic [LOG2N_W-1:0]     log2n;
-    logic [2:0]             order;
-    logic                   basis_bank;
-    logic                   window_bank;
-    logic [INDEX_W-1:0]     bin_first;
-    logic [SAMPLE_W-1:0]    bin_count;
-    logic signed [31:0]     ref_step;
+    logic [SAMPLE_W-1:0]      samples;
+    logic [LOG2N_W-1:0]       log2n;
+    logic [2:0]               order;
+    logic                     basis_bank;
+    logic                     window_bank;
+    logic [INDEX_W-1:0]       bin_first;
+    logic [SAMPLE_W-1:0]      bin_count;
+    logic signed [31:0]       ref_step;
     logic signed [W_CURV-1:0] curvature;
-    hrs_mit_cfg_t           mit;
-    logic [15:0]            jump_limit;
-    logic [15:0]            hold_limit;
-    logic [31:0]            residual_limit;
-    logic [31:0]            gate_limit;
-    logic [3:0]             track_shift;
-    logic [7:0]             plaus_limit;
-    logic [31:0]            phase_scale;
+    hrs_mit_cfg_t             mit;
+    logic [15:0]              jump_limit;
+    logic [15:0]              hold_limit;
+    logic [31:0]              residual_limit;
+    logic [31:0]              gate_limit;
+    logic [3:0]               track_shift;
+    logic [7:0]               plaus_limit;
+    logic [31:0]              phase_scale;
   } hrs_profile_t;
 
   typedef struct packed {
@@ -327,7 +328,7 @@ package hrs_pkg;
     logic signed [W_COEF-1:0] d;
     logic signed [W_COEF-1:0] gr;
     logic signed [W_COEF-1:0] gi;
-    logic [3:0]             dc_shift;
+    logic [3:0]               dc_shift;
   } hrs_cond_cfg_t;
 
   // Conditioner input lanes: receive channels 0 to 3, then the reference
@@ -344,11 +345,11 @@ package hrs_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic                   store;      // write into the chirp buffer
-    logic                   bank;       // chirp-buffer bank
-    logic [INDEX_W-1:0]     index;      // sample number within the chirp
-    logic                   parity;     // frame parity, selects coefficients
-    logic                   ref_valid;  // reference sample for the estimator
+    logic               store;      // write into the chirp buffer
+    logic               bank;       // chirp-buffer bank
+    logic [INDEX_W-1:0] index;      // sample number within the chirp
+    logic               parity;     // frame parity, selects coefficients
+    logic               ref_valid;  // reference sample for the estimator
   } hrs_beat_tag_t;
 
   // ==========================================================================
@@ -356,21 +357,21 @@ package hrs_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic                   chirps;
-    logic                   written;
-    logic                   dropped;
-    logic [STREAM_W:0]      stray;      // beats this cycle
-    logic [STREAM_W:0]      long_beats;
-    logic                   short_chirp;
-    logic                   misaligned;
-    logic                   late;
-    logic [CHANNEL_W+1:0]   clip;       // clipped samples below S this cycle
-    logic [STREAM_W:0]      input_wait;
-    logic                   bresp;
-    logic                   fit_reject;
-    logic                   fit_accept;
-    logic                   stale;
-    logic                   timeout;
+    logic                 chirps;
+    logic                 written;
+    logic                 dropped;
+    logic [STREAM_W:0]    stray;        // beats this cycle
+    logic [STREAM_W:0]    long_beats;
+    logic                 short_chirp;
+    logic                 misaligned;
+    logic                 late;
+    logic [CHANNEL_W+1:0] clip;         // clipped samples below S this cycle
+    logic [STREAM_W:0]    input_wait;
+    logic                 bresp;
+    logic                 fit_reject;
+    logic                 fit_accept;
+    logic                 stale;
+    logic                 timeout;
   } hrs_count_evt_t;
 
 endpackage

@@ -51,7 +51,11 @@ module hrs_top
     input  logic [             1:0]                  m_axi_bresp,
     input  logic                                     m_axi_bvalid,
     output logic                                     m_axi_bready,
-    output logic                                     irq
+    output logic                                     irq,
+    // Frame processor
+    output logic                                     frame_done_valid,
+    output logic [            31:0]                  frame_done_number,
+    output logic                                     active
 );
 
   // ==========================================================================
@@ -81,6 +85,8 @@ module hrs_top
       .rst_async_n(rst_n),
       .rst_sync_n (core_rst_n)
   );
+
+  assign active = core_rst_n;
 
   // ==========================================================================
   // Registers
@@ -871,6 +877,14 @@ module hrs_top
       .dma_regs_count           (dma_regs_count),
       .dma_regs_irq_bresp       (dma_regs_irq_bresp)
   );
+
+  // ==========================================================================
+  // Frame completions
+  // ==========================================================================
+
+  // The strobe marks the cycle the completion meets its queue, kept or lost
+  assign frame_done_valid  = dma_regs_cpl_valid;
+  assign frame_done_number = dma_regs_cpl.frame;
 
   // ==========================================================================
   // Outputs without a reader

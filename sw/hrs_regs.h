@@ -319,6 +319,7 @@
 #define HRS_HDR_REJECT              7u
 #define HRS_HDR_BURSTS              8u
 #define HRS_HDR_ENERGY              12u
+#define HRS_HDR_PEAK                13u
 
 /* Word 1 */
 #define HRS_HDR_CHIRP_NUMBER_SHIFT  0u
@@ -370,6 +371,10 @@
 #define HRS_HDR_REJECT_MASK         0x1FFu
 #define HRS_HDR_FIT_ID_SHIFT        16u
 #define HRS_HDR_FIT_ID_MASK         0xFFFFu
+
+/* Word 13, bits beside the sign of the largest kept bin component */
+#define HRS_HDR_PEAK_BITS_SHIFT     0u
+#define HRS_HDR_PEAK_BITS_MASK      0x3Fu
 
 /* Fit decisions */
 #define HRS_FIT_SEED                0u

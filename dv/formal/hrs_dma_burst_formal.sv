@@ -24,6 +24,7 @@ module hrs_dma_burst_formal
     input logic            [   FRAME_W-1:0]              header_frame_index,
     input logic            [          11:0]              header_chirp,
     input hrs_slot_t       [   N_SLOTS-1:0]              cbuf_be_slots,
+    input logic            [   N_SLOTS-1:0][ W_PEAK-1:0] header_peak_bits,
     // Error queue of hrs_dma, free
     input logic                                          resp_hold,
     // AXI4 subordinate, free under the rules below
@@ -90,6 +91,7 @@ module hrs_dma_burst_formal
       .header_slot          (header_slot),
       .header_frame_index   (header_frame_index),
       .header_chirp         (header_chirp),
+      .header_peak_bits     (header_peak_bits),
       .cbuf_be_slots        (cbuf_be_slots),
       .dma_cbuf_release     (dma_cbuf_release),
       .dma_cbuf_release_slot(dma_cbuf_release_slot),

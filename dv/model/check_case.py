@@ -54,6 +54,8 @@ class Checker:
             self.apb_exp = json.load(f)
         with open(os.path.join(exp, "records.json")) as f:
             self.records = json.load(f)
+        with open(os.path.join(exp, "completions.json")) as f:
+            self.completions = json.load(f)
         image = np.load(os.path.join(exp, "image.npz"))
         self.exp_addr = image["addr"].astype(np.int64)
         self.exp_data = image["data"]
@@ -68,6 +70,7 @@ class Checker:
         except OSError as error:
             self.fail("input", str(error))
             self.stats = {}
+        self.frame_done = self._frame_done()
 
     @staticmethod
     def _read_lines(path):
@@ -109,6 +112,39 @@ class Checker:
                 raise ValueError(f"stats.txt line: {' '.join(parts)}")
             stats[parts[0]] = int(parts[1])
         return stats
+
+    def _frame_done(self):
+        numbers = []
+        for n, parts in enumerate(self._read_lines(os.path.join(self.run_dir, "frame_done.txt"))):
+            if len(parts) != 1:
+                raise ValueError(f"frame_done.txt line {n + 1}: {' '.join(parts)}")
+            numbers.append(int(parts[0]))
+        return numbers
+
+    # ========================================================================
+    # Frame completions
+    # ========================================================================
+
+    def check_frame_done(self):
+        """Frame numbers of the completion strobe against the model's completions.
+
+        The strobe must give the model's completions in order. A completion
+        the model marks unsure (a reset near it) may be present or absent.
+        """
+        got = self.frame_done
+        position = 0
+        for want in self.completions:
+            if position < len(got) and got[position] == want["frame"]:
+                position += 1
+            elif want["sure"]:
+                seen = got[position] if position < len(got) else "none"
+                self.fail("frame_done", f"strobe {position}: frame {seen}, model completes "
+                                        f"frame {want['frame']}")
+                return
+        if position < len(got):
+            self.fail("frame_done", f"strobe {position}: frame {got[position]} after every "
+                                    f"completion of the model")
+        self.note(f"{len(got)} frame completion strobes, model {len(self.completions)}")
 
     # ========================================================================
     # Memory
@@ -662,7 +698,7 @@ class Checker:
             self.fail("input", str(error))
             return self.report()
         for step in (self.check_memory, self.check_apb, self.check_log_scan, self.check_stats,
-                     self.check_figures, self.check_stall_bound):
+                     self.check_frame_done, self.check_figures, self.check_stall_bound):
             try:
                 step()
             except Exception as error:                    # noqa: BLE001

@@ -91,6 +91,7 @@ def write_expected(case, model, result, out):
     save_json(os.path.join(folder, "chirps.json"), chirps)
     save_json(os.path.join(folder, "apb.json"), apb)
     save_json(os.path.join(folder, "records.json"), records)
+    save_json(os.path.join(folder, "completions.json"), result["completions"])
 
     figures = case.info.get("figures", [])
     if "sqnr" in figures or "linearization" in figures:

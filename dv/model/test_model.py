@@ -34,6 +34,19 @@ def test_rnd_and_sat():
     assert numerics.rnd_away(np.array([-2.5, -0.5, 0.5, 1.5, 2.4])).tolist() == [-3, -1, 1, 2, 2]
 
 
+def test_peak_bits():
+    from hrsmodel.output import peak_bits
+    empty = np.zeros((4, 0), dtype=np.int64)
+    assert peak_bits(empty, empty) == 0
+    assert peak_bits(np.array([[0, -1]]), np.array([[-1, 0]])) == 0
+    assert peak_bits(np.array([[1]]), np.array([[-2]])) == 1
+    assert peak_bits(np.array([[-3]]), np.array([[2]])) == 2
+    assert peak_bits(np.array([[-4]]), np.array([[3]])) == 2
+    assert peak_bits(np.array([[4]]), np.array([[0]])) == 3
+    assert peak_bits(np.array([[2 ** 31 - 1]]), np.array([[0]])) == 31
+    assert peak_bits(np.array([[0]]), np.array([[-2 ** 31]])) == 31
+
+
 def test_sincos_against_numpy():
     phase_in = np.arange(1 << numerics.W_PHASE)
     c, s = numerics.sincos(phase_in)

@@ -165,6 +165,9 @@ module hrs_tb_top
   logic                                  m_axi_bvalid;
   logic                                  m_axi_bready;
   logic                                  irq;
+  logic                                  frame_done_valid;
+  logic [31:0]                           frame_done_number;
+  logic                                  active;
 
   // Called on the edge before at_cycle, where m_axi_bvalid still holds the
   // value sampled on that edge
@@ -202,44 +205,47 @@ module hrs_tb_top
       .N_LANES   (N_LANES),
       .LOG2_NMAX (LOG2_NMAX)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axis_tvalid  (s_axis_tvalid),
-      .s_axis_tready  (s_axis_tready),
-      .s_axis_tdata   (s_axis_tdata),
-      .s_axis_tlast   (s_axis_tlast),
-      .seq_frame_pulse(seq_frame_pulse),
-      .seq_chirp_pulse(seq_chirp_pulse),
-      .seq_profile    (seq_profile),
-      .apb_psel       (apb_psel),
-      .apb_penable    (apb_penable),
-      .apb_pwrite     (apb_pwrite),
-      .apb_paddr      (apb_paddr),
-      .apb_pwdata     (apb_pwdata),
-      .apb_pstrb      (apb_pstrb),
-      .apb_pprot      (apb_pprot),
-      .apb_prdata     (apb_prdata),
-      .apb_pready     (apb_pready),
-      .apb_pslverr    (apb_pslverr),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .irq            (irq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tlast     (s_axis_tlast),
+      .seq_frame_pulse  (seq_frame_pulse),
+      .seq_chirp_pulse  (seq_chirp_pulse),
+      .seq_profile      (seq_profile),
+      .apb_psel         (apb_psel),
+      .apb_penable      (apb_penable),
+      .apb_pwrite       (apb_pwrite),
+      .apb_paddr        (apb_paddr),
+      .apb_pwdata       (apb_pwdata),
+      .apb_pstrb        (apb_pstrb),
+      .apb_pprot        (apb_pprot),
+      .apb_prdata       (apb_prdata),
+      .apb_pready       (apb_pready),
+      .apb_pslverr      (apb_pslverr),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .irq              (irq),
+      .frame_done_valid (frame_done_valid),
+      .frame_done_number(frame_done_number),
+      .active           (active)
   );
 
   hrs_port_checker #(
@@ -354,6 +360,38 @@ module hrs_tb_top
   always @(posedge clk) if (cycle >= 0 && irq === 1'b1) irq_cycles++;
 
   // ==========================================================================
+  // Frame completions and reset state
+  // ==========================================================================
+
+  // Every completion strobe in order, judged against the model's completions
+  int unsigned frame_done_numbers[$];
+
+  always @(posedge clk) begin
+    if (frame_done_valid === 1'b1) begin
+      frame_done_numbers.push_back(frame_done_number);
+    end else if (active === 1'b1 && frame_done_valid !== 1'b0) begin
+      tb_error(NAME, $sformatf("frame_done_valid is %b in cycle %0d", frame_done_valid, cycle));
+    end
+  end
+
+  // The block leaves reset on the second rising edge that samples rst_n
+  // high, and active falls with rst_n without waiting for an edge
+  int edges_out_of_reset = 0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) edges_out_of_reset = 0;
+    else if (edges_out_of_reset < 2) edges_out_of_reset++;
+  end
+
+  always @(negedge clk) begin
+    active_a :
+    assert (active === (rst_n === 1'b1 && edges_out_of_reset == 2))
+    else
+      tb_error(NAME, $sformatf("active is %b in cycle %0d, rst_n %b, %0d edges out of reset",
+                               active, cycle, rst_n, edges_out_of_reset));
+  end
+
+  // ==========================================================================
   // Results
   // ==========================================================================
 
@@ -384,8 +422,17 @@ module hrs_tb_top
     return text.substr(0, text.len() - 3);
   endfunction
 
+  function automatic void write_frame_done();
+    int fd;
+    fd = open_run_file("frame_done.txt", NAME);
+    if (fd == 0) return;
+    foreach (frame_done_numbers[i]) $fdisplay(fd, "%0d", frame_done_numbers[i]);
+    $fclose(fd);
+  endfunction
+
   task automatic finish_test(string reason);
     write_stats();
+    write_frame_done();
     $fflush();
     if (reason == "" && error_count == 0) begin
       $display("TEST PASSED (cycle %0d, %0d bursts written)", cycle, bursts_done);

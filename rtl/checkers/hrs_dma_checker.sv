@@ -30,6 +30,10 @@ module hrs_dma_checker
     input logic                              tail_valid,
     input logic                              header_push,
     input hrs_chirp_flags_t                  header_flags,
+    input logic             [    SLOT_W-1:0] header_slot,
+    input logic             [    W_PEAK-1:0] header_peak_bits,
+    input logic                              dma_cbuf_release,
+    input logic             [    SLOT_W-1:0] dma_cbuf_release_slot,
     input logic                              resp_valid,
     input logic                              resp_header,
     input logic                              resp_error
@@ -190,6 +194,40 @@ module hrs_dma_checker
   else $error("%m: accepted bin lost in the input pipeline");
 
   // ==========================================================================
+  // Peak bits
+  // ==========================================================================
+
+  // The peak bits of a slot are read when its header data leaves, so no
+  // other chirp of the slot may push a header before the slot is released
+  logic [N_SLOTS-1:0] header_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_waiting_q <= '0;
+    end else begin
+      if (dma_cbuf_release) header_waiting_q[dma_cbuf_release_slot] <= 1'b0;
+      if (header_push) header_waiting_q[header_slot] <= 1'b1;
+    end
+  end
+
+  peak_slot_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_push |-> !header_waiting_q[header_slot])
+  else $error("%m: header of slot %0d pushed while its last header waits", header_slot);
+
+  peak_bits_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_push |-> header_peak_bits < W_PEAK'(W_OUT))
+  else $error("%m: peak bits %0d past the sign bit", header_peak_bits);
+
+  peak_bits_zero_c :
+  cover property (@(posedge clk) disable iff (!rst_n) header_push && header_peak_bits == '0);
+
+  peak_bits_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      header_push && header_peak_bits == W_PEAK'(W_OUT - 1));
+
+  // ==========================================================================
   // Coverage
   // ==========================================================================
 
@@ -244,32 +282,36 @@ module hrs_dma_checker
 endmodule
 
 bind hrs_dma hrs_dma_checker dma_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_awlen   (m_axi_awlen),
-    .m_axi_awsize  (m_axi_awsize),
-    .m_axi_awburst (m_axi_awburst),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_wstrb   (m_axi_wstrb),
-    .m_axi_wlast   (m_axi_wlast),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .in_valid      (in_valid),
-    .lane_valid_s5 (valid_q[5]),
-    .first_s1      (tag_q[1].first),
-    .valid_s1      (valid_q[1]),
-    .lookup_found  (lookup_found),
-    .frame_allocate(timing_desc_take),
-    .frames_full   (frames_full),
-    .tail_valid    (frames.entry_valid_q[frames.tail_q]),
-    .header_push   (header_push),
-    .header_flags  (cbuf_be_slots[tag_q[5].slot].flags),
-    .resp_valid    (resp_valid),
-    .resp_header   (resp_header),
-    .resp_error    (resp_error)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .m_axi_awaddr         (m_axi_awaddr),
+    .m_axi_awlen          (m_axi_awlen),
+    .m_axi_awsize         (m_axi_awsize),
+    .m_axi_awburst        (m_axi_awburst),
+    .m_axi_awvalid        (m_axi_awvalid),
+    .m_axi_awready        (m_axi_awready),
+    .m_axi_wdata          (m_axi_wdata),
+    .m_axi_wstrb          (m_axi_wstrb),
+    .m_axi_wlast          (m_axi_wlast),
+    .m_axi_wvalid         (m_axi_wvalid),
+    .m_axi_wready         (m_axi_wready),
+    .m_axi_bvalid         (m_axi_bvalid),
+    .m_axi_bready         (m_axi_bready),
+    .in_valid             (in_valid),
+    .lane_valid_s5        (valid_q[5]),
+    .first_s1             (tag_q[1].first),
+    .valid_s1             (valid_q[1]),
+    .lookup_found         (lookup_found),
+    .frame_allocate       (timing_desc_take),
+    .frames_full          (frames_full),
+    .tail_valid           (frames.entry_valid_q[frames.tail_q]),
+    .header_push          (header_push),
+    .header_flags         (cbuf_be_slots[tag_q[5].slot].flags),
+    .header_slot          (tag_q[5].slot),
+    .header_peak_bits     (peak_bits_s5),
+    .dma_cbuf_release     (dma_cbuf_release),
+    .dma_cbuf_release_slot(dma_cbuf_release_slot),
+    .resp_valid           (resp_valid),
+    .resp_header          (resp_header),
+    .resp_error           (resp_error)
 );

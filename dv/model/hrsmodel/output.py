@@ -9,8 +9,18 @@ HEADER_BYTES = 64
 ADDR_MASK = (1 << 32) - 1
 
 
+def peak_bits(bins_i, bins_q):
+    """Smallest L with every kept bin component in -2^L to 2^L - 1."""
+    peak = 0
+    for bins in (bins_i, bins_q):
+        values = np.asarray(bins, dtype=np.int64).astype(np.int32).astype(np.int64)
+        if values.size:
+            peak = max(peak, int(np.where(values < 0, ~values, values).max()))
+    return peak.bit_length()
+
+
 def header_words(frame, chirp, profile, log2n, e_out, samples, kept, bin_first, order,
-                 basis_bank, window_bank, flags, fit=None, bursts=()):
+                 basis_bank, window_bank, flags, fit=None, bursts=(), peak=0):
     fit = fit or {}
     words = [0] * 16
     words[0] = frame & 0xFFFFFFFF
@@ -29,6 +39,7 @@ def header_words(frame, chirp, profile, log2n, e_out, samples, kept, bin_first, 
     for c, count in enumerate(bursts):
         words[8 + c // 4] |= (min(count, 255) & 0xFF) << (8 * (c % 4))
     words[12] = fit.get("residual", 0) & 0xFFFFFFFF
+    words[13] = peak & 0x3F
     return words
 
 

@@ -12,7 +12,7 @@ from .chain import effective_count, exp_of_peak, run_chirp
 from .estimator import ACCEPTED, SEED, Estimator, Tables, Unknown
 from .frontend import LANES, REF_LANE, CondConfig, capture, condition, signed18
 from .mitigation import mitigate_chirp
-from .output import chirp_address, chirp_image, header_words, min_bursts
+from .output import chirp_address, chirp_image, header_words, min_bursts, peak_bits
 from .reference import extract
 from .pool import ENTRIES, PoolEstimate
 
@@ -156,8 +156,9 @@ class TopModel:
 
     def _control(self, clip_info, strays):
         case = self.case
-        st = dict(epochs=[], chirps=[], records=[], reads={}, frames=[], strays=strays,
-                  enable_log=[], apb_times={}, drains={}, decisions=[], table_banks={})
+        st = dict(epochs=[], chirps=[], records=[], completions=[], reads={}, frames=[],
+                  strays=strays, enable_log=[], apb_times={}, drains={}, decisions=[],
+                  table_banks={})
         nmax = 1 << self.nmax_log2
         st["win"] = [np.zeros(nmax, dtype=np.int64), np.zeros(nmax, dtype=np.int64)]
         st["win_written"] = [np.zeros(nmax, dtype=bool), np.zeros(nmax, dtype=bool)]
@@ -323,6 +324,10 @@ class TopModel:
             if chirp["generation"] == st["generation"] and not chirp.get("done_seen"):
                 chirp["cut_by_reset"] = True
         for frame in st["frames"]:
+            # An ended frame may have completed in the block before the reset
+            if (frame["desc"] is not None and frame["ended"] and frame.get("cpl_time") is None
+                    and not frame.get("dead")):
+                st["completions"].append(dict(frame=frame["number"], sure=False))
             frame["dead"] = True
         self._reset_state(st, cycle + length)
         st["frames"].append(st["frame"])
@@ -814,6 +819,11 @@ class TopModel:
                       errors=tuple(frame["error_bursts"]), frame_index=st["frames"].index(frame))
         frame["record"] = record
         frame["cpl_time"] = self.now
+
+        # The write times are estimates, so a reset soon after may come
+        # before the completion in the block
+        near = any(self.now <= t <= self.now + RELEASE_SLACK for t in self.reset_times)
+        st["completions"].append(dict(frame=frame["number"], sure=not near))
         if frame["desc"]["irq"]:
             self._irq("FRAME_DONE")
         if len(st["cpl_q"]) < R.CPL_DEPTH:
@@ -1333,6 +1343,7 @@ class TopModel:
             words = header_words(rec["frame"], rec["chirp"], rec["profile"], rec["log2n"],
                                  e_out, rec["samples"], rec["kept"], rec["bin_first"],
                                  rec["order"], rec["basis_bank"], rec["window_bank"],
-                                 rec["flags"], fit=fit, bursts=rec["bursts"])
+                                 rec["flags"], fit=fit, bursts=rec["bursts"],
+                                 peak=peak_bits(bins_i, bins_q))
             rec["header"] = words
             rec["image"] = chirp_image(rec["desc"], rec["chirp"], words, bins_i, bins_q)

@@ -372,9 +372,19 @@ module tb_dma
   // Stimulus
   // ==========================================================================
 
+  // Bits a bin component needs beside its sign
+  function automatic int component_bits(input logic [W_OUT-1:0] value);
+    logic [W_OUT-1:0] magnitude;
+    int bits;
+    magnitude = value[W_OUT-1] ? ~value : value;
+    bits = 0;
+    for (int b = 0; b < W_OUT; b++) if (magnitude[b]) bits = b + 1;
+    return bits;
+  endfunction
+
   function automatic logic [31:0] header_word(input hrs_slot_t slot,
                                               input logic [MAX_CHANNELS-1:0][7:0] bursts,
-                                              input int w, input int kept);
+                                              input int w, input int kept, input int peak);
     hrs_chirp_rec_t rec;
     logic [31:0] word;
     rec  = slot.rec;
@@ -400,6 +410,7 @@ module tb_dma
       7: word = {slot.fit.fit_id, 7'h0, slot.fit.reject_cause};
       8, 9, 10, 11: word = bursts[4*(w-8)+:4];
       12: word = slot.fit.residual;
+      13: word = 32'(peak);
       default: word = '0;
     endcase
     return word;
@@ -434,6 +445,8 @@ module tb_dma
     int log2n, n, first, count, kept, beats;
     logic [31:0] a;
     logic [AXI_DATA_W-1:0] header;
+    logic [N_LANES-1:0][2*W_OUT-1:0] chirp_bins[$];
+    int shift, peak;
 
     // Free slot
     slot_index = -1;
@@ -464,6 +477,26 @@ module tb_dma
     slot.exp_chirp = -W_EXP'(3 + $urandom % 18);
     for (int c = 0; c < MAX_CHANNELS; c++) bursts[c] = 8'($urandom);
 
+    // Bins of every group, scaled so that the peak bits take every value
+    // from 0 (all components 0 or -1) to W_OUT - 1
+    case (chirp_id % 4)
+      0: shift = 0;
+      1: shift = W_OUT - 1;
+      default: shift = $urandom % W_OUT;
+    endcase
+    peak = 0;
+    for (int k = 0; k < GROUPS * kept; k++) begin
+      logic [N_LANES-1:0][2*W_OUT-1:0] data;
+      for (int l = 0; l < N_LANES; l++) begin
+        for (int part = 0; part < 2; part++) begin
+          data[l][part*W_OUT+:W_OUT] = W_OUT'($signed($urandom) >>> shift);
+          if (component_bits(data[l][part*W_OUT+:W_OUT]) > peak)
+            peak = component_bits(data[l][part*W_OUT+:W_OUT]);
+        end
+      end
+      chirp_bins.push_back(data);
+    end
+
     // Expected image
     a = {desc.base[31:6], 6'b0} + 32'(chirp) * {desc.chirp_stride[31:6], 6'b0};
     beats = (kept + 3) / 4;
@@ -474,7 +507,7 @@ module tb_dma
     number_of_chirp[chirp_id] = chirp;
     for (int w = 0; w < 16; w++) header[32*(w%8)+:32] = 0;
     for (int h = 0; h < 2; h++) begin
-      for (int w = 0; w < 8; w++) header[32*w+:32] = header_word(slot, bursts, 8 * h + w, kept);
+      for (int w = 0; w < 8; w++) header[32*w+:32] = header_word(slot, bursts, 8 * h + w, kept, peak);
       expect_mem[((a>>5)+h)&BEAT_MASK] = header;
       beat_chirp[((a>>5)+h)&BEAT_MASK] = chirp_id;
       beat_is_header[((a>>5)+h)&BEAT_MASK] = 1'b1;
@@ -508,7 +541,7 @@ module tb_dma
       for (int i = 0; i < kept; i++) begin
         hrs_block_sb_t sb;
         logic [N_LANES-1:0][2*W_OUT-1:0] data;
-        for (int l = 0; l < N_LANES; l++) data[l] = {$urandom, $urandom};
+        data = chirp_bins[g*kept+i];
         sb = '0;
         sb.first = i == 0;
         sb.last = i == kept - 1;

@@ -55,6 +55,10 @@ listed under "Release sign-off" below.
   raised-cosine or interpolation repair between averaged anchors.
 - Window table, exponent alignment, bin span selection, chirp-major output
   with a 64-byte header per chirp, frame descriptors and completion records.
+  The header gives the bits the chirp's largest bin needs (PEAK_BITS).
+- Outputs for a frame processor: a strobe with the frame number in the cycle
+  each completion record is pushed, and `active`, low while the block is in
+  reset.
 - APB4 registers with shadow copies applied at the frame pulse, a 16-entry
   error log, counters and a level interrupt. Every place where two requests
   meet on one queue, register or bank has a stated outcome in the interface
