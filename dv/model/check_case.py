@@ -116,9 +116,9 @@ class Checker:
     def _frame_done(self):
         numbers = []
         for n, parts in enumerate(self._read_lines(os.path.join(self.run_dir, "frame_done.txt"))):
-            if len(parts) != 1:
+            if len(parts) != 2:
                 raise ValueError(f"frame_done.txt line {n + 1}: {' '.join(parts)}")
-            numbers.append(int(parts[0]))
+            numbers.append((int(parts[0]), int(parts[1])))
         return numbers
 
     # ========================================================================
@@ -128,23 +128,33 @@ class Checker:
     def check_frame_done(self):
         """Frame numbers of the completion strobe against the model's completions.
 
-        The strobe must give the model's completions in order. A completion
-        the model marks unsure (a reset near it) may be present or absent.
+        The strobe must give the model's completions in order, each after as
+        many resets as in the model. A completion
+        the model marks unsure (a reset near it) may be present or absent,
+        so the run must equal the model's list with some unsure ones left
+        out.
         """
         got = self.frame_done
-        position = 0
-        for want in self.completions:
-            if position < len(got) and got[position] == want["frame"]:
-                position += 1
-            elif want["sure"]:
-                seen = got[position] if position < len(got) else "none"
-                self.fail("frame_done", f"strobe {position}: frame {seen}, model completes "
-                                        f"frame {want['frame']}")
-                return
-        if position < len(got):
-            self.fail("frame_done", f"strobe {position}: frame {got[position]} after every "
-                                    f"completion of the model")
-        self.note(f"{len(got)} frame completion strobes, model {len(self.completions)}")
+        want = self.completions
+
+        # reach[i][j]: the first i model completions can give the first j strobes
+        reach = [[False] * (len(got) + 1) for _ in range(len(want) + 1)]
+        reach[0][0] = True
+        for i, entry in enumerate(want):
+            for j in range(len(got) + 1):
+                if not reach[i][j]:
+                    continue
+                if not entry["sure"]:
+                    reach[i + 1][j] = True
+                if j < len(got) and got[j] == (entry["frame"], entry["generation"]):
+                    reach[i + 1][j + 1] = True
+        if not reach[len(want)][len(got)]:
+            model = [(e["frame"], e["generation"], "sure" if e["sure"] else "unsure")
+                     for e in want]
+            self.fail("frame_done", f"strobes give (frame, resets) {got[:MAX_REPORT]}, the "
+                                    f"model completes {model[:MAX_REPORT]}")
+        self.note(f"{len(got)} frame completion strobes, model {len(want)} "
+                  f"({sum(1 for e in want if not e['sure'])} unsure)")
 
     # ========================================================================
     # Memory

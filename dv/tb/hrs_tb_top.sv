@@ -363,12 +363,18 @@ module hrs_tb_top
   // Frame completions and reset state
   // ==========================================================================
 
-  // Every completion strobe in order, judged against the model's completions
-  int unsigned frame_done_numbers[$];
+  // Every completion strobe in order, with the number of resets before it,
+  // judged against the model's completions
+  int unsigned frame_done_numbers    [$];
+  int          frame_done_generations[$];
+  int          generation = -1;
+
+  always @(negedge rst_n) generation++;
 
   always @(posedge clk) begin
     if (frame_done_valid === 1'b1) begin
       frame_done_numbers.push_back(frame_done_number);
+      frame_done_generations.push_back(generation);
     end else if (active === 1'b1 && frame_done_valid !== 1'b0) begin
       tb_error(NAME, $sformatf("frame_done_valid is %b in cycle %0d", frame_done_valid, cycle));
     end
@@ -426,7 +432,8 @@ module hrs_tb_top
     int fd;
     fd = open_run_file("frame_done.txt", NAME);
     if (fd == 0) return;
-    foreach (frame_done_numbers[i]) $fdisplay(fd, "%0d", frame_done_numbers[i]);
+    foreach (frame_done_numbers[i])
+      $fdisplay(fd, "%0d %0d", frame_done_numbers[i], frame_done_generations[i]);
     $fclose(fd);
   endfunction
 

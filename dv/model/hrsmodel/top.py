@@ -327,7 +327,8 @@ class TopModel:
             # An ended frame may have completed in the block before the reset
             if (frame["desc"] is not None and frame["ended"] and frame.get("cpl_time") is None
                     and not frame.get("dead")):
-                st["completions"].append(dict(frame=frame["number"], sure=False))
+                st["completions"].append(dict(frame=frame["number"],
+                                              generation=st["generation"], sure=False))
             frame["dead"] = True
         self._reset_state(st, cycle + length)
         st["frames"].append(st["frame"])
@@ -823,7 +824,8 @@ class TopModel:
         # The write times are estimates, so a reset soon after may come
         # before the completion in the block
         near = any(self.now <= t <= self.now + RELEASE_SLACK for t in self.reset_times)
-        st["completions"].append(dict(frame=frame["number"], sure=not near))
+        st["completions"].append(dict(frame=frame["number"], generation=st["generation"],
+                                      sure=not near))
         if frame["desc"]["irq"]:
             self._irq("FRAME_DONE")
         if len(st["cpl_q"]) < R.CPL_DEPTH:
