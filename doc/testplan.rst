@@ -42,7 +42,10 @@ log     error-log records, completion records and counters read over APB
         match the model
 axi     the memory checker and model (burst shape, handshakes, outstanding
         bursts, ``wlast``, strobes)
-ports   the port checker (reset rules, ``tready`` high out of reset)
+ports   the port checker (reset rules, ``tready`` high out of reset) and
+        the testbench's assertion on ``active``
+strobe  the frame numbers of the completion strobe, in order and with the
+        resets before each, match the model's completions
 figure  a measured figure against its target
 cover   a cover statement counted by ``make coverage``, for an event
 bound   the bound assertion checkers of the units and of ``hrs_top``
@@ -380,6 +383,7 @@ The output DMA features are listed below.
 feature                                       case               check       status
 ============================================  =================  ==========  ======
 header layout and reserved words zero         top_basic_large    image       case
+PEAK_BITS in header word 13                   every case         image       case
 chirp and channel strides                     top_mem_errors     image       case
 addresses wrap at 2^32                        top_addr_wrap      image, axi  case
 low bits of BASE and the strides ignored      top_addr_wrap      image       case
@@ -398,6 +402,8 @@ memory backpressure stalls without loss       top_long_stall,    image, log  cas
 descriptor queue of four, DESC_EMPTY          top_regs           log         case
 completion record, order, queue full          top_regs           log         case
 completion lost on a full queue, CPL_OVF      top_frame_full     log         case
+completion strobe with the frame number, for  every case,        strobe      case
+every pushed record, lost ones included       top_frame_full
 frame end on COUNT, next pulse, ENABLE clear  top_flags,         log         case
                                               top_mem_errors
 frame pulse with eight frames awaiting        top_frame_full     image, log  case
@@ -535,6 +541,8 @@ feature                                        case             check       stat
 =============================================  ===============  ==========  ======
 outputs low in reset and for two edges after   every case       ports       case
 release
+``active`` low from ``rst_n`` low until the    every case       ports       case
+second edge after release, high after it
 everything returns to reset values             top_reset        apb, image  case
 writes in flight abandoned, subordinate reset  top_reset,       axi         case
                                                top_reset_waits

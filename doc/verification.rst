@@ -415,7 +415,11 @@ M0040 to M0042 were re-pointed at their moved statements. M0034 is waived in
 ``dv/mutants_waived.tsv`` with its reason, and no equivalence proof was run
 for it. Every other row is killed by its test. Two rows, M0017 and M0019,
 left the table earlier when their lines moved into ``hrs_phase_rotate``, and
-M0031 and M0032 were drawn in their place.
+M0031 and M0032 were drawn in their place. Rows M0062 to M0066 were drawn
+with ``--since`` from the lines new in the estimator's record queue, the
+output DMA's peak bits and the outputs of ``hrs_top``. M0065 names the unit
+``top``, which is not among the units that CI runs, so it runs only with
+``make mutants UNITS=top``.
 
 4 Coverage
 ==========

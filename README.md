@@ -249,6 +249,11 @@ own checks (the PDK has no other sign-off deck here).
   cases check that every record is read or counted in CNT_LOG_LOST.
 - A frame refused a descriptor by a full frame table and holding no chirp
   leaves no error record. CNT_FRAME_FULL counts it, with no interrupt.
+- The model's write and completion times are estimates. A completion that
+  the model places less than 2,000 cycles before a reset, or a frame that
+  has ended but not completed when a reset comes, may give a
+  `frame_done_valid` strobe or not, and the checker accepts either. Every
+  other completion strobe is judged in order against the model.
 - Verilator 5.052 zero-extends a signed size cast in the reference
   extractor when the estimator is elaborated in the same design. The RTL
   sign-extends by replication there, and an assertion checks the step. A
