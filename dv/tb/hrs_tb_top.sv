@@ -371,12 +371,17 @@ module hrs_tb_top
 
   always @(negedge rst_n) generation++;
 
+  // The first edge is not judged, because flops behind a synchronizer that
+  // starts low keep their start values until it
   always @(posedge clk) begin
-    if (frame_done_valid === 1'b1) begin
-      frame_done_numbers.push_back(frame_done_number);
-      frame_done_generations.push_back(generation);
-    end else if (active === 1'b1 && frame_done_valid !== 1'b0) begin
-      tb_error(NAME, $sformatf("frame_done_valid is %b in cycle %0d", frame_done_valid, cycle));
+    if (cycle > -INITIAL_RESET) begin
+      if (frame_done_valid === 1'b1 && active === 1'b1) begin
+        frame_done_numbers.push_back(frame_done_number);
+        frame_done_generations.push_back(generation);
+      end else if (frame_done_valid !== 1'b0) begin
+        tb_error(NAME, $sformatf("frame_done_valid is %b in cycle %0d with active %b",
+                                 frame_done_valid, cycle, active));
+      end
     end
   end
 
