@@ -55,6 +55,10 @@ listed under "Release sign-off" below.
   raised-cosine or interpolation repair between averaged anchors.
 - Window table, exponent alignment, bin span selection, chirp-major output
   with a 64-byte header per chirp, frame descriptors and completion records.
+  The header gives the bits the chirp's largest bin needs (PEAK_BITS).
+- Outputs for a frame processor: a strobe with the frame number in the cycle
+  each completion record is pushed, and `active`, low while the block is in
+  reset.
 - APB4 registers with shadow copies applied at the frame pulse, a 16-entry
   error log, counters and a level interrupt. Every place where two requests
   meet on one queue, register or bank has a stated outcome in the interface
@@ -246,19 +250,11 @@ own checks (the PDK has no other sign-off deck here).
   cases check that every record is read or counted in CNT_LOG_LOST.
 - A frame refused a descriptor by a full frame table and holding no chirp
   leaves no error record. CNT_FRAME_FULL counts it, with no interrupt.
-- Under a storm of chirp-timing records the estimator's own records can be
-  lost. Each is counted in CNT_LOG_LOST and sets LOG_OVF. The estimator's
-  four-record queue refuses a record when it is full even in the cycle in
-  which the register file takes its oldest record, unlike the register
-  file's own queues and chirp timing's, which keep such a push. The
-  estimator document states this rule, so the record is counted, never lost
-  silently. The change to keep it (push when full in the cycle of a pop, as
-  `hrs_fifo` allows) was tried and not kept, because it would have left the
-  estimator's layout, the gate-level runs and the synthesis figures of this
-  release describing other RTL.
-- The wires between the four modules of the chirp buffer keep the names
-  they had inside one module rather than the source_destination_meaning
-  rule.
+- The model's write and completion times are estimates. A completion that
+  the model places less than 2,000 cycles before a reset, or a frame that
+  has ended but not completed when a reset comes, may give a
+  `frame_done_valid` strobe or not, and the checker accepts either. Every
+  other completion strobe is judged in order against the model.
 - Verilator 5.052 zero-extends a signed size cast in the reference
   extractor when the estimator is elaborated in the same design. The RTL
   sign-extends by replication there, and an assertion checks the step. A
