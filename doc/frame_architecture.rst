@@ -128,7 +128,7 @@ signal                     from   type                    meaning
 =========================  =====  ======================  =========================================
 turn_fetch_half_free       turn   logic [1:0]             the half can be filled
 fetch_turn_beat_valid      fetch  logic                   one read beat
-fetch_turn_beat            fetch  hrs_tile_beat_t         its place and shift
+fetch_turn_beat            fetch  hrs_tile_beat_t         its copy, place and shift
 fetch_turn_beat_data       fetch  logic [255:0]           four range words, bin 4i + j in bits
                                                           64j + 63 to 64j, zeroed on error
 fetch_turn_tile_valid      fetch  logic                   the half holds a complete tile, after

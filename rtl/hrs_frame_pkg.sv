@@ -163,6 +163,7 @@ package hrs_frame_pkg;
   // One read beat into the tile buffer
   typedef struct packed {
     logic                     half;
+    logic [COPY_W-1:0]        copy;            // job copy, which sets M
     logic [CHIRP_W-1:0]       chirp;
     logic [FP_CHANNEL_W-1:0]  channel;
     logic [TILE_BEAT_W-1:0]   beat;            // four bins a beat
