@@ -5,6 +5,7 @@
 // ============================================================================
 // Units
 // ============================================================================
+rtl/hrs_corner_turn.sv
 
 // ============================================================================
 // Top
