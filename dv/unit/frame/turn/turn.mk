@@ -1,0 +1,34 @@
+# ----------------------------------------------------------------------------
+# turn.mk : unit tests of the corner turn
+# ----------------------------------------------------------------------------
+
+TURN_FILES := -f rtl/hrs_frame.f -f rtl/hrs_frame_checkers.f dv/unit/frame/turn/tb_turn.sv
+TURN_GEN   := python3 dv/unit/frame/turn/gen_turn.py
+
+TESTS += turn_large
+turn_large_TOP   := tb_turn_large
+turn_large_FILES := $(TURN_FILES) dv/unit/frame/turn/tb_turn_large.sv
+turn_large_PRE   := $(TURN_GEN) --build large --jobs full --seed 31 --out @TEST@
+turn_large_ARGS  := +seed=31 +stall=20 +cases=@TEST@
+turn_large_DUT   := hrs_corner_turn
+
+TESTS += turn_small
+turn_small_TOP   := tb_turn_small
+turn_small_FILES := $(TURN_FILES) dv/unit/frame/turn/tb_turn_small.sv
+turn_small_PRE   := $(TURN_GEN) --build small --jobs full --seed 32 --out @TEST@
+turn_small_ARGS  := +seed=32 +stall=20 +cases=@TEST@
+turn_small_DUT   := hrs_corner_turn
+
+TESTS += turn_large_stall
+turn_large_stall_TOP   := tb_turn_large
+turn_large_stall_FILES := $(TURN_FILES) dv/unit/frame/turn/tb_turn_large.sv
+turn_large_stall_PRE   := $(TURN_GEN) --build large --jobs stall --seed 33 --out @TEST@
+turn_large_stall_ARGS  := +seed=33 +stall=70 +cases=@TEST@
+turn_large_stall_DUT   := hrs_corner_turn
+
+TESTS += turn_small_stall
+turn_small_stall_TOP   := tb_turn_small
+turn_small_stall_FILES := $(TURN_FILES) dv/unit/frame/turn/tb_turn_small.sv
+turn_small_stall_PRE   := $(TURN_GEN) --build small --jobs stall --seed 34 --out @TEST@
+turn_small_stall_ARGS  := +seed=34 +stall=70 +cases=@TEST@
+turn_small_stall_DUT   := hrs_corner_turn
