@@ -72,39 +72,47 @@ turn_fft_sb                out    hrs_dop_sb_t                    block sideband
 3.1 Banks
 ---------
 
-Each half is split into 4P banks, one for every pair of bin phase j = b mod
-4 and lane l = c mod P. A beat carries four bins of one chirp and one
-channel, which land in the four banks of its lane, and a read of P channels
-of one bin and one chirp takes the P banks of its bin phase. Neither side
-ever needs two words of one bank in a cycle, and the two halves are separate
-RAMs, so the fetch writing one half never meets the read side in the other.
+A tile word is ``{q, i}``, 24 bits each. A bank row holds two words, those
+of bins 2m and 2m + 1 of one beat, one chirp and one channel, so a row is
+96 bits. Each half is split into 2P banks, one for every pair m = bit 1 of
+the bin and lane l = c mod P. A beat carries four bins of one chirp and one
+channel and writes one whole row into each of the two banks of its lane. A
+read of P channels of one bin and one chirp takes the P banks of the bin's
+pair and keeps the word of bit 0 of the bin. Neither side ever needs two
+rows of one bank in a cycle, no write needs a mask, and the two halves are
+separate RAMs, so the fetch writing one half never meets the read side in
+the other.
 
-The bank sizes are listed below. Each bank is an ``hrs_ram_sp`` of 38-bit
-words, which the RAM wrapper maps to fakeram7_2048x39 macros.
+Each bank is an ``hrs_ram_sp``, and the RAM wrapper picks the macro tiling
+of least area. The bank sizes and the resulting macros are listed below.
 
-=======  =====  ============  =============  =================
-build    banks  words a bank  macros a bank  macros a half
-=======  =====  ============  =============  =================
-large    8      4,096         2              16
-small    4      2,048         1              4
-=======  =====  ============  =============  =================
+=======  =====================  ============  ====================  =================
+build    banks a half           rows a bank   macros a bank         macros a half
+=======  =====================  ============  ====================  =================
+large    4                      4,096         48 fakeram7_256x32    192
+small    2                      2,048         24 fakeram7_256x32    48
+=======  =====================  ============  ====================  =================
+
+The 96-bit row fills three 32-bit macros exactly, where a fakeram7_2048x39
+tiling of the same rows would waste 21 of every 117 bits.
 
 3.2 Word address
 ----------------
 
-Word (b, k, c) of a tile, bin b, chirp k and channel c, is held in bank
-(b mod 4) P + (c mod P) at the address::
+Word (b, k, c) of a tile, bin b, chirp k and channel c, is held in the
+bank of pair floor(b / 2) mod 2 and lane c mod P, in the row::
 
     A = floor(b / 4) x M x C / P + k x C / P + floor(c / P)
 
-where M is the job's chirp count. The tile plan keeps G x M x C within the
-half, so A stays below the bank size. A beat with beat index i writes its
-four words at the same address, with b = 4i + j. The read side steps A by
-C / P from one chirp to the next and by M x C / P from one group of four bins
-to the next, so it needs no multiplier.
+where M is the job's chirp count, and in the upper half of the row when b
+is odd. The tile plan keeps G x M x C within the half, so A stays below the
+bank size. A beat with beat index i writes its two rows at the same address.
+The read side steps A by C / P from one chirp to the next and by M x C / P
+from one group of four bins to the next, so it needs no multiplier. The
+words of a last beat beyond the tile's bin count are written but never read.
 
-A word is stored as ``{q, i}``, 19 bits each. The bins of a last beat beyond
-the tile's bin count are written but never read.
+A beat carries its job copy (``hrs_tile_beat_t.copy``), from which the write
+side takes M.
 
 4 Write Side
 ============
@@ -113,31 +121,29 @@ the tile's bin count are written but never read.
 -------------
 
 Every component w of a range word (I in the low 32 bits, Q in the high 32
-bits) is aligned with the beat's shift s::
+bits) is aligned with the beat's shift s as the interface datasheet,
+section 3.1, gives::
 
-    a = rnd(w, s)     for 1 <= s <= 32
-    a = w x 2^(-s)    for s <= 0
-    a = 0             for s >= 33
+    a = sat(rnd(w, s), 24)
 
-and saturated to the 19-bit range -2^18 to 2^18 - 1. A word inside its
-chirp's PEAK_BITS is never saturated (the interface datasheet, section 3.1,
-bounds it by 2^17). The saturation only keeps a word that breaks that bound
-in range, so that no later stage can overflow.
-
-Both cases use one shifter. It forms ``y = w >>> (s - 1)`` for s >= 1 and
-``y = w x 2^(1 - s)`` for s <= 0, the left shift clamped to 20, and the
-result is ``(y + 1) >>> 1``. A left shift of 20 saturates every non-zero
-word, so the clamp changes no result.
+Both directions use one shifter. It forms ``y = w >>> (s - 1)`` for
+1 <= s <= 32, ``y = w x 2^(1 - s)`` for s <= 0 with the left shift clamped
+to 25, and y = 0 for s >= 33. The result is ``(y + 1) >>> 1``, and the
+saturation bounds are compared on y (a value above 2^23 - 1 is
+y >= 2^24 - 1, one below -(2^23 - 1) is y <= -2^24), so the compares run
+beside the rounding add. A left shift of 25 saturates every non-zero word,
+so the clamp changes no result.
 
 4.2 Bin peak
 ------------
 
 For every bin of the tile the unit keeps bitlen(pk_b), where pk_b is the
 largest absolute aligned component written for that bin. The bit length of
-the largest value equals the largest bit length, so a 5-bit maximum per bin
-is enough. The read side turns it into::
+the largest value equals that of the bitwise or of all values, so each beat
+adds the or of the magnitudes of I and Q of a word, and a 5-bit maximum per
+bin is kept. The read side turns it into::
 
-    n_b = 17 - bitlen(pk_b)     for 1 <= bitlen(pk_b) <= 17, else 0
+    n_b = 22 - bitlen(pk_b)     for 1 <= bitlen(pk_b) <= 22, else 0
 
 A beat marked with an error sets the half's read-error flag. The peaks and
 the flag of a half are cleared when the half is freed.
@@ -151,15 +157,17 @@ the half's RAM from cycle t + 4 and in the bin peaks from cycle t + 5.
 =======  ====================================================================
 stage    operation
 =======  ====================================================================
-w1       beat registered, M x C / P of its copy, low part of the address
+w1       beat registered, shift decoded, M x C / P of its copy, low part of
+         the address
 w2       shift to y, beat index times M x C / P
 w3       ``(y + 1) >>> 1`` and saturation, full address, RAM write
-w4       absolute values of the eight components
+w4       magnitudes of I and Q of each word, or-ed, and the bin peak update
 =======  ====================================================================
 
 ``fetch_turn_tile_valid`` passes through the same four stages, so a tile
 becomes readable only after its last beat is in the RAM and in the peaks.
-Readable tiles wait in a two-entry queue in the order they completed.
+Readable tiles wait in a two-entry queue (``hrs_fifo``) in the order they
+completed, so the fetch may fill the halves in any order.
 
 5 Read Side
 ===========
@@ -176,6 +184,12 @@ that is every used chirp, channel and bin below the tile's bin count, is
 read exactly once. The next tile follows the last sample of a tile in the
 next advance when it is readable.
 
+The Doppler FFT needs N1 - N2 idle advances between a block of N1 points and
+a following block of N2 < N1 points (the interface datasheet, section 2.5).
+The read side counts the advances in which it gives no sample since its
+last sample, and holds the first sample of a smaller block until the count
+reaches N1 - N2.
+
 5.2 Normalization and window
 ----------------------------
 
@@ -185,8 +199,10 @@ Each sample becomes::
 
 where WIN[n] is entry n of the job's window bank, read through
 ``turn_regs_win_addr`` = {WIN_BANK, n}. With a inside its bounds a << n_b
-lies within -2^17 to 2^17 and x within 19 bits. A saturated a has n_b = 0,
-and x still fits the 20 bits of W_DIN.
+lies within -2^22 to 2^22. A saturated a has n_b = 0, so a << n_b always
+fits the 24-bit word and x fits the 25 bits of W_DIN. The product is formed
+in two parts, the upper 12 bits and the lower 12 bits of the shifted word
+each times the 18-bit entry, and added in the next stage.
 
 5.3 Sideband
 ------------
@@ -221,14 +237,16 @@ stalls. The stages are listed below.
 =======  ====================================================================
 stage    operation
 =======  ====================================================================
-r0       bin, group and sample counters, lookup addresses, RAM address
-r1       chirp-table and window answers taken
+r0       bin, group and sample counters, lookup addresses, RAM address,
+         FFT size gap
+r1       chirp-table and window answers taken, n_b and sideband formed
 r2       used flag and window entry registered, RAM read
-r3       RAM word of the bin phase and half selected
-r4       word, zero when not read, n_b and window entry registered
+r3       row of the pair and half selected
+r4       word of the row, zero when not read
 r5       shift left by n_b
-r6       product with the window entry, 20 x 19 bits signed
-r7       ``rnd(p, 17)``, output registers
+r6       two partial products with the window entry
+r7       sum of the partial products
+r8       ``rnd(p, 17)``, output registers
 =======  ====================================================================
 
 6 Half Ownership
@@ -250,25 +268,75 @@ zeros with n_b = 0.
 ========
 
 The bound checker ``hrs_corner_turn_checker`` carries the assertions below.
-The ones marked formal are also proved by ``dv/formal/hrs_corner_turn.sby``
-on a tile of four bins, two chirps and one channel group.
+The ones marked proved are also immediate assertions of the harness
+``dv/formal/hrs_corner_turn_formal.sv``, proved unbounded by PDR on a tile
+of four bins, two chirps (M of 1 or 2, chosen freely and held) and one
+channel group of two lanes, with N_D = 2, the RAM read data cut free and a
+fetch model that fills a free half with every used chirp and channel in any
+order. The ones marked assumed are rules of that fetch model.
 
-=======================================================  ===========
-assertion                                                formal
-=======================================================  ===========
-a beat only goes to a free half                          assumed
-a RAM write never meets a half that the read side owns   yes
-a RAM read only goes to a half that holds a complete     yes
-tile
-every word of a tile is read exactly once before the     yes
-half is freed
-a tile is only given for a half that is not held         assumed
-a read and a write never meet on one bank                yes
-the tile queue never overflows                           yes
-the RAM address stays inside the bank                    no
-the output sideband is constant over a block and a       no
-block has N_D samples
-=======================================================  ===========
+=========================================================  ===========
+assertion                                                  proof
+=========================================================  ===========
+a beat only goes to a free half                            assumed
+a tile is only given for a half that is free               assumed
+a RAM write never meets a half that the read side holds    proved
+a RAM read only goes to a half that holds a complete tile  proved
+a readable half is never shown free                        proved
+a read and a write never meet on one bank                  proved
+the tile queue never overflows                             proved
+no word is read twice before its half is freed             proved
+only words of the tile are read                            proved
+every word of the tile is read before its half is freed    proved
+the write address stays inside the bank                    no
+first and last flags, N_D samples a block, no gap inside   no
+a block, sideband constant over a block
+a smaller block follows a larger one after N1 - N2 idle    no
+advances
+=========================================================  ===========
 
-In simulation the exactly-once check is a scoreboard of one bit per word,
-written and read, per half. The proof tracks one freely chosen word instead.
+In simulation the exactly-once checks are a scoreboard of one written and
+one read bit per word of both halves. The proof tracks one freely chosen
+word instead. Its reachability task reaches a tracked word read and its
+half freed, both halves readable at once, and a half refilled and read
+again.
+
+8 Verification
+==============
+
+The unit tests run on both simulators with expected samples and sidebands
+from ``dv/unit/frame/turn/turn_ref.py``, written from the interface
+datasheet, sections 3.1 and 3.2. The fetch model fills a random free half,
+with beats in the order of the interface datasheet, section 2.5, random gaps
+and a random delay of one to three cycles before the tile. ``cell_dop_en``
+is low at random in the given share of cycles. The tests are listed below.
+
+====================  =====  ======  =========================================
+test                  build  stall   jobs (M, N_D, R)
+====================  =====  ======  =========================================
+turn_large            large  20 %    (32, 32, 70), (5, 16, 9), (100, 128, 25),
+                                     (512, 512, 5), (16, 16, 4) all missing,
+                                     (3, 64, 7) with words beyond PEAK_BITS,
+                                     (1, 16, 3)
+turn_small            small  20 %    the same
+turn_large_stall      large  70 %    (24, 32, 36), (7, 16, 5) all missing,
+                                     (60, 64, 10), (2, 16, 6) with words
+                                     beyond PEAK_BITS
+turn_small_stall      small  70 %    the same
+====================  =====  ======  =========================================
+
+Every job marks about a fifth of its chirps missing, takes shifts from -22
+to 33 per chirp, scales the words of each bin so that peaks of every bit
+length occur, and marks about one beat in a hundred with an error. Jobs
+alternate between the two copies, and a smaller N_D follows a larger one, so
+the FFT size gap is taken.
+
+9 Known Issues
+==============
+
+- The RAM wrapper picks 256-row macros by area, which gives 192 macros a
+  half in the large build. A tiling of fakeram7_2048x39 macros, three wide,
+  would take 24 a half (6 in the small build) for about 22 % more macro
+  area, but the wrapper has no way to request a shape.
+- The unit has not been synthesized or laid out, so its timing at 3.125 ns
+  is a design estimate only.
