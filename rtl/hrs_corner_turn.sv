@@ -191,7 +191,6 @@ module hrs_corner_turn
   logic                                           half_w3;
   logic        [     LANE_W-1:0]                  lane_w3;
   logic        [TILE_BEAT_W-1:0]                  beat_w3;
-  logic        [BANK_ADDR_W-1:0]                  write_addr_w3;
   logic signed [            3:0][1:0][W_TILE-1:0] aligned_w3;
 
   // The bounds are compared on y, so the compares run beside the add
@@ -218,10 +217,9 @@ module hrs_corner_turn
 
   always_ff @(posedge clk) begin
     if (beat_valid_w2) begin
-      half_w3       <= half_w2;
-      lane_w3       <= lane_w2;
-      beat_w3       <= beat_w2;
-      write_addr_w3 <= BANK_ADDR_W'(offset_w2 + low_w2);
+      half_w3 <= half_w2;
+      lane_w3 <= lane_w2;
+      beat_w3 <= beat_w2;
       for (int word = 0; word < 4; word++) begin
         for (int part = 0; part < 2; part++) begin
           aligned_w3[word][part] <= round_saturate(pre_w2[word][part]);
@@ -532,7 +530,7 @@ module hrs_corner_turn
   logic        [   BITLEN_W-1:0] r0_shift;
   hrs_dop_sb_t                   r0_sb;
 
-  assign r0_peak_bits = peak_bits_q[r0_half][BEAT_ROW_W'(r0_bin>>2)][r0_bin[1:0]];
+  assign r0_peak_bits = peak_bits_q[r0_half][BEAT_ROW_W'({1'b0, r0_bin}>>2)][r0_bin[1:0]];
   assign r0_shift = r0_peak_bits != '0 && r0_peak_bits <= BITLEN_W'(TILE_ALIGN)
       ? BITLEN_W'(TILE_ALIGN) - r0_peak_bits : '0;
 
@@ -590,16 +588,15 @@ module hrs_corner_turn
   // Read side, r2: RAM read
   // ==========================================================================
 
-  logic                          r2_valid;
-  logic                          r2_read;
-  logic                          r2_half;
-  logic                          r2_pair;
-  logic                          r2_pick;
-  logic                          r2_tile_end;
-  logic        [BANK_ADDR_W-1:0] read_addr_r2;
-  logic        [   BITLEN_W-1:0] r2_shift;
-  logic        [   W_DWCOEF-1:0] r2_coef;
-  hrs_dop_sb_t                   r2_sb;
+  logic                       r2_valid;
+  logic                       r2_read;
+  logic                       r2_half;
+  logic                       r2_pair;
+  logic                       r2_pick;
+  logic                       r2_tile_end;
+  logic        [BITLEN_W-1:0] r2_shift;
+  logic        [W_DWCOEF-1:0] r2_coef;
+  hrs_dop_sb_t                r2_sb;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -613,20 +610,34 @@ module hrs_corner_turn
 
   always_ff @(posedge clk) begin
     if (cell_dop_en) begin
-      r2_half      <= r1_half;
-      r2_pair      <= r1_pair;
-      r2_pick      <= r1_pick;
-      r2_tile_end  <= r1_tile_end;
-      read_addr_r2 <= r1_addr;
-      r2_shift     <= r1_shift;
-      r2_coef      <= r1_coef;
-      r2_sb        <= r1_sb;
+      r2_half     <= r1_half;
+      r2_pair     <= r1_pair;
+      r2_pick     <= r1_pick;
+      r2_tile_end <= r1_tile_end;
+      r2_shift    <= r1_shift;
+      r2_coef     <= r1_coef;
+      r2_sb       <= r1_sb;
     end
   end
 
   // ==========================================================================
   // Tile RAM banks
   // ==========================================================================
+
+  // One address register per half feeds its banks straight from a flop. A
+  // half is either written or read, so the write side and the read side
+  // never load the same register in one cycle.
+  logic [1:0][BANK_ADDR_W-1:0] bank_addr_q;
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < 2; half++) begin
+      if (beat_valid_w2 && half_w2 == 1'(half)) begin
+        bank_addr_q[half] <= BANK_ADDR_W'(offset_w2 + low_w2);
+      end else if (cell_dop_en && r1_valid && r1_half == 1'(half)) begin
+        bank_addr_q[half] <= r1_addr;
+      end
+    end
+  end
 
   logic [1:0][1:0][N_LANES-1:0]               bank_write;
   logic [1:0][1:0][N_LANES-1:0]               bank_read;
@@ -647,7 +658,7 @@ module hrs_corner_turn
             .clk      (clk),
             .ram_en   (bank_write[half][pair][lane] || bank_read[half][pair][lane]),
             .ram_we   (bank_write[half][pair][lane]),
-            .ram_addr (bank_write[half][pair][lane] ? write_addr_w3 : read_addr_r2),
+            .ram_addr (bank_addr_q[half]),
             .ram_wdata({aligned_w3[2*pair+1], aligned_w3[2*pair]}),
             .ram_rdata(bank_rdata[half][pair][lane])
         );

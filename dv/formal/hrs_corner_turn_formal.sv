@@ -235,9 +235,9 @@ module hrs_corner_turn_formal
 
   // A row write writes both words of its pair
   assign track_write = dut.bank_write[track_half][track_pair][track_lane]
-      && dut.write_addr_w3 == track_addr;
+      && dut.bank_addr_q[track_half] == track_addr;
   assign track_read = dut.bank_read[track_half][track_pair][track_lane]
-      && dut.read_addr_r2 == track_addr && dut.r2_pick == track_pick;
+      && dut.bank_addr_q[track_half] == track_addr && dut.r2_pick == track_pick;
   assign track_release = dut.release_valid && dut.release_half == track_half;
   assign track_tile_word = track_written_q
       && 2 * int'(track_pair) + int'(track_pick) < int'(bins_q[track_half]);

@@ -11,37 +11,36 @@ module hrs_corner_turn_checker
     parameter int BANK_ADDR_W = 12,
     parameter int OFFSET_W    = 18
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input logic                                               cell_dop_en,
-    input logic           [            1:0]                   turn_fetch_half_free,
-    input logic                                               fetch_turn_beat_valid,
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic                                                           cell_dop_en,
+    input logic           [            1:0]                               turn_fetch_half_free,
+    input logic                                                           fetch_turn_beat_valid,
     // Only the half of the beat and the bin count of the tile are checked
     // verilator lint_off UNUSEDSIGNAL
-    input hrs_tile_beat_t                                     fetch_turn_beat,
+    input hrs_tile_beat_t                                                 fetch_turn_beat,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                               fetch_turn_tile_valid,
-    input logic                                               fetch_turn_tile_half,
-    input logic                                               turn_fft_valid,
-    input hrs_dop_sb_t                                        turn_fft_sb,
-    input logic           [            1:0]                   ready_q,
-    input logic           [            1:0][1:0][N_LANES-1:0] bank_write,
-    input logic           [            1:0][1:0][N_LANES-1:0] bank_read,
-    input logic           [BANK_ADDR_W-1:0]                   write_addr_w3,
-    input logic           [TILE_BEAT_W-1:0]                   beat_w3,
-    input logic           [BANK_ADDR_W-1:0]                   read_addr_r2,
-    input logic                                               r2_pick,
-    input logic                                               beat_valid_w2,
-    input logic           [   OFFSET_W-1:0]                   offset_w2,
-    input logic           [   OFFSET_W-1:0]                   low_w2,
-    input logic                                               queue_push,
-    input logic                                               queue_full,
-    input logic                                               push_half,
+    input logic                                                           fetch_turn_tile_valid,
+    input logic                                                           fetch_turn_tile_half,
+    input logic                                                           turn_fft_valid,
+    input hrs_dop_sb_t                                                    turn_fft_sb,
+    input logic           [            1:0]                               ready_q,
+    input logic           [            1:0][            1:0][N_LANES-1:0] bank_write,
+    input logic           [            1:0][            1:0][N_LANES-1:0] bank_read,
+    input logic           [            1:0][BANK_ADDR_W-1:0]              bank_addr_q,
+    input logic           [TILE_BEAT_W-1:0]                               beat_w3,
+    input logic                                                           r2_pick,
+    input logic                                                           beat_valid_w2,
+    input logic           [   OFFSET_W-1:0]                               offset_w2,
+    input logic           [   OFFSET_W-1:0]                               low_w2,
+    input logic                                                           queue_push,
+    input logic                                                           queue_full,
+    input logic                                                           push_half,
     // verilator lint_off UNUSEDSIGNAL
-    input hrs_tile_t                                          push_tile,
+    input hrs_tile_t                                                      push_tile,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                               release_valid,
-    input logic                                               release_half
+    input logic                                                           release_valid,
+    input logic                                                           release_half
 );
 
   localparam int WORDS = 8 * N_LANES * BANK_DEPTH;
@@ -118,7 +117,7 @@ module hrs_corner_turn_checker
           for (int lane = 0; lane < N_LANES; lane++) begin
             if (bank_read[half][pair][lane]) begin
               int index;
-              index = word_index(half, pair, lane, int'(read_addr_r2), int'(r2_pick));
+              index = word_index(half, pair, lane, int'(bank_addr_q[half]), int'(r2_pick));
               read_written_a :
               assert (written[index])
               else $error("%m: word %0d of half %0d read but never written", index, half);
@@ -130,7 +129,7 @@ module hrs_corner_turn_checker
             if (bank_write[half][pair][lane]) begin
               for (int pick = 0; pick < 2; pick++) begin
                 int index;
-                index = word_index(half, pair, lane, int'(write_addr_w3), pick);
+                index = word_index(half, pair, lane, int'(bank_addr_q[half]), pick);
                 written[index] = 1'b1;
                 word_bin[index] = TILE_BINS_W'(4 * int'(beat_w3) + 2 * pair + pick);
               end
@@ -244,9 +243,8 @@ bind hrs_corner_turn hrs_corner_turn_checker #(
     .ready_q              (ready_q),
     .bank_write           (bank_write),
     .bank_read            (bank_read),
-    .write_addr_w3        (write_addr_w3),
+    .bank_addr_q          (bank_addr_q),
     .beat_w3              (beat_w3),
-    .read_addr_r2         (read_addr_r2),
     .r2_pick              (r2_pick),
     .beat_valid_w2        (beat_valid_w2),
     .offset_w2            (offset_w2),
