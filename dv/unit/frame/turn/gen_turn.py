@@ -45,8 +45,17 @@ def tile_bins(chirps, channels):
     return bins
 
 
-def pick_shift(rng):
-    kind = rng.choice(["negative", "zero", "positive", "positive", "beyond"])
+def pick_shift(rng, kind_of_job):
+    if kind_of_job == "saturate":
+        # Headers whose PEAK_BITS is too small give shifts below -22, and
+        # small shifts put edge values within reach
+        kind = rng.choice(["too_low", "small", "small", "zero", "positive"])
+        if kind == "too_low":
+            return rng.randint(-40, -23)
+        if kind == "small":
+            return rng.randint(1, 7)
+    else:
+        kind = rng.choice(["negative", "zero", "positive", "positive", "beyond"])
     if kind == "negative":
         return rng.randint(-22, -1)
     if kind == "zero":
@@ -56,9 +65,21 @@ def pick_shift(rng):
     return 33
 
 
+# Aligned values at the edges of the 24-bit saturation
+EDGES = [2**23 - 2, 2**23 - 1, 2**23, -(2**23) + 1, -(2**23), -(2**23) - 1]
+
+
 def word_value(rng, shift, scale, kind):
-    if kind == "saturate" and rng.random() < 0.3:
-        return rng.randint(-(2**31), 2**31 - 1)
+    if kind == "saturate":
+        draw = rng.random()
+        if draw < 0.25:
+            return rng.randint(-(2**31), 2**31 - 1)
+        if draw < 0.75 and 1 <= shift <= 7:
+            # Either end of the rounding interval of an edge value
+            edge = rng.choice(EDGES) << shift
+            return edge + rng.choice([-(1 << (shift - 1)), (1 << (shift - 1)) - 1])
+        if draw < 0.5 and shift < -22:
+            return rng.choice([-2, -1, 1, 2])
     if shift >= 33:
         return rng.randint(-(2**31), 2**31 - 1)
     bits = max(0, min(31, scale + shift))
@@ -81,7 +102,13 @@ def make_job(rng, index, chirps, log2nd, rows, kind, channels):
         used = [int(rng.random() >= 0.2) for _ in range(chirps)]
         used[rng.randrange(chirps)] = 1
     job["used"] = used + [rng.randint(0, 1) for _ in range(MAX_CHIRPS - chirps)]
-    job["shifts"] = [pick_shift(rng) for _ in range(chirps)]
+    job["shifts"] = [pick_shift(rng, kind) for _ in range(chirps)]
+    if kind == "saturate":
+        # One chirp far below the contract and one within reach of the edges,
+        # chirp 1, whose window entry is the largest
+        job["shifts"][0] = rng.randint(-40, -25)
+        job["shifts"][1] = rng.randint(1, 7)
+        job["used"][0] = job["used"][1] = 1
     job["tile_bins"] = tile_bins(chirps, channels)
     return job
 
@@ -105,6 +132,13 @@ def make_tiles(rng, job, channels):
                         for _ in range(2):
                             value = word_value(rng, job["shifts"][k], scales[4 * i + j], job["kind"])
                             data.append(0 if error else value)
+                    if job["kind"] == "saturate" and k == 1 and c == 0 and i == 0:
+                        # Both ends of the rounding interval of each edge
+                        error = False
+                        shift = job["shifts"][k]
+                        data = [(edge << shift) + offset
+                                for edge in (2**23, -(2**23), 2**23 - 1, -(2**23) - 1)
+                                for offset in (-(1 << (shift - 1)), (1 << (shift - 1)) - 1)]
                     gap = 0 if rng.random() < 0.8 else rng.randint(1, 3)
                     beats.append({"chirp": k, "channel": c, "beat": i, "shift": job["shifts"][k],
                                   "error": int(error), "data": data, "gap": gap})
