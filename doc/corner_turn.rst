@@ -331,12 +331,40 @@ length occur, and marks about one beat in a hundred with an error. Jobs
 alternate between the two copies, and a smaller N_D follows a larger one, so
 the FFT size gap is taken.
 
-9 Known Issues
-==============
+9 Timing
+========
+
+The unit was synthesized on its own at the slow corner against the unit
+constraints (3.125 ns, a quarter of the period charged at each port). The
+results are listed below. They come from ``make synth-unit
+UNIT=hrs_corner_turn`` with ``PARAMS="N_CHANNELS=4 N_LANES=1"`` for the
+small build and ``DESIGN_F`` naming a flat copy of the frame file list
+(section 10).
+
+=======  ==================  =====================  ==========  =============
+build    slack, estimate     slack, ideal clock     registers   macros
+=======  ==================  =====================  ==========  =============
+large    +445 ps             +203.6 ps              3,793       384
+small    +456 ps             +143.3 ps              3,076       96
+=======  ==================  =====================  ==========  =============
+
+The worst paths are the partial products of the window multiply and the
+enable of the tile RAMs. The unit has not been laid out.
+
+10 Known Issues
+===============
 
 - The RAM wrapper picks 256-row macros by area, which gives 192 macros a
   half in the large build. A tiling of fakeram7_2048x39 macros, three wide,
   would take 24 a half (6 in the small build) for about 22 % more macro
   area, but the wrapper has no way to request a shape.
-- The unit has not been synthesized or laid out, so its timing at 3.125 ns
-  is a design estimate only.
+- The synthesis script does not follow a nested ``-f`` in a file list, so
+  ``rtl/hrs_frame.f`` cannot be given to it as it stands. The figures of
+  section 9 were taken with the units list written into a flat copy.
+- ``turn_fetch_half_free`` cannot fall before the fetch's first request into
+  a half, because the unit does not see the requests. The fetch must keep
+  its own claim from its first request through the cycle in which it gives
+  the tile (section 6).
+- A beat outside the tile plan (a beat index at or beyond G / 4, or a chirp
+  at or beyond M) is written at an address that can meet another word. The
+  checker reports only a write beyond the bank.
