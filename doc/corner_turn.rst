@@ -323,13 +323,20 @@ turn_large_stall      large  70 %    (24, 32, 36), (7, 16, 5) all missing,
                                      (60, 64, 10), (2, 16, 6) with words
                                      beyond PEAK_BITS
 turn_small_stall      small  70 %    the same
+turn_large_rate       large  none    (32, 32, 192), every chirp used, no gaps
+                                     between beats, no empty advance allowed
+                                     after the first sample
 ====================  =====  ======  =========================================
 
 Every job marks about a fifth of its chirps missing, takes shifts from -22
 to 33 per chirp, scales the words of each bin so that peaks of every bit
 length occur, and marks about one beat in a hundred with an error. Jobs
 alternate between the two copies, and a smaller N_D follows a larger one, so
-the FFT size gap is taken.
+the FFT size gap is taken. The saturation job holds one chirp with a shift
+below -24 and one beat with both ends of the rounding interval of every
+saturation edge. ``turn_large_rate`` runs three tiles of the throughput job
+of the interface datasheet, section 8, and gave 49,152 samples with no empty
+advance after the first.
 
 9 Timing
 ========

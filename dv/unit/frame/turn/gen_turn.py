@@ -29,6 +29,11 @@ FULL_JOBS = [
     (1, 4, 3, "plain"),
 ]
 
+# The throughput job of the interface datasheet, section 8, on fewer rows
+RATE_JOBS = [
+    (32, 5, 192, "rate"),
+]
+
 # A shorter set for the runs with heavy stalls
 STALL_JOBS = [
     (24, 5, 36, "plain"),
@@ -98,6 +103,8 @@ def make_job(rng, index, chirps, log2nd, rows, kind, channels):
     }
     if kind == "all_missing":
         used = [0] * chirps
+    elif kind == "rate":
+        used = [1] * chirps
     else:
         used = [int(rng.random() >= 0.2) for _ in range(chirps)]
         used[rng.randrange(chirps)] = 1
@@ -126,7 +133,7 @@ def make_tiles(rng, job, channels):
                 continue
             for c in range(channels):
                 for i in range((bins + 3) // 4):
-                    error = rng.random() < 0.01
+                    error = job["kind"] != "rate" and rng.random() < 0.01
                     data = []
                     for j in range(4):
                         for _ in range(2):
@@ -139,7 +146,7 @@ def make_tiles(rng, job, channels):
                         data = [(edge << shift) + offset
                                 for edge in (2**23, -(2**23), 2**23 - 1, -(2**23) - 1)
                                 for offset in (-(1 << (shift - 1)), (1 << (shift - 1)) - 1)]
-                    gap = 0 if rng.random() < 0.8 else rng.randint(1, 3)
+                    gap = 0 if job["kind"] == "rate" or rng.random() < 0.8 else rng.randint(1, 3)
                     beats.append({"chirp": k, "channel": c, "beat": i, "shift": job["shifts"][k],
                                   "error": int(error), "data": data, "gap": gap})
         tile["delay"] = rng.randint(1, 3)
@@ -151,7 +158,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=BUILDS, required=True)
     parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--jobs", choices=["full", "stall"], default="full")
+    parser.add_argument("--jobs", choices=["full", "stall", "rate"], default="full")
     parser.add_argument("--out", type=pathlib.Path, required=True)
     args = parser.parse_args()
 
@@ -161,7 +168,7 @@ def main():
     for bank in range(2):
         table[bank][:3] = [2**17, 2**18 - 1, 0]
 
-    plan = FULL_JOBS if args.jobs == "full" else STALL_JOBS
+    plan = {"full": FULL_JOBS, "stall": STALL_JOBS, "rate": RATE_JOBS}[args.jobs]
     args.out.mkdir(parents=True, exist_ok=True)
     samples = 0
     with open(args.out / "cases.txt", "w") as cases, open(args.out / "expect.txt", "w") as expect:

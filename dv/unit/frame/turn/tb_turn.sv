@@ -71,6 +71,8 @@ module tb_turn
 
   string         folder;
   int            stall_percent;
+  bit            no_bubbles;
+  longint        bubbles = 0;
   int            cases_fd;
   int            expect_fd;
   int            errors = 0;
@@ -159,6 +161,14 @@ module tb_turn
       cycles++;
       if (cycles > WATCHDOG) $fatal(1, "watchdog: %0d cycles", WATCHDOG);
       cell_dop_en = ($urandom % 100) >= stall_percent;
+      // Once the first sample has left, every advance carries one
+      if (cell_dop_en && !turn_fft_valid && samples_seen > 0 && samples_seen < samples_total) begin
+        bubbles++;
+        if (no_bubbles) begin
+          errors++;
+          $error("advance without a sample after sample %0d", samples_seen);
+        end
+      end
       if (cell_dop_en && turn_fft_valid) begin
         if (samples_seen >= samples_total) begin
           errors++;
@@ -329,6 +339,7 @@ module tb_turn
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    no_bubbles = $test$plusargs("no_bubbles");
     if (!$value$plusargs("cases=%s", folder)) $fatal(1, "no +cases folder");
     cases_fd  = $fopen({folder, "/cases.txt"}, "r");
     expect_fd = $fopen({folder, "/expect.txt"}, "r");
@@ -400,7 +411,8 @@ module tb_turn
       $error("%0d samples, want %0d", samples_seen, samples_total);
     end
     if (errors == 0) begin
-      $display("TEST PASSED (%0d samples, %0d cycles)", samples_seen, cycles);
+      $display("TEST PASSED (%0d samples, %0d cycles, %0d empty advances)", samples_seen, cycles,
+               bubbles);
     end else begin
       $error("TEST FAILED with %0d mismatches", errors);
     end

@@ -32,3 +32,10 @@ turn_small_stall_FILES := $(TURN_FILES) dv/unit/frame/turn/tb_turn_small.sv
 turn_small_stall_PRE   := $(TURN_GEN) --build small --jobs stall --seed 34 --out @TEST@
 turn_small_stall_ARGS  := +seed=34 +stall=70 +cases=@TEST@
 turn_small_stall_DUT   := hrs_corner_turn
+
+TESTS += turn_large_rate
+turn_large_rate_TOP   := tb_turn_large
+turn_large_rate_FILES := $(TURN_FILES) dv/unit/frame/turn/tb_turn_large.sv
+turn_large_rate_PRE   := $(TURN_GEN) --build large --jobs rate --seed 35 --out @TEST@
+turn_large_rate_ARGS  := +seed=35 +stall=0 +no_bubbles +cases=@TEST@
+turn_large_rate_DUT   := hrs_corner_turn
