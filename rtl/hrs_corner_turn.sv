@@ -381,14 +381,14 @@ module hrs_corner_turn
   // Read side, r0: bin, group and sample counters
   // ==========================================================================
 
-  logic                             r0_valid;
-  logic                             r0_half;
-  logic         [       COPY_W-1:0] r0_copy;
-  logic         [  BIN_INDEX_W-1:0] r0_bin;
-  logic         [      GROUP_W-1:0] r0_group;
-  logic         [     SAMPLE_W-1:0] r0_sample;
-  logic         [     OFFSET_W-1:0] r0_addr;
-  logic         [     OFFSET_W-1:0] r0_quad;
+  logic                             valid_r0;
+  logic                             half_r0;
+  logic         [       COPY_W-1:0] copy_r0;
+  logic         [  BIN_INDEX_W-1:0] bin_r0;
+  logic         [      GROUP_W-1:0] group_r0;
+  logic         [     SAMPLE_W-1:0] sample_r0;
+  logic         [     OFFSET_W-1:0] addr_r0;
+  logic         [     OFFSET_W-1:0] quad_r0;
   logic         [  BIN_INDEX_W-1:0] tile_bin_last_q;
   logic         [        ROW_W-1:0] tile_row_q;
   logic                             tile_last_q;
@@ -402,11 +402,11 @@ module hrs_corner_turn
   logic         [       SIZE_W-1:0] last_size_q;
   logic         [       SIZE_W-1:0] idle_q;
   logic                             gap_ok;
-  logic                             r0_issue;
-  logic                             r0_sample_end;
-  logic                             r0_group_end;
-  logic                             r0_bin_end;
-  logic                             r0_tile_end;
+  logic                             issue_r0;
+  logic                             sample_end_r0;
+  logic                             group_end_r0;
+  logic                             bin_end_r0;
+  logic                             tile_end_r0;
   logic                             tile_start;
   // A tile needs a few fields of its job
   /* verilator lint_off UNUSEDSIGNAL */
@@ -415,25 +415,25 @@ module hrs_corner_turn
 
   // A smaller block waits until the FFT has had N1 - N2 idle advances
   assign gap_ok = tile_size_q >= last_size_q || idle_q >= last_size_q - tile_size_q;
-  assign r0_issue = r0_valid && gap_ok;
-  assign r0_sample_end = r0_sample == tile_sample_last_q;
-  assign r0_group_end = r0_group == GROUP_W'(N_GROUPS - 1);
-  assign r0_bin_end = r0_bin == tile_bin_last_q;
-  assign r0_tile_end = r0_sample_end && r0_group_end && r0_bin_end;
-  assign tile_start = !queue_empty && (!r0_valid || (cell_dop_en && r0_issue && r0_tile_end));
+  assign issue_r0 = valid_r0 && gap_ok;
+  assign sample_end_r0 = sample_r0 == tile_sample_last_q;
+  assign group_end_r0 = group_r0 == GROUP_W'(N_GROUPS - 1);
+  assign bin_end_r0 = bin_r0 == tile_bin_last_q;
+  assign tile_end_r0 = sample_end_r0 && group_end_r0 && bin_end_r0;
+  assign tile_start = !queue_empty && (!valid_r0 || (cell_dop_en && issue_r0 && tile_end_r0));
   assign queue_pop = tile_start;
   assign head_run = job_run[head_tile.copy];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r0_valid           <= 1'b0;
-      r0_half            <= 1'b0;
-      r0_copy            <= '0;
-      r0_bin             <= '0;
-      r0_group           <= '0;
-      r0_sample          <= '0;
-      r0_addr            <= '0;
-      r0_quad            <= '0;
+      valid_r0           <= 1'b0;
+      half_r0            <= 1'b0;
+      copy_r0            <= '0;
+      bin_r0             <= '0;
+      group_r0           <= '0;
+      sample_r0          <= '0;
+      addr_r0            <= '0;
+      quad_r0            <= '0;
       tile_bin_last_q    <= '0;
       tile_row_q         <= '0;
       tile_last_q        <= 1'b0;
@@ -445,14 +445,14 @@ module hrs_corner_turn
       tile_bank_q        <= 1'b0;
       tile_exp_q         <= '0;
     end else if (tile_start) begin
-      r0_valid           <= 1'b1;
-      r0_half            <= head_half;
-      r0_copy            <= head_tile.copy;
-      r0_bin             <= '0;
-      r0_group           <= '0;
-      r0_sample          <= '0;
-      r0_addr            <= '0;
-      r0_quad            <= '0;
+      valid_r0           <= 1'b1;
+      half_r0            <= head_half;
+      copy_r0            <= head_tile.copy;
+      bin_r0             <= '0;
+      group_r0           <= '0;
+      sample_r0          <= '0;
+      addr_r0            <= '0;
+      quad_r0            <= '0;
       tile_bin_last_q    <= BIN_INDEX_W'(head_tile.bin_count - 1'b1);
       tile_row_q         <= head_tile.row_first;
       tile_last_q        <= head_tile.last;
@@ -463,26 +463,26 @@ module hrs_corner_turn
       tile_stride_q      <= STRIDE_W'(head_run.chirps) * STRIDE_W'(N_GROUPS);
       tile_bank_q        <= head_run.win_bank;
       tile_exp_q         <= head_run.frame_exp;
-    end else if (cell_dop_en && r0_issue) begin
-      if (r0_tile_end) begin
-        r0_valid <= 1'b0;
+    end else if (cell_dop_en && issue_r0) begin
+      if (tile_end_r0) begin
+        valid_r0 <= 1'b0;
       end
-      if (!r0_sample_end) begin
-        r0_sample <= r0_sample + 1'b1;
-        r0_addr   <= r0_addr + OFFSET_W'(N_GROUPS);
-      end else if (!r0_group_end) begin
-        r0_sample <= '0;
-        r0_group  <= r0_group + 1'b1;
-        r0_addr   <= r0_quad + OFFSET_W'(r0_group) + 1'b1;
+      if (!sample_end_r0) begin
+        sample_r0 <= sample_r0 + 1'b1;
+        addr_r0   <= addr_r0 + OFFSET_W'(N_GROUPS);
+      end else if (!group_end_r0) begin
+        sample_r0 <= '0;
+        group_r0  <= group_r0 + 1'b1;
+        addr_r0   <= quad_r0 + OFFSET_W'(group_r0) + 1'b1;
       end else begin
-        r0_sample <= '0;
-        r0_group  <= '0;
-        r0_bin    <= r0_bin + 1'b1;
-        if (r0_bin[1:0] == 2'd3) begin
-          r0_quad <= r0_quad + OFFSET_W'(tile_stride_q);
-          r0_addr <= r0_quad + OFFSET_W'(tile_stride_q);
+        sample_r0 <= '0;
+        group_r0  <= '0;
+        bin_r0    <= bin_r0 + 1'b1;
+        if (bin_r0[1:0] == 2'd3) begin
+          quad_r0 <= quad_r0 + OFFSET_W'(tile_stride_q);
+          addr_r0 <= quad_r0 + OFFSET_W'(tile_stride_q);
         end else begin
-          r0_addr <= r0_quad;
+          addr_r0 <= quad_r0;
         end
       end
     end
@@ -494,7 +494,7 @@ module hrs_corner_turn
       last_size_q <= '0;
       idle_q      <= '0;
     end else if (cell_dop_en) begin
-      if (r0_issue) begin
+      if (issue_r0) begin
         last_size_q <= tile_size_q;
         idle_q      <= '0;
       end else if (idle_q != SIZE_W'(2 ** LOG2_NDMAX)) begin
@@ -504,119 +504,119 @@ module hrs_corner_turn
   end
 
   // Lookups, answered one cycle later
-  assign turn_job_lookup_copy  = r0_copy;
-  assign turn_job_lookup_chirp = CHIRP_W'(r0_sample);
-  assign turn_regs_win_addr    = {tile_bank_q, 9'(r0_sample)};
+  assign turn_job_lookup_copy  = copy_r0;
+  assign turn_job_lookup_chirp = CHIRP_W'(sample_r0);
+  assign turn_regs_win_addr    = {tile_bank_q, 9'(sample_r0)};
 
   // ==========================================================================
   // Read side, r1: lookup answers
   // ==========================================================================
 
-  logic                          r1_valid;
-  logic                          r1_fresh;
-  logic                          r1_half;
-  logic                          r1_pair;
-  logic                          r1_pick;
-  logic                          r1_in_range;
-  logic                          r1_tile_end;
-  logic        [BANK_ADDR_W-1:0] r1_addr;
-  logic        [   BITLEN_W-1:0] r1_shift;
-  hrs_dop_sb_t                   r1_sb;
-  logic                          r1_used_hold;
-  logic        [   W_DWCOEF-1:0] r1_coef_hold;
-  logic                          r1_used;
-  logic        [   W_DWCOEF-1:0] r1_coef;
-  logic        [   BITLEN_W-1:0] r0_peak_bits;
-  logic        [   BITLEN_W-1:0] r0_shift;
-  hrs_dop_sb_t                   r0_sb;
+  logic                          valid_r1;
+  logic                          fresh_r1;
+  logic                          half_r1;
+  logic                          pair_r1;
+  logic                          pick_r1;
+  logic                          in_range_r1;
+  logic                          tile_end_r1;
+  logic        [BANK_ADDR_W-1:0] addr_r1;
+  logic        [   BITLEN_W-1:0] shift_r1;
+  hrs_dop_sb_t                   sb_r1;
+  logic                          used_hold_r1;
+  logic        [   W_DWCOEF-1:0] coef_hold_r1;
+  logic                          used_r1;
+  logic        [   W_DWCOEF-1:0] coef_r1;
+  logic        [   BITLEN_W-1:0] peak_bits_r0;
+  logic        [   BITLEN_W-1:0] shift_r0;
+  hrs_dop_sb_t                   sb_r0;
 
-  assign r0_peak_bits = peak_bits_q[r0_half][BEAT_ROW_W'({1'b0, r0_bin}>>2)][r0_bin[1:0]];
-  assign r0_shift = r0_peak_bits != '0 && r0_peak_bits <= BITLEN_W'(TILE_ALIGN)
-      ? BITLEN_W'(TILE_ALIGN) - r0_peak_bits : '0;
+  assign peak_bits_r0 = peak_bits_q[half_r0][BEAT_ROW_W'({1'b0, bin_r0}>>2)][bin_r0[1:0]];
+  assign shift_r0 = peak_bits_r0 != '0 && peak_bits_r0 <= BITLEN_W'(TILE_ALIGN)
+      ? BITLEN_W'(TILE_ALIGN) - peak_bits_r0 : '0;
 
   always_comb begin
-    r0_sb            = '0;
-    r0_sb.first      = r0_sample == '0;
-    r0_sb.last       = r0_sample_end;
-    r0_sb.row_last   = r0_group_end;
-    r0_sb.job_last   = tile_last_q && r0_bin_end;
-    r0_sb.read_error = read_error_q[r0_half];
-    r0_sb.copy       = r0_copy;
-    r0_sb.row        = tile_row_q + ROW_W'(r0_bin);
-    r0_sb.vgroup     = VGROUP_W'(r0_group);
-    r0_sb.log2n      = tile_log2nd_q;
-    r0_sb.exponent   = tile_exp_q - W_FEXP'(r0_shift);
+    sb_r0            = '0;
+    sb_r0.first      = sample_r0 == '0;
+    sb_r0.last       = sample_end_r0;
+    sb_r0.row_last   = group_end_r0;
+    sb_r0.job_last   = tile_last_q && bin_end_r0;
+    sb_r0.read_error = read_error_q[half_r0];
+    sb_r0.copy       = copy_r0;
+    sb_r0.row        = tile_row_q + ROW_W'(bin_r0);
+    sb_r0.vgroup     = VGROUP_W'(group_r0);
+    sb_r0.log2n      = tile_log2nd_q;
+    sb_r0.exponent   = tile_exp_q - W_FEXP'(shift_r0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid <= 1'b0;
-      r1_fresh <= 1'b0;
+      valid_r1 <= 1'b0;
+      fresh_r1 <= 1'b0;
     end else begin
-      r1_fresh <= cell_dop_en;
+      fresh_r1 <= cell_dop_en;
       if (cell_dop_en) begin
-        r1_valid <= r0_issue;
+        valid_r1 <= issue_r0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (cell_dop_en) begin
-      r1_half     <= r0_half;
-      r1_pair     <= r0_bin[1];
-      r1_pick     <= r0_bin[0];
-      r1_in_range <= CHIRP_COUNT_W'(r0_sample) < tile_chirps_q;
-      r1_tile_end <= r0_tile_end;
-      r1_addr     <= BANK_ADDR_W'(r0_addr);
-      r1_shift    <= r0_shift;
-      r1_sb       <= r0_sb;
+      half_r1     <= half_r0;
+      pair_r1     <= bin_r0[1];
+      pick_r1     <= bin_r0[0];
+      in_range_r1 <= CHIRP_COUNT_W'(sample_r0) < tile_chirps_q;
+      tile_end_r1 <= tile_end_r0;
+      addr_r1     <= BANK_ADDR_W'(addr_r0);
+      shift_r1    <= shift_r0;
+      sb_r1       <= sb_r0;
     end
   end
 
   // The answers belong to r1 only in its first cycle, so they are kept
   always_ff @(posedge clk) begin
-    if (r1_fresh) begin
-      r1_used_hold <= job_turn_lookup_used;
-      r1_coef_hold <= regs_turn_win_coef;
+    if (fresh_r1) begin
+      used_hold_r1 <= job_turn_lookup_used;
+      coef_hold_r1 <= regs_turn_win_coef;
     end
   end
 
-  assign r1_used = r1_fresh ? job_turn_lookup_used : r1_used_hold;
-  assign r1_coef = r1_fresh ? regs_turn_win_coef : r1_coef_hold;
+  assign used_r1 = fresh_r1 ? job_turn_lookup_used : used_hold_r1;
+  assign coef_r1 = fresh_r1 ? regs_turn_win_coef : coef_hold_r1;
 
   // ==========================================================================
   // Read side, r2: RAM read
   // ==========================================================================
 
-  logic                       r2_valid;
-  logic                       r2_read;
-  logic                       r2_half;
-  logic                       r2_pair;
-  logic                       r2_pick;
-  logic                       r2_tile_end;
-  logic        [BITLEN_W-1:0] r2_shift;
-  logic        [W_DWCOEF-1:0] r2_coef;
-  hrs_dop_sb_t                r2_sb;
+  logic                       valid_r2;
+  logic                       read_r2;
+  logic                       half_r2;
+  logic                       pair_r2;
+  logic                       pick_r2;
+  logic                       tile_end_r2;
+  logic        [BITLEN_W-1:0] shift_r2;
+  logic        [W_DWCOEF-1:0] coef_r2;
+  hrs_dop_sb_t                sb_r2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r2_valid <= 1'b0;
-      r2_read  <= 1'b0;
+      valid_r2 <= 1'b0;
+      read_r2  <= 1'b0;
     end else if (cell_dop_en) begin
-      r2_valid <= r1_valid;
-      r2_read  <= r1_valid && r1_in_range && r1_used;
+      valid_r2 <= valid_r1;
+      read_r2  <= valid_r1 && in_range_r1 && used_r1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (cell_dop_en) begin
-      r2_half     <= r1_half;
-      r2_pair     <= r1_pair;
-      r2_pick     <= r1_pick;
-      r2_tile_end <= r1_tile_end;
-      r2_shift    <= r1_shift;
-      r2_coef     <= r1_coef;
-      r2_sb       <= r1_sb;
+      half_r2     <= half_r1;
+      pair_r2     <= pair_r1;
+      pick_r2     <= pick_r1;
+      tile_end_r2 <= tile_end_r1;
+      shift_r2    <= shift_r1;
+      coef_r2     <= coef_r1;
+      sb_r2       <= sb_r1;
     end
   end
 
@@ -633,8 +633,8 @@ module hrs_corner_turn
     for (int half = 0; half < 2; half++) begin
       if (beat_valid_w2 && half_w2 == 1'(half)) begin
         bank_addr_q[half] <= BANK_ADDR_W'(offset_w2 + low_w2);
-      end else if (cell_dop_en && r1_valid && r1_half == 1'(half)) begin
-        bank_addr_q[half] <= r1_addr;
+      end else if (cell_dop_en && valid_r1 && half_r1 == 1'(half)) begin
+        bank_addr_q[half] <= addr_r1;
       end
     end
   end
@@ -648,8 +648,8 @@ module hrs_corner_turn
       for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
         assign bank_write[half][pair][lane] = beat_valid_w3 && half_w3 == 1'(half)
             && lane_w3 == LANE_W'(lane);
-        assign bank_read[half][pair][lane] = cell_dop_en && r2_valid && r2_read
-            && r2_half == 1'(half) && r2_pair == 1'(pair);
+        assign bank_read[half][pair][lane] = cell_dop_en && valid_r2 && read_r2
+            && half_r2 == 1'(half) && pair_r2 == 1'(pair);
 
         hrs_ram_sp #(
             .DEPTH(BANK_DEPTH),
@@ -670,42 +670,42 @@ module hrs_corner_turn
   // Read side, r3: word of the bank and half
   // ==========================================================================
 
-  logic                       r3_valid;
-  logic                       r3_read;
-  logic                       r3_half;
-  logic                       r3_pair;
-  logic                       r3_pick;
-  logic                       r3_tile_end;
-  logic        [BITLEN_W-1:0] r3_shift;
-  logic        [W_DWCOEF-1:0] r3_coef;
-  hrs_dop_sb_t                r3_sb;
+  logic                       valid_r3;
+  logic                       read_r3;
+  logic                       half_r3;
+  logic                       pair_r3;
+  logic                       pick_r3;
+  logic                       tile_end_r3;
+  logic        [BITLEN_W-1:0] shift_r3;
+  logic        [W_DWCOEF-1:0] coef_r3;
+  hrs_dop_sb_t                sb_r3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r3_valid    <= 1'b0;
-      r3_read     <= 1'b0;
-      r3_tile_end <= 1'b0;
+      valid_r3    <= 1'b0;
+      read_r3     <= 1'b0;
+      tile_end_r3 <= 1'b0;
     end else if (cell_dop_en) begin
-      r3_valid    <= r2_valid;
-      r3_read     <= r2_read;
-      r3_tile_end <= r2_valid && r2_tile_end;
+      valid_r3    <= valid_r2;
+      read_r3     <= read_r2;
+      tile_end_r3 <= valid_r2 && tile_end_r2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (cell_dop_en) begin
-      r3_half  <= r2_half;
-      r3_pair  <= r2_pair;
-      r3_pick  <= r2_pick;
-      r3_shift <= r2_shift;
-      r3_coef  <= r2_coef;
-      r3_sb    <= r2_sb;
+      half_r3  <= half_r2;
+      pair_r3  <= pair_r2;
+      pick_r3  <= pick_r2;
+      shift_r3 <= shift_r2;
+      coef_r3  <= coef_r2;
+      sb_r3    <= sb_r2;
     end
   end
 
   // The half is given back once its last word has been taken from the RAM
-  assign release_valid = cell_dop_en && r3_valid && r3_tile_end;
-  assign release_half  = r3_half;
+  assign release_valid = cell_dop_en && valid_r3 && tile_end_r3;
+  assign release_half  = half_r3;
 
   // ==========================================================================
   // Read side, r4 to r8: zero fill, normalization and window
@@ -713,22 +713,22 @@ module hrs_corner_turn
 
   logic        [         8:4] valid_r;
   hrs_dop_sb_t                sb_r     [8:4];
-  logic        [BITLEN_W-1:0] r4_shift;
+  logic        [BITLEN_W-1:0] shift_r4;
   logic        [W_DWCOEF-1:0] coef_r   [5:4];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_r <= '0;
     end else if (cell_dop_en) begin
-      valid_r <= {valid_r[7:4], r3_valid};
+      valid_r <= {valid_r[7:4], valid_r3};
     end
   end
 
   always_ff @(posedge clk) begin
     if (cell_dop_en) begin
-      sb_r[4]   <= r3_sb;
-      r4_shift  <= r3_shift;
-      coef_r[4] <= r3_coef;
+      sb_r[4]   <= sb_r3;
+      shift_r4  <= shift_r3;
+      coef_r[4] <= coef_r3;
       coef_r[5] <= coef_r[4];
       for (int stage = 5; stage <= 8; stage++) begin
         sb_r[stage] <= sb_r[stage-1];
@@ -740,13 +740,13 @@ module hrs_corner_turn
     logic [ROW_BITS-1:0] row_r3;
     logic [  WORD_W-1:0] word_r4;
 
-    assign row_r3 = bank_rdata[r3_half][r3_pair][lane];
+    assign row_r3 = bank_rdata[half_r3][pair_r3][lane];
 
     always_ff @(posedge clk) begin
       if (cell_dop_en) begin
-        if (!r3_read) begin
+        if (!read_r3) begin
           word_r4 <= '0;
-        end else if (r3_pick) begin
+        end else if (pick_r3) begin
           word_r4 <= row_r3[ROW_BITS-1:WORD_W];
         end else begin
           word_r4 <= row_r3[WORD_W-1:0];
@@ -771,7 +771,7 @@ module hrs_corner_turn
       // Normalization, then the window product in two halves and its rounding
       always_ff @(posedge clk) begin
         if (cell_dop_en) begin
-          shifted_r5    <= $signed(word_r4[part*W_TILE+:W_TILE]) <<< r4_shift;
+          shifted_r5    <= $signed(word_r4[part*W_TILE+:W_TILE]) <<< shift_r4;
           product_hi_r6 <= shifted_hi * coef_signed;
           product_lo_r6 <= shifted_lo * coef_signed;
           product_r7    <= (W_PROD'(product_hi_r6) <<< PART_W) + W_PROD'(product_lo_r6);

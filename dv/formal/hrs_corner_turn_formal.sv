@@ -237,7 +237,7 @@ module hrs_corner_turn_formal
   assign track_write = dut.bank_write[track_half][track_pair][track_lane]
       && dut.bank_addr_q[track_half] == track_addr;
   assign track_read = dut.bank_read[track_half][track_pair][track_lane]
-      && dut.bank_addr_q[track_half] == track_addr && dut.r2_pick == track_pick;
+      && dut.bank_addr_q[track_half] == track_addr && dut.pick_r2 == track_pick;
   assign track_release = dut.release_valid && dut.release_half == track_half;
   assign track_tile_word = track_written_q
       && 2 * int'(track_pair) + int'(track_pick) < int'(bins_q[track_half]);

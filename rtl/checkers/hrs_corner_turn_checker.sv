@@ -29,7 +29,7 @@ module hrs_corner_turn_checker
     input logic           [            1:0][            1:0][N_LANES-1:0] bank_read,
     input logic           [            1:0][BANK_ADDR_W-1:0]              bank_addr_q,
     input logic           [TILE_BEAT_W-1:0]                               beat_w3,
-    input logic                                                           r2_pick,
+    input logic                                                           pick_r2,
     input logic                                                           beat_valid_w2,
     input logic           [   OFFSET_W-1:0]                               offset_w2,
     input logic           [   OFFSET_W-1:0]                               low_w2,
@@ -117,7 +117,7 @@ module hrs_corner_turn_checker
           for (int lane = 0; lane < N_LANES; lane++) begin
             if (bank_read[half][pair][lane]) begin
               int index;
-              index = word_index(half, pair, lane, int'(bank_addr_q[half]), int'(r2_pick));
+              index = word_index(half, pair, lane, int'(bank_addr_q[half]), int'(pick_r2));
               read_written_a :
               assert (written[index])
               else $error("%m: word %0d of half %0d read but never written", index, half);
@@ -245,7 +245,7 @@ bind hrs_corner_turn hrs_corner_turn_checker #(
     .bank_read            (bank_read),
     .bank_addr_q          (bank_addr_q),
     .beat_w3              (beat_w3),
-    .r2_pick              (r2_pick),
+    .pick_r2              (pick_r2),
     .beat_valid_w2        (beat_valid_w2),
     .offset_w2            (offset_w2),
     .low_w2               (low_w2),
