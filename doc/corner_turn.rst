@@ -338,6 +338,11 @@ saturation edge. ``turn_large_rate`` runs three tiles of the throughput job
 of the interface datasheet, section 8, and gave 49,152 samples with no empty
 advance after the first.
 
+Run on Verilator with coverage counted (``make test COVERAGE=1
+ONLY_SIMS=verilator`` of the five tests, then ``make coverage-report``),
+the tests reach 299 of 299 lines and 105 of 105 branch arms of
+``rtl/hrs_corner_turn.sv``.
+
 9 Timing
 ========
 

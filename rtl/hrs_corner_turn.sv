@@ -196,15 +196,17 @@ module hrs_corner_turn
   // The bounds are compared on y, so the compares run beside the add
   function automatic logic [W_TILE-1:0] round_saturate(input logic signed [PRE_W-1:0] pre);
     logic signed [W_TILE+1:0] narrow;
-    if (pre >= PRE_HIGH) begin
-      return W_TILE'(TILE_SAT);
-    end
-    if (pre <= PRE_LOW) begin
-      return W_TILE'(-TILE_SAT);
-    end
+    logic        [W_TILE-1:0] result;
     narrow = pre[W_TILE+1:0];
     narrow = narrow + 1;
-    return W_TILE'(narrow >>> 1);
+    if (pre >= PRE_HIGH) begin
+      result = W_TILE'(TILE_SAT);
+    end else if (pre <= PRE_LOW) begin
+      result = W_TILE'(-TILE_SAT);
+    end else begin
+      result = W_TILE'(narrow >>> 1);
+    end
+    return result;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
