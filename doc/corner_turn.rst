@@ -39,7 +39,8 @@ TILE_WORDS      TILE_WORDS_PER_CHANNEL x C      words of one tile half
 TILE_BINS       MAX_TILE_BINS                   range bins of the largest tile
 ==============  ==============================  ======================================
 
-The ports are listed below. Every output is driven from a flip-flop.
+The ports are listed below. Every output comes straight from a flip-flop,
+``turn_fetch_half_free`` through an inverter.
 
 =========================  =====  ==============================  ======================================
 port                       dir    type                            meaning
@@ -339,9 +340,10 @@ of the interface datasheet, section 8, and gave 49,152 samples with no empty
 advance after the first.
 
 Run on Verilator with coverage counted (``make test COVERAGE=1
-ONLY_SIMS=verilator`` of the five tests, then ``make coverage-report``),
-the tests reach 299 of 299 lines and 105 of 105 branch arms of
-``rtl/hrs_corner_turn.sv``.
+ONLY_SIMS=verilator`` of the five tests) and merged by the coverage report
+script of ``make coverage-report``, the tests reach 299 of 299 lines and 105
+of 105 branch arms of ``rtl/hrs_corner_turn.sv``. The same tests also pass
+with the checkers of ``hrs_fifo`` and ``hrs_ram_sp`` bound.
 
 9 Timing
 ========
