@@ -2,4 +2,9 @@
 // hrs_frame_checkers.f : frame processor bound assertion checkers
 // ----------------------------------------------------------------------------
 
+// ============================================================================
+// Units
+// ============================================================================
+rtl/checkers/hrs_frame_regs_checker.sv
+rtl/checkers/hrs_frame_job_checker.sv
 rtl/checkers/hrs_corner_turn_checker.sv

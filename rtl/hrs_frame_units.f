@@ -5,6 +5,9 @@
 // ============================================================================
 // Units
 // ============================================================================
+rtl/hrs_frame_regs_log.sv
+rtl/hrs_frame_regs.sv
+rtl/hrs_frame_job.sv
 rtl/hrs_corner_turn.sv
 
 // ============================================================================
