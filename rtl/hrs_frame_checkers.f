@@ -9,3 +9,4 @@ rtl/checkers/hrs_frame_regs_checker.sv
 rtl/checkers/hrs_frame_job_checker.sv
 rtl/checkers/hrs_cube_fetch_checker.sv
 rtl/checkers/hrs_cube_write_checker.sv
+rtl/checkers/hrs_corner_turn_checker.sv

@@ -10,6 +10,7 @@ rtl/hrs_frame_regs.sv
 rtl/hrs_frame_job.sv
 rtl/hrs_cube_fetch.sv
 rtl/hrs_cube_write.sv
+rtl/hrs_corner_turn.sv
 
 // ============================================================================
 // Top
