@@ -19,17 +19,21 @@ with ``be_en`` high) and gives one output sample per lane on every advance,
 in natural bin order. Its arithmetic is the Harar-RSP Numeric Format,
 section 5, which this document does not repeat.
 
-The block is instantiated three times. The instances are listed below.
+The block is instantiated three times in the range processor and once in
+the frame processor. The instances are listed below.
 
-=========  =========  ==========  ======  =======  ===================
-engine     INVERSE    FIXED       W_IN    W_OUT    output scaling
-=========  =========  ==========  ======  =======  ===================
-A          0          0           22      22       block floating point
-B          1          0           22      22       block floating point
-C          0          1           29      32       fixed, R_C bits
-=========  =========  ==========  ======  =======  ===================
+=========  =========  ==========  ======  =======  ==============  ===================
+engine     INVERSE    FIXED       W_IN    W_OUT    sizes n         output scaling
+=========  =========  ==========  ======  =======  ==============  ===================
+A          0          0           22      22       8 to LOG2_NMAX  block floating point
+B          1          0           22      22       8 to LOG2_NMAX  block floating point
+C          0          1           29      32       8 to LOG2_NMAX  fixed, R_C bits
+D          0          1           25      32       4 to 9          fixed, R_D = 2 bits
+=========  =========  ==========  ======  =======  ==============  ===================
 
-The run-time size N = 2^n, n = 8 to ``LOG2_NMAX``, is taken from the
+Engine D is the Doppler FFT of the frame processor (Harar-RSP Frame
+Processor Interface Datasheet, section 3.3), with P = N_LANES of its build.
+The run-time size N = 2^n, n = ``LOG2_NMIN`` to ``LOG2_NMAX``, is taken from the
 ``log2n`` field of each block's sideband. Every block enters at the first
 stage. The stages of span N and above pass a block of size N through as a
 plain delay, so every size has the latency of N_MAX through the stages and
@@ -45,16 +49,21 @@ once, and a smaller block only has to keep the gap of section 4.
 
 The parameters are listed below.
 
-=============  =======  ====================================================
-parameter      default  meaning
-=============  =======  ====================================================
-N_LANES        2        lanes P, 1 or 2
-LOG2_NMAX      11       largest size, 11 (large build) or 10 (small build)
-W_IN           22       input width of I and of Q
-W_OUT          22       output width of I and of Q
-INVERSE        0        1 for the inverse transform (conjugate twiddles, +j)
-FIXED          0        0 for block floating point, 1 for fixed mode
-=============  =======  ====================================================
+=============  ===============  ==============================================
+parameter      default          meaning
+=============  ===============  ==============================================
+N_LANES        2                lanes P, 1 or 2
+LOG2_NMAX      11               largest size, 11 (large build), 10 (small
+                                build) or 9 (engine D)
+LOG2_NMIN      8                smallest size, 8 (``hrs_pkg::MIN_LOG2N``) or
+                                4 (engine D), at least 2
+W_IN           22               input width of I and of Q
+W_OUT          22               output width of I and of Q
+INVERSE        0                1 for the inverse transform (conjugate
+                                twiddles, +j)
+FIXED          0                0 for block floating point, 1 for fixed mode
+SB_T           hrs_block_sb_t   type of the block sideband
+=============  ===============  ==============================================
 
 The ports are listed below. Each lane is packed as ``{q, i}`` with I in the
 low half.
@@ -67,12 +76,28 @@ rst_n           in     logic                               asynchronous reset, a
 be_en           in     logic                               back-end enable, one advance
 fft_in_valid    in     logic                               a sample moves in this advance
 fft_in_data     in     [N_LANES-1:0][2*W_IN-1:0]           input sample per lane
-fft_in_sb       in     hrs_block_sb_t                      input block sideband
+fft_in_sb       in     SB_T                                input block sideband
 fft_out_valid   out    logic                               output sample valid
 fft_out_data    out    [N_LANES-1:0][2*W_OUT-1:0]          output bin per lane
-fft_out_sb      out    hrs_block_sb_t                      output block sideband
+fft_out_sb      out    SB_T                                output block sideband
 fft_empty       out    logic                               no sample of any block inside
 ==============  =====  ==================================  =================================
+
+The sideband type must be a packed struct with the fields ``first``,
+``last``, ``log2n`` (4 bits) and ``exponent`` (8 bits, signed). The engine
+uses only these and carries every other field through unchanged. The range
+engines take ``hrs_pkg::hrs_block_sb_t`` and engine D takes
+``hrs_frame_pkg::hrs_dop_sb_t``.
+
+The sideband is a type parameter because every tool of the flow accepts
+one in a module's ports: lint in Verilator and slang, both simulators, the
+synthesis lint and synthesis, each tried on the engine and on a small
+example. A bind statement that passes a type parameter on to a checker is
+refused by slang, so the bound checker takes the four named fields and the
+rest of the sideband as a bit vector of ``$bits(SB_T)``, which the engine
+forms for it. A sideband of plain bits with separate ports for the four
+fields would have changed the ports of every range instance, so it was not
+taken.
 
 3 Structure
 ===========
@@ -230,7 +255,7 @@ The latency is counted in advances, from the advance that moves sample 0
 of a block in to the advance that moves bin 0 of that block out. It is fixed
 for each size and build, and a block leaves in N consecutive advances. With
 T the number of twiddle multipliers in the chain (5 in the large build, 4 in
-the small one)::
+the small one and in engine D)::
 
     L(n) = N + (N_MAX - 1) + LOG2_NMAX + 7T + C
 
@@ -255,16 +280,29 @@ gap, and the gap rule holds between consecutive blocks only. At the back
 end's input the three engines add up to 3 (N1 - N2) (Harar-RSP
 Architecture, section 3).
 
+Engine D has the latencies below in both builds, printed by the testbench
+of ``make test TESTS="fft_doppler_large fft_doppler_small"``.
+
+====  ====  ====  ====  ====  ====  ====
+n     4     5     6     7     8     9
+====  ====  ====  ====  ====  ====  ====
+D     571   587   619   683   811   1067
+====  ====  ====  ====  ====  ====  ====
+
 A block of 256 samples is inside an engine for L(8) + 255 advances, so up
 to 11 blocks (large build) or 7 blocks (small build) are inside one engine
-at once.
+at once. A block of 16 samples is inside engine D for L(4) + 15 advances,
+so up to 37 are inside at once. The sideband queue holds the next power of
+two at or above that count, and at least 16 entries, so engine D's queue
+has 64.
 
 5 Memories
 ==========
 
 A delay line whose array exceeds 4,096 bits is placed in ``hrs_ram_sp``.
-Every sample in a delay line carries four tag bits (valid, first and a
-two-bit size code n - 8). Because a delay line needs a read and a write on
+Every sample in a delay line carries its tags: valid, first and a size
+code n - ``LOG2_NMIN`` of two bits in the range engines and three bits in
+engine D. Because a delay line needs a read and a write on
 every advance, the RAM word holds two samples with their tags. Even
 advances read a word and odd advances write the pair of the last two
 advances back to the same address. The read word is unpacked through one
@@ -302,11 +340,20 @@ C S      span 256      128 x 136               4 x 3 of 32x46
 C S      span 128      64 x 140                1 x 5 of 64x28
 C S      span 64       32 x 144                1 x 4 of 32x46
 C S      reorder       2 banks 1024 x 64       4 x 2 of 256x32 each
+D L      span 256      128 x 226               4 x 5 of 32x46
+D L      span 128      64 x 234                1 x 12 of 64x20
+D L      span 64       32 x 242                1 x 6 of 32x46
+D L      reorder       2 banks 512 x 128       2 x 4 of 256x32 each
+D S      span 256      128 x 118               2 x 6 of 64x20
+D S      span 128      64 x 122                1 x 5 of 64x25
+D S      reorder       2 banks 512 x 64        2 x 2 of 256x32 each
 =======  ============  ======================  ==========================
 
 The remaining shift-register delay lines hold 7,536 bits (A, B large),
-4,816 bits (C large), 7,352 bits (A, B small) and 4,776 bits (C small),
-tags included. The block sidebands wait in a 16-entry ``hrs_fifo``.
+4,816 bits (C large), 7,352 bits (A, B small), 4,776 bits (C small),
+8,103 bits (D large) and 8,241 bits (D small), tags included. The block
+sidebands wait in a 16-entry ``hrs_fifo``, 64 entries in engine D
+(section 4).
 
 6 Stall and Flush
 =================
@@ -369,6 +416,11 @@ checker asserts each engine's input and output range, the range of r, and
 that the sum loaded into the output register equals the sum of the same
 terms as integers.
 
+Engine D takes the bin exponent E_f - n_b of the frame processor, which
+the frame datasheet bounds only by its 8-bit field, and gives it back plus
+R_D = 2. Its checker therefore asserts an input range of -128 to 125, so
+that the output cannot wrap, in place of the ranges of the table.
+
 8 Verification
 ==============
 
@@ -377,8 +429,9 @@ from random state with the bound checker ``hrs_fft_checker``. The vector
 generator writes impulses, tones on and between bins, full-scale random
 data, the normalized (1+j) block at 0.9 of full scale and its rotations,
 small random blocks and zero blocks. Input exponents are drawn from the
-engine's input range of section 7, ends included. The test groups are
-listed below.
+engine's input range of section 7, ends included, and the other sideband
+fields from one random word per block, which must come out unchanged. The
+test groups are listed below.
 
 ==============================  ============================================
 tests                           stimulus
@@ -399,6 +452,14 @@ fft_mixed_random_large          mixed sizes, random gaps above the least,
                                 40% stalls
 fft_reset                       a reset while unchecked 256-sample blocks
                                 fill every delay line, then mixed sizes
+fft_doppler                     engine D, every size 16 to 512 in rising
+                                order, every kind twice, inputs within
+                                2^23, random stalls and gaps
+fft_doppler_mixed               engine D, mixed sizes at exactly the least
+                                gap
+fft_doppler_runs_large          engine D, 512 points, then runs of 16-point
+                                blocks at the least gap, which must fill the
+                                sideband queue to 37
 ==============================  ============================================
 
 Each name without a build suffix stands for its ``_large`` and ``_small``
@@ -409,8 +470,16 @@ a model written from the Numeric Format, section 5. ``check.py`` compares
 the same output, scaled by 2^exponent, with ``scipy.fft`` in float64 and
 fails a full-scale random block of engine A or B at 90 dB SQNR or below.
 It also compares ``fft_ref.py`` with the project model
-``dv/model/hrsmodel/fft.py`` on every block. The testbench also checks that
-every block of one size has the same latency.
+``dv/model/hrsmodel/fft.py`` on every block of the range engines. That
+model holds the range engines' widths only, so engine D's blocks are not
+compared with it. For engine D, ``check.py --numpy-budget`` compares every
+bin, scaled back by 2^R_D, with ``numpy.fft`` and fails a block whose error
+exceeds its rounding budget. The budget adds, for each rank of twiddle
+products, M times the largest error of one product (half an LSB of
+rounding per component plus the table's 2^-17 per component times the
+sample's magnitude bound), where M is the size of the sub-transform after
+that rank, and half an output LSB per component. The testbench also checks
+that every block of one size has the same latency.
 
 The checker asserts the stage width of every butterfly and twiddle output
 for the size in each sample's tag, the input magnitude bound of engines A

@@ -3,23 +3,25 @@
 // ----------------------------------------------------------------------------
 
 module hrs_fft #(
-    parameter int N_LANES   = 2,
-    parameter int LOG2_NMAX = 11,
-    parameter int W_IN      = 22,
-    parameter int W_OUT     = 22,
-    parameter bit INVERSE   = 1'b0,
-    parameter bit FIXED     = 1'b0
+    parameter int  N_LANES   = 2,
+    parameter int  LOG2_NMAX = 11,
+    parameter int  LOG2_NMIN = hrs_pkg::MIN_LOG2N,
+    parameter int  W_IN      = 22,
+    parameter int  W_OUT     = 22,
+    parameter bit  INVERSE   = 1'b0,
+    parameter bit  FIXED     = 1'b0,
+    parameter type SB_T      = hrs_pkg::hrs_block_sb_t
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              be_en,
-    input  logic                                              fft_in_valid,
-    input  logic                   [N_LANES-1:0][ 2*W_IN-1:0] fft_in_data,
-    input  hrs_pkg::hrs_block_sb_t                            fft_in_sb,
-    output logic                                              fft_out_valid,
-    output logic                   [N_LANES-1:0][2*W_OUT-1:0] fft_out_data,
-    output hrs_pkg::hrs_block_sb_t                            fft_out_sb,
-    output logic                                              fft_empty
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            be_en,
+    input  logic                            fft_in_valid,
+    input  logic [N_LANES-1:0][ 2*W_IN-1:0] fft_in_data,
+    input  SB_T                             fft_in_sb,
+    output logic                            fft_out_valid,
+    output logic [N_LANES-1:0][2*W_OUT-1:0] fft_out_data,
+    output SB_T                             fft_out_sb,
+    output logic                            fft_empty
 );
 
   // ==========================================================================
@@ -34,12 +36,18 @@ module hrs_fft #(
   localparam int N_COMP = 2 * N_LANES;
   // Read data meets the block shift after the peak tree has finished
   localparam int NORM_ALIGN = $clog2(N_COMP) + 1;
-  // Up to eleven blocks of the smallest size are inside the engine at once
-  localparam int SB_DEPTH = 16;
-  localparam int SB_W = $bits(hrs_pkg::hrs_block_sb_t);
+  // Blocks of the smallest size inside the engine at once: its latency of
+  // section 4 plus the block, over the block. The range engines keep their
+  // sixteen entries.
+  localparam int N_TWIDDLES = LOG2_NMAX / 2;
+  localparam int LATENCY_C = FIXED ? 7 : N_LANES > 1 ? 10 : 9;
+  localparam int NMIN_INSIDE = ((1 << LOG2_NMIN) * 2 + (1 << LOG2_NMAX) - 2 + LOG2_NMAX +
+                                7 * N_TWIDDLES + LATENCY_C) / (1 << LOG2_NMIN) + 1;
+  localparam int SB_DEPTH = NMIN_INSIDE > 16 ? 1 << $clog2(NMIN_INSIDE) : 16;
+  localparam int SB_W = $bits(SB_T);
   localparam int BLOCKS_W = $clog2(SB_DEPTH + 1);
-  // Block size code n - MIN_LOG2N, carried with every sample
-  localparam int N_SIZES = LOG2_NMAX - hrs_pkg::MIN_LOG2N + 1;
+  // Block size code n - LOG2_NMIN, carried with every sample
+  localparam int N_SIZES = LOG2_NMAX - LOG2_NMIN + 1;
   localparam int SIZE_W = N_SIZES > 1 ? $clog2(N_SIZES) : 1;
 
   typedef logic [N_LANES-1:0][1:0][W_FULL-1:0] full_data_t;
@@ -64,7 +72,7 @@ module hrs_fft #(
     end else if (be_en) begin
       in_valid_s0 <= fft_in_valid;
       in_first_s0 <= fft_in_valid && fft_in_sb.first;
-      in_size_s0  <= SIZE_W'(fft_in_sb.log2n - hrs_pkg::LOG2N_W'(hrs_pkg::MIN_LOG2N));
+      in_size_s0  <= SIZE_W'(int'(fft_in_sb.log2n) - LOG2_NMIN);
     end
   end
 
@@ -134,6 +142,7 @@ module hrs_fft #(
     hrs_fft_bf_stage #(
         .N_LANES  (N_LANES),
         .LOG2_NMAX(LOG2_NMAX),
+        .LOG2_NMIN(LOG2_NMIN),
         .SPAN_LOG2(SPAN_LOG2),
         .WIDTH    (W_STAGE),
         .SIZE_W   (SIZE_W),
@@ -159,6 +168,7 @@ module hrs_fft #(
       hrs_fft_twiddle_mult #(
           .N_LANES  (N_LANES),
           .LOG2_NMAX(LOG2_NMAX),
+          .LOG2_NMIN(LOG2_NMIN),
           .SPAN_LOG2(SPAN_LOG2),
           .WIDTH    (W_STAGE + 1),
           .SIZE_W   (SIZE_W),
@@ -209,7 +219,7 @@ module hrs_fft #(
   assign spectrum_in_size  = chain_out_size[N_STAGES-1];
 
   assign end_pos           = spectrum_in_first ? '0 : end_count_q;
-  assign end_last_pos      = LOG2_NMAX'((1 << (hrs_pkg::MIN_LOG2N + int'(spectrum_in_size))) - 1);
+  assign end_last_pos      = LOG2_NMAX'((1 << (LOG2_NMIN + int'(spectrum_in_size))) - 1);
   assign spectrum_in_last  = spectrum_in_valid && end_pos == end_last_pos;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,6 +259,7 @@ module hrs_fft #(
     hrs_fft_reorder #(
         .N_LANES  (N_LANES),
         .LOG2_NMAX(LOG2_NMAX),
+        .LOG2_NMIN(LOG2_NMIN),
         .WIDTH    (W_FULL),
         .SIZE_W   (SIZE_W)
     ) u_reorder (
@@ -347,6 +358,7 @@ module hrs_fft #(
     hrs_fft_reorder #(
         .N_LANES  (N_LANES),
         .LOG2_NMAX(LOG2_NMAX),
+        .LOG2_NMIN(LOG2_NMIN),
         .WIDTH    (W_OUT),
         .SIZE_W   (SIZE_W)
     ) u_reorder (
@@ -378,16 +390,16 @@ module hrs_fft #(
   // Sideband queue and occupancy
   // ==========================================================================
 
-  hrs_pkg::hrs_block_sb_t                      sb_head;
-  logic                   [          SB_W-1:0] sb_head_bits;
-  logic                                        sb_push;
-  logic                                        sb_pop;
+  SB_T                              sb_head;
+  logic        [          SB_W-1:0] sb_head_bits;
+  logic                             sb_push;
+  logic                             sb_pop;
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only
-  logic                                        sb_full;
+  logic                             sb_full;
   // verilator lint_on UNUSEDSIGNAL
-  logic                   [      BLOCKS_W-1:0] sb_count;
-  logic signed            [hrs_pkg::W_EXP-1:0] out_exponent;
+  logic        [      BLOCKS_W-1:0] sb_count;
+  logic signed [hrs_pkg::W_EXP-1:0] out_exponent;
 
   assign sb_push = in_accept && fft_in_sb.first;
   assign sb_pop  = be_en && spectrum_valid && spectrum_last;
@@ -411,10 +423,31 @@ module hrs_fft #(
       .fifo_count      (sb_count)
   );
 
-  assign sb_head = hrs_pkg::hrs_block_sb_t'(sb_head_bits);
+  assign sb_head   = SB_T'(sb_head_bits);
 
   // A block leaves the count once its last sample sits in the output flops
   assign fft_empty = sb_count == '0;
+
+  // ==========================================================================
+  // Sideband bits for the bound checker
+  // ==========================================================================
+
+  // A bind cannot pass a type parameter in every tool of the flow, so the
+  // checker takes the sideband's named fields and the rest of it as bits.
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
+  SB_T in_sb_body;
+  SB_T out_sb_body;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    in_sb_body        = fft_in_sb;
+    in_sb_body.first  = 1'b0;
+    in_sb_body.last   = 1'b0;
+    out_sb_body       = fft_out_sb;
+    out_sb_body.first = 1'b0;
+    out_sb_body.last  = 1'b0;
+  end
 
   // ==========================================================================
   // Output register
@@ -446,9 +479,9 @@ module hrs_fft #(
   end
 
   // Elaboration checks
-  if (N_LANES < 1 || N_LANES > hrs_pkg::MAX_LANES || LOG2_NMAX < hrs_pkg::MIN_LOG2N ||
+  if (N_LANES < 1 || N_LANES > hrs_pkg::MAX_LANES || LOG2_NMIN < 2 || LOG2_NMAX < LOG2_NMIN ||
       LOG2_NMAX > hrs_pkg::MAX_LOG2N) begin : g_bad_size
-    $error("hrs_fft: N_LANES or LOG2_NMAX outside the package limits");
+    $error("hrs_fft: N_LANES, LOG2_NMIN or LOG2_NMAX outside the package limits");
   end
 
 endmodule

@@ -5,6 +5,7 @@
 module hrs_fft_bf_stage #(
     parameter int N_LANES = 2,
     parameter int LOG2_NMAX = 11,
+    parameter int LOG2_NMIN = hrs_pkg::MIN_LOG2N,
     parameter int SPAN_LOG2 = 0,
     parameter int WIDTH = 22,
     parameter int SIZE_W = 2,
@@ -30,7 +31,7 @@ module hrs_fft_bf_stage #(
   localparam int TAG_W = SIZE_W + 2;
   // Smallest size code whose blocks are longer than the span and so run the
   // butterfly here. Shorter blocks pass through as a delay.
-  localparam int ACTIVE_SIZE = SPAN_LOG2 + 1 - hrs_pkg::MIN_LOG2N;
+  localparam int ACTIVE_SIZE = SPAN_LOG2 + 1 - LOG2_NMIN;
   localparam int IDX_I = 0;
   localparam int IDX_Q = 1;
 

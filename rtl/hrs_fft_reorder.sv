@@ -5,6 +5,7 @@
 module hrs_fft_reorder #(
     parameter int N_LANES = 2,
     parameter int LOG2_NMAX = 11,
+    parameter int LOG2_NMIN = hrs_pkg::MIN_LOG2N,
     parameter int WIDTH = 33,
     parameter int SIZE_W = 2
 ) (
@@ -95,7 +96,7 @@ module hrs_fft_reorder #(
       write_last_w1  <= reorder_in_valid && reorder_in_last;
       write_bank_w1  <= reorder_in_bank;
       write_size_w1  <= reorder_in_size;
-      write_addr_w1  <= write_reversed >> (LOG2_NMAX - hrs_pkg::MIN_LOG2N - int'(reorder_in_size));
+      write_addr_w1  <= write_reversed >> (LOG2_NMAX - LOG2_NMIN - int'(reorder_in_size));
     end
   end
 
@@ -123,7 +124,7 @@ module hrs_fft_reorder #(
       if (read_start) begin
         read_active_q    <= 1'b1;
         read_addr_q      <= '0;
-        read_last_addr_q <= ADDR_W'((1 << (hrs_pkg::MIN_LOG2N + int'(write_size_w1))) - 1);
+        read_last_addr_q <= ADDR_W'((1 << (LOG2_NMIN + int'(write_size_w1))) - 1);
         read_bank_q      <= write_bank_w1;
       end else if (read_active_q) begin
         read_active_q <= read_addr_q != read_last_addr_q;

@@ -5,6 +5,7 @@
 module hrs_fft_twiddle_mult #(
     parameter int N_LANES = 2,
     parameter int LOG2_NMAX = 11,
+    parameter int LOG2_NMIN = hrs_pkg::MIN_LOG2N,
     parameter int SPAN_LOG2 = 2,
     parameter int WIDTH = 24,
     parameter int SIZE_W = 2,
@@ -54,7 +55,7 @@ module hrs_fft_twiddle_mult #(
   localparam int TAG_W = SIZE_W + 2;
   // Blocks no longer than the span passed the stage before as a delay and
   // take exponent zero, which returns the sample unchanged
-  localparam int ACTIVE_SIZE = SPAN_LOG2 + 1 - hrs_pkg::MIN_LOG2N;
+  localparam int ACTIVE_SIZE = SPAN_LOG2 + 1 - LOG2_NMIN;
   localparam int IDX_I = 0;
   localparam int IDX_Q = 1;
   localparam int IDX_COS = 0;

@@ -5,6 +5,7 @@
 module hrs_fft_checker #(
     parameter int N_LANES   = 2,
     parameter int LOG2_NMAX = 11,
+    parameter int LOG2_NMIN = hrs_pkg::MIN_LOG2N,
     parameter int W_IN      = 22,
     parameter int W_OUT     = 22,
     parameter bit INVERSE   = 1'b0,
@@ -12,19 +13,28 @@ module hrs_fft_checker #(
     parameter int N_STAGES  = LOG2_NMAX,
     parameter int W_ZERO    = W_IN,
     parameter int W_FULL    = W_IN + LOG2_NMAX,
-    parameter int SIZE_W    = 2
+    parameter int SIZE_W    = 2,
+    parameter int SB_W      = $bits(hrs_pkg::hrs_block_sb_t)
 ) (
     input logic clk,
     input logic rst_n,
     input logic be_en,
     input logic fft_in_valid,
-    input hrs_pkg::hrs_block_sb_t fft_in_sb,
+    input logic fft_in_first,
+    input logic fft_in_last,
+    input logic [hrs_pkg::LOG2N_W-1:0] fft_in_log2n,
+    input logic signed [hrs_pkg::W_EXP-1:0] fft_in_exponent,
+    input logic [SB_W-1:0] fft_in_body,
     input logic fft_out_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Data bounds are checked for block floating point only
     input logic [N_LANES-1:0][2*W_OUT-1:0] fft_out_data,
     // verilator lint_on UNUSEDSIGNAL
-    input hrs_pkg::hrs_block_sb_t fft_out_sb,
+    input logic fft_out_first,
+    input logic fft_out_last,
+    input logic [hrs_pkg::LOG2N_W-1:0] fft_out_log2n,
+    input logic signed [hrs_pkg::W_EXP-1:0] fft_out_exponent,
+    input logic [SB_W-1:0] fft_out_body,
     input logic bf_out_valid[N_STAGES],
     input logic bf_out_first[N_STAGES],
     input logic [SIZE_W-1:0] bf_out_size[N_STAGES],
@@ -44,10 +54,8 @@ module hrs_fft_checker #(
     // verilator lint_on UNUSEDSIGNAL
     input logic sb_push,
     input logic sb_full,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the exponent and the size of the queue head are summed
-    input hrs_pkg::hrs_block_sb_t sb_head,
-    // verilator lint_on UNUSEDSIGNAL
+    input logic [hrs_pkg::LOG2N_W-1:0] sb_head_log2n,
+    input logic signed [hrs_pkg::W_EXP-1:0] sb_head_exponent,
     input logic spectrum_valid,
     input logic signed [hrs_pkg::W_EXP-1:0] spectrum_shift,
     input logic signed [hrs_pkg::W_EXP-1:0] out_exponent,
@@ -74,12 +82,18 @@ module hrs_fft_checker #(
   localparam int A_OUT_MIN = E_CHIRP_MIN + R_MIN;
   localparam int A_OUT_MAX = E_CHIRP_MAX + R_MAX;
 
-  localparam int EXP_IN_MIN = (!FIXED && INVERSE) ? A_OUT_MIN : E_CHIRP_MIN;
-  localparam int EXP_IN_MAX = (!FIXED && INVERSE) ? A_OUT_MAX : E_CHIRP_MAX;
+  // The Doppler engine (smallest size below the range engines') takes
+  // E_f - n_b, which only its 8-bit field bounds, so there the input range
+  // is the one whose output cannot wrap.
+  localparam bit DOPPLER = LOG2_NMIN < MIN_LOG2N;
+  localparam int EXP_IN_MIN = DOPPLER ? -(1 << (W_EXP - 1)) :
+                              (!FIXED && INVERSE) ? A_OUT_MIN : E_CHIRP_MIN;
+  localparam int EXP_IN_MAX = DOPPLER ? (1 << (W_EXP - 1)) - 1 - R_C :
+                              (!FIXED && INVERSE) ? A_OUT_MAX : E_CHIRP_MAX;
   localparam int EXP_OUT_MIN = FIXED ? EXP_IN_MIN + R_C :
                                INVERSE ? EXP_IN_MIN + R_MIN - LOG2_NMAX : EXP_IN_MIN + R_MIN;
   localparam int EXP_OUT_MAX = FIXED ? EXP_IN_MAX + R_C :
-                               INVERSE ? EXP_IN_MAX + R_MAX - MIN_LOG2N : EXP_IN_MAX + R_MAX;
+                               INVERSE ? EXP_IN_MAX + R_MAX - LOG2_NMIN : EXP_IN_MAX + R_MAX;
   localparam int SHIFT_MIN = FIXED ? R_C : R_MIN;
   localparam int SHIFT_MAX = FIXED ? R_C : R_MAX;
 
@@ -98,7 +112,7 @@ module hrs_fft_checker #(
 
   function automatic int applied(input int stage, input logic [SIZE_W-1:0] size);
     int first_stage;
-    first_stage = LOG2_NMAX - (MIN_LOG2N + int'(size));
+    first_stage = LOG2_NMAX - (LOG2_NMIN + int'(size));
     return stage < first_stage ? 0 : stage - first_stage + 1;
   endfunction
 
@@ -131,6 +145,7 @@ module hrs_fft_checker #(
     // Tags leaving the delay line of the stage and its twiddle multiplier
     hrs_fft_tag_checker #(
         .LOG2_NMAX(LOG2_NMAX),
+        .LOG2_NMIN(LOG2_NMIN),
         .SIZE_W   (SIZE_W),
         .POINT    ("butterfly output")
     ) u_bf_tags (
@@ -144,6 +159,7 @@ module hrs_fft_checker #(
 
     hrs_fft_tag_checker #(
         .LOG2_NMAX(LOG2_NMAX),
+        .LOG2_NMIN(LOG2_NMIN),
         .SIZE_W   (SIZE_W),
         .POINT    ("twiddle output")
     ) u_chain_tags (
@@ -185,9 +201,9 @@ module hrs_fft_checker #(
 
   size_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      be_en && fft_in_valid && fft_in_sb.first |->
-      fft_in_sb.log2n >= LOG2N_W'(MIN_LOG2N) && fft_in_sb.log2n <= LOG2N_W'(LOG2_NMAX))
-  else $error("%m: block size 2^%0d outside 2^%0d..2^%0d", fft_in_sb.log2n, MIN_LOG2N, LOG2_NMAX);
+      be_en && fft_in_valid && fft_in_first |->
+      fft_in_log2n >= LOG2N_W'(LOG2_NMIN) && fft_in_log2n <= LOG2N_W'(LOG2_NMAX))
+  else $error("%m: block size 2^%0d outside 2^%0d..2^%0d", fft_in_log2n, LOG2_NMIN, LOG2_NMAX);
 
   // A block of N2 after a block of N1 > N2 must leave N1 - N2 idle advances
   // after the last sample of the N1 block, the difference of the two reorder
@@ -197,7 +213,7 @@ module hrs_fft_checker #(
   logic [LOG2_NMAX:0] idle_count_q;
   int                 gap_needed;
 
-  assign gap_needed = (1 << previous_log2n_q) - (1 << fft_in_sb.log2n);
+  assign gap_needed = (1 << previous_log2n_q) - (1 << fft_in_log2n);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,9 +223,9 @@ module hrs_fft_checker #(
     end else if (be_en) begin
       if (fft_in_valid) begin
         idle_count_q <= '0;
-        if (fft_in_sb.first) begin
+        if (fft_in_first) begin
           seen_block_q     <= 1'b1;
-          previous_log2n_q <= fft_in_sb.log2n;
+          previous_log2n_q <= fft_in_log2n;
         end
       end else if (!(&idle_count_q)) begin
         idle_count_q <= idle_count_q + 1'b1;
@@ -219,12 +235,12 @@ module hrs_fft_checker #(
 
   size_gap_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      be_en && fft_in_valid && fft_in_sb.first && seen_block_q &&
-      fft_in_sb.log2n < previous_log2n_q |-> int'(idle_count_q) >= gap_needed)
+      be_en && fft_in_valid && fft_in_first && seen_block_q &&
+      fft_in_log2n < previous_log2n_q |-> int'(idle_count_q) >= gap_needed)
   else
     $error(
         "%m: block of 2^%0d after a block of 2^%0d with %0d idle advances, %0d needed",
-        fft_in_sb.log2n,
+        fft_in_log2n,
         previous_log2n_q,
         idle_count_q,
         gap_needed
@@ -234,15 +250,12 @@ module hrs_fft_checker #(
   // Framing on both sides
   // ==========================================================================
 
-  logic                                 in_open_q;
-  logic                                 out_open_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // First and last are compared per sample, not against the block start
-  hrs_pkg::hrs_block_sb_t               in_block_sb_q;
-  hrs_pkg::hrs_block_sb_t               out_block_sb_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                   [LOG2_NMAX:0] in_count_q;
-  logic                   [LOG2_NMAX:0] out_count_q;
+  logic               in_open_q;
+  logic               out_open_q;
+  logic [   SB_W-1:0] in_block_sb_q;
+  logic [   SB_W-1:0] out_block_sb_q;
+  logic [LOG2_NMAX:0] in_count_q;
+  logic [LOG2_NMAX:0] out_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,22 +265,22 @@ module hrs_fft_checker #(
       out_count_q <= '0;
     end else if (be_en) begin
       if (fft_in_valid) begin
-        in_open_q  <= !fft_in_sb.last;
-        in_count_q <= fft_in_sb.first ? (LOG2_NMAX + 1)'(1) : in_count_q + 1'b1;
+        in_open_q  <= !fft_in_last;
+        in_count_q <= fft_in_first ? (LOG2_NMAX + 1)'(1) : in_count_q + 1'b1;
       end
       if (fft_out_valid) begin
-        out_open_q  <= !fft_out_sb.last;
-        out_count_q <= fft_out_sb.first ? (LOG2_NMAX + 1)'(1) : out_count_q + 1'b1;
+        out_open_q  <= !fft_out_last;
+        out_count_q <= fft_out_first ? (LOG2_NMAX + 1)'(1) : out_count_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (be_en && fft_in_valid && fft_in_sb.first) begin
-      in_block_sb_q <= fft_in_sb;
+    if (be_en && fft_in_valid && fft_in_first) begin
+      in_block_sb_q <= fft_in_body;
     end
-    if (be_en && fft_out_valid && fft_out_sb.first) begin
-      out_block_sb_q <= fft_out_sb;
+    if (be_en && fft_out_valid && fft_out_first) begin
+      out_block_sb_q <= fft_out_body;
     end
   end
 
@@ -277,21 +290,18 @@ module hrs_fft_checker #(
 
   in_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      be_en && fft_in_valid |-> fft_in_sb.first == !in_open_q)
+      be_en && fft_in_valid |-> fft_in_first == !in_open_q)
   else $error("%m: input first flag out of place");
 
   in_last_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       be_en && fft_in_valid |->
-      fft_in_sb.last == ((fft_in_sb.first ? 1 : int'(in_count_q) + 1) == (1 << fft_in_sb.log2n)))
+      fft_in_last == ((fft_in_first ? 1 : int'(in_count_q) + 1) == (1 << fft_in_log2n)))
   else $error("%m: input last flag not on sample N-1");
 
   in_sideband_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      be_en && fft_in_valid && in_open_q |->
-      fft_in_sb.chirp_last == in_block_sb_q.chirp_last && fft_in_sb.slot == in_block_sb_q.slot &&
-      fft_in_sb.group == in_block_sb_q.group && fft_in_sb.log2n == in_block_sb_q.log2n &&
-      fft_in_sb.exponent == in_block_sb_q.exponent)
+      be_en && fft_in_valid && in_open_q |-> fft_in_body == in_block_sb_q)
   else $error("%m: input sideband changed inside a block");
 
   out_contiguous_a :
@@ -300,31 +310,29 @@ module hrs_fft_checker #(
 
   out_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_out_valid |-> fft_out_sb.first == !out_open_q)
+      fft_out_valid |-> fft_out_first == !out_open_q)
   else $error("%m: output first flag out of place");
 
   out_last_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_out_valid |->
-      fft_out_sb.last == ((fft_out_sb.first ? 1 : int'(out_count_q) + 1) == (1 << fft_out_sb.log2n)))
+      fft_out_last == ((fft_out_first ? 1 : int'(out_count_q) + 1) == (1 << fft_out_log2n)))
   else $error("%m: output last flag not on bin N-1");
 
   out_flags_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !fft_out_valid |-> !fft_out_sb.first && !fft_out_sb.last)
+      !fft_out_valid |-> !fft_out_first && !fft_out_last)
   else $error("%m: output first or last without valid");
 
   out_sideband_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_out_valid && out_open_q |->
-      fft_out_sb.chirp_last == out_block_sb_q.chirp_last &&
-      fft_out_sb.slot == out_block_sb_q.slot && fft_out_sb.group == out_block_sb_q.group &&
-      fft_out_sb.log2n == out_block_sb_q.log2n && fft_out_sb.exponent == out_block_sb_q.exponent)
+      fft_out_valid && out_open_q |-> fft_out_body == out_block_sb_q)
   else $error("%m: output sideband changed inside a block");
 
   // Tags at the reorder input, where the block end is derived
   hrs_fft_tag_checker #(
       .LOG2_NMAX(LOG2_NMAX),
+      .LOG2_NMIN(LOG2_NMIN),
       .SIZE_W   (SIZE_W),
       .POINT    ("spectrum")
   ) u_spectrum_tags (
@@ -350,7 +358,7 @@ module hrs_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       be_en && spectrum_in_valid |-> spectrum_in_last ==
       ((spectrum_in_first ? 1 : int'(spectrum_count_q) + 1) ==
-       (1 << (MIN_LOG2N + int'(spectrum_in_size)))))
+       (1 << (LOG2_NMIN + int'(spectrum_in_size)))))
   else $error("%m: block end not on the last sample of the spectrum");
 
   // ==========================================================================
@@ -359,10 +367,9 @@ module hrs_fft_checker #(
 
   exponent_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      be_en && fft_in_valid && fft_in_sb.first |->
-      int'(fft_in_sb.exponent) >= EXP_IN_MIN && int'(fft_in_sb.exponent) <= EXP_IN_MAX)
-  else
-    $error("%m: input exponent %0d outside %0d..%0d", fft_in_sb.exponent, EXP_IN_MIN, EXP_IN_MAX);
+      be_en && fft_in_valid && fft_in_first |->
+      int'(fft_in_exponent) >= EXP_IN_MIN && int'(fft_in_exponent) <= EXP_IN_MAX)
+  else $error("%m: input exponent %0d outside %0d..%0d", fft_in_exponent, EXP_IN_MIN, EXP_IN_MAX);
 
   exponent_shift_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -373,21 +380,19 @@ module hrs_fft_checker #(
   exponent_no_wrap_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       be_en && spectrum_valid |->
-      int'(sb_head.exponent) + int'(spectrum_shift) - (INVERSE ? int'(sb_head.log2n) : 0) ==
+      int'(sb_head_exponent) + int'(spectrum_shift) - (INVERSE ? int'(sb_head_log2n) : 0) ==
       int'(out_exponent))
   else
     $error(
-        "%m: exponent sum %0d + %0d wraps to %0d", sb_head.exponent, spectrum_shift, out_exponent
+        "%m: exponent sum %0d + %0d wraps to %0d", sb_head_exponent, spectrum_shift, out_exponent
     );
 
   exponent_out_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_out_valid |->
-      int'(fft_out_sb.exponent) >= EXP_OUT_MIN && int'(fft_out_sb.exponent) <= EXP_OUT_MAX)
+      int'(fft_out_exponent) >= EXP_OUT_MIN && int'(fft_out_exponent) <= EXP_OUT_MAX)
   else
-    $error(
-        "%m: output exponent %0d outside %0d..%0d", fft_out_sb.exponent, EXP_OUT_MIN, EXP_OUT_MAX
-    );
+    $error("%m: output exponent %0d outside %0d..%0d", fft_out_exponent, EXP_OUT_MIN, EXP_OUT_MAX);
 
   // ==========================================================================
   // Normalized output
@@ -427,6 +432,7 @@ endmodule
 bind hrs_fft hrs_fft_checker #(
     .N_LANES  (N_LANES),
     .LOG2_NMAX(LOG2_NMAX),
+    .LOG2_NMIN(LOG2_NMIN),
     .W_IN     (W_IN),
     .W_OUT    (W_OUT),
     .INVERSE  (INVERSE),
@@ -434,16 +440,25 @@ bind hrs_fft hrs_fft_checker #(
     .N_STAGES (N_STAGES),
     .W_ZERO   (W_ZERO),
     .W_FULL   (W_FULL),
-    .SIZE_W   (SIZE_W)
+    .SIZE_W   (SIZE_W),
+    .SB_W     (SB_W)
 ) fft_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .be_en               (be_en),
     .fft_in_valid        (fft_in_valid),
-    .fft_in_sb           (fft_in_sb),
+    .fft_in_first        (fft_in_sb.first),
+    .fft_in_last         (fft_in_sb.last),
+    .fft_in_log2n        (fft_in_sb.log2n),
+    .fft_in_exponent     (fft_in_sb.exponent),
+    .fft_in_body         (in_sb_body),
     .fft_out_valid       (fft_out_valid),
     .fft_out_data        (fft_out_data),
-    .fft_out_sb          (fft_out_sb),
+    .fft_out_first       (fft_out_sb.first),
+    .fft_out_last        (fft_out_sb.last),
+    .fft_out_log2n       (fft_out_sb.log2n),
+    .fft_out_exponent    (fft_out_sb.exponent),
+    .fft_out_body        (out_sb_body),
     .bf_out_valid        (bf_out_valid),
     .bf_out_first        (bf_out_first),
     .bf_out_size         (bf_out_size),
@@ -460,7 +475,8 @@ bind hrs_fft hrs_fft_checker #(
     .fft_in_data         (fft_in_data),
     .sb_push             (sb_push),
     .sb_full             (sb_full),
-    .sb_head             (sb_head),
+    .sb_head_log2n       (sb_head.log2n),
+    .sb_head_exponent    (sb_head.exponent),
     .spectrum_valid      (spectrum_valid),
     .spectrum_shift      (spectrum_shift),
     .out_exponent        (out_exponent),

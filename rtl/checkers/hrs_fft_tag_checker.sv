@@ -4,6 +4,7 @@
 
 module hrs_fft_tag_checker #(
     parameter int    LOG2_NMAX = 11,
+    parameter int    LOG2_NMIN = hrs_pkg::MIN_LOG2N,
     parameter int    SIZE_W    = 2,
     parameter string POINT     = "stage"
 ) (
@@ -21,7 +22,7 @@ module hrs_fft_tag_checker #(
   logic [LOG2_NMAX:0] count_q;
   logic [LOG2_NMAX:0] block_length;
 
-  assign block_length = (LOG2_NMAX + 1)'(1 << (MIN_LOG2N + int'(block_size_q)));
+  assign block_length = (LOG2_NMAX + 1)'(1 << (LOG2_NMIN + int'(block_size_q)));
 
   // Samples of the open block, zero when none is open
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,7 +61,7 @@ module hrs_fft_tag_checker #(
 
   tag_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      be_en && tag_valid && tag_first |-> MIN_LOG2N + int'(tag_size) <= LOG2_NMAX)
+      be_en && tag_valid && tag_first |-> LOG2_NMIN + int'(tag_size) <= LOG2_NMAX)
   else $error("%m: %s size code %0d beyond 2^%0d", POINT, tag_size, LOG2_NMAX);
 
 endmodule

@@ -14,6 +14,8 @@ import numpy as np
 import scipy.fft
 
 MIN_SQNR_DB = 90.0
+SQRT2 = math.sqrt(2.0)
+TWIDDLE_FRACTION = 16
 HERE = pathlib.Path(__file__).resolve().parent
 MODEL_ROOT = HERE.parent.parent / "model"
 PROJECT_MODEL = MODEL_ROOT / "hrsmodel" / "fft.py"
@@ -57,10 +59,56 @@ def sqnr_db(reference, measured):
     return 10 * math.log10(signal / noise)
 
 
+def rounding_budget(n, peak_in, r_c):
+    """Largest error of one bin against the exact DFT, in input units.
+
+    A twiddle product after a stage adds at most half an LSB of rounding to
+    each component and, from the table's own rounding (2^-17 per component),
+    at most |y| sqrt(2) 2^-17 for a sample y. An error on one sample of a
+    sub-transform of M points reaches each of its bins once, so a rank of
+    twiddles adds M times its largest sample error to a bin. The output
+    rounding by R_C adds half an output LSB per component.
+    """
+    size = 1 << n
+    ranks = []
+    length = size
+    if n % 2:
+        ranks.append(length // 2)
+        length //= 2
+    while length >= 16:
+        ranks.append(length // 4)
+        length //= 4
+    budget = 0.0
+    for points in ranks:
+        sample = (size // points) * peak_in * SQRT2
+        budget += points * (sample * SQRT2 * 2.0**-(TWIDDLE_FRACTION + 1) + SQRT2 / 2)
+    # Later twiddles scale an earlier error by at most 1 + 2^-16
+    budget *= (1 + 2.0**-TWIDDLE_FRACTION) ** len(ranks)
+    return budget + SQRT2 / 2 * 2.0**r_c
+
+
+def numpy_check(block, got, lanes, config):
+    """Fixed-mode output scaled back by R_C against numpy.fft, within the budget."""
+    r_c = config["w_in"] + config["log2_nmax"] - config["w_out"]
+    n = block["n"]
+    peak_in = max([abs(v) for lane in block["lanes"] for pair in lane for v in pair] + [0])
+    budget = rounding_budget(n, peak_in, r_c)
+    worst = 0.0
+    for lane in range(lanes):
+        x = np.array([complex(i, q) for i, q in block["lanes"][lane]])
+        reference = np.fft.fft(x)
+        measured = np.array([complex(i, q) for i, q in got["lanes"][lane]]) * 2.0**r_c
+        worst = max(worst, float(np.max(np.abs(measured - reference))))
+    return worst, budget
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--cases", required=True)
     parser.add_argument("--dump", required=True)
+    parser.add_argument("--numpy-budget", action="store_true",
+                        help="also compare fixed-mode output with numpy.fft within the "
+                             "rounding budget")
     args = parser.parse_args()
 
     with open(args.cases) as handle:
@@ -75,7 +123,9 @@ def main():
         failures.append(f"dump has {len(dump)} blocks, expected {len(blocks)}")
 
     project_model = None
-    if PROJECT_MODEL.exists():
+    if config.get("log2_nmin", 8) < 8:
+        print("note: the project model covers the range engines only, not compared")
+    elif PROJECT_MODEL.exists():
         sys.path.insert(0, str(MODEL_ROOT))
         import hrsmodel.fft as project_model  # pylint: disable=import-outside-toplevel
     else:
@@ -84,6 +134,7 @@ def main():
 
     worst = {}
     compared_blocks = 0
+    numpy_blocks = 0
     for index, (block, got) in enumerate(zip(blocks, dump)):
         n = block["n"]
         if got["n"] != n:
@@ -121,6 +172,15 @@ def main():
                 and block_sqnr <= MIN_SQNR_DB):
             failures.append(f"block {index}: SQNR {block_sqnr:.1f} dB not above {MIN_SQNR_DB} dB")
 
+        if args.numpy_budget and config["fixed"] and not config["inverse"]:
+            error, budget = numpy_check(block, got, lanes, config)
+            print(f"block {index:3d} {label:24s} numpy.fft error {error:.2f}, "
+                  f"budget {budget:.2f}")
+            if error > budget:
+                failures.append(f"block {index}: error {error:.2f} against numpy.fft above "
+                                f"the rounding budget {budget:.2f}")
+            numpy_blocks += 1
+
         # Second model
         if project_model is not None:
             x = np.array(block["lanes"], dtype=np.int64)
@@ -138,6 +198,10 @@ def main():
 
     if project_model is not None:
         print(f"project model compared on {compared_blocks} blocks")
+    if args.numpy_budget:
+        print(f"numpy.fft compared on {numpy_blocks} blocks")
+        if numpy_blocks != len(blocks):
+            failures.append(f"numpy.fft compared on {numpy_blocks} of {len(blocks)} blocks")
     for kind, value in sorted(worst.items()):
         print(f"worst SQNR {kind:16s} {value:.1f} dB")
     for failure in failures:

@@ -85,3 +85,37 @@ $(eval $(call fft_test,fft_mixed_random_large,tb_fft_inv_large,$(FFT_LARGE) $(FF
 # A reset while unchecked blocks fill every delay line, then mixed sizes
 $(eval $(call fft_test,fft_reset_large,tb_fft_fwd_large,$(FFT_LARGE) $(FFT_BFP) --inverse 0 --sequence 11:8:10:8x4:9:11:8 --gaps minimal,60,20,+reset_at=2))
 $(eval $(call fft_test,fft_reset_small,tb_fft_inv_small,$(FFT_SMALL) $(FFT_BFP) --inverse 1 --sequence 10:8:9:8x4:10:8 --gaps minimal,61,20,+reset_at=2))
+
+# ============================================================================
+# Doppler instance, 16 to 512 points, fixed mode
+# ============================================================================
+
+# The window output stays below 2^23 in magnitude (Frame Processor Interface
+# Datasheet, section 3.2), which the stimulus keeps to. check.py also
+# compares every block with numpy.fft within the rounding budget.
+FFT_DOP_LARGE := --lanes 2 --log2-nmax 9 --log2-nmin 4
+FFT_DOP_SMALL := --lanes 1 --log2-nmax 9 --log2-nmin 4
+FFT_DOP       := --w-in 25 --w-out 32 --fixed 1 --inverse 0 --full-scale-bits 23
+FFT_DOP_MIX   := 4x3:9:4:8:5:7:6:4:9:5:8:6:7:4:9:9:4x2:8:8:6:6:5:5:7:7:4
+
+# $(1) test, $(2) top, $(3) generator options, $(4) seed, $(5) stall percent,
+# $(6) further testbench plusargs
+define fft_dop_test
+TESTS += $(1)
+$(1)_TOP     := $(2)
+$(1)_FILES   := rtl/hrs_frame_pkg.sv $(FFT_FILES) dv/unit/fft/$(2).sv
+$(1)_ARGS    := +seed=$(4) +stall=$(5) $(6) $(FFT_IO)
+$(1)_PRE     := $(FFT_GEN) $(3) $(FFT_DOP) --seed $(4) --out @TEST@
+$(1)_POST    := $(FFT_CHECK) --numpy-budget
+$(1)_DUT     := hrs_fft
+$(1)_TIMEOUT := 300
+endef
+
+$(eval $(call fft_dop_test,fft_doppler_large,tb_fft_doppler_large,$(FFT_DOP_LARGE) --repeat 2,62,20))
+$(eval $(call fft_dop_test,fft_doppler_small,tb_fft_doppler_small,$(FFT_DOP_SMALL) --repeat 2,63,20))
+$(eval $(call fft_dop_test,fft_doppler_mixed_large,tb_fft_doppler_large,$(FFT_DOP_LARGE) --sequence $(FFT_DOP_MIX) --gaps minimal,64,30))
+$(eval $(call fft_dop_test,fft_doppler_mixed_small,tb_fft_doppler_small,$(FFT_DOP_SMALL) --sequence $(FFT_DOP_MIX) --gaps minimal,65,0))
+
+# Runs of 16-point blocks after a 512-point block: 37 are inside at once,
+# which needs the 64-entry sideband queue
+$(eval $(call fft_dop_test,fft_doppler_runs_large,tb_fft_doppler_large,$(FFT_DOP_LARGE) --sequence 9:4x48:9:4x40 --gaps minimal,66,0,+min_inside=37))

@@ -24,6 +24,10 @@ R_MIN = 1 - fft_ref.W_MANT
 
 def exponent_range(args):
     """Input exponents that the engine can see in the chain (FFT datasheet, section 7)."""
+    if args.log2_nmin < 8:
+        # Doppler engine: any 8-bit exponent whose output does not wrap
+        r_c = args.w_in + args.log2_nmax - args.w_out
+        return -128, 127 - r_c
     if args.fixed or not args.inverse:
         return E_CHIRP_MIN, E_CHIRP_MAX
     r_max = args.w_in + args.log2_nmax - fft_ref.W_MANT
@@ -94,6 +98,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--lanes", type=int, default=2)
     parser.add_argument("--log2-nmax", type=int, default=11)
+    parser.add_argument("--log2-nmin", type=int, default=8)
+    parser.add_argument("--full-scale-bits", type=int, default=0,
+                        help="input components within +-2^bits (default: the input width)")
     parser.add_argument("--w-in", type=int, default=22)
     parser.add_argument("--w-out", type=int, default=22)
     parser.add_argument("--inverse", type=int, default=0)
@@ -118,9 +125,11 @@ def main():
     # Engines A and B take a normalized block (peak 2^20); engine C takes any
     # 29-bit window output.
     full_scale = (1 << (args.w_in - 1)) - 1 if args.fixed else 1 << fft_ref.W_MANT
+    if args.full_scale_bits:
+        full_scale = 1 << args.full_scale_bits
     limit = (1 << (args.w_in - 1)) - 1
     sizes = ([int(s) for s in args.sizes.replace(":", ",").split(",")] if args.sizes else
-             list(range(8, args.log2_nmax + 1)))
+             list(range(args.log2_nmin, args.log2_nmax + 1)))
     kinds = args.kinds.replace(":", ",").split(",")
 
     if args.sequence:
@@ -154,9 +163,8 @@ def main():
             "n": n,
             "gap": gap,
             "exponent": rng.choice([exp_min, exp_max, rng.randint(exp_min, exp_max)]),
-            "slot": rng.randrange(4),
-            "group": rng.randrange(16),
-            "chirp_last": rng.randrange(2),
+            # Sideband fields the engine passes through, as one random word
+            "payload": rng.getrandbits(64),
             "lanes": block_data(kind, n, args.lanes, full_scale, limit, rng),
         })
 
@@ -167,16 +175,14 @@ def main():
             out_lanes, exponent_out = engine.run(block["lanes"], n, block["exponent"])
             block["exponent_out"] = exponent_out
             block["expect"] = out_lanes
-            stim.write(f"B {n} {block['gap']} {block['exponent']} {block['slot']} "
-                       f"{block['group']} {block['chirp_last']}\n")
-            expect.write(f"B {n} {exponent_out} {block['slot']} {block['group']} "
-                         f"{block['chirp_last']}\n")
+            stim.write(f"B {n} {block['gap']} {block['exponent']} {block['payload']:016x}\n")
+            expect.write(f"B {n} {exponent_out} {block['payload']:016x}\n")
             for t in range(1 << n):
                 stim.write(f"{pack([lane[t] for lane in block['lanes']], args.w_in):x}\n")
                 expect.write(f"{pack([lane[t] for lane in out_lanes], args.w_out):x}\n")
 
-    config = {k: getattr(args, k) for k in ("lanes", "log2_nmax", "w_in", "w_out", "inverse",
-                                            "fixed", "seed")}
+    config = {k: getattr(args, k) for k in ("lanes", "log2_nmax", "log2_nmin", "w_in", "w_out",
+                                            "inverse", "fixed", "seed")}
     with open(out_dir / "cases.json", "w") as handle:
         json.dump({"config": config, "blocks": blocks}, handle)
     print(f"wrote {len(blocks)} blocks to {out_dir}")

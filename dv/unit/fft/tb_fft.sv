@@ -5,12 +5,14 @@
 `timescale 1ns / 1ps
 
 module tb_fft #(
-    parameter int N_LANES   = 2,
-    parameter int LOG2_NMAX = 11,
-    parameter int W_IN      = 22,
-    parameter int W_OUT     = 22,
-    parameter bit INVERSE   = 1'b0,
-    parameter bit FIXED     = 1'b0
+    parameter int  N_LANES   = 2,
+    parameter int  LOG2_NMAX = 11,
+    parameter int  LOG2_NMIN = hrs_pkg::MIN_LOG2N,
+    parameter int  W_IN      = 22,
+    parameter int  W_OUT     = 22,
+    parameter bit  INVERSE   = 1'b0,
+    parameter bit  FIXED     = 1'b0,
+    parameter type SB_T      = hrs_pkg::hrs_block_sb_t
 );
 
   localparam int IN_W = N_LANES * 2 * W_IN;
@@ -18,24 +20,25 @@ module tb_fft #(
   localparam int REPORT_LIMIT = 10;
   // Unchecked blocks of the smallest size for N_MAX advances, which reach the
   // last stages but leave none before the reset
-  localparam int JUNK_BLOCKS = 1 << (LOG2_NMAX - hrs_pkg::MIN_LOG2N);
+  localparam int JUNK_BLOCKS = 1 << (LOG2_NMAX - LOG2_NMIN);
   // Unchecked input stays inside sqrt(2) * 2^20 in every engine
   localparam logic [IN_W-1:0] JUNK_MASK = {N_LANES * 2{{(W_IN - 19) {1'b0}}, {19{1'b1}}}};
+  localparam int SB_W = $bits(SB_T);
 
   // ==========================================================================
   // Clock, reset and device
   // ==========================================================================
 
-  logic                                              clk;
-  logic                                              rst_n;
-  logic                                              be_en;
-  logic                                              fft_in_valid;
-  logic                   [N_LANES-1:0][ 2*W_IN-1:0] fft_in_data;
-  hrs_pkg::hrs_block_sb_t                            fft_in_sb;
-  logic                                              fft_out_valid;
-  logic                   [N_LANES-1:0][2*W_OUT-1:0] fft_out_data;
-  hrs_pkg::hrs_block_sb_t                            fft_out_sb;
-  logic                                              fft_empty;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            be_en;
+  logic                            fft_in_valid;
+  logic [N_LANES-1:0][ 2*W_IN-1:0] fft_in_data;
+  SB_T                             fft_in_sb;
+  logic                            fft_out_valid;
+  logic [N_LANES-1:0][2*W_OUT-1:0] fft_out_data;
+  SB_T                             fft_out_sb;
+  logic                            fft_empty;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -43,10 +46,12 @@ module tb_fft #(
   hrs_fft #(
       .N_LANES  (N_LANES),
       .LOG2_NMAX(LOG2_NMAX),
+      .LOG2_NMIN(LOG2_NMIN),
       .W_IN     (W_IN),
       .W_OUT    (W_OUT),
       .INVERSE  (INVERSE),
-      .FIXED    (FIXED)
+      .FIXED    (FIXED),
+      .SB_T     (SB_T)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -102,12 +107,36 @@ module tb_fft #(
   end
 
   // ==========================================================================
+  // Sideband
+  // ==========================================================================
+
+  // The stimulus gives the passed-through fields as one random payload, so
+  // the same testbench serves every sideband type
+  function automatic SB_T with_fields(input SB_T payload, input int log2n, input int exponent);
+    SB_T sb;
+    sb          = payload;
+    sb.first    = 1'b0;
+    sb.last     = 1'b0;
+    sb.log2n    = $bits(sb.log2n)'(log2n);
+    sb.exponent = $bits(sb.exponent)'(exponent);
+    return sb;
+  endfunction
+
+  function automatic SB_T framed(input SB_T sb);
+    SB_T body;
+    body       = sb;
+    body.first = 1'b0;
+    body.last  = 1'b0;
+    return body;
+  endfunction
+
+  // ==========================================================================
   // Driver
   // ==========================================================================
 
   // One clock: inputs change on the falling edge, be_en is random
-  task automatic step(input logic valid, input logic [IN_W-1:0] data,
-                      input hrs_pkg::hrs_block_sb_t sb, output logic moved);
+  task automatic step(input logic valid, input logic [IN_W-1:0] data, input SB_T sb,
+                      output logic moved);
     @(negedge clk);
     be_en        = $urandom_range(99) >= stall_percent;
     fft_in_valid = valid;
@@ -134,7 +163,7 @@ module tb_fft #(
     end while (!fft_empty);
   endtask
 
-  task automatic send_block(input int fd, input int log2n, input hrs_pkg::hrs_block_sb_t sb);
+  task automatic send_block(input int fd, input int log2n, input SB_T sb);
     logic [IN_W-1:0] word;
     logic            moved;
     int              size;
@@ -152,14 +181,14 @@ module tb_fft #(
   // Unchecked blocks of the smallest size, back to back, then a reset while
   // they are inside. Their tags are left in every delay line, RAMs included.
   task automatic reset_inside(input int blocks);
-    hrs_pkg::hrs_block_sb_t sb;
-    logic                   moved;
-    int                     size;
-    size = 1 << hrs_pkg::MIN_LOG2N;
+    SB_T  sb;
+    logic moved;
+    int   size;
+    size = 1 << LOG2_NMIN;
     junk = 1'b1;
     for (int b = 0; b < blocks; b++) begin
       sb          = '0;
-      sb.log2n    = hrs_pkg::LOG2N_W'(hrs_pkg::MIN_LOG2N);
+      sb.log2n    = $bits(sb.log2n)'(LOG2_NMIN);
       sb.exponent = hrs_pkg::W_EXP'(-10);
       for (int t = 0; t < size; t++) begin
         sb.first = t == 0;
@@ -180,15 +209,13 @@ module tb_fft #(
   endtask
 
   initial begin : driver
-    int                     fd;
-    int                     log2n;
-    int                     gap;
-    int                     exponent;
-    int                     slot;
-    int                     group;
-    int                     chirp_last;
-    int                     previous_log2n;
-    hrs_pkg::hrs_block_sb_t sb;
+    int          fd;
+    int          log2n;
+    int          gap;
+    int          exponent;
+    logic [63:0] payload;
+    int          previous_log2n;
+    SB_T         sb;
 
     // Reset is asserted after time zero so the asynchronous reset sees an edge
     rst_n        = 1'b1;
@@ -207,9 +234,7 @@ module tb_fft #(
     if ($fscanf(fd, "C %d\n", blocks_total) != 1) $fatal(1, "no block count in %s", stim_path);
     previous_log2n = 0;
     for (int b = 0; b < blocks_total; b++) begin
-      if ($fscanf(
-              fd, "B %d %d %d %d %d %d\n", log2n, gap, exponent, slot, group, chirp_last
-          ) != 6) begin
+      if ($fscanf(fd, "B %d %d %d %h\n", log2n, gap, exponent, payload) != 4) begin
         $fatal(1, "bad block header %0d", b);
       end
       if (previous_log2n != 0 && log2n != previous_log2n && drain) wait_empty();
@@ -219,12 +244,7 @@ module tb_fft #(
       end
       previous_log2n = log2n;
       idle_advances(gap);
-      sb            = '0;
-      sb.log2n      = hrs_pkg::LOG2N_W'(log2n);
-      sb.exponent   = hrs_pkg::W_EXP'(exponent);
-      sb.slot       = hrs_pkg::SLOT_W'(slot);
-      sb.group      = hrs_pkg::CHANNEL_W'(group);
-      sb.chirp_last = 1'(chirp_last);
+      sb = with_fields(SB_T'(payload[SB_W-1:0]), log2n, exponent);
       send_block(fd, log2n, sb);
     end
     $fclose(fd);
@@ -236,11 +256,11 @@ module tb_fft #(
   // Monitor
   // ==========================================================================
 
-  int                     expect_fd;
-  int                     dump_fd;
-  int                     out_index;
-  int                     out_size;
-  hrs_pkg::hrs_block_sb_t expect_sb;
+  int  expect_fd;
+  int  dump_fd;
+  int  out_index;
+  int  out_size;
+  SB_T expect_sb;
 
   initial begin
     expect_fd = $fopen(expect_path, "r");
@@ -260,20 +280,13 @@ module tb_fft #(
   endtask
 
   task automatic read_expect_header();
-    int log2n;
-    int exponent;
-    int slot;
-    int group;
-    int chirp_last;
-    if ($fscanf(expect_fd, "B %d %d %d %d %d\n", log2n, exponent, slot, group, chirp_last) != 5)
+    int          log2n;
+    int          exponent;
+    logic [63:0] payload;
+    if ($fscanf(expect_fd, "B %d %d %h\n", log2n, exponent, payload) != 3)
       $fatal(1, "expected output ends early");
-    expect_sb            = '0;
-    expect_sb.log2n      = hrs_pkg::LOG2N_W'(log2n);
-    expect_sb.exponent   = hrs_pkg::W_EXP'(exponent);
-    expect_sb.slot       = hrs_pkg::SLOT_W'(slot);
-    expect_sb.group      = hrs_pkg::CHANNEL_W'(group);
-    expect_sb.chirp_last = 1'(chirp_last);
-    out_size             = 1 << log2n;
+    expect_sb = with_fields(SB_T'(payload[SB_W-1:0]), log2n, exponent);
+    out_size  = 1 << log2n;
   endtask
 
   always @(posedge clk) begin
@@ -314,9 +327,7 @@ module tb_fft #(
              "block %0d bin %0d: data %h, expected %h", blocks_seen, out_index, fft_out_data, want
              ));
     end
-    if (fft_out_sb.exponent !== expect_sb.exponent || fft_out_sb.log2n !== expect_sb.log2n ||
-        fft_out_sb.slot !== expect_sb.slot || fft_out_sb.group !== expect_sb.group ||
-        fft_out_sb.chirp_last !== expect_sb.chirp_last) begin
+    if (framed(fft_out_sb) !== framed(expect_sb)) begin
       report($sformatf(
              "block %0d bin %0d: sideband %p, expected %p",
              blocks_seen,
