@@ -5,6 +5,7 @@
 // ============================================================================
 // Units
 // ============================================================================
+rtl/hrs_cell_buffer.sv
 
 // ============================================================================
 // Top
