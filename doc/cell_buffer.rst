@@ -130,25 +130,34 @@ clock each holds are listed below.
 =====  ==================================  ===================================
 stage  register holds                      step in that clock
 =====  ==================================  ===================================
-s0     the bin taken                       cell RAM write, bank and address
-                                           of each lane
+s0     the bin taken, and the cell RAM     cell RAM write
+       port registers with the bank and
+       address of each lane
 s1     three 16 x 16 partial products of   accumulator read
        every component square, the
        component magnitudes
-s2     component squares, lane peaks
-s3     P-lane power term, bin peak,
+s2     the partial products of I and Q
+       of each lane summed, lane peaks
+s3     I^2 + Q^2 of each lane, bin peak,
        accumulator word
-s4     power sum, running row peak         accumulator write
-s5     bit length of the sum (last block)
-s6     power word
-s7     power beat of eight cells           power RAM write, row complete
+s4     power term of the bin, running
+       row peak
+s5     low half of the power sum and its
+       carry
+s6     power sum                           accumulator write
+s7     bit length of the sum (last block)
+s8     power word
+s9     power beat of eight cells           power RAM write, row complete
                                            after the last
 =====  ==================================  ===================================
 
-The sum of cell d is read in s1 and written back in s4, three clocks later.
+The sum of cell d is read in s1 and written back in s6, five clocks later.
 The next access to cell d comes at least N_D >= 16 bins later, so the
 read-modify-write needs no bypass. The first block of a row does not read
-the accumulator and starts from zero.
+the accumulator and starts from zero. The 72-bit sum is split over s5 and
+s6 at bit 36, and I^2 + Q^2 is formed from sums of the partial products of
+both components, so that no clock holds a carry chain longer than about 64
+bits.
 
 2.4 Power word
 --------------
@@ -217,15 +226,38 @@ above 0.
 3.3 Output queue
 ----------------
 
-A read is issued only when the four-entry output queue (``hrs_fifo``) has a
-free entry for it, counting the read in flight. The RAM data is formatted in
-the clock after the read and pushed into the queue, whose head drives
-``cell_write_valid``, ``cell_write_data`` and ``cell_write_tag``. Beats
-therefore leave at one a clock while ``write_cell_ready`` is high, and a
-row takes 1 + N_D C / 4 + N_D / 8 beats against N_D C / P bins to fill it.
+Every cell RAM pin is driven from a port register, which the read side
+loads in the clock it issues a read, so the data of a read issued in clock
+t is formatted in clock t + 2 and pushed into the four-entry output queue
+(``hrs_fifo``). The power RAM read waits one clock for the same reason. A
+read is issued only when the queue has room for it, counting every read in
+flight. The queue's head drives ``cell_write_valid``, ``cell_write_data``
+and ``cell_write_tag``. Beats therefore leave at one a clock while
+``write_cell_ready`` is high, and a row takes 1 + N_D C / 4 + N_D / 8 beats
+against N_D C / P bins to fill it.
+
+3.4 Timing
+----------
+
+Synthesis of the unit alone at the slow corner, with the constraints of a
+unit run on its own, gave the results below (``make synth-unit
+UNIT=hrs_cell_buffer PARAMS="N_CHANNELS=16 N_LANES=2"`` and
+``PARAMS="N_CHANNELS=4 N_LANES=1"``, with a flat file list, see section
+4.2). The memory macros are counted in neither cells nor registers.
+
+=========================================  ========  ==============  ==============
+figure                                     target    large build     small build
+=========================================  ========  ==============  ==============
+worst slack at 3.125 ns, estimate          >= 0      +199 ps         +330 ps
+worst slack, ideal-clock report            >= 0      +49.7 ps        +220.7 ps
+cells / registers                          --        23,515 / 5,127  17,769 / 4,608
+=========================================  ========  ==============  ==============
 
 4 Verification
 ==============
+
+4.1 Bound checker
+-----------------
 
 The bound checker ``hrs_cell_buffer_checker`` asserts the properties below.
 
@@ -237,33 +269,50 @@ half ownership             no cell or power write into a half that the read
 busy half                  no bin taken while the write half is busy, and
                            ``cell_dop_en`` low only with both halves busy
 row blocks                 the blocks of a row come in group order with the
-                           row's copy, row and size, and ``row_last`` marks
-                           group C / P - 1
-complete before read       the read side starts a half only when it is
-                           complete
+                           row's copy, row, size, exponent and flags,
+                           ``row_last`` marks group C / P - 1, and N_D
+                           matches ``job_run[copy]``
+complete before read       the read side starts a half only once the
+                           checker has counted N_D C cell writes and N_D / 8
+                           power writes into it
 row order                  each header leaves for the oldest completed row,
                            and every beat of a row carries its copy and row
 stream                     a beat held by ``write_cell_ready`` low keeps its
                            data and tag, and the beats of a row come in the
-                           order and number of section 3.1
+                           order, number and flags of section 3.1
 =========================  ==================================================
 
-The unit tests are declared in ``dv/unit/frame/cell/cell.mk`` and run on both
-simulators. ``cell_ref.py`` is written from the interface datasheet,
-sections 3.4 to 4.2, and gives the stimulus and every expected beat. The
-tests are listed below.
+4.2 Unit tests
+--------------
+
+The unit tests are declared in ``dv/unit/frame/cell/cell.mk`` and run on
+both simulators. ``cell_ref.py`` is written from the interface datasheet,
+sections 3.4 to 4.2, and gives the stimulus and every expected beat. Each
+test runs eight jobs or more on both copies, with every N_D from 16 to 512,
+and rows of random words, full-scale words (every component at 2^31 - 1 in
+magnitude in every channel, so the power sums exceed 2^32), zero rows,
+small words (power below 2^22) and words of random bit length. The tests
+are listed below.
 
 ===================  ===========================================================
 test                 stimulus
 ===================  ===========================================================
-cell_large           large build, jobs of N_D 16 to 512 on both copies, random
-                     words, full-scale words in every channel, zero rows,
-                     random bin gaps and ready stalls
+cell_large           large build, random bin gaps, ready high 70 % of clocks
 cell_small           the same on the small build
-cell_stall_large     large build, ready high one clock in five, so both halves
-                     fill and the Doppler path stops
+cell_stall_large     large build, no bin gaps, ready high 20 % of clocks, so
+                     both halves fill and the Doppler path must stop for at
+                     least 1,000 clocks
 cell_stall_small     the same on the small build
 ===================  ===========================================================
 
-The testbench compares every beat and tag with the reference and fails if
-``cell_dop_en`` never went low in a test that needs it.
+The testbench compares every beat's data and tag with the reference. Five
+deliberate test bugs, each applied to a copy of the tree and not kept as a
+test, were each caught: the row exponent kept on a zero row, swapped lanes
+in the bank choice, an accumulator not cleared by a row's first block, a
+row peak carried over from the row before (all by the beat comparison) and
+``cell_dop_en`` taken from the current busy flags instead of the next ones
+(by the checker).
+
+The synthesis script does not read a file list that names another one, as
+``rtl/hrs_frame.f`` does, so the timing of section 3.4 was taken with the
+two lists joined into one in the build folder.

@@ -91,8 +91,11 @@ engines take ``hrs_pkg::hrs_block_sb_t`` and engine D takes
 
 The sideband is a type parameter because every tool of the flow accepts
 one in a module's ports: lint in Verilator and slang, both simulators, the
-synthesis lint and synthesis, each tried on the engine and on a small
-example. A bind statement that passes a type parameter on to a checker is
+synthesis lint (``make elab`` on the range processor, and engine D on its
+own) and synthesis. Synthesis of engine D with P = 2 alone, through a
+wrapper module that is not kept, at the slow corner with the unit
+constraints of ``make synth-unit``, met 3.125 ns with +377 ps (estimate)
+and +461 ps (ideal clock). A bind statement that passes a type parameter on to a checker is
 refused by slang, so the bound checker takes the four named fields and the
 rest of the sideband as a bit vector of ``$bits(SB_T)``, which the engine
 forms for it. A sideband of plain bits with separate ports for the four

@@ -42,8 +42,8 @@ module hrs_cell_buffer
   localparam int N_COMP = 2 * N_LANES;
   localparam int HALF_W = W_DOUT / 2;
   localparam int W_WIDE = 2 * W_DOUT;
-  localparam int W_SQUARE = W_WIDE - 1;
   localparam int W_BITLEN = $clog2(W_POWER_SUM + 1);
+  localparam int SUM_SPLIT = W_POWER_SUM / 2;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int TAG_W = $bits(hrs_write_tag_t);
@@ -130,17 +130,16 @@ module hrs_cell_buffer
   // s0: bin taken
   // ==========================================================================
 
-  logic  [  CELL_W-1:0] cell_count_q;
-  logic  [  CELL_W-1:0] cell_index;
-  logic                 valid_s0;
-  logic                 half_s0;
-  logic  [  CELL_W-1:0] cell_s0;
-  logic  [VGROUP_W-1:0] group_s0;
-  logic                 first_block_s0;
-  logic                 last_block_s0;
-  logic                 row_first_s0;
-  logic                 row_end_s0;
-  comp_t                data_s0;
+  logic  [CELL_W-1:0] cell_count_q;
+  logic  [CELL_W-1:0] cell_index;
+  logic               valid_s0;
+  logic               half_s0;
+  logic  [CELL_W-1:0] cell_s0;
+  logic               first_block_s0;
+  logic               last_block_s0;
+  logic               row_first_s0;
+  logic               row_end_s0;
+  comp_t              data_s0;
 
   assign cell_index = fft_cell_sb.first ? '0 : cell_count_q;
 
@@ -160,7 +159,6 @@ module hrs_cell_buffer
     if (take) begin
       half_s0        <= wr_half_q;
       cell_s0        <= cell_index;
-      group_s0       <= fft_cell_sb.vgroup;
       first_block_s0 <= fft_cell_sb.vgroup == '0;
       last_block_s0  <= fft_cell_sb.row_last;
       row_first_s0   <= fft_cell_sb.first && fft_cell_sb.vgroup == '0;
@@ -175,44 +173,75 @@ module hrs_cell_buffer
 
   // Word v of cell d is in bank v mod 4 at d C/4 + floor(v/4). The P lanes
   // of a bin are consecutive channels, so they fall into different banks
-  // at one address.
-  logic [   VGROUP_W+1:0]                          base_channel_s0;
-  logic [BANK_ADDR_W-1:0]                          write_addr_s0;
-  logic [    N_BANKS-1:0]                          write_bank_s0;
-  logic [    N_BANKS-1:0][ WORD_W-1:0]             write_word_s0;
-  logic [   N_HALVES-1:0][N_BANKS-1:0]             cell_write_en;
+  // at one address. Every macro pin is driven from a port register, which
+  // is loaded by the write side in the clock a bin is taken and by the read
+  // side in the clock a read is issued. A half is never both written and
+  // read, so the two never meet on one port.
+  logic [   VGROUP_W+1:0]                          base_channel;
+  logic [BANK_ADDR_W-1:0]                          write_addr;
+  logic [    N_BANKS-1:0]                          write_bank;
+  logic [    N_BANKS-1:0][ WORD_W-1:0]             write_word;
   logic [   N_HALVES-1:0]                          cell_read_en;
   logic [BANK_ADDR_W-1:0]                          read_index_q;
+  logic [   N_HALVES-1:0][N_BANKS-1:0]             cell_port_en_q;
+  logic [   N_HALVES-1:0][N_BANKS-1:0]             cell_port_we_q;
+  logic [BANK_ADDR_W-1:0]                          cell_port_addr_q  [N_HALVES];
+  logic [    N_BANKS-1:0][ WORD_W-1:0]             cell_port_wdata_q;
   logic [   N_HALVES-1:0][N_BANKS-1:0][WORD_W-1:0] cell_rdata;
 
-  assign base_channel_s0 = (VGROUP_W + 2)'(group_s0) * (VGROUP_W + 2)'(N_LANES);
-  assign write_addr_s0 = (BANK_ADDR_W'(cell_s0) << BEATS_PER_CELL_LOG2) |
-      BANK_ADDR_W'(base_channel_s0 >> BANK_SEL_W);
+  assign base_channel = (VGROUP_W + 2)'(fft_cell_sb.vgroup) * (VGROUP_W + 2)'(N_LANES);
+  assign write_addr = (BANK_ADDR_W'(cell_index) << BEATS_PER_CELL_LOG2) |
+      BANK_ADDR_W'(base_channel >> BANK_SEL_W);
 
   always_comb begin
     logic [BANK_SEL_W-1:0] lane_bank;
-    write_bank_s0 = '0;
-    write_word_s0 = '0;
+    write_bank = '0;
+    write_word = '0;
     for (int l = 0; l < N_LANES; l++) begin
-      lane_bank = BANK_SEL_W'(base_channel_s0) + BANK_SEL_W'(l);
-      write_bank_s0[lane_bank] = 1'b1;
-      write_word_s0[lane_bank] = {data_s0[2*l+1], data_s0[2*l]};
+      lane_bank             = BANK_SEL_W'(base_channel) + BANK_SEL_W'(l);
+      write_bank[lane_bank] = 1'b1;
+      write_word[lane_bank] = fft_cell_data[l];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_port_en_q <= '0;
+      cell_port_we_q <= '0;
+    end else begin
+      for (int h = 0; h < N_HALVES; h++) begin
+        for (int b = 0; b < N_BANKS; b++) begin
+          cell_port_we_q[h][b] <= take && wr_half_q == 1'(h) && write_bank[b];
+          cell_port_en_q[h][b] <= (take && wr_half_q == 1'(h) && write_bank[b]) || cell_read_en[h];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < N_HALVES; h++) begin
+      if (take && wr_half_q == 1'(h)) begin
+        cell_port_addr_q[h] <= write_addr;
+      end else if (cell_read_en[h]) begin
+        cell_port_addr_q[h] <= read_index_q;
+      end
+    end
+    if (take) begin
+      cell_port_wdata_q <= write_word;
     end
   end
 
   for (genvar h = 0; h < N_HALVES; h++) begin : g_half
     for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
-      assign cell_write_en[h][b] = valid_s0 && half_s0 == 1'(h) && write_bank_s0[b];
-
       hrs_ram_sp #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(WORD_W)
       ) u_cells (
           .clk      (clk),
-          .ram_en   (cell_write_en[h][b] || cell_read_en[h]),
-          .ram_we   (cell_write_en[h][b]),
-          .ram_addr (cell_write_en[h][b] ? write_addr_s0 : read_index_q),
-          .ram_wdata(write_word_s0[b]),
+          .ram_en   (cell_port_en_q[h][b]),
+          .ram_we   (cell_port_we_q[h][b]),
+          .ram_addr (cell_port_addr_q[h]),
+          .ram_wdata(cell_port_wdata_q[b]),
           .ram_rdata(cell_rdata[h][b])
       );
     end
@@ -270,15 +299,16 @@ module hrs_cell_buffer
   logic                   acc_read_en;
   logic [W_POWER_SUM-1:0] acc_rdata;
   logic                   acc_write_en;
-  logic [     CELL_W-1:0] cell_s4;
-  logic [W_POWER_SUM-1:0] sum_s4;
-  logic                   valid_s4;
-  logic                   last_block_s4;
+  logic [     CELL_W-1:0] cell_s6;
+  logic [W_POWER_SUM-1:0] sum_s6;
+  logic                   valid_s5;
+  logic                   valid_s6;
+  logic                   last_block_s6;
 
-  // Cell d is read in s1 and written in s4. Its next access is at least
+  // Cell d is read in s1 and written in s6. Its next access is at least
   // N_D >= 16 bins later, so the sum needs no bypass.
   assign acc_read_en  = valid_s1 && !first_block_s1;
-  assign acc_write_en = valid_s4 && !last_block_s4;
+  assign acc_write_en = valid_s6 && !last_block_s6;
 
   hrs_ram_1r1w #(
       .DEPTH(ROW_WORDS_PER_CHANNEL),
@@ -286,26 +316,29 @@ module hrs_cell_buffer
   ) u_accumulator (
       .clk        (clk),
       .ram_wr_en  (acc_write_en),
-      .ram_wr_addr(cell_s4),
-      .ram_wr_data(sum_s4),
+      .ram_wr_addr(cell_s6),
+      .ram_wr_data(sum_s6),
       .ram_rd_en  (acc_read_en),
       .ram_rd_addr(cell_s1),
       .ram_rd_data(acc_rdata)
   );
 
   // ==========================================================================
-  // s2: squares and lane peaks
+  // s2: partial products of I and Q summed, lane peaks
   // ==========================================================================
 
-  logic                             valid_s2;
-  logic                             half_s2;
-  logic [ CELL_W-1:0]               cell_s2;
-  logic                             first_block_s2;
-  logic                             last_block_s2;
-  logic                             row_first_s2;
-  logic                             row_end_s2;
-  logic [ N_COMP-1:0][W_SQUARE-1:0] square_s2;
-  logic [N_LANES-1:0][  W_DOUT-1:0] lane_peak_s2;
+  logic                                   valid_s2;
+  logic                                   half_s2;
+  logic        [  CELL_W-1:0]             cell_s2;
+  logic                                   first_block_s2;
+  logic                                   last_block_s2;
+  logic                                   row_first_s2;
+  logic                                   row_end_s2;
+  // I^2 + Q^2 = (hh_i + hh_q) 2^32 + (hl_i + hl_q) 2^17 + ll_i + ll_q
+  logic signed [  2*HALF_W:0]             high_sum_s2    [N_LANES];
+  logic signed [2*HALF_W+1:0]             cross_sum_s2   [N_LANES];
+  logic        [  2*HALF_W:0]             low_sum_s2     [N_LANES];
+  logic        [ N_LANES-1:0][W_DOUT-1:0] lane_peak_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,12 +356,13 @@ module hrs_cell_buffer
       last_block_s2  <= last_block_s1;
       row_first_s2   <= row_first_s1;
       row_end_s2     <= row_end_s1;
-      for (int c = 0; c < N_COMP; c++) begin
-        square_s2[c] <= W_SQUARE'((W_WIDE'(product_hh_s1[c]) <<< (2 * HALF_W)) +
-                                  (W_WIDE'(product_hl_s1[c]) <<< (HALF_W + 1)) +
-                                  W_WIDE'(product_ll_s1[c]));
-      end
       for (int l = 0; l < N_LANES; l++) begin
+        high_sum_s2[l] <= (2 * HALF_W + 1)'(product_hh_s1[2*l]) +
+            (2 * HALF_W + 1)'(product_hh_s1[2*l+1]);
+        cross_sum_s2[l] <= (2 * HALF_W + 2)'(product_hl_s1[2*l]) +
+            (2 * HALF_W + 2)'(product_hl_s1[2*l+1]);
+        low_sum_s2[l] <= (2 * HALF_W + 1)'(product_ll_s1[2*l]) +
+            (2 * HALF_W + 1)'(product_ll_s1[2*l+1]);
         lane_peak_s2[l] <= magnitude_s1[2*l] > magnitude_s1[2*l+1] ?
             magnitude_s1[2*l] : magnitude_s1[2*l+1];
       end
@@ -336,26 +370,21 @@ module hrs_cell_buffer
   end
 
   // ==========================================================================
-  // s3: power term of the bin and bin peak
+  // s3: lane power terms and bin peak
   // ==========================================================================
 
-  logic                   valid_s3;
-  logic                   half_s3;
-  logic [     CELL_W-1:0] cell_s3;
-  logic                   last_block_s3;
-  logic                   row_first_s3;
-  logic                   row_end_s3;
-  logic [W_POWER_SUM-1:0] term_s3;
-  logic [W_POWER_SUM-1:0] acc_s3;
-  logic [     W_DOUT-1:0] peak_s3;
-  logic [W_POWER_SUM-1:0] term_sum;
-  logic [     W_DOUT-1:0] peak_max;
+  logic                               valid_s3;
+  logic                               half_s3;
+  logic [     CELL_W-1:0]             cell_s3;
+  logic                               last_block_s3;
+  logic                               row_first_s3;
+  logic                               row_end_s3;
+  logic [    N_LANES-1:0][W_WIDE-1:0] lane_term_s3;
+  logic [W_POWER_SUM-1:0]             acc_s3;
+  logic [     W_DOUT-1:0]             peak_s3;
+  logic [     W_DOUT-1:0]             peak_max;
 
   always_comb begin
-    term_sum = '0;
-    for (int c = 0; c < N_COMP; c++) begin
-      term_sum = term_sum + W_POWER_SUM'(square_s2[c]);
-    end
     peak_max = lane_peak_s2[0];
     for (int l = 1; l < N_LANES; l++) begin
       if (lane_peak_s2[l] > peak_max) begin
@@ -380,20 +409,37 @@ module hrs_cell_buffer
       last_block_s3 <= last_block_s2;
       row_first_s3  <= row_first_s2;
       row_end_s3    <= row_end_s2;
-      term_s3       <= term_sum;
       acc_s3        <= first_block_s2 ? '0 : acc_rdata;
       peak_s3       <= peak_max;
+      for (int l = 0; l < N_LANES; l++) begin
+        lane_term_s3[l] <= W_WIDE'((W_WIDE'(high_sum_s2[l]) <<< (2 * HALF_W)) +
+                                   (W_WIDE'(cross_sum_s2[l]) <<< (HALF_W + 1)) +
+                                   W_WIDE'(low_sum_s2[l]));
+      end
     end
   end
 
   // ==========================================================================
-  // s4: power sum and row peak
+  // s4: power term of the bin and row peak
   // ==========================================================================
 
-  logic              half_s4;
-  logic              row_end_s4;
-  logic [W_DOUT-1:0] row_peak_q;
-  logic [W_DOUT-1:0] row_peak_next;
+  logic                   valid_s4;
+  logic                   half_s4;
+  logic [     CELL_W-1:0] cell_s4;
+  logic                   last_block_s4;
+  logic                   row_end_s4;
+  logic [W_POWER_SUM-1:0] term_s4;
+  logic [W_POWER_SUM-1:0] acc_s4;
+  logic [W_POWER_SUM-1:0] term_sum;
+  logic [     W_DOUT-1:0] row_peak_q;
+  logic [     W_DOUT-1:0] row_peak_next;
+
+  always_comb begin
+    term_sum = '0;
+    for (int l = 0; l < N_LANES; l++) begin
+      term_sum = term_sum + W_POWER_SUM'(lane_term_s3[l]);
+    end
+  end
 
   assign row_peak_next = row_first_s3 || peak_s3 > row_peak_q ? peak_s3 : row_peak_q;
 
@@ -411,7 +457,8 @@ module hrs_cell_buffer
       cell_s4       <= cell_s3;
       last_block_s4 <= last_block_s3;
       row_end_s4    <= row_end_s3;
-      sum_s4        <= acc_s3 + term_s3;
+      term_s4       <= term_sum;
+      acc_s4        <= acc_s3;
       row_peak_q    <= row_peak_next;
     end
   end
@@ -425,113 +472,164 @@ module hrs_cell_buffer
   end
 
   // ==========================================================================
-  // s5, s6: power word of the last block
+  // s5, s6: power sum, low half first
   // ==========================================================================
 
-  logic                    valid_s5;
-  logic                    half_s5;
-  logic [      CELL_W-1:0] cell_s5;
-  logic                    row_end_s5;
-  logic [ W_POWER_SUM-1:0] sum_s5;
-  logic [    W_BITLEN-1:0] bitlen_s5;
-  logic [    W_BITLEN-1:0] sum_bitlen;
-  logic                    valid_s6;
-  logic                    half_s6;
-  logic [      CELL_W-1:0] cell_s6;
-  logic                    row_end_s6;
-  logic [     POWER_W-1:0] power_s6;
-  logic [    W_BITLEN-1:0] power_exp;
-  logic [POWER_MANT_W-1:0] power_mantissa;
-
-  always_comb begin
-    sum_bitlen = '0;
-    for (int i = 0; i < W_POWER_SUM; i++) begin
-      if (sum_s4[i]) begin
-        sum_bitlen = W_BITLEN'(i + 1);
-      end
-    end
-  end
-
-  assign power_exp = bitlen_s5 > W_BITLEN'(POWER_MANT_W) ? bitlen_s5 - W_BITLEN'(POWER_MANT_W) : '0;
-  assign power_mantissa = POWER_MANT_W'(sum_s5 >> power_exp);
+  // The 72-bit sum is split over two clocks at SUM_SPLIT bits, with the
+  // carry of the low half registered between them
+  logic                             half_s5;
+  logic [               CELL_W-1:0] cell_s5;
+  logic                             last_block_s5;
+  logic                             row_end_s5;
+  logic [              SUM_SPLIT:0] sum_low_s5;
+  logic [W_POWER_SUM-SUM_SPLIT-1:0] acc_high_s5;
+  logic [W_POWER_SUM-SUM_SPLIT-1:0] term_high_s5;
+  logic                             half_s6;
+  logic                             row_end_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s5 <= 1'b0;
       valid_s6 <= 1'b0;
     end else begin
-      valid_s5 <= valid_s4 && last_block_s4;
+      valid_s5 <= valid_s4;
       valid_s6 <= valid_s5;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s4 && last_block_s4) begin
-      half_s5    <= half_s4;
-      cell_s5    <= cell_s4;
+    if (valid_s4) begin
+      half_s5 <= half_s4;
+      cell_s5 <= cell_s4;
+      last_block_s5 <= last_block_s4;
       row_end_s5 <= row_end_s4;
-      sum_s5     <= sum_s4;
-      bitlen_s5  <= sum_bitlen;
+      sum_low_s5    <= (SUM_SPLIT + 1)'(acc_s4[SUM_SPLIT-1:0]) +
+          (SUM_SPLIT + 1)'(term_s4[SUM_SPLIT-1:0]);
+      acc_high_s5 <= acc_s4[W_POWER_SUM-1:SUM_SPLIT];
+      term_high_s5 <= term_s4[W_POWER_SUM-1:SUM_SPLIT];
     end
     if (valid_s5) begin
-      half_s6    <= half_s5;
-      cell_s6    <= cell_s5;
+      half_s6 <= half_s5;
+      cell_s6 <= cell_s5;
+      last_block_s6 <= last_block_s5;
       row_end_s6 <= row_end_s5;
-      power_s6   <= {POWER_EXP_W'(power_exp), power_mantissa, BAND_W'(0)};
+      sum_s6 <= {
+        acc_high_s5 + term_high_s5 + (W_POWER_SUM - SUM_SPLIT)'(sum_low_s5[SUM_SPLIT]),
+        sum_low_s5[SUM_SPLIT-1:0]
+      };
     end
   end
 
   // ==========================================================================
-  // s7: power beats of eight cells
+  // s7, s8: power word of the last block
   // ==========================================================================
 
-  logic [POWER_PER_BEAT-2:0][      POWER_W-1:0] power_gather_q;
-  logic                                         power_write_s7;
-  logic                                         power_half_s7;
-  logic                                         power_row_end_s7;
-  logic [  POWER_ADDR_W-1:0]                    power_addr_s7;
-  logic [ FP_AXI_DATA_W-1:0]                    power_beat_s7;
-  logic [      N_HALVES-1:0]                    power_write_en;
-  logic [      N_HALVES-1:0]                    power_read_en;
-  logic [      N_HALVES-1:0][FP_AXI_DATA_W-1:0] power_rdata;
-  logic [        SLOT_W-1:0]                    slot_s6;
+  logic                    valid_s7;
+  logic                    half_s7;
+  logic [      CELL_W-1:0] cell_s7;
+  logic                    row_end_s7;
+  logic [ W_POWER_SUM-1:0] sum_s7;
+  logic [    W_BITLEN-1:0] bitlen_s7;
+  logic [    W_BITLEN-1:0] sum_bitlen;
+  logic                    valid_s8;
+  logic                    half_s8;
+  logic [      CELL_W-1:0] cell_s8;
+  logic                    row_end_s8;
+  logic [     POWER_W-1:0] power_s8;
+  logic [    W_BITLEN-1:0] power_exp;
+  logic [POWER_MANT_W-1:0] power_mantissa;
 
-  assign slot_s6 = cell_s6[SLOT_W-1:0];
+  always_comb begin
+    sum_bitlen = '0;
+    for (int i = 0; i < W_POWER_SUM; i++) begin
+      if (sum_s6[i]) begin
+        sum_bitlen = W_BITLEN'(i + 1);
+      end
+    end
+  end
+
+  assign power_exp = bitlen_s7 > W_BITLEN'(POWER_MANT_W) ? bitlen_s7 - W_BITLEN'(POWER_MANT_W) : '0;
+  assign power_mantissa = POWER_MANT_W'(sum_s7 >> power_exp);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      power_write_s7 <= 1'b0;
+      valid_s7 <= 1'b0;
+      valid_s8 <= 1'b0;
     end else begin
-      power_write_s7 <= valid_s6 && &slot_s6;
+      valid_s7 <= valid_s6 && last_block_s6;
+      valid_s8 <= valid_s7;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s6 && !(&slot_s6)) begin
-      power_gather_q[slot_s6] <= power_s6;
+    if (valid_s6 && last_block_s6) begin
+      half_s7    <= half_s6;
+      cell_s7    <= cell_s6;
+      row_end_s7 <= row_end_s6;
+      sum_s7     <= sum_s6;
+      bitlen_s7  <= sum_bitlen;
     end
-    if (valid_s6 && &slot_s6) begin
-      power_half_s7    <= half_s6;
-      power_row_end_s7 <= row_end_s6;
-      power_addr_s7    <= POWER_ADDR_W'(cell_s6 >> SLOT_W);
-      power_beat_s7    <= {power_s6, power_gather_q};
+    if (valid_s7) begin
+      half_s8    <= half_s7;
+      cell_s8    <= cell_s7;
+      row_end_s8 <= row_end_s7;
+      power_s8   <= {POWER_EXP_W'(power_exp), power_mantissa, BAND_W'(0)};
+    end
+  end
+
+  // ==========================================================================
+  // s9: power beats of eight cells
+  // ==========================================================================
+
+  logic [POWER_PER_BEAT-2:0][      POWER_W-1:0] power_gather_q;
+  logic                                         power_write_s9;
+  logic                                         power_half_s9;
+  logic                                         power_row_end_s9;
+  logic [  POWER_ADDR_W-1:0]                    power_addr_s9;
+  logic [ FP_AXI_DATA_W-1:0]                    power_beat_s9;
+  logic [      N_HALVES-1:0]                    power_write_en;
+  logic [      N_HALVES-1:0]                    power_read_en;
+  logic [      N_HALVES-1:0]                    power_read_q;
+  logic [  POWER_ADDR_W-1:0]                    power_read_addr_q;
+  logic [      N_HALVES-1:0][FP_AXI_DATA_W-1:0] power_rdata;
+  logic [        SLOT_W-1:0]                    slot_s8;
+
+  assign slot_s8 = cell_s8[SLOT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_write_s9 <= 1'b0;
+    end else begin
+      power_write_s9 <= valid_s8 && &slot_s8;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s8 && !(&slot_s8)) begin
+      power_gather_q[slot_s8] <= power_s8;
+    end
+    if (valid_s8 && &slot_s8) begin
+      power_half_s9    <= half_s8;
+      power_row_end_s9 <= row_end_s8;
+      power_addr_s9    <= POWER_ADDR_W'(cell_s8 >> SLOT_W);
+      power_beat_s9    <= {power_s8, power_gather_q};
     end
   end
 
   // The row is complete once its last power beat is written
   for (genvar h = 0; h < N_HALVES; h++) begin : g_power
-    assign power_write_en[h] = power_write_s7 && power_half_s7 == 1'(h);
-    assign complete_set[h]   = power_write_en[h] && power_row_end_s7;
+    assign power_write_en[h] = power_write_s9 && power_half_s9 == 1'(h);
+    assign complete_set[h]   = power_write_en[h] && power_row_end_s9;
 
     hrs_ram_sp #(
         .DEPTH(POWER_DEPTH),
         .WIDTH(FP_AXI_DATA_W)
     ) u_power (
         .clk      (clk),
-        .ram_en   (power_write_en[h] || power_read_en[h]),
+        .ram_en   (power_write_en[h] || power_read_q[h]),
         .ram_we   (power_write_en[h]),
-        .ram_addr (power_write_en[h] ? power_addr_s7 : POWER_ADDR_W'(read_index_q)),
-        .ram_wdata(power_beat_s7),
+        .ram_addr (power_write_en[h] ? power_addr_s9 : power_read_addr_q),
+        .ram_wdata(power_beat_s9),
         .ram_rdata(power_rdata[h])
     );
   end
@@ -569,6 +667,22 @@ module hrs_cell_buffer
     assign power_read_en[h] = read_issue && read_state_q == READ_POWER && read_half_q == 1'(h);
     assign release_half[h]  = read_issue && read_state_q == READ_POWER && read_power_last &&
         read_half_q == 1'(h);
+  end
+
+  // The power read waits one clock, so that it meets the cell reads, whose
+  // port registers take that clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_read_q <= '0;
+    end else begin
+      power_read_q <= power_read_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_read_en != '0) begin
+      power_read_addr_q <= POWER_ADDR_W'(read_index_q);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -622,13 +736,17 @@ module hrs_cell_buffer
   end
 
   // ==========================================================================
-  // r1: beat formatting
+  // r1, r2: RAM read and beat formatting
   // ==========================================================================
 
   logic                               r1_valid_q;
   logic                               r1_half_q;
   hrs_write_tag_t                     r1_tag_q;
   logic           [FP_AXI_DATA_W-1:0] r1_header_q;
+  logic                               r2_valid_q;
+  logic                               r2_half_q;
+  hrs_write_tag_t                     r2_tag_q;
+  logic           [FP_AXI_DATA_W-1:0] r2_header_q;
   logic           [FP_AXI_DATA_W-1:0] header_beat;
   logic           [FP_AXI_DATA_W-1:0] cell_beat;
   logic           [FP_AXI_DATA_W-1:0] out_beat;
@@ -675,8 +793,10 @@ module hrs_cell_buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid_q <= 1'b0;
+      r2_valid_q <= 1'b0;
     end else begin
       r1_valid_q <= read_issue;
+      r2_valid_q <= r1_valid_q;
     end
   end
 
@@ -688,22 +808,27 @@ module hrs_cell_buffer
     if (read_issue && read_state_q == READ_HEADER) begin
       r1_header_q <= header_beat;
     end
+    if (r1_valid_q) begin
+      r2_half_q   <= r1_half_q;
+      r2_tag_q    <= r1_tag_q;
+      r2_header_q <= r1_header_q;
+    end
   end
 
   // Cells are sign-extended to 32 bits, I in the low half of each word
   always_comb begin
     for (int b = 0; b < N_BANKS; b++) begin
-      cell_beat[2*W_CELL*b+:W_CELL] = W_CELL'(signed'(cell_rdata[r1_half_q][b][W_DOUT-1:0]));
+      cell_beat[2*W_CELL*b+:W_CELL] = W_CELL'(signed'(cell_rdata[r2_half_q][b][W_DOUT-1:0]));
       cell_beat[2*W_CELL*b+W_CELL+:W_CELL] =
-          W_CELL'(signed'(cell_rdata[r1_half_q][b][2*W_DOUT-1:W_DOUT]));
+          W_CELL'(signed'(cell_rdata[r2_half_q][b][2*W_DOUT-1:W_DOUT]));
     end
   end
 
   always_comb begin
-    case (r1_tag_q.kind)
-      WRITE_HEADER: out_beat = r1_header_q;
+    case (r2_tag_q.kind)
+      WRITE_HEADER: out_beat = r2_header_q;
       WRITE_CELLS:  out_beat = cell_beat;
-      default:      out_beat = power_rdata[r1_half_q];
+      default:      out_beat = power_rdata[r2_half_q];
     endcase
   end
 
@@ -719,7 +844,7 @@ module hrs_cell_buffer
   logic [        OUT_COUNT_W-1:0] out_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign out_push = r1_valid_q;
+  assign out_push = r2_valid_q;
   assign out_pop  = cell_write_valid && write_cell_ready;
 
   hrs_fifo #(
@@ -729,7 +854,7 @@ module hrs_cell_buffer
       .clk             (clk),
       .rst_n           (rst_n),
       .fifo_push       (out_push),
-      .fifo_push_data  ({r1_tag_q, out_beat}),
+      .fifo_push_data  ({r2_tag_q, out_beat}),
       .fifo_full       (out_full),
       // verilator lint_off PINCONNECTEMPTY
       // Room is counted ahead of the read

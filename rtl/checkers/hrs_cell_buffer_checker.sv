@@ -402,7 +402,7 @@ bind hrs_cell_buffer hrs_cell_buffer_checker #(
     .complete_q      (complete_q),
     .release_half    (release_half),
     .dop_en_q        (dop_en_q),
-    .cell_write_en   (cell_write_en),
+    .cell_write_en   (cell_port_we_q),
     .power_write_en  (power_write_en),
     .read_state_q    (read_state_q),
     .read_half_q     (read_half_q),
