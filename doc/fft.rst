@@ -177,6 +177,12 @@ inside a 512-sample block. It therefore acts as a plain radix-2 butterfly,
 and the twiddle multiplier after it applies t g with table step N_MAX / 512,
 which is the radix-2 twiddle of the Numeric Format, section 5.1.
 
+Engine D starts at the span-256 stage, a leading radix-2 stage with a
+twiddle multiplier after it like the span-1024 stage of the large build,
+and ends at span 1. A block of 2^n points, n = 4 to 9, passes the stages of
+span 2^n and above, runs a radix-2 stage first for odd n, and uses
+(n - 1) / 2 twiddle multipliers (rounded down), which is one for n = 4.
+
 Invalid samples also keep the fill path, so the differences stored in a
 block's last group leave the delay in their own positions whatever follows
 the block.
