@@ -77,8 +77,9 @@ high, because the FFT output register only changes on an advance.
 2.1 Row halves
 --------------
 
-Each half holds N_D x C words of 2 x 32 bits (W_DOUT) in four banks. Word v of cell d
-is in bank v mod 4 at address d C / 4 + floor(v / 4), so one read of the
+Each half holds up to 512 x C words of 2 x 32 bits (W_DOUT) in four banks.
+Word v of cell d is in bank v mod 4 at address d C / 4 + floor(v / 4), so
+one read of the
 four banks at address k gives cell beat k, and the P words of one bin, which
 belong to consecutive channels gP + l, fall into P different banks. Each
 bank is a one-port RAM (``hrs_ram_sp``), which the half's owner drives
@@ -109,10 +110,10 @@ holds 128 cell-bank macros and the small build 32.
 
 The write side fills the half named by its own pointer. The bin that carries
 ``row_last`` and ``last`` ends the row. In that cycle the half is marked busy
-and the pointer moves to the other half. A busy half is released by the read
-side after its last beat has been read from the RAMs. ``cell_dop_en`` is a
-register, set to the complement of "both halves busy" as it will be in the
-next cycle, so a bin is never offered to a busy half.
+and the pointer moves to the other half. The read side releases a busy half
+in the clock in which it issues the read of its last power beat.
+``cell_dop_en`` is a register, set to the complement of "both halves busy"
+as it will be in the next cycle, so a bin is never taken into a busy half.
 
 The block sideband is kept per half at the first bin of the row's first
 block (``vgroup`` = 0): copy, row, log2n, exponent, read error and job last.
@@ -176,8 +177,8 @@ in the interface datasheet, section 3.5, with BAND = 0: PE = bitlen(S_d) -
 
 The read side takes the halves in the same turn as the write side and waits
 until the half it names is complete, that is until the last power beat of
-the row has been written in s7. It then sends the beats below and releases
-the half in the clock in which it reads the last power beat.
+the row has been written from s9. It then sends the beats below and releases
+the half in the clock in which it issues the read of the last power beat.
 
 ===========  ===================  ================  ===================
 beats        content              region_last       job_last
@@ -191,8 +192,8 @@ N_D / 8      power, beat j        on the last beat  on the last beat of a
 Cell beat k holds cell floor(4k / C), words 4k mod C to 4k mod C + 3, word j
 of the beat at bits 64j + 63 to 64j with I in the low half and Q in the high
 half, each sign-extended from W_DOUT to 32 bits (no change while both are
-32). Power beat j holds the power words of cells
-8j to 8j + 7, cell 8j + i at bits 32i + 31 to 32i.
+32). Power beat j holds the power words of cells 8j to 8j + 7, cell 8j + i
+at bits 32i + 31 to 32i.
 
 3.2 Row header
 --------------

@@ -95,7 +95,7 @@ module hrs_cell_buffer
   end
 
   // The Doppler path stops in the clock after both halves have become busy,
-  // so no bin is ever offered to a busy half
+  // so no bin is ever taken into a busy half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_half_q  <= 1'b0;
