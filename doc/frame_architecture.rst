@@ -43,8 +43,9 @@ the completion record.
 Two jobs can be in flight, in chirp-table copies 0 and 1, taken in turn.
 The copy travels with every tile, beat, block and output beat, and
 ``job_run[copy]`` (``hrs_job_run_t``) holds the fields each unit needs.
-The job sequencer keeps a copy's fields constant from the job's start until
-its completion.
+The job sequencer keeps a copy's descriptor fields and tile size constant
+from the job's start, and its frame exponent and missing counts from the
+end of its header pass, until its completion.
 
 2 Boundaries
 ============
@@ -64,7 +65,8 @@ regs_job_valid             regs   logic                   the job queue is not e
 regs_job_head              regs   hrs_job_t               the oldest job
 job_regs_pop               job    logic                   the head leaves the queue (start, reject or
                                                           flush)
-regs_job_flush             regs   logic                   one-cycle FLUSH request
+regs_job_flush             regs   logic                   the head job is removed by a FLUSH, held
+                                                          while such jobs remain
 job_regs_cpl_valid         job    logic                   push a completion record
 job_regs_cpl               job    hrs_job_cpl_t           the record
 job_regs_irq_done          job    logic                   a done job with IRQ set completes
@@ -107,8 +109,9 @@ fetch_job_lookup_copy      fetch  logic                            copy
 fetch_job_lookup_chirp     fetch  logic [CHIRP_W-1:0]              chirp k
 job_fetch_lookup_used      job    logic                            chirp k is used, next cycle
 job_fetch_lookup_shift     job    logic signed [SHIFT_W-1:0]       s_k clamped to 33, next cycle
-fetch_job_reads_done       fetch  logic                            every read of the last tile
-                                                                   of the job in flight is issued
+fetch_job_reads_done       fetch  logic                            one-cycle pulse, every read of
+                                                                   the last tile of the newest job
+                                                                   in flight is issued
 fetch_job_read_error       fetch  logic                            a read burst had an error
 fetch_job_read_error_copy  fetch  logic                            its copy
 =========================  =====  ===============================  ================================
@@ -128,7 +131,7 @@ signal                     from   type                    meaning
 =========================  =====  ======================  =========================================
 turn_fetch_half_free       turn   logic [1:0]             the half can be filled
 fetch_turn_beat_valid      fetch  logic                   one read beat
-fetch_turn_beat            fetch  hrs_tile_beat_t         its place and shift
+fetch_turn_beat            fetch  hrs_tile_beat_t         its copy, place and shift
 fetch_turn_beat_data       fetch  logic [255:0]           four range words, bin 4i + j in bits
                                                           64j + 63 to 64j, zeroed on error
 fetch_turn_tile_valid      fetch  logic                   the half holds a complete tile, after
@@ -203,3 +206,32 @@ and every earlier beat has its response.
 carry the RRESP and BRESP records, and ``fetch_regs_rresp`` and
 ``write_regs_bresp`` the counter increments. The registers write records
 that meet in one cycle in the order job, fetch, write.
+
+3 Top
+=====
+
+``hrs_frame_top`` holds the units and no logic of its own. ``rst_n`` passes
+through ``hrs_reset_sync``, whose output resets every unit, so the block
+leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+``range_active`` goes to the registers (STATUS bit 3) and to the job
+sequencer (LAST_FRAME's valid bit), and ``irq`` comes from the registers.
+The Doppler FFT is an instance of ``hrs_fft`` with the parameters below.
+Its idle flag ``fft_empty`` is used by no unit.
+
+============  ==========================  =========================================
+parameter     value                       meaning
+============  ==========================  =========================================
+N_LANES       N_LANES of the top          samples per clock P
+LOG2_NMAX     9                           largest N_D, 512
+LOG2_NMIN     4                           smallest N_D, 16
+W_IN          25                          input width, I and Q
+W_OUT         32                          output width, so R_D = 2
+INVERSE       0                           forward transform
+FIXED         1                           fixed mode, no block exponent
+SB_T          ``hrs_dop_sb_t``            block sideband
+============  ==========================  =========================================
+
+The build parameters N_CHANNELS and N_LANES pass to every unit that takes
+them. ``make lint`` and ``make elab`` check both builds, and
+``make synth-frame`` synthesizes the large build at the slow corner with
+the constraints of ``syn/hrs_frame_top.sdc``.
