@@ -242,9 +242,9 @@ against N_D C / P bins to fill it.
 
 Synthesis of the unit alone at the slow corner, with the constraints of a
 unit run on its own, gave the results below (``make synth-unit
-UNIT=hrs_cell_buffer PARAMS="N_CHANNELS=16 N_LANES=2"`` and
-``PARAMS="N_CHANNELS=4 N_LANES=1"``, with a flat file list, see section
-4.2). The memory macros are counted in neither cells nor registers.
+UNIT=hrs_cell_buffer DESIGN_F=rtl/hrs_frame.f PARAMS="N_CHANNELS=16
+N_LANES=2"`` and the same with ``PARAMS="N_CHANNELS=4 N_LANES=1"``). The
+memory macros are counted in neither cells nor registers.
 
 =========================================  ========  ==============  ==============
 figure                                     target    large build     small build
@@ -313,7 +313,3 @@ in the bank choice, an accumulator not cleared by a row's first block, a
 row peak carried over from the row before (all by the beat comparison) and
 ``cell_dop_en`` taken from the current busy flags instead of the next ones
 (by the checker).
-
-The synthesis script does not read a file list that names another one, as
-``rtl/hrs_frame.f`` does, so the timing of section 3.4 was taken with the
-two lists joined into one in the build folder.
