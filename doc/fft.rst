@@ -490,7 +490,9 @@ sample's magnitude bound), where M is the size of the sub-transform after
 that rank, and half an output LSB per component. The testbench also checks
 that every block of one size has the same latency.
 
-The checker asserts the stage width of every butterfly and twiddle output
+The checker is listed in ``rtl/hrs_checkers.f`` for the range processor and
+in ``rtl/hrs_frame_checkers.f`` for engine D in the frame processor. It
+asserts the stage width of every butterfly and twiddle output
 for the size in each sample's tag, the input magnitude bound of engines A
 and B, the normalized output range, the gap before a smaller block,
 framing and a constant sideband on both sides, the exponent ranges and sums

@@ -10,3 +10,9 @@ rtl/checkers/hrs_frame_job_checker.sv
 rtl/checkers/hrs_cube_fetch_checker.sv
 rtl/checkers/hrs_cube_write_checker.sv
 rtl/checkers/hrs_cell_buffer_checker.sv
+
+// ============================================================================
+// Doppler FFT, the range processor's engine
+// ============================================================================
+rtl/checkers/hrs_fft_tag_checker.sv
+rtl/checkers/hrs_fft_checker.sv
