@@ -11,6 +11,7 @@ rtl/hrs_frame_job.sv
 rtl/hrs_cube_fetch.sv
 rtl/hrs_cube_write.sv
 rtl/hrs_corner_turn.sv
+rtl/hrs_cell_buffer.sv
 
 // ============================================================================
 // Top
