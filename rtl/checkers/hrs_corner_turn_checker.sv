@@ -5,7 +5,6 @@
 module hrs_corner_turn_checker
   import hrs_frame_pkg::*;
 #(
-    parameter int N_CHANNELS  = 16,
     parameter int N_LANES     = 2,
     parameter int BANK_DEPTH  = 4096,
     parameter int BANK_ADDR_W = 12,
@@ -224,7 +223,6 @@ module hrs_corner_turn_checker
 endmodule
 
 bind hrs_corner_turn hrs_corner_turn_checker #(
-    .N_CHANNELS (N_CHANNELS),
     .N_LANES    (N_LANES),
     .BANK_DEPTH (BANK_DEPTH),
     .BANK_ADDR_W(BANK_ADDR_W),
