@@ -54,6 +54,8 @@ class Checker:
             self.apb_exp = json.load(f)
         with open(os.path.join(exp, "records.json")) as f:
             self.records = json.load(f)
+        with open(os.path.join(exp, "completions.json")) as f:
+            self.completions = json.load(f)
         image = np.load(os.path.join(exp, "image.npz"))
         self.exp_addr = image["addr"].astype(np.int64)
         self.exp_data = image["data"]
@@ -68,6 +70,7 @@ class Checker:
         except OSError as error:
             self.fail("input", str(error))
             self.stats = {}
+        self.frame_done = self._frame_done()
 
     @staticmethod
     def _read_lines(path):
@@ -109,6 +112,49 @@ class Checker:
                 raise ValueError(f"stats.txt line: {' '.join(parts)}")
             stats[parts[0]] = int(parts[1])
         return stats
+
+    def _frame_done(self):
+        numbers = []
+        for n, parts in enumerate(self._read_lines(os.path.join(self.run_dir, "frame_done.txt"))):
+            if len(parts) != 2:
+                raise ValueError(f"frame_done.txt line {n + 1}: {' '.join(parts)}")
+            numbers.append((int(parts[0]), int(parts[1])))
+        return numbers
+
+    # ========================================================================
+    # Frame completions
+    # ========================================================================
+
+    def check_frame_done(self):
+        """Frame numbers of the completion strobe against the model's completions.
+
+        The strobe must give the model's completions in order, each after as
+        many resets as in the model. A completion
+        the model marks unsure (a reset near it) may be present or absent,
+        so the run must equal the model's list with some unsure ones left
+        out.
+        """
+        got = self.frame_done
+        want = self.completions
+
+        # reach[i][j]: the first i model completions can give the first j strobes
+        reach = [[False] * (len(got) + 1) for _ in range(len(want) + 1)]
+        reach[0][0] = True
+        for i, entry in enumerate(want):
+            for j in range(len(got) + 1):
+                if not reach[i][j]:
+                    continue
+                if not entry["sure"]:
+                    reach[i + 1][j] = True
+                if j < len(got) and got[j] == (entry["frame"], entry["generation"]):
+                    reach[i + 1][j + 1] = True
+        if not reach[len(want)][len(got)]:
+            model = [(e["frame"], e["generation"], "sure" if e["sure"] else "unsure")
+                     for e in want]
+            self.fail("frame_done", f"strobes give (frame, resets) {got[:MAX_REPORT]}, the "
+                                    f"model completes {model[:MAX_REPORT]}")
+        self.note(f"{len(got)} frame completion strobes, model {len(want)} "
+                  f"({sum(1 for e in want if not e['sure'])} unsure)")
 
     # ========================================================================
     # Memory
@@ -662,7 +708,7 @@ class Checker:
             self.fail("input", str(error))
             return self.report()
         for step in (self.check_memory, self.check_apb, self.check_log_scan, self.check_stats,
-                     self.check_figures, self.check_stall_bound):
+                     self.check_frame_done, self.check_figures, self.check_stall_bound):
             try:
                 step()
             except Exception as error:                    # noqa: BLE001
