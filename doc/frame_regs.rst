@@ -56,8 +56,16 @@ Every access completes in its access phase with ``apb_pready`` high.
 reset sets, so an access started in reset or in the first cycle after it
 waits and then completes normally. The write data is registered in the
 setup phase and every write takes that copy, as in the range processor's
-register file. ``apb_prdata`` is the register value while a read is
-selected and not refused, and zero otherwise.
+register file.
+
+The address, the direction and whether the strobes are all ones are
+registered too, in every selected cycle before the one that completes the
+access, and the access phase decodes only these copies. APB holds them
+from the setup phase, so the copies equal the bus when the access
+completes, and an access whose setup phase fell in reset loads them again
+in its wait state. The bus inputs then reach no register enable, and the
+read multiplexer starts from flops. ``apb_prdata`` is the register value in
+the access phase of a read of a mapped address, and zero otherwise.
 
 The refusals are listed below. A refused access completes with
 ``apb_pslverr`` high and changes nothing.
@@ -205,6 +213,7 @@ register reads them.
 ``apb_pready`` and ``irq`` are low in reset and that no access completes
 there, that ``apb_pslverr`` only ends an access, that read data is zero
 outside a selected read, that the master holds a waiting access, that the
-queues stay within their depths, that every pop and push follows its rule,
-that a window bank in use is never written and that ``irq`` follows status
-and enable.
+registered address, direction and strobes equal the bus when an access
+completes, that the queues stay within their depths, that every pop and
+push follows its rule, that a window bank in use is never written and that
+``irq`` follows status and enable.

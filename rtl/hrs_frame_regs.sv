@@ -126,11 +126,6 @@ module hrs_frame_regs
   logic                     counter_sel;
   logic [              3:0] counter_index;
 
-  assign access = apb_psel && apb_penable;
-  assign addr = apb_paddr;
-  assign counter_sel = addr >= CNT_FIRST && addr <= CNT_LAST && addr[1:0] == 2'b00;
-  assign counter_index = 4'(addr[5:2]);
-
   // Held low through reset, so an access started then waits it out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,20 +135,43 @@ module hrs_frame_regs
     end
   end
 
-  assign apb_pready   = out_of_reset_q;
-  assign commit       = access && apb_pready;
-  assign write_commit = commit && apb_pwrite && !refuse;
+  assign access     = apb_psel && apb_penable;
+  assign apb_pready = out_of_reset_q;
+  assign commit     = access && apb_pready;
 
-  // APB holds the write data from the setup phase, so the access phase
-  // reads a copy taken then, which keeps the late data input off the
-  // register enables
+  // APB holds address, direction, strobes and write data from the setup
+  // phase to the end of the access, so the access phase decodes copies
+  // taken before it. The late bus inputs then reach no register enable and
+  // the read multiplexer starts from flops. The control copies load in
+  // every selected cycle short of the last, so an access whose setup phase
+  // fell in reset loads them again in its wait state.
   logic [FP_APB_DATA_W-1:0] setup_wdata_q;
+  logic [FP_APB_ADDR_W-1:0] setup_addr_q;
+  logic                     setup_write_q;
+  logic                     setup_strb_full_q;
 
   always_ff @(posedge clk) begin
     if (apb_psel && !apb_penable) begin
       setup_wdata_q <= apb_pwdata;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_addr_q      <= '0;
+      setup_write_q     <= 1'b0;
+      setup_strb_full_q <= 1'b0;
+    end else if (apb_psel && !commit) begin
+      setup_addr_q      <= apb_paddr;
+      setup_write_q     <= apb_pwrite;
+      setup_strb_full_q <= apb_pstrb == 4'hF;
+    end
+  end
+
+  assign addr          = setup_addr_q;
+  assign write_commit  = commit && setup_write_q && !refuse;
+  assign counter_sel   = addr >= CNT_FIRST && addr <= CNT_LAST && addr[1:0] == 2'b00;
+  assign counter_index = 4'(addr[5:2]);
 
   // ==========================================================================
   // Staged job
@@ -327,7 +345,7 @@ module hrs_frame_regs
   logic [N_COUNTERS-1:0][STEP_W-1:0] step_q;
   logic                              job_refused;
 
-  assign job_refused = commit && apb_pwrite && addr == JOB_PUSH && refuse;
+  assign job_refused = commit && setup_write_q && addr == JOB_PUSH && refuse;
 
   always_comb begin
     step                  = '0;
@@ -526,8 +544,8 @@ module hrs_frame_regs
   // Refusals
   always_comb begin
     refuse = !mapped;
-    if (apb_pwrite) begin
-      if (apb_pstrb != 4'hF || read_only) begin
+    if (setup_write_q) begin
+      if (!setup_strb_full_q || read_only) begin
         refuse = 1'b1;
       end
       if (addr == JOB_PUSH && job_full && !job_regs_pop) begin
@@ -543,7 +561,10 @@ module hrs_frame_regs
   end
 
   assign apb_pslverr = commit && refuse;
-  assign apb_prdata  = apb_psel && !apb_pwrite && !refuse ? read_data : '0;
+
+  // A read is refused only at an unmapped address, so the write refusals,
+  // which wait for the job sequencer's pop, stay off the read data
+  assign apb_prdata  = access && !apb_pwrite && mapped ? read_data : '0;
 
   // pprot is accepted and ignored, and the job sequencer's count events
   // carry no read or write responses

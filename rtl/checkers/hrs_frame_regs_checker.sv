@@ -21,6 +21,9 @@ module hrs_frame_regs_checker
     input logic [       N_FIRQ-1:0] irq_enable,
     input logic                     out_of_reset,
     input logic [FP_APB_DATA_W-1:0] setup_wdata,
+    input logic [FP_APB_ADDR_W-1:0] setup_addr,
+    input logic                     setup_write,
+    input logic                     setup_strb_full,
     input logic                     job_push,
     input logic                     job_regs_pop,
     input logic                     job_full,
@@ -90,6 +93,12 @@ module hrs_frame_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_psel && apb_penable && apb_pwrite |-> setup_wdata == apb_pwdata)
   else $error("%m: access phase write data differs from the setup-phase copy");
+
+  setup_control_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && apb_pready |-> setup_addr == apb_paddr &&
+      setup_write == apb_pwrite && setup_strb_full == (apb_pstrb == 4'hF))
+  else $error("%m: access decoded from a stale copy of the address or control");
 
   irq_level_a :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
@@ -174,6 +183,9 @@ bind hrs_frame_regs hrs_frame_regs_checker regs_checker (
     .irq_enable        (irq_enable_q),
     .out_of_reset      (out_of_reset_q),
     .setup_wdata       (setup_wdata_q),
+    .setup_addr        (setup_addr_q),
+    .setup_write       (setup_write_q),
+    .setup_strb_full   (setup_strb_full_q),
     .job_push          (job_push),
     .job_regs_pop      (job_regs_pop),
     .job_full          (job_full),
