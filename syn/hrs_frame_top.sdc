@@ -43,15 +43,10 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # Host bus
 # ============================================================================
 
-# APB holds address, control and write data from the setup phase through the
-# access phase, and the requester samples the read data, ready and error
-# only at the end of the access phase, two clocks after these inputs change.
-# The read multiplexer from address to read data is combinational, so its
-# path is given both clocks. apb_penable stays a one-clock path.
-set apb_held [get_ports {apb_psel apb_pwrite apb_paddr* apb_pwdata* apb_pstrb* apb_pprot*}]
-set apb_answer [get_ports {apb_prdata* apb_pready apb_pslverr}]
-set_multicycle_path 2 -setup -from $apb_held -to $apb_answer
-set_multicycle_path 1 -hold -from $apb_held -to $apb_answer
+# No APB path gets a second clock. The register file decodes copies of the
+# address, direction and strobes taken before the access phase, so its read
+# multiplexer starts from flops, and an APB input reaches the read data,
+# ready and error only through the gates that qualify them with the phase.
 
 # ============================================================================
 # Reset
