@@ -141,10 +141,12 @@ s2     the partial products of I and Q
        of each lane summed, lane peaks
 s3     I^2 + Q^2 of each lane, bin peak,
        accumulator word
-s4     power term of the bin, running
-       row peak
+s4     low half of the bin's power
+       term and its carry, high half of
+       each lane's I^2 + Q^2, running row
+       peak
 s5     low half of the power sum and its
-       carry
+       carry, high half of the power term
 s6     power sum                           accumulator write
 s7     bit length of the sum (last block)
 s8     power word
@@ -155,10 +157,11 @@ s9     power beat of eight cells           power RAM write, row complete
 The sum of cell d is read in s1 and written back in s6, five clocks later.
 The next access to cell d comes at least N_D >= 16 bins later, so the
 read-modify-write needs no bypass. The first block of a row does not read
-the accumulator and starts from zero. The 72-bit sum is split over s5 and
-s6 at bit 36, and I^2 + Q^2 is formed from sums of the partial products of
-both components, so that no clock holds a carry chain longer than about 64
-bits.
+the accumulator and starts from zero. The lane terms are added in two
+halves at bit 36, the low halves in s4 and the high halves with the low
+carry in s5, and the 72-bit sum is split over s5 and s6 at the same bit.
+I^2 + Q^2 is formed from sums of the partial products of both components,
+so that no clock holds a carry chain longer than about 64 bits.
 
 2.4 Power word
 --------------
@@ -249,9 +252,9 @@ memory macros are counted in neither cells nor registers.
 =========================================  ========  ==============  ==============
 figure                                     target    large build     small build
 =========================================  ========  ==============  ==============
-worst slack at 3.125 ns, estimate          >= 0      +199 ps         +330 ps
-worst slack, ideal-clock report            >= 0      +49.7 ps        +220.7 ps
-cells / registers                          --        23,515 / 5,127  17,769 / 4,608
+worst slack at 3.125 ns, estimate          >= 0      +332 ps         +293 ps
+worst slack, ideal-clock report            >= 0      +118.4 ps       +188.4 ps
+cells / registers                          --        23,335 / 5,155  17,836 / 4,610
 =========================================  ========  ==============  ==============
 
 4 Verification

@@ -44,6 +44,8 @@ module hrs_cell_buffer
   localparam int W_WIDE = 2 * W_DOUT;
   localparam int W_BITLEN = $clog2(W_POWER_SUM + 1);
   localparam int SUM_SPLIT = W_POWER_SUM / 2;
+  localparam int LANE_HIGH_W = W_WIDE - SUM_SPLIT;
+  localparam int TERM_CARRY_W = $clog2(N_LANES) + 1;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int TAG_W = $bits(hrs_write_tag_t);
@@ -423,21 +425,27 @@ module hrs_cell_buffer
   // s4: power term of the bin and row peak
   // ==========================================================================
 
-  logic                   valid_s4;
-  logic                   half_s4;
-  logic [     CELL_W-1:0] cell_s4;
-  logic                   last_block_s4;
-  logic                   row_end_s4;
-  logic [W_POWER_SUM-1:0] term_s4;
-  logic [W_POWER_SUM-1:0] acc_s4;
-  logic [W_POWER_SUM-1:0] term_sum;
-  logic [     W_DOUT-1:0] row_peak_q;
-  logic [     W_DOUT-1:0] row_peak_next;
+  logic                                               valid_s4;
+  logic                                               half_s4;
+  logic [                CELL_W-1:0]                  cell_s4;
+  logic                                               last_block_s4;
+  logic                                               row_end_s4;
+  logic [           W_POWER_SUM-1:0]                  acc_s4;
+  logic [                W_DOUT-1:0]                  row_peak_q;
+  logic [                W_DOUT-1:0]                  row_peak_next;
+
+  // The lanes are summed at the split too: the low halves here, the high
+  // halves with this carry in s5, because one 64-bit add after the s3
+  // register misses the clock
+  logic [             SUM_SPLIT-1:0]                  term_low_s4;
+  logic [          TERM_CARRY_W-1:0]                  term_carry_s4;
+  logic [               N_LANES-1:0][LANE_HIGH_W-1:0] lane_high_s4;
+  logic [SUM_SPLIT+TERM_CARRY_W-1:0]                  term_low_sum;
 
   always_comb begin
-    term_sum = '0;
+    term_low_sum = '0;
     for (int l = 0; l < N_LANES; l++) begin
-      term_sum = term_sum + W_POWER_SUM'(lane_term_s3[l]);
+      term_low_sum = term_low_sum + (SUM_SPLIT + TERM_CARRY_W)'(lane_term_s3[l][SUM_SPLIT-1:0]);
     end
   end
 
@@ -453,13 +461,16 @@ module hrs_cell_buffer
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      half_s4       <= half_s3;
-      cell_s4       <= cell_s3;
-      last_block_s4 <= last_block_s3;
-      row_end_s4    <= row_end_s3;
-      term_s4       <= term_sum;
-      acc_s4        <= acc_s3;
-      row_peak_q    <= row_peak_next;
+      half_s4                      <= half_s3;
+      cell_s4                      <= cell_s3;
+      last_block_s4                <= last_block_s3;
+      row_end_s4                   <= row_end_s3;
+      {term_carry_s4, term_low_s4} <= term_low_sum;
+      for (int l = 0; l < N_LANES; l++) begin
+        lane_high_s4[l] <= lane_term_s3[l][W_WIDE-1:SUM_SPLIT];
+      end
+      acc_s4     <= acc_s3;
+      row_peak_q <= row_peak_next;
     end
   end
 
@@ -486,6 +497,14 @@ module hrs_cell_buffer
   logic [W_POWER_SUM-SUM_SPLIT-1:0] term_high_s5;
   logic                             half_s6;
   logic                             row_end_s6;
+  logic [W_POWER_SUM-SUM_SPLIT-1:0] term_high_sum;
+
+  always_comb begin
+    term_high_sum = (W_POWER_SUM - SUM_SPLIT)'(term_carry_s4);
+    for (int l = 0; l < N_LANES; l++) begin
+      term_high_sum = term_high_sum + (W_POWER_SUM - SUM_SPLIT)'(lane_high_s4[l]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,9 +523,9 @@ module hrs_cell_buffer
       last_block_s5 <= last_block_s4;
       row_end_s5 <= row_end_s4;
       sum_low_s5    <= (SUM_SPLIT + 1)'(acc_s4[SUM_SPLIT-1:0]) +
-          (SUM_SPLIT + 1)'(term_s4[SUM_SPLIT-1:0]);
+          (SUM_SPLIT + 1)'(term_low_s4);
       acc_high_s5 <= acc_s4[W_POWER_SUM-1:SUM_SPLIT];
-      term_high_s5 <= term_s4[W_POWER_SUM-1:SUM_SPLIT];
+      term_high_s5 <= term_high_sum;
     end
     if (valid_s5) begin
       half_s6 <= half_s5;
