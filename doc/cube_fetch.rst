@@ -27,8 +27,8 @@ chirp walker        chirp-table lookup of every chirp of a tile, used chirps
                     with their address into the chirp queue (four entries)
 burst maker         for each queued chirp and each channel, the tile's bursts,
                     split at 4 KB
-address register    the AR channel, loaded from the header walker or the burst
-                    maker
+address skid        the AR channel, a two-entry ``hrs_skid`` loaded from the
+                    header walker or the burst maker
 tag queue           one entry per burst requested and not yet complete (64)
 read path           beat numbering, error zeroing, header assembly, tile
                     completion, error records
@@ -87,12 +87,14 @@ so the unit has no multiplier.
 2.3 Address channel and throughput
 ----------------------------------
 
-The address register is loaded when it is empty or its burst is taken in
-that cycle, and the tag queue is not full. Its tag enters the queue in the
-same cycle, so the queue counts every burst from the cycle it is offered
-to its last beat, and at most 64 are outstanding. The burst maker wins
-over the header walker, which only runs once every read of the previous
-job has been issued.
+The AR channel leaves through a two-entry skid buffer (``hrs_skid``), whose
+ready is a flop, so ``m_axi_arready`` loads only the buffer's registers. A
+burst enters the buffer when its ready is high and the tag queue is not
+full, and is offered on the port one cycle later. Its tag enters the queue
+as the burst enters the buffer, so the queue counts every burst from then
+to its last beat, one of them at most still held in the buffer, and at
+most 64 are outstanding. The burst maker wins over the header walker,
+which only runs once every read of the previous job has been issued.
 
 One burst leaves each cycle while the subordinate takes them, the chirp
 queue holds a chirp and the tag queue is not full. The short-burst job
@@ -160,6 +162,8 @@ tag queue           64        55        kind, copy, half, chirp, channel, first
                                         beat, shift, last flags, beat address
 chirp queue         4         45        chirp, shift, beat address, half, last
 header words        1         256       the first beat of a header
+address skid        2         36        beat address, ARLEN, last burst of the
+                                        job's reads
 ==================  ========  ========  =========================================
 
 The longest paths are the tile's first beat address (a 12-bit and a 27-bit
@@ -175,7 +179,8 @@ address adder). Every output is driven from a flop or is a constant, except
 The bound checker ``hrs_cube_fetch_checker`` asserts that ARLEN is at most
 15, that no burst crosses 4 KB, that ARVALID and the burst stay stable
 until ARREADY, that the tag queue counts every burst from its offer to its
-last beat and holds at most 64, that RREADY is high from the first clock
+last beat, and at most one more held in the address skid buffer, and holds
+at most 64, that RREADY is high from the first clock
 edge after reset, that RLAST comes on the counted last beat of every burst
 and no beat comes without a burst, that beats and tiles go only to a half the
 fetch holds, and that the header pass ends after its last header. The FIFO

@@ -97,6 +97,13 @@ module hrs_cube_fetch
     beat_addr_t                addr;
   } read_tag_t;
 
+  // One burst on its way to the AR port
+  typedef struct packed {
+    beat_addr_t addr;
+    logic [7:0] len;
+    logic       job_last;  // last burst of the job's reads
+  } ar_burst_t;
+
 
   // ==========================================================================
   // Tile halves
@@ -454,7 +461,9 @@ module hrs_cube_fetch
   // ==========================================================================
 
   logic                                ar_load;
-  logic                                ar_job_last_q;
+  logic                                ar_ready;
+  ar_burst_t                           ar_in;
+  ar_burst_t                           ar_out;
   logic                                tag_full;
   logic                                tag_empty;
   logic                                tag_pop;
@@ -464,27 +473,34 @@ module hrs_cube_fetch
 
   // Tiles win, since a header pass only starts once the previous job's
   // tile reads are all issued
-  assign ar_load = (!m_axi_arvalid || m_axi_arready) && !tag_full && (gen_valid || hdr_active_q);
+  assign ar_load = ar_ready && !tag_full && (gen_valid || hdr_active_q);
   assign gen_take = ar_load && gen_valid;
   assign hdr_take = ar_load && !gen_valid;
   assign tag_push_data = gen_valid ? gen_tag : hdr_tag;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_arvalid <= 1'b0;
-      m_axi_araddr  <= '0;
-      m_axi_arlen   <= '0;
-      ar_job_last_q <= 1'b0;
-    end else if (ar_load) begin
-      m_axi_arvalid <= 1'b1;
-      m_axi_araddr  <= {tag_push_data.addr, 5'b00000};
-      m_axi_arlen   <= gen_valid ? 8'(gen_beats - BURST_BEATS_W'(1)) : 8'd1;
-      ar_job_last_q <= gen_valid && gen_tag.last && gen_job_last;
-    end else if (m_axi_arready) begin
-      m_axi_arvalid <= 1'b0;
-    end
+  always_comb begin
+    ar_in.addr     = tag_push_data.addr;
+    ar_in.len      = gen_valid ? 8'(gen_beats - BURST_BEATS_W'(1)) : 8'd1;
+    ar_in.job_last = gen_valid && gen_tag.last && gen_job_last;
   end
 
+  // The port's ARREADY only loads the skid buffer's registers, whose ready
+  // is a flop, so it reaches neither the walkers nor the queues
+  hrs_skid #(
+      .WIDTH($bits(ar_burst_t))
+  ) ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_load),
+      .in_ready (ar_ready),
+      .in_data  (ar_in),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data (ar_out)
+  );
+
+  assign m_axi_araddr  = {ar_out.addr, 5'b00000};
+  assign m_axi_arlen   = ar_out.len;
   assign m_axi_arid    = '0;
   assign m_axi_arsize  = 3'd5;
   assign m_axi_arburst = BURST_INCR;
@@ -622,7 +638,7 @@ module hrs_cube_fetch
     if (!rst_n) begin
       fetch_job_reads_done <= 1'b0;
     end else begin
-      fetch_job_reads_done <= (m_axi_arvalid && m_axi_arready && ar_job_last_q) ||
+      fetch_job_reads_done <= (m_axi_arvalid && m_axi_arready && ar_out.job_last) ||
           (empty_fire && half_tile_q[walk_half_q].last);
     end
   end

@@ -99,10 +99,11 @@ module hrs_cube_fetch_checker
   ))
   else $error("%m: AR burst changed or withdrawn before ARREADY");
 
-  // The tag queue counts every burst from its offer to its last beat
+  // The tag queue counts every burst from its offer to its last beat, and
+  // also the one burst that the address skid buffer may hold behind the port
   outstanding_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(tag_count) == offered + int'(ar_new) - completed)
+      int'(tag_count) - (offered + int'(ar_new) - completed) inside {0, 1})
   else
     $error(
         "%m: %0d tags for %0d bursts outstanding", tag_count, offered + int'(ar_new) - completed
