@@ -81,6 +81,11 @@ CPL_POP, ERR_POP          the queue is empty, even with a push in that cycle
 WIN_DATA write            the bank selected by WIN_ADDR is in use
 ========================  ====================================================
 
+The refusals of the address and the strobes gate every write. Those that
+read queue state gate only the strobe of their own register, and a pop of
+an empty queue is also dropped by the queue, so ``job_regs_pop`` reaches
+only the job queue's push and ``apb_pslverr``.
+
 Every refused JOB_PUSH write adds one to CNT_JOB_REFUSED, whether the
 queue was full or the strobes were not all ones. The staging registers keep
 only their fields, so reserved bits read zero. Reads of the WO registers
@@ -144,7 +149,10 @@ record carries the job ID and the job's FRAME as detail.
 
 With h records held and a pop in the cycle, 16 - h + 1 slots are free,
 else 16 - h. The records of the cycle take the free slots in order, and
-the rest are lost. Each lost record adds one to CNT_LOG_LOST, and any loss
+the rest are lost. The extra slot of a pop is always the head entry, so
+the slots are found from the 16 - h free without the pop, and the pop
+only enables the head entry for the record that lands there, and the
+counts. Each lost record adds one to CNT_LOG_LOST, and any loss
 sets LOG_OVF. ERR_STATUS bit 8 reads LOG_OVF itself, so it clears when a
 write of IRQ_STATUS clears LOG_OVF, unless a record is lost in the same
 cycle. ERROR is set when any record is written.

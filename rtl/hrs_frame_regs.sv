@@ -119,6 +119,9 @@ module hrs_frame_regs
   logic                     commit;
   logic                     write_commit;
   logic                     refuse;
+  logic                     decode_refuse;
+  logic                     state_refuse;
+  logic                     job_room;
   logic                     mapped;
   logic                     read_only;
   logic [FP_APB_DATA_W-1:0] read_data;
@@ -169,7 +172,7 @@ module hrs_frame_regs
   end
 
   assign addr          = setup_addr_q;
-  assign write_commit  = commit && setup_write_q && !refuse;
+  assign write_commit  = commit && setup_write_q && !decode_refuse;
   assign counter_sel   = addr >= CNT_FIRST && addr <= CNT_LAST && addr[1:0] == 2'b00;
   assign counter_index = 4'(addr[5:2]);
 
@@ -242,7 +245,7 @@ module hrs_frame_regs
   logic               [2:0] err_lost;
   logic                     job_push;
 
-  assign job_push = write_commit && addr == JOB_PUSH;
+  assign job_push = write_commit && addr == JOB_PUSH && job_room;
 
   hrs_frame_regs_log log (
       .clk                 (clk),
@@ -388,7 +391,7 @@ module hrs_frame_regs
   logic                                 turn_bank_q;
   logic [            1:0][W_DWCOEF-1:0] bank_rdata;
 
-  assign win_write = write_commit && addr == WIN_DATA;
+  assign win_write = write_commit && addr == WIN_DATA && !job_regs_win_claim[win_bank_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,30 +544,31 @@ module hrs_frame_regs
     endcase
   end
 
-  // Refusals
+  // Refusals. Those that read queue state are applied only to their own
+  // register's strobe, and a pop of an empty queue is dropped by the queue
+  // itself, so the job sequencer's pop reaches no other register.
+  assign decode_refuse = !mapped || (setup_write_q && (!setup_strb_full_q || read_only));
+  assign job_room = !job_full || job_regs_pop;
+
   always_comb begin
-    refuse = !mapped;
+    state_refuse = 1'b0;
     if (setup_write_q) begin
-      if (!setup_strb_full_q || read_only) begin
-        refuse = 1'b1;
-      end
-      if (addr == JOB_PUSH && job_full && !job_regs_pop) begin
-        refuse = 1'b1;
-      end
-      if ((addr == CPL_POP && cpl_empty) || (addr == ERR_POP && err_empty)) begin
-        refuse = 1'b1;
-      end
-      if (addr == WIN_DATA && job_regs_win_claim[win_bank_q]) begin
-        refuse = 1'b1;
-      end
+      unique case (addr)
+        JOB_PUSH: state_refuse = !job_room;
+        CPL_POP:  state_refuse = cpl_empty;
+        ERR_POP:  state_refuse = err_empty;
+        WIN_DATA: state_refuse = job_regs_win_claim[win_bank_q];
+        default:  ;
+      endcase
     end
   end
 
+  assign refuse = decode_refuse || state_refuse;
   assign apb_pslverr = commit && refuse;
 
   // A read is refused only at an unmapped address, so the write refusals,
   // which wait for the job sequencer's pop, stay off the read data
-  assign apb_prdata  = access && !apb_pwrite && mapped ? read_data : '0;
+  assign apb_prdata = access && !apb_pwrite && mapped ? read_data : '0;
 
   // pprot is accepted and ignored, and the job sequencer's count events
   // carry no read or write responses

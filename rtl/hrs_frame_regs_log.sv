@@ -140,31 +140,64 @@ module hrs_frame_regs_log
   logic [               LOG_COUNT_W-1:0]                count_q;
   logic                                                 err_pop;
   logic [                    FREE_W-1:0]                free_slots;
+  logic [                   SOURCES-1:0]                fits;
+  logic [                   SOURCES-1:0]                on_head;
   logic [                   SOURCES-1:0]                accept;
   logic [                   SOURCES-1:0][LOG_PTR_W-1:0] slot;
   logic [                           2:0]                written;
   logic [                           2:0]                arrived;
+  logic [              FP_LOG_DEPTH-1:0]                entry_fill;
+  logic [              FP_LOG_DEPTH-1:0]                head_fill;
 
+  // The pop comes from the APB access phase and arrives last. It frees only
+  // the head entry and admits only the record that lands there, so it stays
+  // out of the slot arithmetic and gates only that entry's enable and the
+  // counts.
   assign err_pop    = log_err_pop && count_q != '0;
-  assign free_slots = FREE_W'(FP_LOG_DEPTH) - FREE_W'(count_q) + FREE_W'(err_pop);
+  assign free_slots = FREE_W'(FP_LOG_DEPTH) - FREE_W'(count_q);
+
+  always_comb begin
+    arrived = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      fits[source]    = record_valid[source] && FREE_W'(arrived) < free_slots;
+      on_head[source] = record_valid[source] && FREE_W'(arrived) == free_slots;
+      slot[source]    = wr_ptr_q + LOG_PTR_W'(arrived);
+      arrived         = arrived + 3'(record_valid[source]);
+    end
+  end
+
+  assign accept = fits | (err_pop ? on_head : '0);
 
   always_comb begin
     written = '0;
-    arrived = '0;
     for (int source = 0; source < SOURCES; source++) begin
-      accept[source] = record_valid[source] && FREE_W'(arrived) < free_slots;
-      slot[source]   = wr_ptr_q + LOG_PTR_W'(arrived);
-      arrived        = arrived + 3'(record_valid[source]);
-      written        = written + 3'(accept[source]);
+      written = written + 3'(accept[source]);
+    end
+  end
+
+  // Entry d takes the record whose slot is d, at once when it fits and
+  // only with the pop when it lands on the head
+  hrs_frame_err_rec_t [FP_LOG_DEPTH-1:0] entry_record;
+
+  always_comb begin
+    for (int entry = 0; entry < FP_LOG_DEPTH; entry++) begin
+      entry_fill[entry]   = 1'b0;
+      head_fill[entry]    = 1'b0;
+      entry_record[entry] = record[0];
+      for (int source = 0; source < SOURCES; source++) begin
+        if (slot[source] == LOG_PTR_W'(entry) && (fits[source] || on_head[source])) begin
+          entry_fill[entry]   = fits[source];
+          head_fill[entry]    = on_head[source];
+          entry_record[entry] = record[source];
+        end
+      end
     end
   end
 
   for (genvar entry = 0; entry < FP_LOG_DEPTH; entry++) begin : g_entry
     always_ff @(posedge clk) begin
-      for (int source = 0; source < SOURCES; source++) begin
-        if (accept[source] && slot[source] == LOG_PTR_W'(entry)) begin
-          log_mem[entry] <= record[source];
-        end
+      if (entry_fill[entry] || (err_pop && head_fill[entry])) begin
+        log_mem[entry] <= entry_record[entry];
       end
     end
   end
