@@ -134,8 +134,9 @@ stage  register holds                      step in that clock
 s0     the bin taken, and the cell RAM     cell RAM write
        port registers with the bank and
        address of each lane
-s1     three 16 x 16 partial products of   accumulator read
-       every component square, the
+s1     partial products of every           accumulator read
+       component square (xh^2, xl^2 and
+       xh xl in two slices of xl), the
        component magnitudes
 s2     the partial products of I and Q
        of each lane summed, lane peaks
@@ -252,9 +253,9 @@ memory macros are counted in neither cells nor registers.
 =========================================  ========  ==============  ==============
 figure                                     target    large build     small build
 =========================================  ========  ==============  ==============
-worst slack at 3.125 ns, estimate          >= 0      +332 ps         +293 ps
-worst slack, ideal-clock report            >= 0      +118.4 ps       +188.4 ps
-cells / registers                          --        23,335 / 5,155  17,836 / 4,610
+worst slack at 3.125 ns, estimate          >= 0      +432 ps         +488 ps
+worst slack, ideal-clock report            >= 0      +260.9 ps       +336.7 ps
+cells / registers                          --        23,797 / 5,221  18,080 / 4,643
 =========================================  ========  ==============  ==============
 
 4 Verification

@@ -41,6 +41,7 @@ module hrs_cell_buffer
   localparam int POWER_ADDR_W = $clog2(POWER_DEPTH);
   localparam int N_COMP = 2 * N_LANES;
   localparam int HALF_W = W_DOUT / 2;
+  localparam int QUARTER_W = HALF_W / 2;
   localparam int W_WIDE = 2 * W_DOUT;
   localparam int W_BITLEN = $clog2(W_POWER_SUM + 1);
   localparam int SUM_SPLIT = W_POWER_SUM / 2;
@@ -254,18 +255,21 @@ module hrs_cell_buffer
   // ==========================================================================
 
   // Each component x = xh 2^16 + xl, xh signed and xl unsigned, so that
-  // x^2 = xh^2 2^32 + xh xl 2^17 + xl^2 from three half-width products
-  logic                       valid_s1;
-  logic                       half_s1;
-  logic        [  CELL_W-1:0] cell_s1;
-  logic                       first_block_s1;
-  logic                       last_block_s1;
-  logic                       row_first_s1;
-  logic                       row_end_s1;
-  logic signed [2*HALF_W-1:0] product_hh_s1  [N_COMP];
-  logic signed [  2*HALF_W:0] product_hl_s1  [N_COMP];
-  logic        [2*HALF_W-1:0] product_ll_s1  [N_COMP];
-  logic        [  W_DOUT-1:0] magnitude_s1   [N_COMP];
+  // x^2 = xh^2 2^32 + xh xl 2^17 + xl^2 from three half-width products.
+  // The signed-by-unsigned xh xl is taken in two slices of xl, xh xl1 2^8 +
+  // xh xl0, and summed in s2, so that no product in s1 is wider than 16 x 16.
+  logic                             valid_s1;
+  logic                             half_s1;
+  logic        [        CELL_W-1:0] cell_s1;
+  logic                             first_block_s1;
+  logic                             last_block_s1;
+  logic                             row_first_s1;
+  logic                             row_end_s1;
+  logic signed [      2*HALF_W-1:0] product_hh_s1     [N_COMP];
+  logic signed [HALF_W+QUARTER_W:0] product_hl_high_s1[N_COMP];
+  logic signed [HALF_W+QUARTER_W:0] product_hl_low_s1 [N_COMP];
+  logic        [      2*HALF_W-1:0] product_ll_s1     [N_COMP];
+  logic        [        W_DOUT-1:0] magnitude_s1      [N_COMP];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,8 +290,10 @@ module hrs_cell_buffer
       for (int c = 0; c < N_COMP; c++) begin
         product_hh_s1[c] <= signed'(data_s0[c][W_DOUT-1:HALF_W]) *
             signed'(data_s0[c][W_DOUT-1:HALF_W]);
-        product_hl_s1[c] <= signed'(data_s0[c][W_DOUT-1:HALF_W]) *
-            signed'({1'b0, data_s0[c][HALF_W-1:0]});
+        product_hl_high_s1[c] <= signed'(data_s0[c][W_DOUT-1:HALF_W]) *
+            signed'({1'b0, data_s0[c][HALF_W-1:QUARTER_W]});
+        product_hl_low_s1[c] <= signed'(data_s0[c][W_DOUT-1:HALF_W]) *
+            signed'({1'b0, data_s0[c][QUARTER_W-1:0]});
         product_ll_s1[c] <= data_s0[c][HALF_W-1:0] * data_s0[c][HALF_W-1:0];
         magnitude_s1[c] <= data_s0[c][W_DOUT-1] ? W_DOUT'(-signed'(data_s0[c])) : data_s0[c];
       end
@@ -361,8 +367,10 @@ module hrs_cell_buffer
       for (int l = 0; l < N_LANES; l++) begin
         high_sum_s2[l] <= (2 * HALF_W + 1)'(product_hh_s1[2*l]) +
             (2 * HALF_W + 1)'(product_hh_s1[2*l+1]);
-        cross_sum_s2[l] <= (2 * HALF_W + 2)'(product_hl_s1[2*l]) +
-            (2 * HALF_W + 2)'(product_hl_s1[2*l+1]);
+        cross_sum_s2[l] <= (((2 * HALF_W + 2)'(product_hl_high_s1[2*l]) +
+            (2 * HALF_W + 2)'(product_hl_high_s1[2*l+1])) <<< QUARTER_W) +
+            (2 * HALF_W + 2)'(product_hl_low_s1[2*l]) +
+            (2 * HALF_W + 2)'(product_hl_low_s1[2*l+1]);
         low_sum_s2[l] <= (2 * HALF_W + 1)'(product_ll_s1[2*l]) +
             (2 * HALF_W + 1)'(product_ll_s1[2*l+1]);
         lane_peak_s2[l] <= magnitude_s1[2*l] > magnitude_s1[2*l+1] ?
