@@ -926,7 +926,131 @@ The points below bound what the figures of this section show.
   macros (``hrs_chirp_buffer``) gets a die of some 540 um side whose ports
   lie far from the logic. The layout of a unit is not a floorplan of the top.
 
-7 Not run and open items
+7 Frame Processor
+=================
+
+7.1 Setup
+---------
+
+The frame processor ``hrs_frame_top`` is synthesized in its large build
+(N_CHANNELS=16, N_LANES=2) with ``make synth-frame``, with the settings of
+section 1 and the constraints in ``syn/hrs_frame_top.sdc``. The clock, the
+uncertainties and the port budget are those of the range processor's top.
+No path has two cycles. The frame registers decode copies of the address,
+direction and strobes registered before the access phase (Harar-RSP Frame
+Registers, section 2), so an APB input reaches ``apb_prdata``,
+``apb_pready`` and ``apb_pslverr`` only through the gates that qualify the
+answer with the phase, and these meet the clock in one cycle. The pass rule
+is that of ``make synth``: both reports of section 2 meet the clock, with
+no failing end.
+
+7.2 Results
+-----------
+
+The ``make synth-frame`` run of the final tree took 25 s on two threads.
+Both reports meet the clock, and the figures are listed below.
+
+=================  =======================
+item               value
+=================  =======================
+estimate slack     +27 ps
+ideal-clock slack  +41.4 ps
+failing ends       0 of the 5,000 listed
+cells              205,034
+registers          44,118
+area               220,329 um2
+=================  =======================
+
+The worst end of each part by the ideal clock is listed below. The job
+sequencer has no end among the 5,000 listed, so its worst slack is above
++993 ps. The latest path by the estimate runs from ``apb_pwrite`` to
+``apb_prdata[25]``.
+
+=================  =========  =================================================
+part               slack      worst path
+=================  =========  =================================================
+``u_regs``         +41.4 ps   ``apb_penable`` to an error log entry
+ports              +46.9 ps   ``apb_pwrite`` to ``apb_prdata[21]``
+``u_cell``         +202.8 ps  ``low_sum_s2`` to ``lane_term_s3``
+``u_turn``         +339.8 ps  ``shifted_r5`` to ``product_lo_r6``
+``u_fetch``        +428.0 ps  chirp queue read pointer to ``gen_base_q``
+``u_doppler_fft``  +482.1 ps  stage 7 output to the stage 8 delay line
+``u_write``        +505.0 ps  ``tag_q`` to ``power_next_q``
+=================  =========  =================================================
+
+The path from ``apb_pwrite`` to ``apb_prdata`` runs from an input port to an
+output port through the qualifier of the read data. It has the 20% of the
+period that the port budget leaves, less the setup uncertainty.
+
+7.3 Changes for timing
+----------------------
+
+The changes below keep the outcomes at the ports of the frame processor
+and the latency of every unit but the cube fetch, whose bursts leave one
+cycle later at the same rate. They are listed below with the path that
+each one fixes.
+
+==========================================  =======================================
+change                                      path fixed
+==========================================  =======================================
+frame registers decode copies of the held   ``apb_paddr`` through the write refusal
+APB inputs, taken before the access phase   and the ERR_POP decode to the error log
+read data qualified by the mapped decode    job queue head through the job
+alone, and the write refusals that read     sequencer's pop and the refusal to
+queue state applied to their own strobe     ``apb_prdata``, ``apb_pslverr`` and the
+only                                        error log entries
+error log slots found without the pop,      ``apb_psel`` and ``apb_penable`` through
+which enables only the head entry           the free-slot count to the log entries
+cell buffer lane terms added in two halves  ``lane_term_s3`` to ``term_s4``, a
+over s4 and s5                              64-bit carry chain
+cube fetch addresses sent through a skid    ``m_axi_arready`` through the address
+buffer                                      load to the chirp and tag queues
+cell buffer cross product taken in two      ``data_s0`` to ``product_hl_s1``, a
+slices of the low half                      16 x 17 product
+APB multicycle path taken out of the        no path, see section 7.1
+constraints
+==========================================  =======================================
+
+7.4 Runs
+--------
+
+Every run of ``make synth-frame`` made in this work is listed below, in
+order, each with the changes of the rows above it. The first was made on
+the tree before any change, with every unit of the frame processor in it.
+
+===  ======================================  ========  ==========  ======  ===========================
+run  change                                  estimate  ideal       fail-   failing ends
+                                             (ps)      clock (ps)  ing     (part, start)
+===  ======================================  ========  ==========  ======  ===========================
+1    none                                    +2        -178.7      131     128 error log
+                                                                           (``apb_paddr``), 3 cell
+                                                                           buffer
+2    registers decode the held copies        +3        -158.3      4       cell buffer ``term_s4``
+3    multicycle path taken out               +8        -176.2      220     185 error log and 33 APB
+                                                                           answers (job queue head),
+                                                                           2 cell buffer
+4    read data qualified by mapped           +23       -114.8      3       cell buffer ``term_s4``
+5    lane terms in two halves                +45       +22.8       0
+6    state refusals on their own strobe      +40       -105.0      53      error log (``apb_psel``)
+7    log slots without the pop               +49       -115.8      154     153 cube fetch chirp queue
+                                                                           (``m_axi_arready``), 1 cell
+                                                                           buffer ``product_hl_s1``
+8    address skid buffer                     +39       +21.9       0
+9    cross product in two slices             +27       +41.4       0
+===  ======================================  ========  ==========  ======  ===========================
+
+Runs 1 to 4 were made in a copy of the tree with the same RTL, and runs 2,
+3 and 4 were each made twice with the same figures. A trial of the error
+log with the pop moved to the end of its free-slot compare alone, made
+after run 2, gave -74.2 ps on 11 ends, 8 of them in the log, and was taken
+back. Paths that no change touched moved by up to 338 ps between runs,
+because synthesis sizes every path anew. The cube fetch's path from
+``m_axi_arready`` to its chirp queue read +222.3 ps in run 6 and -115.8 ps
+in run 7, and the cell buffer's cross product +130.7 ps in run 5 and
+-4.5 ps in run 7. The changes of runs 8 and 9 were made for those two
+paths.
+
+8 Not run and open items
 ========================
 
 The items below were not run or are not closed.
@@ -957,3 +1081,12 @@ The items below were not run or are not closed.
   checker flags it.
 - The per-unit figures of ``hrs_chirp_timing`` were taken while that unit
   was still changing and were not run again.
+- The frame processor (section 7) was synthesized only, in its large build.
+  No layout of ``hrs_frame_top`` was run, and its hold, fast corner and
+  reset recovery are not timed. Its small build was synthesized as a whole
+  by no run, and of the changed units only the cell buffer was run alone in
+  both builds.
+- The frame processor meets the clock by +27 ps and +41.4 ps, margins that
+  are small against the moves of up to 338 ps between its runs (section
+  7.4). Its nearest ends are the error log entries from ``apb_penable`` and
+  the read data from ``apb_pwrite``, a path from port to port.
