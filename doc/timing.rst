@@ -947,8 +947,9 @@ no failing end.
 7.2 Results
 -----------
 
-The ``make synth-frame`` run of the final tree took 25 s on two threads.
-Both reports meet the clock, and the figures are listed below.
+The ``make synth-frame`` run of the final tree took 25 s on two threads,
+and a second run gave the same figures. Both reports meet the clock, and
+the figures are listed below.
 
 =================  =======================
 item               value
