@@ -34,6 +34,9 @@ SKIP = re.compile(
     r"always|initial|assert|assume|cover|bind)\b)")
 # Elaboration checks on parameters only stop a bad build and carry no logic
 PARAMETER_CHECK = re.compile(r"begin\s*:\s*g_\w*check\b")
+GENERATE_IF = re.compile(r"^\s*if\s*\(")
+NAMED_BEGIN = re.compile(r"\bbegin\s*:\s*g_\w+")
+ELABORATION_ERROR = re.compile(r"^\s*\$(error|fatal)\b")
 DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|\w+_[te])\b(?!\s*[<=(])")
 CONTROL = re.compile(
     r"\b(if|case)\b|state|fsm|valid|ready|_en\b|\ben_|enable|count|cnt|ptr|full|"
@@ -101,11 +104,31 @@ def and_to_or(line):
     return None
 
 
+def balanced(text):
+    depth = 0
+    for char in text:
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+            if depth < 0:
+                return False
+    return depth == 0
+
+
 def drop_add_term(line):
-    match = re.search(r"\s\+\s+[\w'.\[\]:()]+?(?=\s*[;),}\]]|\s[-+])", line)
-    if not match:
-        return None
-    return line[:match.start()] + line[match.end():]
+    # A term cut inside its brackets would not build, so the shortest
+    # balanced term is taken
+    for match in re.finditer(r"\s\+\s+[\w'.\[\]:()]+?(?=\s*[;),}\]]|\s[-+])", line):
+        end = match.end()
+        while not balanced(line[match.start():end]):
+            following = re.match(r"[\w'.\[\]:()]*?[)\]](?=\s*[;),}\]]|\s[-+])", line[end:])
+            if not following:
+                break
+            end += following.end()
+        if balanced(line[match.start():end]):
+            return line[:match.start()] + line[end:]
+    return None
 
 
 def swap_add_sub(line):
@@ -192,22 +215,41 @@ def old_lines(root, revision):
     return texts
 
 
+def elaboration_checks(lines):
+    """Numbers of the lines of every generate if, over however many lines
+    its condition runs, whose named block holds only an $error or $fatal."""
+    numbers = set()
+    for index, text in enumerate(lines):
+        if not GENERATE_IF.match(text):
+            continue
+        for last in range(index, min(index + 6, len(lines))):
+            if "begin" in lines[last].split("//")[0]:
+                break
+        else:
+            continue
+        body = next((line for line in lines[last + 1:] if line.strip()), "")
+        if NAMED_BEGIN.search(lines[last]) and ELABORATION_ERROR.match(body):
+            numbers.update(range(index + 1, last + 2))
+    return numbers
+
+
 def candidates(root, files, unchanged=None):
     found = {"control": [], "datapath": []}
     for name in files:
         with open(os.path.join(root, name)) as source:
-            for number, text in enumerate(source, start=1):
-                text = text.rstrip("\n")
-                if (SKIP.match(text) or DECLARATION.match(text) or "$" in text
-                        or PARAMETER_CHECK.search(text)):
-                    continue
-                if unchanged is not None and text.strip() in unchanged:
-                    continue
-                operators = [op for op in OPERATORS if op[1](text) not in (None, text)]
-                if not operators:
-                    continue
-                kind = "control" if CONTROL.search(text) else "datapath"
-                found[kind].append((name, number, text))
+            lines = source.read().split("\n")
+        checks = elaboration_checks(lines)
+        for number, text in enumerate(lines, start=1):
+            if (SKIP.match(text) or DECLARATION.match(text) or "$" in text
+                    or PARAMETER_CHECK.search(text) or number in checks):
+                continue
+            if unchanged is not None and text.strip() in unchanged:
+                continue
+            operators = [op for op in OPERATORS if op[1](text) not in (None, text)]
+            if not operators:
+                continue
+            kind = "control" if CONTROL.search(text) else "datapath"
+            found[kind].append((name, number, text))
     return found
 
 
