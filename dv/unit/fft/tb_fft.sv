@@ -347,6 +347,24 @@ module tb_fft #(
   endtask
 
   // ==========================================================================
+  // Checker feed
+  // ==========================================================================
+
+  // The bound checker's hold rules read the sidebands as bits without first
+  // and last. Those bits change no port, so they are compared here, or a
+  // fault in them would silence the rules unseen.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.in_sb_body !== framed(fft_in_sb)) begin
+        report($sformatf("checker input bits %h, sideband %p", dut.in_sb_body, fft_in_sb));
+      end
+      if (dut.out_sb_body !== framed(fft_out_sb)) begin
+        report($sformatf("checker output bits %h, sideband %p", dut.out_sb_body, fft_out_sb));
+      end
+    end
+  end
+
+  // ==========================================================================
   // End of test and cycle limit
   // ==========================================================================
 
