@@ -357,7 +357,11 @@ lines that an operator can change into control logic (state machines, enables,
 handshakes, counters and pointers) and datapath, and draws half of the faults
 from each class with ``shuf``. The random source of ``shuf`` is the fixed file
 ``scripts/mutant_random_source.txt``, so a draw can be repeated. A line is drawn
-once, and lines already in the table are left out of later draws.
+once, and lines already in the table are left out of later draws. Elaboration
+checks are never drawn: a generate ``if`` whose named block holds only an
+``$error`` or ``$fatal`` carries no logic, however many lines its condition
+takes. With ``--since REVISION`` only lines whose text is new since that
+revision are drawn.
 
 Each drawn line gets one fault from the operators of the table below, taken in
 turn among those that change the line.
@@ -371,7 +375,8 @@ turn among those that change the line.
    swap ``==`` and ``!=``       ``a == b`` becomes ``a != b``
    off-by-one on a constant     ``2'd1`` becomes ``2'd2``
    replace ``&`` with ``|``     ``a && b`` becomes ``a || b``
-   drop a term of an add        ``a + b`` becomes ``a``
+   drop a term of an add        ``a + b`` becomes ``a``, and only a term whose
+                                brackets balance is dropped
    swap ``+`` and ``-``         ``a + b`` becomes ``a - b``
    stuck at 0 or 1              the right-hand side becomes ``'0`` or ``'1``
    swap two mux inputs          ``s ? a : b`` becomes ``s ? b : a``
@@ -401,9 +406,11 @@ verdicts are listed in the table below.
 A mutant that survives because it does not change the behaviour (an equivalent
 mutant) stays in the table with its verdict.
 
-The mutants of every unit run in CI (``make mutants``). The table holds 36
-rows. The first draw gave 30 rows across eleven units. Five of them left the
-table because their lines are gone (M0001 with the FFT tag delay, M0009 to
+The rows of the units named in ``MUTANT_UNITS`` of the Makefile run in CI
+(``make mutants``), ``top`` and the frame processor's units included. The
+table holds 86 rows, 56 over the range processor and 30 over the frame
+processor. The first draw gave 30 rows across eleven units. Five of them left
+the table because their lines are gone (M0001 with the FFT tag delay, M0009 to
 M0012 with the two-bank chirp buffer, M0026 with the old DC offset of the
 conditioner), and rows M0033 to M0038 were drawn in their place. Rows M0039
 to M0046 are a later draw over the estimator, the reference extractor and
@@ -411,15 +418,48 @@ its CORDIC. M0043 survived the test it was drawn with (est_fast_unfitted,
 which never writes a table after unfitted chirps) and names
 top_est_no_basis, which kills it. M0039 and M0043 later left the table when
 the estimator's triage at the reference end replaced their lines, and
-M0040 to M0042 were re-pointed at their moved statements. M0034 is waived in
-``dv/mutants_waived.tsv`` with its reason, and no equivalence proof was run
-for it. Every other row is killed by its test. Two rows, M0017 and M0019,
-left the table earlier when their lines moved into ``hrs_phase_rotate``, and
-M0031 and M0032 were drawn in their place. Rows M0062 to M0066 were drawn
-with ``--since`` from the lines new in the estimator's record queue, the
-output DMA's peak bits and the outputs of ``hrs_top``. M0065 names the unit
-``top``, which is not among the units that CI runs, so it runs only with
-``make mutants UNITS=top``.
+M0040 to M0042 were re-pointed at their moved statements. Two rows, M0017
+and M0019, left the table earlier when their lines moved into
+``hrs_phase_rotate``, and M0031 and M0032 were drawn in their place. Rows
+M0062 to M0066 were drawn with ``--since`` from the lines new in the
+estimator's record queue, the output DMA's peak bits and the outputs of
+``hrs_top``.
+
+Rows M0067 to M0096 were drawn over the frame processor as the table below
+gives, each half from control lines, and each row names a unit test of its
+own unit. The FFT rows come from the lines of the engine that are new with
+its smallest size and sideband type, drawn with ``--since`` on the revision
+before that change, and their test runs the Doppler instance.
+
+.. table:: Frame processor mutant rows
+
+   ===============  ================================================  ====  =======================
+   Unit             Files                                             Rows  Test
+   ===============  ================================================  ====  =======================
+   ``frame_regs``   ``hrs_frame_regs.sv``, ``hrs_frame_regs_log.sv``  4     frame_regs
+   ``frame_job``    ``hrs_frame_job.sv``                              4     frame_job
+   ``cube_fetch``   ``hrs_cube_fetch.sv``                             4     axi_fetch_large
+   ``cube_write``   ``hrs_cube_write.sv``                             4     axi_write_large
+   ``corner_turn``  ``hrs_corner_turn.sv``                            4     turn_large
+   ``cell_buffer``  ``hrs_cell_buffer.sv``                            6     cell_large
+   ``fft``          ``hrs_fft.sv``, ``hrs_fft_reorder.sv``            4     fft_doppler_mixed_large
+   ===============  ================================================  ====  =======================
+
+Every frame row is killed, seven of them by the testbench's cycle watchdog.
+M0095 survived its first run. It sets the input sideband bits that only the
+FFT's bound checker reads, so no port of ``hrs_fft`` changes, and the
+checker's rule that a block's sideband holds went silent. The FFT testbench
+now compares those bits, and their output twins, with the sideband ports at
+every clock, and it kills M0095 with that check.
+
+``make mutants`` over every unit of ``MUTANT_UNITS`` gave 84 rows killed and
+two survivors, M0034 and M0055, which are waived in
+``dv/mutants_waived.tsv`` with their reasons. M0055 is waived as proved
+equivalent by an equivalence proof of the unit against its mutated copy, and
+M0034 as equivalent by reasoning, with no proof run for it. No frame row is
+waived. The run took 1 min 49 s with two jobs
+on the simulator named sim, of which the 30 frame rows took 48 s of run time
+(1 s to 4 s each).
 
 4 Coverage
 ==========
