@@ -139,9 +139,9 @@ module hrs_frame_axi_mem
       tb_error(NAME, {"cannot write ", path});
       return;
     end
-    if (written.first(index)) begin
+    if (written.first(index) != 0) begin
       do $fdisplay(fd, "%08x %064x", {index, BEAT_SHIFT'(0)}, memory[index]);
-          while (written.next(index));
+          while (written.next(index) != 0);
     end
     $fclose(fd);
   endfunction
@@ -205,7 +205,7 @@ module hrs_frame_axi_mem
         read_latency = int'(config_in.latency_min);
         if (config_in.latency_max > config_in.latency_min)
           read_latency += int'(draw_latency %
-                               32'(config_in.latency_max - config_in.latency_min + 1));
+                               (32'(config_in.latency_max) - 32'(config_in.latency_min) + 32'd1));
         read_bursts.push_back('{m_axi_araddr, int'(m_axi_arlen) + 1, cycle + read_latency,
                               in_ranges
                               (
@@ -347,8 +347,8 @@ module hrs_frame_axi_mem
       for (int i = 0; i < burst.beats; i++) begin
         beat = write_beats[port].pop_front();
         if (burst.resp == RESP_OKAY && i < burst.length) begin
-          memory[(burst.address>>BEAT_SHIFT)+i]  = beat;
-          written[(burst.address>>BEAT_SHIFT)+i] = 1'b1;
+          memory[beat_index_t'((burst.address>>BEAT_SHIFT)+i)]  = beat;
+          written[beat_index_t'((burst.address>>BEAT_SHIFT)+i)] = 1'b1;
         end
       end
       responses[port].push_back(burst.resp);

@@ -44,13 +44,13 @@ module hrs_frame_host
   // for the block to leave reset; every other access takes no wait state.
   localparam int RELEASE_WAITS = 3;
 
-  localparam int POLL_GAP = 8;
-  localparam int ARMED_RESET_CYCLES = 5;
+  localparam longint POLL_GAP = 8;
+  localparam longint ARMED_RESET_CYCLES = 5;
   localparam int DEFAULT_DRAIN = 1000;
 
   // Watchdog allowance of a command that has no cycle count of its own
-  localparam int COMMAND_CYCLES = 16;
-  localparam int WATCHDOG_MARGIN = 20000;
+  localparam longint COMMAND_CYCLES = 16;
+  localparam longint WATCHDOG_MARGIN = 20000;
 
   // ==========================================================================
   // Program
@@ -193,14 +193,14 @@ module hrs_frame_host
       end
       "reset", "wait_irq": begin
         void'(parse_number(command.words[1], value));
-        return longint'(value) + longint'(COMMAND_CYCLES);
+        return longint'(value) + COMMAND_CYCLES;
       end
       "poll": begin
         void'(parse_number(command.words[4], value));
-        return longint'(value) + longint'(POLL_GAP + COMMAND_CYCLES);
+        return longint'(value) + POLL_GAP + COMMAND_CYCLES;
       end
-      "reset_at": return longint'(ARMED_RESET_CYCLES + COMMAND_CYCLES);
-      default: return longint'(COMMAND_CYCLES);
+      "reset_at": return ARMED_RESET_CYCLES + COMMAND_CYCLES;
+      default: return COMMAND_CYCLES;
     endcase
   endfunction
 
@@ -215,7 +215,7 @@ module hrs_frame_host
     if (fd == 0) return;
     line_number = 0;
     ended       = 1'b0;
-    budget      = longint'(WATCHDOG_MARGIN + drain_cycles + INITIAL_RESET);
+    budget      = WATCHDOG_MARGIN + longint'(drain_cycles) + longint'(INITIAL_RESET);
     while ($fgets(
         line, fd
     ) > 0) begin
@@ -281,7 +281,7 @@ module hrs_frame_host
             random_phase();
             tb_note(NAME, $sformatf("reset of program line %0d in cycle %0d", armed_line, cycle));
             armed_reset = 1'b1;
-            repeat (ARMED_RESET_CYCLES) @(posedge clk);
+            repeat (int'(ARMED_RESET_CYCLES)) @(posedge clk);
             random_phase();
             armed_reset = 1'b0;
           end
@@ -432,12 +432,12 @@ module hrs_frame_host
                      ));
             break;
           end
-          repeat (POLL_GAP) @(posedge clk);
+          repeat (int'(POLL_GAP)) @(posedge clk);
         end
         if (matched) log_access("read", value[0][11:0], read_data, slave_error);
       end
 
-      "idle": repeat (value[0]) @(posedge clk);
+      "idle": repeat (int'(value[0])) @(posedge clk);
 
       "range_done": begin
         range_done_valid  <= 1'b1;
@@ -451,7 +451,7 @@ module hrs_frame_host
       "reset": begin
         random_phase();
         command_reset = 1'b1;
-        repeat (value[0]) @(posedge clk);
+        repeat (int'(value[0])) @(posedge clk);
         random_phase();
         command_reset = 1'b0;
       end

@@ -277,7 +277,7 @@ module hrs_frame_tb_top
     end
 
   always @(posedge clk)
-    if (cycle > max_cycles && !finishing) begin
+    if (longint'(cycle) > max_cycles && !finishing) begin
       finishing = 1'b1;
       finish_test($sformatf(
                   "watchdog, cycle %0d passed max_cycles %0d (%s)",
