@@ -6,11 +6,17 @@ module hrs_frame_axi_mem
   import hrs_tb_pkg::*;
   import hrs_frame_tb_pkg::*;
 #(
-    parameter int WRITE_PORTS   = 1,
-    parameter int ADDR_W        = 32,
-    parameter int DATA_W        = 256,
-    parameter int ID_W          = 4,
-    parameter bit INIT_REQUIRED = 1'b1
+    parameter  int WRITE_PORTS   = 1,
+    // Loads mem_init.hex of the frame case; a system case starts empty
+    parameter  bit LOAD_INIT     = 1'b1,
+    // Port whose stored beats are also logged in the range processor's
+    // mem_writes.txt format, none when negative
+    parameter  int BEAT_LOG_PORT = -1,
+    parameter  int ADDR_W        = 32,
+    parameter  int DATA_W        = 256,
+    parameter  int ID_W          = 4,
+    parameter  bit INIT_REQUIRED = 1'b1,
+    localparam int STRB_W        = DATA_W / 8
 ) (
     input  logic                                      clk,
     input  int                                        cycle,
@@ -34,6 +40,7 @@ module hrs_frame_axi_mem
     input  logic        [WRITE_PORTS-1:0]             m_axi_awvalid,
     output logic        [WRITE_PORTS-1:0]             m_axi_awready,
     input  logic        [WRITE_PORTS-1:0][DATA_W-1:0] m_axi_wdata,
+    input  logic        [WRITE_PORTS-1:0][STRB_W-1:0] m_axi_wstrb,
     input  logic        [WRITE_PORTS-1:0]             m_axi_wlast,
     input  logic        [WRITE_PORTS-1:0]             m_axi_wvalid,
     output logic        [WRITE_PORTS-1:0]             m_axi_wready,
@@ -60,12 +67,13 @@ module hrs_frame_axi_mem
   // Storage
   // ==========================================================================
 
-  logic [DATA_W-1:0] memory       [beat_index_t];
-  bit                written      [beat_index_t];
-  logic [      31:0] read_random;
-  logic [      31:0] write_random;
-  int                read_log_fd;
-  int                write_log_fd [ WRITE_PORTS];
+  logic [     DATA_W-1:0] memory       [beat_index_t];
+  logic [WRITE_PORTS-1:0] writers      [beat_index_t];
+  int                     beat_log_fd;
+  logic [           31:0] read_random;
+  logic [           31:0] write_random;
+  int                     read_log_fd;
+  int                     write_log_fd [ WRITE_PORTS];
 
   function automatic logic [DATA_W-1:0] read_beat(logic [ADDR_W-1:0] address);
     beat_index_t index;
@@ -78,6 +86,12 @@ module hrs_frame_axi_mem
     logic [DATA_W-1:0] beat;
     for (int i = 0; i < DATA_W / 32; i++) beat[i*32+:32] = next_random(state);
     return beat;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] merge_bytes(
+      logic [DATA_W-1:0] old_beat, logic [DATA_W-1:0] new_beat, logic [STRB_W-1:0] strobe);
+    for (int i = 0; i < STRB_W; i++) if (strobe[i]) old_beat[i*8+:8] = new_beat[i*8+:8];
+    return old_beat;
   endfunction
 
   function automatic int draw_percent(ref logic [31:0] state);
@@ -131,7 +145,8 @@ module hrs_frame_axi_mem
     tb_note(NAME, $sformatf("%0d beats loaded from %s", memory.size(), path));
   endfunction
 
-  function automatic void dump_written(string path);
+  // Final content of every beat that one port wrote
+  function automatic void dump_written(string path, int port);
     int          fd;
     beat_index_t index;
     fd = $fopen(path, "w");
@@ -139,9 +154,9 @@ module hrs_frame_axi_mem
       tb_error(NAME, {"cannot write ", path});
       return;
     end
-    if (written.first(index) != 0) begin
-      do $fdisplay(fd, "%08x %064x", {index, BEAT_SHIFT'(0)}, memory[index]);
-          while (written.next(index) != 0);
+    if (writers.first(index) != 0) begin
+      do if (writers[index][port]) $fdisplay(fd, "%08x %064x", {index, BEAT_SHIFT'(0)},
+                                             memory[index]); while (writers.next(index) != 0);
     end
     $fclose(fd);
   endfunction
@@ -267,6 +282,8 @@ module hrs_frame_axi_mem
 
   write_burst_t              write_bursts [WRITE_PORTS] [$];
   logic         [DATA_W-1:0] write_beats  [WRITE_PORTS] [$];
+  logic         [STRB_W-1:0] write_strobes[WRITE_PORTS] [$];
+  int                        write_cycles [WRITE_PORTS] [$];
   logic         [       1:0] responses    [WRITE_PORTS] [$];
   int                        address_index[WRITE_PORTS];
   int                        data_index   [WRITE_PORTS];
@@ -317,6 +334,8 @@ module hrs_frame_axi_mem
     burst = write_bursts[port][data_index[port]];
     burst.beats++;
     write_beats[port].push_back(m_axi_wdata[port]);
+    write_strobes[port].push_back(m_axi_wstrb[port]);
+    write_cycles[port].push_back(cycle);
     if (burst.has_address && m_axi_wlast[port] != (burst.beats == burst.length))
       protocol_error($sformatf(
                      "port %0d: wlast %0d on beat %0d of a %0d-beat burst at %08x",
@@ -337,18 +356,37 @@ module hrs_frame_axi_mem
 
   // Stores every complete burst at the head of a port, oldest first
   function automatic void store_complete(int port);
-    write_burst_t burst;
-    logic [DATA_W-1:0] beat;
+    write_burst_t              burst;
+    logic         [DATA_W-1:0] beat;
+    logic         [STRB_W-1:0] strobe;
+    int                        beat_cycle;
+    beat_index_t               index;
     while (write_bursts[port].size() > 0 && write_bursts[port][0].has_address &&
            write_bursts[port][0].data_done) begin
       burst = write_bursts[port].pop_front();
       address_index[port]--;
       data_index[port]--;
       for (int i = 0; i < burst.beats; i++) begin
-        beat = write_beats[port].pop_front();
+        beat       = write_beats[port].pop_front();
+        strobe     = write_strobes[port].pop_front();
+        beat_cycle = write_cycles[port].pop_front();
+        index      = beat_index_t'((burst.address >> BEAT_SHIFT) + i);
+        if (port == BEAT_LOG_PORT)
+          $fdisplay(
+              beat_log_fd,
+              "%0d %08x %08x %064x %0x",
+              beat_cycle,
+              {
+                index, BEAT_SHIFT'(0)
+              },
+              strobe,
+              beat,
+              burst.resp
+          );
         if (burst.resp == RESP_OKAY && i < burst.length) begin
-          memory[beat_index_t'((burst.address>>BEAT_SHIFT)+i)]  = beat;
-          written[beat_index_t'((burst.address>>BEAT_SHIFT)+i)] = 1'b1;
+          memory[index] = merge_bytes(read_beat({index, BEAT_SHIFT'(0)}), beat, strobe);
+          if (!writers.exists(index)) writers[index] = '0;
+          writers[index][port] = 1'b1;
         end
       end
       responses[port].push_back(burst.resp);
@@ -366,6 +404,8 @@ module hrs_frame_axi_mem
               ));
     write_bursts[port].delete();
     write_beats[port].delete();
+    write_strobes[port].delete();
+    write_cycles[port].delete();
     responses[port].delete();
     address_index[port] = 0;
     data_index[port]    = 0;
@@ -448,7 +488,8 @@ module hrs_frame_axi_mem
     for (int port = 0; port < WRITE_PORTS; port++)
     write_log_fd[port] =
         open_run_file(port == 0 ? "axi_writes.log" : $sformatf("axi_writes_%0d.log", port), NAME);
-    load_image({case_dir(), "/mem_init.hex"});
+    if (BEAT_LOG_PORT >= 0) beat_log_fd = open_run_file("mem_writes.txt", NAME);
+    if (LOAD_INIT) load_image({frame_case_dir(), "/mem_init.hex"});
   end
 
   always @(posedge end_of_test) begin
@@ -462,9 +503,13 @@ module hrs_frame_axi_mem
                      write_bursts[port].size(),
                      responses[port].size()
                      ));
-    dump_written({run_dir(), "/mem_final.hex"});
+    for (int port = 0; port < WRITE_PORTS; port++) begin
+      dump_written({run_dir(), port == 0 ? "/mem_final.hex" : $sformatf("/mem_final_%0d.hex", port)
+                   }, port);
+      $fflush(write_log_fd[port]);
+    end
     $fflush(read_log_fd);
-    for (int port = 0; port < WRITE_PORTS; port++) $fflush(write_log_fd[port]);
+    if (BEAT_LOG_PORT >= 0) $fflush(beat_log_fd);
   end
 
 endmodule

@@ -211,8 +211,11 @@ module hrs_frame_host
     command_t command;
     bit       ended;
     longint   budget;
-    fd = open_case_file("program.txt", 1'b0, NAME);
-    if (fd == 0) return;
+    fd = $fopen({frame_case_dir(), "/program.txt"}, "r");
+    if (fd == 0) begin
+      tb_error(NAME, {"cannot open ", frame_case_dir(), "/program.txt"});
+      return;
+    end
     line_number = 0;
     ended       = 1'b0;
     budget      = WATCHDOG_MARGIN + longint'(drain_cycles) + longint'(INITIAL_RESET);

@@ -68,6 +68,14 @@ package hrs_frame_tb_pkg;
     return seed;
   endfunction
 
+  // The frame processor's case folder. A system case keeps it apart from the
+  // range processor's case, which +case names.
+  function automatic string frame_case_dir();
+    string dir;
+    if (!$value$plusargs("frame_case=%s", dir)) dir = case_dir();
+    return dir;
+  endfunction
+
   // ==========================================================================
   // Words and numbers
   // ==========================================================================

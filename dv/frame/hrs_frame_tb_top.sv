@@ -226,6 +226,7 @@ module hrs_frame_tb_top
       .m_axi_awvalid  (m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),
       .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
       .m_axi_wlast    (m_axi_wlast),
       .m_axi_wvalid   (m_axi_wvalid),
       .m_axi_wready   (m_axi_wready),
