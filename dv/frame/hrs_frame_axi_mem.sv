@@ -236,7 +236,7 @@ module hrs_frame_axi_mem
       // Next beat, seen on the following edge
       if (!m_axi_rvalid || m_axi_rready) begin
         if (read_bursts.size() > 0 && read_bursts[0].ready_cycle <= cycle + 1 &&
-            draw_r >= int'(config_in.stall_percent[CHANNEL_R])) begin
+            draw_r >= int'(config_in.stall_percent[MEM_R])) begin
           rvalid_q    <= 1'b1;
           m_axi_rlast <= read_beat_number == read_bursts[0].beats - 1;
           if (read_bursts[0].error) begin
@@ -254,7 +254,7 @@ module hrs_frame_axi_mem
         end
       end
 
-      arready_q <= draw_ar >= int'(config_in.stall_percent[CHANNEL_AR]);
+      arready_q <= draw_ar >= int'(config_in.stall_percent[MEM_AR]);
     end
     read_idle <= read_bursts.size() == 0;
   end
@@ -442,8 +442,7 @@ module hrs_frame_axi_mem
           void'(responses[port].pop_front());
         end
         if (!m_axi_bvalid[port] || m_axi_bready[port]) begin
-          if (responses[port].size() > 0 &&
-              draw_b >= int'(config_in.stall_percent[CHANNEL_B])) begin
+          if (responses[port].size() > 0 && draw_b >= int'(config_in.stall_percent[MEM_B])) begin
             bvalid_q[port]    <= 1'b1;
             m_axi_bresp[port] <= responses[port][0];
           end else begin
@@ -452,8 +451,8 @@ module hrs_frame_axi_mem
           end
         end
 
-        awready_q[port] <= draw_aw >= int'(config_in.stall_percent[CHANNEL_AW]);
-        wready_q[port]  <= draw_w >= int'(config_in.stall_percent[CHANNEL_W]);
+        awready_q[port] <= draw_aw >= int'(config_in.stall_percent[MEM_AW]);
+        wready_q[port]  <= draw_w >= int'(config_in.stall_percent[MEM_W]);
       end
     end
     write_idle = 1'b1;

@@ -17,11 +17,11 @@ package hrs_frame_tb_pkg;
   localparam int MEM_RANGE_COUNT_W = 5;
 
   typedef enum int {
-    CHANNEL_AR = 0,
-    CHANNEL_R  = 1,
-    CHANNEL_AW = 2,
-    CHANNEL_W  = 3,
-    CHANNEL_B  = 4
+    MEM_AR = 0,
+    MEM_R  = 1,
+    MEM_AW = 2,
+    MEM_W  = 3,
+    MEM_B  = 4
   } mem_channel_e;
 
   // Error ranges are [low, high) on the burst address
@@ -53,11 +53,11 @@ package hrs_frame_tb_pkg;
 
   function automatic int channel_index(string name);
     case (name)
-      "ar": return CHANNEL_AR;
-      "r": return CHANNEL_R;
-      "aw": return CHANNEL_AW;
-      "w": return CHANNEL_W;
-      "b": return CHANNEL_B;
+      "ar": return MEM_AR;
+      "r": return MEM_R;
+      "aw": return MEM_AW;
+      "w": return MEM_W;
+      "b": return MEM_B;
       default: return -1;
     endcase
   endfunction

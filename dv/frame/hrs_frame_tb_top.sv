@@ -166,11 +166,11 @@ module hrs_frame_tb_top
   int unsigned       protocol_errors;
   logic              end_of_test = 1'b0;
 
-  assign handshakes[CHANNEL_AR] = m_axi_arvalid && m_axi_arready;
-  assign handshakes[CHANNEL_R]  = m_axi_rvalid && m_axi_rready;
-  assign handshakes[CHANNEL_AW] = m_axi_awvalid && m_axi_awready;
-  assign handshakes[CHANNEL_W]  = m_axi_wvalid && m_axi_wready;
-  assign handshakes[CHANNEL_B]  = m_axi_bvalid && m_axi_bready;
+  assign handshakes[MEM_AR] = m_axi_arvalid && m_axi_arready;
+  assign handshakes[MEM_R]  = m_axi_rvalid && m_axi_rready;
+  assign handshakes[MEM_AW] = m_axi_awvalid && m_axi_awready;
+  assign handshakes[MEM_W]  = m_axi_wvalid && m_axi_wready;
+  assign handshakes[MEM_B]  = m_axi_bvalid && m_axi_bready;
 
   hrs_frame_host #(
       .INITIAL_RESET(INITIAL_RESET),
@@ -250,7 +250,15 @@ module hrs_frame_tb_top
     tb_note(NAME, $sformatf("%s build, case %s, run %s", BUILD_NAME, case_dir(), run_dir()));
   end
 
+  // The first error ends the run near its cause, unless +keep_going asks
+  // for the whole run, which still fails at the end.
+  bit keep_going;
+  bit finishing = 1'b0;
+
+  initial keep_going = $test$plusargs("keep_going");
+
   task automatic finish_test(string reason);
+    finishing   = 1'b1;
     end_of_test = 1'b1;
     @(posedge clk);
     $fflush();
@@ -260,33 +268,21 @@ module hrs_frame_tb_top
     end else begin
       if (reason == "") reason = $sformatf("%0d errors, first: %s", error_count, first_error);
       $display("TEST FAILED: %s", reason);
+      $error("%s", reason);
       $fatal(1, "%s", reason);
     end
   endtask
 
-  // The first error ends the run near its cause, unless +keep_going asks
-  // for the whole run, which still fails at the end.
-  bit keep_going;
-  bit finishing = 1'b0;
-
-  initial keep_going = $test$plusargs("keep_going");
+  always @(posedge clk) if (error_count != 0 && !keep_going && !finishing) finish_test("");
 
   always @(posedge clk)
-    if (error_count != 0 && !keep_going && !finishing) begin
-      finishing = 1'b1;
-      finish_test("");
-    end
-
-  always @(posedge clk)
-    if (longint'(cycle) > max_cycles && !finishing) begin
-      finishing = 1'b1;
+    if (longint'(cycle) > max_cycles && !finishing)
       finish_test($sformatf(
                   "watchdog, cycle %0d passed max_cycles %0d (%s)",
                   cycle,
                   max_cycles,
                   program_done ? "draining the memory" : "program running"
                   ));
-    end
 
   // After end the block must leave both AXI ports quiet for the drain
   initial begin
@@ -298,10 +294,7 @@ module hrs_frame_tb_top
       if (memory_idle && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid) quiet_cycles++;
       else quiet_cycles = 0;
     end
-    if (!finishing) begin
-      finishing = 1'b1;
-      finish_test("");
-    end
+    if (!finishing) finish_test("");
   end
 
 endmodule
