@@ -7,7 +7,10 @@ module hrs_frame_host
   import hrs_frame_tb_pkg::*;
 #(
     parameter int      INITIAL_RESET = 16,
-    parameter realtime PERIOD        = 3.125ns
+    parameter realtime PERIOD        = 3.125ns,
+    // In a system run the range processor gives the completion strobes, and
+    // range_done waits for its strobe of that frame
+    parameter bit      SYSTEM        = 1'b0
 ) (
     input  logic               clk,
     input  int                 cycle,
@@ -26,6 +29,8 @@ module hrs_frame_host
     output logic               range_done_valid,
     output logic        [31:0] range_done_number,
     output logic               range_active,
+    input  logic               system_done_valid,
+    input  logic        [31:0] system_done_number,
     output mem_config_t        mem_config,
     input  logic        [ 4:0] handshakes,
     output longint             max_cycles,
@@ -266,6 +271,24 @@ module hrs_frame_host
   end
 
   // ==========================================================================
+  // Range processor strobes of a system run
+  // ==========================================================================
+
+  logic [31:0] strobes_seen[$];
+
+  always @(posedge clk) if (system_done_valid === 1'b1) strobes_seen.push_back(system_done_number);
+
+  function automatic bit take_strobe(logic [31:0] frame);
+    foreach (strobes_seen[i]) begin
+      if (strobes_seen[i] == frame) begin
+        strobes_seen.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
   // Armed reset
   // ==========================================================================
 
@@ -443,10 +466,14 @@ module hrs_frame_host
       "idle": repeat (int'(value[0])) @(posedge clk);
 
       "range_done": begin
-        range_done_valid  <= 1'b1;
-        range_done_number <= value[0][31:0];
-        @(posedge clk);
-        range_done_valid <= 1'b0;
+        if (SYSTEM) begin
+          while (!take_strobe(value[0][31:0])) @(posedge clk);
+        end else begin
+          range_done_valid  <= 1'b1;
+          range_done_number <= value[0][31:0];
+          @(posedge clk);
+          range_done_valid <= 1'b0;
+        end
       end
 
       "range_active": range_active <= value[0][0];

@@ -393,11 +393,11 @@ module hrs_system_tb_top
   logic         frame_bready;
   logic         frame_irq;
 
-  // The range processor drives the completion ports. A program's own
-  // range_done and range_active commands are merged in, for cases that
-  // need them on top.
-  assign done_valid  = frame_done_valid || host_done_valid;
-  assign done_number = host_done_valid ? host_done_number : frame_done_number;
+  // The range processor drives the completion ports. A program's
+  // range_active command is merged in, and its range_done waits for the
+  // range processor's strobe of that frame instead of driving one.
+  assign done_valid  = frame_done_valid;
+  assign done_number = frame_done_number;
 
   hrs_frame_top #(
       .N_CHANNELS(N_CHANNELS),
@@ -470,30 +470,33 @@ module hrs_system_tb_top
 
   hrs_frame_host #(
       .INITIAL_RESET(INITIAL_RESET),
-      .PERIOD       (PERIOD)
+      .PERIOD       (PERIOD),
+      .SYSTEM       (1'b1)
   ) u_frame_host (
-      .clk              (clk),
-      .cycle            (cycle),
-      .rst_n            (frame_rst_n),
-      .apb_psel         (frame_psel),
-      .apb_penable      (frame_penable),
-      .apb_pwrite       (frame_pwrite),
-      .apb_paddr        (frame_paddr),
-      .apb_pwdata       (frame_pwdata),
-      .apb_pstrb        (frame_pstrb),
-      .apb_pprot        (frame_pprot),
-      .apb_prdata       (frame_prdata),
-      .apb_pready       (frame_pready),
-      .apb_pslverr      (frame_pslverr),
-      .irq              (frame_irq),
-      .range_done_valid (host_done_valid),
-      .range_done_number(host_done_number),
-      .range_active     (host_range_active),
-      .mem_config       (mem_config),
-      .handshakes       (frame_handshakes),
-      .max_cycles       (frame_max_cycles),
-      .done             (frame_program_done),
-      .end_of_test      (end_of_test)
+      .clk               (clk),
+      .cycle             (cycle),
+      .rst_n             (frame_rst_n),
+      .apb_psel          (frame_psel),
+      .apb_penable       (frame_penable),
+      .apb_pwrite        (frame_pwrite),
+      .apb_paddr         (frame_paddr),
+      .apb_pwdata        (frame_pwdata),
+      .apb_pstrb         (frame_pstrb),
+      .apb_pprot         (frame_pprot),
+      .apb_prdata        (frame_prdata),
+      .apb_pready        (frame_pready),
+      .apb_pslverr       (frame_pslverr),
+      .irq               (frame_irq),
+      .range_done_valid  (host_done_valid),
+      .range_done_number (host_done_number),
+      .range_active      (host_range_active),
+      .system_done_valid (frame_done_valid),
+      .system_done_number(frame_done_number),
+      .mem_config        (mem_config),
+      .handshakes        (frame_handshakes),
+      .max_cycles        (frame_max_cycles),
+      .done              (frame_program_done),
+      .end_of_test       (end_of_test)
   );
 
   // ==========================================================================
@@ -605,7 +608,8 @@ module hrs_system_tb_top
     keep_going = $test$plusargs("keep_going");
   end
 
-  assign max_cycles = range_max_cycles > frame_max_cycles ? range_max_cycles : frame_max_cycles;
+  // The frame program waits for range frames, so the two budgets add up
+  assign max_cycles = range_max_cycles + frame_max_cycles;
 
   function automatic string pending();
     string text;

@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# gen_system_case.py : range case chained into a frame case
+# ----------------------------------------------------------------------------
+"""Writes a system case: a range case in OUT/range and a frame case in
+OUT/frame whose jobs read the range frames that the range model writes.
+
+Each job waits (WAIT) for the completion strobe of its range frame. In the
+frame program, range_done FRAME marks where that strobe has come: the system
+testbench waits there for the range processor's strobe, and the frame model
+takes it as the strobe. The frame case's mem_init.hex holds the range model's
+image, which the frame model reads and the system testbench does not load.
+"""
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+MODEL = os.path.normpath(os.path.join(HERE, "..", "model"))
+sys.path.insert(0, MODEL)
+
+from hrsmodel import frame as F                  # noqa: E402
+from hrsmodel.frame_case import FrameCase        # noqa: E402
+import gen_frame_case as G                       # noqa: E402
+
+ROWS_BASE = 0x40000000
+POWER_BASE = 0x60000000
+JOB_ID = 0x5A00
+LOG2ND_MIN = 4
+
+# Each system case names its range case, the frames of it to turn and the
+# rows of each job
+CASES = {
+    "system_basic_small": dict(range_case="top_basic_small", build="small", rows=32, offset=0),
+    "system_basic_large": dict(range_case="top_basic_large", build="large", rows=32, offset=4),
+}
+
+
+# ============================================================================
+# Range part
+# ============================================================================
+
+def range_case(name, seed, out):
+    subprocess.run([sys.executable, os.path.join(MODEL, "gen_case.py"), "--case", name,
+                    "--seed", str(seed), "--out", out], check=True, stdout=subprocess.DEVNULL)
+    with open(os.path.join(out, "expected", "chirps.json")) as f:
+        chirps = json.load(f)
+    image = np.load(os.path.join(out, "expected", "image.npz"))
+    return chirps, image
+
+
+def range_frames(chirps):
+    """Chirps of each frame written before any range reset, by frame number."""
+    frames = {}
+    for chirp in chirps:
+        if chirp["generation"] != 0 or chirp["drop"] is not None or chirp["abandoned"]:
+            continue
+        frames.setdefault(chirp["frame"], []).append(chirp)
+    return frames
+
+
+def header_fields(chirp):
+    words = chirp["header"]
+    return dict(profile=(words[1] >> 16) & 3, log2n=(words[1] >> 20) & 15,
+                samples=words[2] & 0xFFF, kept=(words[2] >> 16) & 0xFFF,
+                bin_first=words[3] & 0x7FF)
+
+
+# ============================================================================
+# Frame part
+# ============================================================================
+
+def frame_program(name, seed, build, frames, image, spec):
+    case = FrameCase(name, seed, build)
+    for addr, data in zip(image["addr"], image["data"]):
+        case.mem.write(int(addr), data)
+    G.basic_setup(case)
+
+    for index, (frame, chirps) in enumerate(sorted(frames.items())):
+        desc = chirps[0]["desc"]
+        head = header_fields(chirps[0])
+        count = desc["count"]
+        log2nd = max(LOG2ND_MIN, int(np.ceil(np.log2(count))))
+        rows = min(spec["rows"], head["kept"] - spec["offset"])
+        if rows < 1:
+            raise ValueError(f"range frame {frame} keeps {head['kept']} bins, too few for the job")
+        values, ideal = G.hann_window(1 << log2nd)
+        case.load_window(index & 1, values, ideal)
+        case.stage(cube_base=desc["base"], chirp_stride=desc["chirp_stride"],
+                   channel_stride=desc["channel_stride"], frame=frame,
+                   profile=head["profile"], log2n=head["log2n"], samples=head["samples"],
+                   bin_first=head["bin_first"], chirps=count, log2nd=log2nd,
+                   offset=spec["offset"], rows=rows, mode=0, slots=0, log2b=0,
+                   win_bank=index & 1, wait=1, irq=1,
+                   row_base=ROWS_BASE + index * 0x01000000,
+                   row_stride=G.row_bytes(build, log2nd),
+                   power_base=POWER_BASE + index * 0x01000000,
+                   power_stride=4 << log2nd)
+        case.push(JOB_ID + index)
+        case.range_done(frame)
+        case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    spec = CASES[args.case]
+
+    chirps, image = range_case(spec["range_case"], args.seed, os.path.join(args.out, "range"))
+    frames = range_frames(chirps)
+    if not frames:
+        raise SystemExit(f"{spec['range_case']} writes no whole frame")
+    case = frame_program(args.case, args.seed, spec["build"], frames, image, spec)
+    case.write_folder(os.path.join(args.out, "frame"))
+    print(f"{args.case}: range case {spec['range_case']}, frames {sorted(frames)}, "
+          f"{len(case.top.results)} jobs done in the model")
+
+
+if __name__ == "__main__":
+    main()
