@@ -50,3 +50,15 @@ $(1)_DUT     := $(FRAME_TB_DUT)
 $(1)_TIMEOUT := $(4)
 $(1)_SIMS    := $(6)
 endef
+
+# ============================================================================
+# Memory model
+# ============================================================================
+
+# Random bursts on one read and two write ports against a byte reference
+TESTS += frame_axi_mem
+frame_axi_mem_TOP     := tb_frame_axi_mem
+frame_axi_mem_FILES   := dv/tb/hrs_tb_pkg.sv dv/frame/hrs_frame_tb_pkg.sv \
+    dv/frame/hrs_frame_axi_mem.sv dv/frame/tb_frame_axi_mem.sv
+frame_axi_mem_ARGS    := +seed=1 +run=@RUN@
+frame_axi_mem_TIMEOUT := 300

@@ -271,6 +271,23 @@ module hrs_frame_host
   end
 
   // ==========================================================================
+  // Completion strobe
+  // ==========================================================================
+
+  // One process drives the strobe, between edges, so strobes asked for in
+  // consecutive cycles stay apart in every simulator.
+  logic [31:0] strobe_requests[$];
+
+  always @(negedge clk) begin
+    if (strobe_requests.size() > 0) begin
+      range_done_valid  = 1'b1;
+      range_done_number = strobe_requests.pop_front();
+    end else begin
+      range_done_valid = 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Range processor strobes of a system run
   // ==========================================================================
 
@@ -397,10 +414,12 @@ module hrs_frame_host
   // Commands
   // ==========================================================================
 
-  // Settings change here and reach the memory whole on the next edge. Part
-  // selects written by nonblocking assignments in one time step were seen
-  // to overwrite each other in one simulator.
+  // Settings change here and reach the memory between edges, so the next
+  // edge sees them. Nonblocking writes of the settings in one time step
+  // were seen to be applied out of order in one simulator.
   mem_config_t memory_settings;
+
+  always @(negedge clk) mem_config = memory_settings;
 
   function automatic bit add_range(bit read, logic [31:0] low, logic [31:0] high);
     if (read) begin
@@ -469,10 +488,8 @@ module hrs_frame_host
         if (SYSTEM) begin
           while (!take_strobe(value[0][31:0])) @(posedge clk);
         end else begin
-          range_done_valid  <= 1'b1;
-          range_done_number <= value[0][31:0];
+          strobe_requests.push_back(value[0][31:0]);
           @(posedge clk);
-          range_done_valid <= 1'b0;
         end
       end
 
@@ -502,13 +519,11 @@ module hrs_frame_host
       "mem_stalls": begin
         channel = channel_index(command.words[1]);
         memory_settings.stall_percent[channel] = MEM_PERCENT_W'(value[1]);
-        mem_config <= memory_settings;
       end
 
       "read_latency": begin
         memory_settings.latency_min = MEM_LATENCY_W'(value[0]);
         memory_settings.latency_max = MEM_LATENCY_W'(value[1]);
-        mem_config <= memory_settings;
       end
 
       "read_error", "write_error": begin
@@ -518,7 +533,6 @@ module hrs_frame_host
                    command.line_number,
                    MEM_RANGES
                    ));
-        mem_config <= memory_settings;
       end
 
       "mark": $fdisplay(events_fd, "mark %s %0d", command.words[1], cycle);
@@ -567,7 +581,6 @@ module hrs_frame_host
     range_done_number = '0;
     range_active      = 1'b1;
     memory_settings   = MEM_CONFIG_DEFAULT;
-    mem_config        = MEM_CONFIG_DEFAULT;
     done              = 1'b0;
     phase_random      = seed_state(seed_plusarg(), 53);
     if (!$value$plusargs("drain=%d", drain_cycles)) drain_cycles = DEFAULT_DRAIN;
