@@ -82,7 +82,7 @@ module hrs_system_tb_top
     if (build != "" && build != BUILD_NAME)
       tb_error(NAME, $sformatf(
                "range case is for the %s build, testbench has the %s build", build, BUILD_NAME));
-    if (param_value("n_streams", N_STREAMS, 1'b1, NAME) != N_STREAMS)
+    if (param_value("n_streams", longint'(N_STREAMS), 1'b1, NAME) != longint'(N_STREAMS))
       tb_error(NAME, $sformatf("range case has another stream count than the %s build", BUILD_NAME
                ));
 
