@@ -51,7 +51,6 @@ module hrs_frame_host
 
   localparam longint POLL_GAP = 8;
   localparam longint ARMED_RESET_CYCLES = 5;
-  localparam int DEFAULT_DRAIN = 1000;
 
   // Watchdog allowance of a command that has no cycle count of its own
   localparam longint COMMAND_CYCLES = 16;

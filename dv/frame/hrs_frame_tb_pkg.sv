@@ -62,6 +62,10 @@ package hrs_frame_tb_pkg;
     endcase
   endfunction
 
+  // Quiet cycles on every AXI channel after the program ends. A Doppler row
+  // of 512 points over 16 channels takes 4,096 cycles with no memory access.
+  localparam int DEFAULT_DRAIN = 5000;
+
   function automatic longint seed_plusarg();
     longint seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -25,7 +25,6 @@ module hrs_frame_tb_top
 
   localparam realtime PERIOD = 3.125ns;
   localparam int INITIAL_RESET = 16;
-  localparam int DEFAULT_DRAIN = 1000;
   localparam string NAME = "testbench";
 
   // ==========================================================================

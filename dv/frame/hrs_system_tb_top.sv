@@ -28,7 +28,6 @@ module hrs_system_tb_top
 
   localparam realtime PERIOD = 3.125ns;
   localparam int INITIAL_RESET = 16;
-  localparam int DEFAULT_DRAIN = 1000;
   localparam string NAME = "system testbench";
 
   // Write ports of the memory
