@@ -5,7 +5,15 @@
 // ============================================================================
 // Units
 // ============================================================================
+rtl/hrs_frame_regs_log.sv
+rtl/hrs_frame_regs.sv
+rtl/hrs_frame_job.sv
+rtl/hrs_cube_fetch.sv
+rtl/hrs_cube_write.sv
+rtl/hrs_corner_turn.sv
+rtl/hrs_cell_buffer.sv
 
 // ============================================================================
 // Top
 // ============================================================================
+rtl/hrs_frame_top.sv
