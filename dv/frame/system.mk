@@ -6,10 +6,15 @@
 # Testbench files
 # ============================================================================
 
-# The range processor's list holds every shared file, so the frame side adds
-# its package and units only
+# The range processor's lists hold every shared file and checker, so the
+# frame side adds its package, its units and the checkers of its own list
+# that the range list lacks. A checker compiled twice binds twice.
+system_list_files = $(filter-out -f,$(shell grep -v '^[[:space:]]*//' $(1)))
+SYSTEM_FRAME_CHECKERS := $(filter-out $(call system_list_files,rtl/hrs_checkers.f), \
+    $(call system_list_files,rtl/hrs_frame_checkers.f))
+
 SYSTEM_TB_FILES := -f rtl/hrs.f -f rtl/hrs_checkers.f \
-    rtl/hrs_frame_pkg.sv -f rtl/hrs_frame_units.f -f rtl/hrs_frame_checkers.f \
+    rtl/hrs_frame_pkg.sv -f rtl/hrs_frame_units.f $(SYSTEM_FRAME_CHECKERS) \
     dv/tb/hrs_tb_pkg.sv \
     dv/tb/hrs_axis_bfm.sv \
     dv/tb/hrs_seq_bfm.sv \
