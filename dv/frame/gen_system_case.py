@@ -33,11 +33,13 @@ POWER_BASE = 0x60000000
 JOB_ID = 0x5A00
 LOG2ND_MIN = 4
 
-# Each system case names its range case, the frames of it to turn and the
-# rows of each job
+# Each system case names its range case, the rows and first bin of each job,
+# and the memory's stalls (percent, every channel) and read latency
 CASES = {
-    "system_basic_small": dict(range_case="top_basic_small", build="small", rows=32, offset=0),
-    "system_basic_large": dict(range_case="top_basic_large", build="large", rows=32, offset=4),
+    "system_basic_small": dict(range_case="top_basic_small", build="small", rows=32, offset=0,
+                               stalls=10, latency=(2, 40)),
+    "system_basic_large": dict(range_case="top_basic_large", build="large", rows=32, offset=4,
+                               stalls=10, latency=(2, 40)),
 }
 
 
@@ -80,6 +82,11 @@ def frame_program(name, seed, build, frames, image, spec):
     for addr, data in zip(image["addr"], image["data"]):
         case.mem.write(int(addr), data)
     G.basic_setup(case)
+
+    # The memory settings hold for both processors' ports
+    for channel in ("ar", "r", "aw", "w", "b"):
+        case.mem_stalls(channel, spec["stalls"])
+    case.read_latency(*spec["latency"])
 
     for index, (frame, chirps) in enumerate(sorted(frames.items())):
         desc = chirps[0]["desc"]
