@@ -7,7 +7,7 @@ module hrs_frame_axi_mem
   import hrs_frame_tb_pkg::*;
 #(
     parameter  int WRITE_PORTS   = 1,
-    // Loads mem_init.hex of the frame case; a system case starts empty
+    // Loads mem_init.hex of the frame case. A system case starts empty.
     parameter  bit LOAD_INIT     = 1'b1,
     // Port whose stored beats are also logged in the range processor's
     // mem_writes.txt format, none when negative
@@ -165,7 +165,7 @@ module hrs_frame_axi_mem
   // Read port
   // ==========================================================================
 
-  // Bursts wait in order of their AR handshake; the head is returned beat by
+  // Bursts wait in order of their AR handshake. The head is returned beat by
   // beat once its latency has passed.
   typedef struct {
     logic [ADDR_W-1:0] address;

@@ -46,7 +46,7 @@ module hrs_frame_host
   localparam int MAX_WAIT_STATES = 32;
 
   // An access started within this many edges of a reset release may wait
-  // for the block to leave reset; every other access takes no wait state.
+  // for the block to leave reset. Every other access takes no wait state.
   localparam int RELEASE_WAITS = 3;
 
   localparam longint POLL_GAP = 8;
@@ -338,7 +338,7 @@ module hrs_frame_host
 
   int access_end_cycle = -1000;
 
-  // Called after an edge; returns on the edge that completes the access. An
+  // Called after an edge, and returns on the edge that completes the access. An
   // access cut by a reset is logged as a comment and sets abandoned.
   task automatic apb_access(input logic write, input logic [11:0] address,
                             input logic [31:0] write_data, output logic [31:0] read_data,

@@ -110,7 +110,7 @@ module tb_frame_axi_mem;
   // Reference
   // ==========================================================================
 
-  // Bytes written so far; a byte never written reads as zero
+  // Bytes written so far. A byte never written reads as zero.
   logic [ 7:0] reference[int unsigned];
   logic [31:0] draws;
 
