@@ -739,8 +739,10 @@ module hrs_regs
   assign apb_pslverr = commit && refuse;
   // Read data follows psel, which is held from the setup phase, so penable
   // and pready stay off this port-to-port path. Table data shows only in the
-  // wait cycle.
-  assign apb_prdata  = apb_psel && !apb_pwrite && !refuse ? read_data : '0;
+  // wait cycle. A read refused for a busy table bank already reads zero
+  // there, so the gate takes the map decode alone and the bank claims of
+  // chirp timing reach the data only through STATUS.
+  assign apb_prdata  = apb_psel && !apb_pwrite && mapped ? read_data : '0;
 
   // pprot is accepted and ignored
   logic unused_pprot;
