@@ -14,6 +14,10 @@
 #   cores   cores for the flow and the checker
 #   reset   a testbench that runs the routed netlist through reset (optional)
 #   budget  wall-clock budget of eqcheck in seconds
+#   keep    modules kept whole in synthesis, parted by commas. Each module of
+#           the synthesized netlist is then proved against its own RTL, the
+#           top with them as boxes, and the routed netlist against the
+#           synthesized one.
 #
 # Runs the OpenROAD flow to its final report with laypnr as the engine, then
 # eqcheck on the routed netlist against the RTL. Fails on a flow error, an
@@ -25,7 +29,7 @@
 
 set -uo pipefail
 
-declare -A arg=([params]= [macros]= [cores]=2 [reset]= [budget]=7200)
+declare -A arg=([params]= [macros]= [cores]=2 [reset]= [budget]=7200 [keep]=)
 for word in "$@"; do
   [[ $word =~ ^([a-z]+)=(.*)$ ]] || { echo "pnr: word not NAME=VALUE: $word" >&2; exit 2; }
   arg[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
@@ -37,7 +41,9 @@ done
 out=$(realpath -m "${arg[out]}")
 top=${arg[top]}
 root=$PWD
+files=$(realpath -m "${arg[files]}")
 summary=$out/summary.txt
+IFS=, read -r -a kept <<< "${arg[keep]}"
 
 fail() {
   echo "pnr: $top: $*" >&2
@@ -77,9 +83,10 @@ done
 # ============================================================================
 
 flow=$out/flow
-rm -rf "$flow" "$out/eq" "$summary"
+rm -rf "$flow" "$out/eq" "$summary" "$out"/equiv*
 mkdir -p "$flow"
 start=$(date +%s)
+
 
 (
   cd "$flow" &&
@@ -143,51 +150,34 @@ drc=$((drc_log > drc_file ? drc_log : drc_file))
 
 final_netlist=$results/6_final.v
 [[ -s $final_netlist ]] || fail "no routed netlist 6_final.v"
+for module in "${kept[@]}"; do
+  grep -qE "^module $module[ (]" "$netlist" ||
+    fail "the synthesized netlist holds no module $module"
+done
 
 # ============================================================================
 # Equivalence
 # ============================================================================
 
-# The checker refuses inputs in its working folder, so they lie in eq/
-eq=$out/eq
-mkdir -p "$eq"
-cp "$final_netlist" "$eq/net.v"
+# $1 a netlist, $2 the module to print, or empty for every module but those
+# named in $3. An attribute line before a module goes with it.
+module_text() {
+  awk -v pick="$2" -v drop="$3" '
+    BEGIN { n = split(drop, names, " "); for (k = 1; k <= n; k++) dropped[names[k]] = 1 }
+    /^\(\*.*\*\)$/ { held = $0; next }
+    /^module / { name = $2; sub(/\(.*/, "", name)
+                 on = (pick != "") ? (name == pick) : !(name in dropped)
+                 if (on && held != "") print held }
+    on { print }
+    /^endmodule/ { on = 0 }
+    { held = "" }' "$1"
+}
 
-blackboxes=()
-for macro in ${arg[macros]}; do
-  blackboxes+=(--blackbox "$macro")
-done
 params=()
 IFS=, read -r -a param_list <<< "${arg[params]}"
 for param in "${param_list[@]}"; do
   [[ -n $param ]] && params+=(-G "$param")
 done
-
-"$GATESYN" ref --top "$top" "${params[@]}" "${blackboxes[@]}" \
-  --findings "$eq/ref.findings" -o "$eq/ref.v" -f "$root/${arg[files]}" \
-  > "$eq/ref.log" 2>&1 || fail "the reference was not written, log in $eq/ref.log"
-[[ -f $eq/ref.v.boxes ]] || : > "$eq/ref.v.boxes"
-
-# The stages name the macros as cells without a module, and eqcheck then
-# leaves the whole ladder out. Each stage of a copy gets the port modules of
-# the boxes, which the hints need only to parse, since nothing in them is
-# believed.
-hints=synth/stages
-if grep -q '^module' "$eq/ref.v.boxes"; then
-  hints=eq/stages
-  cp -r "$stages" "$eq/stages" || fail "the stages were not copied"
-  while IFS= read -r -d '' stage; do
-    case $stage in
-      *.v) cat "$eq/ref.v.boxes" >> "$stage" ;;
-      *.v.gz) { gzip -dc "$stage" && cat "$eq/ref.v.boxes"; } | gzip > "$stage.new" &&
-        mv "$stage.new" "$stage" ;;
-    esac || fail "the boxes were not added to $stage"
-  done < <(find "$eq/stages" -type f \( -name '*.v' -o -name '*.v.gz' \) -print0)
-fi
-
-# An x of the reference may take any value only where the findings name one
-golden_x=free
-grep -qE '^(x|undriven|full_case|parallel_case)\b' "$eq/ref.findings" && golden_x=dont_care
 
 # The macros stay black boxes on both sides. Their Liberty cells are not
 # read, since eqcheck refuses a box of the reference that shadows a cell.
@@ -196,12 +186,61 @@ for lib in ${arg[libs]}; do
   libraries+="'$lib', "
 done
 
-cat > "$out/equiv.yaml" <<JOB
+# Prints proved, differ, undecided or refused(N) for the job $1
+verdict() {
+  local status
+  (cd "$out" && "$EQCHECK" --config "$1.yaml") > "$out/$1.out" 2>&1
+  status=$?
+  case $status in
+    0) echo proved ;;
+    1) echo differ ;;
+    2) echo undecided ;;
+    *) echo "refused($status)" ;;
+  esac
+}
+
+# One proof against the RTL: $1 job name, $2 module, $3 folder under eq/ with
+# net.v, then further words of gatesyn ref
+prove() {
+  local job=$1 module=$2 dir=$3
+  shift 3
+  local boxes=()
+  for macro in ${arg[macros]}; do
+    boxes+=(--blackbox "$macro")
+  done
+  "$GATESYN" ref --top "$module" "${boxes[@]}" "$@" \
+    --findings "$dir/ref.findings" -o "$dir/ref.v" -f "$files" \
+    > "$dir/ref.log" 2>&1 || { echo "refused(ref)"; return; }
+  [[ -f $dir/ref.v.boxes ]] || : > "$dir/ref.v.boxes"
+
+  # The stages name the macros as cells without a module, and eqcheck then
+  # leaves the whole ladder out. Each stage of a copy gets the port modules
+  # of the boxes, which the hints need only to parse, since nothing in them
+  # is believed.
+  local hints=synth/stages
+  if grep -q '^module' "$dir/ref.v.boxes"; then
+    hints=${dir#"$out"/}/stages
+    cp -r "$stages" "$dir/stages" || { echo "refused(stages)"; return; }
+    while IFS= read -r -d '' stage; do
+      case $stage in
+        *.v) cat "$dir/ref.v.boxes" >> "$stage" ;;
+        *.v.gz) { gzip -dc "$stage" && cat "$dir/ref.v.boxes"; } | gzip > "$stage.new" &&
+          mv "$stage.new" "$stage" ;;
+      esac || { echo "refused(stages)"; return; }
+    done < <(find "$dir/stages" -type f \( -name '*.v' -o -name '*.v.gz' \) -print0)
+  fi
+
+  # An x of the reference may take any value only where the findings name one
+  local golden_x=free
+  grep -qE '^(x|undriven|full_case|parallel_case)\b' "$dir/ref.findings" && golden_x=dont_care
+
+  local rel=${dir#"$out"/}
+  cat > "$out/$job.yaml" <<JOB
 input_paths:
-  - ['eq/ref.v', 'eq/ref.v.boxes']
-  - ['eq/net.v', 'eq/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
+  - ['$rel/ref.v', '$rel/ref.v.boxes']
+  - ['$rel/net.v', '$rel/ref.v.boxes']
+verilog_design1_top: '$module'
+verilog_design2_top: '$module'
 liberty_files: [${libraries%, }]
 mode: replace
 golden_x: $golden_x
@@ -210,20 +249,63 @@ clock: ['clk']
 hints: ['$hints']
 threads: ${arg[cores]}
 budget_wall_s: ${arg[budget]}
-report_json: 'equiv.json'
-log_file: 'equiv.log'
+report_json: '$job.json'
+log_file: '$job.log'
 JOB
 
+  verdict "$job"
+}
+
+# The checker refuses inputs in its working folder, so they lie in eq/
+eq=$out/eq
+mkdir -p "$eq"
 start=$(date +%s)
-(cd "$out" && "$EQCHECK" --config equiv.yaml) > "$out/equiv.out" 2>&1
-equiv_status=$?
+if [[ ${#kept[@]} -eq 0 ]]; then
+  module_text "$final_netlist" "" "" > "$eq/net.v"
+  equiv=$(prove equiv "$top" "$eq" "${params[@]}")
+else
+  # The synthesized netlist, module by module, against the RTL, the top
+  # with the kept modules as boxes on both sides
+  top_boxes=()
+  for module in "${kept[@]}"; do
+    top_boxes+=(--blackbox "$module")
+  done
+  module_text "$netlist" "" "${kept[*]}" > "$eq/net.v"
+  equiv=$(prove equiv "$top" "$eq" "${params[@]}" "${top_boxes[@]}")
+  parts="$top $equiv"
+  for module in "${kept[@]}"; do
+    mkdir -p "$eq/$module"
+    module_text "$netlist" "$module" "" > "$eq/$module/net.v"
+    result=$(prove "equiv_$module" "$module" "$eq/$module")
+    parts+=", $module $result"
+    [[ $equiv == proved ]] && equiv=$result
+  done
+
+  # The routed netlist against the synthesized one, the macros as boxes
+  mkdir -p "$eq/routed"
+  cp "$netlist" "$eq/routed/golden.v"
+  module_text "$final_netlist" "" "" > "$eq/routed/net.v"
+  module_text "$eq/ref.v.boxes" "" "${kept[*]}" > "$eq/routed/boxes.v"
+  cat > "$out/equiv_routed.yaml" <<JOB
+input_paths:
+  - ['eq/routed/golden.v', 'eq/routed/boxes.v']
+  - ['eq/routed/net.v', 'eq/routed/boxes.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${libraries%, }]
+mode: replace
+clock: ['clk']
+threads: ${arg[cores]}
+budget_wall_s: ${arg[budget]}
+report_json: 'equiv_routed.json'
+log_file: 'equiv_routed.log'
+JOB
+  result=$(verdict equiv_routed)
+  parts+=", routed against synthesized $result"
+  [[ $equiv == proved ]] && equiv=$result
+  echo "$top equivalence in parts: $parts" > "$out/equiv_parts.txt"
+fi
 equiv_seconds=$(($(date +%s) - start))
-case $equiv_status in
-  0) equiv=proved ;;
-  1) equiv=differ ;;
-  2) equiv=undecided ;;
-  *) equiv="refused($equiv_status)" ;;
-esac
 
 # ============================================================================
 # Reset from unknown values

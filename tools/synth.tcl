@@ -5,15 +5,16 @@
 # Words are NAME=VALUE: top, sdc, files (a file list), out (the result
 # folder), libs (Liberty files, standard cells first and macros last),
 # dont_use (cell patterns), params (NAME=VALUE pairs, parted by commas),
-# reset (the reset input), threads, effort and stages (a folder for the
-# inner stages that guide the equivalence check, none when empty).
+# reset (the reset input), threads, effort, stages (a folder for the
+# inner stages that guide the equivalence check, none when empty) and keep
+# (modules that stay whole with the ports of their text, parted by commas).
 
 # ============================================================================
 # Arguments
 # ============================================================================
 
 set options [dict create params "" dont_use "" reset rst_n threads 1 \
-  effort medium stages ""]
+  effort medium stages "" keep ""]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     puts stderr "synth.tcl: word not of the form NAME=VALUE: $word"
@@ -67,6 +68,10 @@ foreach param [split [dict get $options params] ","] {
   if {$param ne ""} {
     lappend rtl_options -parameter $param
   }
+}
+set kept [split [dict get $options keep] ","]
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -ports {*}$kept
 }
 read_rtl {*}$rtl_options {*}[read_file_list [dict get $options files]]
 

@@ -130,12 +130,13 @@ EQ_BUDGET_S     ?= 7200
 
 # $(1) top, $(2) parameters as NAME=VALUE, $(3) result folder holding synth/,
 # $(4) file list, $(5) layout settings, $(6) reset testbench of the routed
-# netlist (none when empty)
+# netlist (none when empty), $(7) modules kept whole in synthesis,
+# each proved on its own (none when empty)
 pnr_cmd = LAYPNR=$(LAYPNR) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) POPPY=$(POPPY) \
     $(TOOLS_DIR)/pnr.sh out=$(3) top=$(1) files=$(4) config=$(5) \
     params=$(subst $(synth_space),$(synth_comma),$(strip $(2))) \
     "libs=$(SYNTH_CELL_LIBS)" "macros=$(MACROS)" cores=$(NUM_CORES) reset=$(6) \
-    budget=$(EQ_BUDGET_S)
+    budget=$(EQ_BUDGET_S) keep=$(subst $(synth_space),$(synth_comma),$(strip $(7)))
 
 # ============================================================================
 # Gate-level simulation
