@@ -209,18 +209,36 @@ formal:
 # with a testbench dv/gate/tb_UNIT_reset.sv also runs its routed netlist
 # through reset from unknown values in the simulator.
 PNR_CONFIG := pnr/config.mk
-PNR_UNITS  ?= hrs_skid hrs_fifo hrs_ingest hrs_bin_select hrs_chirp_timing hrs_window \
-              hrs_ref_extract hrs_chirp_buffer hrs_deskew \
+PNR_UNITS  ?= hrs_skid hrs_fifo hrs_reset_sync hrs_top_glue hrs_ingest hrs_bin_select \
+              hrs_chirp_timing hrs_window hrs_ref_extract hrs_chirp_buffer hrs_deskew \
               hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
               hrs_dma hrs_condition hrs_regs hrs_estimator hrs_mitigate \
               hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=22,W_OUT=22,INVERSE=1 \
               hrs_fft@W_IN=29,W_OUT=32,FIXED=1
 PNR_OUT     = $(BUILD)/pnr/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS))))
 
+# Sub-modules kept whole in synthesis, each proved against
+# its own RTL, the unit with them as boxes, and the routed netlist against
+# the synthesized one
+PNR_KEEP_hrs_chirp_buffer := hrs_chirp_buffer_write hrs_chirp_buffer_entries hrs_chirp_buffer_read
+
+# The own logic of hrs_top, copied into a module of its own for layout only
+PNR_SOURCES_hrs_top_glue := pnr/hrs_top_glue.sv
+
+# The reset synchronizer's input is its only reset
+PNR_RESET_hrs_reset_sync := rst_async_n
+
+PNR_FILES   = $(if $(PNR_SOURCES_$(UNIT)),$(PNR_OUT)/files.f,$(DESIGN_F))
+PNR_WORDS   = stages=$(PNR_OUT)/synth/stages \
+              $(if $(PNR_KEEP_$(UNIT)),keep=$(subst $(synth_space),$(synth_comma),$(strip $(PNR_KEEP_$(UNIT))))) \
+              $(if $(PNR_RESET_$(UNIT)),reset=$(PNR_RESET_$(UNIT)))
+
 pnr:
 ifneq ($(strip $(UNIT)),)
-	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(DESIGN_F),$(PNR_OUT)/synth,stages=$(PNR_OUT)/synth/stages)
-	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(DESIGN_F),$(PNR_CONFIG),$(wildcard dv/gate/tb_$(UNIT)_reset.sv))
+	@mkdir -p $(PNR_OUT)
+	@$(if $(PNR_SOURCES_$(UNIT)),{ cat $(DESIGN_F) && printf '%s\n' $(PNR_SOURCES_$(UNIT)); } > $(PNR_FILES))
+	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(PNR_FILES),$(PNR_OUT)/synth,$(PNR_WORDS))
+	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(PNR_FILES),$(PNR_CONFIG),$(wildcard dv/gate/tb_$(UNIT)_reset.sv),$(PNR_KEEP_$(UNIT)))
 else
 	@status=0; lines=(); \
 	for entry in $(PNR_UNITS); do \

@@ -67,6 +67,11 @@ export PLACE_DENSITY    ?= 0.60
 MOST_UTILIZATION = 40
 PINS_PER_UM      = 4
 
+# A core narrower than one pitch of the M5 and M6 supply straps (5.4 um)
+# gets no straps, and the power grid stops (PDN-0185, on hrs_reset_sync with
+# a core of 1 um). The core side is therefore at least 6 um.
+LEAST_CORE_SIDE  = 6
+
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 
 PORT_BITS := $(shell awk '$$1 ~ /^(input|output|inout)$$/ { \
@@ -79,9 +84,11 @@ PORT_BITS := $(shell awk '$$1 ~ /^(input|output|inout)$$/ { \
 ifneq ($(strip $(CELL_AREA)),)
   export CORE_UTILIZATION := $(shell awk -v bits=$(PORT_BITS) -v area=$(CELL_AREA) \
       -v margin=$(CORE_MARGIN) -v most=$(MOST_UTILIZATION) -v per_um=$(PINS_PER_UM) \
+      -v least=$(LEAST_CORE_SIDE) \
       'BEGIN { side = bits / per_um / 4 - 2 * margin; \
         utilization = side > 0 ? 100 * area / (side * side) : most; \
         if (utilization > most) utilization = most; \
+        if (utilization > 100 * area / (least * least)) utilization = 100 * area / (least * least); \
         printf "%.2f", utilization }')
 else
   export CORE_UTILIZATION ?= $(MOST_UTILIZATION)

@@ -45,7 +45,8 @@ if {$clock_reference eq ""} {
   error "hrs_unit.sdc: no flip-flop to take the port delays from"
 }
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+set reset_inputs [get_ports -quiet {rst_n rst_async_n}]
+set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_inputs]
 
 foreach {command ports} [list set_input_delay $data_inputs set_output_delay [all_outputs]] {
   $command -max $port_max -clock clk -reference_pin $clock_reference $ports
@@ -59,8 +60,16 @@ foreach {command ports} [list set_input_delay $data_inputs set_output_delay [all
 # rst_n of a unit leaves the reset synchronizer of the top. Unlike in
 # synthesis it is not cut here: layout builds its buffer tree, so recovery
 # and removal at the clear pins are timed from these delays.
-set_input_delay -max $port_max -clock clk -reference_pin $clock_reference [get_ports rst_n]
-set_input_delay -min $port_min -clock clk -reference_pin $clock_reference [get_ports rst_n]
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set_input_delay -max $port_max -clock clk -reference_pin $clock_reference [get_ports rst_n]
+  set_input_delay -min $port_min -clock clk -reference_pin $clock_reference [get_ports rst_n]
+}
+
+# rst_async_n, the input of the reset synchronizer itself, changes at any
+# time, and its two flip-flops retime only its release, so it is cut.
+if {[llength [get_ports -quiet rst_async_n]] > 0} {
+  set_false_path -from [get_ports rst_async_n]
+}
 
 # ============================================================================
 # Host bus

@@ -28,7 +28,8 @@ set_clock_uncertainty -hold 30 [get_clocks clk]
 set port_max [expr {0.25 * $clock_period}]
 set port_min 40
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+set reset_inputs [get_ports -quiet {rst_n rst_async_n}]
+set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_inputs]
 
 set_input_delay -max $port_max -clock clk $data_inputs
 set_input_delay -min $port_min -clock clk $data_inputs
@@ -41,10 +42,16 @@ set_output_delay -min $port_min -clock clk [all_outputs]
 
 # In the top rst_n of a unit is the output of the reset synchronizer. It only
 # reaches asynchronous clear pins, whose recovery is timed after the reset
-# tree is built in layout, so no data path from it is timed here.
-set_input_delay -max $port_max -clock clk [get_ports rst_n]
-set_input_delay -min $port_min -clock clk [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+# tree is built in layout, so no data path from it is timed here. The
+# synchronizer's own input rst_async_n has no relation to the clock.
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set_input_delay -max $port_max -clock clk [get_ports rst_n]
+  set_input_delay -min $port_min -clock clk [get_ports rst_n]
+  set_false_path -from [get_ports rst_n]
+}
+if {[llength [get_ports -quiet rst_async_n]] > 0} {
+  set_false_path -from [get_ports rst_async_n]
+}
 
 # ============================================================================
 # Drive and load
