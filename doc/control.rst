@@ -40,11 +40,17 @@ selected read (``apb_psel`` high, ``apb_pwrite`` low) and on every refused
 access. Within a selected read it already carries the register value in the
 setup phase, and the WIN_DATA and BASIS_DATA entries of the read
 multiplexer pass the table data only in the wait cycle of a carried-out
-read. The read data is gated with ``apb_psel`` and the refusal only, so
-``apb_penable`` and ``apb_pready`` stay off this port-to-port path, and the
-read multiplexer stays a two-clock path from the held APB inputs. A gate on
-``apb_penable`` missed the clock by 102 ps (``make synth``). An APB manager
-samples the data only with ``apb_pready``.
+read. The read data is gated with ``apb_psel``, ``apb_pwrite`` and the map
+decode only, so ``apb_penable`` and ``apb_pready`` stay off this
+port-to-port path, and the read multiplexer stays a two-clock path from the
+held APB inputs. A gate on ``apb_penable`` missed the clock by 102 ps
+(``make synth``). A read refused because its table bank is busy already
+reads zero from the multiplexer, so the gate leaves that refusal out, and
+the bank claims of chirp timing reach the read data only through STATUS.
+With them in the gate, the unit layout of ``hrs_regs`` missed setup by
+86.3 ps from ``timing_regs_basis_claim`` to ``apb_prdata`` (Harar-RSP
+Synthesis and Timing Sheet, section 6.3). An APB manager samples the data
+only with ``apb_pready``.
 
 The write data is registered in the setup phase (``apb_psel`` high and
 ``apb_penable`` low), and the access phase takes every write, the refusal of
