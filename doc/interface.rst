@@ -678,6 +678,32 @@ limit, gate limit, tracking-filter shift, the extractor's plausibility limit
 and the scale from fitted coefficients to E, as defined in the estimator and
 extractor documents.
 
+The fit limits below are recommended. The residual is a sum over the S
+samples of a chirp and grows with the noise of the reference, so its limit
+is set from the residual energy (header word 12) of clean chirps of the
+profile. The case ``top_est_weak_burst`` uses 100,000 at S = 768, where
+its clean chirps give up to about 4,100.
+
+==================  ===========  ===========
+limit               recommended  reset value
+==================  ===========  ===========
+jump limit          16           64
+hold limit          8            16
+residual limit      see above    0xFFFFFFFF
+gate limit          2,000        0xFFFFFFFF
+tracking shift      2            2
+plausibility limit  4            4
+==================  ===========  ===========
+
+A burst on the reference of 0.2 of its amplitude or more is flagged on every
+sample at the plausibility limit of either column (Harar-RSP Reference
+Extractor, section on bursts). Such a chirp is held by the jump limit when
+the burst covers more samples than the limit, and is otherwise fitted from
+the samples around the burst. The extractor's magnitude window was narrowed
+from a quarter to an eighth of the average for this, and no reset value was
+changed. A weaker burst can still be accepted sample by sample, and at the
+reset values nothing then rejects the chirp.
+
 A write of PROF_SIZE is refused when LOG2N is outside 8 to LOG2_NMAX, S is
 outside 1 to 2^LOG2N, or ORDER is 0. A write of PROF_SIZE or PROF_BINS is
 also refused when it would leave BIN_COUNT at zero or BIN_FIRST at or above

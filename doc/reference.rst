@@ -18,7 +18,7 @@ estimator fits. Each reference sample passes a pipelined vectoring CORDIC
 unwrapper then predicts the phase of every sample, takes the measured phase on
 the 2 pi branch nearest the prediction, and lets an implausible sample coast
 on the prediction. A sample is plausible when its phase lies within the
-plausibility limit of the prediction and its magnitude within a quarter of
+plausibility limit of the prediction and its magnitude within an eighth of
 the average magnitude of the good samples before it. The nominal linear term
 (REF_PHASE_STEP a sample) and the phase of the chirp's first usable sample are
 removed, so r(n) holds only the delay-scaled derivative of the transmit phase
@@ -86,7 +86,7 @@ The parameters are listed below.
 parameter   default  meaning
 ==========  =======  ==========================================================
 MAG_FLOOR   512      magnitude floor, in units of the CORDIC magnitude
-MAG_WINDOW  2        magnitude window, as a right shift of the average
+MAG_WINDOW  3        magnitude window, as a right shift of the average
 MAG_SHIFT   4        averaging shift of the magnitude average
 AVG_SHIFT   6        averaging shift of the deviation average
 ==========  =======  ==========================================================
@@ -186,15 +186,32 @@ fit or its seed coefficients. A host that must reject every chirp with any
 burst on its reference sets the jump limit to 0.
 
 While the magnitude average and the prediction follow the clean reference,
-and with a plausibility limit of 32 (1/8 turn) or less, a sample that lies
-further than about 0.9 of the reference magnitude from the clean reference
-sample fails the magnitude or the phase test. A burst added to the
-reference at that strength or more is therefore flagged on every sample. A
-weaker burst moves the phase of every sample by less than a quarter turn,
-so the samples of it that are accepted cannot take the prediction to
-another branch. Neither can make the unwrap slip by a turn. Accepted samples
-of a weaker burst do enter the fit with their phase error, and the residual
-limit judges them.
+a burst of amplitude a (as a fraction of the reference) moves the magnitude
+of a sample by about a cos(t) and its phase by about a sin(t), where t is the
+angle between the burst and the reference. A sample passes both tests only
+when a cos(t) stays within 1/8 and a sin(t) within the plausibility limit L
+in radians, so every sample of a burst with a above sqrt(1/64 + L^2) is
+flagged and coasted. With the reset value of the plausibility limit (4, or
+0.098 rad) that bound is 0.16 of the reference, and a limit of 6 or less
+keeps it below 0.2. With a plausibility limit of 32 (1/8 turn) or less, a
+burst stronger than about 0.9 of the reference also fails the magnitude test
+on every sample, so its phase cannot slip the unwrap by a turn.
+
+A weaker burst whose samples pass both tests enters the fit with its phase
+error, and the prediction follows such samples one by one. The residual r(n)
+of a clean reference moves by a few hundredths of a radian over a whole
+chirp, so an accepted error of 0.1 rad on a few dozen samples bends the
+fitted coefficients well past the linearization targets, and only the
+residual limit can then reject the chirp. With a window of a quarter
+(MAG_WINDOW = 2), bursts of 0.2 of the reference on 5% of a chirp of S = 768
+were accepted at the reset limits with a peak sidelobe change of up to 19 dB
+in the float64 model, against 1 dB allowed. The window of an eighth flags
+every sample of such bursts, and the test ``top_est_weak_burst`` checks
+them at the recommended and at the reset limits (Harar-RSP Interface
+Datasheet, section on profiles). A magnitude ripple of 1/8 is about 12
+standard deviations of the noise at 37 dB of reference SNR. In the model the
+narrower window flagged the same clean samples at 31 dB or more, and a few
+percent more than the phase test alone at 25 dB.
 
 3 Review Cases
 ==============
@@ -252,7 +269,10 @@ The estimator's jump limit then rejects the fit. A chirp that acquires on a
 burst sample sets its magnitude average and prediction from it and, for the
 same reason, counts most later samples as implausible.
 
-The bound of section 2.4 needs a plausibility limit of 32 or less. With a
-larger limit, a burst stronger than the reference can be accepted in steps
-and can still slip the unwrap by a turn. The magnitude floor, window and
-averaging are parameters, not registers.
+The bounds of section 2.4 need a plausibility limit of 32 or less for
+strong bursts and of 6 or less for bursts of 0.2 of the reference. A burst
+weaker than sqrt(1/64 + L^2) of the reference, 0.16 at the reset value, can
+still be partly or wholly accepted and bend the fit. At the reset limits
+nothing rejects such a chirp, and the residual limit of the recommended
+settings is the only guard. The magnitude floor, window and averaging are
+parameters, not registers.

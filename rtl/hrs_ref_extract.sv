@@ -6,7 +6,7 @@ module hrs_ref_extract
   import hrs_pkg::*;
 #(
     parameter int MAG_FLOOR  = 512,
-    parameter int MAG_WINDOW = 2,
+    parameter int MAG_WINDOW = 3,
     parameter int MAG_SHIFT  = 4,
     parameter int AVG_SHIFT  = 6
 ) (

@@ -10,11 +10,12 @@ from hrsmodel import regs as R
 from hrsmodel.case import Case
 from hrsmodel.estimator import ACCEPTED, CAUSE_BITS, HELD, SEED, STALE
 from hrsmodel.phase import coef_from_poly, phase_turns
+from hrsmodel.reference import extract
 from scenario import (FIRST_FRAME, GUARD, Scene, bank_release_cycles, chirp_train,
                       drain_completions, enable, hann_window, layout, load_basis, load_window,
                       prof_bins, push_desc, random_cond, read_counters, set_loaded,
-                      table_written, window_padded, write_cond, write_fit, write_seed,
-                      write_size)
+                      table_written, to_int16, window_padded, write_cond, write_fit,
+                      write_seed, write_size)
 
 REF_DELAY = 1.5
 FIT_TOLERANCE_RAD = 0.03
@@ -441,6 +442,129 @@ def top_est_wrap_burst(seed):
 
 
 # ============================================================================
+# Weak bursts on the reference
+# ============================================================================
+
+# Fit limits of the interface datasheet's recommended settings. The reset
+# values leave the residual and gate limits open and the jump limit at 64.
+RECOMMENDED_LIMITS = dict(jump_limit=16, hold_limit=8, residual_limit=100000,
+                          gate_limit=2000)
+RESET_JUMP_LIMIT = 64
+WEAK_BURSTS = (0.2, 0.2, 0.5, 0.9)
+
+
+def _tone(rng, length, amplitude, step):
+    k = np.arange(length)
+    return amplitude * np.exp(2j * np.pi * (step * k + rng.uniform()))
+
+
+def _partly_accepted(rng, scene, clean, length, amplitude, jump_limit):
+    """A burst of which a magnitude window of a quarter of the average would
+    take at least half the samples as good, and after which the extractor
+    stays on the reference. With such a window the chirp passes the jump
+    limit with the burst's phase error in its fit, so these are the bursts
+    that the extractor's window of an eighth must flag."""
+    samples = len(clean)
+    for _ in range(500):
+        size = int(rng.integers(length // 2, length + 1))
+        start = int(rng.integers(64, samples - 64 - size))
+        signal = clean.copy()
+        signal[start:start + size] += _tone(rng, size, amplitude,
+                                            rng.uniform(0.005, 0.45) * rng.choice([-1, 1]))
+        i, q = to_int16(signal)
+        _, flags, count = extract(i, q, np.zeros(samples, dtype=bool), scene.ref_step, 4,
+                                  window=2)
+        taken = size - int(np.sum(flags[start:start + size]))
+        if count <= jump_limit and 2 * taken >= size:
+            return signal
+    raise SystemExit("case check failed: no partly accepted burst found")
+
+
+def top_est_weak_burst(seed):
+    rng = np.random.default_rng(seed)
+    case = Case("top_est_weak_burst", seed, "large")
+    channels = case.build["channels"]
+    n, log2n, order, samples = 1024, 10, 7, 768
+    amplitude = 16000.0
+    length = int(0.05 * samples)
+    scene = Scene(100e6, samples, REF_DELAY, log2n)
+    beat = -(0.9 * 0.5 - 0.37 / n)
+    delay = scene.delay_of(beat)
+    expect(delay <= n - samples, f"target delay {delay:.1f} exceeds the padding")
+    poly = scene.random_error(rng, 2.0, samples)
+
+    # profile 0 at the recommended limits, profile 1 at the reset values
+    setup_profile(case, 0, scene, samples, log2n, order, **RECOMMENDED_LIMITS)
+    write_size(case, 1, samples, log2n, order)
+    base = R.PROFILE_BASE + 0x40
+    case.write(base + 0x04, prof_bins(0, n), label="PROF_BINS1")
+    case.write(base + 0x0C, scene.curvature & 0xFFFFFFFF, label="PROF_CURVATURE1")
+    case.write(base + 0x08, scene.ref_step & 0xFFFFFFFF, label="PROF_REF_STEP1")
+    case.write(base + 0x28, scene.scale & 0xFFFFFFFF, label="PROF_SCALE1")
+    load_basis(case, 0, samples, log2n)
+    load_window(case, 0, window_padded(samples, n))
+    cstride, hstride = layout(channels, n)
+    kinds = [None] + list(WEAK_BURSTS) + [None]
+    push_desc(case, 0x38000000, cstride, hstride, 2 * len(kinds))
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+
+    # The weakest bursts are drawn as above, the others cover 5% of the chirp
+    # at a drawn place and rate
+    plan = []
+    for profile, jump_limit in ((0, RECOMMENDED_LIMITS["jump_limit"]), (1, RESET_JUMP_LIMIT)):
+        for strength in kinds:
+            reference = scene.reference(rng, samples, rng.uniform(), amplitude=amplitude)
+            if strength == WEAK_BURSTS[0]:
+                reference = _partly_accepted(rng, scene, reference, length,
+                                             strength * amplitude, jump_limit)
+            elif strength is not None:
+                start = int(rng.integers(64, samples - 64 - length))
+                step = rng.uniform(0.005, 0.45) * rng.choice([-1, 1])
+                reference[start:start + length] += _tone(rng, length, strength * amplitude,
+                                                         step)
+            if strength is not None:
+                expect(np.abs(reference).max() < 32767, "burst clips")
+            data = ref_chirp(scene, rng, samples, channels, reference=reference,
+                             beats=[beat] * channels, amplitude=0.5 * 32767, noise=0.0)
+            plan.append(dict(samples=samples, log2n=log2n, profile=profile,
+                             frame=not plan, data=data, reference=True, burst=strength))
+    end = chirp_train(case, rng, t, plan, period=8)
+    case.wait(end)
+    finish(case, [FIRST_FRAME])
+    case.info["figures"] = ["linearization"]
+    case.info["linearization"] = dict(beat=beat, delay=delay, poly=poly,
+                                      d_turns=scene.curvature_turns, bandwidth=100e6,
+                                      curvature=scene.curvature, samples=samples,
+                                      stem="weak_burst", uncorrected_must_miss=True)
+
+    # A held chirp applies its profile's last accepted fit. The coefficients
+    # of an accepted chirp are judged by the linearization figures of every
+    # chirp, which check_case.py measures as for top_lin_fitted.
+    def check(result):
+        decided = fits(result)
+        expect(len(decided) == len(plan), f"{len(decided)} decided chirps")
+        last_good = {}
+        for rec, item in zip(decided, plan):
+            decision = rec["fit"]["decision"]
+            if item["burst"] is None:
+                expect(decision == ACCEPTED, f"clean chirp {rec['chirp']} not accepted")
+            else:
+                expect(decision in (ACCEPTED, HELD), f"chirp {rec['chirp']} decision {decision}")
+            if decision == ACCEPTED:
+                last_good[item["profile"]] = rec["fit"]
+            else:
+                good = last_good[item["profile"]]
+                expect(rec["fit"]["applied"] == good["applied"]
+                       and rec["fit"]["identity"] == good["identity"],
+                       f"held chirp {rec['chirp']} applies other coefficients")
+
+    case.self_check = check
+    return case
+
+
+# ============================================================================
 # Review items: start phase, profile changes, table refusals, RESET_FIT
 # ============================================================================
 
@@ -844,5 +968,6 @@ def top_basis_unwritten(seed):
 
 
 CASES = {f.__name__: f for f in (top_est_basic_large, top_est_basic_small, top_lin_fitted,
-                                  top_est_robust, top_est_wrap_burst, top_est_review,
-                                  top_est_reset, top_est_no_basis, top_basis_unwritten)}
+                                  top_est_robust, top_est_wrap_burst, top_est_weak_burst,
+                                  top_est_review, top_est_reset, top_est_no_basis,
+                                  top_basis_unwritten)}

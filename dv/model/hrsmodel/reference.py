@@ -10,7 +10,7 @@ CORDIC_STEPS = 20
 CORDIC_WIDTH = 24
 HALF_TURN = 1 << 23
 MAG_FLOOR = 512
-MAG_WINDOW = 2
+MAG_WINDOW = 3
 MAG_SHIFT = 4
 AVG_SHIFT = 6
 COUNT_MAX = 0xFFFF
@@ -56,7 +56,7 @@ def cordic(i, q):
 # Unwrapper
 # ============================================================================
 
-def extract(i, q, clip, step, plaus_limit):
+def extract(i, q, clip, step, plaus_limit, window=MAG_WINDOW):
     """Residuals r(n) (2^-24 turns), implausible flags and the count of one chirp."""
     phase, magnitude = cordic(i, q)
     step &= 0xFFFFFFFF
@@ -87,7 +87,7 @@ def extract(i, q, clip, step, plaus_limit):
             continue
 
         dev = _wrap(meas - pred, 32)
-        near = abs(mag - level) <= level >> MAG_WINDOW
+        near = abs(mag - level) <= level >> window
         good = ok and near and abs(dev) <= limit
         phi = meas if good else pred
         res = _wrap(res + _wrap(incr_used - step, 32) + (dev if good else 0), 48)

@@ -229,15 +229,19 @@ own checks (the PDK has no other sign-off deck here).
   reset. No top-level case sets LOADED on a partly written bank or writes
   RESET_FIT while chirps of its profile wait for a decision.
 - The reference extractor flags a sample outside its phase window or more
-  than a quarter away from the average magnitude of good samples. With a
+  than an eighth away from the average magnitude of good samples. With a
   plausibility limit above 32 a burst stronger than the reference can still
-  be accepted step by step and slip the unwrap by 2 pi. A burst weaker than
-  about 0.9 of the reference can be partly accepted, and only the residual
-  limit catches those samples, whose reset value catches nothing. A chirp
-  whose reference has up to the jump limit of flagged samples (64 at reset)
-  still updates the coefficients, so a host that wants every burst held must
-  set the jump limit to 0 (Harar-RSP Reference Extractor, sections 2.4 and
-  5).
+  be accepted step by step and slip the unwrap by 2 pi. Bursts of 0.2, 0.5
+  and 0.9 of the reference on 5% of a chirp are flagged on every sample at
+  the recommended and at the reset limits (`top_est_weak_burst`), and
+  every burst of 0.2 or more is at a plausibility limit of 6 or less. A
+  weaker burst, below about 0.16 of the reference at the reset limit of 4,
+  can still be partly accepted, and only the residual limit catches those
+  samples, whose reset value catches nothing. No case drives such a burst.
+  A chirp whose reference has up to the jump limit of flagged samples (64
+  at reset) still updates the coefficients from the samples around them, so
+  a host that wants every burst held must set the jump limit to 0
+  (Harar-RSP Reference Extractor, sections 2.4 and 5).
 - The cycle in which a record or completion reaches its queue is not seen
   at the ports, so the same-cycle rules of ERR_POP, CPL_POP and a chirp
   closing as the oldest of four leaves chirp timing's record queue are shown
