@@ -106,6 +106,14 @@ export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 # so that the small shifts of detailed routing leave it met at BC.
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
+
+# The write data of the chirp buffer's RAM macros, whose one Liberty corner
+# asks 50 ps of hold at BC, lost about 22 ps of hold between repair and the
+# extracted routing, and ended at -1.8 ps with the margin above. The unit is
+# repaired to a wider margin.
+ifeq ($(DESIGN_NAME),hrs_chirp_buffer)
+  export HOLD_SLACK_MARGIN = 50
+endif
 export TNS_END_PERCENT    = 100
 
 # ============================================================================
