@@ -111,6 +111,10 @@ top_est_wrap_burst       large  reference bursts where its phase crosses the
                                 branch cut and the half turn, one longer than
                                 the jump limit and held, two shorter and
                                 accepted, seeds 1 to 5
+top_est_weak_burst       large  bursts of 0.2, 0.5 and 0.9 of the reference
+                                on 5% of its chirp, at the recommended and
+                                the reset fit limits, every chirp held or
+                                within the linearization targets
 top_est_review           large  reference start phase, changes of K, basis
                                 bank and S, basis table refusals, RESET_FIT
 top_est_reset            large  resets between a chirp's close and its fit
@@ -346,6 +350,9 @@ short reference burst coasted and the fit      top_est_wrap_burst       image   
 taken from the samples left, a burst over the
 jump limit held, and no chirp applying the
 fit of a corrupted reference
+weak reference burst flagged on every sample,  top_est_weak_burst       image,      case
+the chirp held or fitted within the                                     figure
+linearization targets
 reference start phase kept out of E            top_est_review           image       case
 gate, hold count, held fit, STALE and          top_est_robust           image, log  case
 recovery
