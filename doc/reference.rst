@@ -204,8 +204,9 @@ chirp, so an accepted error of 0.1 rad on a few dozen samples bends the
 fitted coefficients well past the linearization targets, and only the
 residual limit can then reject the chirp. With a window of a quarter
 (MAG_WINDOW = 2), bursts of 0.2 of the reference on 5% of a chirp of S = 768
-were accepted at the reset limits with a peak sidelobe change of up to 19 dB
-in the float64 model, against 1 dB allowed. The window of an eighth flags
+were accepted at the reset limits, and ``top_est_weak_burst`` on a copy of
+the RTL and the model with that window measured a peak sidelobe change of
+19.3 dB (seed 1) and 14.9 dB (seed 2), against 1 dB allowed. The window of an eighth flags
 every sample of such bursts, and the test ``top_est_weak_burst`` checks
 them at the recommended and at the reset limits (Harar-RSP Interface
 Datasheet, section on profiles). A magnitude ripple of 1/8 is about 12
