@@ -619,7 +619,10 @@ are listed in ``tools/``.
 
 Every unit is laid out whole, the FFT engines included (144,000 to 159,000
 cells after layout), from the one configuration and constraint file of
-section 6.1. No unit was reduced in size or split into its sub-units.
+section 6.1. No unit was reduced in size or split into its sub-units. The
+chirp buffer is synthesized with its three sub-modules kept whole, so that
+its equivalence can be proved module by module (section 6.1), and is then
+laid out whole like the others.
 
 6.1 Settings
 ------------
@@ -637,7 +640,8 @@ fast corner          BC (FF, 0.77 V, 25 C)
 timed at             both corners, for setup and for hold
 macros               LEF and Liberty of the platform, whose one Liberty
                      corner (0.7 V, 25 C) is read at WC and at BC
-core                 40% utilization, square, 2 um from the die edge
+core                 40% utilization, square, 2 um from the die edge,
+                     at least 6 um a side
 pins                 on M4 and M5, at least 4 tracks apart
 pin-bound core       side widened to 4 port bits per um of die edge, and the
                      utilization lowered to match
@@ -645,13 +649,14 @@ macro placement      automatic, then a macro whose pin column an M5 track
                      crosses moved by less than one M5 pitch, so that the
                      column lies between two tracks
 placement density    0.60
-hold repair margin   20 ps
+hold repair margin   20 ps, 50 ps for ``hrs_chirp_buffer``
 routing layers       M2 to M7, clock from M4 (platform)
 parasitics           extraction of the routed wires with the platform's rules
 constraints          ``pnr/hrs_unit.sdc``
 sign-off figures     ``pnr/signoff.tcl``, run after the final report
 equivalence          the routed netlist against the RTL, with every memory
-                     macro a black box with ports on both sides
+                     macro a black box with ports on both sides, in three
+                     steps for ``hrs_chirp_buffer``
 checker guidance     the inner stages of synthesis, each given the port
                      declarations of the memory macros
 checker time limit   7,200 s of wall-clock time (``EQ_BUDGET_S``)
@@ -678,7 +683,10 @@ constraints differ from those of synthesis in three places.
   because the host holds its address from the setup phase and samples the
   answer at the end of the access phase. Other units have no such ports.
 
-This is the only timing exception in the layout constraints.
+- ``rst_async_n``, the input of ``hrs_reset_sync``, is cut. It changes at
+  any time, and the two flip-flops of the unit retime only its release.
+
+These are the only timing exceptions in the layout constraints.
 
 The core is sized from the cell area of synthesis. A unit whose ports need
 more pin slots than the edge of a 40% core holds gets a larger core at a
@@ -686,7 +694,17 @@ lower utilization. Without it the pin placer stops on ``hrs_chirp_timing``
 (4,809 port bits). The pins are kept 4 tracks apart, twice the default. At
 the default, ``make pnr UNIT=hrs_mitigate`` (3,779 port bits) packed the
 pins along one edge, and the router left 468 spacing faults and shorts on
-M5 beside them.
+M5 beside them. A core is at least 6 um a side, one pitch of the M5 and M6
+supply straps (5.4 um) and a margin. The core of ``hrs_reset_sync`` (two
+flip-flops) was 1 um a side without that bound, and the power grid stopped
+with no room for its straps.
+
+Hold is repaired to 20 ps above the hold uncertainty, and to 50 ps on
+``hrs_chirp_buffer``. With 20 ps the chirp buffer ended at -1.8 ps at BC,
+from a flip-flop of the write queue to the write data of a RAM macro, whose
+one Liberty corner asks 50 ps of hold. Repair then inserted 39,202 hold
+buffers instead of 18,180, which added 21,023 cells and 1,865 um2 to that
+unit.
 
 The memory macros bring their pins out on M4 at one edge, three M4 tracks
 apart. Where an M5 track crosses that pin column, the router takes every
@@ -712,6 +730,41 @@ search and is not taken as proof, so the claim is unchanged. On the
 synthesized netlist of ``hrs_estimator`` at commit 20cd118 the check
 without guidance ended undecided after about 900 s, and with it gave a
 proof in about 100 s.
+
+The chirp buffer is synthesized with ``hrs_chirp_buffer_write``,
+``hrs_chirp_buffer_entries`` and ``hrs_chirp_buffer_read`` kept as modules
+with the ports of their RTL, and no logic is moved across their borders
+(``PNR_KEEP_hrs_chirp_buffer`` in the Makefile). Layout takes that netlist
+as it takes every other one. The equivalence is then proved in the three
+steps below, each in the mode of the other units, in which every start state
+of the candidate acts as some start state of the reference.
+
+1. Each sub-module of the synthesized netlist against its own RTL.
+2. The synthesized unit, with the three sub-modules as black boxes on both
+   sides, against the RTL of ``hrs_chirp_buffer`` with the same boxes.
+3. The routed netlist against the whole synthesized netlist, the memory
+   macros as black boxes on both sides.
+
+Steps 1 and 2 prove the synthesized netlist equal to the RTL, because the
+kept modules have the ports of the RTL and the boxes of step 2 stand for
+modules proved in step 1. Step 3 carries the proof to the routed netlist,
+since each step holds for every start state of its candidate. Each step
+took less than 10 s. A copy of the routed netlist and one of the
+synthesized ``hrs_chirp_buffer_entries``, each with one AND2 cell turned
+into an OR2 (deliberate test bugs, not in the tree), were both found
+different in steps 3 and 1. The whole routed unit against the RTL, in one
+step, had ended undecided in four attempts (section 6.3).
+
+``hrs_reset_sync`` is laid out as its own unit, with its input
+``rst_async_n`` as the reset of synthesis. The own logic of ``hrs_top``,
+the five-stage delay line that carries the chirp open and close and the
+reference settings to the extractor, is not a module of the design. It is
+laid out as ``hrs_top_glue``, a copy of that block of ``hrs_top`` in a
+module of its own. The copy is a layout file, so it lies in
+``pnr/hrs_top_glue.sv`` and stays out of ``rtl/hrs.f``, and ``make pnr``
+adds it to a file list of its own for that unit
+(``PNR_SOURCES_hrs_top_glue``). Nothing checks that the copy stays equal to
+the block of ``hrs_top``, and it must be changed with it.
 
 6.2 Pass rule
 -------------
@@ -749,10 +802,11 @@ of ``hrs_skid``, ``hrs_ingest``, ``hrs_bin_select``, ``hrs_window``,
 ``hrs_deskew``, ``hrs_compensate`` and ``hrs_condition`` were run on the RTL
 of commit 20cd118, those of ``hrs_estimator``, ``hrs_chirp_buffer``,
 ``hrs_mitigate`` and FFT engines A and B on commit 10d02da, that of
-``hrs_regs`` on commit b79f442, and the others on commit 35d5f1c. For every
-unit run before the final tree, synthesis of the final tree gives a netlist
-identical, byte for byte, to that of the run, except ``hrs_regs``, whose
-RTL changed after 35d5f1c and was run again. The rows of ``hrs_skid``, ``hrs_ingest``,
+the others on commit 35d5f1c, and the rows of ``hrs_regs``,
+``hrs_ref_extract``, ``hrs_chirp_buffer``, ``hrs_reset_sync`` and
+``hrs_top_glue`` on commit FINALTREE. For every other unit,
+synthesis of the final tree gives a netlist identical, byte for byte, to
+that of the run. The rows of ``hrs_skid``, ``hrs_ingest``,
 ``hrs_bin_select``, ``hrs_deskew``, ``hrs_compensate`` and
 ``hrs_condition`` were run before the macro shift of section 6.1 was added.
 They hold no macro, so the shift moves nothing in them.
@@ -771,18 +825,20 @@ command                                                        cells    area    
 =============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
 ``make pnr UNIT=hrs_skid``                                     353      43       1,853  2,026  38    22    0    proved     37 + 0
 ``make pnr UNIT=hrs_fifo``                                     1,358    174      1,658  1,935  32    22    0    proved     47 + 2
+``make pnr UNIT=hrs_reset_sync``                               12       1        2,054  2,131  91    26    0    proved     40 + 0
+``make pnr UNIT=hrs_top_glue``                                 1,180    130      2,012  2,106  35    20    0    proved     43 + 1
 ``make pnr UNIT=hrs_ingest``                                   1,304    148      1,251  1,741  32    20    0    proved     44 + 1
 ``make pnr UNIT=hrs_bin_select``                               2,208    263      1,009  1,617  29    20    0    proved     88 + 3
 ``make pnr UNIT=hrs_chirp_timing``                             16,519   1,936    341    895    36    19    0    proved     114 + 11
 ``make pnr UNIT=hrs_window``                                   10,404   5,584    1,048  1,747  34    19    0    proved     100 + 7
-``make pnr UNIT=hrs_ref_extract``                              13,782   1,933    908    1,891  39    18    0    proved     42 + 6
-``make pnr UNIT=hrs_chirp_buffer``                             74,016   117,442  466    951    42    3     0    undecided  339 + 974
+``make pnr UNIT=hrs_ref_extract``                              13,771   1,931    908    1,872  36    18    0    proved     86 + 13
+``make pnr UNIT=hrs_chirp_buffer``                             97,146   119,520  364    892    79    24    0    proved     388 + 30
 ``make pnr UNIT=hrs_deskew``                                   29,268   3,921    227    1,223  38    18    0    proved     731 + 70
 ``make pnr UNIT=hrs_compensate PARAMS="W_IN=22 STEP3=1"``      33,492   4,416    1,220  1,831  26    15    0    proved     438 + 85
 ``make pnr UNIT=hrs_compensate PARAMS="W_IN=18 NORMALIZE=1"``  33,482   4,405    1,192  1,721  36    18    0    proved     325 + 46
 ``make pnr UNIT=hrs_dma``                                      39,880   7,181    182    811    37    17    0    proved     92 + 15
 ``make pnr UNIT=hrs_condition``                                38,540   5,102    715    1,463  30    17    0    proved     276 + 24
-``make pnr UNIT=hrs_regs``                                     76,328   10,481   -86    601    42    19    0    proved     329 + 20
+``make pnr UNIT=hrs_regs``                                     75,488   10,376   283    877    47    18    0    proved     391 + 27
 ``make pnr UNIT=hrs_estimator``                                96,168   38,862   348    1,335  17    15    0    proved     393 + 63
 ``make pnr UNIT=hrs_mitigate``                                 59,231   8,402    534    1,507  22    15    0    proved     193 + 44
 ``make pnr UNIT=hrs_fft PARAMS="W_IN=22 W_OUT=22"``            145,818  52,664   982    1,714  37    14    0    proved     348 + 99
@@ -790,42 +846,37 @@ command                                                        cells    area    
 ``make pnr UNIT=hrs_fft PARAMS="W_IN=29 W_OUT=32 FIXED=1"``    158,806  56,073   510    1,593  20    9     0    proved     293 + 61
 =============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
 
-Seventeen of the nineteen runs pass every check of section 6.2. Two miss
-one check each, and both count as misses of the pass rule.
+All 21 runs pass every check of section 6.2. The two misses of release
+1.0 were closed as follows.
 
-- ``hrs_regs`` misses setup at WC by 86.3 ps on a path through the unit
-  from the input ``timing_regs_basis_claim`` (a bank claimed by chirp
-  timing) through the bank-busy refusal and the read-data multiplexer to
-  ``apb_prdata``. The unit constraints charge both port budgets of 781 ps
-  to such a path. In the top its start is a flip-flop of chirp timing, and
-  synthesis of the whole top meets it (section 4). Two runs without the APB
-  exception of section 6.1 missed by 94.5 ps (on the path from
-  ``apb_paddr`` to ``apb_prdata``) and, with the placement density raised
-  from 0.60 to 0.75, by 274 ps. The core of this unit is sized by its 7,447
-  port bits, at 4% utilization, so the decode lies far from some of its
-  pins. The row gives the third run, with the exception.
-- ``hrs_chirp_buffer`` passes every check but equivalence, which ended
-  with no answer after 974 s (exit 2). The checker found no relation
-  between the registers of the RTL and of the netlist, and left 2,558
-  registers of the RTL unknown. Synthesis merged bits 437 to 439 of the
-  slot records (``u_entries.slot_q``), and the same bits of the other three
-  slots, into one register each. A second check, run by hand with the
-  reset named, ended with no answer after 1,390 s, naming
-  ``cbuf_be_slots[439]`` as the output it could not relate to the RTL.
-  Synthesis also removed bit 11 of the four entry base registers
-  (``u_entries.entry_base_q``), which have no reset, as constant. A third
-  check by hand, in the mode that lets registers settle for a few cycles,
-  found the designs apart at a RAM address pin from such a bit, but from a
-  state that no run of the checker reached. A fourth attempt laid out a
-  copy of the RTL in which the entry base and end registers have an
-  asynchronous reset, and its check also ended with no answer (exit 2,
-  about 700 s), so that change was not kept. The same unit before its split
-  into sub-modules was proved in 24 s (an earlier run of this section).
+- ``hrs_regs`` missed setup at WC by 86.3 ps on the path from the input
+  ``timing_regs_basis_claim`` through the bank-busy refusal and the gate of
+  the read data to ``apb_prdata``, with both port budgets of 781 ps charged
+  to it. The gate now takes the map decode alone, because a read refused
+  for a busy bank reads zero from the multiplexer already, so the claim
+  reaches the read data only through STATUS (Harar-RSP Control and Output,
+  section 1.1). The read behaviour at the ports is unchanged, and the unit
+  tests ``ctrl_regs`` and ``ctrl_regs_small`` and the top cases
+  ``top_regs``, ``top_frame_full``, ``top_ctrl_points``,
+  ``top_basis_switch`` and ``top_basis_partial``, which read STATUS or
+  refused table words, passed on both simulators. The unit constraints were
+  not changed. Earlier runs without the APB exception of section 6.1
+  missed by 94.5 ps, and by 274 ps with the placement density raised from
+  0.60 to 0.75.
+- The equivalence check of ``hrs_chirp_buffer`` in one step ended with no
+  answer (exit 2) after 974 s, 1,390 s and about 700 s in three runs, and a
+  fourth by hand found the designs apart only from a state that no run
+  reached. The checker related none of the registers of the RTL to the
+  netlist, whose synthesis had merged and removed register bits inside
+  ``u_entries``. The unit is now proved in the three steps of section 6.1,
+  in 30 s with the references written. The hold miss of -1.8 ps at BC that
+  the new netlist showed with a repair margin of 20 ps was closed by the
+  margin of 50 ps of section 6.1.
 
-The smallest setup slacks of the passing units are those of ``hrs_dma``
-(182 ps at WC) and ``hrs_deskew`` (227 ps at WC). The smallest hold slacks
-at BC are 3 ps on ``hrs_chirp_buffer`` and 9 ps on FFT engine C, below the
-repair margin of 20 ps, and 13 to 22 ps on the other units.
+The smallest setup slacks are those of ``hrs_dma`` (182 ps at WC) and
+``hrs_deskew`` (227 ps at WC). The smallest hold slack at BC is 9 ps on FFT
+engine C, below the
+repair margin of 20 ps, and 13 to 26 ps on the other units.
 
 FFT engines A and B differ only in ``INVERSE``, which swaps the butterfly
 outputs, and both were run.
@@ -862,18 +913,18 @@ module                                                    laid out in
 ``hrs_fft`` and the nine ``hrs_fft_*`` modules            the three ``hrs_fft`` runs
 ``hrs_dma`` and the four ``hrs_dma_*`` modules            ``hrs_dma``
 ``hrs_regs``, ``hrs_regs_cfg``, ``hrs_regs_log``          ``hrs_regs``
-``hrs_reset_sync``                                        none
-``hrs_top``                                               none
+``hrs_reset_sync``                                        ``hrs_reset_sync``
+``hrs_top``, its own logic only                           ``hrs_top_glue`` (a copy)
 ========================================================  ============================================
 
-``hrs_top`` is assembled from the units and was not laid out. Its own logic
-is the reset synchronizer ``hrs_reset_sync`` (two flip-flops) and a delay
-line of five stages that carries the chirp open and close and the
-reference settings to the extractor (210 flip-flops). Neither is in any
-unit, so neither was laid out or checked for equivalence after layout.
-``hrs_reset_sync`` cannot be run on its own with the unit constraints,
-which name the reset input ``rst_n``. This logic is timed only by the
-synthesis of the whole top (section 4). The macro files (``fakeram*``,
+``hrs_top`` is assembled from the units and its own logic, the reset
+synchronizer ``hrs_reset_sync`` (two flip-flops) and a delay line of five
+stages that carries the chirp open and close and the reference settings to
+the extractor (210 flip-flops). The synchronizer is laid out as its own
+unit, and the delay line as the copy ``hrs_top_glue`` of section 6.1, so
+every module of the design file list has been laid out, ``hrs_top`` by its
+own logic. The wires between the units and the reset tree of the top are
+not. The macro files (``fakeram*``,
 ``fakeregfile*``) and their simulation models (``hrs_macro_sp_model``,
 ``hrs_macro_rf_model``) hold no logic in synthesis, and the macros are
 placed from the abstracts of the platform.

@@ -195,20 +195,17 @@ own checks (the PDK has no other sign-off deck here).
   interpolates strong low-frequency tones worse than an anchor of 1
   (ANCHOR = 3). No top case drives ANCHOR 1 to 3. A burst found only by the
   window test can end up to 7 samples early.
-- The layout sign-off misses on two of its 19 unit runs (`make pnr`,
-  Harar-RSP Synthesis and Timing Sheet, section 6.3). `hrs_regs` misses
-  setup at WC by 86.3 ps on a path that enters the unit at
-  `timing_regs_basis_claim` and leaves it at `apb_prdata`. The unit
-  constraints charge a port budget of 781 ps at each end, while in the top
-  the path starts at a flip-flop of chirp timing and whole-top synthesis
-  meets it. Three runs were made (best figure above). The equivalence check
-  of the routed `hrs_chirp_buffer` ended undecided after 974 s, where the
-  same unit before its split into four modules was proved in 24 s. Both are
-  listed as misses of the release sign-off.
-- Hold slack at BC is 3 ps on `hrs_chirp_buffer` and 9 ps on FFT engine C,
-  below the 20 ps repair margin though not negative. `hrs_reset_sync` and
-  the glue of `hrs_top` (a five-stage delay line) are in no unit run, so
-  they were timed by whole-top synthesis only and never laid out.
+- `hrs_chirp_buffer` is proved equal to its RTL in three steps rather than
+  in one: each of its three sub-modules, kept whole in synthesis, against
+  its RTL, the unit with them as boxes, and the routed netlist against the
+  synthesized one (Harar-RSP Synthesis and Timing Sheet, section 6.1). The
+  one-step check of the routed unit ended undecided. Its hold is repaired
+  to a margin of 50 ps, which inserts about 39,000 hold buffers against
+  about 18,000 with the 20 ps margin of the other units.
+- Hold slack at BC is 9 ps on FFT engine C, below the 20 ps repair margin
+  though not negative. The own logic of `hrs_top` (a five-stage delay line)
+  is laid out as `hrs_top_glue`, a copy in `pnr/` that nothing checks
+  against `hrs_top`.
 - The gate-level runs use the synthesis netlist with the cell models'
   timing off. No routed netlist of the whole top exists, and no delays were
   annotated. Only `hrs_fifo` has a routed-netlist reset run.
