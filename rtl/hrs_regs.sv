@@ -439,6 +439,18 @@ module hrs_regs
   // a push in the same cycle
   assign desc_taken = timing_desc_take && !regs_desc_empty;
 
+  // The pops take a decode of their own, without the refusals of other
+  // addresses, because their select drives every word of the log. At their
+  // addresses only the strobes and an empty queue refuse them, so each
+  // equals write_commit at its address in every transfer with a setup phase.
+  logic pop_write;
+  logic cpl_pop;
+  logic err_pop;
+
+  assign pop_write = access && out_of_reset_q && apb_pwrite && apb_pstrb == 4'hF;
+  assign cpl_pop   = pop_write && addr == CPL_POP && !cpl_empty;
+  assign err_pop   = pop_write && addr == ERR_POP && !err_empty;
+
   always_comb begin
     desc_push_data             = desc_staged_q;
     desc_push_data.chirp_count = setup_wdata_q[15:0];
@@ -473,7 +485,7 @@ module hrs_regs
       .log_desc_count       (desc_count),
       .dma_regs_cpl_valid   (dma_regs_cpl_valid),
       .dma_regs_cpl         (dma_regs_cpl),
-      .log_cpl_pop          (write_commit && addr == CPL_POP),
+      .log_cpl_pop          (cpl_pop),
       .log_cpl_head         (cpl_head),
       .log_cpl_empty        (cpl_empty),
       .log_cpl_count        (cpl_count),
@@ -488,7 +500,7 @@ module hrs_regs
       .est_regs_err_valid   (est_regs_err_valid),
       .est_regs_err         (est_regs_err),
       .regs_est_err_ready   (regs_est_err_ready),
-      .log_err_pop          (write_commit && addr == ERR_POP),
+      .log_err_pop          (err_pop),
       .log_ovf_clear        (write_commit && addr == ERR_STATUS && setup_wdata_q[8]),
       .log_err_head         (err_head),
       .log_err_empty        (err_empty),
