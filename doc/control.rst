@@ -83,6 +83,15 @@ BASIS_DATA, read or write  the bank selected by BASIS_ADDR is in use in the
 BASIS_LOADED               the write changes the LOADED bit of a bank in use
 =========================  ==================================================
 
+A CPL_POP or ERR_POP is decoded apart from the other refusals, from the
+access, the strobes, its address and the queue's empty flag, because its
+select drives every word of its queue. At these two addresses no other row
+of the table can refuse an access in a transfer with a setup phase, so the
+pop is taken exactly when the write completes without an error. In the
+whole-top synthesis the full refusal on the error log's pop select missed
+the ideal clock by 44.2 ps from ``apb_paddr`` (``make synth``, Harar-RSP
+Synthesis and Timing Sheet, section 4).
+
 A refused WIN_DATA or BASIS_DATA access leaves the index unchanged. The refusal of a
 WIN_DATA read goes beyond the interface specification, which refuses only
 writes. The window table is a one-port RAM that the window unit reads while

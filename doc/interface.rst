@@ -678,11 +678,11 @@ limit, gate limit, tracking-filter shift, the extractor's plausibility limit
 and the scale from fitted coefficients to E, as defined in the estimator and
 extractor documents.
 
-The fit limits below are recommended. The residual is a sum over the S
-samples of a chirp and grows with the noise of the reference, so its limit
-is set from the residual energy (header word 12) of clean chirps of the
-profile. The case ``top_est_weak_burst`` uses 100,000 at S = 768, where
-its clean chirps give up to about 4,100.
+The recommended fit limits are listed below beside the reset values. The
+residual is a sum over the S samples of a chirp and grows with the noise of
+the reference, so its limit is set from the residual energy (header word
+12) of clean chirps of the profile. The case ``top_est_weak_burst`` uses
+100,000 at S = 768, where its clean chirps give up to about 4,100.
 
 ==================  ===========  ===========
 limit               recommended  reset value
@@ -699,9 +699,9 @@ A burst on the reference of 0.2 of its amplitude or more is flagged on every
 sample at the plausibility limit of either column (Harar-RSP Reference
 Extractor, section on bursts). Such a chirp is held by the jump limit when
 the burst covers more samples than the limit, and is otherwise fitted from
-the samples around the burst. The extractor's magnitude window was narrowed
-from a quarter to an eighth of the average for this, and no reset value was
-changed. A weaker burst can still be accepted sample by sample, and at the
+the samples around the burst. The bound comes from the extractor's
+magnitude window, an eighth of the average magnitude, and not from a reset
+value. A weaker burst can still be accepted sample by sample, and at the
 reset values nothing then rejects the chirp.
 
 A write of PROF_SIZE is refused when LOG2N is outside 8 to LOG2_NMAX, S is

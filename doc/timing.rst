@@ -211,6 +211,33 @@ flag to ``apb_prdata`` on the two-cycle APB read path, and the worst end by
 the ideal clock from the block-exponent peak register of FFT engine A to the
 address of a reorder RAM macro, as in the first run above.
 
+The sign-off items after release 1.0 changed the read-data gate and the
+queue pops of the register file and the reference extractor's magnitude
+window. With the gate and window changes alone, ``make synth`` met the
+clock by the estimate (+61 ps) and missed by the ideal-clock report
+(-44.2 ps on 63 ends), all from ``apb_paddr`` through the full refusal to
+the pop select of the error log, which drives its 16 words, and to three
+seed shadows. The same target on the release tree (e46f67f) gave +54 ps and
++18.4 ps again, so the move came from synthesis sizing the changed decode
+anew. The pops now take a decode of their own (Harar-RSP Control and
+Output, section 1.2), and the run of commit FINALSYNTH is listed below.
+
+=================  =======================
+item               value
+=================  =======================
+estimate slack     +71 ps
+ideal-clock slack  +21.0 ps
+failing ends       0 of the 5,000 listed
+cells              849,591
+registers          169,775
+area               363,899 um2
+=================  =======================
+
+The latest path by the estimate runs from the register file's deferred-write
+flag to ``apb_prdata``, and the worst end by the ideal clock from the
+block-exponent peak register of FFT engine A to the address of a reorder RAM
+macro, as on the release tree. The run took 210 s on two threads.
+
 The run before those changes, with the reference extractor, the estimator,
 the chirp-buffer pool and the FFT engines of section 5.3 in the top, took
 109 s. Its figures are listed below.
