@@ -220,7 +220,7 @@ the pop select of the error log, which drives its 16 words, and to three
 seed shadows. The same target on the release tree (e46f67f) gave +54 ps and
 +18.4 ps again, so the move came from synthesis sizing the changed decode
 anew. The pops now take a decode of their own (Harar-RSP Control and
-Output, section 1.2), and the run of commit FINALSYNTH is listed below.
+Output, section 1.2), and the run of commit 309f3d8 is listed below.
 
 =================  =======================
 item               value
@@ -827,13 +827,16 @@ Every row below is one run of the command in its first column, with
 ``NUM_CORES=3`` and ``JOBS=3``, and the settings of section 6.1. The rows
 of ``hrs_skid``, ``hrs_ingest``, ``hrs_bin_select``, ``hrs_window``,
 ``hrs_deskew``, ``hrs_compensate`` and ``hrs_condition`` were run on the RTL
-of commit 20cd118, those of ``hrs_estimator``, ``hrs_chirp_buffer``,
-``hrs_mitigate`` and FFT engines A and B on commit 10d02da, that of
-the others on commit 35d5f1c, and the rows of ``hrs_regs``,
-``hrs_ref_extract``, ``hrs_chirp_buffer``, ``hrs_reset_sync`` and
-``hrs_top_glue`` on commit FINALTREE. For every other unit,
-synthesis of the final tree gives a netlist identical, byte for byte, to
-that of the run. The rows of ``hrs_skid``, ``hrs_ingest``,
+of commit 20cd118, those of ``hrs_estimator``, ``hrs_mitigate`` and FFT
+engines A and B on commit 10d02da, and the rows of ``hrs_fifo``,
+``hrs_chirp_timing``, ``hrs_dma`` and FFT engine C on commit 35d5f1c. The rows of ``hrs_regs``, ``hrs_ref_extract``,
+``hrs_chirp_buffer``, ``hrs_reset_sync`` and ``hrs_top_glue`` were run on
+the RTL and settings of commit 309f3d8, the second and third before that
+commit on the same RTL and settings. For every other unit, synthesis of
+the release tree gave a netlist identical, byte for byte, to that of the
+run. That was not checked again on commit 309f3d8, whose changes to the
+unit constraints of synthesis apply only to a unit without ``rst_n``.
+The rows of ``hrs_skid``, ``hrs_ingest``,
 ``hrs_bin_select``, ``hrs_deskew``, ``hrs_compensate`` and
 ``hrs_condition`` were run before the macro shift of section 6.1 was added.
 They hold no macro, so the shift moves nothing in them.
@@ -852,8 +855,8 @@ command                                                        cells    area    
 =============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
 ``make pnr UNIT=hrs_skid``                                     353      43       1,853  2,026  38    22    0    proved     37 + 0
 ``make pnr UNIT=hrs_fifo``                                     1,358    174      1,658  1,935  32    22    0    proved     47 + 2
-``make pnr UNIT=hrs_reset_sync``                               12       1        2,054  2,131  91    26    0    proved     40 + 0
-``make pnr UNIT=hrs_top_glue``                                 1,180    130      2,012  2,106  35    20    0    proved     43 + 1
+``make pnr UNIT=hrs_reset_sync``                               12       1        2,054  2,131  91    26    0    proved     121 + 3
+``make pnr UNIT=hrs_top_glue``                                 1,180    130      2,012  2,106  35    20    0    proved     121 + 2
 ``make pnr UNIT=hrs_ingest``                                   1,304    148      1,251  1,741  32    20    0    proved     44 + 1
 ``make pnr UNIT=hrs_bin_select``                               2,208    263      1,009  1,617  29    20    0    proved     88 + 3
 ``make pnr UNIT=hrs_chirp_timing``                             16,519   1,936    341    895    36    19    0    proved     114 + 11
@@ -865,7 +868,7 @@ command                                                        cells    area    
 ``make pnr UNIT=hrs_compensate PARAMS="W_IN=18 NORMALIZE=1"``  33,482   4,405    1,192  1,721  36    18    0    proved     325 + 46
 ``make pnr UNIT=hrs_dma``                                      39,880   7,181    182    811    37    17    0    proved     92 + 15
 ``make pnr UNIT=hrs_condition``                                38,540   5,102    715    1,463  30    17    0    proved     276 + 24
-``make pnr UNIT=hrs_regs``                                     75,488   10,376   283    877    47    18    0    proved     391 + 27
+``make pnr UNIT=hrs_regs``                                     72,160   10,113   349    909    48    18    0    proved     481 + 91
 ``make pnr UNIT=hrs_estimator``                                96,168   38,862   348    1,335  17    15    0    proved     393 + 63
 ``make pnr UNIT=hrs_mitigate``                                 59,231   8,402    534    1,507  22    15    0    proved     193 + 44
 ``make pnr UNIT=hrs_fft PARAMS="W_IN=22 W_OUT=22"``            145,818  52,664   982    1,714  37    14    0    proved     348 + 99
@@ -882,14 +885,18 @@ All 21 runs pass every check of section 6.2. The two misses of release
   to it. The gate now takes the map decode alone, because a read refused
   for a busy bank reads zero from the multiplexer already, so the claim
   reaches the read data only through STATUS (Harar-RSP Control and Output,
-  section 1.1). The read behaviour at the ports is unchanged, and the unit
-  tests ``ctrl_regs`` and ``ctrl_regs_small`` and the top cases
-  ``top_regs``, ``top_frame_full``, ``top_ctrl_points``,
-  ``top_basis_switch`` and ``top_basis_partial``, which read STATUS or
-  refused table words, passed on both simulators. The unit constraints were
-  not changed. Earlier runs without the APB exception of section 6.1
-  missed by 94.5 ps, and by 274 ps with the placement density raised from
-  0.60 to 0.75.
+  section 1.1). The unit constraints were not changed. The register
+  file's netlist with this gate was proved equivalent to the RTL of the
+  release (e46f67f) by the checker, so the read behaviour at the ports is
+  unchanged. With the gate alone the unit met setup at WC by 282.6 ps, and
+  with the pops of section 4 added by 348.7 ps (the row). A check of the
+  netlist with the pops against the release RTL found the two apart after
+  538 cycles of inputs that break APB4 (the address changed in the access
+  phase, the enable high without the select). Only transfers without a
+  setup phase can tell them apart (Harar-RSP Control and Output, section
+  1.2), and no check with the protocol as an assumption was run. Earlier runs without the APB exception of section 6.1 missed by
+  94.5 ps, and by 274 ps with the placement density raised from 0.60 to
+  0.75.
 - The equivalence check of ``hrs_chirp_buffer`` in one step ended with no
   answer (exit 2) after 974 s, 1,390 s and about 700 s in three runs, and a
   fourth by hand found the designs apart only from a state that no run
