@@ -907,8 +907,23 @@ All 21 runs pass every check of section 6.2. The two misses of release
   the new netlist showed with a repair margin of 20 ps was closed by the
   margin of 50 ps of section 6.1.
 
-The smallest setup slacks are those of ``hrs_dma`` (182 ps at WC) and
-``hrs_deskew`` (227 ps at WC). The smallest hold slack at BC is 9 ps on FFT
+The units whose RTL changes in commit 2c08e6b (the estimator's record
+queue, the wires between the chirp buffer's modules renamed, and the
+completion outputs of the DMA) were laid out again on that commit merged
+with 309f3d8, outside this tree. Every run passed every check, with the
+figures below.
+
+=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
+command                                cells   area     setup  setup  hold  hold  DRC  equiv.   time (s)
+                                               (um2)    WC     BC     WC    BC
+=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
+``make pnr UNIT=hrs_chirp_buffer``     96,692  119,442  410    921    49    25    0    proved   748 + 41
+``make pnr UNIT=hrs_estimator``        94,537  38,775   658    1,309  34    15    0    proved   329 + 95
+``make pnr UNIT=hrs_dma``              40,401  7,236    155    803    33    15    0    proved   173 + 23
+=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
+
+The smallest setup slacks are those of ``hrs_dma`` (182 ps at WC, and
+155 ps on the merged RTL above) and ``hrs_deskew`` (227 ps at WC). The smallest hold slack at BC is 9 ps on FFT
 engine C, below the
 repair margin of 20 ps, and 13 to 26 ps on the other units.
 
