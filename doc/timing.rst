@@ -238,6 +238,12 @@ flag to ``apb_prdata``, and the worst end by the ideal clock from the
 block-exponent peak register of FFT engine A to the address of a reorder RAM
 macro, as on the release tree. The run took 210 s on two threads.
 
+The same target on commit 2c08e6b merged with 309f3d8 (section 6.3) gave
++26 ps by the estimate and +0.7 ps by the ideal clock, with no failing end
+of the 5,000 listed, 849,929 cells, 169,857 registers and 364,095 um2. Its
+worst end by the ideal clock lies in a projection multiply of the
+estimator (``basis_s2`` to ``high_low_s1``).
+
 The run before those changes, with the reference extractor, the estimator,
 the chirp-buffer pool and the FFT engines of section 5.3 in the top, took
 109 s. Its figures are listed below.

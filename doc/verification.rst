@@ -973,6 +973,32 @@ was known. The same runs passed on the tree of the first freeze (10d02da), excep
 that top_reset was stopped before its end there and top_mem_errors was not
 run.
 
+The same targets were run again on commit 309f3d8, which changes the
+register file's read gate and queue pops and the reference extractor's
+magnitude window. The results are listed below, each run on a machine
+loaded well past its cores, so the run times are up to several times those
+above.
+
+.. table:: Gate-level results, commit 309f3d8
+
+   ===================  =====  =========================  ========  ======
+   Run                  Build  Netlist                    Run time  Result
+   ===================  =====  =========================  ========  ======
+   power-on             small  463,455 cells, 106,727 FF  28 s      pass
+   top_basic_small      small  same                       106 s     pass
+   top_input_wait       small  same                       137 s     pass
+   top_small_sizes      small  same                       385 s     pass
+   power-on             large  849,591 cells, 169,775 FF  25 s      pass
+   top_basic_large      large  same                       1,321 s   pass
+   top_reset            large  same                       271 s     pass
+   top_mem_errors       large  same                       294 s     pass
+   ===================  =====  =========================  ========  ======
+
+Synthesis took 152 s for the small build and 210 s for the large build, on
+two threads. Every run passed. The tree merged with commit 2c08e6b (Harar-RSP
+Synthesis and Timing Sheet, section 6.3) was synthesized but not run at gate
+level.
+
 6.3 Not covered
 ---------------
 
