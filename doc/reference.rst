@@ -275,5 +275,8 @@ strong bursts and of 6 or less for bursts of 0.2 of the reference. A burst
 weaker than sqrt(1/64 + L^2) of the reference, 0.16 at the reset value, can
 still be partly or wholly accepted and bend the fit. At the reset limits
 nothing rejects such a chirp, and the residual limit of the recommended
-settings is the only guard. The magnitude floor, window and averaging are
+settings is the only guard. In the float64 model, bursts of 0.1 and 0.15 of
+the reference in the scene of ``top_est_weak_burst`` gave peak sidelobe
+changes of up to 13.2 dB at the reset limits, and were held for RESIDUAL at
+the recommended ones. The magnitude floor, window and averaging are
 parameters, not registers.

@@ -239,7 +239,11 @@ own checks (the PDK has no other sign-off deck here).
   every burst of 0.2 or more is at a plausibility limit of 6 or less. A
   weaker burst, below about 0.16 of the reference at the reset limit of 4,
   can still be partly accepted, and only the residual limit catches those
-  samples, whose reset value catches nothing. No case drives such a burst.
+  samples, whose reset value catches nothing. In the float64 model, bursts
+  of 0.1 and 0.15 of the reference on 5% of the chirp of
+  `top_est_weak_burst` (seeds 1 and 2) were accepted at the reset limits
+  with a peak sidelobe change of up to 13.2 dB, and held for RESIDUAL at
+  the recommended limits. No test case drives such a burst.
   A chirp whose reference has up to the jump limit of flagged samples (64
   at reset) still updates the coefficients from the samples around them, so
   a host that wants every burst held must set the jump limit to 0
