@@ -238,7 +238,8 @@ flag to ``apb_prdata``, and the worst end by the ideal clock from the
 block-exponent peak register of FFT engine A to the address of a reorder RAM
 macro, as on the release tree. The run took 210 s on two threads.
 
-The same target on commit 2c08e6b merged with 309f3d8 (section 6.3) gave
+The same target on commit 2c08e6b merged with 309f3d8 (section 6.3), and
+again on merge 82b7347 of this tree with main, gave the same figures:
 +26 ps by the estimate and +0.7 ps by the ideal clock, with no failing end
 of the 5,000 listed, 849,929 cells, 169,857 registers and 364,095 um2. Its
 worst end by the ideal clock lies in a projection multiply of the
@@ -841,7 +842,11 @@ the RTL and settings of commit 309f3d8, the second and third before that
 commit on the same RTL and settings. For every other unit, synthesis of
 the release tree gave a netlist identical, byte for byte, to that of the
 run. That was not checked again on commit 309f3d8, whose changes to the
-unit constraints of synthesis apply only to a unit without ``rst_n``.
+unit constraints of synthesis apply only to a unit without ``rst_n``. The
+FFT engines gain a smallest-size parameter in merge 82b7347, and
+``make synth-unit`` gives each of the three engines a netlist identical,
+byte for byte, to that of the release tree, so they were not laid out
+again.
 The rows of ``hrs_skid``, ``hrs_ingest``,
 ``hrs_bin_select``, ``hrs_deskew``, ``hrs_compensate`` and
 ``hrs_condition`` were run before the macro shift of section 6.1 was added.
@@ -916,8 +921,8 @@ All 21 runs pass every check of section 6.2. The two misses of release
 The units whose RTL changes in commit 2c08e6b (the estimator's record
 queue, the wires between the chirp buffer's modules renamed, and the
 completion outputs of the DMA) were laid out again on that commit merged
-with 309f3d8, outside this tree. Every run passed every check, with the
-figures below.
+with 309f3d8. The RTL of these three units is the same in merge 82b7347 of
+this tree. Every run passed every check, with the figures below.
 
 =====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
 command                                cells   area     setup  setup  hold  hold  DRC  equiv.   time (s)
