@@ -1033,6 +1033,12 @@ The points below bound what the figures of this section show.
   conditional arcs.
 - The router's own check is the only design-rule check. No sign-off DRC or
   LVS deck exists for this platform in the flow, beyond the flow's own.
+- The APB outputs of ``hrs_regs`` are ports of the top, whose constraints
+  give them an output delay of 1,250 ps, but the unit constraints give them
+  781 ps. The unit layout therefore times their one-cycle paths, such as
+  STATUS from ``timing_regs_basis_claim`` to ``apb_prdata``, with 469 ps
+  more than the top allows, and only whole-top synthesis times them at the
+  top's budget.
 - The core of a unit is sized from its synthesis area, and a unit with many
   macros (``hrs_chirp_buffer``) gets a die of some 540 um side whose ports
   lie far from the logic. The layout of a unit is not a floorplan of the top.
