@@ -999,9 +999,30 @@ above.
    ===================  =====  =========================  ========  ======
 
 Synthesis took 152 s for the small build and 210 s for the large build, on
-two threads. Every run passed. The tree merged with commit 2c08e6b (Harar-RSP
-Synthesis and Timing Sheet, section 6.3) was synthesized but not run at gate
-level.
+two threads. Every run passed.
+
+The runs were made once more on merge 82b7347 of this tree with main, which
+brings the estimator's record queue rule, the renamed chirp-buffer wires,
+the DMA's completion outputs and the FFT engines' smallest-size parameter.
+The results are listed below.
+
+.. table:: Gate-level results, merge 82b7347
+
+   ===================  =====  =========================  ========  ======
+   Run                  Build  Netlist                    Run time  Result
+   ===================  =====  =========================  ========  ======
+   power-on             small  466,548 cells, 106,807 FF  13 s      pass
+   top_basic_small      small  same                       58 s      pass
+   top_input_wait       small  same                       42 s      pass
+   top_small_sizes      small  same                       108 s     pass
+   power-on             large  849,929 cells, 169,857 FF  31 s      pass
+   top_basic_large      large  same                       567 s     pass
+   top_reset            large  same                       202 s     pass
+   top_mem_errors       large  same                       265 s     pass
+   ===================  =====  =========================  ========  ======
+
+Every run passed. Synthesis of that tree took 84 s for the small build and
+115 s for the large build.
 
 6.3 Not covered
 ---------------
