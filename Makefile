@@ -228,7 +228,7 @@ formal:
 # with a testbench dv/gate/tb_UNIT_reset.sv also runs its routed netlist
 # through reset from unknown values in the simulator.
 PNR_CONFIG := pnr/config.mk
-PNR_UNITS  ?= hrs_skid hrs_fifo hrs_reset_sync hrs_top_glue hrs_ingest hrs_bin_select \
+PNR_UNITS  ?= hrs_skid hrs_fifo hrs_reset_sync hrs_ref_delay hrs_ingest hrs_bin_select \
               hrs_chirp_timing hrs_window hrs_ref_extract hrs_chirp_buffer hrs_deskew \
               hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
               hrs_dma hrs_condition hrs_regs hrs_estimator hrs_mitigate \
@@ -240,9 +240,6 @@ PNR_OUT     = $(BUILD)/pnr/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst 
 # its own RTL, the unit with them as boxes, and the routed netlist against
 # the synthesized one
 PNR_KEEP_hrs_chirp_buffer := hrs_chirp_buffer_write hrs_chirp_buffer_entries hrs_chirp_buffer_read
-
-# The own logic of hrs_top, copied into a module of its own for layout only
-PNR_SOURCES_hrs_top_glue := pnr/hrs_top_glue.sv
 
 # The reset synchronizer's input is its only reset
 PNR_RESET_hrs_reset_sync := rst_async_n

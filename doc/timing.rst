@@ -792,13 +792,8 @@ step, had ended undecided in four attempts (section 6.3).
 ``hrs_reset_sync`` is laid out as its own unit, with its input
 ``rst_async_n`` as the reset of synthesis. The own logic of ``hrs_top``,
 the five-stage delay line that carries the chirp open and close and the
-reference settings to the extractor, is not a module of the design. It is
-laid out as ``hrs_top_glue``, a copy of that block of ``hrs_top`` in a
-module of its own. The copy is a layout file, so it lies in
-``pnr/hrs_top_glue.sv`` and stays out of ``rtl/hrs.f``, and ``make pnr``
-adds it to a file list of its own for that unit
-(``PNR_SOURCES_hrs_top_glue``). Nothing checks that the copy stays equal to
-the block of ``hrs_top``, and it must be changed with it.
+reference settings to the extractor, is the module ``hrs_ref_delay``,
+which ``hrs_top`` instantiates and which is laid out as its own unit.
 
 6.2 Pass rule
 -------------
@@ -837,9 +832,10 @@ of ``hrs_skid``, ``hrs_ingest``, ``hrs_bin_select``, ``hrs_window``,
 of commit 20cd118, those of ``hrs_estimator``, ``hrs_mitigate`` and FFT
 engines A and B on commit 10d02da, and the rows of ``hrs_fifo``,
 ``hrs_chirp_timing``, ``hrs_dma`` and FFT engine C on commit 35d5f1c. The rows of ``hrs_regs``, ``hrs_ref_extract``,
-``hrs_chirp_buffer``, ``hrs_reset_sync`` and ``hrs_top_glue`` were run on
-the RTL and settings of commit 309f3d8, the second and third before that
-commit on the same RTL and settings. For every other unit, synthesis of
+``hrs_chirp_buffer`` and ``hrs_reset_sync`` were run on the RTL and
+settings of commit 309f3d8, the second and third before that commit on the
+same RTL and settings. The row of ``hrs_ref_delay`` was run on the tree in
+which the delay line left ``hrs_top`` for that module, unchanged. For every other unit, synthesis of
 the release tree gave a netlist identical, byte for byte, to that of the
 run. That was not checked again on commit 309f3d8, whose changes to the
 unit constraints of synthesis apply only to a unit without ``rst_n``. The
@@ -867,7 +863,7 @@ command                                                        cells    area    
 ``make pnr UNIT=hrs_skid``                                     353      43       1,853  2,026  38    22    0    proved     37 + 0
 ``make pnr UNIT=hrs_fifo``                                     1,358    174      1,658  1,935  32    22    0    proved     47 + 2
 ``make pnr UNIT=hrs_reset_sync``                               12       1        2,054  2,131  91    26    0    proved     121 + 3
-``make pnr UNIT=hrs_top_glue``                                 1,180    130      2,012  2,106  35    20    0    proved     121 + 2
+``make pnr UNIT=hrs_ref_delay``                                1,205    130      2,014  2,107  35    19    0    proved     46 + 1
 ``make pnr UNIT=hrs_ingest``                                   1,304    148      1,251  1,741  32    20    0    proved     44 + 1
 ``make pnr UNIT=hrs_bin_select``                               2,208    263      1,009  1,617  29    20    0    proved     88 + 3
 ``make pnr UNIT=hrs_chirp_timing``                             16,519   1,936    341    895    36    19    0    proved     114 + 11
@@ -974,16 +970,15 @@ module                                                    laid out in
 ``hrs_dma`` and the four ``hrs_dma_*`` modules            ``hrs_dma``
 ``hrs_regs``, ``hrs_regs_cfg``, ``hrs_regs_log``          ``hrs_regs``
 ``hrs_reset_sync``                                        ``hrs_reset_sync``
-``hrs_top``, its own logic only                           ``hrs_top_glue`` (a copy)
+``hrs_ref_delay``, the own logic of ``hrs_top``          ``hrs_ref_delay``
 ========================================================  ============================================
 
 ``hrs_top`` is assembled from the units and its own logic, the reset
 synchronizer ``hrs_reset_sync`` (two flip-flops) and a delay line of five
 stages that carries the chirp open and close and the reference settings to
 the extractor (210 flip-flops). The synchronizer is laid out as its own
-unit, and the delay line as the copy ``hrs_top_glue`` of section 6.1, so
-every module of the design file list has been laid out, ``hrs_top`` by its
-own logic. The wires between the units and the reset tree of the top are
+unit, and the delay line as ``hrs_ref_delay`` (section 6.1), so every
+module of the design file list has been laid out. The wires between the units and the reset tree of the top are
 not. The macro files (``fakeram*``,
 ``fakeregfile*``) and their simulation models (``hrs_macro_sp_model``,
 ``hrs_macro_rf_model``) hold no logic in synthesis, and the macros are

@@ -61,6 +61,7 @@ rtl/hrs_mit_detect.sv
 rtl/hrs_mit_repair.sv
 rtl/hrs_mitigate.sv
 rtl/hrs_cordic_vec.sv
+rtl/hrs_ref_delay.sv
 rtl/hrs_ref_extract.sv
 
 // Polynomial estimator

@@ -505,48 +505,17 @@ module hrs_top
   // Reference extractor and estimator
   // ==========================================================================
 
-  // The open and close must reach the extractor with the reference beats of
-  // their chirp. The beats take COND_LATENCY cycles through the conditioner,
-  // and the estimator events already lag the open and close by one cycle.
-  localparam int REF_DELAY = COND_LATENCY - 1;
-
-  logic        [REF_DELAY:1]       timing_ref_open_d;
-  logic        [REF_DELAY:1]       timing_ref_close_d;
-  logic signed [REF_DELAY:1][31:0] timing_ref_step_d;
-  logic        [REF_DELAY:1][ 7:0] timing_ref_plaus_d;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      timing_ref_open_d  <= '0;
-      timing_ref_close_d <= '0;
-    end else begin
-      timing_ref_open_d  <= {timing_ref_open_d[REF_DELAY-1:1], timing_est_open};
-      timing_ref_close_d <= {timing_ref_close_d[REF_DELAY-1:1], timing_est_close};
-    end
-  end
-
-  // Settings of the chirp, moved with its open
-  always_ff @(posedge clk) begin
-    if (timing_est_open) begin
-      timing_ref_step_d[1]  <= timing_est_open_profile.ref_step;
-      timing_ref_plaus_d[1] <= timing_est_open_profile.plaus_limit;
-    end
-    for (int stage = 2; stage <= REF_DELAY; stage++) begin
-      if (timing_ref_open_d[stage-1]) begin
-        timing_ref_step_d[stage]  <= timing_ref_step_d[stage-1];
-        timing_ref_plaus_d[stage] <= timing_ref_plaus_d[stage-1];
-      end
-    end
-  end
-
-  always_comb begin
-    timing_ref_profile             = '0;
-    timing_ref_profile.ref_step    = timing_ref_step_d[REF_DELAY];
-    timing_ref_profile.plaus_limit = timing_ref_plaus_d[REF_DELAY];
-  end
-
-  assign timing_ref_open  = timing_ref_open_d[REF_DELAY];
-  assign timing_ref_close = timing_ref_close_d[REF_DELAY];
+  hrs_ref_delay u_ref_delay (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .timing_est_open      (timing_est_open),
+      .timing_est_open_step (timing_est_open_profile.ref_step),
+      .timing_est_open_plaus(timing_est_open_profile.plaus_limit),
+      .timing_est_close     (timing_est_close),
+      .timing_ref_open      (timing_ref_open),
+      .timing_ref_close     (timing_ref_close),
+      .timing_ref_profile   (timing_ref_profile)
+  );
 
   hrs_ref_extract u_ref_extract (
       .clk                (clk),

@@ -1,23 +1,22 @@
 // ----------------------------------------------------------------------------
-// hrs_top_glue.sv : own logic of hrs_top, for layout only
+// hrs_ref_delay.sv : reference lane open, close and settings delay
 // ----------------------------------------------------------------------------
 
-// This module holds a copy of the reference delay line of hrs_top, which
-// lies in no unit of the design. It is laid out on its own so that the logic
-// is placed, routed and proved once, and it must be kept equal to the block
-// of hrs_top that it copies. It is not part of the design file list.
-
-module hrs_top_glue
+// The open and close must reach the extractor with the reference beats of
+// their chirp. The beats take COND_LATENCY cycles through the conditioner,
+// and the estimator events already lag the open and close by one cycle.
+module hrs_ref_delay
   import hrs_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         timing_est_open,
-    input  hrs_profile_t timing_est_open_profile,
-    input  logic         timing_est_close,
-    output logic         timing_ref_open,
-    output logic         timing_ref_close,
-    output hrs_profile_t timing_ref_profile
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                timing_est_open,
+    input  logic signed  [31:0] timing_est_open_step,
+    input  logic         [ 7:0] timing_est_open_plaus,
+    input  logic                timing_est_close,
+    output logic                timing_ref_open,
+    output logic                timing_ref_close,
+    output hrs_profile_t        timing_ref_profile
 );
 
   localparam int REF_DELAY = COND_LATENCY - 1;
@@ -40,8 +39,8 @@ module hrs_top_glue
   // Settings of the chirp, moved with its open
   always_ff @(posedge clk) begin
     if (timing_est_open) begin
-      timing_ref_step_d[1]  <= timing_est_open_profile.ref_step;
-      timing_ref_plaus_d[1] <= timing_est_open_profile.plaus_limit;
+      timing_ref_step_d[1]  <= timing_est_open_step;
+      timing_ref_plaus_d[1] <= timing_est_open_plaus;
     end
     for (int stage = 2; stage <= REF_DELAY; stage++) begin
       if (timing_ref_open_d[stage-1]) begin
