@@ -56,8 +56,16 @@ Every access completes in its access phase with ``apb_pready`` high.
 reset sets, so an access started in reset or in the first cycle after it
 waits and then completes normally. The write data is registered in the
 setup phase and every write takes that copy, as in the range processor's
-register file. ``apb_prdata`` is the register value while a read is
-selected and not refused, and zero otherwise.
+register file.
+
+The address, the direction and whether the strobes are all ones are
+registered too, in every selected cycle before the one that completes the
+access, and the access phase decodes only these copies. APB holds them
+from the setup phase, so the copies equal the bus when the access
+completes, and an access whose setup phase fell in reset loads them again
+in its wait state. The bus inputs then reach no register enable, and the
+read multiplexer starts from flops. ``apb_prdata`` is the register value in
+the access phase of a read of a mapped address, and zero otherwise.
 
 The refusals are listed below. A refused access completes with
 ``apb_pslverr`` high and changes nothing.
@@ -72,6 +80,11 @@ JOB_PUSH                  four jobs are queued and none leaves in that cycle
 CPL_POP, ERR_POP          the queue is empty, even with a push in that cycle
 WIN_DATA write            the bank selected by WIN_ADDR is in use
 ========================  ====================================================
+
+The refusals of the address and the strobes gate every write. Those that
+read queue state gate only the strobe of their own register, and a pop of
+an empty queue is also dropped by the queue, so ``job_regs_pop`` reaches
+only the job queue's push and ``apb_pslverr``.
 
 Every refused JOB_PUSH write adds one to CNT_JOB_REFUSED, whether the
 queue was full or the strobes were not all ones. The staging registers keep
@@ -136,7 +149,10 @@ record carries the job ID and the job's FRAME as detail.
 
 With h records held and a pop in the cycle, 16 - h + 1 slots are free,
 else 16 - h. The records of the cycle take the free slots in order, and
-the rest are lost. Each lost record adds one to CNT_LOG_LOST, and any loss
+the rest are lost. The extra slot of a pop is always the head entry, so
+the slots are found from the 16 - h free without the pop, and the pop
+only enables the head entry for the record that lands there, and the
+counts. Each lost record adds one to CNT_LOG_LOST, and any loss
 sets LOG_OVF. ERR_STATUS bit 8 reads LOG_OVF itself, so it clears when a
 write of IRQ_STATUS clears LOG_OVF, unless a record is lost in the same
 cycle. ERROR is set when any record is written.
@@ -205,6 +221,7 @@ register reads them.
 ``apb_pready`` and ``irq`` are low in reset and that no access completes
 there, that ``apb_pslverr`` only ends an access, that read data is zero
 outside a selected read, that the master holds a waiting access, that the
-queues stay within their depths, that every pop and push follows its rule,
-that a window bank in use is never written and that ``irq`` follows status
-and enable.
+registered address, direction and strobes equal the bus when an access
+completes, that the queues stay within their depths, that every pop and
+push follows its rule, that a window bank in use is never written and that
+``irq`` follows status and enable.

@@ -41,9 +41,12 @@ module hrs_cell_buffer
   localparam int POWER_ADDR_W = $clog2(POWER_DEPTH);
   localparam int N_COMP = 2 * N_LANES;
   localparam int HALF_W = W_DOUT / 2;
+  localparam int QUARTER_W = HALF_W / 2;
   localparam int W_WIDE = 2 * W_DOUT;
   localparam int W_BITLEN = $clog2(W_POWER_SUM + 1);
   localparam int SUM_SPLIT = W_POWER_SUM / 2;
+  localparam int LANE_HIGH_W = W_WIDE - SUM_SPLIT;
+  localparam int TERM_CARRY_W = $clog2(N_LANES) + 1;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int TAG_W = $bits(hrs_write_tag_t);
@@ -252,18 +255,21 @@ module hrs_cell_buffer
   // ==========================================================================
 
   // Each component x = xh 2^16 + xl, xh signed and xl unsigned, so that
-  // x^2 = xh^2 2^32 + xh xl 2^17 + xl^2 from three half-width products
-  logic                       valid_s1;
-  logic                       half_s1;
-  logic        [  CELL_W-1:0] cell_s1;
-  logic                       first_block_s1;
-  logic                       last_block_s1;
-  logic                       row_first_s1;
-  logic                       row_end_s1;
-  logic signed [2*HALF_W-1:0] product_hh_s1  [N_COMP];
-  logic signed [  2*HALF_W:0] product_hl_s1  [N_COMP];
-  logic        [2*HALF_W-1:0] product_ll_s1  [N_COMP];
-  logic        [  W_DOUT-1:0] magnitude_s1   [N_COMP];
+  // x^2 = xh^2 2^32 + xh xl 2^17 + xl^2 from three half-width products.
+  // The signed-by-unsigned xh xl is taken in two slices of xl, xh xl1 2^8 +
+  // xh xl0, and summed in s2, so that no product in s1 is wider than 16 x 16.
+  logic                             valid_s1;
+  logic                             half_s1;
+  logic        [        CELL_W-1:0] cell_s1;
+  logic                             first_block_s1;
+  logic                             last_block_s1;
+  logic                             row_first_s1;
+  logic                             row_end_s1;
+  logic signed [      2*HALF_W-1:0] product_hh_s1     [N_COMP];
+  logic signed [HALF_W+QUARTER_W:0] product_hl_high_s1[N_COMP];
+  logic signed [HALF_W+QUARTER_W:0] product_hl_low_s1 [N_COMP];
+  logic        [      2*HALF_W-1:0] product_ll_s1     [N_COMP];
+  logic        [        W_DOUT-1:0] magnitude_s1      [N_COMP];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,8 +290,10 @@ module hrs_cell_buffer
       for (int c = 0; c < N_COMP; c++) begin
         product_hh_s1[c] <= signed'(data_s0[c][W_DOUT-1:HALF_W]) *
             signed'(data_s0[c][W_DOUT-1:HALF_W]);
-        product_hl_s1[c] <= signed'(data_s0[c][W_DOUT-1:HALF_W]) *
-            signed'({1'b0, data_s0[c][HALF_W-1:0]});
+        product_hl_high_s1[c] <= signed'(data_s0[c][W_DOUT-1:HALF_W]) *
+            signed'({1'b0, data_s0[c][HALF_W-1:QUARTER_W]});
+        product_hl_low_s1[c] <= signed'(data_s0[c][W_DOUT-1:HALF_W]) *
+            signed'({1'b0, data_s0[c][QUARTER_W-1:0]});
         product_ll_s1[c] <= data_s0[c][HALF_W-1:0] * data_s0[c][HALF_W-1:0];
         magnitude_s1[c] <= data_s0[c][W_DOUT-1] ? W_DOUT'(-signed'(data_s0[c])) : data_s0[c];
       end
@@ -359,8 +367,10 @@ module hrs_cell_buffer
       for (int l = 0; l < N_LANES; l++) begin
         high_sum_s2[l] <= (2 * HALF_W + 1)'(product_hh_s1[2*l]) +
             (2 * HALF_W + 1)'(product_hh_s1[2*l+1]);
-        cross_sum_s2[l] <= (2 * HALF_W + 2)'(product_hl_s1[2*l]) +
-            (2 * HALF_W + 2)'(product_hl_s1[2*l+1]);
+        cross_sum_s2[l] <= (((2 * HALF_W + 2)'(product_hl_high_s1[2*l]) +
+            (2 * HALF_W + 2)'(product_hl_high_s1[2*l+1])) <<< QUARTER_W) +
+            (2 * HALF_W + 2)'(product_hl_low_s1[2*l]) +
+            (2 * HALF_W + 2)'(product_hl_low_s1[2*l+1]);
         low_sum_s2[l] <= (2 * HALF_W + 1)'(product_ll_s1[2*l]) +
             (2 * HALF_W + 1)'(product_ll_s1[2*l+1]);
         lane_peak_s2[l] <= magnitude_s1[2*l] > magnitude_s1[2*l+1] ?
@@ -423,21 +433,27 @@ module hrs_cell_buffer
   // s4: power term of the bin and row peak
   // ==========================================================================
 
-  logic                   valid_s4;
-  logic                   half_s4;
-  logic [     CELL_W-1:0] cell_s4;
-  logic                   last_block_s4;
-  logic                   row_end_s4;
-  logic [W_POWER_SUM-1:0] term_s4;
-  logic [W_POWER_SUM-1:0] acc_s4;
-  logic [W_POWER_SUM-1:0] term_sum;
-  logic [     W_DOUT-1:0] row_peak_q;
-  logic [     W_DOUT-1:0] row_peak_next;
+  logic                                               valid_s4;
+  logic                                               half_s4;
+  logic [                CELL_W-1:0]                  cell_s4;
+  logic                                               last_block_s4;
+  logic                                               row_end_s4;
+  logic [           W_POWER_SUM-1:0]                  acc_s4;
+  logic [                W_DOUT-1:0]                  row_peak_q;
+  logic [                W_DOUT-1:0]                  row_peak_next;
+
+  // The lanes are summed at the split too: the low halves here, the high
+  // halves with this carry in s5, because one 64-bit add after the s3
+  // register misses the clock
+  logic [             SUM_SPLIT-1:0]                  term_low_s4;
+  logic [          TERM_CARRY_W-1:0]                  term_carry_s4;
+  logic [               N_LANES-1:0][LANE_HIGH_W-1:0] lane_high_s4;
+  logic [SUM_SPLIT+TERM_CARRY_W-1:0]                  term_low_sum;
 
   always_comb begin
-    term_sum = '0;
+    term_low_sum = '0;
     for (int l = 0; l < N_LANES; l++) begin
-      term_sum = term_sum + W_POWER_SUM'(lane_term_s3[l]);
+      term_low_sum = term_low_sum + (SUM_SPLIT + TERM_CARRY_W)'(lane_term_s3[l][SUM_SPLIT-1:0]);
     end
   end
 
@@ -453,13 +469,16 @@ module hrs_cell_buffer
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      half_s4       <= half_s3;
-      cell_s4       <= cell_s3;
-      last_block_s4 <= last_block_s3;
-      row_end_s4    <= row_end_s3;
-      term_s4       <= term_sum;
-      acc_s4        <= acc_s3;
-      row_peak_q    <= row_peak_next;
+      half_s4                      <= half_s3;
+      cell_s4                      <= cell_s3;
+      last_block_s4                <= last_block_s3;
+      row_end_s4                   <= row_end_s3;
+      {term_carry_s4, term_low_s4} <= term_low_sum;
+      for (int l = 0; l < N_LANES; l++) begin
+        lane_high_s4[l] <= lane_term_s3[l][W_WIDE-1:SUM_SPLIT];
+      end
+      acc_s4     <= acc_s3;
+      row_peak_q <= row_peak_next;
     end
   end
 
@@ -486,6 +505,14 @@ module hrs_cell_buffer
   logic [W_POWER_SUM-SUM_SPLIT-1:0] term_high_s5;
   logic                             half_s6;
   logic                             row_end_s6;
+  logic [W_POWER_SUM-SUM_SPLIT-1:0] term_high_sum;
+
+  always_comb begin
+    term_high_sum = (W_POWER_SUM - SUM_SPLIT)'(term_carry_s4);
+    for (int l = 0; l < N_LANES; l++) begin
+      term_high_sum = term_high_sum + (W_POWER_SUM - SUM_SPLIT)'(lane_high_s4[l]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,9 +531,9 @@ module hrs_cell_buffer
       last_block_s5 <= last_block_s4;
       row_end_s5 <= row_end_s4;
       sum_low_s5    <= (SUM_SPLIT + 1)'(acc_s4[SUM_SPLIT-1:0]) +
-          (SUM_SPLIT + 1)'(term_s4[SUM_SPLIT-1:0]);
+          (SUM_SPLIT + 1)'(term_low_s4);
       acc_high_s5 <= acc_s4[W_POWER_SUM-1:SUM_SPLIT];
-      term_high_s5 <= term_s4[W_POWER_SUM-1:SUM_SPLIT];
+      term_high_s5 <= term_high_sum;
     end
     if (valid_s5) begin
       half_s6 <= half_s5;
