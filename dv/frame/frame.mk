@@ -2,56 +2,22 @@
 # frame.mk : top-level cases of the frame processor
 # ----------------------------------------------------------------------------
 
-# ============================================================================
-# Testbench files
-# ============================================================================
-
-FRAME_TB_FILES := -f rtl/hrs_frame.f -f rtl/hrs_frame_checkers.f \
-    dv/tb/hrs_tb_pkg.sv \
-    dv/frame/hrs_frame_tb_pkg.sv \
-    dv/frame/hrs_frame_port_checker.sv \
-    dv/frame/hrs_frame_axi_mem.sv \
-    dv/frame/hrs_frame_host.sv \
-    dv/frame/hrs_frame_tb_top.sv
+# The testbench files, its shared builds and frame_tb_case come from
+# dv/frame/bench.mk, which make reads first.
 
 FRAME_SEED    ?= 1
 FRAME_TIMEOUT ?= 900
 
-# One Verilator build of the testbench for each build of the block
-frame_tb_large_SHARED_TOP   := hrs_frame_tb_top
-frame_tb_large_SHARED_FILES := $(FRAME_TB_FILES)
-frame_tb_small_SHARED_TOP   := hrs_frame_tb_top
-frame_tb_small_SHARED_FILES := +define+HRS_SMALL $(FRAME_TB_FILES)
-
-# ============================================================================
-# Case declaration
-# ============================================================================
-
-# $(1) test name, $(2) case name, $(3) build (large or small), $(4) wall-clock
-# limit in s, $(5) seed, $(6) simulators (every one when empty)
-define frame_run
-TESTS += $(1)
-$(1)_TOP     := hrs_frame_tb_top
-$(1)_FILES   := $(if $(filter small,$(3)),+define+HRS_SMALL) $(FRAME_TB_FILES)
-$(1)_SHARED  := frame_tb_$(3)
-$(1)_ARGS    := +seed=$(5) +case=@TEST@/case +run=@RUN@
-$(1)_PRE     := python3 dv/model/gen_frame_case.py --case $(2) --seed $(5) --build $(3) --out @TEST@/case
-$(1)_POST    := python3 dv/model/check_frame_case.py --case @TEST@/case --run @RUN@
-$(1)_DUT     := hrs_frame_top
-$(1)_TIMEOUT := $(4)
-$(1)_SIMS    := $(6)
-endef
-
 # Both builds: the large one under the case name, the small one with _small
-frame_case = $(eval $(call frame_run,$(1),$(1),large,$(2),$(FRAME_SEED))) \
-    $(eval $(call frame_run,$(1)_small,$(1),small,$(2),$(FRAME_SEED)))
+frame_case = $(eval $(call frame_tb_case,$(1),$(1),large,$(2),$(FRAME_SEED))) \
+    $(eval $(call frame_tb_case,$(1)_small,$(1),small,$(2),$(FRAME_SEED)))
 
 # Large build only
-frame_case_large = $(eval $(call frame_run,$(1),$(1),large,$(2),$(FRAME_SEED)))
+frame_case_large = $(eval $(call frame_tb_case,$(1),$(1),large,$(2),$(FRAME_SEED)))
 
 # Both builds on a further seed $(3), named case_seedN and case_small_seedN
-frame_case_seed = $(eval $(call frame_run,$(1)_seed$(3),$(1),large,$(2),$(3))) \
-    $(eval $(call frame_run,$(1)_small_seed$(3),$(1),small,$(2),$(3)))
+frame_case_seed = $(eval $(call frame_tb_case,$(1)_seed$(3),$(1),large,$(2),$(3))) \
+    $(eval $(call frame_tb_case,$(1)_small_seed$(3),$(1),small,$(2),$(3)))
 
 # ============================================================================
 # Cases

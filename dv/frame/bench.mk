@@ -1,9 +1,9 @@
 # ----------------------------------------------------------------------------
-# frame_tb.mk : frame processor testbench builds
+# bench.mk : frame processor testbench builds
 # ----------------------------------------------------------------------------
 #
-# Cases of the frame processor are declared elsewhere (dv/frame/frame.mk) and
-# use these names:
+# Cases of the frame processor are declared in dv/frame/frame.mk, which make
+# reads after this file, and use these names:
 #   FRAME_TB_FILES     the files of the testbench and the design, large build
 #   frame_tb_large     shared Verilator build of the large testbench
 #   frame_tb_small     shared Verilator build of the small testbench
