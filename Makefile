@@ -210,7 +210,7 @@ coverage:
 coverage-report:
 	@test -n "$(strip $(COVERAGE_RUNS))" || { echo "no test runs on Verilator"; exit 1; }
 	@python3 scripts/coverage_report.py --runs $(COVERAGE_RUNS) --out $(COVERAGE_BUILD)/report \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --testplan doc/testplan.rst \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --testplan doc/testplan.rst doc/frame_testplan.rst \
 	  --target $(COVERAGE_TARGET) --merge-tool $(VERILATOR_COVERAGE) \
 	  --known-failing $(KNOWN_FAILING)
 

@@ -24,9 +24,12 @@ POINT_TYPES = ("line", "branch", "user")
 # Cover points of the test plan
 # ============================================================================
 
-# Each bullet of the plan's cover point list, by its opening words, with the
-# cover statements that together make it. A point marked never must stay at
-# zero hits.
+# Each bullet of the plans' cover point lists, by its opening words, with the
+# cover statements that together make it, and the testbench top whose hits
+# count when it is not the range processor's. A point marked never must stay
+# at zero hits.
+FRAME_SCOPE = "hrs_frame_tb_top"
+
 COVER_POINTS = [
     ("a beat held by", ["beat_held_c"], "never"),
     ("frame and chirp pulse in one cycle", ["pulses_together_c"], "hit"),
@@ -56,6 +59,23 @@ COVER_POINTS = [
     ("WIN_DATA write refused", ["window_refused_c"], "hit"),
     ("a shadow write in the cycle of a frame pulse", ["shadow_at_pulse_c"], "hit"),
     ("``irq`` rising", ["irq_rise_c", "event_beside_clear_c"], "hit"),
+    # Frame processor
+    ("job queue full, a refused job push", [
+        "job_queue_full_c", "job_push_refused_c", "job_push_at_pop_c"], "hit", FRAME_SCOPE),
+    ("job completion queue full", ["cpl_queue_full_c", "cpl_lost_c"], "hit", FRAME_SCOPE),
+    ("a full frame error log", ["log_full_c"], "hit", FRAME_SCOPE),
+    ("a flush of queued jobs", ["flush_c"], "hit", FRAME_SCOPE),
+    ("a Doppler WIN_DATA write refused", ["window_refused_c"], "hit", FRAME_SCOPE),
+    ("the frame ``irq`` rising", ["irq_rise_c", "irq_clear_c"], "hit", FRAME_SCOPE),
+    ("a frame write beat taken ahead", ["c_w_before_aw_taken"], "hit", FRAME_SCOPE),
+    ("64 read bursts and eight write bursts", ["c_reads_full", "c_writes_full"], "hit",
+     FRAME_SCOPE),
+    ("a read burst and a write burst ending", ["c_read_at_4k", "c_write_at_4k"], "hit",
+     FRAME_SCOPE),
+    ("reset of the frame processor with reads", [
+        "c_reset_reads_open", "c_reset_writes_open"], "hit", FRAME_SCOPE),
+    ("a frame APB access in the first cycle", ["c_access_after_reset"], "hit", FRAME_SCOPE),
+    ("the Doppler path held", ["both_busy_c", "held_beat_c"], "hit", FRAME_SCOPE),
 ]
 
 
@@ -73,10 +93,11 @@ def parse_args():
                         help="run folders, each holding coverage.dat and result")
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--testplan", required=True)
+    parser.add_argument("--testplan", nargs="+", required=True,
+                        help="test plans whose Cover Points sections are judged")
     parser.add_argument("--rtl", default="rtl/*.sv")
     parser.add_argument("--cover-scope", default="hrs_tb_top",
-                        help="top module whose cover hits count for the plan")
+                        help="top module whose cover hits count, unless a point names its own")
     parser.add_argument("--target", type=float, required=True, help="percent")
     parser.add_argument("--merge-tool", default="verilator_coverage")
     parser.add_argument("--known-failing",
@@ -246,13 +267,20 @@ def count_files(points, rtl_files, rules):
     return per_file
 
 
-def count_covers(points, scope):
+def count_covers(points):
+    """Hits of every cover statement, by the testbench top it sits under."""
     hits = {}
     for point in points:
-        if point["t"] != "user" or not point.get("h", "").startswith(scope + "."):
+        if point["t"] != "user":
             continue
-        hits[point["o"]] = hits.get(point["o"], 0) + point["count"]
+        scope = point.get("h", "").split(".")[0]
+        key = (scope, point["o"])
+        hits[key] = hits.get(key, 0) + point["count"]
     return hits
+
+
+def point_scope(entry, default):
+    return entry[3] if len(entry) > 3 else default
 
 
 def percent(hit, total):
@@ -281,7 +309,7 @@ def ranges(lines):
 def report(args):
     errors = []
     rules = read_exclusions(args.exclusions)
-    bullets = read_plan_points(args.testplan)
+    bullets = [bullet for plan in args.testplan for bullet in read_plan_points(plan)]
     merged, files, missing, results = merge(args)
     known = read_known_failing(args.known_failing)
 
@@ -305,7 +333,7 @@ def report(args):
         if rule["file"] not in rtl_files:
             errors.append(f"{rule['where']}: {rule['file']} is not a design file")
     per_file = count_files(points, rtl_files, rules)
-    cover_hits = count_covers(points, args.cover_scope)
+    cover_hits = count_covers(points)
 
     out = []
     out.append("Line and branch coverage of the design")
@@ -376,8 +404,8 @@ def report(args):
     out.append("")
 
     # Cover points
-    out.append(f"Cover points of the test plan, hits under {args.cover_scope}")
-    known = {cover for _, covers, _ in COVER_POINTS for cover in covers}
+    out.append(f"Cover points of the test plans, hits under {args.cover_scope} unless named")
+    known = {cover for entry in COVER_POINTS for cover in entry[1]}
     present = {point["o"] for point in points if point["t"] == "user"}
     for cover in sorted(known - present):
         errors.append(f"cover statement {cover} is in no coverage file")
@@ -388,9 +416,10 @@ def report(args):
             errors.append(f"test plan cover point without one mapping: {bullet}")
             out.append(f"  UNMAPPED  {bullet}")
             continue
-        opening, covers, expect = matches[0]
+        opening, covers, expect = matches[0][:3]
+        scope = point_scope(matches[0], args.cover_scope)
         used.add(opening)
-        counts = {cover: cover_hits.get(cover, 0) for cover in covers}
+        counts = {cover: cover_hits.get((scope, cover), 0) for cover in covers}
         if expect == "never":
             good = all(count == 0 for count in counts.values())
             status = "never hit, as required" if good else "HIT, must never happen"
@@ -402,7 +431,8 @@ def report(args):
         out.append(f"  {status:22} {bullet}")
         for cover, count in counts.items():
             out.append(f"      {cover:24} {count}")
-    for opening, _, _ in COVER_POINTS:
+    for entry in COVER_POINTS:
+        opening = entry[0]
         if opening not in used:
             errors.append(f"mapped cover point not in the test plan: {opening}")
     out.append("")

@@ -164,6 +164,46 @@ module hrs_frame_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) win_write |-> !job_regs_win_claim[win_bank])
   else $error("%m: window write to bank %0d in use", win_bank);
 
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  localparam logic [FP_APB_ADDR_W-1:0] WIN_DATA_OFFSET = 'h104;
+  localparam logic [FP_APB_ADDR_W-1:0] IRQ_STATUS_OFFSET = 'h014;
+
+  job_queue_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) job_full);
+
+  job_push_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == JOB_PUSH_OFFSET && apb_pslverr);
+
+  job_push_at_pop_c :
+  cover property (@(posedge clk) disable iff (!rst_n) job_push && job_regs_pop && job_full);
+
+  cpl_queue_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_count == 3'(CPL_QUEUE_DEPTH));
+
+  cpl_lost_c :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_lost);
+
+  log_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) err_count == 5'(FP_LOG_DEPTH));
+
+  flush_c :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_job_flush);
+
+  window_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == WIN_DATA_OFFSET && apb_pslverr);
+
+  irq_rise_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+
+  irq_clear_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write && apb_paddr == IRQ_STATUS_OFFSET && (apb_pwdata[N_FIRQ-1:0] & irq_status) != '0);
+
 endmodule
 
 bind hrs_frame_regs hrs_frame_regs_checker regs_checker (

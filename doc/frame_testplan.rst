@@ -1,0 +1,110 @@
+.. ----------------------------------------------------------------------------
+.. frame_testplan.rst : verification plan of the frame processor
+.. ----------------------------------------------------------------------------
+
+====================================
+Harar-RSP Frame Processor Test Plan
+====================================
+
+1 Method
+========
+
+The frame processor is verified at the top level against the bit-exact
+Python model of the Frame Processor Interface Datasheet (``hrsmodel``,
+frame modules). The case generator writes a range cube in the range
+processor's layout, the host program and the memory behaviour of each case.
+The testbench runs it on ``hrs_frame_top`` in the simulator named sim and in
+Verilator, and the checker compares every row, power row, register read,
+completion record and error record with the model, and measures the
+figures of merit. The model and the cases were written from the datasheet
+without reading the RTL. The case format and the generator are described
+in ``dv/frame/README.rst``.
+
+The port checker bound to ``hrs_frame_top`` judges the AXI4 read and write
+rules, the APB4 rules and the reset rules at the ports in every case. The
+bound checkers of the units judge their queues, the tile-half and
+row-half ownership, the exactly-once reading of every tile word and the
+rows that never mix two jobs. The unit testbenches of ``dv/unit/frame``
+and the Doppler cases of ``dv/unit/fft`` cover each unit in more depth and
+are listed in the units' design documents.
+
+2 Cases
+=======
+
+The top-level cases are listed below. Each runs on the large build, and on
+the small build under the same name with ``_small`` added, from seed 1 in
+both simulators, except the three throughput cases, which run on the large
+build only.
+
+==============================  =========================================================
+case                            what it judges
+==============================  =========================================================
+frame_top_regs                  reset values, access types, refused and unmapped accesses
+frame_top_m16 to _m512          plain jobs at M = 16, 32, 64, 128 and 512, other first bins
+frame_top_r1, _rows_max         R = 1 and R = 2,048
+frame_top_two_jobs              two jobs in flight, both window banks
+frame_top_sqnr                  SQNR against the float64 model, a Doppler tone in its bin
+frame_top_power_full            full-scale cells in every channel, power past 2^32
+frame_top_missing               every missing-chirp condition, chirp-length changes (N
+                                changed, S alone changed), an overlapping header pass
+frame_top_all_missing           every chirp missing, zero rows and no tile read
+frame_top_illegal               every rejection cause with no memory access
+frame_top_offset_reject         an offset not a multiple of 4 rejected
+frame_top_read_error            read error responses on a header and a tile burst
+frame_top_write_error           write error responses on a row and a power row
+frame_top_job_queue_full        a job pushed into a full queue
+frame_top_cpl_full              a completion into a full queue
+frame_top_flush                 a flush of queued WAIT jobs
+frame_top_order                 completion order of rejected, flushed and done jobs
+frame_top_wait                  WAIT jobs started before and after they are queued, and
+                                across the frame-number wrap
+frame_top_range_active          the range processor reset alone while a WAIT job waits
+frame_top_window_busy           window writes against the bank in use
+frame_top_reset_read            reset in a read burst, the job again after it
+frame_top_reset_write           reset in a write burst, the job again after it
+frame_top_reset_between         reset between jobs, an access in the first cycle after it
+frame_top_size_mix              N_D 512, 16, 128 and 32 back to back (the FFT size gap)
+frame_top_wrap                  addresses that wrap at 2^32
+frame_top_log_full              a full error log and a lost record
+frame_top_random                random jobs, errors and stalls on seeds 1 to 3
+frame_top_throughput            the throughput job within 439,910 cycles (large)
+frame_top_throughput_queue      four throughput jobs back to back (large)
+frame_top_short_bursts          M = 512, R = 64 at a read latency of 100 cycles (large)
+system_basic_small, _large      ``hrs_top`` and ``hrs_frame_top`` on one memory, WAIT jobs
+                                started by the completion strobe, against the chained
+                                model
+==============================  =========================================================
+
+3 Targets
+=========
+
+The figures measured against a target are listed below. The README gives
+their values.
+
+==========================================  =============================  ==============
+figure                                      case                           target
+==========================================  =============================  ==============
+cycles from the job's start to completion   frame_top_throughput           439,910
+jobs queued at each push, four jobs         frame_top_throughput_queue     below 4
+SQNR against the float64 model              frame_top_sqnr                 70 dB
+==========================================  =============================  ==============
+
+4 Cover Points
+==============
+
+The events below should each be seen at least once over the frame
+processor's top-level cases, and ``make coverage`` counts them under the
+frame testbench.
+
+* job queue full, a refused job push and a push in the cycle of a start
+* job completion queue full and a lost job completion
+* a full frame error log
+* a flush of queued jobs
+* a Doppler WIN_DATA write refused while its bank is in use
+* the frame ``irq`` rising and a write-one clear of a set bit
+* a frame write beat taken ahead of its address
+* 64 read bursts and eight write bursts outstanding
+* a read burst and a write burst ending at a 4 KB boundary
+* reset of the frame processor with reads and with writes outstanding
+* a frame APB access in the first cycle after reset
+* the Doppler path held by two full row halves, and an output beat held by the writer
