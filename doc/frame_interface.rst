@@ -351,6 +351,28 @@ so within a row the words compare as unsigned integers after a shift right
 by 4, and rows on different exponents compare after 2(E_row1 - E_row2) is
 added to PE. No legal V or full-scale row can overflow the word.
 
+3.6 Rounding points
+-------------------
+
+The rounding points of the Doppler path are listed below, each with its
+noise against a complex tone whose components fill the tile word
+(2^22), per sample before the FFT's gain. A tone reaches SQNR well above
+70 dB when the points add up to less than -80 dB against it.
+
+==========================  ===============================  ==================
+point                       rounding                         noise against tone
+==========================  ===============================  ==================
+alignment (3.1)             rnd to the tile LSB              about -140 dB
+window (3.2)                rnd by 17 bits                   about -140 dB
+FFT twiddles                each twiddle product, 4 stages   about -134 dB
+FFT output (3.3)            rnd by R_D = 2 bits              below -150 dB
+==========================  ===============================  ==================
+
+The alignment noise of a range bin rises by its distance below the frame
+exponent's peak, so a bin 40 dB below the loudest kept bin of its chirps
+keeps about 100 dB. The case frame_top_sqnr measures the whole path against
+the float64 model.
+
 4 Output Memory
 ===============
 
