@@ -353,7 +353,9 @@ module hrs_frame_host
     // Accesses are not placed back to back. One simulator does not keep the
     // order of two nonblocking writes to psel in one time step.
     if (access_end_cycle == cycle) @(posedge clk);
-    while (!rst_n) @(posedge clk);
+    // The reset sources, not rst_n, whose assign has not moved yet in the
+    // time step of a release
+    while (start_reset || command_reset || armed_reset) @(posedge clk);
     start_edges = released_edges;
 
     apb_psel    <= 1'b1;

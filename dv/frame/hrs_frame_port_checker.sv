@@ -432,8 +432,14 @@ module hrs_frame_port_checker (
   c_reset_writes_open :
   cover property (@(posedge clk) clocked && $fell(rst_n) && $past(writes_open > 0));
 
+  // Taken in a flop, whose right-hand side holds the values before the edge
+  // in every simulator, where a sampled function of rst_n did not
+  logic access_after_reset_q = 1'b0;
+
+  always @(posedge clk) access_after_reset_q <= clocked && rst_n && released_edges == 0 && apb_psel;
+
   c_access_after_reset :
-  cover property (@(posedge clk) clocked && $rose(rst_n) && apb_psel);
+  cover property (@(posedge clk) access_after_reset_q);
 
 endmodule
 
