@@ -135,13 +135,17 @@ WIDE_BITS = [2, 31, 31, 31, 9, 20, 14, 5, 30, 25, 0, 18, 11, 27, 16, 3]
 WIDE_EXPS = [8, -20, -44, -43, 0, -12, -4, 6, -22, -15, 3, -9, -1, -17, -6, 7]
 
 
-def plain_sizes(chirps, log2nd, rows, bin_first, offset, wide=False, stall=False):
+def plain_sizes(chirps, log2nd, rows, bin_first, offset, wide=False, stall=False,
+                b_stall=None):
     def make(name, seed, build):
         rng = np.random.default_rng(seed)
         case = FrameCase(name, seed, build)
         basic_setup(case)
         if stall:
             stalls(case, percent=25, latency=(2, 120))
+        if b_stall is not None:
+            # Slow write responses, so that eight bursts wait for theirs
+            case.mem_stalls("b", b_stall)
         count = offset + rows + 3
         extra = dict(bits=np.array(WIDE_BITS), e_out=np.array(WIDE_EXPS)) if wide else {}
         data = random_cube(rng, chirps, case.channels, count, **extra)
@@ -410,6 +414,10 @@ def frame_cpl_full(name, seed, build):
         case.idle(50)
     case.sync(4 * 5 * case.job_time())
     case.read("CNT_CPL_LOST")
+    # The lost record's job has freed its window bank, which takes a write
+    case.read("STATUS")
+    case.write("WIN_ADDR", 0)
+    case.write("WIN_DATA", 0x20000)
     case.finish()
     return case
 
@@ -905,7 +913,7 @@ CASES = {
     "frame_top_m32": plain_sizes(32, 6, 100, bin_first=100, offset=12),
     "frame_top_m64": plain_sizes(64, 6, 70, bin_first=1, offset=64),
     "frame_top_m128": plain_sizes(128, 7, 20, bin_first=700, offset=4, stall=True),
-    "frame_top_m512": plain_sizes(512, 9, 8, bin_first=2, offset=0, stall=True),
+    "frame_top_m512": plain_sizes(512, 9, 8, bin_first=2, offset=0, stall=True, b_stall=95),
     "frame_top_r1": plain_sizes(3, 4, 1, bin_first=9, offset=20),
     "frame_top_rows_max": frame_rows_max,
     "frame_top_two_jobs": frame_two_jobs,
