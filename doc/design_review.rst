@@ -341,3 +341,185 @@ The findings are listed below.
      - All figures are those after the stage (174 cycles a decision,
        696 after the reference end and 730 after the close at K = 7).
      - est_orders (longest decision 168 cycles at K = 7).
+
+6 Frame Processor Plan
+======================
+
+The frame processor's plan was reviewed before its design work by one
+reviewer who had only the requirements, the range processor's plan and
+output layout, and the new plan. The findings below were fixed in the plan
+before the interface datasheet was written. The last column names the
+test or run that covers each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - A plain job with 16 channels at I = 16,400 sums to 4.3e9 in a 32-bit
+       power word, which wraps. Rows on different exponents cannot be
+       compared.
+     - high
+     - A power word with an exponent and a mantissa that cannot overflow at
+       any legal V, its scale stated against the row exponent.
+     - frame_top_power_full and frame_top_power_full_small (full-scale
+       cells in every channel, sums past 2^64), cell_large and cell_small.
+   * - F2
+     - Padded jobs (M = 33, N_D = 64) need more FFT time than their frame,
+       so "every job within its frame" cannot hold.
+     - high
+     - The job cost is the host's budget, and the targets are named jobs.
+     - frame_top_throughput (273,506 of 439,910 cycles),
+       frame_top_throughput_queue, frame_top_short_bursts.
+   * - F3
+     - Chirps of two lengths with the same BIN_FIRST both cover the job's
+       bins, so one Doppler FFT mixes two range scales.
+     - high
+     - The job names profile, LOG2N, S and BIN_FIRST, and a chirp is used
+       only when its header equals them.
+     - frame_top_missing (N changed, S alone changed, profile and
+       BIN_FIRST changed), frame_job.
+   * - F4
+     - A bin offset of 2 reads 16 beats where the bins span 17.
+     - high
+     - The offset must be a multiple of 4, or the job is rejected.
+     - frame_top_offset_reject, frame_top_illegal, frame_job.
+   * - F5
+     - ``hrs_top`` reset alone restarts its frame numbers at 0, and a WAIT
+       job for frame 0 starts at once on a cube still being written.
+     - high
+     - LAST_FRAME has a valid bit cleared by either block's reset, WAIT
+       jobs start only on a valid number, and the host can flush.
+     - frame_top_range_active, frame_top_reset_between, frame_top_wait,
+       frame_top_flush, system_basic_small and system_basic_large.
+   * - F6
+     - The next job's header pass overlaps the previous job's last tile,
+       and one shared chirp table lets stale tile data enter the FFT.
+     - medium
+     - One chirp table per job in flight.
+     - frame_top_missing (second job's header pass over the first one's
+       tiles), frame_top_two_jobs, frame_ctrl.
+   * - F7
+     - The DDMA band of a cell has no field.
+     - medium
+     - The band is written in the power word.
+     - The field's place (bits 3:0, zero in plain mode) is checked byte for
+       byte in every power row of the frame cases. The band choice comes
+       with DDMA, which is not built, so no case covers it yet.
+   * - F8
+     - 16-bit cells leave about 71 dB for one target at N_D = 512.
+     - medium
+     - Cells are written as 32-bit I and Q on the row exponent.
+     - frame_top_sqnr (103.05 dB against the float64 model).
+
+7 Frame Processor Datasheet
+===========================
+
+The interface datasheet and unit boundaries of the frame processor were
+reviewed before their RTL was written by one reviewer who had only the
+requirements, the plan and its findings, and the new design text. The
+reviewer worked each case by hand. The datasheet was changed as stated
+below before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - The range processor's header had no PEAK_BITS and ``hrs_top`` no
+       completion ports, so a cube of release 1.0 aligns to L = 0 and wraps
+       the tile word.
+     - high
+     - PEAK_BITS in header word 13 and the three ports added to
+       ``hrs_top``. The aligned word saturates, so a wrong PEAK_BITS cannot
+       wrap it.
+     - ctrl_dma_large and ctrl_dma_small (word 13), every top-level case
+       of the range processor (word 13 in the memory image, the strobe),
+       system_basic_small and system_basic_large, turn_large (edge values
+       and saturation).
+   * - D2
+     - E_f follows the strongest kept bin of the chirp, not the job's bins,
+       so a job far below a near reflector keeps fewer bits.
+     - high
+     - The tile word is widened to 24 bits (22 bits of alignment), and the
+       limit is stated in the datasheet's numerics.
+     - frame_top_sqnr for the widened path. No case places a strong bin
+       outside the job's bins, listed in the known issues.
+   * - D3
+     - A job with N_D = 16 follows one with N_D = 512 with no gap, and the
+       FFT's blocks collide.
+     - high
+     - The corner turn waits N1 - N2 idle advances before the first block
+       of a smaller size.
+     - frame_top_size_mix, turn_large, the corner turn checker's gap rule.
+   * - D4
+     - A job whose chirps are all missing issues no read, so its tiles never
+       complete and the block hangs.
+     - high
+     - A tile with no reads is complete when issued.
+     - frame_top_all_missing, axi_fetch_large.
+   * - D5
+     - With a 19-bit tile word the rounding floor reaches the thermal noise
+       of a full-scale scene.
+     - medium
+     - The tile word is 24 bits.
+     - frame_top_sqnr. No case adds thermal noise to a full-scale tone,
+       listed in the known issues.
+   * - D6
+     - A rejected job's record is pushed ahead of a running job's, and two
+       records can meet on one push.
+     - medium
+     - Records follow the order in which jobs finish, the done job first
+       in a shared cycle.
+     - frame_top_order, frame_job.
+   * - D7
+     - A range frame with a write error leaves stale bins under a correct
+       header.
+     - medium
+     - None in the RTL. The datasheet states the limit and the host's rule.
+     - Text only.
+   * - D8
+     - A MISSING and a REJECT record meet on the job sequencer's one port,
+       and CPL_OVF's place among the records is not stated.
+     - low
+     - A stated order (CPL_OVF, job, fetch, writer), and the job sequencer
+       gives its records one at a time.
+     - frame_regs (four sources in one cycle), frame_top_log_full.
+   * - D9
+     - 131,072 error bursts wrap the 16-bit READ_ERRORS.
+     - low
+     - Both error counts saturate.
+     - frame_job (saturation at 65,535).
+   * - D10
+     - An interrupt event meets the write that clears its bit.
+     - low
+     - The event leaves the bit set.
+     - frame_regs.
+   * - D11
+     - A completion lost to a full queue may leave its window bank claimed.
+     - low
+     - The bank is freed whether or not the record is kept.
+     - frame_top_cpl_full (STATUS and a window write after the lost
+       completion), frame_ctrl.
+   * - D12
+     - The datasheet allowed outputs combinational from inputs on AXI4.
+     - low
+     - Every AXI4 output comes from a flip-flop.
+     - Read in the RTL of the cube fetch (address through a skid buffer)
+       and the cube writer. No run checks it.
+   * - D13
+     - B up to 128 does not fit the 4-bit band field, and cause bit 6 was
+       not in the datasheet.
+     - low
+     - LOG2B is limited to 4 and the SLOTS cause is listed.
+     - frame_job, frame_top_illegal.

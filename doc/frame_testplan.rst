@@ -94,9 +94,13 @@ SQNR against the float64 model              frame_top_sqnr                 70 dB
 
 The events below should each be seen at least once over the frame
 processor's top-level cases, and ``make coverage`` counts them under the
-frame testbench.
+frame testbench. Events that must meet in one cycle cannot be timed from a
+case's program. The unit tests frame_regs and frame_ctrl place them: a job
+push in the cycle of a start on a full queue, a record in the cycle of a
+pop, an interrupt event in the cycle of its clear, and a flush in the cycle
+of a start.
 
-* job queue full, a refused job push and a push in the cycle of a start
+* job queue full and a refused job push
 * job completion queue full and a lost job completion
 * a full frame error log
 * a flush of queued jobs

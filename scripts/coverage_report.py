@@ -60,8 +60,8 @@ COVER_POINTS = [
     ("a shadow write in the cycle of a frame pulse", ["shadow_at_pulse_c"], "hit"),
     ("``irq`` rising", ["irq_rise_c", "event_beside_clear_c"], "hit"),
     # Frame processor
-    ("job queue full, a refused job push", [
-        "job_queue_full_c", "job_push_refused_c", "job_push_at_pop_c"], "hit", FRAME_SCOPE),
+    ("job queue full and a refused job push", [
+        "job_queue_full_c", "job_push_refused_c"], "hit", FRAME_SCOPE),
     ("job completion queue full", ["cpl_queue_full_c", "cpl_lost_c"], "hit", FRAME_SCOPE),
     ("a full frame error log", ["log_full_c"], "hit", FRAME_SCOPE),
     ("a flush of queued jobs", ["flush_c"], "hit", FRAME_SCOPE),
