@@ -161,7 +161,7 @@ elab:
 # Mutants of the named units, from dv/mutants.tsv
 # Units whose own tests pass; their rows of the mutant table run in CI
 MUTANT_UNITS ?= fft chirp_timing chirp_records chirp_buffer dma fifo compensate deskew phase_rotate window bin_select \
-                condition ingest regs est estimator ref_extract cordic_vec top \
+                condition ingest regs est estimator ref_extract cordic_vec top ref_delay \
                 frame_regs frame_job cube_fetch cube_write corner_turn cell_buffer
 MUTANT_SIMS  ?= sim
 
