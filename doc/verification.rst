@@ -45,36 +45,45 @@ every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     49     both builds, end to end against the model, with the
+top-level cases     51     both builds, end to end against the model, with the
                            measured figures of the README
-top-level, further  54     the same cases on seed 2 (``<case>_seed2``), and
+top-level, further  55     the same cases on seed 2 (``<case>_seed2``), and
 seeds                      the cases that failed on seeds 3 and 5
-front end           6      conditioner bit-exact, every chirp flag case, the
+front end           8      conditioner bit-exact, every chirp flag case, the
                            chirp-buffer pool and its overrun, chirps after an
                            ENABLE end, stray records before an open, table
                            banks around a chirp pulse
-FFT engine          19     every size, both directions, both modes, blocks of
-                           mixed sizes back to back at the minimal gap
+FFT engine          24     every size, both directions, both modes, blocks of
+                           mixed sizes back to back at the minimal gap, and
+                           the Doppler sizes 16 to 512 against NumPy
 rotation units      10     sine and cosine, compensator, deskew, window, bins
 control             4      registers, queues, output DMA with memory stalls
-mitigation and      14     review cases, wrap with a burst, saturation, SNR,
+mitigation and      15     review cases, wrap with a burst, saturation, SNR,
 reference                  weak bursts, anchor means, the extractor cases
                            again on seed 2
-estimator           11     fits, host table reads, every rejection cause,
+estimator           15     fits, host table reads, every rejection cause,
                            stale, tags, fit identity across its wrap, banks
                            without a basis,
                            unfitted chirps at the highest rate
 primitives          3      FIFO, skid, every RAM tiling
+frame top-level     69     33 cases of the frame processor, both builds unless
+                           named large, random jobs on three seeds, against
+                           the frame model (Harar-RSP Frame Processor Test
+                           Plan)
+system              2      ``hrs_top`` and ``hrs_frame_top`` on one memory,
+                           small and large, against both models
+frame units         21     registers, job sequencer, both together, cube
+                           fetch and writer, corner turn, cell buffer
+frame memory model  1      the frame testbench's AXI4 memory against a byte
+                           reference
 ==================  =====  ====================================================
 
 Six tests are listed as known failing in ``dv/known_failing.txt``,
 each with its reason. They run, and their failure does not fail
 ``make test``. top_linearization_wide and top_interference miss a figure of
 merit on seed 1. The other four are their runs on seeds 2 and 3
-(section 2.2). Every other run passed in the last full ``make test``,
-which was run before the further seeds were declared (184 runs on the two
-simulators), and every other run of the further seeds passed in the run of
-section 2.3.
+(section 2.2). Every other run, 540 on the two simulators, passed in the
+clean-clone ``.ci/run`` of this tree.
 
 2.1 Seeds
 ---------
@@ -489,25 +498,25 @@ when an exclusion matches nothing. A failing run of a test listed in
 ``dv/known_failing.txt`` that leaves no coverage file, because it stopped
 early or its pre-step failed, is listed in the report as not merged and does
 not fail the target. Cover points count only hits under the top-level
-testbench ``hrs_tb_top``, while lines and branches count every test.
+testbench of their plan, ``hrs_tb_top`` for the range processor's test plan
+and ``hrs_frame_tb_top`` for the frame processor's, while lines and
+branches count every test.
 
 The figures below were measured by ``make coverage-report`` on the runs of
-``make test COVERAGE=1`` in a clean-clone ``.ci/run``, over 146 tests with
-every unit in ``hrs_top``. Eight of the runs are known failing. The six that
-miss a figure of merit finish their simulation and are merged, and the two
-seeds of top_est_wrap_burst whose pre-step then failed left no file and
-were not merged. Those two runs pass since the extractor change of section
-2.2, and the figures have not been measured again since. The coverage builds compile at -O1, because the instrumented large
-testbench took over 45 minutes at the default level.
+``make test COVERAGE=1`` in a clean-clone ``.ci/run``, over the 278
+declared tests of both processors. Six of the runs are known failing. They
+miss a figure of merit, finish their simulation and are merged. The
+coverage builds compile at -O1, because the instrumented large testbench
+took over 45 minutes at the default level.
 
 .. table:: Coverage of the design
 
    ======================  ===============  ==========  ========
    Measure                 Hit / total      Measured    Target
    ======================  ===============  ==========  ========
-   lines                   3980 / 4008      99.3 %      90 %
-   branch arms             1683 / 1703      98.8 %      90 %
-   test plan cover points  18 / 18          100 %       18 / 18
+   lines                   5591 / 5617      99.5 %      90 %
+   branch arms             2313 / 2334      99.1 %      90 %
+   test plan cover points  31 / 31          100 %       31 / 31
    ======================  ===============  ==========  ========
 
 The least-covered files are listed in the table below, lines and branch arms
@@ -522,10 +531,10 @@ taken together.
    ``hrs_cordic_vec.sv``         93.1 %
    ``hrs_mit_repair.sv``         95.3 %
    ``hrs_est_coef.sv``           96.6 %
-   ``hrs_est_decide.sv``         99.0 %
-   ``hrs_chirp_buffer.sv``       99.2 %
+   ``hrs_chirp_buffer_entries``  98.7 %
+   ``hrs_chirp_buffer_write``    99.1 %
    ``hrs_chirp_timing.sv``       99.3 %
-   ``hrs_mit_detect.sv``         99.7 %
+   ``hrs_frame_job.sv``          99.5 %
    ============================  ==========
 
 Every cover point of the test plan was met. The beat held by ``tready``

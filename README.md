@@ -1,16 +1,24 @@
 # Harar-RSP
 
-Harar-RSP is an FMCW radar range-processing block in SystemVerilog. It takes
-up to four transceiver streams of 16-bit complex samples, corrects every chirp
-for the synthesizer's phase error in three steps (time-domain rotation,
-frequency-domain deskew, second rotation), and writes windowed range spectra
-to memory over a 256-bit AXI4 write port. It runs on one clock at 320 MHz and
-targets ASAP7.
+Harar-RSP is FMCW radar signal-processing IP in SystemVerilog, made of two
+blocks on one 320 MHz clock for ASAP7.
 
-This is release 1.0. The release sign-off and what it did not cover are
-listed under "Release sign-off" below.
+- The range processor, `hrs_top`, takes up to four transceiver streams of
+  16-bit complex samples, corrects every chirp for the synthesizer's phase
+  error in three steps (time-domain rotation, frequency-domain deskew,
+  second rotation), and writes windowed range spectra to memory over a
+  256-bit AXI4 write port. It was released as 1.0, and this tree adds the
+  follow-ups listed in its features and results.
+- The frame processor, `hrs_frame_top`, reads each frame's range cube back
+  over its own 256-bit AXI4 read port, turns it on chip, runs the Doppler
+  FFT and writes the range-Doppler cube and a power map over its own AXI4
+  write port. This tree holds its first feature, plain jobs (one
+  transmitter slot). TDM and DDMA demodulation, its layout and its release
+  sign-off are not built yet (known issues).
 
-## Block diagram
+## Block diagrams
+
+The range processor:
 
 ```
  AXIS x4 ──> ingest ──> conditioner ──> chirp buffer (pool) ───────┐
@@ -20,9 +28,25 @@ listed under "Release sign-off" below.
    step 1 rotation ──> FFT A ──> deskew ──> FFT B (inverse) ──> step 3 rotation
      ──> window ──> FFT C (range) ──> bin select ──> output DMA ──> AXI4
  APB4 ──> registers (shadows, profiles, tables, queues, error log, irq)
+ output DMA ──> frame_done_valid, frame_done_number; reset ──> active
+```
+
+The frame processor:
+
+```
+ APB4 ──> registers (job queue, completion queue, error log, window banks, irq)
+ hrs_top frame_done, active ──> job sequencer (checks, start rule, chirp tables)
+ job sequencer ──> cube fetch (AXI4 AR/R: chirp headers, then tiles)
+   ──> corner turn (two tile halves: align, bin peak, block-order read,
+       zero fill, normalize, Doppler window)
+   ──> Doppler FFT (16 to 512 points, fixed scaling)
+   ──> cell buffer (two row halves: row peak, power sums, row header)
+   ──> cube writer (AXI4 AW/W/B: row headers, cells, power rows)
 ```
 
 ## Features
+
+Range processor:
 
 - Two builds from one source: 16 channels, 4 streams, 2 samples per clock
   and FFTs up to 2,048 points, or 4 channels, 1 stream, 1 sample per clock
@@ -65,6 +89,38 @@ listed under "Release sign-off" below.
   datasheet, and every lost record, completion or refused frame is counted.
   C register header in `sw/hrs_regs.h`.
 
+Frame processor:
+
+- Two builds from one source: 16 channels at two samples per clock, or 4
+  channels at one, both with Doppler sizes 16 to 512 and chirp counts up to
+  512.
+- A four-entry job queue of host jobs that name the cube, the chirps they
+  expect (profile, LOG2N, S, BIN_FIRST), the bins (an offset that is a
+  multiple of 4 and a count up to 2,048), the Doppler size and window bank,
+  and the output regions. Illegal jobs are rejected with their causes and
+  make no memory access.
+- WAIT jobs started by the range processor's completion strobe, compared as
+  serial numbers across the wrap, with the last number cleared by either
+  block's reset, and a flush with FLUSHED completions.
+- A header pass that uses only chirps whose header equals the job's, so a
+  chirp-length change or a dropped chirp reads as missing, never mixed in,
+  with a chirp table for each of two jobs in flight.
+- A frame exponent from every used chirp's output exponent and PEAK_BITS,
+  24-bit tile words aligned to it, a per-bin normalization and an 18-bit
+  Doppler window.
+- On-chip corner turn in two tile halves, read in block order at the FFT's
+  rate, every tile word read exactly once (asserted, and proved at a small
+  size).
+- The range FFT engine in fixed mode as the Doppler FFT, 32-bit cells on a
+  row exponent, and a 32-bit power word per cell that cannot overflow.
+- AXI4 reads with one ID, bursts of up to 16 beats that never cross 4 KB,
+  up to 64 outstanding and RREADY always high; AXI4 writes with the range
+  processor's rules. Error responses are counted, logged and reported in
+  the completion record.
+- APB4 registers, completion queue, 16-entry error log, counters, two
+  window banks refused while in use, and a level interrupt. C register
+  header in `sw/hrs_frame_regs.h`.
+
 ## Using it
 
 | command | what it does |
@@ -86,15 +142,20 @@ listed under "Release sign-off" below.
 The test command is `make test`; `.ci/run` installs what it needs and runs
 lint, elab, the mutants, the proofs, the tests with coverage counted, and the
 coverage report. The tools behind each step and their
-versions are described in `tools/`. The documents are in `doc/`: the interface datasheet
-(ports, registers, memory layout), the numeric format, the architecture, the
-unit designs, the design review and the test plan.
+versions are described in `tools/`. The documents are in `doc/`: for the range processor the
+interface datasheet (ports, registers, memory layout), the numeric format,
+the architecture, the unit designs and the test plan; for the frame
+processor its interface datasheet, its design with the unit boundaries, the
+unit designs and its test plan; and the design review and the synthesis
+and timing sheet of both. The register headers are `sw/hrs_regs.h` and
+`sw/hrs_frame_regs.h`.
 
 ## Measured results
 
 Each figure below was measured by the make target in its row, on seed 1. The
 top-level cases run on the large build unless named small, in both
-simulators, and both gave the same figures.
+simulators, and both gave the same figures. The range processor's figures
+come first.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -119,21 +180,24 @@ simulators, and both gave the same figures.
 | peak sidelobe change, 100 MHz sweep, S = 896 of N = 1,024, window zero from S on, host-seeded coefficients | <= 1 dB | 0.021 dB | `make test TESTS=top_linearization_padded` |
 | integrated sidelobe change, same | <= 1 dB | 0.025 dB | `make test TESTS=top_linearization_padded` |
 | peak position error, same | <= 0.05 bin | 0.0001 bin | `make test TESTS=top_linearization_padded` |
+| peak sidelobe change against an ideal chirp, reference bursts of 0.2, 0.5 and 0.9 of its amplitude on 5% of the chirp, recommended and reset fit limits, 100 MHz sweep over S = 768 of N = 1,024 (uncorrected 2.201 dB) | <= 1 dB | 0.186 dB | `make test TESTS=top_est_weak_burst` |
+| integrated sidelobe change, same | <= 1 dB | 0.040 dB | `make test TESTS=top_est_weak_burst` |
+| peak position error, same (uncorrected 0.181 bin) | <= 0.05 bin | 0.0016 bin | `make test TESTS=top_est_weak_burst` |
 | SNR loss of targets at 10 to 30 dB clean SNR, bursts from the noise to full scale on up to 5% of each chirp, 16 channels, taper repair | <= 1 dB | 0.83 dB | `make test TESTS=top_robustness` |
 | same, interpolation repair (anchors of 8 samples) | <= 1 dB | 0.74 dB | `make test TESTS=top_robustness` |
 | target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
-| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +54 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +18.4 ps, 0 failing ends | `make synth` |
-| unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines included | all 19 | 17 of 19 (missed: `hrs_regs` setup at WC -86.3 ps, `hrs_chirp_buffer` equivalence undecided) | `make pnr` |
-| mutants killed, of 51 in the table | all but at most two waived | 49 killed, 2 waived (one proved equivalent) | `make mutants` |
-| line coverage of the design RTL, all tests | >= 90% | 99.4% | `make coverage` |
-| branch coverage, same | >= 90% | 98.8% | `make coverage` |
-| test plan cover points hit | all | all | `make coverage` |
-| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts and register queues | all | 340 of 340 (337 unbounded, 3 to depth 24); 18 of 18 cover points reached | `make formal` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +26 ps | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +0.7 ps, 0 failing ends | `make synth` |
+| unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21 | `make pnr` |
+| mutants killed, of 88 in the table, both processors | all but at most two waived | 86 killed, 2 waived (one proved equivalent) | `make mutants` |
+| line coverage of the design RTL of both processors, all tests | >= 90% | 99.5% | `make coverage` |
+| branch coverage, same | >= 90% | 99.1% | `make coverage` |
+| cover points of both test plans hit | all | all 31 (19 and 12) | `make coverage` |
+| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts, register queues, and the corner turn's tile-half ownership and exactly-once reading | all | 351 of 351 (348 unbounded, 3 to depth 24); 21 of 21 cover points reached | `make formal` |
 
-The table below adds the figures of the new top-level cases and of the
-gate-level release steps.
+The table below adds the figures of the range processor's later top-level
+cases and of its gate-level release steps, measured on this tree.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -146,30 +210,51 @@ gate-level release steps.
 | netlist of the large build, three top-level cases (memory stalls and errors, reset in traffic) | exact | exact | `make gate-test GATE_BUILD=large` |
 | control outputs known in reset and after it, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make gate-reset` |
 
+The frame processor's figures are listed below.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| cycles from the start of the throughput job (M = 32, C = 16, R = 1,024, N_D = 32) to its completion, stalls of 20% on every AXI channel, read latency 32 to 128 | <= 439,910 | 273,506 | `make test TESTS=frame_top_throughput` |
+| same job four times, pushed every 439,910 cycles: cycles each, and pushes that found the queue full | <= 439,910, none | 273,427 to 273,550, none | `make test TESTS=frame_top_throughput_queue` |
+| cycles of the short-burst job (M = 512, R = 64), read latency 100 | none stated | 279,632 | `make test TESTS=frame_top_short_bursts` |
+| SQNR of the range-Doppler cube against the float64 model | >= 70 dB | 103.05 dB | `make test TESTS=frame_top_sqnr` |
+| Doppler bin of a tone placed in bin 11 of 64 | bin 11 | bin 11 in every row | `make test TESTS=frame_top_sqnr` |
+| rows, power rows, records and registers against the model, 33 cases, large and small | exact | exact | `make test` (frame_top_*) |
+| `hrs_top` and `hrs_frame_top` on one memory, WAIT jobs started by the completion strobe, against both models | exact | exact | `make test TESTS="system_basic_small system_basic_large"` |
+| worst slack at 3.125 ns, slow corner, `hrs_frame_top` large build, synthesis estimate | >= 0 | +27 ps | `make synth-frame` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +41.4 ps, 0 failing ends | `make synth-frame` |
+
 The synthesis estimate includes wires and the clock tree as the synthesis
 tool predicts them for layout. The ideal-clock report times the same netlist
 with wires by fan-out only (Harar-RSP Synthesis and Timing Sheet, section
 4). The layout figures are those of routed units at both corners (the same
-sheet, section 6).
+sheet, section 6), and the frame processor's synthesis is in section 7.
 
 ## Release sign-off
 
-Release 1.0 was signed off on the tree of this README by the steps below.
+The range processor's release 1.0 was signed off again on this tree by the
+steps below.
 
 | step | ran | result |
 |---|---|---|
-| lint, elab, mutants, formal, tests with coverage | `.ci/run` on a clean clone | passed, figures above |
+| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | passed, figures above |
 | synthesis of the whole large build at the slow corner | `make synth` | met 3.125 ns on both reports |
-| layout of every unit at WC and BC with equivalence of the routed netlist | `make pnr`, 19 unit runs | 17 passed every check, 2 missed one check each (known issues) |
-| equivalence of the routed estimator, mitigation and FFT engines | part of `make pnr` | proved |
+| layout of every unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check |
 | top-level cases on the synthesized netlist | `make gate-test` and `make gate-test GATE_BUILD=large` | 6 of 6 passed |
 | reset from unknown values, control outputs, first access after reset | `make gate-reset`, both builds | passed |
 
-The sign-off did not run these: layout of the whole top or of `hrs_top`'s
-own glue, a routed netlist of the whole top, gate-level runs with delays,
+The unit layouts of the estimator, the output DMA, the chirp buffer, the
+register file, the reference extractor, the reset synchronizer and the
+reference delay line were run on the RTL of this tree or on RTL that is the
+same in those units. The other units' RTL did not change since their rows
+were run, and the FFT engines' netlists were checked to be the same after
+their new size parameter (Harar-RSP Synthesis and Timing Sheet, section
+6.3, gives the tree of each row). The sign-off did not run these: layout of the
+whole top, a routed netlist of the whole top, gate-level runs with delays,
 reset from unknown values of any routed netlist but `hrs_fifo`, a formal
 proof of the estimator's queue bounds, and DRC or LVS beyond the router's
-own checks (the PDK has no other sign-off deck here).
+own checks (the PDK has no other sign-off deck here). The frame processor
+has no release sign-off yet.
 
 ## Known issues
 
@@ -207,10 +292,20 @@ own checks (the PDK has no other sign-off deck here).
   one-step check of the routed unit ended undecided. Its hold is repaired
   to a margin of 50 ps, which inserts about 39,000 hold buffers against
   about 18,000 with the 20 ps margin of the other units.
-- Hold slack at BC is 9 ps on FFT engine C, below the 20 ps repair margin
-  though not negative. The own logic of `hrs_top` (a five-stage delay line)
-  is laid out as `hrs_top_glue`, a copy in `pnr/` that nothing checks
-  against `hrs_top`.
+- Hold slack at BC is 9 ps on FFT engine C, 15 ps on the estimator and the
+  output DMA and 19 ps on the reference delay line, below the 20 ps repair
+  margin though not negative.
+- The unit constraints give the register file's APB outputs a budget of
+  781 ps where the top allows 1,250 ps, so its unit layout times them
+  tighter than the top does. The CPL_POP and ERR_POP pops have a decode of
+  their own that equals the old one for every APB4 transfer with a setup
+  phase. An equivalence check without the APB4 rules found a difference
+  only for inputs that break APB4, and that case was not proved under an
+  APB4 assumption.
+- The small build of the range processor misses 3.125 ns on the ideal-clock
+  report by 894 ps (`make synth-small`, 864 failing ends, worst at a basis
+  table macro's address pin). The small build has no timing target of its
+  own and was not looked into further.
 - The gate-level runs use the synthesis netlist with the cell models'
   timing off. No routed netlist of the whole top exists, and no delays were
   annotated. Only `hrs_fifo` has a routed-netlist reset run.
@@ -278,9 +373,47 @@ own checks (the PDK has no other sign-off deck here).
   for it, and the simulator named sim randomizes the start state of the
   named modules only.
 - CI runs lint, elab, the mutants, the proofs, the tests with coverage and
-  the coverage report in one pass. A clean-clone `.ci/run` took 19.5
-  minutes on eight cores (338 test runs passed, 12 known failing). The release steps
-  (`make pnr`, `make gate-test`, `make gate-reset`) are not part of it.
+  the coverage report in one pass. A clean-clone `.ci/run` took 24.4
+  minutes on eight cores (540 test runs passed, 12 known failing), part of
+  it beside a gate-level run. The release steps
+  (`make pnr`, `make gate-test`, `make gate-reset`, `make synth`,
+  `make synth-frame`) are not part of it.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
   proof run for it. M0055 (reference extractor) is waived as proved
   equivalent by an equivalence proof of the unit against its mutated copy.
+- The frame processor's TDM and DDMA modes are not built. Jobs that ask
+  for them are rejected with cause MODE, and the DDMA band field of the
+  power word is always zero.
+- The frame processor has no release sign-off yet: no unit layout, no
+  equivalence check, no gate-level run and no synthesis of its small
+  build. Its synthesis meets 3.125 ns by +27 ps (estimate) and +41.4 ps
+  (ideal clock), and paths untouched by a change moved by up to 338 ps from
+  one run to the next, so a later change can bring one below zero. The
+  RAM wrapper maps the corner turn's tile halves to 384 macros of 256 by 32
+  bits and the cell buffer's row halves to 128, its least-area tiling.
+- The frame exponent follows the largest kept bin of each chirp, not only
+  the job's bins, so a job far below a near reflector keeps fewer bits (22
+  bits of alignment leave about 15 for bins 40 dB down). No case places a
+  strong bin outside the job's bins, and no case adds thermal noise to a
+  full-scale tone.
+- A range frame with write errors can leave stale bins under a header with
+  the right frame number, which the frame processor cannot see. The host
+  must check the range completion record before using the rows (Frame
+  Processor Interface Datasheet, section 10).
+- Events that meet in one cycle at the frame processor's registers (a job
+  push in the cycle of a start, an interrupt event in the cycle of its
+  clear, a flush in the cycle of a start) cannot be timed from a top-level
+  case, so the unit tests `frame_regs` and `frame_ctrl` show them. Partial
+  APB strobes are tested in `frame_regs` only.
+- The corner turn's proof runs one channel group at N_D = 2, below the
+  datasheet's smallest size, with M of 1 or 2 and four bins, and does not
+  reach the FFT size gap, which its bound checker asserts in simulation.
+  That AXI4 outputs come from flip-flops was read in the RTL and is checked
+  by no run. The frame model's self-tests (`dv/model/test_frame_model.py`)
+  and the range model's are not run by CI.
+- The frame port checker expects `apb_pready`, `m_axi_rready` and
+  `m_axi_bready` from the third edge after reset is released, one edge
+  later than the datasheet's reading.
+- The frame testbenches repeat the port lists and some helper tasks of the
+  range testbench and of each other, as the duplicates tool lists. They
+  were not factored into shared modules.
