@@ -373,9 +373,8 @@ has no release sign-off yet.
   for it, and the simulator named sim randomizes the start state of the
   named modules only.
 - CI runs lint, elab, the mutants, the proofs, the tests with coverage and
-  the coverage report in one pass. A clean-clone `.ci/run` took 24.4
-  minutes on eight cores (540 test runs passed, 12 known failing), part of
-  it beside a gate-level run. The release steps
+  the coverage report in one pass. A clean-clone `.ci/run` took 26.4
+  minutes on eight cores (540 test runs passed, 12 known failing). The release steps
   (`make pnr`, `make gate-test`, `make gate-reset`, `make synth`,
   `make synth-frame`) are not part of it.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
