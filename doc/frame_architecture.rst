@@ -23,7 +23,9 @@ module                 job
 ``hrs_corner_turn``    two tile halves, alignment and bin peak on write, block-order
                        read, zero fill, normalization and Doppler window
 ``hrs_fft``            the range FFT engine in fixed mode, 16 to 512 points
-``hrs_cell_buffer``    two row halves, row peak, cell-order read, power, row header
+``hrs_tdm_rotate``     TDM slot phase rotation of every Doppler bin
+``hrs_cell_buffer``    two row halves, row peak, cell-order read, power, DDMA band
+                       choice, row header
 ``hrs_cube_write``     AXI4 write manager for row headers, cells and power rows
 ``hrs_frame_top``      reset synchronizer and the wiring of the units
 =====================  ==================================================================
@@ -35,8 +37,9 @@ computes its frame exponent. The job sequencer then issues the tiles of the
 job to the cube fetch. The cube fetch reads each tile into a free half of
 the tile buffer, tagging each beat with its chirp, channel, beat and shift,
 and marks the tile complete after its last beat. The corner turn reads a
-complete half one range bin at a time and feeds the Doppler FFT. The cell
-buffer collects each row, and the cube writer writes it. When the cube
+complete half one range bin at a time and feeds the Doppler FFT, whose
+output passes the TDM rotation. The cell buffer collects each row, chooses
+the DDMA bands, and the cube writer writes it. When the cube
 writer has every response of the job's last row, the job sequencer pushes
 the completion record.
 
@@ -46,6 +49,28 @@ The copy travels with every tile, beat, block and output beat, and
 The job sequencer keeps a copy's descriptor fields and tile size constant
 from the job's start, and its frame exponent and missing counts from the
 end of its header pass, until its completion.
+
+1.1 Modes in the units
+----------------------
+
+The modes of the interface datasheet (sections 2.7, 3.5 and 3.6) touch
+the units as listed below. The cube fetch and the cube writer do not
+depend on the mode, because the writer takes each region's beats in
+address order with their ``region_last`` flags.
+
+=====================  ==================================================================
+module                 work of TDM and DDMA
+=====================  ==================================================================
+``hrs_frame_regs``     JOB_SLOTS0 and JOB_SLOTS1 staged and pushed with the job
+``hrs_frame_job``      mode checks, slot-table check, M_s = M / T found without a
+                       divide, ``slot_tx`` and ``slot_chirps`` in ``job_run``
+``hrs_corner_turn``    slot order, chirp n T + t, zero fill past M_s, slot and vgroup
+                       in the sideband
+``hrs_tdm_rotate``     phase of each bin and slot, rotation, pass-through otherwise
+``hrs_cell_buffer``    rows of V_FFT x N_D words written by vgroup, bin powers P[m],
+                       DDMA band choice, N_c cells of V words, power of the written
+                       words, BAND, power row of ceil(N_c / 8) beats
+=====================  ==================================================================
 
 2 Boundaries
 ============
@@ -150,7 +175,10 @@ has read the whole tile and raises ``turn_fetch_half_free`` again.
 
 The Doppler path advances on ``cell_dop_en``, which the cell buffer drives
 low when both row halves are full. The corner turn reads its window table
-through the registers.
+through the registers. ``hrs_tdm_rotate`` sits between the FFT and the cell
+buffer on the same enable, with the same ports on both sides
+(``fft_rotate_*`` in, ``rotate_cell_*`` out), and delays words and
+sideband alike by a fixed number of advances in every mode.
 
 =========================  =====  ==============================  ================================
 signal                     from   type                            meaning
@@ -161,18 +189,26 @@ regs_turn_win_coef         regs   logic [17:0]                    entry, one cyc
 turn_fft_valid             turn   logic                           a sample moves in this advance
 turn_fft_data              turn   [P-1:0][2*W_DIN-1:0]            lane l is channel gP + l, {q, i}
 turn_fft_sb                turn   hrs_dop_sb_t                    block sideband
-fft_cell_valid             fft    logic                           a bin leaves
-fft_cell_data              fft    [P-1:0][2*W_DOUT-1:0]           natural order
-fft_cell_sb                fft    hrs_dop_sb_t                    block sideband
+fft_rotate_valid           fft    logic                           a bin leaves
+fft_rotate_data            fft    [P-1:0][2*W_DOUT-1:0]           natural order
+fft_rotate_sb              fft    hrs_dop_sb_t                    block sideband
+rotate_cell_valid          rot    logic                           a bin leaves, rotated in TDM mode
+rotate_cell_data           rot    [P-1:0][2*W_DOUT-1:0]           natural order
+rotate_cell_sb             rot    hrs_dop_sb_t                    block sideband
 turn_job_lookup_copy       turn   logic                           chirp-table read for zero fill
 turn_job_lookup_chirp      turn   logic [CHIRP_W-1:0]             chirp n
 job_turn_lookup_used       job    logic                           chirp n is used, next cycle
 =========================  =====  ==============================  ================================
 
-The corner turn gives the blocks of one row in group order g = 0 to
-C / P - 1, then the next row. Its sideband carries the bin exponent
-E_f - n_b and whether a read error zeroed data of the row's tile, and the
-FFT adds R_D to the exponent.
+The corner turn gives the blocks of one row in slot order t = 0 to T - 1
+(t = 0 alone in plain and DDMA mode) and within a slot in group order
+g = 0 to C / P - 1, then the next row. Its sideband carries the bin
+exponent E_f - n_b, whether a read error zeroed data of the row's tile,
+the slot t (0 in plain and DDMA mode), ``row_first`` on the row's first
+block, and ``vgroup``, the group of virtual channels that the block's
+lanes fill: SLOT_TX[t] x C / P + g in TDM mode and g otherwise. The FFT
+adds R_D to the exponent. The rotation reads the job's T and LOG2ND from
+``job_run`` by the sideband's copy.
 
 2.5 Cell buffer and cube writer
 -------------------------------

@@ -16,8 +16,9 @@ chirp headers of its frame, then the cube tile by tile over the AXI4 read
 port, turns every tile on chip, runs the Doppler FFT for every range bin and
 channel, and writes one row per range bin and one power row per range bin
 over the AXI4 write port. Its completion record is then pushed into a
-completion queue. This release runs plain jobs (one transmitter slot). TDM
-and DDMA jobs are rejected with cause MODE.
+completion queue. A job is plain (one transmitter), TDM (T transmitters
+in turn, one a chirp) or DDMA (T transmitters on every chirp, each with its
+own phase code), as section 2.6 describes.
 
 1.1 Builds
 ----------
@@ -40,7 +41,7 @@ limit                             large        small
 Doppler size N_D                  16 to 512    16 to 512
 chirps M                          1 to 512     1 to 512
 words per range bin, M x C        8,192        2,048
-words per row, N_D x V            8,192        2,048
+words per row, N_D x V_FFT        8,192        2,048
 tile buffer, words per half       32,768       8,192
 rows R                            1 to 2,048   1 to 2,048
 ================================  ===========  ===========
@@ -139,7 +140,10 @@ LOG2ND            Doppler size N_D = 2^LOG2ND
 OFFSET            first range bin of the job, counted from BIN_FIRST
 R                 range bins (rows) of the job
 MODE              0 plain, 1 TDM, 2 DDMA
-T, LOG2B          transmitter slots and DDMA bands (TDM and DDMA only)
+T, LOG2B          transmitter slots and DDMA bands B = 2^LOG2B (TDM and
+                  DDMA only)
+SLOT_TX           transmitter of each slot t = 0 to 11, 4 bits each (TDM
+                  and DDMA only)
 WIN_BANK          Doppler window bank
 WAIT              start only once the range processor has completed FRAME
 IRQ               raise JOB_DONE when the job completes
@@ -159,22 +163,41 @@ at 2^32.
 ----------
 
 A job is checked when it reaches the head of the queue, before it waits
-for its frame. A job that fails a check is rejected. The checks and their
-cause bits are listed below, where C is the build's channel count and
-V = C in plain mode.
+for its frame. A job that fails a check is rejected. The counts that the
+checks use are listed below, where C is the build's channel count.
+
+=======  ==================  ===========  ===========  ======================
+mode     virtual channels V  V_FFT        cells N_c    chirps per slot M_s
+=======  ==================  ===========  ===========  ======================
+plain    C                   C            N_D          M
+TDM      T x C               T x C        N_D          M / T
+DDMA     T x C               C            W = N_D / B  M
+=======  ==================  ===========  ===========  ======================
+
+V is the number of words in a cell, V_FFT the number of FFT blocks of P
+lanes times P in a row, and N_c the number of cells in a row. The checks
+and their cause bits are listed below.
 
 ====  =============  ============================================================
 bit   cause          the job fails when
 ====  =============  ============================================================
 0     DOPPLER_SIZE   LOG2ND is below 4 or above 9
-1     MODE           MODE is not 0 (TDM and DDMA are not built in this release)
-2     CHIRPS         M = 0, or M > N_D
-3     WORDS          M x C or N_D x V exceeds the words per range bin of the
-                     build (section 1.1)
+1     MODE           MODE = 3
+2     CHIRPS         plain: M = 0 or M > N_D. TDM: M = 0, M not a multiple
+                     of T, or M / T > N_D. DDMA: M differs from N_D
+3     WORDS          M x C or N_D x V_FFT exceeds the words per range bin of
+                     the build (section 1.1)
 4     ROWS           R = 0 or R > 2,048
 5     OFFSET         OFFSET is not a multiple of 4
-6     SLOTS          TDM or DDMA with T outside 1 to 12 or LOG2B above 4
+6     SLOTS          TDM or DDMA: T outside 1 to 12, or one of the entries
+                     SLOT_TX[0] to SLOT_TX[T - 1] is T or more or equals
+                     another of them. DDMA also: LOG2B outside 1 to 4, or
+                     T >= B
 ====  =============  ============================================================
+
+The CHIRPS check of a TDM job is decided only when T is 1 to 12. The
+checks of T, LOG2B and the slot table are not made for plain jobs, whose
+T, LOG2B and SLOT_TX are ignored.
 
 A rejected job makes no memory access. It writes one REJECT record with
 its causes into the error log, adds one to CNT_REJECTED, raises REJECT and
@@ -248,6 +271,12 @@ are all missing makes no read and is complete as soon as it is issued. The
 next job's header pass can overlap the processing of the previous job's
 last tiles.
 
+For each range bin the FFT takes the row's blocks in slot order t = 0 to
+T - 1 (t = 0 alone in plain and DDMA mode) and, within a slot, in channel
+group order g = 0 to C / P - 1. Sample n (0 to N_D - 1) of the block of
+slot t and channel c is taken from chirp k = n T + t in TDM mode and from
+chirp k = n otherwise, and is zero when n >= M_s or chirp k is missing.
+
 The Doppler FFT needs N1 - N2 idle advances between the last sample of a
 block of N1 points and the first sample of a following block of N2 < N1
 points (Harar-RSP FFT Engine, section 4). The first block of a job whose
@@ -260,9 +289,33 @@ gives. The job completes when every write of every row has its response.
 ------------
 
 The Doppler FFT takes P words per clock, so a job takes about
-N_D x V x R / P cycles, plus the header pass, the first tile fill and the
-last row drain. The host must budget for that figure. A job with M < N_D
-pays for the padding, so it can take longer than its frame. The throughput
+N_D x V_FFT x R / P cycles, plus the header pass, the first tile fill and
+the last row drain. The host must budget for that figure. A job with M_s < N_D
+pays for the padding, so it can take longer than its frame.
+
+2.7 Modes
+---------
+
+In TDM mode the transmitters fire in turn, slot t on the chirps k with
+k mod T = t, and the host's slot table gives the transmitter SLOT_TX[t] of
+each slot. Every slot is transformed on its own M_s chirps, so a target
+moving at d Doppler bins gains a phase of 2 pi d t / (N_D T) from slot 0 to
+slot t, which the TDM rotation of section 3.5 removes.
+
+In DDMA mode every transmitter sends on every chirp, and the transmitter
+of code t (0 to T - 1) advances its phase by 2 pi t / B from one chirp to
+the next, so it appears shifted by t W Doppler bins, W = N_D / B. The
+spectrum of a row is cut into B bands of W bins. The T codes of a target
+fill T neighbouring bands, counted circularly, and the E = B - T bands
+after them hold no target. The cell buffer finds the run of E empty bands
+for each output cell and reads every code from its band (section 3.6).
+SLOT_TX[t] is the transmitter of code t.
+
+In both modes the words of slot or code t and channel c form virtual
+channel v = SLOT_TX[t] x C + c, so a cell holds the words of transmitter x
+at v = x C to x C + C - 1 whatever the order of the slots. The host sets
+the table so that the virtual array follows the antenna positions. The reset
+value of the table is SLOT_TX[t] = t. In plain mode v = c. The throughput
 job of section 8 is the budget's reference case.
 
 3 Numerics
@@ -302,10 +355,14 @@ its aligned words over all used chirps and channels of the job, and::
 
     n_b = 22 - bitlen(pk_b)    for 0 < pk_b < 2^22, else 0
 
-Sample n (0 to N_D - 1) of a channel of bin b is::
+Sample n (0 to N_D - 1) of a block of bin b, taken from chirp k as
+section 2.5 gives, is::
 
-    x[n] = rnd((a[n] << n_b) * WIN[n], 17)     for n < M and chirp n used
+    x[n] = rnd((a[k] << n_b) * WIN[n], 17)     for n < M_s and chirp k used
     x[n] = 0                                   otherwise
+
+where a[k] is the aligned word of chirp k of that channel and bin, so
+every slot of a TDM job uses the same normalization and window.
 
 with WIN[n] entry n of the job's window bank, an unsigned 18-bit value with
 1.0 = 2^17. x is 25 bits wide (I and Q).
@@ -326,32 +383,89 @@ saturation is never reached.
 --------------------------
 
 Every word of row b is written as its Doppler FFT output, 32 bits (I and
-Q). The row exponent is::
+Q), after the TDM rotation of section 3.5 in TDM mode and the band choice
+of section 3.6 in DDMA mode. The row exponent is::
 
     E_row = E_f - n_b + 2       when the row peak is above 0, else 0
 
 so a written word X stands for X x 2^E_row in the units of the range
 cube's words times 2^e_k, the same units for every chirp. The row peak is
-the largest absolute component of the row's written words. A row of a job
-whose chirps are all missing is zero with exponent 0.
+the largest absolute component of the row's written words in plain and TDM
+mode, and of every Doppler FFT output of the row, in every band, in DDMA
+mode. A row of a job whose chirps are all missing is zero with exponent 0.
 
-3.5 Power
+3.5 TDM rotation
+----------------
+
+In TDM mode every Doppler FFT output X of slot t and bin d is rotated.
+With d taken as signed, d_s = d for d < N_D / 2 and d_s = d - N_D
+otherwise, the phase in 2^-20 turns and the rotated word are::
+
+    P = rnd(d_s x t x RECIP[T], 4 + LOG2ND) mod 2^20
+    (c, s) = sincos(P)
+    Y_i = sat(rnd(X_i c + X_q s, 16), 32)
+    Y_q = sat(rnd(X_q c - X_i s, 16), 32)
+
+where sincos is the generator of the Harar-RSP Numeric Format, section 3,
+and RECIP[T] = rnd_away(2^24 / T) is taken from the table below. P is
+about 2^20 d_s t / (N_D T), so Y is X turned by exp(-j 2 pi d_s t /
+(N_D T)). Slot 0 is rotated by sincos(0) like the others. Words of plain
+and DDMA jobs pass unchanged. The magnitude of a Doppler FFT output is
+below 2^30.5, so the saturation is never reached.
+
+===  ==========  ===  ==========  ===  ==========  ===  ==========
+T    RECIP[T]    T    RECIP[T]    T    RECIP[T]    T    RECIP[T]
+===  ==========  ===  ==========  ===  ==========  ===  ==========
+1    16,777,216  4    4,194,304   7    2,396,745   10   1,677,722
+2    8,388,608   5    3,355,443   8    2,097,152   11   1,525,201
+3    5,592,405   6    2,796,203   9    1,864,135   12   1,398,101
+===  ==========  ===  ==========  ===  ==========  ===  ==========
+
+3.6 DDMA band choice
+--------------------
+
+In DDMA mode a row holds the Doppler FFT output X_c[m] of every channel c
+and bin m = 0 to N_D - 1. The bin power and the power of a run of E bands
+starting at band s are, for each output cell d = 0 to W - 1::
+
+    P[m]    = sum over c of (X_c,i[m]^2 + X_c,q[m]^2)
+    Q_d(s)  = sum over e = 0 to E - 1 of P[d + ((s + e) mod B) W]
+
+both exact. The start s* is the smallest s in 0 to B - 1 at which Q_d(s)
+is smallest, and the band of code 0 is BAND = (s* + E) mod B. Word v =
+SLOT_TX[t] x C + c of cell d is X_c[d + ((BAND + t) mod B) W], for t = 0 to
+T - 1. The cell's unambiguous Doppler bin is d + BAND x W, in the natural
+order of section 4.1.
+
+Equal runs are resolved by the smallest s alone, never by the order of the
+comparisons. A row whose bands hold equal power, such as a zero row or
+noise whose sums happen to tie, therefore takes s* = 0 and BAND = E. Two
+targets of one range bin whose bins differ by a multiple of W share every
+output cell d that they reach. Their codes then fill up to 2T bands, the
+choice above still takes the run of least power, and the cell carries the
+words of the bands after that run, which belong to one target, to the
+other or to both. Targets whose bins differ by other than a multiple of W
+fall into different cells and are separated.
+
+3.7 Power
 ---------
 
-The power of cell d is the exact sum over the row's virtual channels v of
-I_v^2 + Q_v^2 of its written words, S_d < 2^70 for every legal V. It is
-written as a 32-bit word::
+The power of cell d is the exact sum over the cell's V virtual channels of
+I_v^2 + Q_v^2 of its written words, S_d < 2^70 for every legal V. In DDMA
+mode it equals the sum of P[m] over the T chosen bands, that is the sum of
+P[d + bW] over every band b less Q_d(s*). It is written as a 32-bit word::
 
     PE = bitlen(S_d) - 22, PM = S_d >> PE     for S_d >= 2^22
     PE = 0,                PM = S_d           otherwise
 
-with PE in bits 31:26, PM in bits 25:4 and BAND in bits 3:0 (0 in plain
-mode). The power is PM x 2^PE x 2^(2 E_row) in the units of section 3.4,
-so within a row the words compare as unsigned integers after a shift right
-by 4, and rows on different exponents compare after 2(E_row1 - E_row2) is
-added to PE. No legal V or full-scale row can overflow the word.
+with PE in bits 31:26, PM in bits 25:4 and BAND in bits 3:0 (BAND of
+section 3.6 in DDMA mode, 0 otherwise). The power is PM x 2^PE x
+2^(2 E_row) in the units of section 3.4, so within a row the words compare
+as unsigned integers after a shift right by 4, and rows on different
+exponents compare after 2(E_row1 - E_row2) is added to PE. No legal V or
+full-scale row can overflow the word.
 
-3.6 Rounding points
+3.8 Rounding points
 -------------------
 
 The rounding points of the Doppler path are listed below, each with its
@@ -366,12 +480,15 @@ alignment (3.1)             rnd to the tile LSB              about -140 dB
 window (3.2)                rnd by 17 bits                   about -140 dB
 FFT twiddles                each twiddle product, 4 stages   about -134 dB
 FFT output (3.3)            rnd by R_D = 2 bits              below -150 dB
+TDM rotation (3.5)          18-bit sine and cosine, rnd by   about -100 dB
+                            16 bits
 ==========================  ===============================  ==================
 
 The alignment noise of a range bin rises by its distance below the frame
 exponent's peak, so a bin 40 dB below the loudest kept bin of its chirps
 keeps about 100 dB. The case frame_top_sqnr measures the whole path against
-the float64 model.
+the float64 model, and frame_top_tdm_sqnr and frame_top_ddma_sqnr do so in
+TDM and DDMA mode.
 
 4 Output Memory
 ===============
@@ -380,11 +497,14 @@ the float64 model.
 --------
 
 Row r of a job is written at A = ROW_BASE + r x ROW_STRIDE: a 32-byte
-header, then the cells. Cell d (Doppler bin d, natural FFT order, bins
-N_D / 2 and above standing for negative frequencies) is at A + 32 + 8 V d,
-and its word for virtual channel v at 8 v from there, with I in the low 32
-bits and Q in the high 32 bits, both signed and little-endian. In plain
-mode v = c. A row occupies 32 + 8 V N_D bytes.
+header, then the N_c cells of section 2.2. Cell d is at A + 32 + 8 V d,
+and its word for virtual channel v (section 2.7) at 8 v from there, with I
+in the low 32 bits and Q in the high 32 bits, both signed and
+little-endian. A row occupies 32 + 8 V N_c bytes. In plain and TDM mode
+cell d is Doppler bin d in natural FFT order, bins N_D / 2 and above
+standing for negative frequencies. In DDMA mode cell d is the output cell
+of section 3.6, whose unambiguous Doppler bin is d + BAND x W with BAND
+from its power word.
 
 The row header is eight 32-bit words, word w at byte 4w. Reserved bits are
 zero.
@@ -399,8 +519,8 @@ word   bits         field
 3      7:0          row exponent E_row, signed
 3      11:8         LOG2ND
 3      13:12        mode
-3      19:16        T
-3      22:20        LOG2B
+3      19:16        T, as the job gives it in every mode
+3      22:20        LOG2B, as the job gives it in every mode
 4      31:0         row peak
 5      15:0         chirps missing in the job
 6      0            a read error zeroed data of this row
@@ -412,7 +532,10 @@ word   bits         field
 --------------
 
 Power row r is written at POWER_BASE + r x POWER_STRIDE, one 32-bit power
-word per cell (section 3.5), cell d at byte 4d, so it occupies 4 N_D bytes.
+word per cell (section 3.7), cell d at byte 4d. It occupies
+32 x ceil(N_c / 8) bytes, because it is written in whole beats, and the
+words past cell N_c - 1 in its last beat are zero. Only a DDMA row with
+W < 8 has such words.
 
 4.3 Write rules
 ---------------
@@ -518,6 +641,10 @@ offset   name              type  reset       fields
 0x068    JOB_POWER_BASE    RW    0x0         POWER_BASE
 0x06C    JOB_POWER_STRIDE  RW    0x0         POWER_STRIDE
 0x070    JOB_PUSH          WO    --          15:0 ID; pushes the staged job
+0x074    JOB_SLOTS0        RW    0x76543210  SLOT_TX[t] in bits 4t + 3:4t,
+                                             t = 0 to 7
+0x078    JOB_SLOTS1        RW    0x0000BA98  SLOT_TX[8 + i] in bits
+                                             4i + 3:4i, i = 0 to 3
 0x080    CPL_JOB           RO    0x0         15:0 ID, 17:16 STATUS,
                                              31:24 CAUSE
 0x084    CPL_FRAME         RO    0x0         FRAME
@@ -618,6 +745,12 @@ words through the FFT at two a clock in 262,144 cycles and must complete
 within 439,910 cycles of its start with random stalls on every AXI channel
 and a read latency of 32 to 128 cycles. Four such jobs back to back never
 fill the job queue when the host pushes one every 439,910 cycles.
+
+Under the same stalls and latency, the TDM job of the same channels and
+bins (M = 64, T = 4, N_D = 16, V_FFT = 64) passes 1,048,576 words in
+524,288 cycles and must complete within its frame's 879,821 cycles, and the
+DDMA job (M = N_D = 32, T = 4, B = 8, V_FFT = 16) passes 524,288 words in
+262,144 cycles and must complete within 439,910 cycles.
 
 9 Reset
 =======

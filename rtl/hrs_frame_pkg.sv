@@ -15,6 +15,8 @@ package hrs_frame_pkg;
   localparam int MAX_CHIRPS = 512;
   localparam int MAX_ROWS = 2048;
   localparam int MAX_SLOTS = 12;
+  localparam int LOG2B_MIN = 1;  // DDMA bands B = 2 to 16
+  localparam int LOG2B_MAX = 4;
   localparam int MAX_TILE_BINS = 64;
   // Tile half and row half, words per receive channel of the build
   localparam int TILE_WORDS_PER_CHANNEL = 2048;
@@ -32,6 +34,7 @@ package hrs_frame_pkg;
   localparam int ROW_COUNT_W = 12;  // R, 1 to 2048
   localparam int BIN_W = 11;  // range bin index
   localparam int SLOT_COUNT_W = 4;
+  localparam int TX_W = 4;  // slot or transmitter index, 0 to 11
   localparam int VGROUP_W = 7;  // virtual-channel group, V / P up to 96
   localparam int TILE_BINS_W = $clog2(MAX_TILE_BINS + 1);
   localparam int TILE_BEAT_W = $clog2(MAX_TILE_BINS / 4);
@@ -104,6 +107,7 @@ package hrs_frame_pkg;
     logic                     win_bank;
     logic                     wait_frame;      // WAIT
     logic                     irq;
+    logic [MAX_SLOTS-1:0][TX_W-1:0] slot_tx; // transmitter of each slot
     logic [31:0]              row_base;
     logic [31:0]              row_stride;
     logic [31:0]              power_base;
@@ -113,12 +117,12 @@ package hrs_frame_pkg;
   // Rejection causes, one bit each
   typedef enum int unsigned {
     REJ_DOPPLER_SIZE = 0,  // N_D outside 16 to 512
-    REJ_MODE         = 1,  // mode not supported
+    REJ_MODE         = 1,  // MODE = 3
     REJ_CHIRPS       = 2,  // M against N_D and T
-    REJ_WORDS        = 3,  // M x C or N_D x V over the build
+    REJ_WORDS        = 3,  // M x C or N_D x V_FFT over the build
     REJ_ROWS         = 4,  // R = 0 or above 2,048
     REJ_OFFSET       = 5,  // bin offset not a multiple of 4
-    REJ_SLOTS        = 6   // T or LOG2B out of range, TDM and DDMA
+    REJ_SLOTS        = 6   // T, LOG2B or slot table, TDM and DDMA
   } hrs_job_reject_e;
 
   localparam int JOB_REJ_W = 8;
@@ -136,11 +140,13 @@ package hrs_frame_pkg;
     logic [BIN_W-1:0]         bin_offset;
     logic [BIN_W-1:0]         bin_first;
     logic [CHIRP_COUNT_W-1:0] chirps;
+    logic [CHIRP_COUNT_W-1:0] slot_chirps;     // M_s, M / T in TDM, else M
     logic [ND_LOG2_W-1:0]     log2nd;
     hrs_job_mode_e            mode;
     logic [SLOT_COUNT_W-1:0]  slots;
     logic [2:0]               log2b;
     logic                     win_bank;
+    logic [MAX_SLOTS-1:0][TX_W-1:0] slot_tx; // transmitter of each slot
     logic [ROW_COUNT_W-1:0]   rows;
     logic [TILE_BINS_W-1:0]   tile_bins;       // G
     logic signed [W_FEXP-1:0] frame_exp;       // E_f
@@ -178,12 +184,14 @@ package hrs_frame_pkg;
   typedef struct packed {
     logic                     first;
     logic                     last;
+    logic                     row_first;       // first block of the row
     logic                     row_last;        // last block of the row
     logic                     job_last;        // a block of the job's last row
     logic                     read_error;      // the row's tile had a read error
     logic [COPY_W-1:0]        copy;
     logic [ROW_W-1:0]         row;
-    logic [VGROUP_W-1:0]      vgroup;
+    logic [VGROUP_W-1:0]      vgroup;          // TX[t] C / P + g in TDM
+    logic [TX_W-1:0]          slot;            // TDM slot t, else 0
     logic [ND_LOG2_W-1:0]     log2n;
     logic signed [W_FEXP-1:0] exponent;        // bin exponent
   } hrs_dop_sb_t;
