@@ -72,6 +72,15 @@ module                 work of TDM and DDMA
                        words, BAND, power row of ceil(N_c / 8) beats
 =====================  ==================================================================
 
+Two rules follow from the modes. A row is framed by ``row_first`` and
+``row_last`` of the sideband, never by the channel group, because a TDM
+row has T x C / P blocks and its first block need not carry vgroup 0. The
+bin powers P[m] of a finished DDMA row, and its BAND of every cell, are
+kept with the row's half until the half is read, because the next row
+starts to sum its own powers into the accumulator while the band choice of
+the finished row still needs every P[m]. A half is complete when its band
+choice and power row are done.
+
 2 Boundaries
 ============
 
@@ -178,7 +187,8 @@ low when both row halves are full. The corner turn reads its window table
 through the registers. ``hrs_tdm_rotate`` sits between the FFT and the cell
 buffer on the same enable, with the same ports on both sides
 (``fft_rotate_*`` in, ``rotate_cell_*`` out), and delays words and
-sideband alike by a fixed number of advances in every mode.
+sideband alike by a fixed number of advances in every mode. It rotates
+only when the job's MODE is TDM and passes words unchanged otherwise.
 
 =========================  =====  ==============================  ================================
 signal                     from   type                            meaning
@@ -204,10 +214,12 @@ The corner turn gives the blocks of one row in slot order t = 0 to T - 1
 (t = 0 alone in plain and DDMA mode) and within a slot in group order
 g = 0 to C / P - 1, then the next row. Its sideband carries the bin
 exponent E_f - n_b, whether a read error zeroed data of the row's tile,
-the slot t (0 in plain and DDMA mode), ``row_first`` on the row's first
-block, and ``vgroup``, the group of virtual channels that the block's
-lanes fill: SLOT_TX[t] x C / P + g in TDM mode and g otherwise. The FFT
-adds R_D to the exponent. The rotation reads the job's T and LOG2ND from
+the slot t (0 in plain and DDMA mode), ``row_first`` on the block of
+t = 0 and g = 0, ``row_last`` on the block of t = T - 1 (0 in plain and
+DDMA mode) and g = C / P - 1, and ``vgroup``, the group of virtual
+channels that the block's lanes fill: SLOT_TX[t] x C / P + g in TDM mode
+and g otherwise, 7 bits wide. A row has V_FFT / P blocks. The FFT adds R_D
+to the exponent. The rotation reads the job's MODE, T and LOG2ND from
 ``job_run`` by the sideband's copy.
 
 2.5 Cell buffer and cube writer

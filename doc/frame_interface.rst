@@ -195,9 +195,10 @@ bit   cause          the job fails when
                      T >= B
 ====  =============  ============================================================
 
-The CHIRPS check of a TDM job is decided only when T is 1 to 12. The
-checks of T, LOG2B and the slot table are not made for plain jobs, whose
-T, LOG2B and SLOT_TX are ignored.
+A TDM job with T outside 1 to 12 sets CHIRPS only when M = 0. WORDS takes
+V_FFT = T x C with T as written, 0 to 15. The checks of T, LOG2B and the
+slot table are not made for plain jobs, whose T, LOG2B and SLOT_TX are
+ignored.
 
 A rejected job makes no memory access. It writes one REJECT record with
 its causes into the error log, adds one to CNT_REJECTED, raises REJECT and
@@ -361,11 +362,10 @@ section 2.5 gives, is::
     x[n] = rnd((a[k] << n_b) * WIN[n], 17)     for n < M_s and chirp k used
     x[n] = 0                                   otherwise
 
-where a[k] is the aligned word of chirp k of that channel and bin, so
-every slot of a TDM job uses the same normalization and window.
-
-with WIN[n] entry n of the job's window bank, an unsigned 18-bit value with
-1.0 = 2^17. x is 25 bits wide (I and Q).
+where a[k] is the aligned word of chirp k of that channel and bin and
+WIN[n] is entry n of the job's window bank, an unsigned 18-bit value with
+1.0 = 2^17. x is 25 bits wide (I and Q). Every slot of a TDM job uses the
+same normalization and window.
 
 3.3 Doppler FFT
 ---------------
@@ -488,7 +488,11 @@ The alignment noise of a range bin rises by its distance below the frame
 exponent's peak, so a bin 40 dB below the loudest kept bin of its chirps
 keeps about 100 dB. The case frame_top_sqnr measures the whole path against
 the float64 model, and frame_top_tdm_sqnr and frame_top_ddma_sqnr do so in
-TDM and DDMA mode.
+TDM and DDMA mode. The band choice of section 3.6 is a decision, and a
+float64 sum can choose another band than the exact sum where two runs
+nearly tie, which moves whole words. The float64 model of a DDMA job
+therefore takes BAND from the exact sums and computes the words in
+float64, so the SQNR measures the data path.
 
 4 Output Memory
 ===============
