@@ -37,6 +37,8 @@ $(call frame_case,frame_top_two_jobs,$(FRAME_TIMEOUT))
 # Numerics
 $(call frame_case,frame_top_sqnr,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_power_full,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_near_reflector,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_thermal,$(FRAME_TIMEOUT))
 
 # Missing chirps and rejected jobs
 $(call frame_case,frame_top_missing,$(FRAME_TIMEOUT))

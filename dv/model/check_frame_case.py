@@ -394,11 +394,14 @@ class Checker:
                     ref = F.float_rows(res.job, self.build, F.memory_from_beats(self.init),
                                        window, res.used)
                     got = cells * 2.0 ** exps[:, None, None]
-                    noise = np.sum(np.abs(got - ref) ** 2)
-                    signal = np.sum(np.abs(ref) ** 2)
+                    rows = spec.get("rows", slice(None))
+                    noise = np.sum(np.abs(got[rows] - ref[rows]) ** 2)
+                    signal = np.sum(np.abs(ref[rows]) ** 2)
                     value = 10 * np.log10(signal / noise) if noise > 0 else float("inf")
-                    self.figure(name, round(float(value), 2), f">= {spec['target']}",
-                                value >= spec["target"], " dB")
+                    target = spec["target"]
+                    self.figure(name, round(float(value), 2),
+                                f">= {target}" if target is not None else "reported",
+                                target is None or value >= target, " dB")
                 else:
                     values = F.power_value(power)
                     bins = np.argmax(values, axis=1)

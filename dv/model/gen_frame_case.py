@@ -224,6 +224,90 @@ def frame_power_full(name, seed, build):
     return case
 
 
+SCENE_EXP = -3
+
+
+def scene_words(signal, e_out):
+    """Words of a complex scene (M, C, count) on per-chirp exponents."""
+    scale = 2.0 ** -np.asarray(e_out)[:, None, None]
+    limit = 2.0 ** 31 - 1
+    data_i = np.clip(np.round(signal.real * scale), -limit - 1, limit).astype(np.int64)
+    data_q = np.clip(np.round(signal.imag * scale), -limit - 1, limit).astype(np.int64)
+    return data_i, data_q, np.asarray(e_out)
+
+
+def reflector_scene(rng, chirps, channels, count, doppler_size, job_bins, reflector, above_db):
+    """Doppler tone over every kept bin, a reflector above_db over the job's strongest bin."""
+    k = np.arange(chirps)[:, None, None]
+    c = np.arange(channels)[None, :, None]
+    i = np.arange(count)[None, None, :]
+    profile = (0.6 + 0.4 * np.cos(2 * np.pi * i / 17.0)) * np.ones((chirps, channels, 1))
+    signal = profile * np.exp(2j * np.pi * (11 * k / doppler_size + 0.013 * i + 0.37 * c))
+    strongest = np.abs(signal[:, :, job_bins[0]:job_bins[1]]).max()
+    amplitude = strongest * 10.0 ** (above_db / 20.0)
+    echo = amplitude * np.exp(2j * np.pi * (3 * k / doppler_size + 0.61 * c))
+    for b, weight in ((reflector - 1, 0.5), (reflector, 1.0), (reflector + 1, 0.5)):
+        signal[:, :, b] += weight * echo[:, :, 0]
+
+    # Burst-hit chirps leave the range processor up to 8 exponents above the rest
+    e_out = np.full(chirps, SCENE_EXP)
+    hit = rng.choice(chirps, 8, replace=False)
+    e_out[hit] += rng.permutation(np.arange(1, 9))
+    return scene_words(signal * 2.0 ** (29.5 + SCENE_EXP) / amplitude, e_out)
+
+
+def frame_near_reflector(name, seed, build):
+    """Reflectors 40 dB and 60 dB over the job's bins, in kept bins outside them."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    chirps, log2nd, rows = 64, 6, 24
+    plan = [(8, 2, 40.0, CUBE_A, ROWS_A, POWER_A), (4, 30, 60.0, CUBE_B, ROWS_B, POWER_B)]
+    for index, (offset, reflector, above_db, cube, row_base, power_base) in enumerate(plan):
+        count = max(offset + rows, reflector + 2) + 2
+        data = reflector_scene(rng, chirps, case.channels, count, 1 << log2nd,
+                               (offset, offset + rows), reflector, above_db)
+        plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, bin_first=6,
+                  offset=offset, data=data, extra_bins=count - offset - rows, cube=cube,
+                  row_base=row_base, power_base=power_base, win=None if index == 0 else False,
+                  job_id=0x81 + index)
+        case.sync(4 * case.job_time())
+        case.figure(kind="sqnr", job=index, target=70.0,
+                    name=f"reflector_{int(above_db)}db_sqnr_db")
+    case.finish()
+    return case
+
+
+def frame_thermal(name, seed, build):
+    """Complex Gaussian noise in every cell of every channel, with a full-scale tone."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    chirps, log2nd, rows, offset, target = 64, 6, 32, 4, 13
+    count = offset + rows + 4
+    k = np.arange(chirps)[:, None, None]
+    c = np.arange(case.channels)[None, :, None]
+    tone = np.exp(2j * np.pi * (11 * k / (1 << log2nd) + 0.37 * c))
+    signal = np.zeros((chirps, case.channels, count), dtype=np.complex128)
+    for b, weight in ((target - 1, 0.5), (target, 1.0), (target + 1, 0.5)):
+        signal[:, :, offset + b] = weight * tone[:, :, 0]
+
+    # Noise 100 dB below the tone per cell: an ADC at 70 dB SNR and 30 dB of range gain
+    sigma = 10.0 ** (-100 / 20.0) / np.sqrt(2.0)
+    signal += sigma * (rng.standard_normal(signal.shape)
+                       + 1j * rng.standard_normal(signal.shape))
+    e_out = SCENE_EXP + rng.integers(0, 2, chirps)
+    data = scene_words(signal * 0.9 * 2.0 ** (31 + SCENE_EXP), e_out)
+    plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, bin_first=2, offset=offset,
+              data=data, extra_bins=count - offset - rows)
+    case.sync(4 * case.job_time())
+    case.figure(kind="sqnr", job=0, target=70.0, name="sqnr_db")
+    quiet = [r for r in range(rows) if abs(r - target) > 1]
+    case.figure(kind="sqnr", job=0, target=None, rows=quiet, name="noise_rows_sqnr_db")
+    case.finish()
+    return case
+
+
 # ============================================================================
 # Missing chirps
 # ============================================================================
@@ -919,6 +1003,8 @@ CASES = {
     "frame_top_two_jobs": frame_two_jobs,
     "frame_top_sqnr": frame_sqnr,
     "frame_top_power_full": frame_power_full,
+    "frame_top_near_reflector": frame_near_reflector,
+    "frame_top_thermal": frame_thermal,
     "frame_top_missing": frame_missing,
     "frame_top_all_missing": frame_all_missing,
     "frame_top_illegal": frame_illegal,
