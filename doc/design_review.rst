@@ -453,8 +453,8 @@ below before the RTL was written.
      - high
      - The tile word is widened to 24 bits (22 bits of alignment), and the
        limit is stated in the datasheet's numerics.
-     - frame_top_sqnr for the widened path. No case places a strong bin
-       outside the job's bins, listed in the known issues.
+     - frame_top_sqnr for the widened path, frame_top_near_reflector for
+       reflectors 40 dB and 60 dB above the job's bins.
    * - D3
      - A job with N_D = 16 follows one with N_D = 512 with no gap, and the
        FFT's blocks collide.
@@ -473,8 +473,8 @@ below before the RTL was written.
        of a full-scale scene.
      - medium
      - The tile word is 24 bits.
-     - frame_top_sqnr. No case adds thermal noise to a full-scale tone,
-       listed in the known issues.
+     - frame_top_sqnr, frame_top_thermal (thermal noise in every channel
+       under a full-scale tone).
    * - D6
      - A rejected job's record is pushed ahead of a running job's, and two
        records can meet on one push.

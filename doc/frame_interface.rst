@@ -292,7 +292,8 @@ only guards against a header whose PEAK_BITS is too small.
 E_f follows the largest kept bin of every used chirp, not only the job's
 bins. A job whose bins are far weaker than the strongest kept bin of its
 chirps therefore keeps fewer bits. With 22 bits of alignment, bins 40 dB
-below the strongest one still keep about 15 bits.
+below the strongest one still keep about 15 bits. Section 3.7 gives the
+SQNR measured in such scenes.
 
 3.2 Normalization and window
 ----------------------------
@@ -370,8 +371,40 @@ FFT output (3.3)            rnd by R_D = 2 bits              below -150 dB
 
 The alignment noise of a range bin rises by its distance below the frame
 exponent's peak, so a bin 40 dB below the loudest kept bin of its chirps
-keeps about 100 dB. The case frame_top_sqnr measures the whole path against
-the float64 model.
+keeps about 100 dB.
+
+3.7 Measured SQNR
+-----------------
+
+The float64 model of a job starts from the range cube's words as stored,
+each scaled by 2^e_k of its chirp, and applies the ideal window and the
+Doppler FFT. Its difference from the rows is therefore the frame
+processor's own loss, and the rounding of the range processor is not part
+of it. The scenes below are measured over every cell of the job's rows,
+each with ``make test TESTS=<case>`` on both builds, and every figure meets
+the target of 70 dB except the last, which is reported.
+
+========================  ==========  ==========  =============================================
+case                      large       small       scene
+========================  ==========  ==========  =============================================
+frame_top_sqnr            103.05 dB   103.05 dB   Doppler tone on per-chirp exponents
+frame_top_near_reflector  92.62 dB    92.66 dB    reflector 40 dB above the job's strongest bin,
+                                                  in a kept bin outside the job's bins, chirp
+                                                  exponents spread by 8
+frame_top_near_reflector  72.63 dB    72.68 dB    the same reflector 60 dB above
+frame_top_thermal         103.04 dB   103.03 dB   full-scale tone over complex Gaussian noise
+                                                  100 dB below it per cell, in every channel
+frame_top_thermal         39.26 dB    39.31 dB    rows of that scene that hold only the noise
+========================  ==========  ==========  =============================================
+
+The reflector scenes lie about 7 dB below the estimate of section 3.6,
+because the job's bins average 3.5 dB below their strongest bin and the
+reflector's largest component sits 3 dB below 2^L. At 60 dB the job keeps
+about 12 bits and is within 3 dB of the target, so a job whose bins lie
+much further below the strongest kept bin of its chirps misses 70 dB,
+whatever its own bins hold, because PEAK_BITS covers every kept bin. In the
+noise scene the rounding stays about 39 dB below the noise of the rows
+without the tone, so it raises their noise floor by less than 0.001 dB.
 
 4 Output Memory
 ===============

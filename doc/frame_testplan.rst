@@ -45,6 +45,10 @@ frame_top_r1, _rows_max         R = 1 and R = 2,048
 frame_top_two_jobs              two jobs in flight, both window banks
 frame_top_sqnr                  SQNR against the float64 model, a Doppler tone in its bin
 frame_top_power_full            full-scale cells in every channel, power past 2^32
+frame_top_near_reflector        SQNR of jobs 40 dB and 60 dB below a reflector in a kept
+                                bin outside their bins, chirp exponents spread by 8
+frame_top_thermal               SQNR of a full-scale tone over complex Gaussian noise in
+                                every channel, and of the rows that hold only the noise
 frame_top_missing               every missing-chirp condition, chirp-length changes (N
                                 changed, S alone changed), an overlapping header pass
 frame_top_all_missing           every chirp missing, zero rows and no tile read
@@ -78,8 +82,8 @@ system_basic_small, _large      ``hrs_top`` and ``hrs_frame_top`` on one memory,
 3 Targets
 =========
 
-The figures measured against a target are listed below. The README gives
-their values.
+The figures the cases measure are listed below with their targets. The
+README gives their values.
 
 ==========================================  =============================  ==============
 figure                                      case                           target
@@ -87,6 +91,9 @@ figure                                      case                           targe
 cycles from the job's start to completion   frame_top_throughput           439,910
 jobs queued at each push, four jobs         frame_top_throughput_queue     below 4
 SQNR against the float64 model              frame_top_sqnr                 70 dB
+SQNR, reflector 40 dB and 60 dB above       frame_top_near_reflector       70 dB
+SQNR, full-scale tone over thermal noise    frame_top_thermal              70 dB
+SQNR of the rows holding only noise         frame_top_thermal              reported
 ==========================================  =============================  ==============
 
 4 Cover Points
