@@ -6,8 +6,9 @@
 # Usage: synth.sh OUT_DIR COMMAND...
 # The command is gatesyn with tools/synth.tcl, which writes its reports into
 # OUT_DIR. Fails on a tool error, a failed SDC line, registers without a
-# clock, a missing report or report line, and a clock that the estimate of
-# the layout misses.
+# clock, a missing report or report line, a clock that the estimate of the
+# layout misses, and, when the word registered= is given, any path from an
+# input to the output ports that it names.
 
 set -uo pipefail
 
@@ -26,7 +27,9 @@ fail() {
 
 command -v "$1" > /dev/null || fail "$1 is not on PATH"
 
+registered=
 for word in "$@"; do
+  [[ $word == registered=?* ]] && registered=${word#registered=}
   if [[ $word == libs=* ]]; then
     for lib in ${word#libs=}; do
       [[ -f $lib ]] || fail "library not found: $lib"
@@ -112,6 +115,34 @@ latest=$(sed -n -E 's/.*FLOW-046\] the latest path runs from ([^ ]+) to ([^;]+);
 [[ -n $latest ]] || fail "no latest path (FLOW-046) in the log"
 
 # ============================================================================
+# Outputs driven from flip-flops
+# ============================================================================
+
+# outputs.rpt holds a header, the line "paths", then either the timer's
+# "no path is found" or one line for each output with a path, and a closing
+# line. Any other line fails the check, so a changed format is not read as
+# an empty list.
+registered_line=
+if [[ -n $registered ]]; then
+  report=$out_dir/outputs.rpt
+  [[ -s $report ]] || fail "report outputs.rpt is missing or empty"
+  ports=$(sed -n -E 's/^ports +([0-9]+)$/\1/p' "$report")
+  inputs=$(sed -n -E 's/^inputs +([0-9]+)$/\1/p' "$report")
+  [[ $ports =~ ^[1-9][0-9]*$ ]] || fail "outputs.rpt names no output port"
+  [[ $inputs =~ ^[1-9][0-9]*$ ]] || fail "outputs.rpt names no input port"
+  body=$(sed -n '/^paths$/,/^end of paths$/p' "$report")
+  [[ $body == paths$'\n'*$'\n''end of paths' ]] || fail "outputs.rpt has no complete list of paths"
+  body=$(sed -e '1d' -e '$d' <<< "$body" | sed '/^[[:space:]]*$/d')
+  unparsed=$(grep -v -E '^(no path is found|Endpoint [^ ]+, slack [^ ]+, from [^ ]+)$' <<< "$body")
+  [[ -z $unparsed ]] || fail "outputs.rpt has a line that is not read: $(head -1 <<< "$unparsed")"
+  paths=$(grep -c '^Endpoint ' <<< "$body")
+  empty=$(grep -c '^no path is found$' <<< "$body")
+  (( paths > 0 || empty == 1 )) || fail "outputs.rpt lists no path and does not say so"
+  (( paths == 0 || empty == 0 )) || fail "outputs.rpt lists paths and says there are none"
+  registered_line="$paths (of $ports ports $registered)"
+fi
+
+# ============================================================================
 # Summary
 # ============================================================================
 
@@ -126,7 +157,13 @@ printf '%-26s %s\n' \
   "registers" "$registers" \
   "area (um2)" "$area" \
   "run time (s)" "$seconds" | tee "$out_dir/summary.txt"
+[[ -z $registered_line ]] \
+  || printf '%-26s %s\n' "input paths to outputs" "$registered_line" | tee -a "$out_dir/summary.txt"
 
+if [[ -n $registered_line && $paths -gt 0 ]]; then
+  grep '^Endpoint ' "$out_dir/outputs.rpt" | head -20 >&2
+  fail "$paths outputs that must leave a flip-flop have a path from an input"
+fi
 if grep -q 'FLOW-042' "$log" || [[ $estimate_slack -lt 0 ]]; then
   fail "the clock is missed by ${estimate_slack#-} ps"
 fi

@@ -6,15 +6,17 @@
 # folder), libs (Liberty files, standard cells first and macros last),
 # dont_use (cell patterns), params (NAME=VALUE pairs, parted by commas),
 # reset (the reset input), threads, effort, stages (a folder for the
-# inner stages that guide the equivalence check, none when empty) and keep
-# (modules that stay whole with the ports of their text, parted by commas).
+# inner stages that guide the equivalence check, none when empty), keep
+# (modules that stay whole with the ports of their text, parted by commas)
+# and registered (patterns of output ports that must be driven from a
+# flip-flop, parted by commas, none when empty).
 
 # ============================================================================
 # Arguments
 # ============================================================================
 
 set options [dict create params "" dont_use "" reset rst_n threads 1 \
-  effort medium stages "" keep ""]
+  effort medium stages "" keep "" registered ""]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     puts stderr "synth.tcl: word not of the form NAME=VALUE: $word"
@@ -112,3 +114,50 @@ report_checks -path_count 5000 -format end > $out/ends.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
 write_netlist $out/netlist.v
+
+# ============================================================================
+# Outputs driven from flip-flops
+# ============================================================================
+
+# Every path from an input to a registered output is listed, one line for
+# each output with its worst input. The false paths from the inputs are taken
+# off and a loose maximum delay is set, so that an input without an input
+# delay or under a false path is timed too. Paths end at the reset pins of
+# the flip-flops, so a reset input that reaches only those lists nothing.
+# The header and the closing line let synth.sh tell an empty list from a
+# lost one.
+if {[dict get $options registered] ne ""} {
+  set names {}
+  foreach pattern [split [dict get $options registered] ","] {
+    set matched 0
+    foreach port [all_outputs] {
+      if {[string match $pattern [get_full_name $port]]} {
+        lappend names [get_full_name $port]
+        incr matched
+      }
+    }
+    if {$matched == 0} {
+      puts stderr "synth.tcl: no output port matches $pattern"
+      exit 1
+    }
+  }
+  set names [lsort -unique $names]
+  set checked [get_ports $names]
+  set inputs [all_inputs -no_clocks]
+  foreach port $inputs {
+    unset_path_exceptions -from $port
+  }
+  set_max_delay 1000000 -from $inputs -to $checked
+
+  set channel [open $out/outputs.rpt w]
+  puts $channel "registered outputs of $top"
+  puts $channel "ports    [llength $checked]"
+  puts $channel "inputs   [llength $inputs]"
+  puts $channel "paths"
+  close $channel
+  report_checks -from $inputs -to $checked -path_count [llength $checked] \
+    -format end >> $out/outputs.rpt
+  set channel [open $out/outputs.rpt a]
+  puts $channel "end of paths"
+  close $channel
+}
