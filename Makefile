@@ -107,6 +107,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 
 help:
 	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-frame synth-unit pnr"
+	@echo "make synth-frame FRAME_BUILD=small synthesizes the frame processor's small build"
 	@echo "release steps: gate-test gate-reset (GATE_BUILD=small or large)"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
@@ -173,10 +174,17 @@ mutants:
 synth:
 	@$(call synth_cmd,$(TOP),$(large_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP))
 
-# Synthesis of the frame processor's large build at the slow corner
+# Synthesis of the frame processor at the slow corner, in the build that
+# FRAME_BUILD names. Its AXI4 outputs and irq must leave flip-flops, and any
+# path from an input to one of them fails the run.
+FRAME_BUILD      ?= large
+FRAME_REGISTERED := m_axi_*,irq
+FRAME_SYNTH_OUT   = $(BUILD)/synth/$(FRAME_TOP)$(if $(filter small,$(FRAME_BUILD)),_small)
+
 .PHONY: synth-frame
 synth-frame:
-	@$(call synth_cmd,$(FRAME_TOP),$(frame_large_PARAMS),syn/hrs_frame_top.sdc,$(FRAME_F),$(BUILD)/synth/$(FRAME_TOP))
+	@test -n "$(filter large small,$(FRAME_BUILD))" || { echo "synth-frame: FRAME_BUILD is large or small"; exit 1; }
+	@$(call synth_cmd,$(FRAME_TOP),$(frame_$(FRAME_BUILD)_PARAMS),syn/hrs_frame_top.sdc,$(FRAME_F),$(FRAME_SYNTH_OUT),registered=$(FRAME_REGISTERED))
 
 # Synthesis of the small build, the netlist of the gate-level runs
 .PHONY: synth-small
