@@ -150,9 +150,13 @@ record carries the job ID and the job's FRAME as detail.
 With h records held and a pop in the cycle, 16 - h + 1 slots are free,
 else 16 - h. The records of the cycle take the free slots in order, and
 the rest are lost. The extra slot of a pop is always the head entry, so
-the slots are found from the 16 - h free without the pop, and the pop
-only enables the head entry for the record that lands there, and the
-counts. Each lost record adds one to CNT_LOG_LOST, and any loss
+the slots are found from the 16 - h free without the pop. A record that
+lands on the head is taken into a park register in any case, and is
+written to the head entry in the next cycle when the pop freed it. That
+entry is then the newest of a full log, which neither a record nor a read
+of ERR_HEAD reaches in that cycle, so the delay is not seen by the host.
+The pop therefore reaches only the counts, the pointers and one flag, and
+no entry's write enable. Each lost record adds one to CNT_LOG_LOST, and any loss
 sets LOG_OVF. ERR_STATUS bit 8 reads LOG_OVF itself, so it clears when a
 write of IRQ_STATUS clears LOG_OVF, unless a record is lost in the same
 cycle. ERROR is set when any record is written.
@@ -225,3 +229,8 @@ registered address, direction and strobes equal the bus when an access
 completes, that the queues stay within their depths, that every pop and
 push follows its rule, that a window bank in use is never written and that
 ``irq`` follows status and enable.
+
+``hrs_frame_regs_log_checker`` is bound to every error log. It asserts that
+a parked record is written only to a full log, to its newest entry and never
+to the head, and never in the same cycle as a new record to the same entry.
+It covers a parked write.

@@ -6,6 +6,7 @@
 // Units
 // ============================================================================
 rtl/checkers/hrs_frame_regs_checker.sv
+rtl/checkers/hrs_frame_regs_log_checker.sv
 rtl/checkers/hrs_frame_job_checker.sv
 rtl/checkers/hrs_cube_fetch_checker.sv
 rtl/checkers/hrs_cube_write_checker.sv

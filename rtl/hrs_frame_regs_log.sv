@@ -147,12 +147,11 @@ module hrs_frame_regs_log
   logic [                           2:0]                written;
   logic [                           2:0]                arrived;
   logic [              FP_LOG_DEPTH-1:0]                entry_fill;
-  logic [              FP_LOG_DEPTH-1:0]                head_fill;
+  logic [              FP_LOG_DEPTH-1:0]                park_fill;
 
-  // The pop comes from the APB access phase and arrives last. It frees only
-  // the head entry and admits only the record that lands there, so it stays
-  // out of the slot arithmetic and gates only that entry's enable and the
-  // counts.
+  // The pop comes from the APB access phase and arrives last. Its extra
+  // slot is always the head entry, so the slots are found from the free
+  // ones without it, and the pop reaches only the counts and one flag.
   assign err_pop    = log_err_pop && count_q != '0;
   assign free_slots = FREE_W'(FP_LOG_DEPTH) - FREE_W'(count_q);
 
@@ -175,19 +174,56 @@ module hrs_frame_regs_log
     end
   end
 
-  // Entry d takes the record whose slot is d, at once when it fits and
-  // only with the pop when it lands on the head
+  // Head record parking
+  //
+  // A record that lands on the head is taken into the park register in any
+  // case, and written to the head entry one cycle later when the pop freed
+  // it. That entry is then the newest of a full log, which no record and no
+  // read reaches in the cycle of the write, so the delay is not seen at the
+  // ports. The pop would otherwise enable the write of a whole entry.
+  hrs_frame_err_rec_t                 head_record;
+  hrs_frame_err_rec_t                 park_record_q;
+  logic                               park_write_q;
+  logic               [LOG_PTR_W-1:0] park_slot_q;
+
+  always_comb begin
+    head_record = record[0];
+    for (int source = 0; source < SOURCES; source++) begin
+      if (on_head[source]) begin
+        head_record = record[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (on_head != '0) begin
+      park_record_q <= head_record;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_write_q <= 1'b0;
+      park_slot_q  <= '0;
+    end else begin
+      park_write_q <= err_pop && on_head != '0;
+      if (on_head != '0) begin
+        park_slot_q <= rd_ptr_q;
+      end
+    end
+  end
+
+  // Entry writes
   hrs_frame_err_rec_t [FP_LOG_DEPTH-1:0] entry_record;
 
   always_comb begin
     for (int entry = 0; entry < FP_LOG_DEPTH; entry++) begin
       entry_fill[entry]   = 1'b0;
-      head_fill[entry]    = 1'b0;
-      entry_record[entry] = record[0];
+      park_fill[entry]    = park_write_q && park_slot_q == LOG_PTR_W'(entry);
+      entry_record[entry] = park_record_q;
       for (int source = 0; source < SOURCES; source++) begin
-        if (slot[source] == LOG_PTR_W'(entry) && (fits[source] || on_head[source])) begin
-          entry_fill[entry]   = fits[source];
-          head_fill[entry]    = on_head[source];
+        if (slot[source] == LOG_PTR_W'(entry) && fits[source]) begin
+          entry_fill[entry]   = 1'b1;
           entry_record[entry] = record[source];
         end
       end
@@ -196,7 +232,7 @@ module hrs_frame_regs_log
 
   for (genvar entry = 0; entry < FP_LOG_DEPTH; entry++) begin : g_entry
     always_ff @(posedge clk) begin
-      if (entry_fill[entry] || (err_pop && head_fill[entry])) begin
+      if (entry_fill[entry] || park_fill[entry]) begin
         log_mem[entry] <= entry_record[entry];
       end
     end
