@@ -113,7 +113,9 @@ module hrs_frame_port_checker (
 
   // The W burst under way belongs to address number data_bursts_done. Its
   // length is kept in a flop once that address is taken, and read from the
-  // AW channel while it is offered.
+  // AW channel while it is offered. The slot is cut from the count as an
+  // unsigned value, because a size cast of an int stays signed, and in four
+  // states slots 8 to 15 would then be negative indices, out of range.
   always @(posedge clk or negedge rst_n) begin
     int done_next;
     int taken_next;
@@ -131,7 +133,7 @@ module hrs_frame_port_checker (
       done_next  = data_bursts_done + int'(w_taken && m_axi_wlast);
       taken_next = addresses_taken + int'(aw_taken);
       reads_open <= reads_open + int'(ar_taken) - int'(r_last_taken);
-      if (aw_taken) lengths[SLOT_W'(addresses_taken)] <= m_axi_awlen;
+      if (aw_taken) lengths[SLOT_W'(unsigned'(addresses_taken))] <= m_axi_awlen;
       addresses_taken <= taken_next;
       if (w_taken) begin
         if (!w_open) data_bursts_started <= data_bursts_started + 1;
@@ -142,7 +144,7 @@ module hrs_frame_port_checker (
       if (b_taken) responses_taken <= responses_taken + 1;
       head_known <= done_next < taken_next;
       if (aw_taken && done_next == addresses_taken) head_length <= m_axi_awlen;
-      else head_length <= lengths[SLOT_W'(done_next)];
+      else head_length <= lengths[SLOT_W'(unsigned'(done_next))];
     end
   end
 
