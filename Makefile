@@ -108,7 +108,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 help:
 	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-frame synth-unit pnr"
 	@echo "make synth-frame FRAME_BUILD=small synthesizes the frame processor's small build"
-	@echo "release steps: gate-test gate-reset (GATE_BUILD=small or large)"
+	@echo "release steps: gate-test gate-reset (GATE_BUILD=small, large, frame_small or frame_large)"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
 # Lint of both builds with the checkers
@@ -286,29 +286,51 @@ endif
 # synthesis and judges them against the model as make test does, and
 # gate-reset starts the same netlist with every flip-flop unknown and checks
 # its outputs through reset and its first register accesses. GATE_BUILD
-# selects the build, whose netlist comes from make synth-small (small) or
-# make synth (large). Neither target synthesizes: a missing netlist, or one
-# older than a file of rtl/ or syn/, fails them.
-GATE_BUILD         ?= small
-GATE_TESTS_small   := top_basic_small top_input_wait top_small_sizes
-GATE_TESTS_large   := top_basic_large top_reset top_mem_errors
-GATE_TESTS         ?= $(GATE_TESTS_$(GATE_BUILD))
-GATE_NETLIST_small := $(BUILD)/synth/$(TOP)_small/netlist.v
-GATE_NETLIST_large := $(BUILD)/synth/$(TOP)/netlist.v
-GATE_NETLIST       ?= $(GATE_NETLIST_$(GATE_BUILD))
-GATE_SYNTH_TARGET   = $(if $(filter small,$(GATE_BUILD)),synth-small,synth)
-GATE_DIR            = $(BUILD)/gate/$(GATE_BUILD)
-GATE_TIMEOUT       ?= 3600
+# selects the netlist: small and large are hrs_top's, from make synth-small
+# and make synth, and frame_small and frame_large are hrs_frame_top's, from
+# make synth-frame FRAME_BUILD=small and make synth-frame. Neither target
+# synthesizes: a missing netlist, or one older than a file of rtl/ or syn/,
+# fails them.
+GATE_BUILDS              := small large frame_small frame_large
+GATE_BUILD               ?= small
+GATE_TESTS_small         := top_basic_small top_input_wait top_small_sizes
+GATE_TESTS_large         := top_basic_large top_reset top_mem_errors
+GATE_TESTS_frame_small   := frame_top_m16_small frame_top_regs_small
+GATE_TESTS_frame_large   := frame_top_m16 frame_top_regs
+GATE_TESTS               ?= $(GATE_TESTS_$(GATE_BUILD))
+GATE_NETLIST_small       := $(BUILD)/synth/$(TOP)_small/netlist.v
+GATE_NETLIST_large       := $(BUILD)/synth/$(TOP)/netlist.v
+GATE_NETLIST_frame_small := $(BUILD)/synth/$(FRAME_TOP)_small/netlist.v
+GATE_NETLIST_frame_large := $(BUILD)/synth/$(FRAME_TOP)/netlist.v
+GATE_NETLIST             ?= $(GATE_NETLIST_$(GATE_BUILD))
+GATE_SYNTH_small         := synth-small
+GATE_SYNTH_large         := synth
+GATE_SYNTH_frame_small   := synth-frame FRAME_BUILD=small
+GATE_SYNTH_frame_large   := synth-frame
+GATE_SYNTH_TARGET         = $(GATE_SYNTH_$(GATE_BUILD))
+GATE_DIR                  = $(BUILD)/gate/$(GATE_BUILD)
+GATE_TIMEOUT             ?= 3600
+
+GATE_FRAME  = $(filter frame_%,$(GATE_BUILD))
+GATE_SMALL  = $(filter small frame_small,$(GATE_BUILD))
+GATE_TOP    = $(if $(GATE_FRAME),$(FRAME_TOP),$(TOP))
 
 # The macro models and packages of the design list, the renamed netlist and
-# the shell that gives it the name and parameters of hrs_top
-GATE_MACRO_FILES := $(shell sed -n -E \
-    's@^(rtl/macros/(hrs_macro_pkg|hrs_macro_sp_model|hrs_macro_rf_model|fake[a-z0-9_]+)\.sv)$$@\1@p' \
-    $(DESIGN_F))
-GATE_FILES        = $(if $(filter small,$(GATE_BUILD)),+define+HRS_SMALL) rtl/hrs_pkg.sv \
-                    $(GATE_MACRO_FILES) $(GATE_CELL_MODELS) $(GATE_DIR)/netlist.v \
-                    dv/gate/hrs_top_shell.sv
-GATE_TB_FILES    := $(filter-out -f $(DESIGN_F) $(CHECKERS_F),$(TOP_TB_FILES))
+# the shell that gives it the name and parameters of its top
+gate_macro_files = $(shell sed -n -E \
+    's@^(rtl/macros/(hrs_macro_pkg|hrs_macro_sp_model|hrs_macro_rf_model|fake[a-z0-9_]+)\.sv)$$@\1@p' $(1))
+GATE_MACRO_FILES       := $(call gate_macro_files,$(DESIGN_F))
+GATE_FRAME_MACRO_FILES := $(call gate_macro_files,$(FRAME_F))
+GATE_FILES        = $(if $(GATE_SMALL),+define+HRS_SMALL) rtl/hrs_pkg.sv \
+                    $(if $(GATE_FRAME),rtl/hrs_frame_pkg.sv $(GATE_FRAME_MACRO_FILES),$(GATE_MACRO_FILES)) \
+                    $(GATE_CELL_MODELS) $(GATE_DIR)/netlist.v \
+                    dv/gate/$(GATE_TOP)_shell.sv
+GATE_TB_FILES     = $(if $(GATE_FRAME),$(filter-out -f $(FRAME_F) $(FRAME_CHECKERS_F),$(FRAME_TB_FILES)),\
+                    $(filter-out -f $(DESIGN_F) $(CHECKERS_F),$(TOP_TB_FILES)))
+
+# The power-on testbench and its register program
+GATE_POWER_ON_TB  = tb_$(GATE_TOP)_power_on
+GATE_POWER_ON_GEN = dv/gate/gen_$(if $(GATE_FRAME),frame_)reset_program.py
 
 gate_result = result=$$(cat $(1)/result 2>/dev/null || echo "FAIL no result"); \
     printf '%-6s %s, %s build, %s s\n' "$${result%% *}" $(2) $(GATE_BUILD) $$(($$(date +%s) - start)) \
@@ -318,7 +340,7 @@ gate_result = result=$$(cat $(1)/result 2>/dev/null || echo "FAIL no result"); \
 .PHONY: gate-netlist gate-test gate-reset
 
 gate-netlist:
-	@test -n "$(filter small large,$(GATE_BUILD))" || { echo "gate: GATE_BUILD is small or large"; exit 1; }
+	@test -n "$(filter $(GATE_BUILDS),$(GATE_BUILD))" || { echo "gate: GATE_BUILD is one of $(GATE_BUILDS)"; exit 1; }
 	@test -s $(GATE_NETLIST) \
 	  || { echo "gate: no netlist $(GATE_NETLIST), run make $(GATE_SYNTH_TARGET) first"; exit 1; }
 	@newer=$$(find rtl syn -type f -newer $(GATE_NETLIST) | head -1); \
@@ -327,9 +349,9 @@ gate-netlist:
 	@for model in $(GATE_CELL_MODELS); do \
 	  test -f $$model || { echo "gate: cell model $$model is missing"; exit 1; }; done
 	@mkdir -p $(GATE_DIR)
-	@sed -E '0,/^module $(TOP)\(/s//module $(TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
-	@test $$(grep -c '^module ' $(GATE_DIR)/netlist.v) -eq 1 && grep -q '^module $(TOP)_netlist(' $(GATE_DIR)/netlist.v \
-	  || { echo "gate: $(GATE_NETLIST) does not hold exactly one module $(TOP)"; exit 1; }
+	@sed -E '0,/^module $(GATE_TOP)\(/s//module $(GATE_TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	@test $$(grep -c '^module ' $(GATE_DIR)/netlist.v) -eq 1 && grep -q '^module $(GATE_TOP)_netlist(' $(GATE_DIR)/netlist.v \
+	  || { echo "gate: $(GATE_NETLIST) does not hold exactly one module $(GATE_TOP)"; exit 1; }
 	@rm -f $(GATE_DIR)/summary.txt
 
 gate-test: gate-netlist
@@ -352,11 +374,11 @@ gate-reset: gate-netlist
 	@status=0; start=$$(date +%s); \
 	echo "gate  power-on reset, $(GATE_BUILD) netlist"; \
 	rm -rf $(GATE_DIR)/power_on && mkdir -p $(GATE_DIR)/power_on; \
-	python3 dv/gate/gen_reset_program.py --build $(GATE_BUILD) --out $(GATE_DIR)/power_on/program.txt \
+	python3 $(GATE_POWER_ON_GEN) --build $(patsubst frame_%,%,$(GATE_BUILD)) --out $(GATE_DIR)/power_on/program.txt \
 	  > $(GATE_DIR)/power_on/pre.log 2>&1 && touch $(GATE_DIR)/power_on/pre.done; \
 	tools/run_test.sh $(GATE_DIR)/power_on/sim $(GATE_TIMEOUT) $(GATE_DIR)/power_on/pre.done \
 	  '$(SIM_FAIL_PATTERN)' \
-	  "$(call gate_build_sim,$(GATE_FILES) dv/gate/tb_hrs_top_power_on.sv,tb_hrs_top_power_on)" \
-	  "$(call gate_run_sim,$(GATE_FILES) dv/gate/tb_hrs_top_power_on.sv,tb_hrs_top_power_on,1,+program=$(GATE_DIR)/power_on/program.txt)"; \
+	  "$(call gate_build_sim,$(GATE_FILES) dv/gate/$(GATE_POWER_ON_TB).sv,$(GATE_POWER_ON_TB))" \
+	  "$(call gate_run_sim,$(GATE_FILES) dv/gate/$(GATE_POWER_ON_TB).sv,$(GATE_POWER_ON_TB),1,+program=$(GATE_DIR)/power_on/program.txt)"; \
 	$(call gate_result,$(GATE_DIR)/power_on/sim,power_on) \
 	exit $$status
