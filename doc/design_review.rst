@@ -516,7 +516,8 @@ below before the RTL was written.
      - low
      - Every AXI4 output comes from a flip-flop.
      - Read in the RTL of the cube fetch (address through a skid buffer)
-       and the cube writer. No run checks it.
+       and the cube writer. make synth-frame fails on any path from an
+       input to these outputs, in both builds.
    * - D13
      - B up to 128 does not fit the 4-bit band field, and cause bit 6 was
        not in the datasheet.

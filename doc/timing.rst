@@ -970,7 +970,7 @@ module                                                    laid out in
 ``hrs_dma`` and the four ``hrs_dma_*`` modules            ``hrs_dma``
 ``hrs_regs``, ``hrs_regs_cfg``, ``hrs_regs_log``          ``hrs_regs``
 ``hrs_reset_sync``                                        ``hrs_reset_sync``
-``hrs_ref_delay``, the own logic of ``hrs_top``          ``hrs_ref_delay``
+``hrs_ref_delay``, the own logic of ``hrs_top``           ``hrs_ref_delay``
 ========================================================  ============================================
 
 ``hrs_top`` is assembled from the units and its own logic, the reset
@@ -1045,51 +1045,62 @@ The points below bound what the figures of this section show.
 ---------
 
 The frame processor ``hrs_frame_top`` is synthesized in its large build
-(N_CHANNELS=16, N_LANES=2) with ``make synth-frame``, with the settings of
-section 1 and the constraints in ``syn/hrs_frame_top.sdc``. The clock, the
-uncertainties and the port budget are those of the range processor's top.
+(N_CHANNELS=16, N_LANES=2) with ``make synth-frame``, and in its small build
+(N_CHANNELS=4, N_LANES=1) with ``make synth-frame FRAME_BUILD=small``, with
+the settings of section 1 and the constraints in ``syn/hrs_frame_top.sdc``.
+The clock, the uncertainties and the port budget are those of the range
+processor's top.
 No path has two cycles. The frame registers decode copies of the address,
 direction and strobes registered before the access phase (Harar-RSP Frame
 Registers, section 2), so an APB input reaches ``apb_prdata``,
 ``apb_pready`` and ``apb_pslverr`` only through the gates that qualify the
 answer with the phase, and these meet the clock in one cycle. The pass rule
 is that of ``make synth``: both reports of section 2 meet the clock, with
-no failing end.
+no failing end. Both builds must pass it, and no input may reach an AXI4
+output or ``irq`` without a flip-flop between them (section 7.5).
 
 7.2 Results
 -----------
 
-The ``make synth-frame`` run of the final tree took 25 s on two threads,
-and a second run gave the same figures. Both reports meet the clock, and
-the figures are listed below.
+The runs below were made on commit e5643e3 with ``make synth-frame`` and
+``make synth-frame FRAME_BUILD=small``, on three threads of a machine shared
+with other jobs. Both builds meet the clock by both reports, and the figures
+are listed below.
 
-=================  =======================
-item               value
-=================  =======================
-estimate slack     +27 ps
-ideal-clock slack  +41.4 ps
-failing ends       0 of the 5,000 listed
-cells              205,034
-registers          44,118
-area               220,329 um2
-=================  =======================
+=======================  =======================  =======================
+item                     large                    small
+=======================  =======================  =======================
+estimate slack           +40 ps                   +38 ps
+ideal-clock slack        +58.8 ps                 +106.6 ps
+failing ends             0 of the 5,000 listed    0 of the 5,000 listed
+input paths to AXI4      0 of 407 ports           0 of 407 ports
+outputs and irq
+cells                    205,413                  148,897
+registers                44,174                   36,426
+area                     220,414 um2              76,452 um2
+run time                 37 s                     32 s
+=======================  =======================  =======================
 
-The worst end of each part by the ideal clock is listed below. The job
-sequencer has no end among the 5,000 listed, so its worst slack is above
-+993 ps. The latest path by the estimate runs from ``apb_pwrite`` to
-``apb_prdata[25]``.
+The worst end of each part by the ideal clock is listed below. A part
+without an end among the 5,000 listed is left out. The latest path by the
+estimate runs from ``apb_penable`` to ``apb_prdata[28]`` in the large build
+and from ``apb_pwrite`` to ``apb_prdata[23]`` in the small build.
 
-=================  =========  =================================================
-part               slack      worst path
-=================  =========  =================================================
-``u_regs``         +41.4 ps   ``apb_penable`` to an error log entry
-ports              +46.9 ps   ``apb_pwrite`` to ``apb_prdata[21]``
-``u_cell``         +202.8 ps  ``low_sum_s2`` to ``lane_term_s3``
-``u_turn``         +339.8 ps  ``shifted_r5`` to ``product_lo_r6``
-``u_fetch``        +428.0 ps  chirp queue read pointer to ``gen_base_q``
-``u_doppler_fft``  +482.1 ps  stage 7 output to the stage 8 delay line
-``u_write``        +505.0 ps  ``tag_q`` to ``power_next_q``
-=================  =========  =================================================
+=================  =========  =========  ==================================================
+part               large      small      worst path (large, small where it differs)
+=================  =========  =========  ==================================================
+ports              +58.8 ps   +106.6 ps  ``apb_pwrite`` to ``apb_prdata``
+``u_cell``         +221.2 ps  +280.7 ps  ``low_sum_s2`` to ``lane_term_s3``
+``u_turn``         +345.1 ps  +278.6 ps  ``shifted_r5`` to ``product_hi_r6`` (small:
+                                         ``beat_valid_w3`` to a bank's ``read_row_q``)
+``u_doppler_fft``  +488.8 ps  +501.5 ps  stage 7 output to the stage 8 delay line
+``u_fetch``        +535.7 ps  +293.9 ps  chirp queue read pointer to ``gen_base_q``
+``u_regs``         +540.2 ps  +424.4 ps  ``apb_penable`` (small: ``apb_psel``) to a
+                                         completion queue entry
+``u_write``        +566.7 ps  +516.1 ps  ``m_axi_awready`` to the response queue
+                                         (small: the burst queue)
+``u_job``          --         +906.8 ps  job queue read pointer to ``write_errors_q``
+=================  =========  =========  ==================================================
 
 The path from ``apb_pwrite`` to ``apb_prdata`` runs from an input port to an
 output port through the qualifier of the read data. It has the 20% of the
@@ -1100,7 +1111,10 @@ period that the port budget leaves, less the setup uncertainty.
 
 The changes below keep the outcomes at the ports of the frame processor
 and the latency of every unit but the cube fetch, whose bursts leave one
-cycle later at the same rate. They are listed below with the path that
+cycle later at the same rate. The parked record of the last row reaches its
+entry one cycle late, when that entry is the newest of a full log, which no
+record and no read of ERR_HEAD reaches in that cycle (Harar-RSP Frame
+Registers, section 3.3). They are listed below with the path that
 each one fixes.
 
 ==========================================  =======================================
@@ -1122,6 +1136,9 @@ cell buffer cross product taken in two      ``data_s0`` to ``product_hl_s1``, a
 slices of the low half                      16 x 17 product
 APB multicycle path taken out of the        no path, see section 7.1
 constraints
+error record that lands on the head with    ``apb_penable`` through the ERR_POP
+an ERR_POP parked and written to that       decode to every error log entry, in
+entry one cycle later                       the small build
 ==========================================  =======================================
 
 7.4 Runs
@@ -1150,6 +1167,10 @@ run  change                                  estimate  ideal       fail-   faili
                                                                            buffer ``product_hl_s1``
 8    address skid buffer                     +39       +21.9       0
 9    cross product in two slices             +27       +41.4       0
+10   small build, no change                  +32       -72.0       33      33 error log
+                                                                           (``apb_penable``)
+11   small build, parked head record         +38       +106.6      0
+12   large build, parked head record         +40       +58.8       0
 ===  ======================================  ========  ==========  ======  ===========================
 
 Runs 1 to 4 were made in a copy of the tree with the same RTL, and runs 2,
@@ -1162,6 +1183,53 @@ because synthesis sizes every path anew. The cube fetch's path from
 in run 7, and the cell buffer's cross product +130.7 ps in run 5 and
 -4.5 ps in run 7. The changes of runs 8 and 9 were made for those two
 paths.
+
+Runs 10 to 12 were made later, on commit 0cb3f02 and then with the parked
+head record, which was the only change of the RTL between them. The large
+build of commit 0cb3f02 gave the figures of run 9 again. In run 10 every
+failing end was an error log entry reached from ``apb_penable`` through the
+ERR_POP decode and the entry's write enable, 16 levels of logic with nets
+of fan-out 30 to 33 behind the enable. The same kind of path was the
+nearest end of run 9, at +41.4 ps. With the record parked, the pop reaches
+no entry's enable, and the error log has no end among the 5,000 listed in
+either build.
+
+7.5 Outputs driven from flip-flops
+----------------------------------
+
+Every AXI4 output and ``irq`` must be driven from a flip-flop (Harar-RSP
+Frame Processor Interface Datasheet, section 1.2). ``make synth-frame``
+checks it in both builds. After synthesis the timer lists every path from
+any input to the 407 bits of ``m_axi_*`` outputs and ``irq``, one line for
+each output with a path and its worst input, in ``outputs.rpt`` of the
+result folder. For this report the false path of ``rst_n`` is taken off and
+a loose maximum delay is set from every input to those outputs, so that an
+input without an input delay, or under a false path, is timed too. The
+timer stops at the reset pins of the flip-flops, so ``rst_n``, which reaches
+only the synchronizer, lists nothing. The run fails when a path is listed,
+and also when the report is missing, names no output or no input, lacks the
+marks that open and close its list, or holds a line that is not read. The
+APB4 outputs are not checked, because the datasheet lets them follow the
+APB4 inputs of the same cycle.
+
+Both builds of commit e5643e3 list no path (section 7.2). The check was
+tried on a copy of the tree, never on the product, with three paths
+planted in ``hrs_frame_top``: ``m_axi_bready`` gated by ``m_axi_bvalid``,
+``m_axi_rready`` gated by ``rst_n``, and ``irq`` ored with
+``range_done_valid``. ``make synth-frame`` on that copy listed the three
+outputs, each from its planted input, and failed. The failure of the report
+checks was tried by hand on copies of the large build's result folder with
+``outputs.rpt`` removed, with a line added that the check does not read,
+with its closing mark removed, with no output port named and with its
+timer line removed. Each failed. Neither trial is a make target.
+
+7.6 Gate-level runs
+-------------------
+
+The netlists of both builds are also simulated from unknown values, with
+``make gate-reset gate-test GATE_BUILD=frame_large`` and
+``GATE_BUILD=frame_small``. The runs and their results are given in the
+Harar-RSP Verification Sheet, section 6.4.
 
 8 Not run and open items
 ========================
@@ -1194,12 +1262,16 @@ The items below were not run or are not closed.
   checker flags it.
 - The per-unit figures of ``hrs_chirp_timing`` were taken while that unit
   was still changing and were not run again.
-- The frame processor (section 7) was synthesized only, in its large build.
+- The frame processor (section 7) was synthesized only, in both builds.
   No layout of ``hrs_frame_top`` was run, and its hold, fast corner and
-  reset recovery are not timed. Its small build was synthesized as a whole
-  by no run, and of the changed units only the cell buffer was run alone in
-  both builds.
-- The frame processor meets the clock by +27 ps and +41.4 ps, margins that
-  are small against the moves of up to 338 ps between its runs (section
-  7.4). Its nearest ends are the error log entries from ``apb_penable`` and
-  the read data from ``apb_pwrite``, a path from port to port.
+  reset recovery are not timed. Of the changed units only the cell buffer
+  was run alone in both builds.
+- The frame processor meets the clock by +40 ps and +58.8 ps in its large
+  build and +38 ps and +106.6 ps in its small build, margins that are small
+  against the moves of up to 338 ps between its runs (section 7.4). Its
+  nearest ends are the read data from ``apb_pwrite``, a path from port to
+  port.
+- The figures of section 7 are those of commit e5643e3. The units that add
+  TDM and DDMA demodulation to the frame processor were not in that tree,
+  and ``make synth-frame`` in both builds must be run again on the tree
+  that holds them.

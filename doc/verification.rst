@@ -913,7 +913,8 @@ The following was not proved:
 =================
 
 The netlist of synthesis is simulated as a whole top in two release steps,
-which are not part of CI. ``make synth-small`` writes the netlist of the
+which are not part of CI. This section describes the runs of the range
+processor, and section 6.4 those of the frame processor. ``make synth-small`` writes the netlist of the
 small build and ``make synth`` that of the large build, both at the slow
 corner. The netlist runs on the platform's functional cell models with
 timing off, and its memories on the macro models of ``rtl/macros``. Every
@@ -1086,3 +1087,124 @@ by top_input_wait on the small build. The other cases run without stalls.
 The power-on program reads the registers of the model's register map.
 BASIS_LOADED, CNT_LOG_LOST and CNT_FRAME_FULL are in the interface
 datasheet but not yet in that map, so their reset values are not read.
+
+6.4 Frame processor
+-------------------
+
+The frame processor's netlists are run by the same two targets with
+``GATE_BUILD=frame_large`` (from ``make synth-frame``) and
+``GATE_BUILD=frame_small`` (from ``make synth-frame FRAME_BUILD=small``),
+with the rules of the range processor's runs. The shell
+``dv/gate/hrs_frame_top_shell.sv`` gives the netlist the name and
+parameters of ``hrs_frame_top``, and the cases run on the frame testbench,
+its port checker bound to the shell. The targets are listed below.
+
+.. table:: Gate-level targets of the frame processor
+
+   ====================  ==========================================  ================================================
+   Target                Cases                                       Passes when
+   ====================  ==========================================  ================================================
+   ``make gate-test``    frame_large: frame_top_m16,                 the frame testbench passes as in ``make test``,
+                         frame_top_regs, frame_top_reset_between,    its port checker included, and the model's
+                         frame_top_read_error,                       checker finds the rows, power rows, records,
+                         frame_top_write_error; frame_small:         error log and counters equal to the model's
+                         frame_top_m16_small, frame_top_regs_small,
+                         frame_top_reset_between_small
+   ``make gate-reset``   the power-on run below                      every check below holds
+   ====================  ==========================================  ================================================
+
+The power-on testbench ``dv/gate/tb_hrs_frame_top_power_on.sv`` follows
+section 6.1, with the reset rules of the Harar-RSP Frame Processor Interface
+Datasheet, section 9. Its program is written by
+``dv/gate/gen_frame_reset_program.py`` from the register map and reset of
+the frame model. ``range_done_valid`` and ``m_axi_rvalid`` and
+``m_axi_bvalid`` are held low, ``range_active``, ``m_axi_arready``,
+``m_axi_awready`` and ``m_axi_wready`` high, and the inputs that no valid
+qualifies are left unknown. The control outputs are ``m_axi_arvalid``,
+``m_axi_rready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+``apb_pready``, ``apb_pslverr`` and ``irq``. The steps and their checks are
+listed below.
+
+.. table:: Power-on steps of the frame processor
+
+   ================================  ==================================================
+   Step                              Check
+   ================================  ==================================================
+   clock stopped, ``rst_n`` high     some control output is unknown
+   ``rst_n`` low for 16 cycles       from the third rising edge on, every control
+                                     output is known, and ``m_axi_arvalid``,
+                                     ``m_axi_rready``, ``m_axi_awvalid``,
+                                     ``m_axi_wvalid``, ``m_axi_bready``,
+                                     ``apb_pready`` and ``irq`` are low
+   read of ID, setup phase in the    one to three wait states, the reset value, no
+   first cycle with ``rst_n`` high   error
+   read of every readable register   its reset value in the model, every bit of
+                                     ``prdata`` known, no wait state, no error
+   write and read back of every RW   the written value as the model reads it back
+   register
+   second reset of 8 cycles, write   the write is taken with one to three wait
+   of IRQ_ENABLE in the first cycle  states and reads back, JOB_SIZE is back at its
+                                     reset value
+   64 idle cycles                    none beyond the rules below
+   ================================  ==================================================
+
+Out of reset every control output is checked on every rising edge to the
+end of the run. No job is pushed, so ``m_axi_arvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid`` and ``irq`` must stay low, and from the third edge after
+``rst_n`` rises ``m_axi_rready`` and ``m_axi_bready`` must be high. CTRL,
+JOB_PUSH, CPL_POP, ERR_POP, IRQ_STATUS and WIN_DATA are not written, because
+they start, end or clear work, and WIN_DATA is not read, because it is
+write-only and the window banks are not reset.
+
+The checks were tried once by hand on a copy of the large netlist with a
+deliberate test bug: the asynchronous reset pin of the flip-flop
+``u_regs.out_of_reset_q`` tied inactive. The run failed from the third edge
+of reset on, with ``m_axi_rready``, ``m_axi_bready`` and ``apb_pready``
+high in reset. The trial is not a make target.
+
+The frame port checker cut the slot of its table of burst lengths from an
+``int`` count with a size cast, which stays signed, so slots 8 to 15 were
+negative indices in a four-state run. Its first gate-level run failed on
+``m_axi_wlast`` at the ninth write burst, and a four-state run of the RTL
+failed in the same way. In the simulator's two-state mode, which the test
+runs use, a small example read such a slot in range, so no test had shown
+the fault. The slot is now cut from an unsigned value. This was a testbench
+fault, and the design was not changed for it.
+
+The runs below were made on the netlists of commit e5643e3 (the RTL of
+e27f6ab is the same), with ``make synth-frame``, ``make synth-frame
+FRAME_BUILD=small``, then ``make gate-reset gate-test`` with each
+``GATE_BUILD``. Run times are wall-clock, with elaboration and the model's
+case and check included, on a machine shared with other jobs.
+
+.. table:: Gate-level results of the frame processor
+
+   ===============================  ===========  =========================  ========  ======
+   Run                              Build        Netlist                    Run time  Result
+   ===============================  ===========  =========================  ========  ======
+   power-on                         frame_large  205,413 cells, 44,174 FF   6 s       pass
+   frame_top_m16                    frame_large  same                       28 s      pass
+   frame_top_regs                   frame_large  same                       17 s      pass
+   frame_top_reset_between          frame_large  same                       37 s      pass
+   frame_top_read_error             frame_large  same                       33 s      pass
+   frame_top_write_error            frame_large  same                       30 s      pass
+   power-on                         frame_small  148,897 cells, 36,426 FF   6 s       pass
+   frame_top_m16_small              frame_small  same                       12 s      pass
+   frame_top_regs_small             frame_small  same                       10 s      pass
+   frame_top_reset_between_small    frame_small  same                       10 s      pass
+   ===============================  ===========  =========================  ========  ======
+
+In the power-on run of both builds every control output but
+``apb_pslverr`` read unknown before reset, and all were known and at their
+reset values from the assertion of ``rst_n``, before the first clock edge.
+The first access after each reset took two wait states. At the end of the
+run ``m_axi_wdata`` (256 bits) and 27 bits of ``m_axi_araddr`` were still
+unknown with their valids low, which AXI4 allows, and ``apb_prdata`` and
+``m_axi_awaddr`` were known. frame_top_m64 also passed on the large netlist
+in a run made before the list of cases was settled, and is not in the
+list.
+
+The frame processor's runs check function only, as in section 6.3. Its
+netlist is that of synthesis, and the units that add TDM and DDMA
+demodulation were not in the tree that was run, so both targets must be run
+again on the tree that holds them.
