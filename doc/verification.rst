@@ -1168,7 +1168,8 @@ negative indices in a four-state run. Its first gate-level run failed on
 ``m_axi_wlast`` at the ninth write burst, and a four-state run of the RTL
 failed in the same way. In the simulator's two-state mode, which the test
 runs use, a small example read such a slot in range, so no test had shown
-the fault. The slot is now cut from an unsigned value. This was a testbench
+the fault. The slot is now cut from an unsigned value, and both the
+gate-level run and the four-state run of the RTL pass. This was a testbench
 fault, and the design was not changed for it.
 
 The runs below were made on the netlists of commit e5643e3 (the RTL of
