@@ -91,6 +91,28 @@ queue was full or the strobes were not all ones. The staging registers keep
 only their fields, so reserved bits read zero. Reads of the WO registers
 (CTRL, JOB_PUSH, CPL_POP, ERR_POP, WIN_DATA) return zero.
 
+2.1 Slot table
+--------------
+
+JOB_SLOTS0 and JOB_SLOTS1 stage the slot table ``slot_tx`` of
+``hrs_job_t``, 4 bits a slot. Reset loads SLOT_TX[t] = t, so both registers
+read their datasheet values (0x76543210 and 0x0000BA98) before the host
+writes them. Like the other staging registers they are not checked when
+written. The job sequencer checks the table when the job reaches the head
+of the queue. The fields are listed below.
+
+============  ======  =================================================
+register      bits    field
+============  ======  =================================================
+JOB_SLOTS0    31:0    ``slot_tx[7:0]``, slot t in bits 4t + 3 to 4t
+JOB_SLOTS1    15:0    ``slot_tx[11:8]``, slot 8 + i in bits 4i + 3 to 4i
+JOB_SLOTS1    31:16   reserved, read zero
+============  ======  =================================================
+
+The table travels with the job through the queue, so a write after a
+JOB_PUSH changes only later jobs. The reset value is kept across jobs,
+which makes a plain host that never writes the table see the identity.
+
 3 Queues and Error Log
 ======================
 
@@ -223,5 +245,6 @@ there, that ``apb_pslverr`` only ends an access, that read data is zero
 outside a selected read, that the master holds a waiting access, that the
 registered address, direction and strobes equal the bus when an access
 completes, that the queues stay within their depths, that every pop and
-push follows its rule, that a window bank in use is never written and that
-``irq`` follows status and enable.
+push follows its rule, that a pushed job carries the staged slot table,
+that a window bank in use is never written and that ``irq`` follows status
+and enable.

@@ -74,6 +74,8 @@ module hrs_frame_regs
   localparam logic [FP_APB_ADDR_W-1:0] JOB_POWER_BASE = 'h068;
   localparam logic [FP_APB_ADDR_W-1:0] JOB_POWER_STRIDE = 'h06C;
   localparam logic [FP_APB_ADDR_W-1:0] JOB_PUSH = 'h070;
+  localparam logic [FP_APB_ADDR_W-1:0] JOB_SLOTS0 = 'h074;
+  localparam logic [FP_APB_ADDR_W-1:0] JOB_SLOTS1 = 'h078;
   localparam logic [FP_APB_ADDR_W-1:0] CPL_JOB = 'h080;
   localparam logic [FP_APB_ADDR_W-1:0] CPL_FRAME = 'h084;
   localparam logic [FP_APB_ADDR_W-1:0] CPL_ROWS = 'h088;
@@ -89,6 +91,10 @@ module hrs_frame_regs
   localparam logic [FP_APB_ADDR_W-1:0] WIN_DATA = 'h104;
 
   localparam logic [31:0] ID_VALUE = 32'h4852_4650;
+
+  // Slot t on transmitter t
+  localparam logic [MAX_SLOTS-1:0][TX_W-1:0] SLOT_TX_RESET = 48'hBA98_7654_3210;
+  localparam int SLOTS0_ENTRIES = 8;
   localparam logic [31:0] BUILD_VALUE = {
     12'h000, 4'(LOG2_NDMAX), 2'b00, 2'(N_LANES), 7'h00, 5'(N_CHANNELS)
   };
@@ -185,7 +191,8 @@ module hrs_frame_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      staged_q <= '0;
+      staged_q         <= '0;
+      staged_q.slot_tx <= SLOT_TX_RESET;
     end else if (write_commit) begin
       unique case (addr)
         JOB_CUBE_BASE:    staged_q.cube_base <= setup_wdata_q;
@@ -218,6 +225,11 @@ module hrs_frame_regs
         JOB_ROW_STRIDE:   staged_q.row_stride <= setup_wdata_q;
         JOB_POWER_BASE:   staged_q.power_base <= setup_wdata_q;
         JOB_POWER_STRIDE: staged_q.power_stride <= setup_wdata_q;
+        JOB_SLOTS0:       staged_q.slot_tx[SLOTS0_ENTRIES-1:0] <= setup_wdata_q;
+        JOB_SLOTS1: begin
+          staged_q.slot_tx[MAX_SLOTS-1:SLOTS0_ENTRIES] <=
+              setup_wdata_q[(MAX_SLOTS-SLOTS0_ENTRIES)*TX_W-1:0];
+        end
         default:          ;
       endcase
     end
@@ -505,6 +517,8 @@ module hrs_frame_regs
       JOB_ROW_STRIDE: read_data = staged_q.row_stride;
       JOB_POWER_BASE: read_data = staged_q.power_base;
       JOB_POWER_STRIDE: read_data = staged_q.power_stride;
+      JOB_SLOTS0: read_data = staged_q.slot_tx[SLOTS0_ENTRIES-1:0];
+      JOB_SLOTS1: read_data = 32'(staged_q.slot_tx[MAX_SLOTS-1:SLOTS0_ENTRIES]);
       CTRL, JOB_PUSH, CPL_POP, ERR_POP, WIN_DATA: read_data = '0;
       CPL_JOB: begin
         read_data = cpl_empty ? '0 : {cpl_head.reject_cause, 6'h00, cpl_head.status, cpl_head.id};

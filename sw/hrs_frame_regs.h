@@ -31,6 +31,8 @@
 #define HFP_JOB_POWER_BASE     0x068u
 #define HFP_JOB_POWER_STRIDE   0x06Cu
 #define HFP_JOB_PUSH           0x070u
+#define HFP_JOB_SLOTS0         0x074u
+#define HFP_JOB_SLOTS1         0x078u
 #define HFP_CPL_JOB            0x080u
 #define HFP_CPL_FRAME          0x084u
 #define HFP_CPL_ROWS           0x088u
@@ -116,6 +118,12 @@
 #define HFP_MODE_WIN_BANK(v)        HFP_FIELD(v, 12u, 0x1u)
 #define HFP_MODE_WAIT               (1u << 13)
 #define HFP_MODE_IRQ                (1u << 14)
+
+/* JOB_SLOTS0 holds slots 0 to 7, JOB_SLOTS1 slots 8 to 11 */
+#define HFP_SLOTS_PER_WORD          8u
+#define HFP_SLOT_TX(t, tx)          HFP_FIELD(tx, 4u * ((t) % HFP_SLOTS_PER_WORD), 0xFu)
+#define HFP_SLOTS0_RESET            0x76543210u
+#define HFP_SLOTS1_RESET            0x0000BA98u
 
 /* CPL_JOB */
 #define HFP_CPL_ID_SHIFT            0u

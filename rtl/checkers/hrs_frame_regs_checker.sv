@@ -5,46 +5,51 @@
 module hrs_frame_regs_checker
   import hrs_frame_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     apb_psel,
-    input logic                     apb_penable,
-    input logic                     apb_pwrite,
-    input logic [FP_APB_ADDR_W-1:0] apb_paddr,
-    input logic [FP_APB_DATA_W-1:0] apb_pwdata,
-    input logic [              3:0] apb_pstrb,
-    input logic [FP_APB_DATA_W-1:0] apb_prdata,
-    input logic                     apb_pready,
-    input logic                     apb_pslverr,
-    input logic                     irq,
-    input logic [       N_FIRQ-1:0] irq_status,
-    input logic [       N_FIRQ-1:0] irq_enable,
-    input logic                     out_of_reset,
-    input logic [FP_APB_DATA_W-1:0] setup_wdata,
-    input logic [FP_APB_ADDR_W-1:0] setup_addr,
-    input logic                     setup_write,
-    input logic                     setup_strb_full,
-    input logic                     job_push,
-    input logic                     job_regs_pop,
-    input logic                     job_full,
-    input logic [              2:0] job_count,
-    input logic                     regs_job_valid,
-    input logic                     regs_job_flush,
-    input logic [              2:0] flush_count,
-    input logic                     job_regs_cpl_valid,
-    input logic                     cpl_empty,
-    input logic [              2:0] cpl_count,
-    input logic                     cpl_lost,
-    input logic                     err_empty,
-    input logic [              4:0] err_count,
-    input logic                     win_write,
-    input logic                     win_bank,
-    input logic [              1:0] job_regs_win_claim
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               apb_psel,
+    input logic                               apb_penable,
+    input logic                               apb_pwrite,
+    input logic [FP_APB_ADDR_W-1:0]           apb_paddr,
+    input logic [FP_APB_DATA_W-1:0]           apb_pwdata,
+    input logic [              3:0]           apb_pstrb,
+    input logic [FP_APB_DATA_W-1:0]           apb_prdata,
+    input logic                               apb_pready,
+    input logic                               apb_pslverr,
+    input logic                               irq,
+    input logic [       N_FIRQ-1:0]           irq_status,
+    input logic [       N_FIRQ-1:0]           irq_enable,
+    input logic                               out_of_reset,
+    input logic [FP_APB_DATA_W-1:0]           setup_wdata,
+    input logic [FP_APB_ADDR_W-1:0]           setup_addr,
+    input logic                               setup_write,
+    input logic                               setup_strb_full,
+    input logic                               job_push,
+    input logic                               job_regs_pop,
+    input logic                               job_full,
+    input logic [              2:0]           job_count,
+    input logic                               regs_job_valid,
+    input logic                               regs_job_flush,
+    input logic [              2:0]           flush_count,
+    input logic                               job_regs_cpl_valid,
+    input logic                               cpl_empty,
+    input logic [              2:0]           cpl_count,
+    input logic                               cpl_lost,
+    input logic                               err_empty,
+    input logic [              4:0]           err_count,
+    input logic                               win_write,
+    input logic                               win_bank,
+    input logic [              1:0]           job_regs_win_claim,
+    input logic [    MAX_SLOTS-1:0][TX_W-1:0] staged_slot_tx,
+    input logic [    MAX_SLOTS-1:0][TX_W-1:0] push_slot_tx
 );
 
   localparam logic [FP_APB_ADDR_W-1:0] JOB_PUSH_OFFSET = 'h070;
   localparam logic [FP_APB_ADDR_W-1:0] CPL_POP_OFFSET = 'h090;
   localparam logic [FP_APB_ADDR_W-1:0] ERR_POP_OFFSET = 'h0A8;
+  localparam logic [FP_APB_ADDR_W-1:0] JOB_SLOTS0_OFFSET = 'h074;
+  localparam logic [FP_APB_ADDR_W-1:0] JOB_SLOTS1_OFFSET = 'h078;
+  localparam logic [MAX_SLOTS-1:0][TX_W-1:0] SLOT_TX_IDENTITY = 48'hBA98_7654_3210;
 
   // The first edge of the simulation is not checked, because flops behind
   // a reset synchronizer that starts low see no reset edge before it
@@ -103,6 +108,27 @@ module hrs_frame_regs_checker
   irq_level_a :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
   else $error("%m: irq disagrees with status and enable");
+
+  // ==========================================================================
+  // Slot table
+  // ==========================================================================
+
+  slots_reset_a :
+  assert property (@(posedge clk) clocked && !rst_n |-> staged_slot_tx == SLOT_TX_IDENTITY)
+  else $error("%m: slot table %h in reset", staged_slot_tx);
+
+  slots_written_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n) clocked && $changed(
+      staged_slot_tx
+  ) |-> $past(
+      access_write && !apb_pslverr &&
+      (apb_paddr == JOB_SLOTS0_OFFSET || apb_paddr == JOB_SLOTS1_OFFSET)
+  ))
+  else $error("%m: slot table changed without a write of JOB_SLOTS0 or JOB_SLOTS1");
+
+  slots_pushed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> push_slot_tx == staged_slot_tx)
+  else $error("%m: pushed job does not carry the staged slot table");
 
   // ==========================================================================
   // Queues
@@ -241,5 +267,7 @@ bind hrs_frame_regs hrs_frame_regs_checker regs_checker (
     .err_count         (err_count),
     .win_write         (win_write),
     .win_bank          (win_bank_q),
-    .job_regs_win_claim(job_regs_win_claim)
+    .job_regs_win_claim(job_regs_win_claim),
+    .staged_slot_tx    (staged_q.slot_tx),
+    .push_slot_tx      (push_data.slot_tx)
 );

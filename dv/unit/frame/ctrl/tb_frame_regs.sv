@@ -118,6 +118,8 @@ module tb_frame_regs
   localparam logic [11:0] JOB_POWER_BASE = 'h068;
   localparam logic [11:0] JOB_POWER_STRIDE = 'h06C;
   localparam logic [11:0] JOB_PUSH = 'h070;
+  localparam logic [11:0] JOB_SLOTS0 = 'h074;
+  localparam logic [11:0] JOB_SLOTS1 = 'h078;
   localparam logic [11:0] CPL_JOB = 'h080;
   localparam logic [11:0] CPL_FRAME = 'h084;
   localparam logic [11:0] CPL_ROWS = 'h088;
@@ -177,6 +179,8 @@ module tb_frame_regs
         '{JOB_POWER_BASE, ACC_RW, 0, 32'hFFFF_FFFF},
         '{JOB_POWER_STRIDE, ACC_RW, 0, 32'hFFFF_FFFF},
         '{JOB_PUSH, ACC_WO, 0, 0},
+        '{JOB_SLOTS0, ACC_RW, 32'h7654_3210, 32'hFFFF_FFFF},
+        '{JOB_SLOTS1, ACC_RW, 32'h0000_BA98, 32'h0000_FFFF},
         '{CPL_JOB, ACC_RO, 0, 0},
         '{CPL_FRAME, ACC_RO, 0, 0},
         '{CPL_ROWS, ACC_RO, 0, 0},
@@ -366,7 +370,7 @@ module tb_frame_regs
     logic [11:0] unmapped[$] = '{
         12'h01C,
         12'h03C,
-        12'h074,
+        12'h07C,
         12'h094,
         12'h0B0,
         12'h0E4,
@@ -401,10 +405,32 @@ module tb_frame_regs
     end
     write(IRQ_ENABLE, 0);
     write(WIN_ADDR, 0);
+    write(JOB_SLOTS0, slots_model[7:0]);
+    write(JOB_SLOTS1, {16'hFFFF, slots_model[11:8]});
   endtask
 
   // Staged fields and the pushed descriptor
   hrs_job_t job_model[$];
+  logic [MAX_SLOTS-1:0][TX_W-1:0] slots_model = 48'hBA98_7654_3210;
+
+  // Half of the pushes keep the table of the previous job
+  task automatic stage_slots();
+    logic [MAX_SLOTS-1:0][TX_W-1:0] table_new;
+    table_new = {$urandom(), $urandom()};
+    unique case ($urandom_range(
+        0, 3
+    ))
+      0: begin
+        write(JOB_SLOTS0, table_new[7:0]);
+        slots_model[7:0] = table_new[7:0];
+      end
+      1: begin
+        write(JOB_SLOTS1, {16'($urandom()), table_new[11:8]});
+        slots_model[11:8] = table_new[11:8];
+      end
+      default: ;
+    endcase
+  endtask
 
   task automatic stage_and_push(input logic [15:0] id, input bit refused = 0,
                                 input bit pop_in_access = 0);
@@ -454,6 +480,8 @@ module tb_frame_regs
     write(JOB_ROW_STRIDE, job.row_stride);
     write(JOB_POWER_BASE, job.power_base);
     write(JOB_POWER_STRIDE, job.power_stride);
+    stage_slots();
+    job.slot_tx = slots_model;
     if (pop_in_access) begin
       fork
         write(JOB_PUSH, {16'hFFFF, id}, refused);
@@ -475,6 +503,45 @@ module tb_frame_regs
     end else if (!regs_job_valid || regs_job_head != job_model[0]) begin
       fail($sformatf("%s: head %p, expected %p", what, regs_job_head, job_model[0]));
     end
+  endtask
+
+  // Slot table: back to the identity on reset, read back, pushed as staged
+  task automatic test_slots();
+    logic [MAX_SLOTS-1:0][TX_W-1:0] table_new;
+    table_new = 48'h0123_4567_89AB;
+    write(JOB_SLOTS0, table_new[7:0]);
+    write(JOB_SLOTS1, 32'hFFFF_0000 | 32'(table_new[11:8]));
+    expect_read(JOB_SLOTS0, 32'h4567_89AB, "JOB_SLOTS0 read back");
+    expect_read(JOB_SLOTS1, 32'h0000_0123, "JOB_SLOTS1 read back, reserved bits zero");
+    write(JOB_SLOTS1, 32'h0000_5555, 1'b1, 4'h3);
+    expect_read(JOB_SLOTS1, 32'h0000_0123, "JOB_SLOTS1 after a partial strobe");
+    slots_model = table_new;
+    for (int j = 0; j < 3; j++) begin
+      stage_and_push(16'h5A00 + 16'(j));
+      check_head("slot table pushed");
+      pop_job();
+      void'(job_model.pop_front());
+    end
+    // A push with the table written just before it
+    write(JOB_SLOTS0, 32'hFEDC_BA98);
+    slots_model[7:0] = 32'hFEDC_BA98;
+    write(JOB_PUSH, 32'h0000_5A10);
+    if (!regs_job_valid || regs_job_head.slot_tx != slots_model || regs_job_head.id != 16'h5A10)
+      fail($sformatf("head slot table %h, expected %h", regs_job_head.slot_tx, slots_model));
+    pop_job();
+    // Reset returns the identity
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    expect_read(JOB_SLOTS0, 32'h7654_3210, "JOB_SLOTS0 after reset");
+    expect_read(JOB_SLOTS1, 32'h0000_BA98, "JOB_SLOTS1 after reset");
+    slots_model = 48'hBA98_7654_3210;
+    stage_and_push(16'h5A20);
+    check_head("identity table pushed after reset");
+    pop_job();
+    void'(job_model.pop_front());
   endtask
 
   task automatic test_job_queue();
@@ -919,6 +986,7 @@ module tb_frame_regs
     test_interrupts();
     test_status();
     test_window();
+    test_slots();
     test_reset_access();
 
     if (errors == 0) $display("TEST PASSED");
