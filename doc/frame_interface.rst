@@ -228,6 +228,9 @@ The rule is evaluated on the registered LAST_FRAME, so a strobe in cycle t
 can start a waiting job in cycle t + 1 at the earliest. A completion that
 arrives before the job is queued starts it as soon as it reaches the head.
 A job pushed into an empty queue in cycle t reaches the head in cycle t + 1.
+A TDM job is started or rejected no earlier than three cycles after it
+reaches the head, because M_s is found then, so one pushed into an empty
+queue in cycle t leaves it in cycle t + 4 at the earliest.
 
 The host must not let the range processor write a cube again before the
 job that reads it has completed. A WAIT job whose frame never completes

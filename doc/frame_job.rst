@@ -64,12 +64,54 @@ write_job_*                in             section 2.5 of the design
 
 The head job is checked in every cycle in which the queue is not empty. The
 checks and cause bits are those of the interface datasheet, section 2.2,
-evaluated from the head fields alone, with V = C. A job that fails any check
-is rejected: it leaves the queue, and its REJECT record, the rejected count
-event and its REJECTED completion follow one cycle later (section 6). The
-next head is checked in the following cycle.
+evaluated from the head fields and, for CHIRPS of a TDM job, from the
+divider of section 2.2 below. A job that fails any check is rejected: it
+leaves the queue, and its REJECT record, the rejected count event and its
+REJECTED completion follow one cycle later (section 6). The next head is
+checked in the following cycle.
 
-2.2 Start rule
+MODE = 3 sets the MODE cause and is otherwise checked as a plain job. The
+slot table check marks, for each slot t below T, bit SLOT_TX[t] of a 16-bit
+vector. The entries 0 to T - 1 are a permutation of 0 to T - 1 exactly when
+the vector equals the mask of the T lowest bits, because an entry of T or
+more sets a bit outside the mask and a repeat leaves a bit of the mask
+clear. Entries past T - 1 are not read. WORDS takes V_FFT = T x C in TDM
+mode, with T as written, and C otherwise.
+
+2.2 Chirps per slot
+-------------------
+
+M_s = M / T of a TDM job is found without a divider, by a reciprocal and a
+check, in three pipeline stages that run on the head fields in every cycle.
+The stages are listed below.
+
+=====  =============================================================
+stage  work
+=====  =============================================================
+1      M and R = ceil(2^14 / T) from a 13-entry table (0 for T
+       outside 1 to 12) registered
+2      q = floor(M x R / 2^14), an 11 x 15-bit product, registered
+3      q x T == M registered with q
+=====  =============================================================
+
+For every M below 2^11 and T of 1 to 12, q equals floor(M / T), so the
+check holds exactly when T divides M, and then q = M_s. CHIRPS of a TDM job
+with T in 1 to 12 is set when M = 0, the check fails or q > N_D. With T
+outside 1 to 12 only M = 0 sets it.
+
+A counter holds the number of cycles the head job has been at the head,
+cleared when the queue is empty or the head leaves. The head is held until
+it leaves, so the stages see the same job, and stage 3 belongs to it from
+the head's third cycle. A TDM job is therefore started or rejected three
+cycles after it reaches the head at the earliest. Plain and DDMA jobs do
+not use the divider and are decided in the cycle they reach the head, so
+their start timing is that of the interface datasheet, section 2.3. Flush
+does not wait for the divider.
+
+At the start ``job_run`` takes ``slot_tx`` from the head and
+``slot_chirps`` = q for a TDM job and M for the others.
+
+2.3 Start rule
 --------------
 
 LAST_FRAME and its valid bit are flops. A strobe of ``range_done_valid``
@@ -77,7 +119,8 @@ loads the number and sets the bit. ``range_active`` low clears the bit and
 wins over a strobe in the same cycle. The head job starts when every
 condition below holds:
 
-- it passes its checks and is not being flushed,
+- it passes its checks and is not being flushed, and for a TDM job its
+  divider result is ready (section 2.2),
 - WAIT is clear, or the valid bit is set and bit 31 of
   LAST_FRAME - FRAME (modulo 2^32) is zero,
 - no job is in flight, or one is in flight and the fetch has reported every
@@ -89,7 +132,7 @@ queue and its descriptor fields and tile size G are written into
 ``job_run`` of the next copy, which then stays fixed until the job's
 completion record is pushed.
 
-2.3 Flush
+2.4 Flush
 ---------
 
 The registers count the jobs queued at a FLUSH write, less a job that
@@ -247,6 +290,9 @@ most two jobs are in flight, that starts take the copies in turn, that a
 copy's descriptor fields hold from its start and its header results from
 the end of its header pass until its completion, that each completion
 leaves in the cycle after its job finished, that no job starts before its
-start rule holds,
-that the handshakes with the fetch hold their payload while waiting, and
-that no lookup reads a copy during its own header pass.
+start rule holds, that a started job has a MODE below 3 and, in TDM and
+DDMA mode, a legal slot table, that a TDM job leaves the head no earlier
+than its third cycle there, that ``slot_chirps`` x T = M with M_s in 1 to
+N_D for a TDM copy in flight and ``slot_chirps`` = M otherwise, that the
+handshakes with the fetch hold their payload while waiting, and that no
+lookup reads a copy during its own header pass.

@@ -67,10 +67,34 @@ module hrs_frame_job
   localparam int WORDS_PER_BIN = MAX_CHIRPS * N_CHANNELS;
   localparam int ERROR_COUNT_W = 16;
   localparam int PEAK_SUM_W = 10;
-  localparam int MAX_LOG2B = 4;
   localparam int TABLE_SHAPE = sp_best_shape(MAX_CHIRPS, W_FEXP);
   localparam int GRAIN_STEPS = MAX_TILE_BINS / 4;
   localparam int SHIFT_LIMIT = 33;
+
+  // M_s = M / T from ceil(2^14 / T), exact for every M below 2^11
+  localparam int RECIP_SHIFT = 14;
+  localparam int RECIP_W = RECIP_SHIFT + 1;
+  localparam int QUOTIENT_W = CHIRP_COUNT_W;
+  localparam int PRODUCT_W = CHIRP_COUNT_W + RECIP_SHIFT;
+  localparam logic [RECIP_W-1:0] RECIP[MAX_SLOTS+1] = '{
+      15'd0,
+      15'd16384,
+      15'd8192,
+      15'd5462,
+      15'd4096,
+      15'd3277,
+      15'd2731,
+      15'd2341,
+      15'd2048,
+      15'd1821,
+      15'd1639,
+      15'd1490,
+      15'd1366
+  };
+
+  // A TDM job is decided in the head cycle of this age
+  localparam int DIVIDE_LATENCY = 3;
+  localparam int AGE_W = $clog2(DIVIDE_LATENCY + 1);
 
   typedef enum logic [2:0] {
     PASS_IDLE    = 3'd0,
@@ -109,6 +133,83 @@ module hrs_frame_job
   assign job_regs_last_valid = last_valid_q;
 
   // ==========================================================================
+  // Head job
+  // ==========================================================================
+
+  logic [              JOB_REJ_W-1:0] head_causes;
+  logic                               head_pass;
+  logic                               head_decided;
+  logic                               head_tdm;
+  logic                               head_ddma;
+  logic                               head_slots_legal;
+  logic                               head_table_legal;
+  logic                               head_bands_legal;
+  logic [                2**TX_W-1:0] head_slot_used;
+  logic [                2**TX_W-1:0] head_slot_mask;
+  logic [                       31:0] head_doppler_size;
+  logic [                       31:0] head_doppler_words;
+  logic [                       31:0] head_chirp_words;
+  logic [                       31:0] head_fft_channels;
+  logic                               head_tdm_chirps_bad;
+  logic [                        4:0] head_grain_steps;
+  logic [            TILE_BINS_W-1:0] head_grain;
+
+  // ==========================================================================
+  // Chirps per slot of the head job
+  // ==========================================================================
+
+  logic [                  AGE_W-1:0] head_age_q;
+  logic [          CHIRP_COUNT_W-1:0] divide_chirps_s1;
+  logic [                RECIP_W-1:0] divide_recip_s1;
+  logic [           SLOT_COUNT_W-1:0] divide_slots_s1;
+  // The fraction below the quotient is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [              PRODUCT_W-1:0] divide_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [          CHIRP_COUNT_W-1:0] divide_chirps_s2;
+  logic [             QUOTIENT_W-1:0] divide_quotient_s2;
+  logic [           SLOT_COUNT_W-1:0] divide_slots_s2;
+  logic [QUOTIENT_W+SLOT_COUNT_W-1:0] divide_check;
+  logic                               divide_exact_s3;
+  logic [             QUOTIENT_W-1:0] divide_quotient_s3;
+
+  // Cycles the head job has been at the head, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_age_q <= '0;
+    end else if (!regs_job_valid || job_regs_pop) begin
+      head_age_q <= '0;
+    end else if (head_age_q != AGE_W'(DIVIDE_LATENCY)) begin
+      head_age_q <= head_age_q + AGE_W'(1);
+    end
+  end
+
+  // Reciprocal, product and check. The head is held until it leaves, so
+  // each stage sees the same job and the last one is valid at age 3.
+  always_ff @(posedge clk) begin
+    divide_chirps_s1 <= regs_job_head.chirps;
+    divide_slots_s1 <= regs_job_head.slots;
+    divide_recip_s1  <= regs_job_head.slots <= SLOT_COUNT_W'(MAX_SLOTS) ?
+        RECIP[regs_job_head.slots] : '0;
+  end
+
+  assign divide_product = PRODUCT_W'(divide_chirps_s1) * PRODUCT_W'(divide_recip_s1);
+
+  always_ff @(posedge clk) begin
+    divide_chirps_s2   <= divide_chirps_s1;
+    divide_slots_s2    <= divide_slots_s1;
+    divide_quotient_s2 <= divide_product[RECIP_SHIFT+:QUOTIENT_W];
+  end
+
+  assign divide_check = (QUOTIENT_W + SLOT_COUNT_W)'(divide_quotient_s2) *
+      (QUOTIENT_W + SLOT_COUNT_W)'(divide_slots_s2);
+
+  always_ff @(posedge clk) begin
+    divide_exact_s3    <= divide_check == (QUOTIENT_W + SLOT_COUNT_W)'(divide_chirps_s2);
+    divide_quotient_s3 <= divide_quotient_s2;
+  end
+
+  // ==========================================================================
   // Checks of the head job
   // ==========================================================================
 
@@ -117,32 +218,58 @@ module hrs_frame_job
     return TILE_WORDS_PER_CHANNEL / (4 * step);
   endfunction
 
-  logic [  JOB_REJ_W-1:0] head_causes;
-  logic                   head_pass;
-  logic [           31:0] head_doppler_size;
-  logic [           31:0] head_doppler_words;
-  logic [           31:0] head_chirp_words;
-  logic [            4:0] head_grain_steps;
-  logic [TILE_BINS_W-1:0] head_grain;
+  assign head_tdm = regs_job_head.mode == MODE_TDM;
+  assign head_ddma = regs_job_head.mode == MODE_DDMA;
+  assign head_decided = !head_tdm || head_age_q == AGE_W'(DIVIDE_LATENCY);
+
+  // Entries 0 to T - 1 form a permutation of 0 to T - 1 exactly when they
+  // mark every slot below T and nothing else
+  always_comb begin
+    head_slot_used = '0;
+    head_slot_mask = '0;
+    for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+      if (SLOT_COUNT_W'(slot) < regs_job_head.slots) begin
+        head_slot_used[regs_job_head.slot_tx[slot]] = 1'b1;
+        head_slot_mask[slot] = 1'b1;
+      end
+    end
+  end
+
+  assign head_slots_legal = regs_job_head.slots != '0 &&
+      regs_job_head.slots <= SLOT_COUNT_W'(MAX_SLOTS);
+  assign head_table_legal = head_slot_used == head_slot_mask;
+  assign head_bands_legal = regs_job_head.log2b >= 3'(LOG2B_MIN) &&
+      regs_job_head.log2b <= 3'(LOG2B_MAX) &&
+      5'(regs_job_head.slots) < (5'd1 << regs_job_head.log2b);
+
+  // M = 0 alone when T has no reciprocal
+  assign head_tdm_chirps_bad = regs_job_head.chirps == '0 ||
+      (head_slots_legal && (!divide_exact_s3 || 32'(divide_quotient_s3) > head_doppler_size));
 
   always_comb begin
     head_doppler_size = 32'd1 << regs_job_head.log2nd;
-    head_doppler_words = head_doppler_size * N_CHANNELS;
+    head_fft_channels = head_tdm ? 32'(regs_job_head.slots) * N_CHANNELS : N_CHANNELS;
+    head_doppler_words = head_doppler_size * head_fft_channels;
     head_chirp_words = 32'(regs_job_head.chirps) * N_CHANNELS;
 
     head_causes = '0;
     head_causes[REJ_DOPPLER_SIZE] = regs_job_head.log2nd < ND_LOG2_W'(LOG2_NDMIN) ||
         regs_job_head.log2nd > ND_LOG2_W'(LOG2_NDMAX);
-    head_causes[REJ_MODE] = regs_job_head.mode != MODE_PLAIN;
-    head_causes[REJ_CHIRPS] = regs_job_head.chirps == '0 ||
-        32'(regs_job_head.chirps) > head_doppler_size;
+    head_causes[REJ_MODE] = regs_job_head.mode == 2'd3;
+    unique case (regs_job_head.mode)
+      MODE_TDM:  head_causes[REJ_CHIRPS] = head_tdm_chirps_bad;
+      MODE_DDMA: head_causes[REJ_CHIRPS] = 32'(regs_job_head.chirps) != head_doppler_size;
+      default: begin
+        head_causes[REJ_CHIRPS] = regs_job_head.chirps == '0 ||
+            32'(regs_job_head.chirps) > head_doppler_size;
+      end
+    endcase
     head_causes[REJ_WORDS] = head_chirp_words > 32'(WORDS_PER_BIN) ||
         head_doppler_words > 32'(WORDS_PER_BIN);
     head_causes[REJ_ROWS] = regs_job_head.rows == '0 || regs_job_head.rows > ROW_COUNT_W'(MAX_ROWS);
     head_causes[REJ_OFFSET] = regs_job_head.bin_offset[1:0] != 2'b00;
-    head_causes[REJ_SLOTS] = (regs_job_head.mode == MODE_TDM || regs_job_head.mode == MODE_DDMA) &&
-        (regs_job_head.slots == '0 || regs_job_head.slots > SLOT_COUNT_W'(MAX_SLOTS) ||
-         regs_job_head.log2b > 3'(MAX_LOG2B));
+    head_causes[REJ_SLOTS] = (head_tdm || head_ddma) &&
+        (!head_slots_legal || !head_table_legal || (head_ddma && !head_bands_legal));
   end
 
   assign head_pass = head_causes == '0;
@@ -189,8 +316,10 @@ module hrs_frame_job
   // cycle, because the sequencer gives one record a cycle.
   assign leave_allowed = regs_job_valid && !write_job_done;
   assign head_flush = leave_allowed && regs_job_flush;
-  assign head_reject = leave_allowed && !regs_job_flush && !head_pass && !missing_record;
-  assign head_start = regs_job_valid && !regs_job_flush && head_pass && frame_reached && slot_free;
+  assign head_reject = leave_allowed && !regs_job_flush && head_decided && !head_pass &&
+      !missing_record;
+  assign head_start = regs_job_valid && !regs_job_flush && head_decided && head_pass &&
+      frame_reached && slot_free;
   assign job_regs_pop = head_start || head_flush || head_reject;
 
   // ==========================================================================
@@ -259,6 +388,8 @@ module hrs_frame_job
         run_q[copy].bin_offset     <= regs_job_head.bin_offset;
         run_q[copy].bin_first      <= regs_job_head.bin_first;
         run_q[copy].chirps         <= regs_job_head.chirps;
+        run_q[copy].slot_chirps    <= head_tdm ? divide_quotient_s3 : regs_job_head.chirps;
+        run_q[copy].slot_tx        <= regs_job_head.slot_tx;
         run_q[copy].log2nd         <= regs_job_head.log2nd;
         run_q[copy].mode           <= regs_job_head.mode;
         run_q[copy].slots          <= regs_job_head.slots;

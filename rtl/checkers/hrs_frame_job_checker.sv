@@ -61,6 +61,7 @@ module hrs_frame_job_checker
   logic [          15:0] model_done_id;
   logic                  model_done_q;
   logic                  model_leave_q;
+  int                    model_head_age;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,7 +74,9 @@ module hrs_frame_job_checker
       model_done_q     <= 1'b0;
       model_leave_q    <= 1'b0;
       model_done_id    <= '0;
+      model_head_age   <= 0;
     end else begin
+      model_head_age <= !regs_job_valid || job_regs_pop ? 0 : model_head_age + 1;
       if (!range_active) begin
         model_last_valid <= 1'b0;
       end else if (range_done_valid) begin
@@ -187,6 +190,66 @@ module hrs_frame_job_checker
       {head_start, head_reject, head_flush}
   ))
   else $error("%m: the head left the queue two ways");
+
+  // ==========================================================================
+  // Modes and slot tables
+  // ==========================================================================
+
+  localparam int TDM_DECIDE_AGE = 3;
+
+  function automatic bit slot_table_legal(input logic [SLOT_COUNT_W-1:0] slots,
+                                          input logic [MAX_SLOTS-1:0][TX_W-1:0] slot_tx);
+    int count[2**TX_W];
+    count = '{default: 0};
+    if (slots == '0 || slots > SLOT_COUNT_W'(MAX_SLOTS)) return 1'b0;
+    for (int slot = 0; slot < int'(slots); slot++) begin
+      if (slot_tx[slot] >= slots) return 1'b0;
+      count[slot_tx[slot]]++;
+      if (count[slot_tx[slot]] > 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  start_mode_legal_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_start |-> regs_job_head.mode != 2'd3 &&
+      (regs_job_head.mode == MODE_PLAIN || slot_table_legal(
+      regs_job_head.slots, regs_job_head.slot_tx
+  )))
+  else
+    $error(
+        "%m: job %h started with MODE %0d or an illegal slot table",
+        regs_job_head.id,
+        regs_job_head.mode
+    );
+
+  tdm_decided_late_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_start || head_reject) && regs_job_head.mode == MODE_TDM |->
+      model_head_age >= TDM_DECIDE_AGE)
+  else
+    $error(
+        "%m: TDM job %h left the head %0d cycles after it arrived", regs_job_head.id, model_head_age
+    );
+
+  // M_s divides M in TDM and equals it otherwise
+  for (genvar copy = 0; copy < JOB_COPIES; copy++) begin : g_slot_chirps
+    slot_chirps_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q[copy] |-> (job_run[copy].mode == MODE_TDM ?
+        32'(job_run[copy].slot_chirps) * 32'(job_run[copy].slots) == 32'(job_run[copy].chirps) &&
+        job_run[copy].slot_chirps != '0 &&
+        32'(job_run[copy].slot_chirps) <= (32'd1 << job_run[copy].log2nd) :
+        job_run[copy].slot_chirps == job_run[copy].chirps))
+    else
+      $error(
+          "%m: copy %0d holds M_s %0d for M %0d and T %0d",
+          copy,
+          job_run[copy].slot_chirps,
+          job_run[copy].chirps,
+          job_run[copy].slots
+      );
+  end
 
   // ==========================================================================
   // Completions

@@ -4,8 +4,8 @@
 # ----------------------------------------------------------------------------
 
 """Writes jobs.txt for the job sequencer test: jobs, chirp headers and the
-results the frame processor datasheet gives for them (checks, used chirps,
-frame exponent, shifts, tile size)."""
+results the frame processor datasheet gives for them (checks, chirps per
+slot, used chirps, frame exponent, shifts, tile size)."""
 
 import argparse
 import os
@@ -13,6 +13,7 @@ import random
 
 TILE_WORDS_PER_CHANNEL = 2048
 MAX_TILE_BINS = 64
+MAX_SLOTS = 12
 WORDS_PER_CHANNEL = 512
 SHIFT_MAX = 33
 SHIFT_MIN = -64
@@ -26,26 +27,56 @@ MISS_KINDS = ["error", "frame", "chirp", "profile", "log2n", "samples", "bin_fir
 # ============================================================================
 
 
+def slot_table_legal(job):
+    """Entries 0 to T - 1 of the slot table are a permutation of 0 to T - 1."""
+    slots = job["slots"]
+    if not 1 <= slots <= MAX_SLOTS:
+        return False
+    return sorted(job["slot_tx"][:slots]) == list(range(slots))
+
+
 def check_causes(job, channels):
-    """Rejection causes of section 2.2, as a bit mask."""
+    """Rejection causes of section 2.2, as a bit mask. MODE = 3 takes the
+    plain rules besides its own cause."""
     causes = 0
     n_d = 1 << job["log2nd"]
+    mode, slots, chirps = job["mode"], job["slots"], job["chirps"]
     if job["log2nd"] < 4 or job["log2nd"] > 9:
         causes |= 1 << 0
-    if job["mode"] != 0:
+    if mode == 3:
         causes |= 1 << 1
-    if job["chirps"] == 0 or job["chirps"] > n_d:
+    if mode == 1:
+        if chirps == 0:
+            causes |= 1 << 2
+        elif 1 <= slots <= MAX_SLOTS and (chirps % slots != 0 or chirps // slots > n_d):
+            causes |= 1 << 2
+    elif mode == 2:
+        if chirps != n_d:
+            causes |= 1 << 2
+    elif chirps == 0 or chirps > n_d:
         causes |= 1 << 2
     words = WORDS_PER_CHANNEL * channels
-    if job["chirps"] * channels > words or n_d * channels > words:
+    v_fft = slots * channels if mode == 1 else channels
+    if chirps * channels > words or n_d * v_fft > words:
         causes |= 1 << 3
     if job["rows"] == 0 or job["rows"] > 2048:
         causes |= 1 << 4
     if job["offset"] % 4 != 0:
         causes |= 1 << 5
-    if job["mode"] in (1, 2) and not (1 <= job["slots"] <= 12 and job["log2b"] <= 4):
-        causes |= 1 << 6
+    if mode in (1, 2):
+        legal = slot_table_legal(job)
+        if mode == 2:
+            legal = legal and 1 <= job["log2b"] <= 4 and slots < (1 << job["log2b"])
+        if not legal:
+            causes |= 1 << 6
     return causes
+
+
+def slot_chirps(job):
+    """M_s of section 2.2."""
+    if job["mode"] == 1:
+        return job["chirps"] // job["slots"]
+    return job["chirps"]
 
 
 def tile_bins(chirps, channels):
@@ -114,6 +145,7 @@ def make_job(rng, job_id, **fixed):
         "win_bank": rng.randrange(2),
         "wait": 0,
         "irq": rng.randrange(2),
+        "slot_tx": [rng.randrange(16) for _ in range(MAX_SLOTS)],
     }
     job.update(fixed)
     if "chirps" not in job:
@@ -156,14 +188,27 @@ def make_header(rng, job, chirp, kind, exponent_range, peak_range):
     return words, error
 
 
+def permutation(rng, slots):
+    """A random legal slot table of T slots, junk in the entries past T."""
+    table = list(range(slots))
+    rng.shuffle(table)
+    return table + [rng.randrange(16) for _ in range(MAX_SLOTS - slots)]
+
+
+def with_entries(rng, entries):
+    return entries + [rng.randrange(16) for _ in range(MAX_SLOTS - len(entries))]
+
+
 def rejected_jobs(rng, channels, first_id):
-    """One job per cause, then jobs with several causes."""
+    """One job per cause, then jobs with several causes, then the TDM and
+    DDMA rules."""
+    identity4 = with_entries(rng, [0, 1, 2, 3])
     variants = [
         {"log2nd": 3, "chirps": 4},
         {"log2nd": 10, "chirps": 4},
         {"log2nd": 15, "chirps": 4},
-        {"mode": 1},
-        {"mode": 2},
+        {"mode": 1, "slots": 0},
+        {"mode": 2, "log2b": 0},
         {"mode": 3},
         {"chirps": 0},
         {"log2nd": 5, "chirps": 33},
@@ -180,7 +225,52 @@ def rejected_jobs(rng, channels, first_id):
         {"mode": 1, "slots": 13, "log2b": 1},
         {"mode": 2, "slots": 12, "log2b": 4},
         {"mode": 3, "slots": 0, "log2b": 7},
+        # MODE = 3 alone
+        {"mode": 3, "log2nd": 5, "chirps": 32, "rows": 10, "offset": 8},
+        # T outside 1 to 12, with M = 0 and not
+        {"mode": 1, "slots": 0, "chirps": 0, "log2nd": 4, "slot_tx": identity4},
+        {"mode": 1, "slots": 0, "chirps": 8, "log2nd": 4, "slot_tx": identity4},
+        {"mode": 1, "slots": 13, "chirps": 0, "log2nd": 4},
+        {"mode": 1, "slots": 13, "chirps": 26, "log2nd": 4},
+        {"mode": 1, "slots": 15, "chirps": 30, "log2nd": 5},
+        {"mode": 1, "slots": 15, "chirps": 0, "log2nd": 4},
+        {"mode": 2, "slots": 0, "chirps": 16, "log2nd": 4, "log2b": 2},
+        {"mode": 2, "slots": 14, "chirps": 16, "log2nd": 4, "log2b": 4},
+        # Repeated entries and entries of T or more
+        {"mode": 1, "slots": 4, "chirps": 8, "log2nd": 4,
+         "slot_tx": with_entries(rng, [0, 1, 1, 3])},
+        {"mode": 1, "slots": 12, "chirps": 24, "log2nd": 4,
+         "slot_tx": with_entries(rng, list(range(11)) + [0])},
+        {"mode": 1, "slots": 3, "chirps": 9, "log2nd": 4,
+         "slot_tx": with_entries(rng, [0, 1, 3])},
+        {"mode": 1, "slots": 2, "chirps": 4, "log2nd": 4,
+         "slot_tx": with_entries(rng, [15, 0])},
+        {"mode": 1, "slots": 1, "chirps": 4, "log2nd": 4,
+         "slot_tx": with_entries(rng, [1])},
+        {"mode": 2, "slots": 3, "chirps": 32, "log2nd": 5, "log2b": 2,
+         "slot_tx": with_entries(rng, [2, 0, 2])},
+        {"mode": 2, "slots": 2, "chirps": 32, "log2nd": 5, "log2b": 3,
+         "slot_tx": with_entries(rng, [0, 12])},
+        # M against T and N_D
+        {"mode": 1, "slots": 2, "chirps": 34, "log2nd": 4, "slot_tx": identity4[:2] + identity4[2:]},
+        {"mode": 1, "slots": 12, "chirps": 12 * 33, "log2nd": 5,
+         "slot_tx": permutation(rng, 12)},
+        # WORDS with V_FFT = T x C
+        {"mode": 1, "slots": 4, "chirps": 40, "log2nd": 8, "slot_tx": identity4},
+        {"mode": 1, "slots": 12, "chirps": 48, "log2nd": 6, "slot_tx": permutation(rng, 12)},
+        # DDMA bands and M
+        {"mode": 2, "slots": 2, "chirps": 31, "log2nd": 5, "log2b": 2, "slot_tx": identity4},
+        {"mode": 2, "slots": 2, "chirps": 32, "log2nd": 5, "log2b": 1, "slot_tx": identity4},
+        {"mode": 2, "slots": 4, "chirps": 32, "log2nd": 5, "log2b": 2, "slot_tx": identity4},
+        {"mode": 2, "slots": 2, "chirps": 32, "log2nd": 5, "log2b": 5, "slot_tx": identity4},
+        {"mode": 2, "slots": 2, "chirps": 32, "log2nd": 5, "log2b": 7, "slot_tx": identity4},
+        {"mode": 2, "slots": 2, "chirps": 32, "log2nd": 5, "log2b": 0, "slot_tx": identity4},
     ]
+    # M not a multiple of T, for every T above 1
+    for slots in range(2, MAX_SLOTS + 1):
+        chirps = slots * rng.randrange(1, 17) + rng.randrange(1, slots)
+        variants.append({"mode": 1, "slots": slots, "chirps": chirps, "log2nd": 4,
+                         "slot_tx": permutation(rng, slots)})
     return [make_job(rng, first_id + i, **v) for i, v in enumerate(variants)]
 
 
@@ -201,6 +291,24 @@ def accepted_jobs(rng, first_id):
         ({"log2nd": 7}, "mixed", (-128, 128), (0, 64)),
         ({}, "mixed", (-40, 41), (0, 64)),
     ]
+    # TDM for every T, at M_s = N_D and below, and DDMA at every band count
+    for slots in range(1, MAX_SLOTS + 1):
+        log2nd_max = min(9, (512 // slots).bit_length() - 1)
+        for top in (True, False):
+            log2nd = log2nd_max if top else rng.randrange(4, log2nd_max + 1)
+            n_d = 1 << log2nd
+            per_slot = n_d if top else rng.randrange(1, n_d + 1)
+            plans.append(({"mode": 1, "slots": slots, "log2nd": log2nd,
+                           "chirps": slots * per_slot, "rows": rng.randrange(1, 12),
+                           "slot_tx": permutation(rng, slots)},
+                          "mixed", (-20, 21), (0, 64)))
+    for log2b in range(1, 5):
+        slots = rng.randrange(1, min(MAX_SLOTS, (1 << log2b) - 1) + 1)
+        log2nd = rng.randrange(4, 8)
+        plans.append(({"mode": 2, "slots": slots, "log2b": log2b, "log2nd": log2nd,
+                       "chirps": 1 << log2nd, "rows": rng.randrange(1, 12),
+                       "slot_tx": permutation(rng, slots)},
+                      "mixed", (-20, 21), (0, 64)))
     for i, (fixed, fill, exponents, peaks) in enumerate(plans):
         job = make_job(rng, first_id + i, **fixed)
         jobs.append((job, fill, exponents, peaks))
@@ -213,7 +321,10 @@ def write_job(out, job, causes, grain, headers):
         job["profile"], job["log2n"], job["samples"], job["bin_first"], job["slots"],
         job["log2b"], job["win_bank"], job["wait"], job["irq"], causes, grain, len(headers)
     ]
-    out.write("J %08x " % job["frame"] + " ".join(str(f) for f in fields) + "\n")
+    table = sum(tx << (4 * t) for t, tx in enumerate(job["slot_tx"]))
+    per_slot = slot_chirps(job) if causes == 0 else 0
+    out.write("J %08x " % job["frame"] + " ".join(str(f) for f in fields))
+    out.write(" %012x %d\n" % (table, per_slot))
 
 
 def main():

@@ -134,6 +134,7 @@ module tb_frame_job
     hrs_job_t              job;
     int                    causes;
     int                    grain;
+    int                    slot_chirps;
     bit                    flushed;
     logic     [15:0][31:0] words                                            [$];
     bit                    hdr_error                                        [$];
@@ -271,8 +272,17 @@ module tb_frame_job
         run.log2b != plan.job.log2b || run.win_bank != plan.job.win_bank ||
         run.rows != plan.job.rows || run.row_base != plan.job.row_base ||
         run.row_stride != plan.job.row_stride || run.power_base != plan.job.power_base ||
-        run.power_stride != plan.job.power_stride)
+        run.power_stride != plan.job.power_stride || run.slot_tx != plan.job.slot_tx)
       fail($sformatf("job %h: job_run[%0d] does not hold its descriptor", plan.job.id, copy));
+    if (int'(run.slot_chirps) != plan.slot_chirps)
+      fail($sformatf(
+           "job %h: M_s %0d, expected %0d (M %0d, T %0d)",
+           plan.job.id,
+           run.slot_chirps,
+           plan.slot_chirps,
+           plan.job.chirps,
+           plan.job.slots
+           ));
     if (int'(run.tile_bins) != plan.grain)
       fail($sformatf("job %h: G %0d, expected %0d", plan.job.id, run.tile_bins, plan.grain));
   endtask
@@ -554,6 +564,7 @@ module tb_frame_job
     plan.job.wait_frame = wait_frame;
     plan.causes         = 0;
     plan.grain          = 64;
+    plan.slot_chirps    = int'(plan.job.chirps);
     plan.flushed        = 1'b0;
     for (int k = 0; k < int'(plan.job.chirps); k++) begin
       words     = '0;
@@ -582,6 +593,8 @@ module tb_frame_job
     string kind;
     int fields[18];
     logic [31:0] frame;
+    logic [MAX_SLOTS-1:0][TX_W-1:0] slot_tx;
+    int slot_chirps;
     int chirp;
     int error;
     int used;
@@ -600,7 +613,8 @@ module tb_frame_job
       if (kind == "J") begin
         got = $fscanf(fd, "%h", frame);
         for (int f = 0; f < 18; f++) got += $fscanf(fd, "%d", fields[f]);
-        if (got != 19) fail("short job line");
+        got += $fscanf(fd, "%h %d", slot_tx, slot_chirps);
+        if (got != 21) fail("short job line");
         plan                = new();
         plan.job            = random_job(fields[0]);
         plan.job.frame      = frame;
@@ -620,6 +634,8 @@ module tb_frame_job
         plan.job.irq        = 1'(fields[14]);
         plan.causes         = fields[15];
         plan.grain          = fields[16];
+        plan.job.slot_tx    = slot_tx;
+        plan.slot_chirps    = slot_chirps;
         plan.flushed        = 1'b0;
         plan.read_errors    = $urandom_range(0, 3);
         plan.write_errors   = $urandom_range(0, 3);
@@ -759,6 +775,84 @@ module tb_frame_job
     range_active = 1'b1;
     push_job(simple_plan(16'h307, 32'd9999, 1'b0));
     wait_idle();
+  endtask
+
+  // A TDM job is decided three cycles after it reaches the head, plain and
+  // DDMA jobs at once
+  localparam int TDM_DECIDE_CYCLES = 3;
+
+  task automatic test_tdm_timing();
+    JobPlan plan;
+    longint push_cycle;
+    int pops;
+    int mode_delay;
+
+    for (int j = 0; j < 4; j++) begin
+      plan = simple_plan(16'h700 + j, 32'd0, 1'b0);
+      plan.job.log2nd = 4'd4;
+      unique case (j)
+        0: begin
+          plan.job.mode    = MODE_TDM;
+          plan.job.slots   = 4'd3;
+          plan.job.slot_tx = 48'hFFFF_FFFF_F102;
+          plan.job.chirps  = 11'd48;
+          plan.slot_chirps = 16;
+          plan.grain       = 40;
+        end
+        1: begin
+          // Rejected, M not a multiple of T
+          plan.job.mode    = MODE_TDM;
+          plan.job.slots   = 4'd5;
+          plan.job.slot_tx = 48'h0000_0004_3210;
+          plan.job.chirps  = 11'd12;
+          plan.causes      = 1 << REJ_CHIRPS;
+        end
+        2: begin
+          plan.job.mode    = MODE_DDMA;
+          plan.job.slots   = 4'd2;
+          plan.job.log2b   = 3'd2;
+          plan.job.slot_tx = 48'h1234_5678_9A01;
+          plan.job.chirps  = 11'd16;
+          plan.slot_chirps = 16;
+        end
+        default: begin
+          // Rejected at once, MODE = 3
+          plan.job.mode = hrs_job_mode_e'(2'd3);
+          plan.causes   = 1 << REJ_MODE;
+        end
+      endcase
+      if (plan.causes == 0) begin
+        plan.words.delete();
+        plan.hdr_error.delete();
+        plan.used.delete();
+        plan.shift.delete();
+        for (int k = 0; k < int'(plan.job.chirps); k++) begin
+          plan.words.push_back('0);
+          plan.words[k][0]  = plan.job.frame;
+          plan.words[k][1]  = {8'h00, 4'(plan.job.log2n), 2'b01, 2'(plan.job.profile), 16'(k)};
+          plan.words[k][2]  = {4'h0, 12'd4095, 4'h0, 12'(plan.job.samples)};
+          plan.words[k][3]  = 32'(plan.job.bin_first);
+          plan.words[k][13] = 32'd25;
+          plan.hdr_error.push_back(1'b0);
+          plan.used.push_back(1'b1);
+          plan.shift.push_back(3);
+        end
+      end
+      mode_delay = plan.job.mode == MODE_TDM ? TDM_DECIDE_CYCLES : 0;
+      pops = pop_cycle.size();
+      push_cycle = cycle;
+      push_job(plan);
+      repeat (TDM_DECIDE_CYCLES + 1) @(negedge clk);
+      if (pop_cycle.size() != pops + 1 || pop_cycle[pops] != push_cycle + 1 + mode_delay)
+        fail($sformatf(
+             "job %h of MODE %0d left the head %0d cycles after the push, expected %0d",
+             plan.job.id,
+             plan.job.mode,
+             pop_cycle.size() > pops ? pop_cycle[pops] - push_cycle : -1,
+             1 + mode_delay
+             ));
+      wait_idle();
+    end
   endtask
 
   // Two jobs in flight, and a third one that waits for the first completion
@@ -949,6 +1043,7 @@ module tb_frame_job
     @(negedge clk);
 
     test_start_rule();
+    test_tdm_timing();
     test_in_flight();
     test_flush();
     test_saturation();
