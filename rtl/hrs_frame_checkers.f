@@ -11,6 +11,7 @@ rtl/checkers/hrs_cube_fetch_checker.sv
 rtl/checkers/hrs_cube_write_checker.sv
 rtl/checkers/hrs_corner_turn_checker.sv
 rtl/checkers/hrs_cell_buffer_checker.sv
+rtl/checkers/hrs_tdm_rotate_checker.sv
 
 // ============================================================================
 // Doppler FFT, the range processor's engine

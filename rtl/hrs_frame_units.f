@@ -14,6 +14,13 @@ rtl/hrs_corner_turn.sv
 rtl/hrs_cell_buffer.sv
 
 // ============================================================================
+// TDM rotation, with the range processor's sincos and rotation
+// ============================================================================
+rtl/hrs_sincos.sv
+rtl/hrs_rotate.sv
+rtl/hrs_tdm_rotate.sv
+
+// ============================================================================
 // Top
 // ============================================================================
 rtl/hrs_frame_top.sv
