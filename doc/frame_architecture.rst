@@ -279,6 +279,19 @@ FIXED         1                           fixed mode, no block exponent
 SB_T          ``hrs_dop_sb_t``            block sideband
 ============  ==========================  =========================================
 
+The TDM rotation is the instance ``u_tdm_rotate`` of ``hrs_tdm_rotate``,
+placed between ``u_doppler_fft`` and ``u_cell`` on ``cell_dop_en``. The FFT
+drives ``fft_rotate_*``, and ``rotate_cell_*`` feed the cell buffer's
+Doppler input. Its parameters are listed below.
+
+============  ==========================  =========================================
+parameter     value                       meaning
+============  ==========================  =========================================
+N_LANES       N_LANES of the top          lanes P
+LATENCY       30                          advances from the FFT output to the
+                                          cell buffer input
+============  ==========================  =========================================
+
 The build parameters N_CHANNELS and N_LANES pass to every unit that takes
 them. ``make lint`` and ``make elab`` check both builds, and
 ``make synth-frame`` synthesizes the large build at the slow corner with

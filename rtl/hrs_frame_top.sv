@@ -134,9 +134,12 @@ module hrs_frame_top
   logic                                                   turn_fft_valid;
   logic                 [      N_LANES-1:0][ 2*W_DIN-1:0] turn_fft_data;
   hrs_dop_sb_t                                            turn_fft_sb;
-  logic                                                   fft_cell_valid;
-  logic                 [      N_LANES-1:0][2*W_DOUT-1:0] fft_cell_data;
-  hrs_dop_sb_t                                            fft_cell_sb;
+  logic                                                   fft_rotate_valid;
+  logic                 [      N_LANES-1:0][2*W_DOUT-1:0] fft_rotate_data;
+  hrs_dop_sb_t                                            fft_rotate_sb;
+  logic                                                   rotate_cell_valid;
+  logic                 [      N_LANES-1:0][2*W_DOUT-1:0] rotate_cell_data;
+  hrs_dop_sb_t                                            rotate_cell_sb;
   logic                                                   turn_job_lookup_copy;
   logic                 [      CHIRP_W-1:0]               turn_job_lookup_chirp;
   logic                                                   job_turn_lookup_used;
@@ -373,10 +376,32 @@ module hrs_frame_top
       .fft_in_valid (turn_fft_valid),
       .fft_in_data  (turn_fft_data),
       .fft_in_sb    (turn_fft_sb),
-      .fft_out_valid(fft_cell_valid),
-      .fft_out_data (fft_cell_data),
-      .fft_out_sb   (fft_cell_sb),
+      .fft_out_valid(fft_rotate_valid),
+      .fft_out_data (fft_rotate_data),
+      .fft_out_sb   (fft_rotate_sb),
       .fft_empty    (fft_empty)
+  );
+
+  // ==========================================================================
+  // TDM rotation
+  // ==========================================================================
+
+  localparam int TDM_ROTATE_LATENCY = 30;
+
+  hrs_tdm_rotate #(
+      .N_LANES(N_LANES),
+      .LATENCY(TDM_ROTATE_LATENCY)
+  ) u_tdm_rotate (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .job_run          (job_run),
+      .cell_dop_en      (cell_dop_en),
+      .fft_rotate_valid (fft_rotate_valid),
+      .fft_rotate_data  (fft_rotate_data),
+      .fft_rotate_sb    (fft_rotate_sb),
+      .rotate_cell_valid(rotate_cell_valid),
+      .rotate_cell_data (rotate_cell_data),
+      .rotate_cell_sb   (rotate_cell_sb)
   );
 
   // ==========================================================================
@@ -391,9 +416,9 @@ module hrs_frame_top
       .rst_n           (core_rst_n),
       .job_run         (job_run),
       .cell_dop_en     (cell_dop_en),
-      .fft_cell_valid  (fft_cell_valid),
-      .fft_cell_data   (fft_cell_data),
-      .fft_cell_sb     (fft_cell_sb),
+      .fft_cell_valid  (rotate_cell_valid),
+      .fft_cell_data   (rotate_cell_data),
+      .fft_cell_sb     (rotate_cell_sb),
       .cell_write_valid(cell_write_valid),
       .cell_write_data (cell_write_data),
       .cell_write_tag  (cell_write_tag),
