@@ -10,6 +10,9 @@ rtl/checkers/hrs_frame_job_checker.sv
 rtl/checkers/hrs_cube_fetch_checker.sv
 rtl/checkers/hrs_cube_write_checker.sv
 rtl/checkers/hrs_corner_turn_checker.sv
+rtl/checkers/hrs_cell_power_checker.sv
+rtl/checkers/hrs_cell_band_checker.sv
+rtl/checkers/hrs_cell_read_checker.sv
 rtl/checkers/hrs_cell_buffer_checker.sv
 
 // ============================================================================

@@ -11,6 +11,10 @@ rtl/hrs_frame_job.sv
 rtl/hrs_cube_fetch.sv
 rtl/hrs_cube_write.sv
 rtl/hrs_corner_turn.sv
+rtl/hrs_cell_pkg.sv
+rtl/hrs_cell_power.sv
+rtl/hrs_cell_band.sv
+rtl/hrs_cell_read.sv
 rtl/hrs_cell_buffer.sv
 
 // ============================================================================

@@ -5,11 +5,9 @@
 module hrs_cell_buffer_checker
   import hrs_frame_pkg::*;
 #(
-    parameter int N_CHANNELS  = 16,
-    parameter int N_LANES     = 2,
-    parameter int N_BANKS     = 4,
-    parameter int OUT_DEPTH   = 4,
-    parameter int OUT_COUNT_W = 3
+    parameter int N_CHANNELS = 16,
+    parameter int N_LANES    = 2,
+    parameter int N_BANKS    = 4
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -22,15 +20,16 @@ module hrs_cell_buffer_checker
     input logic                                            wr_half_q,
     input logic           [              1:0]              busy_q,
     input logic           [              1:0]              complete_q,
-    input logic           [              1:0]              release_half,
+    input logic           [              1:0]              complete_set,
+    input logic           [              1:0]              read_cell_release,
     input logic                                            dop_en_q,
     input logic           [              1:0][N_BANKS-1:0] cell_write_en,
     input logic           [              1:0]              power_write_en,
-    input logic           [              1:0]              read_state_q,
-    input logic                                            read_half_q,
-    input logic                                            read_start,
-    input logic                                            read_issue,
-    input logic           [  OUT_COUNT_W-1:0]              out_pending_q,
+    input logic           [              1:0]              power_band_write,
+    input logic                                            power_cell_beat_valid,
+    input logic                                            power_cell_beat_half,
+    input logic           [              1:0]              read_cell_bank_en,
+    input logic           [              1:0]              read_cell_power_en,
     input logic                                            cell_write_valid,
     input logic           [FP_AXI_DATA_W-1:0]              cell_write_data,
     input hrs_write_tag_t                                  cell_write_tag,
@@ -38,20 +37,45 @@ module hrs_cell_buffer_checker
 );
 
   localparam int GROUPS = N_CHANNELS / N_LANES;
-  localparam logic [1:0] READ_IDLE = 2'd0;
   localparam int ORDER_DEPTH = 4;
   localparam int COUNT_W = 16;
+
+  // Words and cells of a row of a job, Frame Processor Interface
+  // Datasheet, section 2.2
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic int row_slots(input hrs_job_run_t job);
+    return job.mode == MODE_PLAIN ? 1 : int'(job.slots);
+  endfunction
+
+  function automatic int fft_words(input hrs_job_run_t job, input int log2n);
+    return (job.mode == MODE_TDM ? int'(job.slots) : 1) * N_CHANNELS << log2n;
+  endfunction
+
+  function automatic int row_cells(input hrs_job_run_t job, input int log2n);
+    return job.mode == MODE_DDMA ? 1 << (log2n - int'(job.log2b)) : 1 << log2n;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Row halves
   // ==========================================================================
 
+  // A complete half belongs to the read side until it is released
   for (genvar h = 0; h < 2; h++) begin : g_half
-    half_ownership_a :
+    half_write_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (cell_write_en[h] != '0 || power_write_en[h]) |->
-        !(read_state_q != READ_IDLE && read_half_q == 1'(h)))
-    else $error("%m: half %0d written while the read side owns it", h);
+        (cell_write_en[h] != '0 || power_write_en[h]) |-> !complete_q[h])
+    else $error("%m: half %0d written while it is complete", h);
+
+    half_read_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (read_cell_bank_en[h] || read_cell_power_en[h]) |-> complete_q[h])
+    else $error("%m: half %0d read before it is complete", h);
+
+    power_source_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        power_band_write[h] |-> !(power_cell_beat_valid && power_cell_beat_half == 1'(h)))
+    else $error("%m: power row of half %0d written by the band choice and the power path", h);
   end
 
   busy_take_a :
@@ -64,24 +88,45 @@ module hrs_cell_buffer_checker
 
   release_busy_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_half != '0 |-> (release_half & busy_q & complete_q) == release_half)
+      read_cell_release != '0 |-> (read_cell_release & busy_q & complete_q) == read_cell_release)
   else $error("%m: release of a half that holds no complete row");
+
+  complete_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      complete_set != '0 |-> (complete_set & busy_q & ~complete_q) == complete_set)
+  else $error("%m: a half completes twice or without a row");
 
   // ==========================================================================
   // Blocks of a row
   // ==========================================================================
 
-  logic                       row_open_q;
-  logic                       block_open_q;
-  logic        [VGROUP_W-1:0] next_group_q;
+  // Blocks come in slot order t = 0 to T - 1 and within a slot in group
+  // order g = 0 to C / P - 1, vgroup SLOT_TX[t] C / P + g in TDM and g
+  // otherwise
+  logic                        row_open_q;
+  logic                        block_open_q;
+  logic         [    TX_W-1:0] slot_q;
+  logic         [VGROUP_W-1:0] group_q;
   // verilator lint_off UNUSEDSIGNAL
   // The flags and the group are checked block by block
-  hrs_dop_sb_t                row_sb_q;
+  hrs_dop_sb_t                 row_sb_q;
   // verilator lint_on UNUSEDSIGNAL
-  hrs_dop_sb_t                block_sb_q;
-  logic        [LOG2_NDMAX:0] bin_count_q;
-  hrs_dop_sb_t                sb_body;
-  hrs_dop_sb_t                block_body;
+  hrs_dop_sb_t                 block_sb_q;
+  logic         [LOG2_NDMAX:0] bin_count_q;
+  hrs_dop_sb_t                 sb_body;
+  hrs_dop_sb_t                 block_body;
+  hrs_job_run_t                sb_job;
+  logic         [    TX_W-1:0] want_slot;
+  logic         [VGROUP_W-1:0] want_group;
+  int                          want_vgroup;
+  int                          slot_count;
+
+  assign sb_job = job_run[fft_cell_sb.copy];
+  assign slot_count = sb_job.mode == MODE_TDM ? int'(sb_job.slots) : 1;
+  assign want_slot = fft_cell_sb.row_first || !row_open_q ? '0 : slot_q;
+  assign want_group = fft_cell_sb.row_first || !row_open_q ? '0 : group_q;
+  assign want_vgroup = (sb_job.mode == MODE_TDM ? int'(sb_job.slot_tx[want_slot]) * GROUPS : 0) +
+      int'(want_group);
 
   always_comb begin
     sb_body          = fft_cell_sb;
@@ -96,13 +141,20 @@ module hrs_cell_buffer_checker
     if (!rst_n) begin
       row_open_q   <= 1'b0;
       block_open_q <= 1'b0;
-      next_group_q <= '0;
+      slot_q       <= '0;
+      group_q      <= '0;
       bin_count_q  <= '0;
     end else if (take) begin
       block_open_q <= !fft_cell_sb.last;
       bin_count_q  <= fft_cell_sb.first ? (LOG2_NDMAX + 1)'(1) : bin_count_q + 1'b1;
       if (fft_cell_sb.first) begin
-        next_group_q <= fft_cell_sb.vgroup + 1'b1;
+        if (int'(want_group) == GROUPS - 1) begin
+          group_q <= '0;
+          slot_q  <= want_slot + 1'b1;
+        end else begin
+          group_q <= want_group + 1'b1;
+          slot_q  <= want_slot;
+        end
       end
       if (take_row_first) begin
         row_open_q <= 1'b1;
@@ -138,20 +190,31 @@ module hrs_cell_buffer_checker
 
   row_start_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && fft_cell_sb.first && fft_cell_sb.vgroup == '0 |-> !row_open_q)
-  else $error("%m: a row starts before the row before has ended");
+      take && fft_cell_sb.first |-> fft_cell_sb.row_first == !row_open_q)
+  else $error("%m: row_first %0d with a row open %0d", fft_cell_sb.row_first, row_open_q);
 
-  row_group_a :
+  block_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && fft_cell_sb.first && fft_cell_sb.vgroup != '0 |->
-      row_open_q && fft_cell_sb.vgroup == next_group_q && fft_cell_sb.copy == row_sb_q.copy &&
-      fft_cell_sb.row == row_sb_q.row && fft_cell_sb.log2n == row_sb_q.log2n &&
-      fft_cell_sb.exponent == row_sb_q.exponent && fft_cell_sb.job_last == row_sb_q.job_last &&
-      fft_cell_sb.read_error == row_sb_q.read_error)
+      take && fft_cell_sb.first |->
+      fft_cell_sb.slot == want_slot && int'(fft_cell_sb.vgroup) == want_vgroup)
   else
     $error(
-        "%m: block of group %0d, copy %0d, row %0d inside a row of copy %0d, row %0d",
+        "%m: block of slot %0d vgroup %0d, expected slot %0d vgroup %0d",
+        fft_cell_sb.slot,
         fft_cell_sb.vgroup,
+        want_slot,
+        want_vgroup
+    );
+
+  row_block_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && fft_cell_sb.first && !fft_cell_sb.row_first |->
+      fft_cell_sb.copy == row_sb_q.copy && fft_cell_sb.row == row_sb_q.row &&
+      fft_cell_sb.log2n == row_sb_q.log2n && fft_cell_sb.exponent == row_sb_q.exponent &&
+      fft_cell_sb.job_last == row_sb_q.job_last && fft_cell_sb.read_error == row_sb_q.read_error)
+  else
+    $error(
+        "%m: block of copy %0d, row %0d inside a row of copy %0d, row %0d",
         fft_cell_sb.copy,
         fft_cell_sb.row,
         row_sb_q.copy,
@@ -160,23 +223,21 @@ module hrs_cell_buffer_checker
 
   row_last_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> fft_cell_sb.row_last == (fft_cell_sb.vgroup == VGROUP_W'(GROUPS - 1)))
-  else $error("%m: row_last on group %0d of %0d", fft_cell_sb.vgroup, GROUPS);
+      take && fft_cell_sb.first |-> fft_cell_sb.row_last ==
+      (int'(want_slot) == slot_count - 1 && int'(want_group) == GROUPS - 1))
+  else $error("%m: row_last on slot %0d group %0d", want_slot, want_group);
 
   row_size_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       take && fft_cell_sb.first |->
       fft_cell_sb.log2n >= ND_LOG2_W'(LOG2_NDMIN) && fft_cell_sb.log2n <= ND_LOG2_W'(LOG2_NDMAX) &&
-      fft_cell_sb.log2n == job_run[fft_cell_sb.copy].log2nd)
-  else
-    $error(
-        "%m: block of 2^%0d points in a job of LOG2ND %0d",
-        fft_cell_sb.log2n,
-        job_run[fft_cell_sb.copy].log2nd
-    );
+      fft_cell_sb.log2n == sb_job.log2nd && fft_words(
+      sb_job, int'(fft_cell_sb.log2n)
+  ) <= N_CHANNELS * 512)
+  else $error("%m: block of 2^%0d points in a job of LOG2ND %0d", fft_cell_sb.log2n, sb_job.log2nd);
 
   // ==========================================================================
-  // Complete before read
+  // Complete rows
   // ==========================================================================
 
   // Writes into each half since its row started, counted here apart from
@@ -184,9 +245,11 @@ module hrs_cell_buffer_checker
   logic [  COUNT_W-1:0] cell_writes_q [2];
   logic [  COUNT_W-1:0] power_writes_q[2];
   logic [ND_LOG2_W-1:0] half_log2n_q  [2];
+  logic [   COPY_W-1:0] half_copy_q   [2];
 
   for (genvar h = 0; h < 2; h++) begin : g_count
     logic [2:0] bank_writes;
+    int         want_power;
     always_comb begin
       bank_writes = '0;
       for (int b = 0; b < N_BANKS; b++) begin
@@ -198,7 +261,7 @@ module hrs_cell_buffer_checker
       if (!rst_n) begin
         cell_writes_q[h]  <= '0;
         power_writes_q[h] <= '0;
-      end else if (release_half[h]) begin
+      end else if (read_cell_release[h]) begin
         cell_writes_q[h]  <= '0;
         power_writes_q[h] <= '0;
       end else begin
@@ -210,20 +273,25 @@ module hrs_cell_buffer_checker
     always_ff @(posedge clk) begin
       if (take_row_first && wr_half_q == 1'(h)) begin
         half_log2n_q[h] <= fft_cell_sb.log2n;
+        half_copy_q[h]  <= fft_cell_sb.copy;
       end
     end
 
-    read_complete_a :
+    // Every cell write of the row is in the RAM before its power row ends
+    assign want_power = (row_cells(job_run[half_copy_q[h]], int'(half_log2n_q[h])) + 7) / 8;
+
+    complete_count_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        read_start && read_half_q == 1'(h) |->
-        int'(cell_writes_q[h]) == N_CHANNELS << half_log2n_q[h] &&
-        int'(power_writes_q[h]) == 1 << (int'(half_log2n_q[h]) - 3))
+        complete_set[h] |->
+        int'(cell_writes_q[h]) == fft_words(
+        job_run[half_copy_q[h]], int'(half_log2n_q[h])
+    ) && int'(power_writes_q[h]) + 1 == want_power)
     else
       $error(
-          "%m: read of half %0d starts after %0d cell and %0d power writes, row of 2^%0d",
+          "%m: half %0d complete after %0d cell and %0d power writes, row of 2^%0d",
           h,
           cell_writes_q[h],
-          power_writes_q[h],
+          power_writes_q[h] + 1,
           half_log2n_q[h]
       );
   end
@@ -247,10 +315,13 @@ module hrs_cell_buffer_checker
   logic                     transfer;
   int                       cell_beats;
   int                       power_beats;
+  int                       current_cells;
 
-  assign transfer    = cell_write_valid && write_cell_ready;
-  assign cell_beats  = (N_CHANNELS / 4) << current_q.log2n;
-  assign power_beats = 1 << (int'(current_q.log2n) - 3);
+  // A row holds N_c cells of V / 4 beats and ceil(N_c / 8) power beats
+  assign transfer = cell_write_valid && write_cell_ready;
+  assign current_cells = row_cells(job_run[current_q.copy], int'(current_q.log2n));
+  assign cell_beats = current_cells * row_slots(job_run[current_q.copy]) * N_CHANNELS / 4;
+  assign power_beats = (current_cells + 7) / 8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,11 +436,6 @@ module hrs_cell_buffer_checker
   ))
   else $error("%m: beat changed or withdrawn while held");
 
-  out_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_issue |-> out_pending_q < OUT_COUNT_W'(OUT_DEPTH))
-  else $error("%m: read issued with %0d beats pending in a queue of %0d", out_pending_q, OUT_DEPTH);
-
   // ==========================================================================
   // Cover points
   // ==========================================================================
@@ -380,37 +446,43 @@ module hrs_cell_buffer_checker
   held_beat_c :
   cover property (@(posedge clk) disable iff (!rst_n) cell_write_valid && !write_cell_ready);
 
+  tdm_row_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_row_end && sb_job.mode == MODE_TDM && sb_job.slot_tx[0] != '0);
+
+  ddma_row_c :
+  cover property (@(posedge clk) disable iff (!rst_n) take_row_end && sb_job.mode == MODE_DDMA);
+
 endmodule
 
 bind hrs_cell_buffer hrs_cell_buffer_checker #(
-    .N_CHANNELS (N_CHANNELS),
-    .N_LANES    (N_LANES),
-    .N_BANKS    (N_BANKS),
-    .OUT_DEPTH  (OUT_DEPTH),
-    .OUT_COUNT_W(OUT_COUNT_W)
+    .N_CHANNELS(N_CHANNELS),
+    .N_LANES   (N_LANES),
+    .N_BANKS   (N_BANKS)
 ) cell_buffer_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .job_run         (job_run),
-    .fft_cell_valid  (fft_cell_valid),
-    .take            (take),
-    .take_row_first  (take_row_first),
-    .take_row_end    (take_row_end),
-    .fft_cell_sb     (fft_cell_sb),
-    .wr_half_q       (wr_half_q),
-    .busy_q          (busy_q),
-    .complete_q      (complete_q),
-    .release_half    (release_half),
-    .dop_en_q        (dop_en_q),
-    .cell_write_en   (cell_port_we_q),
-    .power_write_en  (power_write_en),
-    .read_state_q    (read_state_q),
-    .read_half_q     (read_half_q),
-    .read_start      (read_start),
-    .read_issue      (read_issue),
-    .out_pending_q   (out_pending_q),
-    .cell_write_valid(cell_write_valid),
-    .cell_write_data (cell_write_data),
-    .cell_write_tag  (cell_write_tag),
-    .write_cell_ready(write_cell_ready)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .job_run              (job_run),
+    .fft_cell_valid       (fft_cell_valid),
+    .take                 (take),
+    .take_row_first       (take_row_first),
+    .take_row_end         (take_row_end),
+    .fft_cell_sb          (fft_cell_sb),
+    .wr_half_q            (wr_half_q),
+    .busy_q               (busy_q),
+    .complete_q           (complete_q),
+    .complete_set         (complete_set),
+    .read_cell_release    (read_cell_release),
+    .dop_en_q             (dop_en_q),
+    .cell_write_en        (cell_port_we_q),
+    .power_write_en       (power_write_en),
+    .power_band_write     (power_band_write),
+    .power_cell_beat_valid(power_cell_beat_valid),
+    .power_cell_beat_half (power_cell_beat.half),
+    .read_cell_bank_en    (read_cell_bank_en),
+    .read_cell_power_en   (read_cell_power_en),
+    .cell_write_valid     (cell_write_valid),
+    .cell_write_data      (cell_write_data),
+    .cell_write_tag       (cell_write_tag),
+    .write_cell_ready     (write_cell_ready)
 );

@@ -40,3 +40,22 @@ $(eval $(call cell_test,cell_small,small,$(CELL_SMALL),72,70))
 # Doppler path must stop
 $(eval $(call cell_test,cell_stall_large,large,$(CELL_LARGE) --max-gap 0 --extra-jobs 0,73,20,+min_stop=1000))
 $(eval $(call cell_test,cell_stall_small,small,$(CELL_SMALL) --max-gap 0 --extra-jobs 0,74,20,+min_stop=1000))
+
+# TDM and DDMA jobs among plain ones: T = 3 and 12 at the largest N_D,
+# DDMA T = 4, B = 8 at N_D = 512, T = 12, B = 16 down to W = 1, tables not
+# the identity, target, equal-power and zero rows
+$(eval $(call cell_test,cell_modes_large,large,$(CELL_LARGE) --modes all,75,70))
+$(eval $(call cell_test,cell_modes_small,small,$(CELL_SMALL) --modes all,76,70))
+
+# The same with ready one clock in five and no bin gaps
+$(eval $(call cell_test,cell_modes_stall_large,large,$(CELL_LARGE) --modes all --max-gap 0 --extra-jobs 0,77,20,+min_stop=1000))
+$(eval $(call cell_test,cell_modes_stall_small,small,$(CELL_SMALL) --modes all --max-gap 0 --extra-jobs 0,78,20,+min_stop=1000))
+
+# Resets inside a DDMA and a TDM job, with rows in flight
+$(eval $(call cell_test,cell_reset_large,large,$(CELL_LARGE) --modes all --resets,79,60))
+$(eval $(call cell_test,cell_reset_small,small,$(CELL_SMALL) --modes all --resets,80,60))
+
+# The throughput jobs and DDMA rows of the longest band choice, back to
+# back with ready always high: the Doppler path must never stop
+$(eval $(call cell_test,cell_rate_large,large,$(CELL_LARGE) --modes rate --max-gap 0,81,100,+max_stop=0))
+$(eval $(call cell_test,cell_rate_small,small,$(CELL_SMALL) --modes rate --max-gap 0,82,100,+max_stop=0))

@@ -59,6 +59,7 @@ module tb_cell_buffer #(
   int     seed;
   int     ready_percent;
   int     min_stop_cycles;
+  int     max_stop_cycles;
   longint cycle_limit;
   longint cycle_count;
   longint stop_cycles;
@@ -67,6 +68,9 @@ module tb_cell_buffer #(
   int     jobs_done;
   int     beats_seen;
   bit     driver_done;
+  bit     skip_to_reset;
+  bit     started;
+  int     resets;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -76,6 +80,8 @@ module tb_cell_buffer #(
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     // Clocks with the Doppler path stopped that the test must see
     if (!$value$plusargs("min_stop=%d", min_stop_cycles)) min_stop_cycles = 0;
+    // Clocks with the Doppler path stopped that the test allows
+    if (!$value$plusargs("max_stop=%d", max_stop_cycles)) max_stop_cycles = -1;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 2_000_000;
   end
 
@@ -123,10 +129,17 @@ module tb_cell_buffer #(
     int                       slots;
     int                       log2b;
     int                       missing;
+    logic         [     47:0] table_bits;
+    int                       reset_after;
+    int                       blocks;
+    int                       vgroup;
+    int                       slot;
+    int                       row_first;
+    int                       row_last;
 
     if ($fscanf(
             fd,
-            "J %d %d %d %d %d %d %d %d %d %d %d %d\n",
+            "J %d %d %d %d %d %d %d %d %d %d %d %d %h %d\n",
             copy,
             id,
             frame,
@@ -138,14 +151,18 @@ module tb_cell_buffer #(
             log2b,
             missing,
             all_missing,
-            rows
-        ) != 12) begin
+            rows,
+            table_bits,
+            reset_after
+        ) != 14) begin
       $fatal(1, "bad job line %0d", job_index);
     end
 
-    // A copy is reused only after the job before on it has left
-    while (jobs_done < job_index - 1) begin
-      @(negedge clk);
+    // A copy is reused only after the job before on it has left. A job
+    // that ends in a reset starts once every earlier job has left, so the
+    // beats it can give before the reset are a prefix of its own.
+    while (jobs_done < job_index - (reset_after != 0 ? 0 : 1)) begin
+      offer(1'b0, 'x, '0);
     end
     run             = '0;
     run.id          = JOB_ID_W'(id);
@@ -159,22 +176,27 @@ module tb_cell_buffer #(
     run.missing     = 16'(missing);
     run.all_missing = 1'(all_missing);
     run.rows        = ROW_COUNT_W'(rows);
+    run.slot_tx     = table_bits;
     job_run[copy]   = run;
 
     for (int r = 0; r < rows; r++) begin
-      if ($fscanf(fd, "R %d %d %d %d\n", row, read_error, job_last, exponent) != 4) begin
+      if ($fscanf(fd, "R %d %d %d %d %d\n", row, read_error, job_last, exponent, blocks) != 5) begin
         $fatal(1, "bad row line in job %0d", job_index);
       end
-      for (int g = 0; g < N_CHANNELS / N_LANES; g++) begin
-        if ($fscanf(fd, "B %d\n", gap) != 1) $fatal(1, "bad block line in job %0d", job_index);
+      for (int g = 0; g < blocks; g++) begin
+        if ($fscanf(fd, "B %d %d %d %d %d\n", gap, vgroup, slot, row_first, row_last) != 5) begin
+          $fatal(1, "bad block line in job %0d", job_index);
+        end
         repeat (gap) offer(1'b0, 'x, '0);
         sb            = '0;
-        sb.row_last   = g == N_CHANNELS / N_LANES - 1;
+        sb.row_first  = 1'(row_first);
+        sb.row_last   = 1'(row_last);
+        sb.slot       = TX_W'(slot);
         sb.job_last   = 1'(job_last);
         sb.read_error = 1'(read_error);
         sb.copy       = COPY_W'(copy);
         sb.row        = ROW_W'(row);
-        sb.vgroup     = VGROUP_W'(g);
+        sb.vgroup     = VGROUP_W'(vgroup);
         sb.log2n      = ND_LOG2_W'(log2nd);
         sb.exponent   = W_FEXP'(exponent);
         for (int d = 0; d < (1 << log2nd); d++) begin
@@ -184,6 +206,19 @@ module tb_cell_buffer #(
           offer(1'b1, word, sb);
         end
       end
+    end
+
+    // Reset under traffic, with the rows sent so far in flight
+    if (reset_after != 0) begin
+      offer(1'b0, 'x, '0);
+      repeat ($urandom_range(80)) @(negedge clk);
+      $display("reset in job %0d at cycle %0d", job_index, cycle_count);
+      rst_n = 1'b0;
+      skip_to_reset = 1'b1;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      resets++;
+      jobs_done = job_index + 1;
     end
   endtask
 
@@ -195,9 +230,13 @@ module tb_cell_buffer #(
     fft_cell_sb    = '0;
     job_run        = '0;
     driver_done    = 1'b0;
+    skip_to_reset  = 1'b0;
+    started        = 1'b0;
+    resets         = 0;
     #0.001 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    started = 1'b1;
 
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", stim_path);
@@ -238,6 +277,10 @@ module tb_cell_buffer #(
       report($sformatf("beat %0d: more beats than expected", beats_seen));
       return;
     end
+    if (kind == 9) begin
+      report($sformatf("beat %0d: a beat where a reset was expected", beats_seen));
+      return;
+    end
     if (int'(cell_write_tag.kind) != kind || int'(cell_write_tag.copy) != copy ||
         int'(cell_write_tag.row) != row || int'(cell_write_tag.region_last) != region_last ||
         int'(cell_write_tag.job_last) != job_last) begin
@@ -268,8 +311,27 @@ module tb_cell_buffer #(
 
   // Ready is drawn at the falling edge and the beat is judged there, since
   // both hold until the rising edge that transfers it
+  // At a reset the rest of the interrupted job's beats are dropped
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (skip_to_reset) begin
+      int kind;
+      int copy;
+      int row;
+      int region_last;
+      int job_last;
+      logic [FP_AXI_DATA_W-1:0] data;
+      kind = 0;
+      while (kind != 9) begin
+        if ($fscanf(
+                expect_fd, "%d %d %d %d %d %h\n", kind, copy, row, region_last, job_last, data
+            ) != 6) begin
+          $fatal(1, "no reset marker in %s", expect_path);
+        end
+      end
+      skip_to_reset = 1'b0;
+    end
+    // The clock's first edge can come before the first reset
+    if (rst_n && started) begin
       write_cell_ready = $urandom_range(99) < ready_percent;
       if (cell_write_valid && write_cell_ready) check_beat();
       if (!cell_dop_en) stop_cycles++;
@@ -294,8 +356,13 @@ module tb_cell_buffer #(
       int kind;
       extra = $fscanf(expect_fd, "%d", kind);
       if (extra == 1) report("beats expected after the last job ended");
-      $display("beats %0d, clocks with the Doppler path stopped %0d, cycles %0d", beats_seen,
-               stop_cycles, cycle_count);
+      $display("beats %0d, clocks with the Doppler path stopped %0d, cycles %0d, resets %0d",
+               beats_seen, stop_cycles, cycle_count, resets);
+      if (max_stop_cycles >= 0 && stop_cycles > max_stop_cycles) begin
+        report($sformatf(
+               "Doppler path stopped %0d clocks, the test allows %0d", stop_cycles, max_stop_cycles
+               ));
+      end
       if (stop_cycles < min_stop_cycles) begin
         report($sformatf(
                "Doppler path stopped %0d clocks, the test needs %0d", stop_cycles, min_stop_cycles
