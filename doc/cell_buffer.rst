@@ -110,10 +110,10 @@ module                 job
 --------------
 
 Each half holds up to 512 x C words of 2 x 32 bits (W_DOUT) in four banks.
-Word v of cell d is in bank v mod 4 at address d V / 4 + floor(v / 4), so
-one read of the four banks at address k gives cell beat k. In DDMA mode the
-half holds the FFT output as it comes, bin m of channel c at address m C /
-4 + floor(c / 4), and the read side gathers each output cell from it. The P
+Word v of bin d is in bank v mod 4 at address d V_FFT / 4 + floor(v / 4).
+In plain and TDM mode a bin is a cell, so one read of the four banks at
+address k gives cell beat k. In DDMA mode the half holds the FFT output as
+it comes, and the read side gathers each output cell from it. The P
 words of one bin are consecutive virtual channels, so they fall into P
 different banks. A block of vgroup g starts at address floor(gP / 4) and
 steps by V_FFT / 4 from bin to bin, so the write address is a running sum
@@ -301,13 +301,14 @@ section 4.2).
 The band choice takes N_D + 13 clocks more than the power row of a plain
 row, and works on the finished half while the Doppler path fills the
 other, so the Doppler path keeps its rate of P words a clock. A row is
-written in N_D V_FFT / P >= 4 N_D clocks. The band choice of a DDMA row
-takes N_D + 23 clocks and its read 1 + W T C / 4 + ceil(W / 8) beats after
-a one-clock wait, which is less than the next row's write in both builds,
+written in N_D V_FFT / P >= 4 N_D clocks. A DDMA row is complete N_D + 23
+clocks after its last bin and is then read in 1 + W T C / 4 + ceil(W / 8)
+beats after a one-clock wait, which is less than the next row's write in
+both builds,
 so with ``write_cell_ready`` high the Doppler path never stops between rows
-of one job. The test
-``cell_rate_large`` shows this for the DDMA and TDM jobs of the interface
-datasheet, section 8, and for a DDMA job of N_D = 512, T = 1 and B = 16.
+of one job. The tests ``cell_rate_large`` and ``cell_rate_small`` show this
+for the DDMA and TDM jobs of the interface datasheet, section 8, and for
+DDMA jobs of T = 7, B = 8 and of N_D = 512, T = 1, B = 16.
 
 A DDMA row holds its half N_D + 13 clocks longer than a plain row of the
 same V_FFT x N_D words, and then reads fewer beats. This is the one case
@@ -349,11 +350,11 @@ are 32). Power beat j holds the power words of cells 8j to 8j + 7, cell 8j
 
 Cell d of a DDMA row is read transmitter by transmitter, x = 0 to T - 1,
 each as C / 4 beats. Transmitter x takes code t with SLOT_TX[t] = x, and
-its words are those of bin d + ((BAND_d + t) mod B) W, read at (bin) C / 4
-+ 0 to C / 4 - 1. The code of every transmitter is found at the row's start
+its words are those of bin m = d + ((BAND_d + t) mod B) W, read at
+addresses m C / 4 to m C / 4 + C / 4 - 1. The code of every transmitter is found at the row's start
 from ``job_run`` as the inverse of the slot table and kept for the row.
 
-BAND_d comes from bit 3:0 of the cell's power word. The power beat of each
+BAND_d comes from bits 3:0 of the cell's power word. The power beat of each
 group of eight cells is fetched into one of two group registers before the
 group is read: groups 0 and 1 in the row's first two clocks, group j + 2
 when the last beat of group j is issued. A fetch returns two clocks after
@@ -501,6 +502,7 @@ cell_modes_large           plain, TDM and DDMA jobs in random order: TDM at T = 
                            N_D = 512, T = 12, B = 16 down to W = 1, T = 1, B = 2,
                            slot tables other than the identity, and DDMA rows of one
                            target, two targets sharing cells, two targets apart,
+                           targets with one code silent so that two runs tie,
                            equal power in every band, zero and random words;
                            random bin gaps, ready high 70 % of clocks
 cell_modes_small           the same on the small build
@@ -518,18 +520,20 @@ cell_rate_large            the throughput jobs of the interface datasheet, secti
 cell_rate_small            the same jobs on the small build
 =========================  ===========================================================
 
-The testbench compares every beat's data and tag with the reference. Ten
-deliberate test bugs in the band choice, the read order and the row
-framing, each applied to a copy of the tree and not kept as a test, were
-each caught by ``cell_modes_large`` and ``cell_modes_small``: ties given to
-the larger start in either group, the slot table used in place of its
-inverse, a TDM stride of C / 4, the band choice reading the other half's
-accumulator (by the checker), no zero words in a short power row, the
-accumulator cleared on vgroup 0 instead of ``row_first``, the code tap one
-band off, a DDMA row peak over the last block only, and the carry dropped
-from the prefix sum. Five earlier test bugs of plain rows were each caught
-as well: the row exponent kept on a zero row, swapped lanes in the bank
-choice, an accumulator not cleared by a row's first block, a row peak
-carried over from the row before (all by the beat comparison) and
-``cell_dop_en`` taken from the current busy flags instead of the next ones
-(by the checker).
+The testbench compares every beat's data and tag with the reference.
+Eighteen deliberate test bugs, each applied to a copy of the tree and not
+kept as a test, were run. Thirteen of TDM and DDMA were each caught by
+``cell_modes_large`` and ``cell_modes_small``: ties given to the larger
+start in either group or to the wrapped run, the slot table used in place
+of its inverse, a TDM stride of C / 4, the band choice reading the other
+half's accumulator (by the checker), no zero words in a short power row,
+the accumulator cleared on vgroup 0 instead of ``row_first``, the code tap
+one band off, a DDMA row peak over the last block only, the carry dropped
+from the prefix sum, one BAND group register for both groups, and no wait
+for the first BAND fetch. Five of plain rows were caught by ``cell_large``
+and ``cell_small``, or by ``cell_stall_large`` and ``cell_stall_small``
+for the last: the row exponent kept on a zero row, swapped lanes in the
+bank choice (large build only, since the small build has one lane), an
+accumulator not cleared by a row's first block, a row peak carried over
+from the row before and ``cell_dop_en`` taken from the current busy flags
+instead of the next ones (by the checker).
