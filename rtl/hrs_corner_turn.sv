@@ -380,39 +380,49 @@ module hrs_corner_turn
   assign {head_half, head_tile} = queue_head;
 
   // ==========================================================================
-  // Read side, r0: bin, group and sample counters
+  // Read side, r0: bin, slot, group and sample counters
   // ==========================================================================
 
-  logic                             valid_r0;
-  logic                             half_r0;
-  logic         [       COPY_W-1:0] copy_r0;
-  logic         [  BIN_INDEX_W-1:0] bin_r0;
-  logic         [      GROUP_W-1:0] group_r0;
-  logic         [     SAMPLE_W-1:0] sample_r0;
-  logic         [     OFFSET_W-1:0] addr_r0;
-  logic         [     OFFSET_W-1:0] quad_r0;
-  logic         [  BIN_INDEX_W-1:0] tile_bin_last_q;
-  logic         [        ROW_W-1:0] tile_row_q;
-  logic                             tile_last_q;
-  logic         [CHIRP_COUNT_W-1:0] tile_chirps_q;
-  logic         [    ND_LOG2_W-1:0] tile_log2nd_q;
-  logic         [     SAMPLE_W-1:0] tile_sample_last_q;
-  logic         [       SIZE_W-1:0] tile_size_q;
-  logic         [     STRIDE_W-1:0] tile_stride_q;
-  logic                             tile_bank_q;
-  logic signed  [       W_FEXP-1:0] tile_exp_q;
-  logic         [       SIZE_W-1:0] last_size_q;
-  logic         [       SIZE_W-1:0] idle_q;
-  logic                             gap_ok;
-  logic                             issue_r0;
-  logic                             sample_end_r0;
-  logic                             group_end_r0;
-  logic                             bin_end_r0;
-  logic                             tile_end_r0;
-  logic                             tile_start;
+  logic                                       valid_r0;
+  logic                                       half_r0;
+  logic         [       COPY_W-1:0]           copy_r0;
+  logic         [  BIN_INDEX_W-1:0]           bin_r0;
+  logic         [ SLOT_COUNT_W-1:0]           slot_r0;
+  logic         [      GROUP_W-1:0]           group_r0;
+  logic         [     SAMPLE_W-1:0]           sample_r0;
+  logic         [      CHIRP_W-1:0]           chirp_r0;
+  logic         [     OFFSET_W-1:0]           addr_r0;
+  logic         [     OFFSET_W-1:0]           slot_addr_r0;
+  logic         [     OFFSET_W-1:0]           quad_r0;
+  logic         [  BIN_INDEX_W-1:0]           tile_bin_last_q;
+  logic         [        ROW_W-1:0]           tile_row_q;
+  logic                                       tile_last_q;
+  logic         [CHIRP_COUNT_W-1:0]           tile_limit_q;
+  logic         [    ND_LOG2_W-1:0]           tile_log2nd_q;
+  logic         [     SAMPLE_W-1:0]           tile_sample_last_q;
+  logic         [       SIZE_W-1:0]           tile_size_q;
+  logic         [     STRIDE_W-1:0]           tile_stride_q;
+  logic         [ SLOT_COUNT_W-1:0]           tile_slot_last_q;
+  logic         [ SLOT_COUNT_W-1:0]           tile_chirp_step_q;
+  logic         [     OFFSET_W-1:0]           tile_sample_step_q;
+  logic         [    MAX_SLOTS-1:0][TX_W-1:0] tile_slot_tx_q;
+  logic                                       tile_bank_q;
+  logic signed  [       W_FEXP-1:0]           tile_exp_q;
+  logic         [       SIZE_W-1:0]           last_size_q;
+  logic         [       SIZE_W-1:0]           idle_q;
+  logic                                       gap_ok;
+  logic                                       issue_r0;
+  logic                                       sample_end_r0;
+  logic                                       group_end_r0;
+  logic                                       slot_end_r0;
+  logic                                       bin_end_r0;
+  logic                                       tile_end_r0;
+  logic                                       tile_start;
+  logic                                       head_tdm;
+  logic         [ SLOT_COUNT_W-1:0]           head_slots;
   // A tile needs a few fields of its job
   /* verilator lint_off UNUSEDSIGNAL */
-  hrs_job_run_t                     head_run;
+  hrs_job_run_t                               head_run;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A smaller block waits until the FFT has had N1 - N2 idle advances
@@ -420,11 +430,17 @@ module hrs_corner_turn
   assign issue_r0 = valid_r0 && gap_ok;
   assign sample_end_r0 = sample_r0 == tile_sample_last_q;
   assign group_end_r0 = group_r0 == GROUP_W'(N_GROUPS - 1);
+  assign slot_end_r0 = slot_r0 == tile_slot_last_q;
   assign bin_end_r0 = bin_r0 == tile_bin_last_q;
-  assign tile_end_r0 = sample_end_r0 && group_end_r0 && bin_end_r0;
+  assign tile_end_r0 = sample_end_r0 && group_end_r0 && slot_end_r0 && bin_end_r0;
   assign tile_start = !queue_empty && (!valid_r0 || (cell_dop_en && issue_r0 && tile_end_r0));
   assign queue_pop = tile_start;
   assign head_run = job_run[head_tile.copy];
+
+  // Plain and DDMA tiles are read as one slot of chirps n, and their slot
+  // table is taken as zero, so the vgroup sum below needs no mode
+  assign head_tdm = head_run.mode == MODE_TDM;
+  assign head_slots = head_tdm ? head_run.slots : SLOT_COUNT_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,18 +448,25 @@ module hrs_corner_turn
       half_r0            <= 1'b0;
       copy_r0            <= '0;
       bin_r0             <= '0;
+      slot_r0            <= '0;
       group_r0           <= '0;
       sample_r0          <= '0;
+      chirp_r0           <= '0;
       addr_r0            <= '0;
+      slot_addr_r0       <= '0;
       quad_r0            <= '0;
       tile_bin_last_q    <= '0;
       tile_row_q         <= '0;
       tile_last_q        <= 1'b0;
-      tile_chirps_q      <= '0;
+      tile_limit_q       <= '0;
       tile_log2nd_q      <= '0;
       tile_sample_last_q <= '0;
       tile_size_q        <= '0;
       tile_stride_q      <= '0;
+      tile_slot_last_q   <= '0;
+      tile_chirp_step_q  <= '0;
+      tile_sample_step_q <= '0;
+      tile_slot_tx_q     <= '0;
       tile_bank_q        <= 1'b0;
       tile_exp_q         <= '0;
     end else if (tile_start) begin
@@ -451,40 +474,64 @@ module hrs_corner_turn
       half_r0            <= head_half;
       copy_r0            <= head_tile.copy;
       bin_r0             <= '0;
+      slot_r0            <= '0;
       group_r0           <= '0;
       sample_r0          <= '0;
+      chirp_r0           <= '0;
       addr_r0            <= '0;
+      slot_addr_r0       <= '0;
       quad_r0            <= '0;
       tile_bin_last_q    <= BIN_INDEX_W'(head_tile.bin_count - 1'b1);
       tile_row_q         <= head_tile.row_first;
       tile_last_q        <= head_tile.last;
-      tile_chirps_q      <= head_run.chirps;
+      tile_limit_q       <= head_tdm ? head_run.slot_chirps : head_run.chirps;
       tile_log2nd_q      <= head_run.log2nd;
       tile_sample_last_q <= SAMPLE_W'((SIZE_W'(1) << head_run.log2nd) - 1'b1);
       tile_size_q        <= SIZE_W'(1) << head_run.log2nd;
       tile_stride_q      <= STRIDE_W'(head_run.chirps) * STRIDE_W'(N_GROUPS);
+      tile_slot_last_q   <= head_slots - 1'b1;
+      tile_chirp_step_q  <= head_slots;
+      tile_sample_step_q <= OFFSET_W'(head_slots) * OFFSET_W'(N_GROUPS);
+      tile_slot_tx_q     <= head_tdm ? head_run.slot_tx : '0;
       tile_bank_q        <= head_run.win_bank;
       tile_exp_q         <= head_run.frame_exp;
     end else if (cell_dop_en && issue_r0) begin
       if (tile_end_r0) begin
         valid_r0 <= 1'b0;
       end
+
+      // A sample steps T C / P rows, from chirp n T + t to the next chirp
+      // of its slot. A new group starts again from chirp t, a new slot from
+      // chirp t + 1
       if (!sample_end_r0) begin
         sample_r0 <= sample_r0 + 1'b1;
-        addr_r0   <= addr_r0 + OFFSET_W'(N_GROUPS);
+        chirp_r0  <= chirp_r0 + CHIRP_W'(tile_chirp_step_q);
+        addr_r0   <= addr_r0 + tile_sample_step_q;
       end else if (!group_end_r0) begin
         sample_r0 <= '0;
         group_r0  <= group_r0 + 1'b1;
-        addr_r0   <= quad_r0 + OFFSET_W'(group_r0) + 1'b1;
+        chirp_r0  <= CHIRP_W'(slot_r0);
+        addr_r0   <= slot_addr_r0 + OFFSET_W'(group_r0) + 1'b1;
+      end else if (!slot_end_r0) begin
+        sample_r0    <= '0;
+        group_r0     <= '0;
+        slot_r0      <= slot_r0 + 1'b1;
+        chirp_r0     <= CHIRP_W'(slot_r0) + 1'b1;
+        slot_addr_r0 <= slot_addr_r0 + OFFSET_W'(N_GROUPS);
+        addr_r0      <= slot_addr_r0 + OFFSET_W'(N_GROUPS);
       end else begin
         sample_r0 <= '0;
         group_r0  <= '0;
+        slot_r0   <= '0;
+        chirp_r0  <= '0;
         bin_r0    <= bin_r0 + 1'b1;
         if (bin_r0[1:0] == 2'd3) begin
-          quad_r0 <= quad_r0 + OFFSET_W'(tile_stride_q);
-          addr_r0 <= quad_r0 + OFFSET_W'(tile_stride_q);
+          quad_r0      <= quad_r0 + OFFSET_W'(tile_stride_q);
+          slot_addr_r0 <= quad_r0 + OFFSET_W'(tile_stride_q);
+          addr_r0      <= quad_r0 + OFFSET_W'(tile_stride_q);
         end else begin
-          addr_r0 <= quad_r0;
+          slot_addr_r0 <= quad_r0;
+          addr_r0      <= quad_r0;
         end
       end
     end
@@ -507,7 +554,7 @@ module hrs_corner_turn
 
   // Lookups, answered one cycle later
   assign turn_job_lookup_copy  = copy_r0;
-  assign turn_job_lookup_chirp = CHIRP_W'(sample_r0);
+  assign turn_job_lookup_chirp = chirp_r0;
   assign turn_regs_win_addr    = {tile_bank_q, 9'(sample_r0)};
 
   // ==========================================================================
@@ -531,7 +578,10 @@ module hrs_corner_turn
   logic        [   BITLEN_W-1:0] peak_bits_r0;
   logic        [   BITLEN_W-1:0] shift_r0;
   hrs_dop_sb_t                   sb_r0;
+  logic        [       TX_W-1:0] slot_tx_r0;
 
+  // Slots past the table exist only in rejected jobs
+  assign slot_tx_r0 = int'(slot_r0) < MAX_SLOTS ? tile_slot_tx_q[slot_r0] : '0;
   assign peak_bits_r0 = peak_bits_q[half_r0][BEAT_ROW_W'({1'b0, bin_r0}>>2)][bin_r0[1:0]];
   assign shift_r0 = peak_bits_r0 != '0 && peak_bits_r0 <= BITLEN_W'(TILE_ALIGN)
       ? BITLEN_W'(TILE_ALIGN) - peak_bits_r0 : '0;
@@ -540,12 +590,14 @@ module hrs_corner_turn
     sb_r0            = '0;
     sb_r0.first      = sample_r0 == '0;
     sb_r0.last       = sample_end_r0;
-    sb_r0.row_last   = group_end_r0;
+    sb_r0.row_first  = slot_r0 == '0 && group_r0 == '0;
+    sb_r0.row_last   = slot_end_r0 && group_end_r0;
     sb_r0.job_last   = tile_last_q && bin_end_r0;
     sb_r0.read_error = read_error_q[half_r0];
     sb_r0.copy       = copy_r0;
     sb_r0.row        = tile_row_q + ROW_W'(bin_r0);
-    sb_r0.vgroup     = VGROUP_W'(group_r0);
+    sb_r0.vgroup     = VGROUP_W'(slot_tx_r0) * VGROUP_W'(N_GROUPS) + VGROUP_W'(group_r0);
+    sb_r0.slot       = TX_W'(slot_r0);
     sb_r0.log2n      = tile_log2nd_q;
     sb_r0.exponent   = tile_exp_q - W_FEXP'(shift_r0);
   end
@@ -567,7 +619,7 @@ module hrs_corner_turn
       half_r1     <= half_r0;
       pair_r1     <= bin_r0[1];
       pick_r1     <= bin_r0[0];
-      in_range_r1 <= CHIRP_COUNT_W'(sample_r0) < tile_chirps_q;
+      in_range_r1 <= CHIRP_COUNT_W'(sample_r0) < tile_limit_q;
       tile_end_r1 <= tile_end_r0;
       addr_r1     <= BANK_ADDR_W'(addr_r0);
       shift_r1    <= shift_r0;
