@@ -18,29 +18,79 @@ MAX_TILE_BINS = 64
 MAX_CHIRPS = 512
 WIN_ENTRIES = 512
 
-# Jobs of a full run: chirps M, LOG2ND, rows R and a kind
+MODES = {"plain": 0, "tdm": 1, "ddma": 2}
+
+
+def plan_job(chirps, log2nd, rows, kind="plain", mode="plain", slots=1, log2b=0, reset=False):
+    return {"chirps": chirps, "log2nd": log2nd, "rows": rows, "kind": kind, "mode": mode,
+            "slots": slots, "log2b": log2b, "reset": reset}
+
+
+# Jobs of a full run
 FULL_JOBS = [
-    (32, 5, 70, "plain"),
-    (5, 4, 9, "plain"),
-    (100, 7, 25, "plain"),
-    (512, 9, 5, "plain"),
-    (16, 4, 4, "all_missing"),
-    (3, 6, 7, "saturate"),
-    (1, 4, 3, "plain"),
+    plan_job(32, 5, 70),
+    plan_job(5, 4, 9),
+    plan_job(100, 7, 25),
+    plan_job(512, 9, 5),
+    plan_job(16, 4, 4, "all_missing"),
+    plan_job(3, 6, 7, "saturate"),
+    plan_job(1, 4, 3),
 ]
 
 # The throughput job of the interface datasheet, section 8, on fewer rows
 RATE_JOBS = [
-    (32, 5, 192, "rate"),
+    plan_job(32, 5, 192, "rate"),
 ]
 
 # A shorter set for the runs with heavy stalls
 STALL_JOBS = [
-    (24, 5, 36, "plain"),
-    (7, 4, 5, "all_missing"),
-    (60, 6, 10, "plain"),
-    (2, 4, 6, "saturate"),
+    plan_job(24, 5, 36),
+    plan_job(7, 4, 5, "all_missing"),
+    plan_job(60, 6, 10),
+    plan_job(2, 4, 6, "saturate"),
 ]
+
+# TDM at T = 3 and T = 12 at the largest N_D whose row fits both builds,
+# with and without padding, DDMA, and plain jobs between them
+MODE_JOBS = [
+    plan_job(32, 5, 20),
+    plan_job(300, 7, 9, mode="tdm", slots=3),
+    plan_job(32, 5, 10, mode="ddma", slots=4, log2b=3),
+    plan_job(384, 5, 5, mode="tdm", slots=12),
+    plan_job(16, 4, 12),
+    plan_job(240, 5, 6, mode="tdm", slots=12),
+    plan_job(384, 7, 5, mode="tdm", slots=3),
+    plan_job(512, 9, 3, mode="ddma", slots=12, log2b=4),
+    plan_job(16, 4, 6, mode="tdm", slots=1),
+    plan_job(32, 4, 4, "all_missing", mode="tdm", slots=2),
+    plan_job(3, 4, 5, "saturate"),
+]
+
+MODE_STALL_JOBS = [
+    plan_job(150, 7, 4, mode="tdm", slots=3),
+    plan_job(16, 4, 5, mode="ddma", slots=2, log2b=2),
+    plan_job(120, 5, 3, mode="tdm", slots=12),
+    plan_job(8, 4, 5),
+]
+
+# The TDM throughput job of the interface datasheet, section 8, on fewer rows
+TDM_RATE_JOBS = [
+    plan_job(64, 4, 96, "rate", mode="tdm", slots=4),
+]
+
+# Reset in the first tile of every second job, with the next tile being
+# written into the other half
+RESET_JOBS = [
+    plan_job(300, 7, 9, mode="tdm", slots=3, reset=True),
+    plan_job(32, 5, 10),
+    plan_job(32, 5, 8, mode="ddma", slots=4, log2b=3, reset=True),
+    plan_job(240, 5, 6, mode="tdm", slots=12),
+    plan_job(16, 4, 9, reset=True),
+    plan_job(64, 4, 6, mode="tdm", slots=4),
+]
+
+PLANS = {"full": FULL_JOBS, "stall": STALL_JOBS, "rate": RATE_JOBS, "modes": MODE_JOBS,
+         "modes_stall": MODE_STALL_JOBS, "tdm_rate": TDM_RATE_JOBS, "reset": RESET_JOBS}
 
 
 def tile_bins(chirps, channels):
@@ -91,15 +141,37 @@ def word_value(rng, shift, scale, kind):
     return rng.randint(-(2**bits), 2**bits - 1)
 
 
-def make_job(rng, index, chirps, log2nd, rows, kind, channels):
+def slot_table(rng, plan):
+    """Slot count, chirps per slot and a slot table of 12 entries."""
+    slots = plan["slots"]
+    if plan["mode"] == "plain":
+        # Ignored in plain mode, so they are left at random values
+        return (rng.randint(0, 15), rng.randint(0, 2047), [rng.randint(0, 15) for _ in range(12)])
+    table = list(range(slots))
+    while slots > 1 and table == list(range(slots)):
+        rng.shuffle(table)
+    table += [rng.randint(0, 15) for _ in range(12 - slots)]
+    slot_chirps = plan["chirps"] // slots if plan["mode"] == "tdm" else plan["chirps"]
+    return slots, slot_chirps, table
+
+
+def make_job(rng, index, plan, channels):
+    chirps = plan["chirps"]
+    kind = plan["kind"]
+    slots, slot_chirps, table = slot_table(rng, plan)
     job = {
         "copy": index % 2,
         "chirps": chirps,
-        "log2nd": log2nd,
-        "rows": rows,
+        "log2nd": plan["log2nd"],
+        "rows": plan["rows"],
         "win_bank": rng.randint(0, 1),
         "frame_exp": rng.randint(-60, 60),
         "kind": kind,
+        "mode": plan["mode"],
+        "slots": slots,
+        "slot_chirps": slot_chirps,
+        "slot_tx": table,
+        "log2b": plan["log2b"],
     }
     if kind == "all_missing":
         used = [0] * chirps
@@ -117,6 +189,12 @@ def make_job(rng, index, chirps, log2nd, rows, kind, channels):
         job["shifts"][1] = rng.randint(1, 7)
         job["used"][0] = job["used"][1] = 1
     job["tile_bins"] = tile_bins(chirps, channels)
+    # The checks of the interface datasheet, section 2.2
+    size = 1 << plan["log2nd"]
+    if plan["mode"] == "tdm":
+        assert chirps % slots == 0 and chirps // slots <= size and size * slots <= MAX_CHIRPS
+    else:
+        assert chirps <= size
     return job
 
 
@@ -158,7 +236,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=BUILDS, required=True)
     parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--jobs", choices=["full", "stall", "rate"], default="full")
+    parser.add_argument("--jobs", choices=PLANS, default="full")
     parser.add_argument("--out", type=pathlib.Path, required=True)
     args = parser.parse_args()
 
@@ -168,18 +246,29 @@ def main():
     for bank in range(2):
         table[bank][:3] = [2**17, 2**18 - 1, 0]
 
-    plan = {"full": FULL_JOBS, "stall": STALL_JOBS, "rate": RATE_JOBS}[args.jobs]
+    plan = PLANS[args.jobs]
     args.out.mkdir(parents=True, exist_ok=True)
     samples = 0
     with open(args.out / "cases.txt", "w") as cases, open(args.out / "expect.txt", "w") as expect:
         cases.write(f"{channels} {lanes} {len(plan)}\n")
         for bank in range(2):
             cases.write(" ".join(str(v) for v in table[bank]) + "\n")
-        for index, (chirps, log2nd, rows, kind) in enumerate(plan):
-            job = make_job(rng, index, chirps, log2nd, rows, kind, channels)
+        for index, entry in enumerate(plan):
+            job = make_job(rng, index, entry, channels)
             tiles = make_tiles(rng, job, channels)
-            cases.write(f"{job['copy']} {chirps} {log2nd} {job['win_bank']} {job['frame_exp']} "
-                        f"{job['tile_bins']} {rows} {len(tiles)}\n")
+            blocks = []
+            for tile, beats in tiles:
+                blocks += turn_ref.tile_samples(job, tile, beats, channels, lanes, table)
+            if entry["reset"]:
+                # Somewhere in the middle of the first tile
+                first = len(turn_ref.tile_samples(job, tiles[0][0], tiles[0][1], channels, lanes,
+                                                  table))
+                blocks = blocks[:rng.randint(first // 4, 3 * first // 4)]
+            cases.write(f"{job['copy']} {job['chirps']} {job['log2nd']} {job['win_bank']} "
+                        f"{job['frame_exp']} {job['tile_bins']} {job['rows']} {len(tiles)} "
+                        f"{MODES[job['mode']]} {job['slots']} {job['slot_chirps']} {job['log2b']} "
+                        f"{len(blocks)} {int(entry['reset'])}\n")
+            cases.write(" ".join(str(x) for x in job["slot_tx"]) + "\n")
             cases.write(" ".join(str(u) for u in job["used"]) + "\n")
             for tile, beats in tiles:
                 cases.write(f"{tile['row_first']} {tile['bins']} {tile['last']} {tile['delay']} "
@@ -188,14 +277,13 @@ def main():
                     words = " ".join(f"{v & 0xFFFFFFFF:08x}" for v in beat["data"])
                     cases.write(f"{beat['chirp']} {beat['channel']} {beat['beat']} {beat['shift']} "
                                 f"{beat['error']} {beat['gap']} {words}\n")
-                for lane_values, sb in turn_ref.tile_samples(job, tile, beats, channels, lanes,
-                                                             table):
-                    fields = [v for pair in lane_values for v in pair]
-                    fields += [sb["first"], sb["last"], sb["row_last"], sb["job_last"],
-                               sb["read_error"], sb["copy"], sb["row"], sb["vgroup"], sb["log2n"],
-                               sb["exponent"]]
-                    expect.write(" ".join(str(v) for v in fields) + "\n")
-                    samples += 1
+            for lane_values, sb in blocks:
+                fields = [v for pair in lane_values for v in pair]
+                fields += [sb["first"], sb["last"], sb["row_first"], sb["row_last"], sb["job_last"],
+                           sb["read_error"], sb["copy"], sb["row"], sb["vgroup"], sb["slot"],
+                           sb["log2n"], sb["exponent"]]
+                expect.write(" ".join(str(v) for v in fields) + "\n")
+                samples += 1
     print(f"{len(plan)} jobs, {samples} samples")
 
 

@@ -13,6 +13,8 @@ module tb_turn
   localparam int N_GROUPS = N_CHANNELS / N_LANES;
   localparam int MAX_JOBS = 16;
   localparam int MAX_ERRORS = 10;
+  localparam int SB_FIELDS = 12;
+  localparam int RESET_CYCLES = 4;
 
   // ==========================================================================
   // Clock, reset and unit
@@ -83,6 +85,10 @@ module tb_turn
   int            job_count;
   bit            feeding_done = 1'b0;
   bit            running = 1'b0;
+  longint        reset_sample = -1;
+  bit            aborting = 1'b0;
+  int            reset_hold = 0;
+  int            resets = 0;
   bit            claimed             [         2];
   logic   [17:0] window_table        [         2] [       512];
   bit            used_table          [JOB_COPIES] [MAX_CHIRPS];
@@ -114,7 +120,7 @@ module tb_turn
     int got;
     int want_i;
     int want_q;
-    int want_sb[10];
+    int want_sb[SB_FIELDS];
     for (int lane = 0; lane < N_LANES; lane++) begin
       got = $fscanf(expect_fd, "%d %d", want_i, want_q);
       if (got != 2) $fatal(1, "expected samples end early at sample %0d", samples_seen);
@@ -129,26 +135,16 @@ module tb_turn
                $signed(turn_fft_data[lane][2*W_DIN-1:W_DIN]), want_i, want_q);
       end
     end
-    got = $fscanf(
-        expect_fd,
-        "%d %d %d %d %d %d %d %d %d %d",
-        want_sb[0],
-        want_sb[1],
-        want_sb[2],
-        want_sb[3],
-        want_sb[4],
-        want_sb[5],
-        want_sb[6],
-        want_sb[7],
-        want_sb[8],
-        want_sb[9]
-    );
-    if (got != 10) $fatal(1, "bad sideband line at sample %0d", samples_seen);
+    for (int field = 0; field < SB_FIELDS; field++) begin
+      got = $fscanf(expect_fd, "%d", want_sb[field]);
+      if (got != 1) $fatal(1, "bad sideband line at sample %0d", samples_seen);
+    end
     if (turn_fft_sb.first != want_sb[0][0] || turn_fft_sb.last != want_sb[1][0] ||
-        turn_fft_sb.row_last != want_sb[2][0] || turn_fft_sb.job_last != want_sb[3][0] ||
-        turn_fft_sb.read_error != want_sb[4][0] || turn_fft_sb.copy != want_sb[5][0] ||
-        int'(turn_fft_sb.row) != want_sb[6] || int'(turn_fft_sb.vgroup) != want_sb[7] ||
-        int'(turn_fft_sb.log2n) != want_sb[8] || int'(turn_fft_sb.exponent) != want_sb[9]) begin
+        turn_fft_sb.row_first != want_sb[2][0] || turn_fft_sb.row_last != want_sb[3][0] ||
+        turn_fft_sb.job_last != want_sb[4][0] || turn_fft_sb.read_error != want_sb[5][0] ||
+        turn_fft_sb.copy != want_sb[6][0] || int'(turn_fft_sb.row) != want_sb[7] ||
+        int'(turn_fft_sb.vgroup) != want_sb[8] || int'(turn_fft_sb.slot) != want_sb[9] ||
+        int'(turn_fft_sb.log2n) != want_sb[10] || int'(turn_fft_sb.exponent) != want_sb[11]) begin
       errors++;
       $error("sample %0d sideband: got %p, want %p", samples_seen, turn_fft_sb, want_sb);
     end
@@ -176,6 +172,25 @@ module tb_turn
         end else begin
           check_sample();
         end
+      end
+
+      // Reset under traffic, held for a few cycles
+      if (reset_hold > 0) begin
+        reset_hold--;
+        if (reset_hold == 0) begin
+          if (turn_fetch_half_free != 2'b11 || turn_fft_valid) begin
+            errors++;
+            $error("in reset: halves free %b, sample valid %b", turn_fetch_half_free,
+                   turn_fft_valid);
+          end
+          rst_n = 1'b1;
+        end
+      end else if (samples_seen == reset_sample) begin
+        rst_n        = 1'b0;
+        reset_hold   = RESET_CYCLES;
+        reset_sample = -1;
+        aborting     = 1'b1;
+        resets++;
       end
     end
   end
@@ -208,9 +223,10 @@ module tb_turn
     got = $fscanf(cases_fd, "%d %d %d %d %d", row_first, bin_total, last, delay, beats);
     if (got != 5) $fatal(1, "bad tile line");
 
-    // A free half that this model has not claimed, picked at random
-    half = -1;
-    while (half < 0) begin
+    // A free half that this model has not claimed, picked at random. After
+    // a reset the rest of the job is read from the file and dropped.
+    half = aborting ? 0 : -1;
+    while (half < 0 && !aborting) begin
       if (turn_fetch_half_free[0] && !claimed[0] && turn_fetch_half_free[1] && !claimed[1]) begin
         half = $urandom % 2;
       end else if (turn_fetch_half_free[0] && !claimed[0]) begin
@@ -244,8 +260,13 @@ module tb_turn
       );
       if (got != 14) $fatal(1, "bad beat line");
       repeat (gap) begin
+        if (aborting) break;
         idle_fetch();
         @(negedge clk);
+      end
+      if (aborting) begin
+        idle_fetch();
+        continue;
       end
       fetch_turn_beat_valid   = 1'b1;
       fetch_turn_beat         = '0;
@@ -264,7 +285,14 @@ module tb_turn
     idle_fetch();
 
     // The tile is given at least one cycle after its last beat
-    repeat (delay) @(negedge clk);
+    repeat (delay) begin
+      if (aborting) break;
+      @(negedge clk);
+    end
+    if (aborting) begin
+      claimed = '{default: 1'b0};
+      return;
+    end
     fetch_turn_tile_valid     = 1'b1;
     fetch_turn_tile_half      = half[0];
     fetch_turn_tile.copy      = COPY_W'(copy);
@@ -286,12 +314,18 @@ module tb_turn
     int bin_total;
     int rows;
     int tiles;
-    int used;
+    int mode;
+    int slots;
+    int slot_chirps;
+    int log2b;
+    int samples;
+    int reset;
+    int value;
 
     for (int job = 0; job < job_count; job++) begin
       got = $fscanf(
           cases_fd,
-          "%d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           copy,
           chirps,
           log2nd,
@@ -299,30 +333,53 @@ module tb_turn
           frame_exp,
           bin_total,
           rows,
-          tiles
+          tiles,
+          mode,
+          slots,
+          slot_chirps,
+          log2b,
+          samples,
+          reset
       );
-      if (got != 8) $fatal(1, "bad job line %0d", job);
-      job_end[job] = (job > 0 ? job_end[job-1] : 0) + longint'(rows) * N_GROUPS * (1 << log2nd);
+      if (got != 14) $fatal(1, "bad job line %0d", job);
+      job_end[job] = (job > 0 ? job_end[job-1] : 0) + longint'(samples);
 
       // A copy is reused only once every block of its earlier job has left
       if (job >= 2) begin
         while (samples_seen < job_end[job-2]) @(negedge clk);
       end
-      for (int chirp = 0; chirp < MAX_CHIRPS; chirp++) begin
-        got = $fscanf(cases_fd, "%d", used);
-        if (got != 1) $fatal(1, "bad chirp table of job %0d", job);
-        used_table[copy][chirp] = used[0];
+      job_run[copy]             = '0;
+      job_run[copy].chirps      = CHIRP_COUNT_W'(chirps);
+      job_run[copy].slot_chirps = CHIRP_COUNT_W'(slot_chirps);
+      job_run[copy].log2nd      = ND_LOG2_W'(log2nd);
+      job_run[copy].mode        = hrs_job_mode_e'(mode);
+      job_run[copy].slots       = SLOT_COUNT_W'(slots);
+      job_run[copy].log2b       = 3'(log2b);
+      job_run[copy].win_bank    = bank[0];
+      job_run[copy].frame_exp   = W_FEXP'(frame_exp);
+      job_run[copy].tile_bins   = TILE_BINS_W'(bin_total);
+      job_run[copy].rows        = ROW_COUNT_W'(rows);
+      for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+        got = $fscanf(cases_fd, "%d", value);
+        if (got != 1) $fatal(1, "bad slot table of job %0d", job);
+        job_run[copy].slot_tx[slot] = TX_W'(value);
       end
-      job_run[copy]           = '0;
-      job_run[copy].chirps    = CHIRP_COUNT_W'(chirps);
-      job_run[copy].log2nd    = ND_LOG2_W'(log2nd);
-      job_run[copy].win_bank  = bank[0];
-      job_run[copy].frame_exp = W_FEXP'(frame_exp);
-      job_run[copy].tile_bins = TILE_BINS_W'(bin_total);
-      job_run[copy].rows      = ROW_COUNT_W'(rows);
+      for (int chirp = 0; chirp < MAX_CHIRPS; chirp++) begin
+        got = $fscanf(cases_fd, "%d", value);
+        if (got != 1) $fatal(1, "bad chirp table of job %0d", job);
+        used_table[copy][chirp] = value[0];
+      end
+      if (reset != 0) reset_sample = job_end[job];
 
       for (int tile = 0; tile < tiles; tile++) begin
         feed_tile(copy);
+      end
+
+      // The job is cut short by a reset, after which the next one starts
+      if (reset != 0) begin
+        while (!aborting || reset_hold > 0) @(negedge clk);
+        aborting = 1'b0;
+        @(negedge clk);
       end
     end
     feeding_done = 1'b1;
@@ -393,7 +450,7 @@ module tb_turn
       count = 0;
       while ($fscanf(probe_fd, "%d", value) == 1) count++;
       $fclose(probe_fd);
-      samples_total = count / (2 * N_LANES + 10);
+      samples_total = count / (2 * N_LANES + SB_FIELDS);
     end
 
     running = 1'b1;
@@ -411,8 +468,8 @@ module tb_turn
       $error("%0d samples, want %0d", samples_seen, samples_total);
     end
     if (errors == 0) begin
-      $display("TEST PASSED (%0d samples, %0d cycles, %0d empty advances)", samples_seen, cycles,
-               bubbles);
+      $display("TEST PASSED (%0d samples, %0d cycles, %0d empty advances, %0d resets)",
+               samples_seen, cycles, bubbles, resets);
     end else begin
       $error("TEST FAILED with %0d mismatches", errors);
     end

@@ -54,35 +54,51 @@ def tile_words(job, tile, beats):
     return words, peaks, error
 
 
+def slot_plan(job):
+    """Slots T, chirps per slot M_s and slot table of a job (section 2.2)."""
+    if job["mode"] == "tdm":
+        return job["slots"], job["chirps"] // job["slots"], job["slot_tx"]
+    return 1, job["chirps"], [0]
+
+
 def tile_samples(job, tile, beats, channels, lanes, win_table):
     """Samples in block order: a list of (lanes [(i, q)], sideband dict)."""
     words, peaks, error = tile_words(job, tile, beats)
     size = 1 << job["log2nd"]
     coefs = win_table[job["win_bank"]]
+    slots, slot_chirps, slot_tx = slot_plan(job)
+    groups = channels // lanes
     out = []
     for b in range(tile["bins"]):
+        # One normalization for every slot of the bin (section 3.2)
         shift = normalization(peaks[b])
-        for g in range(channels // lanes):
-            for n in range(size):
-                lane_values = []
-                for l in range(lanes):
-                    c = g * lanes + l
-                    if n < job["chirps"] and job["used"][n]:
-                        i, q = words[(b, n, c)]
-                        lane_values.append((window(i, shift, coefs[n]), window(q, shift, coefs[n])))
-                    else:
-                        lane_values.append((0, 0))
-                sideband = {
-                    "first": int(n == 0),
-                    "last": int(n == size - 1),
-                    "row_last": int(g == channels // lanes - 1),
-                    "job_last": int(tile["last"] and b == tile["bins"] - 1),
-                    "read_error": int(error),
-                    "copy": job["copy"],
-                    "row": (tile["row_first"] + b) % 2048,
-                    "vgroup": g,
-                    "log2n": job["log2nd"],
-                    "exponent": job["frame_exp"] - shift,
-                }
-                out.append((lane_values, sideband))
+        # Slot order, then group order, and chirp n T + t (section 2.5)
+        for t in range(slots):
+            for g in range(groups):
+                for n in range(size):
+                    k = n * slots + t
+                    lane_values = []
+                    for l in range(lanes):
+                        c = g * lanes + l
+                        if n < slot_chirps and job["used"][k]:
+                            i, q = words[(b, k, c)]
+                            lane_values.append((window(i, shift, coefs[n]),
+                                                window(q, shift, coefs[n])))
+                        else:
+                            lane_values.append((0, 0))
+                    sideband = {
+                        "first": int(n == 0),
+                        "last": int(n == size - 1),
+                        "row_first": int(t == 0 and g == 0),
+                        "row_last": int(t == slots - 1 and g == groups - 1),
+                        "job_last": int(tile["last"] and b == tile["bins"] - 1),
+                        "read_error": int(error),
+                        "copy": job["copy"],
+                        "row": (tile["row_first"] + b) % 2048,
+                        "vgroup": slot_tx[t] * groups + g,
+                        "slot": t,
+                        "log2n": job["log2nd"],
+                        "exponent": job["frame_exp"] - shift,
+                    }
+                    out.append((lane_values, sideband))
     return out
