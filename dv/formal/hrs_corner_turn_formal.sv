@@ -35,32 +35,70 @@ module hrs_corner_turn_formal
   localparam int COUNT_W = 2;
 
   // ==========================================================================
-  // Job: one copy, M of 1 or 2 chosen once, N_D = 2, used chirps chosen once
+  // Job: mode, T and M chosen once, N_D = 2, used chirps chosen once
   // ==========================================================================
 
-  logic              chirps_two;
-  logic [CHIRPS-1:0] used_chirps;
+  // Plain mode takes M of 1 or 2 and leaves T and M_s free, since it must
+  // ignore them. TDM takes T of 1 or 2 and M_s of 1 or 2 with M = T M_s up
+  // to CHIRPS, and DDMA takes M = N_D = 2.
+  logic [             1:0] mode_code;
+  logic                    slots_two;
+  logic                    slot_chirps_two;
+  logic [SLOT_COUNT_W-1:0] free_slots;
+  logic [             1:0] free_slot_chirps;
+  logic [      CHIRPS-1:0] used_chirps;
 
   // Flops that only hold their value start from any value and keep it, so
   // each is a free constant of the run
   always_ff @(posedge clk) begin
-    chirps_two  <= chirps_two;
-    used_chirps <= used_chirps;
+    mode_code        <= mode_code;
+    slots_two        <= slots_two;
+    slot_chirps_two  <= slot_chirps_two;
+    free_slots       <= free_slots;
+    free_slot_chirps <= free_slot_chirps;
+    used_chirps      <= used_chirps;
   end
 
-  logic                       rst_n;
-  hrs_job_run_t               job_run[JOB_COPIES];
-  logic         [CHIRP_W-1:0] chirps;
+  logic                        rst_n;
+  hrs_job_run_t                job_run     [JOB_COPIES];
+  hrs_job_mode_e               mode;
+  logic          [CHIRP_W-1:0] slots;
+  logic          [CHIRP_W-1:0] slot_chirps;
+  logic          [CHIRP_W-1:0] chirps;
 
-  assign chirps = chirps_two ? CHIRP_W'(2) : CHIRP_W'(1);
+  always_comb begin
+    case (mode_code)
+      2'd1: begin
+        mode        = MODE_TDM;
+        slots       = slots_two ? CHIRP_W'(2) : CHIRP_W'(1);
+        slot_chirps = slot_chirps_two && slots * 2 <= CHIRPS ? CHIRP_W'(2) : CHIRP_W'(1);
+        chirps      = slots * slot_chirps;
+      end
+      2'd2: begin
+        mode        = MODE_DDMA;
+        slots       = slots_two ? CHIRP_W'(2) : CHIRP_W'(1);
+        slot_chirps = CHIRP_W'(2);
+        chirps      = CHIRP_W'(2);
+      end
+      default: begin
+        mode        = MODE_PLAIN;
+        slots       = CHIRP_W'(free_slots);
+        slot_chirps = CHIRP_W'(free_slot_chirps);
+        chirps      = slot_chirps_two ? CHIRP_W'(2) : CHIRP_W'(1);
+      end
+    endcase
+  end
 
   always_comb begin
     for (int copy = 0; copy < JOB_COPIES; copy++) begin
-      job_run[copy]           = '0;
-      job_run[copy].chirps    = CHIRP_COUNT_W'(chirps);
-      job_run[copy].log2nd    = ND_LOG2_W'(1);
-      job_run[copy].tile_bins = TILE_BINS_W'(TILE_BINS);
-      job_run[copy].rows      = ROW_COUNT_W'(TILE_BINS);
+      job_run[copy]             = '0;
+      job_run[copy].chirps      = CHIRP_COUNT_W'(chirps);
+      job_run[copy].slot_chirps = CHIRP_COUNT_W'(slot_chirps);
+      job_run[copy].mode        = mode;
+      job_run[copy].slots       = SLOT_COUNT_W'(slots);
+      job_run[copy].log2nd      = ND_LOG2_W'(1);
+      job_run[copy].tile_bins   = TILE_BINS_W'(TILE_BINS);
+      job_run[copy].rows        = ROW_COUNT_W'(TILE_BINS);
     end
   end
 
@@ -291,8 +329,9 @@ module hrs_corner_turn_formal
     end
   end
 
-  // Reachability: a tracked word of a tile read and its half freed, both
-  // halves holding readable tiles, and a half refilled after a release
+  // Reachability: a tracked word of a tile read and its half freed, also in
+  // a TDM job of two slots, both halves holding readable tiles, and a half
+  // refilled after a release
   logic refilled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -306,6 +345,9 @@ module hrs_corner_turn_formal
   always_comb begin
     if (rst_n) begin
       word_read_freed_c : cover (track_release && track_tile_word && track_reads_q == COUNT_W'(1));
+      tdm_word_read_freed_c :
+      cover (mode == MODE_TDM && slots == CHIRP_W'(2) && track_release && track_tile_word
+             && track_reads_q == COUNT_W'(1));
       both_ready_c : cover (dut.ready_q == 2'b11);
       refill_read_c : cover (refilled_q && track_read);
     end
