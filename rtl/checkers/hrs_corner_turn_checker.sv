@@ -129,10 +129,6 @@ module hrs_corner_turn_checker
     return run.mode == MODE_TDM ? int'(run.slots) : 1;
   endfunction
 
-  function automatic int slot_limit(input hrs_job_run_t run);
-    return run.mode == MODE_TDM ? int'(run.slot_chirps) : int'(run.chirps);
-  endfunction
-
   always @(posedge clk) begin
     if (!rst_n) begin
       written      = '{default: 1'b0};
@@ -148,11 +144,6 @@ module hrs_corner_turn_checker
         read_sample = sb_r2.first ? 0 : read_sample + 1;
         chirp       = read_sample * slot_count(run) + int'(sb_r2.slot);
         group       = int'(sb_r2.vgroup) % N_GROUPS;
-
-        read_in_slot_a :
-        assert (!read_r2 || read_sample < slot_limit(run))
-        else
-          $error("%m: sample %0d read, past the slot's %0d chirps", read_sample, slot_limit(run));
 
         for (int half = 0; half < 2; half++) begin
           for (int pair = 0; pair < 2; pair++) begin
@@ -243,20 +234,11 @@ module hrs_corner_turn_checker
   int          idle_advances;
   hrs_dop_sb_t block_sb;
 
-  // Next block of the row: slot and group, and whether a row is open
-  bit          row_open;
-  int          row_slot;
-  int          row_group;
-  hrs_dop_sb_t row_sb;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       block_count   = 0;
       last_size     = 0;
       idle_advances = 0;
-      row_open      = 1'b0;
-      row_slot      = 0;
-      row_group     = 0;
     end else if (cell_dop_en) begin
       if (turn_fft_valid) begin
         int size;
@@ -268,13 +250,6 @@ module hrs_corner_turn_checker
         assert (turn_fft_sb.last == (block_count == size - 1))
         else $error("%m: last flag at sample %0d of a block of %0d", block_count, size);
         if (block_count == 0) begin
-          hrs_job_run_t run;
-          int           slots;
-          int           transmitter;
-          run         = turn_fft_sb.copy == 1'b1 ? job_run_copy1 : job_run_copy0;
-          slots       = slot_count(run);
-          transmitter = run.mode == MODE_TDM ? int'(run.slot_tx[row_slot]) : 0;
-
           block_gap_a :
           assert (size >= last_size || idle_advances >= last_size - size)
           else
@@ -284,46 +259,6 @@ module hrs_corner_turn_checker
                 last_size,
                 idle_advances
             );
-
-          // Slot order, then group order, over T x C / P blocks a row
-          row_order_a :
-          assert (int'(turn_fft_sb.slot) == row_slot &&
-                  int'(turn_fft_sb.vgroup) == transmitter * N_GROUPS + row_group)
-          else
-            $error(
-                "%m: block of slot %0d vgroup %0d, want slot %0d vgroup %0d",
-                turn_fft_sb.slot,
-                turn_fft_sb.vgroup,
-                row_slot,
-                transmitter * N_GROUPS + row_group
-            );
-          row_first_a :
-          assert (turn_fft_sb.row_first == !row_open)
-          else $error("%m: row_first %0d on block %0d of a row", turn_fft_sb.row_first, row_group);
-          row_last_a :
-          assert (turn_fft_sb.row_last == (row_slot == slots - 1 && row_group == N_GROUPS - 1))
-          else
-            $error(
-                "%m: row_last %0d on slot %0d group %0d", turn_fft_sb.row_last, row_slot, row_group
-            );
-          row_same_a :
-          assert (!row_open || (turn_fft_sb.row == row_sb.row && turn_fft_sb.copy == row_sb.copy))
-          else $error("%m: row %0d changes to %0d inside a row", row_sb.row, turn_fft_sb.row);
-
-          if (turn_fft_sb.row_last) begin
-            row_open  = 1'b0;
-            row_slot  = 0;
-            row_group = 0;
-          end else begin
-            row_open = 1'b1;
-            if (row_group == N_GROUPS - 1) begin
-              row_slot++;
-              row_group = 0;
-            end else begin
-              row_group++;
-            end
-          end
-          row_sb   = turn_fft_sb;
           block_sb = turn_fft_sb;
         end else begin
           block_sideband_a :
@@ -353,6 +288,101 @@ module hrs_corner_turn_checker
 
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on BLKSEQ */
+
+  // ==========================================================================
+  // Rows, slots and reads below M_s
+  // ==========================================================================
+
+  // Only the mode, T, M, M_s and slot table of a job are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  hrs_job_run_t                    block_run;
+  hrs_job_run_t                    read_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            block_start;
+  logic         [SLOT_COUNT_W-1:0] block_slots;
+  logic         [    VGROUP_W-1:0] block_vgroup;
+  logic         [ CHIRP_COUNT_W:0] read_limit;
+
+  // Next block of the row, and whether a row is open
+  logic                            row_open_q;
+  logic         [SLOT_COUNT_W-1:0] row_slot_q;
+  logic         [    VGROUP_W-1:0] row_group_q;
+  logic         [       ROW_W-1:0] row_q;
+  logic         [      COPY_W-1:0] row_copy_q;
+
+  // Sample index of the next read at r2
+  logic         [ CHIRP_COUNT_W:0] read_sample_q;
+
+  assign block_run = turn_fft_sb.copy == 1'b1 ? job_run_copy1 : job_run_copy0;
+  assign read_run = sb_r2.copy == 1'b1 ? job_run_copy1 : job_run_copy0;
+  assign block_start = cell_dop_en && turn_fft_valid && turn_fft_sb.first;
+  assign block_slots = block_run.mode == MODE_TDM ? block_run.slots : SLOT_COUNT_W'(1);
+  assign block_vgroup = block_run.mode == MODE_TDM && int'(row_slot_q) < MAX_SLOTS
+      ? VGROUP_W'(block_run.slot_tx[row_slot_q]) * VGROUP_W'(N_GROUPS) + row_group_q
+      : row_group_q;
+  assign read_limit = {1'b0, read_run.mode == MODE_TDM ? read_run.slot_chirps : read_run.chirps};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_open_q  <= 1'b0;
+      row_slot_q  <= '0;
+      row_group_q <= '0;
+      row_q       <= '0;
+      row_copy_q  <= '0;
+    end else if (block_start) begin
+      row_q      <= turn_fft_sb.row;
+      row_copy_q <= turn_fft_sb.copy;
+      if (turn_fft_sb.row_last) begin
+        row_open_q  <= 1'b0;
+        row_slot_q  <= '0;
+        row_group_q <= '0;
+      end else if (row_group_q == VGROUP_W'(N_GROUPS - 1)) begin
+        row_open_q  <= 1'b1;
+        row_slot_q  <= row_slot_q + 1'b1;
+        row_group_q <= '0;
+      end else begin
+        row_open_q  <= 1'b1;
+        row_group_q <= row_group_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_sample_q <= '0;
+    end else if (cell_dop_en && valid_r2) begin
+      read_sample_q <= sb_r2.last ? '0 : read_sample_q + 1'b1;
+    end
+  end
+
+  // Slot order, then group order, over T x C / P blocks a row. The action
+  // blocks run after the edge, so they print sampled values.
+  row_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start |-> TX_W'(turn_fft_sb.slot) == TX_W'(row_slot_q)
+      && turn_fft_sb.vgroup == block_vgroup)
+  else $error("%m: block out of order, want slot %0d", $sampled(row_slot_q));
+
+  row_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start |-> turn_fft_sb.row_first == !row_open_q)
+  else $error("%m: row_first wrong on group %0d", $sampled(row_group_q));
+
+  row_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start |-> turn_fft_sb.row_last
+      == (row_slot_q == block_slots - 1'b1 && row_group_q == VGROUP_W'(N_GROUPS - 1)))
+  else $error("%m: row_last wrong on slot %0d", $sampled(row_slot_q));
+
+  row_same_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start && row_open_q |-> turn_fft_sb.row == row_q && turn_fft_sb.copy == row_copy_q)
+  else $error("%m: row changes inside row %0d", $sampled(row_q));
+
+  read_in_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_dop_en && valid_r2 && read_r2 |-> read_sample_q < read_limit)
+  else $error("%m: sample %0d read, past M_s", $sampled(read_sample_q));
 
 endmodule
 
