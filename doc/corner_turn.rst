@@ -448,13 +448,13 @@ small build and ``DESIGN_F`` naming a flat copy of the frame file list
 =======  ==================  =====================  ==========  =============
 build    slack, estimate     slack, ideal clock     registers   macros
 =======  ==================  =====================  ==========  =============
-large    +288 ps             +325.9 ps              3,952       384
-small    +631 ps             +319.4 ps              3,235       96
+large    +314 ps             +268.0 ps              3,952       384
+small    +629 ps             +319.3 ps              3,235       96
 =======  ==================  =====================  ==========  =============
 
 Neither report has a failing end. The worst paths are the partial
 products of the window multiply in the large build and the enable of the
-tile RAMs in the small one. The read side's counters at r0 end at +779 ps
+tile RAMs in the small one. The read side's counters at r0 end at +772 ps
 or more in both builds. The slot counter, the slot's row register and the
 tile's slot table take 159 registers of the large build over the unit
 that read plain jobs only. The unit has not been laid out.

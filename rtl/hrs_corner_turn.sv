@@ -561,27 +561,29 @@ module hrs_corner_turn
   // Read side, r1: lookup answers
   // ==========================================================================
 
-  logic                          valid_r1;
-  logic                          fresh_r1;
-  logic                          half_r1;
-  logic                          pair_r1;
-  logic                          pick_r1;
-  logic                          in_range_r1;
-  logic                          tile_end_r1;
-  logic        [BANK_ADDR_W-1:0] addr_r1;
-  logic        [   BITLEN_W-1:0] shift_r1;
-  hrs_dop_sb_t                   sb_r1;
-  logic                          used_hold_r1;
-  logic        [   W_DWCOEF-1:0] coef_hold_r1;
-  logic                          used_r1;
-  logic        [   W_DWCOEF-1:0] coef_r1;
-  logic        [   BITLEN_W-1:0] peak_bits_r0;
-  logic        [   BITLEN_W-1:0] shift_r0;
-  hrs_dop_sb_t                   sb_r0;
-  logic        [       TX_W-1:0] slot_tx_r0;
+  logic                                        valid_r1;
+  logic                                        fresh_r1;
+  logic                                        half_r1;
+  logic                                        pair_r1;
+  logic                                        pick_r1;
+  logic                                        in_range_r1;
+  logic                                        tile_end_r1;
+  logic        [    BANK_ADDR_W-1:0]           addr_r1;
+  logic        [       BITLEN_W-1:0]           shift_r1;
+  hrs_dop_sb_t                                 sb_r1;
+  logic                                        used_hold_r1;
+  logic        [       W_DWCOEF-1:0]           coef_hold_r1;
+  logic                                        used_r1;
+  logic        [       W_DWCOEF-1:0]           coef_r1;
+  logic        [       BITLEN_W-1:0]           peak_bits_r0;
+  logic        [       BITLEN_W-1:0]           shift_r0;
+  hrs_dop_sb_t                                 sb_r0;
+  logic        [           TX_W-1:0]           slot_tx_r0;
+  logic        [2**SLOT_COUNT_W-1:0][TX_W-1:0] slot_table;
 
-  // Slots past the table exist only in rejected jobs
-  assign slot_tx_r0 = int'(slot_r0) < MAX_SLOTS ? tile_slot_tx_q[slot_r0] : '0;
+  // Slots past the table exist only in rejected jobs, and read as zero
+  assign slot_table = {((2 ** SLOT_COUNT_W - MAX_SLOTS) * TX_W)'(0), tile_slot_tx_q};
+  assign slot_tx_r0 = slot_table[slot_r0];
   assign peak_bits_r0 = peak_bits_q[half_r0][BEAT_ROW_W'({1'b0, bin_r0}>>2)][bin_r0[1:0]];
   assign shift_r0 = peak_bits_r0 != '0 && peak_bits_r0 <= BITLEN_W'(TILE_ALIGN)
       ? BITLEN_W'(TILE_ALIGN) - peak_bits_r0 : '0;
