@@ -70,6 +70,16 @@ frame_top_random                random jobs, errors and stalls on seeds 1 to 3
 frame_top_throughput            the throughput job within 439,910 cycles (large)
 frame_top_throughput_queue      four throughput jobs back to back (large)
 frame_top_short_bursts          M = 512, R = 64 at a read latency of 100 cycles (large)
+frame_top_tdm3, _tdm12          TDM at T = 3 and T = 12 on the largest legal N_D, moving
+                                targets, a slot table not the identity, missing chirps in
+                                one slot, slot phases and the virtual array's phase step
+frame_top_ddma8, _ddma16        DDMA at T = 4, B = 8 (W = 8) and T = 12, B = 16 (W = 4, 1),
+                                targets over the whole Doppler range, two targets in one
+                                range bin, noise-only and zero rows (band ties)
+frame_top_tdm_sqnr, _ddma_sqnr  SQNR against the float64 model in TDM and DDMA mode
+frame_top_mode_reject           every TDM and DDMA rejection cause with no memory access,
+                                then slot entries past T - 1 and a plain job's ignored T,
+                                LOG2B and slot table
 system_basic_small, _large      ``hrs_top`` and ``hrs_frame_top`` on one memory, WAIT jobs
                                 started by the completion strobe, against the chained
                                 model
@@ -87,6 +97,8 @@ figure                                      case                           targe
 cycles from the job's start to completion   frame_top_throughput           439,910
 jobs queued at each push, four jobs         frame_top_throughput_queue     below 4
 SQNR against the float64 model              frame_top_sqnr                 70 dB
+SQNR against the float64 model, TDM         frame_top_tdm_sqnr             70 dB
+SQNR against the float64 model, DDMA        frame_top_ddma_sqnr            70 dB
 ==========================================  =============================  ==============
 
 4 Cover Points

@@ -70,6 +70,15 @@ $(call frame_case,frame_top_random,$(FRAME_TIMEOUT))
 $(call frame_case_seed,frame_top_random,$(FRAME_TIMEOUT),2)
 $(call frame_case_seed,frame_top_random,$(FRAME_TIMEOUT),3)
 
+# TDM and DDMA jobs
+$(call frame_case,frame_top_tdm3,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_tdm12,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_ddma8,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_ddma16,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_tdm_sqnr,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_ddma_sqnr,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_mode_reject,$(FRAME_TIMEOUT))
+
 # Throughput, large build only
 $(call frame_case_large,frame_top_throughput,2400)
 $(call frame_case_large,frame_top_throughput_queue,3600)

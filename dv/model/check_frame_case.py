@@ -22,6 +22,13 @@ class RunError(Exception):
     pass
 
 
+def snr_db(signal, noise):
+    noise_power = np.sum(np.abs(noise) ** 2)
+    if noise_power == 0:
+        return float("inf")
+    return 10 * np.log10(np.sum(np.abs(signal) ** 2) / noise_power)
+
+
 # ============================================================================
 # Run files
 # ============================================================================
@@ -250,7 +257,8 @@ class Checker:
             job = res.job
             for kind, base, stride, size in (
                     ("row", job.row_base, job.row_stride, len(next(iter(res.rows.values()), []))),
-                    ("power row", job.power_base, job.power_stride, 4 * job.doppler)):
+                    ("power row", job.power_base, job.power_stride,
+                     len(next(iter(res.power.values()), [])))):
                 for r in range(job.rows):
                     start = (base + r * stride) & F.MASK32
                     if start <= addr < start + size:
@@ -350,24 +358,29 @@ class Checker:
     # ========================================================================
 
     def observed_rows(self, res):
-        """Cells (R, N_D, C) complex and header words of a job, from the run's memory."""
-        job = res.job
-        channels = F.FRAME_BUILDS[self.build]["channels"]
+        """Cells (R, N_c, V) complex, row exponents and power words of a job, from the
+        run's memory."""
+        job, shape = res.job, res.shape
         mem = F.memory_from_beats(self.final)
-        size = F.ROW_HEADER_BYTES + 8 * channels * job.doppler
-        cells = np.zeros((job.rows, job.doppler, channels), dtype=np.complex128)
+        size = F.ROW_HEADER_BYTES + 8 * shape.virtual * shape.cells
+        cells = np.zeros((job.rows, shape.cells, shape.virtual), dtype=np.complex128)
         exps = np.zeros(job.rows, dtype=np.int64)
-        power = np.zeros((job.rows, job.doppler), dtype=np.int64)
+        power = np.zeros((job.rows, shape.cells), dtype=np.int64)
         for r in range(job.rows):
             raw = mem.read((job.row_base + r * job.row_stride) & F.MASK32, size)
             words = raw.view("<u4")
             exps[r] = F.signed(int(words[3]), 8)
             pairs = raw[F.ROW_HEADER_BYTES:].view("<i4").astype(np.float64).reshape(
-                job.doppler, channels, 2)
+                shape.cells, shape.virtual, 2)
             cells[r] = pairs[..., 0] + 1j * pairs[..., 1]
             power[r] = mem.read((job.power_base + r * job.power_stride) & F.MASK32,
-                                4 * job.doppler).view("<u4")
+                                4 * shape.cells).view("<u4")
         return cells, exps, power
+
+    def float_cells(self, res):
+        window = np.array(self.meta["float_windows"][str(res.job.win_bank)])
+        return F.float_rows(res.job, self.build, F.memory_from_beats(self.init), window,
+                            res.used, res.bands)
 
     def check_figures(self):
         for spec in self.meta["figures"]:
@@ -386,28 +399,61 @@ class Checker:
                 target = spec["target"]
                 self.figure(name, value, f"<= {target}" if target else "reported",
                             target is None or value <= target, " cycles")
-            elif kind in ("sqnr", "tone_bin"):
-                res = self.top.results[spec["job"]]
-                cells, exps, power = self.observed_rows(res)
-                if kind == "sqnr":
-                    window = np.array(self.meta["float_windows"][str(res.job.win_bank)])
-                    ref = F.float_rows(res.job, self.build, F.memory_from_beats(self.init),
-                                       window, res.used)
-                    got = cells * 2.0 ** exps[:, None, None]
-                    noise = np.sum(np.abs(got - ref) ** 2)
-                    signal = np.sum(np.abs(ref) ** 2)
-                    value = 10 * np.log10(signal / noise) if noise > 0 else float("inf")
-                    self.figure(name, round(float(value), 2), f">= {spec['target']}",
-                                value >= spec["target"], " dB")
-                else:
-                    values = F.power_value(power)
-                    bins = np.argmax(values, axis=1)
-                    wrong = int(np.sum(bins != spec["bin"]))
-                    self.figure(name, int(np.bincount(bins).argmax()), f"= {spec['bin']}",
-                                wrong == 0, "")
-                    if wrong:
-                        self.fail("figure", f"{wrong} of {len(bins)} rows peak off bin "
-                                  f"{spec['bin']}")
+                continue
+            if spec["job"] >= len(self.top.results):
+                self.fail("figure", f"{name}: job {spec['job']} never completed in the model")
+                continue
+            res = self.top.results[spec["job"]]
+            cells, exps, power = self.observed_rows(res)
+            got = cells * 2.0 ** exps[:, None, None]
+            if kind == "sqnr":
+                ref = self.float_cells(res)
+                value = snr_db(ref, got - ref)
+                target = spec["target"]
+                self.figure(name, round(float(value), 2),
+                            "reported" if target is None else f">= {target}",
+                            target is None or value >= target, " dB")
+            elif kind == "tone_bin":
+                values = F.power_value(power)
+                bins = np.argmax(values, axis=1)
+                wrong = int(np.sum(bins != spec["bin"]))
+                self.figure(name, int(np.bincount(bins).argmax()), f"= {spec['bin']}",
+                            wrong == 0, "")
+                if wrong:
+                    self.fail("figure", f"{wrong} of {len(bins)} rows peak off bin "
+                              f"{spec['bin']}")
+            elif kind == "cell_sqnr":
+                # the words of each target cell, across slots, against the float64 model
+                ref = self.float_cells(res)
+                worst, phase = None, 0.0
+                for row, cell in spec["cells"]:
+                    value = snr_db(ref[row, cell], got[row, cell] - ref[row, cell])
+                    worst = value if worst is None else min(worst, value)
+                    turn = np.angle(got[row, cell] * np.conj(ref[row, cell]))
+                    phase = max(phase, float(np.abs(turn).max()))
+                self.figure(name, round(float(worst), 2), f">= {spec['target']}",
+                            worst >= spec["target"], " dB")
+                self.figure(name + "_phase", f"{np.degrees(phase):.2e}", "reported", True,
+                            " deg")
+            elif kind == "array_step":
+                worst = 0.0
+                for row, cell, step in spec["cells"]:
+                    words = got[row, cell]
+                    measured = np.angle(np.sum(words[1:] * np.conj(words[:-1])))
+                    error = abs(np.angle(np.exp(1j * (measured - step))))
+                    worst = max(worst, error)
+                target = spec["target"]
+                self.figure(name, f"{worst:.2e}",
+                            "reported" if target is None else f"<= {target:.2e}",
+                            target is None or worst <= target, " rad")
+            elif kind == "band_match":
+                band = power & 0xF
+                misses = [f"row {row} cell {cell} band {band[row, cell]} for {want}"
+                          for row, cell, want in spec["cells"] if band[row, cell] != want]
+                value = f"{len(spec['cells']) - len(misses)}/{len(spec['cells'])}"
+                if misses:
+                    value += f" ({', '.join(misses)})"
+                self.figure(name, value, "reported", True, "")
             else:
                 self.fail("figure", f"unknown figure kind {kind}")
 

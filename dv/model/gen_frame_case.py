@@ -281,12 +281,12 @@ def frame_all_missing(name, seed, build):
 ILLEGAL = [
     dict(log2nd=3, chirps=8),                     # DOPPLER_SIZE
     dict(log2nd=10, chirps=16),                   # DOPPLER_SIZE, WORDS
-    dict(mode=1, slots=4, log2b=0),               # MODE
-    dict(mode=2, slots=12, log2b=4),
+    dict(mode=3, slots=4, log2b=3),               # MODE
     dict(mode=3),
-    dict(mode=1, slots=0),                        # MODE, SLOTS
+    dict(mode=2, slots=12, log2b=3),              # SLOTS
+    dict(mode=2, slots=0, log2b=2),
     dict(mode=2, slots=2, log2b=5),
-    dict(mode=1, slots=13, log2b=1),
+    dict(mode=2, slots=13, log2b=1),
     dict(chirps=0),                               # CHIRPS
     dict(chirps=17),
     dict(chirps=1024, log2nd=9),                  # CHIRPS, WORDS
@@ -595,7 +595,8 @@ def frame_regs(name, seed, build):
     case.read_counters()
     for reg in ("JOB_CUBE_BASE", "JOB_CHIRP_STRIDE", "JOB_CHAN_STRIDE", "JOB_FRAME",
                 "JOB_EXPECT", "JOB_SIZE", "JOB_BINS", "JOB_MODE", "JOB_ROW_BASE",
-                "JOB_ROW_STRIDE", "JOB_POWER_BASE", "JOB_POWER_STRIDE"):
+                "JOB_ROW_STRIDE", "JOB_POWER_BASE", "JOB_POWER_STRIDE", "JOB_SLOTS0",
+                "JOB_SLOTS1"):
         case.read(reg)
         case.write(reg, 0xFFFFFFC0)
         case.read(reg)
@@ -605,10 +606,10 @@ def frame_regs(name, seed, build):
     case.read("IRQ_ENABLE")
     case.write("IRQ_ENABLE", 0)
     # read-only and unmapped
-    for addr in (0x000, 0x004, 0x00C, 0x010, 0x080, 0x0AC, 0x0C0, 0x0E0, 0x01C, 0x074,
+    for addr in (0x000, 0x004, 0x00C, 0x010, 0x080, 0x0AC, 0x0C0, 0x0E0, 0x01C, 0x07C,
                  0x0B0, 0x108, 0xFFC):
         case.write(addr, 0x12345678)
-    for addr in (0x01C, 0x074, 0x0B0, 0x108, 0xFFC):
+    for addr in (0x01C, 0x07C, 0x0B0, 0x108, 0xFFC):
         case.read(addr)
     case.read("ID")
     case.read("CNT_JOB_REFUSED")
@@ -904,6 +905,323 @@ def frame_random(name, seed, build):
 
 
 # ============================================================================
+# TDM and DDMA jobs
+# ============================================================================
+
+# The virtual array assumed by the angle checks: receivers at one spacing apart,
+# half a wavelength, and transmitter x at x C spacings, so virtual channel
+# v = x C + c sits at v spacings and a target at angle theta advances its phase
+# by pi sin(theta) from one virtual channel to the next.
+SQNR_TARGET = 70.0
+STEP_TOLERANCE = 10.0 ** (-SQNR_TARGET / 20)
+
+
+def array_step(degrees):
+    return float(np.pi * np.sin(np.radians(degrees)))
+
+
+def coded_row_bytes(build, mode, slots, log2b, log2nd):
+    channels = F.FRAME_BUILDS[build]["channels"]
+    cells = (1 << log2nd) >> log2b if mode == F.MODE_DDMA else 1 << log2nd
+    return F.ROW_HEADER_BYTES + 8 * slots * channels * cells, 32 * -(-cells // 8)
+
+
+def scene_cube(rng, *, mode, slots, log2b, slot_tx, chirps, channels, count, targets,
+               noise=2.0 ** 4, zero_bins=(), exp_range=(-6, 2)):
+    """Targets on their range bins, on per-chirp exponents.
+
+    A target is (bin, doppler, degrees, amplitude): doppler in bins of the job's own
+    Doppler FFT (the slot FFT in TDM mode, code 0's bin in DDMA mode), may be fractional.
+    """
+    fft_size = {F.MODE_TDM: chirps // slots, F.MODE_DDMA: chirps}[mode]
+    k = np.arange(chirps)[:, None]
+    c = np.arange(channels)[None, :]
+    signal = np.zeros((chirps, channels, count), dtype=np.complex128)
+    table = np.array(slot_tx[:slots])
+    for index, (where, doppler, degrees, amplitude) in enumerate(targets):
+        step = array_step(degrees)
+        start = 2 * np.pi * rng.random()
+        if mode == F.MODE_TDM:
+            per_chirp = doppler / (fft_size * slots)
+            space = step * (table[k % slots] * channels + c)
+            wave = np.exp(1j * (2 * np.pi * per_chirp * k + space + start))
+        else:
+            per_chirp = doppler / fft_size
+            wave = np.zeros((chirps, channels), dtype=np.complex128)
+            for t in range(slots):
+                code = 2 * np.pi * t * k / (1 << log2b)
+                wave += np.exp(1j * (2 * np.pi * per_chirp * k + code
+                                     + step * (table[t] * channels + c) + start))
+        signal[:, :, where] += amplitude * wave
+    signal += noise * (rng.standard_normal(signal.shape) + 1j * rng.standard_normal(signal.shape))
+    signal[:, :, list(zero_bins)] = 0
+    e_out = rng.integers(exp_range[0], exp_range[1] + 1, chirps)
+    scale = 2.0 ** -e_out[:, None, None]
+    limit = 2.0 ** 31 - 1
+    data_i = np.clip(np.round(signal.real * scale), -limit, limit).astype(np.int64)
+    data_q = np.clip(np.round(signal.imag * scale), -limit, limit).astype(np.int64)
+    return data_i, data_q, e_out
+
+
+def coded_job(case, rng, *, mode, slots, log2b=0, slot_tx=None, log2nd, rows, targets,
+              offset=4, bin_first=2, extra_bins=3, zero_rows=(), headers=None, noise=2.0 ** 4,
+              **job):
+    """Scene, window and staging of one TDM or DDMA job, pushed."""
+    nd = 1 << log2nd
+    chirps = nd * slots if mode == F.MODE_TDM else nd
+    chirps = job.pop("chirps", chirps)
+    table = tuple(slot_tx) if slot_tx is not None else case.staged.get("slot_tx", F.SLOT_TX_RESET)
+    count = offset + rows + extra_bins
+    bins = [(offset + row, doppler, degrees, amplitude)
+            for row, doppler, degrees, amplitude in targets]
+    data = scene_cube(rng, mode=mode, slots=slots, log2b=log2b, slot_tx=table, chirps=chirps,
+                      channels=case.channels, count=count, targets=bins, noise=noise,
+                      zero_bins=[offset + row for row in zero_rows])
+    row_stride, power_stride = coded_row_bytes(case.build, mode, slots, log2b, log2nd)
+    fields = dict(mode=mode, slots=slots, log2b=log2b, row_stride=row_stride,
+                  power_stride=power_stride, win=hann_window(chirps // slots if mode == F.MODE_TDM
+                                                             else chirps))
+    if slot_tx is not None:
+        fields["slot_tx"] = table
+    fields.update(job)
+    plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, offset=offset,
+              bin_first=bin_first, data=data, extra_bins=extra_bins,
+              cube_args=dict(headers=headers), **fields)
+    return chirps
+
+
+def on_bin(targets):
+    """Rows and cells of the single on-bin targets, with the phase step they give."""
+    rows = {}
+    for row, doppler, degrees, _ in targets:
+        rows.setdefault(row, []).append((doppler, degrees))
+    return [(row, int(doppler), degrees) for row, items in sorted(rows.items())
+            if len(items) == 1 for doppler, degrees in items if doppler == int(doppler)]
+
+
+def tdm_figures(case, job, targets, nd, prefix, whole=True):
+    cells = [(row, int(round(doppler)) % nd) for row, doppler, _, _ in targets]
+    case.figure(kind="cell_sqnr", job=job, cells=cells, target=SQNR_TARGET,
+                name=f"{prefix}_slot_words_sqnr_db")
+    steps = [(row, doppler % nd, array_step(degrees)) for row, doppler, degrees in on_bin(targets)]
+    case.figure(kind="array_step", job=job, cells=steps, target=STEP_TOLERANCE,
+                name=f"{prefix}_array_step_error")
+    if whole:
+        case.figure(kind="sqnr", job=job, target=None, name=f"{prefix}_sqnr_db")
+
+
+def ddma_figures(case, job, targets, nd, log2b, prefix, whole=True, step_target=STEP_TOLERANCE):
+    width = nd >> log2b
+    rows = {}
+    for row, doppler, _, _ in targets:
+        rows.setdefault(row, []).append(doppler)
+    truth = []
+    for row, doppler, _, _ in targets:
+        near = int(round(doppler)) % nd
+        cells = [int(round(d)) % nd % width for d in rows[row]]
+        if cells.count(near % width) == 1:
+            truth.append((row, near % width, near // width))
+    case.figure(kind="band_match", job=job, cells=truth, name=f"{prefix}_band_true")
+    case.figure(kind="cell_sqnr", job=job, cells=[(row, cell) for row, cell, _ in truth],
+                target=SQNR_TARGET, name=f"{prefix}_code_words_sqnr_db")
+    steps = [(row, doppler % width, array_step(degrees))
+             for row, doppler, degrees in on_bin(targets)]
+    case.figure(kind="array_step", job=job, cells=steps, target=step_target,
+                name=f"{prefix}_array_step_error")
+    if whole:
+        case.figure(kind="sqnr", job=job, target=None, name=f"{prefix}_sqnr_db")
+
+
+def missing_headers(chirps):
+    """Stale and misnumbered headers on chosen chirps, so that they are missing."""
+    return {k: (dict(frame=FRAME - 1) if index % 2 == 0 else dict(chirp=k ^ 1))
+            for index, k in enumerate(chirps)}
+
+
+# Rows: (row, Doppler bin of the slot FFT, angle in degrees, amplitude)
+TDM3_TARGETS = [
+    (0, 5, 20.0, 2.0 ** 20), (1, -20, -35.0, 2.0 ** 19), (2, 33.4, 10.0, 2.0 ** 19),
+    (2, -47, -25.0, 2.0 ** 18), (3, -64, 50.0, 2.0 ** 19), (5, 12.5, 0.0, 2.0 ** 18),
+    (6, 0, 65.0, 2.0 ** 19), (7, 50, -70.0, 2.0 ** 17),
+]
+TDM12_TARGETS = [
+    (0, 3, 15.0, 2.0 ** 19), (1, -7, -40.0, 2.0 ** 18), (2, 15, 5.0, 2.0 ** 19),
+    (3, -16, 60.0, 2.0 ** 18), (3, 6.5, -10.0, 2.0 ** 16), (5, 9.5, 30.0, 2.0 ** 18),
+    (4, 0, -55.0, 2.0 ** 19),
+]
+
+
+def frame_tdm(slots, log2nd, targets, missing, table_seed=None, rows=8):
+    def make(name, seed, build):
+        rng = np.random.default_rng(seed)
+        case = FrameCase(name, seed, build)
+        basic_setup(case)
+        stalls(case, percent=15, latency=(2, 80))
+        slot_tx = None
+        if table_seed is not None:
+            slot_tx = tuple(int(x) for x in np.random.default_rng(table_seed).permutation(slots))
+        coded_job(case, rng, mode=F.MODE_TDM, slots=slots, slot_tx=slot_tx, log2nd=log2nd,
+                  rows=rows, targets=targets, headers=missing_headers(missing), job_id=0x701)
+        case.sync(4 * case.job_time(80))
+        tdm_figures(case, 0, targets, 1 << log2nd, "tdm")
+        case.finish()
+        return case
+    return make
+
+
+DDMA8_TARGETS = [
+    (0, 3, 25.0, 2.0 ** 19), (1, 13, -30.0, 2.0 ** 19), (2, 22.3, 5.0, 2.0 ** 18),
+    (3, 29, 40.0, 2.0 ** 19), (3, 44, -15.0, 2.0 ** 18), (5, 38, -60.0, 2.0 ** 19),
+    (6, 50, 10.0, 2.0 ** 17), (7, 63, 70.0, 2.0 ** 19), (9, 10, 0.0, 2.0 ** 18),
+    (9, 26, 30.0, 2.0 ** 18),
+]
+DDMA16_TARGETS = [
+    (0, 0, -20.0, 2.0 ** 18), (1, 17, 35.0, 2.0 ** 18), (2, 30.4, -5.0, 2.0 ** 17),
+    (3, 41, 55.0, 2.0 ** 18), (3, 22, -45.0, 2.0 ** 17), (5, 57, 15.0, 2.0 ** 18),
+    (6, 63, -65.0, 2.0 ** 18),
+]
+DDMA_W1_TARGETS = [(0, 5, 20.0, 2.0 ** 18), (2, 14, -30.0, 2.0 ** 18)]
+
+
+def frame_ddma8(name, seed, build):
+    """T = 4, B = 8, N_D = 64: targets over all 64 bins, a pair in one cell, a zero row."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case, percent=15, latency=(2, 80))
+    coded_job(case, rng, mode=F.MODE_DDMA, slots=4, log2b=3, slot_tx=(2, 0, 3, 1), log2nd=6,
+              rows=10, targets=DDMA8_TARGETS, zero_rows=(8,), headers=missing_headers([9]),
+              job_id=0x801)
+    case.sync(4 * case.job_time(80))
+    # The missing chirp breaks the codes' orthogonality, so the phase step is reported only
+    ddma_figures(case, 0, DDMA8_TARGETS, 64, 3, "ddma", step_target=None)
+    case.finish()
+    return case
+
+
+def frame_ddma16(name, seed, build):
+    """T = 12, B = 16: N_D = 64 (W = 4), then N_D = 16 (W = 1), zero and noise rows."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case, percent=15, latency=(2, 80))
+    slot_tx = tuple(int(x) for x in np.random.default_rng(16).permutation(12))
+    coded_job(case, rng, mode=F.MODE_DDMA, slots=12, log2b=4, slot_tx=slot_tx, log2nd=6, rows=8,
+              targets=DDMA16_TARGETS, zero_rows=(7,), job_id=0x811)
+    case.sync(4 * case.job_time(80))
+    coded_job(case, rng, mode=F.MODE_DDMA, slots=12, log2b=4, log2nd=4, rows=4,
+              targets=DDMA_W1_TARGETS, zero_rows=(1,), win_bank=1, cube=CUBE_B,
+              win=rect_window(16),
+              row_base=ROWS_B, power_base=POWER_B, job_id=0x812)
+    case.sync(4 * case.job_time(80))
+    ddma_figures(case, 0, DDMA16_TARGETS, 64, 4, "ddma_w4")
+    ddma_figures(case, 1, DDMA_W1_TARGETS, 16, 4, "ddma_w1")
+    case.finish()
+    return case
+
+
+TDM_SQNR_TARGETS = [(row, doppler, degrees, 2.0 ** 20) for row, (doppler, degrees) in
+                    enumerate([(11, 30.0), (-3, -20.0), (27.5, 45.0), (-31, -10.0),
+                               (0, 60.0), (19, -50.0), (-12.3, 5.0), (6, 0.0)])]
+DDMA_SQNR_TARGETS = [(row, doppler, degrees, 2.0 ** 19) for row, (doppler, degrees) in
+                     enumerate([(11, 30.0), (61, -20.0), (27.5, 45.0), (33, -10.0),
+                                (0, 60.0), (19, -50.0), (52.3, 5.0), (6, 0.0)])]
+
+
+def frame_tdm_sqnr(name, seed, build):
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    coded_job(case, rng, mode=F.MODE_TDM, slots=4, log2nd=6, rows=8, targets=TDM_SQNR_TARGETS,
+              slot_tx=(1, 3, 0, 2), job_id=0x721)
+    case.sync(4 * case.job_time())
+    case.figure(kind="sqnr", job=0, target=SQNR_TARGET, name="tdm_sqnr_db")
+    tdm_figures(case, 0, TDM_SQNR_TARGETS, 64, "tdm_cells", whole=False)
+    case.finish()
+    return case
+
+
+def frame_ddma_sqnr(name, seed, build):
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    coded_job(case, rng, mode=F.MODE_DDMA, slots=4, log2b=3, log2nd=6, rows=8,
+              targets=DDMA_SQNR_TARGETS, slot_tx=(3, 1, 0, 2), job_id=0x821)
+    case.sync(4 * case.job_time())
+    case.figure(kind="sqnr", job=0, target=SQNR_TARGET, name="ddma_sqnr_db")
+    ddma_figures(case, 0, DDMA_SQNR_TARGETS, 64, 3, "ddma_cells", whole=False)
+    case.finish()
+    return case
+
+
+# Each alone makes the job fail one check. The base job is TDM, T = 4, M = 64, N_D = 16.
+MODE_ILLEGAL = [
+    dict(chirps=62),                                         # CHIRPS, M not a multiple of T
+    dict(chirps=68),                                         # CHIRPS, M / T > N_D
+    dict(chirps=0),                                          # CHIRPS
+    dict(mode=2, log2b=3, chirps=15),                        # CHIRPS, DDMA M != N_D
+    dict(mode=2, log2b=3, chirps=32),
+    dict(mode=2, slots=0, log2b=3, chirps=16),               # SLOTS, T = 0
+    dict(mode=2, slots=13, log2b=4, chirps=16),              # SLOTS, T = 13
+    dict(mode=2, slots=15, log2b=4, chirps=16),
+    dict(slots=0, chirps=16),                                # SLOTS, TDM T = 0
+    dict(slots=13, chirps=16),                               # SLOTS, TDM T = 13
+    dict(slots=0, chirps=0),                                 # SLOTS, CHIRPS for M = 0
+    dict(slots=15, chirps=0),
+    dict(slots=15, chirps=16, log2nd=6),                     # SLOTS, WORDS on T as written
+    dict(mode=2, slots=1, log2b=0, chirps=16),               # SLOTS, LOG2B = 0
+    dict(mode=2, slots=2, log2b=5, chirps=16),               # SLOTS, LOG2B = 5
+    dict(mode=2, slots=3, log2b=7, chirps=16),
+    dict(mode=2, slots=8, log2b=3, chirps=16),               # SLOTS, T = B
+    dict(mode=2, slots=2, log2b=1, chirps=16),
+    dict(mode=2, slots=12, log2b=3, chirps=16),              # SLOTS, T > B
+    dict(slot_tx=(0, 1, 1, 3)),                              # SLOTS, a repeat
+    dict(slot_tx=(3, 2, 1, 3)),
+    dict(mode=2, log2b=3, chirps=16, slot_tx=(2, 0, 2, 1)),
+    dict(slot_tx=(0, 1, 2, 4)),                              # SLOTS, an entry >= T
+    dict(mode=2, log2b=3, chirps=16, slot_tx=(0, 1, 2, 15)),
+    dict(slots=12, chirps=192, slot_tx=tuple(range(11)) + (12,)),
+    dict(mode=3, chirps=16, log2b=3),                        # MODE
+    dict(slots=12, chirps=192, log2nd=6),                    # WORDS, N_D x T x C
+    dict(slots=3, chirps=48, log2nd=8),
+    dict(mode=3, chirps=16, log2b=3, offset=2, rows=0),      # MODE, ROWS, OFFSET
+    dict(chirps=62, slot_tx=(0, 0, 1, 2), rows=2049),        # CHIRPS, ROWS, SLOTS
+]
+
+
+def frame_mode_reject(name, seed, build):
+    """Every TDM and DDMA rejection cause with no memory access, then two legal jobs."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    base = dict(mode=1, slots=4, log2b=0, chirps=64, log2nd=4, rows=4, offset=4,
+                slot_tx=F.SLOT_TX_RESET)
+    plain_job(case, rng, push=False, win=hann_window(16), **base)
+    for index, bad in enumerate(MODE_ILLEGAL):
+        case.stage(**dict(base, **bad))
+        case.push(0x900 + index)
+        case.idle(40)
+        case.sync()
+        case.drain_completions(1)
+        case.drain_log()
+        case.read("IRQ_STATUS")
+        case.write("IRQ_STATUS", 0x3F)
+
+    # slot entries past T - 1 are not checked, and a plain job ignores T, LOG2B and the table
+    table = (3, 0, 2, 1, 3, 3, 15, 15, 0, 0, 14, 13)
+    row_stride, power_stride = coded_row_bytes(build, F.MODE_TDM, 4, 0, 4)
+    case.stage(**dict(base, slot_tx=table, row_stride=row_stride, power_stride=power_stride))
+    case.push(0x9F0)
+    case.sync(4 * case.job_time())
+    case.stage(mode=0, slots=15, log2b=7, chirps=16, slot_tx=(5,) * 12, row_base=ROWS_B,
+               power_base=POWER_B, row_stride=row_bytes(build, 4), power_stride=64)
+    case.push(0x9F1)
+    case.sync(4 * case.job_time())
+    case.finish()
+    return case
+
+
+# ============================================================================
 # Case table
 # ============================================================================
 
@@ -942,6 +1260,14 @@ CASES = {
     "frame_top_throughput": frame_throughput,
     "frame_top_throughput_queue": frame_throughput_queue,
     "frame_top_short_bursts": frame_short_bursts,
+    "frame_top_tdm3": frame_tdm(3, 7, TDM3_TARGETS, missing=(4, 7, 100)),
+    "frame_top_tdm12": frame_tdm(12, 5, TDM12_TARGETS, missing=(13, 25, 373), table_seed=12,
+                                 rows=6),
+    "frame_top_ddma8": frame_ddma8,
+    "frame_top_ddma16": frame_ddma16,
+    "frame_top_tdm_sqnr": frame_tdm_sqnr,
+    "frame_top_ddma_sqnr": frame_ddma_sqnr,
+    "frame_top_mode_reject": frame_mode_reject,
 }
 
 

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .fft import fft_core
-from .numerics import bitlen, rnd, sat
+from .numerics import bitlen, rnd, sat, sincos_direct
 
 # ============================================================================
 # Builds and widths
@@ -45,6 +45,16 @@ MAX_BURST = 16
 MASK32 = (1 << 32) - 1
 
 MODE_PLAIN = 0
+MODE_TDM = 1
+MODE_DDMA = 2
+MIN_LOG2B = 1
+SLOT_TX_RESET = tuple(range(MAX_SLOTS))
+
+# TDM rotation, RECIP[T] = rnd_away(2^24 / T) as the datasheet lists it
+RECIP = [0, 16777216, 8388608, 5592405, 4194304, 3355443, 2796203, 2396745, 2097152,
+         1864135, 1677722, 1525201, 1398101]
+RECIP_FRAC = 24
+ROT_FRAC = 16
 
 # Rejection cause bits
 DOPPLER_SIZE = 0
@@ -209,6 +219,7 @@ class Job:
     row_stride: int
     power_base: int
     power_stride: int
+    slot_tx: tuple = SLOT_TX_RESET
     seq: int = 0
 
     @classmethod
@@ -217,6 +228,7 @@ class Job:
         size = regs["JOB_SIZE"]
         bins = regs["JOB_BINS"]
         mode = regs["JOB_MODE"]
+        table = regs.get("JOB_SLOTS0", 0x76543210) | (regs.get("JOB_SLOTS1", 0xBA98) << 32)
         return cls(
             id=job_id & 0xFFFF,
             cube_base=regs["JOB_CUBE_BASE"] & ~0x3F & MASK32,
@@ -241,6 +253,7 @@ class Job:
             row_stride=regs["JOB_ROW_STRIDE"] & ~0x1F & MASK32,
             power_base=regs["JOB_POWER_BASE"] & ~0x1F & MASK32,
             power_stride=regs["JOB_POWER_STRIDE"] & ~0x1F & MASK32,
+            slot_tx=tuple((table >> (4 * t)) & 0xF for t in range(MAX_SLOTS)),
             seq=seq)
 
     @property
@@ -248,25 +261,66 @@ class Job:
         return 1 << self.log2nd
 
 
-def reject_causes(job, build):
+@dataclass
+class Shape:
+    virtual: int         # V, words in a cell
+    fft_words: int       # V_FFT
+    cells: int           # N_c
+    slot_chirps: int     # M_s
+    blocks: int          # slots transformed apart, T in TDM mode, else 1
+    bands: int           # B in DDMA mode, else 1
+
+
+def job_shape(job, build):
+    """Counts of section 2.2 from the job's fields as written, legal or not."""
     channels = FRAME_BUILDS[build]["channels"]
+    nd, m, t = job.doppler, job.chirps, job.slots
+    if job.mode == MODE_TDM:
+        return Shape(t * channels, t * channels, nd, m // t if t else 0, t, 1)
+    if job.mode == MODE_DDMA:
+        bands = 1 << job.log2b
+        return Shape(t * channels, channels, max(nd // bands, 0), m, 1, bands)
+    return Shape(channels, channels, nd, m, 1, 1)
+
+
+def slots_bad(job):
+    t = job.slots
+    if not 1 <= t <= MAX_SLOTS:
+        return True
+    table = job.slot_tx[:t]
+    if any(x >= t for x in table) or len(set(table)) != t:
+        return True
+    if job.mode == MODE_DDMA:
+        return not MIN_LOG2B <= job.log2b <= MAX_LOG2B or t >= 1 << job.log2b
+    return False
+
+
+def reject_causes(job, build):
     limits = FRAME_BUILDS[build]
-    virtual = channels
+    channels = limits["channels"]
+    shape = job_shape(job, build)
+    m, nd, t = job.chirps, job.doppler, job.slots
     causes = 0
     if not LOG2_NDMIN <= job.log2nd <= LOG2_NDMAX:
         causes |= 1 << DOPPLER_SIZE
-    if job.mode != MODE_PLAIN:
+    if job.mode == 3:
         causes |= 1 << MODE
-    if job.chirps == 0 or job.chirps > job.doppler:
+    if job.mode == MODE_TDM:
+        if m == 0 or (1 <= t <= MAX_SLOTS and (m % t or m // t > nd)):
+            causes |= 1 << CHIRPS
+    elif job.mode == MODE_DDMA:
+        if m != nd:
+            causes |= 1 << CHIRPS
+    elif m == 0 or m > nd:
         causes |= 1 << CHIRPS
-    if (job.chirps * channels > limits["words_per_bin"]
-            or job.doppler * virtual > limits["words_per_row"]):
+    if (m * channels > limits["words_per_bin"]
+            or nd * shape.fft_words > limits["words_per_row"]):
         causes |= 1 << WORDS
     if job.rows == 0 or job.rows > MAX_ROWS:
         causes |= 1 << ROWS
     if job.offset % 4:
         causes |= 1 << OFFSET
-    if job.mode in (1, 2) and not (1 <= job.slots <= MAX_SLOTS and job.log2b <= MAX_LOG2B):
+    if job.mode in (MODE_TDM, MODE_DDMA) and slots_bad(job):
         causes |= 1 << SLOTS
     return causes
 
@@ -330,19 +384,21 @@ def bin_norm(peak_value):
 
 def power_word(total, band=0):
     """Power word of exact sums (Python integers, they can pass 2^64)."""
-    def one(value):
+    def one(value, band):
         value = int(value)
         pe = max(value.bit_length() - POWER_MANT_W, 0)
-        return (pe << 26) | ((value >> pe) << 4) | (band & 0xF)
+        return (pe << 26) | ((value >> pe) << 4) | (int(band) & 0xF)
     total = np.asarray(total, dtype=object)
-    return np.vectorize(one, otypes=[np.int64])(total) if total.ndim else np.int64(one(total))
+    if total.ndim == 0 and np.ndim(band) == 0:
+        return np.int64(one(total, band))
+    return np.vectorize(one, otypes=[np.int64])(total, band)
 
 
-def power_sum(out_i, out_q):
-    """Exact sum over the channel axis (1) of I^2 + Q^2, as Python integers."""
+def power_sum(out_i, out_q, axis=1):
+    """Exact sum over one axis of I^2 + Q^2, as Python integers."""
     i = out_i.astype(object)
     q = out_q.astype(object)
-    return (i * i + q * q).sum(axis=1)
+    return (i * i + q * q).sum(axis=axis)
 
 
 def power_value(word):
@@ -353,6 +409,62 @@ def power_value(word):
 def doppler_fft(re, im, log2nd):
     v_re, v_im = fft_core(re, im, log2nd, False, LOG2_NDMAX)
     return sat(rnd(v_re, R_D), W_DOUT), sat(rnd(v_im, R_D), W_DOUT)
+
+
+def signed_bins(log2nd):
+    nd = 1 << log2nd
+    d = np.arange(nd, dtype=np.int64)
+    return np.where(d < nd // 2, d, d - nd)
+
+
+def tdm_phase(slots, log2nd):
+    """P of every slot and bin, (T, N_D), in 2^-20 turns."""
+    t = np.arange(slots, dtype=np.int64)[:, None]
+    product = signed_bins(log2nd)[None, :] * t * RECIP[slots]
+    return rnd(product, 4 + log2nd) & ((1 << 20) - 1)
+
+
+def tdm_rotate(out_i, out_q, slots, log2nd):
+    """Rotation of the outputs (..., T, C, N_D) of every slot."""
+    c, s = sincos_direct(tdm_phase(slots, log2nd))
+    c = c[:, None, :]
+    s = s[:, None, :]
+    y_i = sat(rnd(out_i * c + out_q * s, ROT_FRAC), W_DOUT)
+    y_q = sat(rnd(out_q * c - out_i * s, ROT_FRAC), W_DOUT)
+    return y_i, y_q
+
+
+def band_choice(bin_power, slots, log2b):
+    """BAND of every cell of a row from its exact bin powers P[m] (section 3.6)."""
+    bands = 1 << log2b
+    width = len(bin_power) // bands
+    empty = bands - slots
+    out = np.zeros(width, dtype=np.int64)
+    for d in range(width):
+        column = [int(bin_power[d + b * width]) for b in range(bands)]
+        best, start = None, 0
+        for s in range(bands):
+            run = sum(column[(s + e) % bands] for e in range(empty))
+            if best is None or run < best:
+                best, start = run, s
+        out[d] = (start + empty) % bands
+    return out
+
+
+def ddma_bins(band, slots, log2b, log2nd):
+    """Bin of code t in cell d, (W, T), for the cells' BAND (W,)."""
+    bands = 1 << log2b
+    width = (1 << log2nd) // bands
+    d = np.arange(width)[:, None]
+    t = np.arange(slots)[None, :]
+    return d + ((np.asarray(band)[:, None] + t) % bands) * width
+
+
+def virtual_index(job, channels):
+    """Virtual channel of slot or code t and channel c, (T, C)."""
+    coded = job.mode in (MODE_TDM, MODE_DDMA)
+    table = np.array(job.slot_tx[:job.slots] if coded else [0], dtype=np.int64)
+    return table[:, None] * channels + np.arange(channels)[None, :]
 
 
 # ============================================================================
@@ -373,7 +485,12 @@ class JobResult:
     rresp_records: list = field(default_factory=list)   # (phase, address)
     rows: dict = field(default_factory=dict)            # address -> bytes
     power: dict = field(default_factory=dict)
-    cells: tuple = None                                  # (I, Q) (R, N_D, V)
+    cells: tuple = None                                  # (I, Q) (R, N_c, V)
+    fft_out: tuple = None                                # (I, Q) (R, slots, C, N_D)
+    shape: Shape = None
+    bands: np.ndarray = None
+    bin_power: np.ndarray = None
+    power_sums: np.ndarray = None
     row_exp: np.ndarray = None
     row_peak: np.ndarray = None
     power_words: np.ndarray = None
@@ -452,31 +569,68 @@ def run_job(job, build, mem, windows, read_errors=()):
     peak_b = np.maximum(np.abs(a_i), np.abs(a_q)).max(axis=(0, 1)) if m else np.zeros(r, np.int64)
     norm = bin_norm(peak_b)
 
-    # window and Doppler FFT, samples (R, C, N_D)
+    # samples of every block (R, slots, C, N_D): chirp k = n T + t in TDM mode
+    shape = job_shape(job, build)
+    res.shape = shape
+    slots = shape.blocks
+    n = np.arange(nd)
+    chirp = n[None, :] * slots + np.arange(slots)[:, None]
+    live = (n[None, :] < shape.slot_chirps) & (chirp < m)
+    chirp = np.where(live, chirp, 0)
+    live &= used[chirp]
     win = np.asarray(windows[job.win_bank][:nd], dtype=np.int64)
-    x_i = np.zeros((r, channels, nd), dtype=np.int64)
-    x_q = np.zeros((r, channels, nd), dtype=np.int64)
-    scaled_i = np.transpose(a_i, (2, 1, 0)) << norm[:, None, None]
-    scaled_q = np.transpose(a_q, (2, 1, 0)) << norm[:, None, None]
-    x_i[:, :, :m] = rnd(scaled_i * win[:m], DWIN_FRAC)
-    x_q[:, :, :m] = rnd(scaled_q * win[:m], DWIN_FRAC)
-    x_i[:, :, :m] *= used
-    x_q[:, :, :m] *= used
+    win = np.pad(win, (0, nd - len(win)))
+    scale = norm[:, None, None, None]
+    taken_i = np.transpose(a_i, (2, 0, 1))[:, chirp] << scale     # (R, slots, N_D, C)
+    taken_q = np.transpose(a_q, (2, 0, 1))[:, chirp] << scale
+    taken_i = np.swapaxes(taken_i, 2, 3)
+    taken_q = np.swapaxes(taken_q, 2, 3)
+    mask = live[None, :, None, :]
+    x_i = np.where(mask, rnd(taken_i * win, DWIN_FRAC), 0)
+    x_q = np.where(mask, rnd(taken_q * win, DWIN_FRAC), 0)
     out_i, out_q = doppler_fft(x_i, x_q, job.log2nd)
+    res.fft_out = (out_i, out_q)
+
+    # TDM rotation, DDMA band choice, cells (R, N_c, V)
+    vindex = virtual_index(job, channels)
+    bands = np.zeros((r, shape.cells), dtype=np.int64)
+    if job.mode == MODE_TDM:
+        out_i, out_q = tdm_rotate(out_i, out_q, slots, job.log2nd)
+    if job.mode == MODE_DDMA:
+        x_i, x_q = out_i[:, 0], out_q[:, 0]                          # (R, C, N_D)
+        bin_power = power_sum(x_i, x_q, axis=1)                      # (R, N_D)
+        res.bin_power = bin_power
+        cell_i = np.zeros((r, shape.cells, shape.virtual), dtype=np.int64)
+        cell_q = np.zeros_like(cell_i)
+        for row in range(r):
+            bands[row] = band_choice(bin_power[row], job.slots, job.log2b)
+            chosen = ddma_bins(bands[row], job.slots, job.log2b, job.log2nd)   # (W, T)
+            cell_i[row][:, vindex] = np.transpose(x_i[row][:, chosen], (1, 2, 0))
+            cell_q[row][:, vindex] = np.transpose(x_q[row][:, chosen], (1, 2, 0))
+    else:
+        cell_i = np.zeros((r, nd, shape.virtual), dtype=np.int64)
+        cell_q = np.zeros_like(cell_i)
+        cell_i[:, :, vindex] = np.transpose(out_i, (0, 3, 1, 2))
+        cell_q[:, :, vindex] = np.transpose(out_q, (0, 3, 1, 2))
 
     # row exponent, peak and power
-    row_peak = np.maximum(np.abs(out_i), np.abs(out_q)).max(axis=(1, 2))
+    if job.mode == MODE_DDMA:
+        row_peak = np.maximum(np.abs(out_i), np.abs(out_q)).max(axis=(1, 2, 3))
+    else:
+        row_peak = np.maximum(np.abs(cell_i), np.abs(cell_q)).max(axis=(1, 2))
     row_exp = np.where(row_peak > 0, res.frame_exp - norm + R_D, 0)
-    pwords = power_word(power_sum(out_i, out_q))                   # (R, N_D)
-    res.cells = (out_i, out_q)
+    res.power_sums = power_sum(cell_i, cell_q, axis=2)               # (R, N_c)
+    pwords = power_word(res.power_sums, bands)
+    res.cells = (cell_i, cell_q)
+    res.bands = bands
     res.row_exp = row_exp
     res.row_peak = row_peak
     res.power_words = pwords
 
     # memory image
     all_missing = res.missing == m
-    cells = np.stack([out_i, out_q], axis=-1)                      # (R, C, N_D, 2)
-    cells = np.transpose(cells, (0, 2, 1, 3)).astype("<i4")        # (R, N_D, V, 2)
+    cells = np.stack([cell_i, cell_q], axis=-1).astype("<i4")      # (R, N_c, V, 2)
+    power_beats = -(-shape.cells // 8)
     for row in range(r):
         header = np.zeros(8, dtype="<u4")
         header[0] = job.frame
@@ -490,8 +644,9 @@ def run_job(job, build, mem, windows, read_errors=()):
         header[6] = int(row_error[row]) | (int(all_missing) << 1)
         data = np.concatenate([header.view(np.uint8), cells[row].view(np.uint8).ravel()])
         res.rows[(job.row_base + row * job.row_stride) & MASK32] = data
-        res.power[(job.power_base + row * job.power_stride) & MASK32] = \
-            pwords[row].astype("<u4").view(np.uint8)
+        power = np.zeros(8 * power_beats, dtype="<u4")
+        power[:shape.cells] = pwords[row]
+        res.power[(job.power_base + row * job.power_stride) & MASK32] = power.view(np.uint8)
     return res
 
 
@@ -499,18 +654,39 @@ def run_job(job, build, mem, windows, read_errors=()):
 # Float64 model
 # ============================================================================
 
-def float_rows(job, build, mem, window_float, used):
-    """Rows as complex float64 in the units of section 3.4, shape (R, N_D, C)."""
+def float_rows(job, build, mem, window_float, used, bands=None):
+    """Cells as complex float64 in the units of section 3.4, shape (R, N_c, V).
+
+    DDMA cells take the bands given (R, N_c), those the bit-accurate model chose.
+    """
     channels = FRAME_BUILDS[build]["channels"]
+    shape = job_shape(job, build)
     m, r, nd = job.chirps, job.rows, job.doppler
-    x = np.zeros((r, channels, nd), dtype=np.complex128)
+    slots = shape.blocks
+    window_float = np.asarray(window_float, dtype=np.float64)
+    x = np.zeros((r, slots, channels, nd), dtype=np.complex128)
     for k in range(m):
-        if not used[k]:
+        n, t = divmod(k, slots)
+        if not used[k] or n >= shape.slot_chirps:
             continue
         addr = job.cube_base + k * job.chirp_stride
         header = parse_header(mem.words(addr & MASK32, 16))
         for c in range(channels):
             start = (addr + CHIRP_HEADER_BYTES + c * job.channel_stride + 8 * job.offset) & MASK32
             raw = mem.words(start, 2 * r).astype(np.uint32).view(np.int32).astype(np.float64)
-            x[:, c, k] = (raw[0::2] + 1j * raw[1::2]) * 2.0 ** header["e_out"] * window_float[k]
-    return np.transpose(np.fft.fft(x, axis=-1), (0, 2, 1))
+            x[:, t, c, n] = (raw[0::2] + 1j * raw[1::2]) * 2.0 ** header["e_out"] * window_float[n]
+    spectrum = np.fft.fft(x, axis=-1)                                 # (R, slots, C, N_D)
+    vindex = virtual_index(job, channels)
+    if job.mode == MODE_DDMA:
+        out = np.zeros((r, shape.cells, shape.virtual), dtype=np.complex128)
+        for row in range(r):
+            chosen = ddma_bins(bands[row], job.slots, job.log2b, job.log2nd)
+            out[row][:, vindex] = np.transpose(spectrum[row, 0][:, chosen], (1, 2, 0))
+        return out
+    if job.mode == MODE_TDM:
+        t = np.arange(slots)[:, None, None]
+        turns = signed_bins(job.log2nd)[None, None, :] * t / float(nd * slots)
+        spectrum = spectrum * np.exp(-2j * np.pi * turns)
+    out = np.zeros((r, nd, shape.virtual), dtype=np.complex128)
+    out[:, :, vindex] = np.transpose(spectrum, (0, 3, 1, 2))
+    return out

@@ -23,16 +23,20 @@ def peak_bits(values):
     return int(folded.max()).bit_length()
 
 
-def job_cycles(build, chirps, rows, log2nd, latency=2):
-    """Rough job time in cycles, for poll limits only."""
+def slot_word(table):
+    return sum((int(x) & 0xF) << (4 * t) for t, x in enumerate(table))
+
+
+def job_cycles(build, chirps, rows, log2nd, latency=2, blocks=1):
+    """Rough job time in cycles, for poll limits only; blocks is T in TDM mode."""
     spec = F.FRAME_BUILDS[build]
-    channels, lanes = spec["channels"], spec["lanes"]
+    channels, lanes = spec["channels"] * blocks, spec["lanes"]
     g = F.tile_bins(chirps, build)
-    bursts = chirps * channels * -(-rows // g)
-    beats = chirps * channels * -(-rows // 4)
+    bursts = chirps * spec["channels"] * -(-rows // g)
+    beats = chirps * spec["channels"] * -(-rows // 4)
     fetch = max(beats, bursts * latency / 64) + chirps * 2 + latency
     doppler = (1 << log2nd) * channels * rows / lanes
-    return int(max(fetch, doppler) + chirps * channels * g / 4 + 2000)
+    return int(max(fetch, doppler) + chirps * spec["channels"] * g / 4 + 2000)
 
 
 class FrameCase:
@@ -155,6 +159,7 @@ class FrameCase:
         f = dict(self.staged)
         f.update(fields)
         self.staged = f
+        table = tuple(f.get("slot_tx", ())) + F.SLOT_TX_RESET[len(f.get("slot_tx", ())):]
         regs = {
             "JOB_CUBE_BASE": f.get("cube_base", 0),
             "JOB_CHIRP_STRIDE": f.get("chirp_stride", 0),
@@ -172,6 +177,8 @@ class FrameCase:
             "JOB_ROW_STRIDE": f.get("row_stride", 0),
             "JOB_POWER_BASE": f.get("power_base", 0),
             "JOB_POWER_STRIDE": f.get("power_stride", 0),
+            "JOB_SLOTS0": slot_word(table[:8]),
+            "JOB_SLOTS1": slot_word(table[8:]),
         }
         for name, value in regs.items():
             if self._reg_fields(name) & set(fields):
@@ -187,6 +194,7 @@ class FrameCase:
             "JOB_MODE": {"mode", "slots", "log2b", "win_bank", "wait", "irq"},
             "JOB_ROW_BASE": {"row_base"}, "JOB_ROW_STRIDE": {"row_stride"},
             "JOB_POWER_BASE": {"power_base"}, "JOB_POWER_STRIDE": {"power_stride"},
+            "JOB_SLOTS0": {"slot_tx"}, "JOB_SLOTS1": {"slot_tx"},
         }[name]
 
     def push(self, job_id):
@@ -194,8 +202,9 @@ class FrameCase:
 
     def job_time(self, latency=2):
         f = self.staged
+        blocks = f.get("slots", 1) if f.get("mode", 0) == F.MODE_TDM else 1
         return job_cycles(self.build, max(f.get("chirps", 1), 1), max(f.get("rows", 1), 1),
-                          min(max(f.get("log2nd", 4), 4), 9), latency)
+                          min(max(f.get("log2nd", 4), 4), 9), latency, max(blocks, 1))
 
     def drain_completions(self, count):
         for _ in range(count):

@@ -34,6 +34,8 @@ REGS = {
     "JOB_POWER_BASE": (0x068, "RW", 0, 0xFFFFFFFF),
     "JOB_POWER_STRIDE": (0x06C, "RW", 0, 0xFFFFFFFF),
     "JOB_PUSH": (0x070, "WO", 0, 0xFFFF),
+    "JOB_SLOTS0": (0x074, "RW", 0x76543210, 0xFFFFFFFF),
+    "JOB_SLOTS1": (0x078, "RW", 0x0000BA98, 0x0000FFFF),
     "CPL_JOB": (0x080, "RO", 0, 0xFFFFFFFF),
     "CPL_FRAME": (0x084, "RO", 0, 0xFFFFFFFF),
     "CPL_ROWS": (0x088, "RO", 0, 0xFFFFFFFF),
@@ -190,7 +192,8 @@ class FrameTop:
                 return
             if self.in_flight:
                 return
-            if not self.window_written[job.win_bank][:job.chirps].all():
+            taps = F.job_shape(job, self.build).slot_chirps
+            if not self.window_written[job.win_bank][:taps].all():
                 raise ValueError(f"job {job.id:04x} uses window entries of bank {job.win_bank} "
                                  "that were never written")
             self.job_queue.popleft()
