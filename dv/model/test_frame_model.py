@@ -259,6 +259,243 @@ def test_job_against_scalar_reference():
 
 
 # ============================================================================
+# TDM and DDMA
+# ============================================================================
+
+def coded_job(mode, slots, log2b, chirps, log2nd, data, slot_tx=None, rows=None,
+              headers=None, window=None):
+    """Runs one job of the small build on a cube of data (M, 4, bins), rectangular window."""
+    from hrsmodel.frame_case import FrameCase
+    case = FrameCase("coded", 5, "small")
+    rng = np.random.default_rng(5)
+    data_i, data_q = np.real(data).astype(np.int64), np.imag(data).astype(np.int64)
+    layout = case.add_cube(rng, 0x4000, 9, chirps, data_i, data_q, np.zeros(chirps, np.int64),
+                           profile=1, log2n=9, samples=400, bin_first=0, headers=headers)
+    rows = rows or data.shape[2]
+    job = F.Job(id=7, cube_base=0x4000, chirp_stride=layout["chirp_stride"],
+                channel_stride=layout["channel_stride"], frame=9, profile=1, log2n=9,
+                samples=400, bin_first=0, chirps=chirps, log2nd=log2nd, offset=0, rows=rows,
+                mode=mode, slots=slots, log2b=log2b, win_bank=0, wait=0, irq=0,
+                row_base=0x100000, row_stride=0x10000, power_base=0x200000,
+                power_stride=0x1000, slot_tx=tuple(slot_tx or F.SLOT_TX_RESET))
+    assert F.reject_causes(job, "small") == 0
+    win = np.full(512, 1 << F.DWIN_FRAC) if window is None else window
+    return job, F.run_job(job, "small", case.mem, [win, win]), case.mem
+
+
+def test_recip_table():
+    from hrsmodel.numerics import rnd_away
+    assert [F.RECIP[t] == int(rnd_away(2.0 ** 24 / t)) for t in range(1, 13)] == [True] * 12
+
+
+def test_tdm_phase():
+    for slots in range(1, 13):
+        for log2nd in range(4, 10):
+            nd = 1 << log2nd
+            d = np.arange(nd)
+            d = np.where(d < nd // 2, d, d - nd)
+            exact = d[None, :] * np.arange(slots)[:, None] * 2.0 ** 20 / (nd * slots)
+            error = (F.tdm_phase(slots, log2nd) - exact + 2 ** 19) % 2 ** 20 - 2 ** 19
+            assert np.abs(error).max() < 1
+    # worked by hand
+    assert F.tdm_phase(3, 7)[1, 1] == 2731
+    assert F.tdm_phase(3, 7)[2, 64] == 699051
+    assert F.tdm_phase(12, 5)[11, 31] == 1018539
+    assert F.tdm_phase(2, 4)[1, 8] == 786432
+
+
+def test_tdm_sample_order():
+    # one chirp k = n T + t carries data: only slot t sees it, as sample n
+    slots, log2nd, chirps = 3, 4, 45
+    data = np.zeros((chirps, 4, 2), dtype=np.complex128)
+    data[17, :, :] = 1000 + 500j
+    job, res, _ = coded_job(F.MODE_TDM, slots, 0, chirps, log2nd, data, slot_tx=(1, 2, 0))
+    out_i, out_q = res.fft_out
+    x = out_i + 1j * out_q                                         # (R, T, C, N_D)
+    assert np.abs(x[:, [0, 1]]).max() == 0
+    slope = np.angle(x[0, 2, 0, 1:] / x[0, 2, 0, :-1])
+    assert np.allclose(slope, -2 * np.pi * 5 / 16, atol=1e-4)
+    # slot 2 is transmitter 0, so virtual channels 0 to 3 alone carry it
+    cell_i, cell_q = res.cells
+    assert res.shape.virtual == 12 and cell_i.shape == (2, 16, 12)
+    assert np.abs(cell_i[:, :, 4:]).max() == 0 and np.abs(cell_i[:, :, :4]).max() > 0
+    # M_s = 15 < N_D, and a missing chirp is zero
+    job, res, _ = coded_job(F.MODE_TDM, slots, 0, chirps, log2nd, data,
+                            headers={17: dict(frame=8)})
+    assert res.missing == 1 and res.row_peak.max() == 0 and res.row_exp.max() == 0
+
+
+def test_tdm_rotation_aligns_slot_phases():
+    slots, log2nd, nd = 4, 4, 16
+    chirps = slots * nd
+    k = np.arange(chirps)[:, None, None]
+    for d in (3, -5, 7, -8):
+        data = np.round(2 ** 20 * np.exp(2j * np.pi * d / (nd * slots) * k)
+                        * np.ones((1, 4, 1)))
+        job, res, _ = coded_job(F.MODE_TDM, slots, 0, chirps, log2nd, data)
+        out_i, out_q = res.fft_out
+        raw = (out_i + 1j * out_q)[0, :, 0, d % nd]
+        steps = np.angle(raw[1:] / raw[:-1])
+        assert np.allclose(steps, 2 * np.pi * d / (nd * slots), atol=1e-4)
+        cell_i, cell_q = res.cells
+        words = (cell_i + 1j * cell_q)[0, d % nd]
+        assert np.abs(np.angle(words / words[0])).max() < 1e-4
+
+
+def test_rotation_of_slot_zero_and_plain_words():
+    # slot 0 goes through sincos(0), which is not exactly one; plain words do not
+    c, s = F.sincos_direct(np.array([0]))
+    y_i, y_q = F.tdm_rotate(np.array([[[[1 << 30]]]]), np.array([[[[0]]]]), 1, 4)
+    assert y_i[0, 0, 0, 0] == F.rnd(np.int64(1 << 30) * int(c[0]), 16)
+    assert y_q[0, 0, 0, 0] == F.rnd(-np.int64(1 << 30) * int(s[0]), 16)
+
+
+def test_band_choice_hand_rows():
+    assert F.band_choice([0, 5, 9, 1], 2, 2).tolist() == [1]
+    assert F.band_choice([4, 1, 1, 1], 2, 2).tolist() == [3]          # tie at s = 1 and 2
+    assert F.band_choice([0] * 16, 4, 3).tolist() == [4, 4]           # zero row: s* = 0
+    assert F.band_choice([7, 0, 7, 3, 0, 3, 7, 3], 3, 2).tolist() == [3, 1]
+    big = 1 << 68
+    assert F.band_choice([big + 1, big, big + 1, big + 1], 3, 2).tolist() == [2]
+    # W = 1, T = 12, B = 16: codes from bin 5, empty bands 1 to 4
+    power = [1 if 1 <= m <= 4 else 100 for m in range(16)]
+    assert F.band_choice(power, 12, 4).tolist() == [5]
+    assert F.band_choice([9] * 16, 12, 4).tolist() == [4]
+
+
+def test_ddma_cells_power_and_rows():
+    rng = np.random.default_rng(11)
+    for slots, log2b, log2nd in ((4, 3, 6), (12, 4, 4), (3, 2, 5), (1, 1, 4)):
+        nd = 1 << log2nd
+        bands, width = 1 << log2b, nd >> log2b
+        data = (rng.integers(-2 ** 20, 2 ** 20, (nd, 4, 3))
+                + 1j * rng.integers(-2 ** 20, 2 ** 20, (nd, 4, 3)))
+        data[:, :, 1] = 0
+        table = tuple(int(x) for x in rng.permutation(slots))
+        job, res, mem = coded_job(F.MODE_DDMA, slots, log2b, nd, log2nd, data, slot_tx=table)
+        out_i, out_q = res.fft_out
+        cell_i, cell_q = res.cells
+        for row in range(3):
+            x_i, x_q = out_i[row, 0].astype(object), out_q[row, 0].astype(object)
+            power = (x_i * x_i + x_q * x_q).sum(axis=0)
+            for d in range(width):
+                column = [power[d + b * width] for b in range(bands)]
+                runs = [sum(column[(s + e) % bands] for e in range(bands - slots))
+                        for s in range(bands)]
+                band = (runs.index(min(runs)) + bands - slots) % bands
+                assert res.bands[row, d] == band
+                assert res.power_sums[row, d] == sum(column) - min(runs)
+                word = int(res.power_words[row, d])
+                assert word & 0xF == band
+                for t in range(slots):
+                    m = d + ((band + t) % bands) * width
+                    v = np.arange(4) + table[t] * 4
+                    assert np.array_equal(cell_i[row, d, v], out_i[row, 0, :, m])
+                    assert np.array_equal(cell_q[row, d, v], out_q[row, 0, :, m])
+            assert res.row_peak[row] == max(np.abs(out_i[row]).max(), np.abs(out_q[row]).max())
+            if row == 1:
+                assert res.bands[row].tolist() == [bands - slots] * width
+            row_data = res.rows[0x100000 + row * 0x10000]
+            assert len(row_data) == 32 + 8 * 4 * slots * width
+            power_data = res.power[0x200000 + row * 0x1000].view("<u4")
+            assert len(power_data) == 8 * -(-width // 8)
+            assert not power_data[width:].any()
+
+
+def test_ddma_target_band_and_array_phase():
+    slots, log2b, log2nd = 4, 3, 6
+    nd = 1 << log2nd
+    k = np.arange(nd)[:, None, None]
+    c = np.arange(4)[None, :, None]
+    table = (2, 0, 3, 1)
+    step = 0.9
+    for m0 in (3, 29, 63):
+        wave = sum(np.exp(2j * np.pi * (m0 / nd + t / 8) * k + 1j * step * (table[t] * 4 + c))
+                   for t in range(slots))
+        data = np.round(2 ** 18 * wave * np.ones((1, 1, 2)))
+        job, res, _ = coded_job(F.MODE_DDMA, slots, log2b, nd, log2nd, data, slot_tx=table)
+        assert res.bands[0, m0 % 8] == m0 // 8
+        cell_i, cell_q = res.cells
+        words = (cell_i + 1j * cell_q)[0, m0 % 8]
+        assert np.allclose(np.angle(words[1:] / words[:-1]), step, atol=1e-4)
+
+
+def test_float_model_follows_tdm_and_ddma():
+    rng = np.random.default_rng(4)
+    for mode, slots, log2b, log2nd, chirps in ((F.MODE_TDM, 3, 0, 5, 90),
+                                               (F.MODE_DDMA, 4, 3, 6, 64)):
+        data = (rng.integers(-2 ** 24, 2 ** 24, (chirps, 4, 4))
+                + 1j * rng.integers(-2 ** 24, 2 ** 24, (chirps, 4, 4)))
+        window = rng.integers(1 << 16, 1 << 18, 512)
+        job, res, mem = coded_job(mode, slots, log2b, chirps, log2nd, data, window=window,
+                                  slot_tx=(2, 0, 1, 3)[:slots] if mode == F.MODE_DDMA else
+                                  (1, 2, 0), headers={7: dict(frame=1)})
+        ref = F.float_rows(job, "small", mem, window / 2.0 ** F.DWIN_FRAC, res.used, res.bands)
+        cell_i, cell_q = res.cells
+        got = (cell_i + 1j * cell_q) * 2.0 ** res.row_exp[:, None, None]
+        snr = 10 * np.log10(np.sum(np.abs(ref) ** 2) / np.sum(np.abs(got - ref) ** 2))
+        assert snr > 80, snr
+
+
+def job_fields(**fields):
+    base = dict(id=1, cube_base=0, chirp_stride=0, channel_stride=0, frame=0, profile=0,
+                log2n=0, samples=0, bin_first=0, chirps=64, log2nd=4, offset=0, rows=4,
+                mode=F.MODE_TDM, slots=4, log2b=0, win_bank=0, wait=0, irq=0, row_base=0,
+                row_stride=0, power_base=0, power_stride=0)
+    base.update(fields)
+    return F.Job(**base)
+
+
+def test_mode_checks():
+    chirps, words, slots, mode = 1 << F.CHIRPS, 1 << F.WORDS, 1 << F.SLOTS, 1 << F.MODE
+    table = [
+        (dict(), 0, 0),
+        (dict(chirps=62), chirps, chirps),
+        (dict(chirps=68), chirps, chirps),
+        (dict(chirps=32), 0, 0),                                   # M_s < N_D
+        (dict(slots=0), slots, slots),
+        (dict(slots=0, chirps=0), slots | chirps, slots | chirps),
+        (dict(slots=13, chirps=16), slots, slots),
+        (dict(slots=15, chirps=16, log2nd=6), slots | words, slots | words),
+        (dict(slots=14, chirps=16, log2nd=5), slots, slots),
+        (dict(slot_tx=(0, 1, 1, 3) + F.SLOT_TX_RESET[4:]), slots, slots),
+        (dict(slot_tx=(0, 1, 2, 4) + F.SLOT_TX_RESET[4:]), slots, slots),
+        (dict(slot_tx=(3, 2, 1, 0, 3, 3, 15, 15, 0, 0, 0, 0)), 0, 0),
+        (dict(slots=3, chirps=384, log2nd=7), 0, 0),
+        (dict(slots=3, chirps=48, log2nd=8), words, words),
+        (dict(slots=12, chirps=384, log2nd=5), 0, 0),
+        (dict(slots=12, chirps=192, log2nd=6), words, words),
+        (dict(slots=12, chirps=768, log2nd=6), words, words),
+        (dict(mode=2, log2b=3, chirps=16), 0, 0),
+        (dict(mode=2, log2b=3, chirps=15), chirps, chirps),
+        (dict(mode=2, log2b=3, chirps=512, log2nd=9), 0, 0),
+        (dict(mode=2, slots=12, log2b=4, chirps=512, log2nd=9), 0, 0),
+        (dict(mode=2, slots=8, log2b=3, chirps=16), slots, slots),
+        (dict(mode=2, slots=1, log2b=0, chirps=16), slots, slots),
+        (dict(mode=2, slots=1, log2b=5, chirps=16), slots, slots),
+        (dict(mode=2, slots=0, log2b=3, chirps=16), slots, slots),
+        (dict(mode=3, chirps=16, log2b=3), mode, mode),
+        (dict(mode=0, slots=15, log2b=7, chirps=16, slot_tx=(5,) * 12), 0, 0),
+    ]
+    for fields, large, small in table:
+        job = job_fields(**fields)
+        assert F.reject_causes(job, "large") == large, (fields, F.reject_causes(job, "large"))
+        assert F.reject_causes(job, "small") == small, (fields, F.reject_causes(job, "small"))
+
+
+def test_slot_registers():
+    top = FrameTop("large", F.Memory())
+    assert top.read(OFFSETS["JOB_SLOTS0"]) == (0x76543210, 0)
+    assert top.read(OFFSETS["JOB_SLOTS1"]) == (0x0000BA98, 0)
+    job = F.Job.from_regs(top.regs, 3)
+    assert job.slot_tx == tuple(range(12))
+    top.write(OFFSETS["JOB_SLOTS0"], 0x01234567)
+    top.write(OFFSETS["JOB_SLOTS1"], 0xFFFF89AB)
+    assert top.read(OFFSETS["JOB_SLOTS1"]) == (0x89AB, 0)
+    assert F.Job.from_regs(top.regs, 3).slot_tx == (7, 6, 5, 4, 3, 2, 1, 0, 0xB, 0xA, 9, 8)
+
+
+# ============================================================================
 # Cases through the checker
 # ============================================================================
 
@@ -334,7 +571,8 @@ def check(case_dir, run_dir):
 def test_loopback_passes_and_a_changed_byte_fails():
     with tempfile.TemporaryDirectory() as tmp:
         for name in ("frame_top_m16", "frame_top_missing", "frame_top_illegal",
-                     "frame_top_wait", "frame_top_write_error", "frame_top_reset_read"):
+                     "frame_top_wait", "frame_top_write_error", "frame_top_reset_read",
+                     "frame_top_tdm12", "frame_top_ddma16", "frame_top_mode_reject"):
             case_dir, run_dir = run_case(name, "small", tmp)
             code, out = check(case_dir, run_dir)
             assert code == 0, out
