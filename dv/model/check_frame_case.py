@@ -408,7 +408,8 @@ class Checker:
             got = cells * 2.0 ** exps[:, None, None]
             if kind == "sqnr":
                 ref = self.float_cells(res)
-                value = snr_db(ref, got - ref)
+                rows = spec.get("rows", slice(None))
+                value = snr_db(ref[rows], got[rows] - ref[rows])
                 target = spec["target"]
                 self.figure(name, round(float(value), 2),
                             "reported" if target is None else f">= {target}",
