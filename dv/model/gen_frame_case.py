@@ -927,11 +927,12 @@ def coded_row_bytes(build, mode, slots, log2b, log2nd):
 
 
 def scene_cube(rng, *, mode, slots, log2b, slot_tx, chirps, channels, count, targets,
-               noise=2.0 ** 4, zero_bins=(), exp_range=(-6, 2)):
+               noise=2.0 ** 4, zero_bins=(), exp_range=(-6, 2), spurs=()):
     """Targets on their range bins, on per-chirp exponents.
 
     A target is (bin, doppler, degrees, amplitude): doppler in bins of the job's own
     Doppler FFT (the slot FFT in TDM mode, code 0's bin in DDMA mode), may be fractional.
+    A spur is (bin, channel, doppler, amplitude), a tone of one channel with no code.
     """
     fft_size = {F.MODE_TDM: chirps // slots, F.MODE_DDMA: chirps}[mode]
     k = np.arange(chirps)[:, None]
@@ -953,6 +954,9 @@ def scene_cube(rng, *, mode, slots, log2b, slot_tx, chirps, channels, count, tar
                 wave += np.exp(1j * (2 * np.pi * per_chirp * k + code
                                      + step * (table[t] * channels + c) + start))
         signal[:, :, where] += amplitude * wave
+    for where, channel, doppler, amplitude in spurs:
+        signal[:, channel, where] += amplitude * np.exp(2j * np.pi * doppler / chirps
+                                                        * np.arange(chirps))
     signal += noise * (rng.standard_normal(signal.shape) + 1j * rng.standard_normal(signal.shape))
     signal[:, :, list(zero_bins)] = 0
     e_out = rng.integers(exp_range[0], exp_range[1] + 1, chirps)
@@ -965,7 +969,7 @@ def scene_cube(rng, *, mode, slots, log2b, slot_tx, chirps, channels, count, tar
 
 def coded_job(case, rng, *, mode, slots, log2b=0, slot_tx=None, log2nd, rows, targets,
               offset=4, bin_first=2, extra_bins=3, zero_rows=(), headers=None, noise=2.0 ** 4,
-              **job):
+              spurs=(), **job):
     """Scene, window and staging of one TDM or DDMA job, pushed."""
     nd = 1 << log2nd
     chirps = nd * slots if mode == F.MODE_TDM else nd
@@ -976,7 +980,8 @@ def coded_job(case, rng, *, mode, slots, log2b=0, slot_tx=None, log2nd, rows, ta
             for row, doppler, degrees, amplitude in targets]
     data = scene_cube(rng, mode=mode, slots=slots, log2b=log2b, slot_tx=table, chirps=chirps,
                       channels=case.channels, count=count, targets=bins, noise=noise,
-                      zero_bins=[offset + row for row in zero_rows])
+                      zero_bins=[offset + row for row in zero_rows],
+                      spurs=[(offset + row, *rest) for row, *rest in spurs])
     row_stride, power_stride = coded_row_bytes(case.build, mode, slots, log2b, log2nd)
     fields = dict(mode=mode, slots=slots, log2b=log2b, row_stride=row_stride,
                   power_stride=power_stride, win=hann_window(chirps // slots if mode == F.MODE_TDM
@@ -1084,13 +1089,19 @@ DDMA_W1_TARGETS = [(0, 5, 20.0, 2.0 ** 18), (2, 14, -30.0, 2.0 ** 18)]
 
 
 def frame_ddma8(name, seed, build):
-    """T = 4, B = 8, N_D = 64: targets over all 64 bins, a pair in one cell, a zero row."""
+    """T = 4, B = 8, N_D = 64: targets over all 64 bins, a pair in one cell, a zero row.
+
+    Row 6 also holds a spur of one channel in an empty band of its target's cell. Its
+    largest component passes every chosen word's, and its power is below one band's of
+    the target, so the row peak comes from a band that the cell does not take.
+    """
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
     basic_setup(case)
     stalls(case, percent=15, latency=(2, 80))
     coded_job(case, rng, mode=F.MODE_DDMA, slots=4, log2b=3, slot_tx=(2, 0, 3, 1), log2nd=6,
               rows=10, targets=DDMA8_TARGETS, zero_rows=(8,), headers=missing_headers([9]),
+              spurs=[(6, 1, 26, 1.5 * 2.0 ** 17)],
               job_id=0x801)
     case.sync(4 * case.job_time(80))
     # The missing chirp breaks the codes' orthogonality, so the phase step is reported only
