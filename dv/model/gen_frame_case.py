@@ -1111,7 +1111,8 @@ def frame_ddma8(name, seed, build):
 
 
 def frame_ddma16(name, seed, build):
-    """T = 12, B = 16: N_D = 64 (W = 4), then N_D = 16 (W = 1), zero and noise rows."""
+    """T = 12, B = 16: N_D = 64 (W = 4), then N_D = 16 (W = 1) back to back, zero and
+    noise rows."""
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
     basic_setup(case)
@@ -1119,12 +1120,12 @@ def frame_ddma16(name, seed, build):
     slot_tx = tuple(int(x) for x in np.random.default_rng(16).permutation(12))
     coded_job(case, rng, mode=F.MODE_DDMA, slots=12, log2b=4, slot_tx=slot_tx, log2nd=6, rows=8,
               targets=DDMA16_TARGETS, zero_rows=(7,), job_id=0x811)
-    case.sync(4 * case.job_time(80))
+    limit = 4 * case.job_time(80)
     coded_job(case, rng, mode=F.MODE_DDMA, slots=12, log2b=4, log2nd=4, rows=4,
               targets=DDMA_W1_TARGETS, zero_rows=(1,), win_bank=1, cube=CUBE_B,
               win=rect_window(16),
               row_base=ROWS_B, power_base=POWER_B, job_id=0x812)
-    case.sync(4 * case.job_time(80))
+    case.sync(limit + 4 * case.job_time(80))
     ddma_figures(case, 0, DDMA16_TARGETS, 64, 4, "ddma_w4")
     ddma_figures(case, 1, DDMA_W1_TARGETS, 16, 4, "ddma_w1")
     case.finish()
