@@ -198,7 +198,8 @@ bit   cause          the job fails when
 A TDM job with T outside 1 to 12 sets CHIRPS only when M = 0. WORDS takes
 V_FFT = T x C with T as written, 0 to 15. The checks of T, LOG2B and the
 slot table are not made for plain jobs, whose T, LOG2B and SLOT_TX are
-ignored.
+ignored. A job with MODE = 3 is checked as a plain job for
+every other cause.
 
 A rejected job makes no memory access. It writes one REJECT record with
 its causes into the error log, adds one to CNT_REJECTED, raises REJECT and
@@ -228,6 +229,9 @@ The rule is evaluated on the registered LAST_FRAME, so a strobe in cycle t
 can start a waiting job in cycle t + 1 at the earliest. A completion that
 arrives before the job is queued starts it as soon as it reaches the head.
 A job pushed into an empty queue in cycle t reaches the head in cycle t + 1.
+A TDM job is started or rejected no earlier than three cycles after it
+reaches the head, because M_s is found then, so one pushed into an empty
+queue in cycle t leaves it in cycle t + 4 at the earliest.
 
 The host must not let the range processor write a cube again before the
 job that reads it has completed. A WAIT job whose frame never completes
