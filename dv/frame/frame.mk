@@ -85,3 +85,10 @@ $(call frame_case,frame_top_mode_reject,$(FRAME_TIMEOUT))
 $(call frame_case_large,frame_top_throughput,2400)
 $(call frame_case_large,frame_top_throughput_queue,3600)
 $(call frame_case_large,frame_top_short_bursts,2400)
+
+# Jobs of every mode back to back
+$(call frame_case,frame_top_mode_change,$(FRAME_TIMEOUT))
+
+# TDM and DDMA throughput, large build only
+$(call frame_case_large,frame_top_tdm_throughput,3600)
+$(call frame_case_large,frame_top_ddma_throughput,2400)

@@ -60,3 +60,5 @@ endef
 
 $(eval $(call system_case,system_basic_small,small,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
 $(eval $(call system_case,system_basic_large,large,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
+$(eval $(call system_case,system_tdm_small,small,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
+$(eval $(call system_case,system_tdm_large,large,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))

@@ -382,6 +382,36 @@ class Checker:
         return F.float_rows(res.job, self.build, F.memory_from_beats(self.init), window,
                             res.used, res.bands)
 
+    def check_overlap(self, name, jobs):
+        """Counts the jobs whose first read comes before the last write response of the
+        job ahead of them; only for programs with no reset."""
+        results = self.top.results
+        if len(results) != jobs or self.reset_marks:
+            self.fail("figure", f"{name}: {len(results)} jobs done in the model, the case "
+                      f"names {jobs} and no reset")
+            return
+        first_read, at = [], 0
+        for res in results:
+            first_read.append(self.ar[at][0] if res.reads and at < len(self.ar) else None)
+            at += len(res.reads)
+        last_response = []
+        for res in results:
+            beats = set(res.write_beats())
+            done = [b[0] for (_, addr, _), b in zip(self.aw, self.b) if addr in beats]
+            last_response.append(max(done) if done else None)
+        overlapped, late = 0, []
+        for index in range(1, jobs):
+            start, drain = first_read[index], last_response[index - 1]
+            if start is not None and drain is not None and start < drain:
+                overlapped += 1
+            else:
+                late.append(f"job {index} first read {start}, job {index - 1} last "
+                            f"response {drain}")
+        self.figure(name, f"{overlapped}/{jobs - 1}", f"= {jobs - 1}/{jobs - 1}", not late,
+                    "")
+        for text in late:
+            self.fail("figure", f"{name}: {text}")
+
     def check_figures(self):
         for spec in self.meta["figures"]:
             kind, name = spec["kind"], spec["name"]
@@ -399,6 +429,9 @@ class Checker:
                 target = spec["target"]
                 self.figure(name, value, f"<= {target}" if target else "reported",
                             target is None or value <= target, " cycles")
+                continue
+            if kind == "overlap":
+                self.check_overlap(name, spec["jobs"])
                 continue
             if spec["job"] >= len(self.top.results):
                 self.fail("figure", f"{name}: job {spec['job']} never completed in the model")

@@ -1318,6 +1318,103 @@ def frame_mode_reject(name, seed, build):
 
 
 # ============================================================================
+# Mode changes
+# ============================================================================
+
+MODE_CHANGE_TDM_TARGETS = [
+    (0, 7, 25.0, 2.0 ** 19), (3, -11, -40.0, 2.0 ** 20), (9, 4.5, 10.0, 2.0 ** 18),
+    (17, 0, 55.0, 2.0 ** 19), (25, -16, -5.0, 2.0 ** 19),
+]
+MODE_CHANGE_DDMA_TARGETS = [
+    (1, 3, 30.0, 2.0 ** 19), (6, 21, -20.0, 2.0 ** 19), (6, 50, 45.0, 2.0 ** 18),
+    (14, 37.4, 0.0, 2.0 ** 18), (30, 62, -60.0, 2.0 ** 19),
+]
+
+
+def frame_mode_change(name, seed, build):
+    """Plain, TDM, DDMA and plain jobs queued at once, each starting while the one before
+    it drains, on other N_D, T, B, slot tables and window banks."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case, percent=20, latency=(2, 100))
+
+    # Both banks are loaded first, because a bank takes no write while a job uses it
+    values, ideal = hann_window(100)
+    case.load_window(0, values, ideal)
+    values, ideal = hann_window(24)
+    case.load_window(1, values, ideal)
+    limit = 0
+
+    # plain, N_D = 128
+    plain_job(case, rng, chirps=100, log2nd=7, rows=24, bin_first=6, offset=8, win=False,
+              cube=CUBE_A, row_base=ROWS_A, power_base=POWER_A, job_id=0xA01)
+    limit += case.job_time(100)
+
+    # TDM, T = 3, M_s = 24 on N_D = 32, one chirp missing
+    coded_job(case, rng, mode=F.MODE_TDM, slots=3, slot_tx=(2, 0, 1), log2nd=5, rows=30,
+              chirps=72, targets=MODE_CHANGE_TDM_TARGETS, headers=missing_headers([40]),
+              offset=12, bin_first=3, win=False, win_bank=1, cube=CUBE_B, row_base=ROWS_B,
+              power_base=POWER_B, job_id=0xA02)
+    limit += case.job_time(100)
+
+    # DDMA, T = 6, B = 8, W = 8
+    coded_job(case, rng, mode=F.MODE_DDMA, slots=6, log2b=3, slot_tx=(4, 1, 5, 0, 3, 2),
+              log2nd=6, rows=40, targets=MODE_CHANGE_DDMA_TARGETS, offset=0, bin_first=9,
+              win=False, win_bank=0, cube=CUBE_C, row_base=ROWS_A + 0x04000000,
+              power_base=POWER_A + 0x04000000, job_id=0xA03)
+    limit += case.job_time(100)
+
+    # plain, N_D = 16, with the DDMA job's T, LOG2B and slot table left staged
+    plain_job(case, rng, chirps=16, log2nd=4, rows=60, bin_first=1, offset=4, win=False,
+              win_bank=1, slots=6, log2b=3, cube=CUBE_A + 0x02000000,
+              row_base=ROWS_B + 0x04000000, power_base=POWER_B + 0x04000000, job_id=0xA04)
+    limit += case.job_time(100)
+
+    case.sync(4 * limit)
+    case.figure(kind="overlap", jobs=4, name="jobs_started_in_drain")
+    case.finish()
+    return case
+
+
+# ============================================================================
+# TDM and DDMA throughput
+# ============================================================================
+
+TDM_BUDGET = 879821
+
+
+def coded_throughput(mode, budget):
+    """The budget job of a mode on the large build, under stalls and long read latency."""
+    def make(name, seed, build):
+        rng = np.random.default_rng(seed)
+        case = FrameCase(name, seed, build)
+        basic_setup(case)
+        stalls(case)
+        if mode == F.MODE_TDM:
+            slots, log2b, chirps, log2nd, slot_tx = 4, 0, 64, 4, (1, 3, 0, 2)
+        else:
+            slots, log2b, chirps, log2nd, slot_tx = 4, 3, 32, 5, (2, 0, 3, 1)
+        rows = 1024
+        row_stride, power_stride = coded_row_bytes(build, mode, slots, log2b, log2nd)
+        data = random_cube(rng, chirps, case.channels, rows + 4, bits_range=(10, 26))
+        plain_job(case, rng, chirps=chirps, log2nd=log2nd, rows=rows, offset=4, bin_first=0,
+                  data=data, extra_bins=0, win=hann_window(chirps // slots if mode == F.MODE_TDM
+                                                           else chirps),
+                  mode=mode, slots=slots, log2b=log2b, slot_tx=slot_tx, row_stride=row_stride,
+                  power_stride=power_stride, push=False)
+        case.mark("job_start")
+        case.push(0xF9 if mode == F.MODE_TDM else 0xFA)
+        case.sync(2 * budget)
+        case.mark("job_done")
+        case.figure(kind="cycles", start="job_start", stop="job_done", target=budget,
+                    name=f"{'tdm' if mode == F.MODE_TDM else 'ddma'}_throughput_job_cycles")
+        case.finish()
+        return case
+    return make
+
+
+# ============================================================================
 # Case table
 # ============================================================================
 
@@ -1366,6 +1463,9 @@ CASES = {
     "frame_top_tdm_sqnr": frame_tdm_sqnr,
     "frame_top_ddma_sqnr": frame_ddma_sqnr,
     "frame_top_mode_reject": frame_mode_reject,
+    "frame_top_mode_change": frame_mode_change,
+    "frame_top_tdm_throughput": coded_throughput(F.MODE_TDM, TDM_BUDGET),
+    "frame_top_ddma_throughput": coded_throughput(F.MODE_DDMA, BUDGET),
 }
 
 
