@@ -33,7 +33,7 @@ are listed in the units' design documents.
 
 The top-level cases are listed below. Each runs on the large build, and on
 the small build under the same name with ``_small`` added, from seed 1 in
-both simulators, except the three throughput cases, which run on the large
+both simulators, except the five throughput cases, which run on the large
 build only.
 
 ==============================  =========================================================
@@ -84,9 +84,16 @@ frame_top_tdm_sqnr, _ddma_sqnr  SQNR against the float64 model in TDM and DDMA m
 frame_top_mode_reject           every TDM and DDMA rejection cause with no memory access,
                                 then slot entries past T - 1 and a plain job's ignored T,
                                 LOG2B and slot table
+frame_top_mode_change           plain, TDM, DDMA and plain jobs queued at once on other
+                                N_D, T, B, slot tables and banks, each starting while the
+                                one ahead drains, so that no row mixes two jobs' settings
+frame_top_tdm_throughput        the TDM budget job within 879,821 cycles (large)
+frame_top_ddma_throughput       the DDMA budget job within 439,910 cycles (large)
 system_basic_small, _large      ``hrs_top`` and ``hrs_frame_top`` on one memory, WAIT jobs
                                 started by the completion strobe, against the chained
                                 model
+system_tdm_small, _large        the same with TDM frames from the range processor and TDM
+                                jobs on them
 ==============================  =========================================================
 
 3 Targets
@@ -99,6 +106,9 @@ README gives their values.
 figure                                      case                           target
 ==========================================  =============================  ==============
 cycles from the job's start to completion   frame_top_throughput           439,910
+the same, TDM budget job                    frame_top_tdm_throughput       879,821
+the same, DDMA budget job                   frame_top_ddma_throughput      439,910
+jobs started while the one ahead drains     frame_top_mode_change          3 of 3
 jobs queued at each push, four jobs         frame_top_throughput_queue     below 4
 SQNR against the float64 model              frame_top_sqnr                 70 dB
 SQNR, reflector 40 dB and 60 dB above       frame_top_near_reflector       70 dB
