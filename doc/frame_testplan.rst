@@ -111,11 +111,11 @@ the same, DDMA budget job                   frame_top_ddma_throughput      439,9
 jobs started while the one ahead drains     frame_top_mode_change          3 of 3
 jobs queued at each push, four jobs         frame_top_throughput_queue     below 4
 SQNR against the float64 model              frame_top_sqnr                 70 dB
+SQNR against the float64 model, TDM         frame_top_tdm_sqnr             70 dB
+SQNR against the float64 model, DDMA        frame_top_ddma_sqnr            70 dB
 SQNR, reflector 40 dB and 60 dB above       frame_top_near_reflector       70 dB
 SQNR, full-scale tone over thermal noise    frame_top_thermal              70 dB
 SQNR of the rows holding only noise         frame_top_thermal              reported
-SQNR against the float64 model, TDM         frame_top_tdm_sqnr             70 dB
-SQNR against the float64 model, DDMA        frame_top_ddma_sqnr            70 dB
 ==========================================  =============================  ==============
 
 4 Cover Points
