@@ -106,7 +106,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-frame synth-unit pnr"
+	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-frame synth-unit pnr pnr-frame"
 	@echo "release steps: gate-test gate-reset (GATE_BUILD=small or large)"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
@@ -234,7 +234,18 @@ PNR_UNITS  ?= hrs_skid hrs_fifo hrs_reset_sync hrs_ref_delay hrs_ingest hrs_bin_
               hrs_dma hrs_condition hrs_regs hrs_estimator hrs_mitigate \
               hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=22,W_OUT=22,INVERSE=1 \
               hrs_fft@W_IN=29,W_OUT=32,FIXED=1
-PNR_OUT     = $(BUILD)/pnr/$(UNIT)$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS))))
+PNR_DESIGN_F ?= $(DESIGN_F)
+PNR_ROOT     ?= $(BUILD)/pnr
+PNR_OUT       = $(PNR_ROOT)/$(UNIT)$(subst ::,_,$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS)))))
+
+# Layout of the frame processor's units, in its large build and from its own
+# file list, in PNR_ROOT of its own. The Doppler engine takes the sideband
+# type of the frame package as a type parameter, whose package prefix is
+# written as an underscore in the folder name.
+PNR_FRAME_UNITS ?= hrs_reset_sync hrs_frame_regs@N_CHANNELS=16,N_LANES=2 hrs_frame_job@N_CHANNELS=16 \
+                   hrs_cube_fetch@N_CHANNELS=16 hrs_cube_write \
+                   hrs_corner_turn@N_CHANNELS=16,N_LANES=2 hrs_cell_buffer@N_CHANNELS=16,N_LANES=2 \
+                   hrs_fft@N_LANES=2,LOG2_NMAX=9,LOG2_NMIN=4,W_IN=25,W_OUT=32,FIXED=1,SB_T=hrs_frame_pkg::hrs_dop_sb_t
 
 # Sub-modules kept whole in synthesis, each proved against
 # its own RTL, the unit with them as boxes, and the routed netlist against
@@ -244,7 +255,7 @@ PNR_KEEP_hrs_chirp_buffer := hrs_chirp_buffer_write hrs_chirp_buffer_entries hrs
 # The reset synchronizer's input is its only reset
 PNR_RESET_hrs_reset_sync := rst_async_n
 
-PNR_FILES   = $(if $(PNR_SOURCES_$(UNIT)),$(PNR_OUT)/files.f,$(DESIGN_F))
+PNR_FILES   = $(if $(PNR_SOURCES_$(UNIT)),$(PNR_OUT)/files.f,$(PNR_DESIGN_F))
 PNR_WORDS   = stages=$(PNR_OUT)/synth/stages \
               $(if $(PNR_KEEP_$(UNIT)),keep=$(subst $(synth_space),$(synth_comma),$(strip $(PNR_KEEP_$(UNIT))))) \
               $(if $(PNR_RESET_$(UNIT)),reset=$(PNR_RESET_$(UNIT)))
@@ -252,7 +263,7 @@ PNR_WORDS   = stages=$(PNR_OUT)/synth/stages \
 pnr:
 ifneq ($(strip $(UNIT)),)
 	@mkdir -p $(PNR_OUT)
-	@$(if $(PNR_SOURCES_$(UNIT)),{ cat $(DESIGN_F) && printf '%s\n' $(PNR_SOURCES_$(UNIT)); } > $(PNR_FILES))
+	@$(if $(PNR_SOURCES_$(UNIT)),{ cat $(PNR_DESIGN_F) && printf '%s\n' $(PNR_SOURCES_$(UNIT)); } > $(PNR_FILES))
 	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(PNR_FILES),$(PNR_OUT)/synth,$(PNR_WORDS))
 	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(PNR_FILES),$(PNR_CONFIG),$(wildcard dv/gate/tb_$(UNIT)_reset.sv),$(PNR_KEEP_$(UNIT)))
 else
@@ -261,14 +272,21 @@ else
 	  unit=$${entry%%@*}; params=; tag=$$unit; \
 	  [[ $$entry == *@* ]] && params=$${entry#*@} && params=$${params//,/ }; \
 	  for param in $$params; do tag+=_$${param//=/}; done; \
-	  rm -f $(BUILD)/pnr/$$tag/summary.txt; \
+	  tag=$${tag//::/_}; \
+	  rm -f $(PNR_ROOT)/$$tag/summary.txt; \
 	  $(MAKE) --no-print-directory pnr UNIT=$$unit PARAMS="$$params" || status=1; \
-	  lines+=("$$(cat $(BUILD)/pnr/$$tag/summary.txt 2>/dev/null || echo "$$tag FAILED before its summary line")"); \
+	  lines+=("$$(cat $(PNR_ROOT)/$$tag/summary.txt 2>/dev/null || echo "$$tag FAILED before its summary line")"); \
 	done; \
 	echo "layout summary:"; \
 	printf '%s\n' "$${lines[@]}"; \
 	exit $$status
 endif
+
+# The frame processor's units, one or all, as make pnr takes them
+.PHONY: pnr-frame
+pnr-frame:
+	@$(MAKE) --no-print-directory pnr PNR_DESIGN_F=$(FRAME_F) PNR_ROOT=$(BUILD)/pnr-frame \
+	  PNR_UNITS="$(PNR_FRAME_UNITS)"
 
 # ============================================================================
 # Gate-level runs
