@@ -98,6 +98,17 @@ endif
 # that the column lies between two tracks (macro_grid.tcl).
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
+# Units of several hundred macros have them packed in columns by
+# macro_columns.tcl, and the macro placer leaves them there. The halo is
+# narrowed so that cells may enter the channels between the columns, where
+# the pins are.
+MACRO_COLUMN_UNITS = hrs_corner_turn hrs_cell_buffer
+
+ifneq ($(filter $(DESIGN_NAME),$(MACRO_COLUMN_UNITS)),)
+  export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_columns.tcl
+  export MACRO_PLACE_HALO    = 2 2
+endif
+
 # ============================================================================
 # Timing repair
 # ============================================================================
