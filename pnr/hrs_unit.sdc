@@ -75,14 +75,15 @@ if {[llength [get_ports -quiet rst_async_n]] > 0} {
 # Host bus
 # ============================================================================
 
-# The APB ports of the register file are ports of the top, whose host holds
-# address, control and write data from the setup phase through the access
-# phase and samples the answer only at the end of the access phase. They get
-# the same two-clock path as in the constraints of synthesis of the top.
-# Other units have no such ports.
+# The APB ports of the range processor's register file are ports of its
+# top, whose host holds address, control and write data from the setup phase
+# through the access phase and samples the answer only at the end of the
+# access phase. They get the same two-clock path as in the constraints of
+# synthesis of that top. The frame processor's register file has the same
+# ports, but its top times them in one cycle, so it gets no exception.
 set apb_held [get_ports -quiet {apb_psel apb_pwrite apb_paddr* apb_pwdata* apb_pstrb* apb_pprot*}]
 set apb_answer [get_ports -quiet {apb_prdata* apb_pready apb_pslverr}]
-if {[llength $apb_held] > 0 && [llength $apb_answer] > 0} {
+if {[current_design] eq "hrs_regs" && [llength $apb_held] > 0 && [llength $apb_answer] > 0} {
   set_multicycle_path 2 -setup -from $apb_held -to $apb_answer
   set_multicycle_path 1 -hold -from $apb_held -to $apb_answer
 }
