@@ -31,13 +31,6 @@ set pair_gap [expr {round(3.0 * $dbu)}]
 # that drive them
 set least_channel [expr {round(8.0 * $dbu)}]
 
-set site_width [[[lindex [$block getRows] 0] getSite] getWidth]
-set row_height [[[lindex [$block getRows] 0] getSite] getHeight]
-
-proc snap {value step} {
-  return [expr {($value / $step) * $step}]
-}
-
 # ============================================================================
 # Columns
 # ============================================================================
@@ -111,6 +104,8 @@ if {$channel < $least_channel} {
 
 # The first column of a pair keeps its pins on the left, the second is
 # mirrored so that its pins face right. Each column is centred in height.
+# The placer moves each macro by less than a track, so that its M4 pins lie
+# on M4 tracks, and the router otherwise finds no access point on them.
 set x [expr {[$core xMin] + $edge_gap + $channel}]
 for {set index 0} {$index < $column_count} {incr index} {
   lassign [lindex $columns $index] height column
@@ -121,9 +116,8 @@ for {set index 0} {$index < $column_count} {incr index} {
   foreach inst $column {
     set master [$inst getMaster]
     set left [expr {$second ? $x + $width - [$master getWidth] : $x}]
-    $inst setOrient $orient
-    $inst setLocation [expr {[snap [expr {$left - [$core xMin]}] $site_width] + [$core xMin]}] \
-      [expr {[snap [expr {$y - [$core yMin]}] $row_height] + [$core yMin]}]
+    place_macro -macro_name [$inst getName] -orientation $orient \
+      -location [list [expr {double($left) / $dbu}] [expr {double($y) / $dbu}]]
     $inst setPlacementStatus LOCKED
     set y [expr {$y + [$master getHeight] + $stack_gap}]
   }
