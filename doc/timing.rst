@@ -970,7 +970,7 @@ module                                                    laid out in
 ``hrs_dma`` and the four ``hrs_dma_*`` modules            ``hrs_dma``
 ``hrs_regs``, ``hrs_regs_cfg``, ``hrs_regs_log``          ``hrs_regs``
 ``hrs_reset_sync``                                        ``hrs_reset_sync``
-``hrs_ref_delay``, the own logic of ``hrs_top``          ``hrs_ref_delay``
+``hrs_ref_delay``, the own logic of ``hrs_top``           ``hrs_ref_delay``
 ========================================================  ============================================
 
 ``hrs_top`` is assembled from the units and its own logic, the reset
@@ -1163,6 +1163,98 @@ in run 7, and the cell buffer's cross product +130.7 ps in run 5 and
 -4.5 ps in run 7. The changes of runs 8 and 9 were made for those two
 paths.
 
+7.5 Layout
+----------
+
+The frame processor has about 205,000 cells (section 7.2), which is past the
+40,000 up to which a block is laid out whole, so it is laid out unit by
+unit. ``make pnr-frame UNIT=<unit> PARAMS=...`` lays out one unit, and
+``make pnr-frame`` without a unit runs every entry of ``PNR_FRAME_UNITS`` in
+the Makefile in turn. The target is ``make pnr`` with the frame processor's
+file list and a result folder of its own, with the settings, constraints
+and pass rule of sections 6.1 and 6.2. Every unit takes the parameters of
+the large build, and the Doppler engine those of its instance in
+``hrs_frame_top``, its sideband type included.
+
+The units are listed below. Every one of them is laid out whole, and none
+is split into its sub-modules.
+
+=====================  ==============================================  =================================
+unit                   parameters                                      laid out
+=====================  ==============================================  =================================
+``hrs_frame_regs``     N_CHANNELS=16 N_LANES=2                         whole, with ``hrs_frame_regs_log``
+``hrs_frame_job``      N_CHANNELS=16                                   whole
+``hrs_cube_fetch``     N_CHANNELS=16                                   whole
+``hrs_cube_write``     none                                            whole
+``hrs_corner_turn``    N_CHANNELS=16 N_LANES=2                         whole, 384 macros
+``hrs_cell_buffer``    N_CHANNELS=16 N_LANES=2                         whole, 162 macros
+``hrs_fft``            N_LANES=2 LOG2_NMAX=9 LOG2_NMIN=4 W_IN=25       whole
+                       W_OUT=32 FIXED=1
+                       SB_T=hrs_frame_pkg::hrs_dop_sb_t
+``hrs_reset_sync``     none                                            whole, the module of section 6.3
+=====================  ==============================================  =================================
+
+``hrs_frame_regs_log`` is instantiated only by ``hrs_frame_regs`` and is
+laid out within it, not as a unit of its own. ``hrs_tdm_rotate`` is not in
+the list yet.
+
+The settings differ from those of section 6.1 in the points below.
+
+- The corner turn holds 384 macros of 256 x 32, and the cell buffer 162
+  (128 of 256 x 32, 26 of 64 x 20 and 8 register files of 128 x 64). In
+  these two units the hook ``pnr/macro_columns.tcl`` places the macros
+  before the macro placer, which then leaves them in place. The macros are
+  stacked in columns in the order of their instance names, so that the
+  tiles of one RAM stay together, and each column is centred in height.
+  Two columns stand back to back with their pins facing outward, 3 um
+  apart so that ``pnr/macro_grid.tcl`` can still move them. The width left
+  over is shared by the channels between pairs of columns, and a channel
+  narrower than 8 um stops the run. The halo is 2 um instead of 10 um, so
+  that cells may be placed in the channels beside the pins. The core is
+  that of section 6.1, 40% utilization and square, which gives the corner
+  turn 30 columns, a die of 593 um a side and channels of 17.7 um, and the
+  cell buffer 18 columns and channels of 17.7 um.
+- The first trial of the corner turn set the macros at computed positions
+  without regard to the M4 tracks, and global routing stopped with no
+  access point on 28,800 macro pins. The hook now places each macro with
+  the placer's own command, which moves it by less than one track so that
+  its M4 pins lie on M4 tracks.
+- The two-clock APB path of section 6.1 applies to ``hrs_regs`` alone. The
+  frame top times its APB answer in one cycle (section 7.1), so
+  ``hrs_frame_regs`` is timed without it.
+
+Every row below is one run of ``make pnr-frame UNIT=<unit> PARAMS="..."``,
+with the unit and parameters of the table above, ``NUM_CORES=3`` and
+``JOBS=3``, on the RTL of commit 0cb3f02. The other columns are those of
+section 6.3, and every run had no unrouted net. The rows of
+``hrs_frame_regs``, ``hrs_frame_job``, ``hrs_corner_turn`` and
+``hrs_cell_buffer`` are trial runs. The RTL of these four units and of the
+frame package is being changed, so their rows must be run again on the
+final RTL. The Doppler engine's RTL does not change, but its sideband type
+``hrs_dop_sb_t`` gains a field, so its row must be run again as well. The
+row of ``hrs_reset_sync`` is that of section 6.3.
+
+=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
+unit                   cells    area     setup  setup  hold  hold  DRC  equiv.  time (s)
+                                (um2)    WC     BC     WC    BC
+=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
+``hrs_frame_regs``     17,976   3,455    825    1,120  37    19    0    proved  185 + 20
+``hrs_frame_job``      12,228   1,942    419    939    43    19    0    proved  174 + 9
+``hrs_cube_fetch``     25,942   3,330    414    1,310  37    18    0    proved  75 + 8
+``hrs_cube_write``     11,222   2,377    523    1,376  37    17    0    proved  61 + 3
+``hrs_corner_turn``    47,516   140,388  922    1,638  45    15    0    proved  340 + 22
+``hrs_cell_buffer``    34,441   53,150   729    1,609  36    6     0    proved  334 + 21
+``hrs_fft``            133,888  26,197   848    1,729  43    9     0    proved  253 + 45
+=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
+
+Every run passes every check of section 6.2, so no RTL was changed for
+timing. The smallest hold slacks at BC are those of the cell buffer
+(6.0 ps) and the Doppler engine (8.8 ps), both from a flip-flop to the
+write data of a RAM macro, the path on which ``hrs_chirp_buffer`` ended
+at -1.8 ps and was given a repair margin of 50 ps (section 6.1). The
+largest process of the corner turn's run peaked at 3.1 GB, and of the
+Doppler engine's at 2.5 GB.
+
 8 Not run and open items
 ========================
 
@@ -1194,11 +1286,14 @@ The items below were not run or are not closed.
   checker flags it.
 - The per-unit figures of ``hrs_chirp_timing`` were taken while that unit
   was still changing and were not run again.
-- The frame processor (section 7) was synthesized only, in its large build.
-  No layout of ``hrs_frame_top`` was run, and its hold, fast corner and
-  reset recovery are not timed. Its small build was synthesized as a whole
-  by no run, and of the changed units only the cell buffer was run alone in
-  both builds.
+- The frame processor (section 7) was laid out unit by unit in its large
+  build (section 7.5), four of the units and the Doppler engine's sideband
+  type on RTL that is still being changed. No layout of ``hrs_frame_top``
+  as a whole was run, so the wires between its units and its reset tree
+  are not timed. Its small build was synthesized as a whole by no run and
+  laid out by none, and of the changed units only the cell buffer was
+  synthesized alone in both builds.
+- ``hrs_tdm_rotate`` has not been laid out.
 - The frame processor meets the clock by +27 ps and +41.4 ps, margins that
   are small against the moves of up to 338 ps between its runs (section
   7.4). Its nearest ends are the error log entries from ``apb_penable`` and
