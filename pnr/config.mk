@@ -121,8 +121,9 @@ export SETUP_SLACK_MARGIN = 0
 # The write data of the chirp buffer's RAM macros, whose one Liberty corner
 # asks 50 ps of hold at BC, lost about 22 ps of hold between repair and the
 # extracted routing, and ended at -1.8 ps with the margin above. The unit is
-# repaired to a wider margin.
-ifeq ($(DESIGN_NAME),hrs_chirp_buffer)
+# repaired to a wider margin, and so are the corner turn and the cell
+# buffer, whose trials on the same path ended at 14.9 ps and 6.0 ps.
+ifneq ($(filter $(DESIGN_NAME),hrs_chirp_buffer hrs_corner_turn hrs_cell_buffer),)
   export HOLD_SLACK_MARGIN = 50
 endif
 export TNS_END_PERCENT    = 100
