@@ -683,7 +683,9 @@ macro placement      automatic, then a macro whose pin column an M5 track
                      crosses moved by less than one M5 pitch, so that the
                      column lies between two tracks
 placement density    0.60
-hold repair margin   20 ps, 50 ps for ``hrs_chirp_buffer``
+hold repair margin   20 ps, 50 ps for ``hrs_chirp_buffer`` and the
+                     frame processor's ``hrs_corner_turn`` and
+                     ``hrs_cell_buffer``
 routing layers       M2 to M7, clock from M4 (platform)
 parasitics           extraction of the routed wires with the platform's rules
 constraints          ``pnr/hrs_unit.sdc``
@@ -1219,6 +1221,12 @@ The settings differ from those of section 6.1 in the points below.
   access point on 28,800 macro pins. The hook now places each macro with
   the placer's own command, which moves it by less than one track so that
   its M4 pins lie on M4 tracks.
+- The corner turn and the cell buffer are repaired for hold to 50 ps, as
+  ``hrs_chirp_buffer`` is. Their trials at 20 ps ended at 14.9 ps and
+  6.0 ps at BC, each from a flip-flop to the write data of a RAM macro, the
+  path on which ``hrs_chirp_buffer`` ended at -1.8 ps. At 50 ps the corner
+  turn gained 3,818 cells and 345 um2 and ended at 35.7 ps, and the cell
+  buffer gained 8,347 cells and 727 um2 and ended at 28.3 ps.
 - The two-clock APB path of section 6.1 applies to ``hrs_regs`` alone. The
   frame top times its APB answer in one cycle (section 7.1), so
   ``hrs_frame_regs`` is timed without it.
@@ -1242,18 +1250,20 @@ unit                   cells    area     setup  setup  hold  hold  DRC  equiv.  
 ``hrs_frame_job``      12,228   1,942    419    939    43    19    0    proved  174 + 9
 ``hrs_cube_fetch``     25,942   3,330    414    1,310  37    18    0    proved  75 + 8
 ``hrs_cube_write``     11,222   2,377    523    1,376  37    17    0    proved  61 + 3
-``hrs_corner_turn``    47,516   140,388  922    1,638  45    15    0    proved  340 + 22
-``hrs_cell_buffer``    34,441   53,150   729    1,609  36    6     0    proved  334 + 21
+``hrs_corner_turn``    51,334   140,733  875    1,643  33    36    0    proved  191 + 8
+``hrs_cell_buffer``    42,788   53,877   689    1,583  78    28    0    proved  227 + 15
 ``hrs_fft``            133,888  26,197   848    1,729  43    9     0    proved  253 + 45
 =====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
 
 Every run passes every check of section 6.2, so no RTL was changed for
-timing. The smallest hold slacks at BC are those of the cell buffer
-(6.0 ps) and the Doppler engine (8.8 ps), both from a flip-flop to the
-write data of a RAM macro, the path on which ``hrs_chirp_buffer`` ended
-at -1.8 ps and was given a repair margin of 50 ps (section 6.1). The
-largest process of the corner turn's run peaked at 3.1 GB, and of the
-Doppler engine's at 2.5 GB.
+timing. The smallest hold slack at BC is that of the Doppler engine
+(8.8 ps), from a flip-flop of the reorder buffer to the write data of a RAM
+macro. Its repair margin stays at 20 ps, which the three range engines
+share. The unit ``hrs_cube_write`` was run a second time, within
+``make pnr-frame PNR_FRAME_UNITS="hrs_reset_sync hrs_cube_write"``, with
+the same figures, and ``hrs_reset_sync`` then gave the figures of section
+6.3. The largest process of the corner turn's run peaked at 3.1 GB, and of
+the Doppler engine's at 2.5 GB.
 
 8 Not run and open items
 ========================
