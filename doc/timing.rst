@@ -683,7 +683,9 @@ macro placement      automatic, then a macro whose pin column an M5 track
                      crosses moved by less than one M5 pitch, so that the
                      column lies between two tracks
 placement density    0.60
-hold repair margin   20 ps, 50 ps for ``hrs_chirp_buffer``
+hold repair margin   20 ps, 50 ps for ``hrs_chirp_buffer`` and the
+                     frame processor's ``hrs_corner_turn`` and
+                     ``hrs_cell_buffer``
 routing layers       M2 to M7, clock from M4 (platform)
 parasitics           extraction of the routed wires with the platform's rules
 constraints          ``pnr/hrs_unit.sdc``
@@ -1231,6 +1233,106 @@ The netlists of both builds are also simulated from unknown values, with
 ``GATE_BUILD=frame_small``. The runs and their results are given in the
 Harar-RSP Verification Sheet, section 6.4.
 
+7.7 Layout
+----------
+
+The frame processor has about 205,000 cells (section 7.2), which is past the
+40,000 up to which a block is laid out whole, so it is laid out unit by
+unit. ``make pnr-frame UNIT=<unit> PARAMS=...`` lays out one unit, and
+``make pnr-frame`` without a unit runs every entry of ``PNR_FRAME_UNITS`` in
+the Makefile in turn. The target is ``make pnr`` with the frame processor's
+file list and a result folder of its own, with the settings, constraints
+and pass rule of sections 6.1 and 6.2. Every unit takes the parameters of
+the large build, and the Doppler engine those of its instance in
+``hrs_frame_top``, its sideband type included.
+
+The units are listed below. Every one of them is laid out whole, and none
+is split into its sub-modules.
+
+=====================  ==============================================  =================================
+unit                   parameters                                      laid out
+=====================  ==============================================  =================================
+``hrs_frame_regs``     N_CHANNELS=16 N_LANES=2                         whole, with ``hrs_frame_regs_log``
+``hrs_frame_job``      N_CHANNELS=16                                   whole
+``hrs_cube_fetch``     N_CHANNELS=16                                   whole
+``hrs_cube_write``     none                                            whole
+``hrs_corner_turn``    N_CHANNELS=16 N_LANES=2                         whole, 384 macros
+``hrs_cell_buffer``    N_CHANNELS=16 N_LANES=2                         whole, 162 macros
+``hrs_fft``            N_LANES=2 LOG2_NMAX=9 LOG2_NMIN=4 W_IN=25       whole
+                       W_OUT=32 FIXED=1
+                       SB_T=hrs_frame_pkg::hrs_dop_sb_t
+``hrs_reset_sync``     none                                            whole, the module of section 6.3
+=====================  ==============================================  =================================
+
+``hrs_frame_regs_log`` is instantiated only by ``hrs_frame_regs`` and is
+laid out within it, not as a unit of its own. ``hrs_tdm_rotate`` is not in
+the list yet.
+
+The settings differ from those of section 6.1 in the points below.
+
+- The corner turn holds 384 macros of 256 x 32, and the cell buffer 162
+  (128 of 256 x 32, 26 of 64 x 20 and 8 register files of 128 x 64). In
+  these two units the hook ``pnr/macro_columns.tcl`` places the macros
+  before the macro placer, which then leaves them in place. The macros are
+  stacked in columns in the order of their instance names, so that the
+  tiles of one RAM stay together, and each column is centred in height.
+  Two columns stand back to back with their pins facing outward, 3 um
+  apart so that ``pnr/macro_grid.tcl`` can still move them. The width left
+  over is shared by the channels between pairs of columns, and a channel
+  narrower than 8 um stops the run. The halo is 2 um instead of 10 um, so
+  that cells may be placed in the channels beside the pins. The core is
+  that of section 6.1, 40% utilization and square, which gives the corner
+  turn 30 columns, a die of 593 um a side and channels of 17.7 um, and the
+  cell buffer 18 columns and channels of 17.7 um.
+- The first trial of the corner turn set the macros at computed positions
+  without regard to the M4 tracks, and global routing stopped with no
+  access point on 28,800 macro pins. The hook now places each macro with
+  the placer's own command, which moves it by less than one track so that
+  its M4 pins lie on M4 tracks.
+- The corner turn and the cell buffer are repaired for hold to 50 ps, as
+  ``hrs_chirp_buffer`` is. Their trials at 20 ps ended at 14.9 ps and
+  6.0 ps at BC, each from a flip-flop to the write data of a RAM macro, the
+  path on which ``hrs_chirp_buffer`` ended at -1.8 ps. At 50 ps the corner
+  turn gained 3,818 cells and 345 um2 and ended at 35.7 ps, and the cell
+  buffer gained 8,347 cells and 727 um2 and ended at 28.3 ps.
+- The two-clock APB path of section 6.1 applies to ``hrs_regs`` alone. The
+  frame top times its APB answer in one cycle (section 7.1), so
+  ``hrs_frame_regs`` is timed without it.
+
+Every row below is one run of ``make pnr-frame UNIT=<unit> PARAMS="..."``,
+with the unit and parameters of the table above, ``NUM_CORES=3`` and
+``JOBS=3``, on the RTL of commit 0cb3f02. The other columns are those of
+section 6.3, and every run had no unrouted net. The rows of
+``hrs_frame_regs``, ``hrs_frame_job``, ``hrs_corner_turn`` and
+``hrs_cell_buffer`` are trial runs. The RTL of these four units and of the
+frame package is being changed, so their rows must be run again on the
+final RTL. The Doppler engine's RTL does not change, but its sideband type
+``hrs_dop_sb_t`` gains a field, so its row must be run again as well. The
+row of ``hrs_reset_sync`` is that of section 6.3.
+
+=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
+unit                   cells    area     setup  setup  hold  hold  DRC  equiv.  time (s)
+                                (um2)    WC     BC     WC    BC
+=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
+``hrs_frame_regs``     17,976   3,455    825    1,120  37    19    0    proved  185 + 20
+``hrs_frame_job``      12,228   1,942    419    939    43    19    0    proved  174 + 9
+``hrs_cube_fetch``     25,942   3,330    414    1,310  37    18    0    proved  75 + 8
+``hrs_cube_write``     11,222   2,377    523    1,376  37    17    0    proved  61 + 3
+``hrs_corner_turn``    51,334   140,733  875    1,643  33    36    0    proved  191 + 8
+``hrs_cell_buffer``    42,788   53,877   689    1,583  78    28    0    proved  227 + 15
+``hrs_fft``            133,888  26,197   848    1,729  43    9     0    proved  253 + 45
+=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
+
+Every run passes every check of section 6.2, so no RTL was changed for
+timing. The smallest hold slack at BC is that of the Doppler engine
+(8.8 ps), from a flip-flop of the reorder buffer to the write data of a RAM
+macro. Its repair margin stays at 20 ps, which the three range engines
+share. The unit ``hrs_cube_write`` was run a second time, within
+``make pnr-frame PNR_FRAME_UNITS="hrs_reset_sync hrs_cube_write"``, with
+the same figures, and ``hrs_reset_sync`` then gave the figures of section
+6.3. The largest process of the corner turn's run peaked at 3.1 GB, and of
+the Doppler engine's at 2.5 GB.
+
 8 Not run and open items
 ========================
 
@@ -1262,10 +1364,6 @@ The items below were not run or are not closed.
   checker flags it.
 - The per-unit figures of ``hrs_chirp_timing`` were taken while that unit
   was still changing and were not run again.
-- The frame processor (section 7) was synthesized only, in both builds.
-  No layout of ``hrs_frame_top`` was run, and its hold, fast corner and
-  reset recovery are not timed. Of the changed units only the cell buffer
-  was run alone in both builds.
 - The frame processor meets the clock by +40 ps and +58.8 ps in its large
   build and +38 ps and +106.6 ps in its small build, margins that are small
   against the moves of up to 338 ps between its runs (section 7.4). Its
@@ -1275,3 +1373,11 @@ The items below were not run or are not closed.
   TDM and DDMA demodulation to the frame processor were not in that tree,
   and ``make synth-frame`` in both builds must be run again on the tree
   that holds them.
+- The frame processor (section 7) was laid out unit by unit in its large
+  build (section 7.7), four of the units and the Doppler engine's sideband
+  type on RTL that is still being changed. No layout of ``hrs_frame_top``
+  as a whole was run, so the wires between its units and its reset tree
+  are not timed. Its small build was synthesized as a whole by no run and
+  laid out by none, and of the changed units only the cell buffer was
+  synthesized alone in both builds.
+- ``hrs_tdm_rotate`` has not been laid out.
