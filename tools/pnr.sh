@@ -179,6 +179,43 @@ for param in "${param_list[@]}"; do
   [[ -n $param ]] && params+=(-G "$param")
 done
 
+# The sources of a file list, nested lists included, relative to the root
+list_sources() {
+  local line
+  while IFS= read -r line || [[ -n $line ]]; do
+    line=${line%%//*}
+    line=$(echo "$line" | xargs)
+    if [[ $line =~ ^-f[[:space:]]+(.+)$ ]]; then
+      list_sources "$root/${BASH_REMATCH[1]}"
+    elif [[ -n $line && $line != [-+]* ]]; then
+      echo "$root/$line"
+    fi
+  done < "$1"
+}
+
+# The -G words for a kept module $1: the unit's parameters whose names the
+# module declares in its header. A kept module takes them by name, as the
+# chirp buffer passes its build parameters to its parts, so that a run with
+# PARAMS proves each part at the values that synthesis gave it. A part that
+# received other values would not be proved equal to this reference.
+module_params() {
+  local module=$1 source header param name
+  source=$(list_sources "$files" | xargs grep -lE "^[[:space:]]*module[[:space:]]+$module\b" \
+    2> /dev/null | head -1)
+  [[ -n $source ]] || return 0
+  header=$(awk -v m="$module" '
+    $0 ~ "^[[:space:]]*module[[:space:]]+" m "([^A-Za-z0-9_]|$)" { on = 1 }
+    on { print }
+    on && /\)[[:space:]]*\(/ { exit }
+    on && /\);/ { exit }' "$source")
+  for param in "${param_list[@]}"; do
+    name=${param%%=*}
+    [[ -n $name ]] || continue
+    grep -qE "parameter[[:space:]]+([A-Za-z_]+[[:space:]]+)*$name[[:space:]]*=" <<< "$header" &&
+      echo "-G $param"
+  done
+}
+
 # The macros stay black boxes on both sides. Their Liberty cells are not
 # read, since eqcheck refuses a box of the reference that shadows a cell.
 libraries=""
@@ -276,7 +313,8 @@ else
   for module in "${kept[@]}"; do
     mkdir -p "$eq/$module"
     module_text "$netlist" "$module" "" > "$eq/$module/net.v"
-    result=$(prove "equiv_$module" "$module" "$eq/$module")
+    # shellcheck disable=SC2046
+    result=$(prove "equiv_$module" "$module" "$eq/$module" $(module_params "$module"))
     parts+=", $module $result"
     [[ $equiv == proved ]] && equiv=$result
   done
