@@ -92,6 +92,19 @@ whole-top synthesis the full refusal on the error log's pop select missed
 the ideal clock by 44.2 ps from ``apb_paddr`` (``make synth``, Harar-RSP
 Synthesis and Timing Sheet, section 4).
 
+The write of DESC_PUSH and the write enable of the window table port
+(``regs_win_en`` on a WIN_DATA write) take the same kind of decode, because
+the push enable drives every word of the descriptor queue and the window
+enable the write and read tracking of every table macro. The push is
+decoded from the access, the strobes, its address, the queue's full flag
+with the frame start's take and COUNT, and the window write from the
+access, the strobes, its address and the busy flag of the selected bank.
+At these addresses no other row of the table can refuse a write in a
+transfer with a setup phase, so both equal the full decode there. In the
+small build the full refusal on these enables missed the ideal clock by up
+to 367 ps from ``apb_paddr`` (``make synth-small``, Harar-RSP Synthesis and
+Timing Sheet, section 9).
+
 A refused WIN_DATA or BASIS_DATA access leaves the index unchanged. The refusal of a
 WIN_DATA read goes beyond the interface specification, which refuses only
 writes. The window table is a one-port RAM that the window unit reads while

@@ -246,7 +246,16 @@ module hrs_regs
   assign write_commit = commit && apb_pwrite && !refuse;
   assign win_advance = commit && win_data_sel && !refuse;
 
-  assign regs_win_en = win_read_start || (write_commit && win_data_sel);
+  // A table write takes a decode of its own, as the queue pops below do. At
+  // WIN_DATA only the strobes and a busy bank refuse a write, so it equals
+  // write_commit there in every transfer with a setup phase, and the late
+  // refusals of other addresses stay off the enables of the table macros.
+  logic win_write;
+
+  assign win_write = access && out_of_reset_q && apb_pwrite && apb_pstrb == 4'hF &&
+      win_data_sel && !win_bank_busy;
+
+  assign regs_win_en = win_read_start || win_write;
   assign regs_win_we = apb_pwrite;
   assign regs_win_bank = win_bank_q;
   assign regs_win_addr = win_index_q;
@@ -451,6 +460,14 @@ module hrs_regs
   assign cpl_pop   = pop_write && addr == CPL_POP && !cpl_empty;
   assign err_pop   = pop_write && addr == ERR_POP && !err_empty;
 
+  // The descriptor push takes the same kind of decode, because its enable
+  // drives every word of the descriptor queue. At DESC_PUSH only the strobes,
+  // a full queue that no frame start empties and a COUNT of zero refuse it.
+  logic desc_push;
+
+  assign desc_push = pop_write && addr == DESC_PUSH && !(desc_full && !desc_taken) &&
+      setup_wdata_q[15:0] != '0;
+
   always_comb begin
     desc_push_data             = desc_staged_q;
     desc_push_data.chirp_count = setup_wdata_q[15:0];
@@ -476,7 +493,7 @@ module hrs_regs
   hrs_regs_log log (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .log_desc_push        (write_commit && addr == DESC_PUSH),
+      .log_desc_push        (desc_push),
       .log_desc_data        (desc_push_data),
       .timing_desc_take     (timing_desc_take),
       .regs_desc_empty      (regs_desc_empty),
