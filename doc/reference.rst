@@ -66,6 +66,9 @@ ref_out_residual       out    32       r(n), signed, 2^-24 turns
 ref_out_implausible    out    1        sample was implausible
 ref_out_done           out    1        reference complete, one cycle
 ref_out_jumps          out    16       implausible samples of the chirp
+ref_out_early_valid    out    1        ``ref_out_valid`` of the next cycle
+ref_out_early_index    out    11       ``ref_out_index`` of the next cycle
+ref_out_early_done     out    1        ``ref_out_done`` of the next cycle
 =====================  =====  =======  ==========================================
 
 A sample is taken when ``ref_in_valid`` and ``ref_in_tag.ref_valid`` are both
@@ -76,6 +79,11 @@ of a close without an open belongs to the closing chirp.
 
 ``ref_out_done`` follows the residual of the chirp's last sample, at the
 latest in the same cycle. ``ref_out_jumps`` is valid with it.
+
+The three ``ref_out_early_*`` outputs are the stage-6 values that the
+output registers take, so each equals its ``ref_out_*`` port one cycle
+later. The estimator registers its basis read from them (Harar-RSP
+Polynomial Estimator, section 3.3).
 
 1.2 Parameters
 --------------

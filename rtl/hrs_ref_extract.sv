@@ -32,7 +32,12 @@ module hrs_ref_extract
     output logic signed      [       31:0] ref_out_residual,
     output logic                           ref_out_implausible,
     output logic                           ref_out_done,
-    output logic             [       15:0] ref_out_jumps
+    output logic             [       15:0] ref_out_jumps,
+    // The valid, index and done of the next cycle, for the estimator's
+    // registered basis read
+    output logic                           ref_out_early_valid,
+    output logic             [INDEX_W-1:0] ref_out_early_index,
+    output logic                           ref_out_early_done
 );
 
   // ==========================================================================
@@ -456,6 +461,12 @@ module hrs_ref_extract
       ref_out_done  <= done_s6;
     end
   end
+
+  // The output registers only delay these by one cycle, so the stage-6
+  // values are the outputs of the next cycle
+  assign ref_out_early_valid = sample_s6;
+  assign ref_out_early_index = index_s6;
+  assign ref_out_early_done  = done_s6;
 
   always_ff @(posedge clk) begin
     ref_out_implausible <= implausible_s6;
