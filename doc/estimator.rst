@@ -85,6 +85,9 @@ ref_est_residual         in     32         r(n), signed, 2^-24 turns
 ref_est_implausible      in     1          not used, see 2.2
 ref_est_done             in     1          reference complete, one cycle
 ref_est_jumps            in     16         implausible samples of the chirp
+ref_est_early_valid      in     1          ``ref_est_valid`` of the next cycle
+ref_est_early_index      in     11         ``ref_est_index`` of the next cycle
+ref_est_early_done       in     1          ``ref_est_done`` of the next cycle
 regs_est_profile_reset   in     4          profile fit resets, one cycle
 regs_est_basis_loaded    in     2          LOADED bit of each basis bank
 regs_basis_en            in     1          host table access
@@ -547,6 +550,20 @@ basis RAM has one port, which a commit takes in its cycle, so a host read
 of another sample of the same bank in that cycle cannot be served. The
 checker asserts that it never occurs.
 
+The basis RAM of each bank takes its enable, write enable and address from
+registers. The projection's read of a cycle is formed one cycle ahead from
+the extractor's ``ref_est_early_*`` ports, which carry the valid, index and
+done of the next cycle, and from the two head entries of the basis bank
+queue as they will be in that cycle. The commit of a staged sample is
+known one cycle ahead from the host write that the stage takes. Both are
+registered, with the projection read winning as before, and only the host
+read, whose address is a register of the register file, is added after
+those registers. The RAMs therefore see the same accesses in the same
+cycles as when the read was formed in its own cycle, and the
+``ref_est_early_*`` ports must equal the ``ref_est_*`` ports of the next
+cycle, which the extractor's output registers give (Harar-RSP Reference
+Extractor, section 1.1) and the checker asserts.
+
 A read of either table of a bank not written since reset returns zero. The
 tables keep a mark of each bank's first write for these reads alone, and
 the mark does not decide whether a chirp is fitted. The RAMs keep their
@@ -596,6 +613,17 @@ reference its buffer one cycle later. The gate difference is stored from its
 register, and the tracking filter's next value is shifted and added in two
 stages behind it, so the profile update only selects it. The decision time
 did not change.
+
+The small build (LOG2_NMAX = 10) later missed the ideal clock by 894 ps
+on the basis RAM pins, from the extractor's ``ref_out_done`` through the
+projection's bank select and the RAM's write enable, which synthesis also
+used as the select of the address, to the address of every macro of a
+bank. Both nets, of 36 macro pins each in the small build, were driven by
+single cells of the smallest size, which the report times as they stand,
+while the large build's nets of 72 and more pins count as buffered there.
+The basis RAM controls therefore leave registers (3.3), so that no net of
+RAM pins follows another in a cycle, with no change of any cycle at the
+ports (Harar-RSP Synthesis and Timing Sheet, section 9).
 
 The whole top then missed the ideal clock by 57 ps on ten estimator ends:
 the coefficient unit's 17 x 16 middle product, the gate difference and the

@@ -12,6 +12,10 @@ module hrs_est_project #(
     input  logic        [LOG2_NMAX-1:0]       ref_est_index,
     input  logic signed [         31:0]       ref_est_residual,
     input  logic                              ref_est_done,
+    // The valid, index and done of the next cycle
+    input  logic                              ref_est_early_valid,
+    input  logic        [LOG2_NMAX-1:0]       ref_est_early_index,
+    input  logic                              ref_est_early_done,
     // Basis bank of the filling chirp and of the one after it, whether each
     // was given a buffer at its open, and whether the filling chirp's close
     // flags condemn it
@@ -20,10 +24,16 @@ module hrs_est_project #(
     input  logic                              queue_proj_projected,
     input  logic                              queue_proj_projected_next,
     input  logic                              queue_proj_discard,
+    // Banks and projected marks of the two head chirps in the next cycle
+    input  logic        [          1:0]       queue_proj_bank_early,
+    input  logic        [          1:0]       queue_proj_projected_early,
     // Basis table
     output logic                              proj_basis_rd_en,
     output logic                              proj_basis_rd_bank,
-    output logic        [LOG2_NMAX-1:0]       proj_basis_rd_addr,
+    // The same read one cycle ahead, which the tables register
+    output logic                              proj_basis_early_en,
+    output logic                              proj_basis_early_bank,
+    output logic        [LOG2_NMAX-1:0]       proj_basis_early_addr,
     input  logic signed [          7:0][17:0] tables_proj_basis,
     // Closed buffers and their read port
     output logic        [          1:0]       proj_dec_closed,
@@ -75,7 +85,18 @@ module hrs_est_project #(
 
   assign proj_basis_rd_en = sample_add;
   assign proj_basis_rd_bank = to_next ? queue_proj_bank_next : queue_proj_bank;
-  assign proj_basis_rd_addr = ref_est_index;
+
+  // The read of the next cycle, from the extractor's values of that cycle and
+  // the chirp queue as it will be then. The tables register it, so that the
+  // RAM pins leave registers and the read takes the same cycle as above.
+  logic to_next_early;
+
+  assign to_next_early = ref_est_early_done && ref_est_early_valid && ref_est_early_index == '0;
+  assign proj_basis_early_en = ref_est_early_valid &&
+      (to_next_early ? queue_proj_projected_early[1] : queue_proj_projected_early[0]);
+  assign proj_basis_early_bank = to_next_early ? queue_proj_bank_early[1]
+                                               : queue_proj_bank_early[0];
+  assign proj_basis_early_addr = ref_est_early_index;
 
   // Energy input, rnd(r, 8) saturated to 24 bits
   assign level_wide = (LEVEL_W + 1)'((33'(ref_est_residual) + 33'(2 ** (LEVEL_SHIFT - 1)))

@@ -18,7 +18,10 @@ module hrs_est_tables #(
     // Basis read, one sample a cycle
     input  logic                              proj_basis_rd_en,
     input  logic                              proj_basis_rd_bank,
-    input  logic        [LOG2_NMAX-1:0]       proj_basis_rd_addr,
+    // The same read one cycle ahead
+    input  logic                              proj_basis_early_en,
+    input  logic                              proj_basis_early_bank,
+    input  logic        [LOG2_NMAX-1:0]       proj_basis_early_addr,
     output logic signed [          7:0][17:0] tables_proj_basis,
     // Matrix read
     input  logic                              coef_matrix_rd_en,
@@ -135,7 +138,11 @@ module hrs_est_tables #(
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_basis
     logic                 proj_read;
     logic                 host_bank_read;
-    logic                 commit;
+    logic                 early_proj_read;
+    logic                 early_commit;
+    logic                 ctl_en_q;
+    logic                 ctl_we_q;
+    logic [LOG2_NMAX-1:0] ctl_addr_q;
     logic                 ram_en;
     logic                 ram_we;
     logic [LOG2_NMAX-1:0] ram_addr;
@@ -146,10 +153,34 @@ module hrs_est_tables #(
     // write stage instead of the RAM.
     assign proj_read      = proj_basis_rd_en && proj_basis_rd_bank == bank[0];
     assign host_bank_read = host_basis_read && regs_basis_bank == bank[0];
-    assign commit         = write_commit && write_bank_q == bank[0];
-    assign ram_en         = proj_read || host_bank_read || commit;
-    assign ram_we         = !proj_read && commit;
-    assign ram_addr       = proj_read ? proj_basis_rd_addr : commit ? write_index : host_index;
+
+    // The projection read and the commit of a staged sample are both known
+    // one cycle ahead: the read from the extractor's next values, the commit
+    // from the host write that the stage takes. Their enable, write enable
+    // and address are registered here, so that they reach the RAM pins from
+    // flops, and only the host read, whose address is a register of the
+    // register file, is added after them. In each cycle ctl_en_q is the
+    // projection read or the commit of this bank, ctl_we_q the commit without
+    // a projection read, and ctl_addr_q the address of the one that wins.
+    assign early_proj_read = proj_basis_early_en && proj_basis_early_bank == bank[0];
+    assign early_commit    = regs_basis_en && regs_basis_we && !regs_basis_matrix
+                          && regs_basis_addr[2:0] == LAST_ROW && regs_basis_bank == bank[0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctl_en_q   <= 1'b0;
+        ctl_we_q   <= 1'b0;
+        ctl_addr_q <= '0;
+      end else begin
+        ctl_en_q   <= early_proj_read || early_commit;
+        ctl_we_q   <= early_commit && !early_proj_read;
+        ctl_addr_q <= early_proj_read ? proj_basis_early_addr : regs_basis_addr[LOG2_NMAX+2:3];
+      end
+    end
+
+    assign ram_en   = ctl_en_q || host_bank_read;
+    assign ram_we   = ctl_we_q;
+    assign ram_addr = ctl_en_q ? ctl_addr_q : host_index;
 
     hrs_ram_sp #(
         .DEPTH(DEPTH),

@@ -37,6 +37,14 @@ module hrs_estimator
     input  logic                                ref_est_implausible,
     input  logic                                ref_est_done,
     input  logic             [            15:0] ref_est_jumps,
+    // The valid, index and done of the next cycle, which the extractor knows
+    // one cycle ahead, so that the basis read leaves registers
+    input  logic                                ref_est_early_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The small build uses the low LOG2_NMAX bits of the index
+    input  logic             [     INDEX_W-1:0] ref_est_early_index,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                ref_est_early_done,
     // Register file
     input  logic             [  N_PROFILES-1:0] regs_est_profile_reset,
     input  logic             [             1:0] regs_est_basis_loaded,
@@ -305,6 +313,16 @@ module hrs_estimator
     end
   end
 
+  // The two head entries as they will be in the next cycle, for the basis
+  // read that the projection prepares one cycle ahead
+  logic [1:0] bank_queue_early;
+  logic [1:0] projected_queue_early;
+
+  assign bank_queue_early      = ref_est_done || timing_est_open ? bank_queue_next[1:0]
+                               : bank_queue_q[1:0];
+  assign projected_queue_early = ref_est_done || timing_est_open ? projected_queue_next[1:0]
+                               : projected_queue_q[1:0];
+
   // ==========================================================================
   // Triage at the reference end
   // ==========================================================================
@@ -405,7 +423,9 @@ module hrs_estimator
 
   logic                              proj_basis_rd_en;
   logic                              proj_basis_rd_bank;
-  logic        [LOG2_NMAX-1:0]       proj_basis_rd_addr;
+  logic                              proj_basis_early_en;
+  logic                              proj_basis_early_bank;
+  logic        [LOG2_NMAX-1:0]       proj_basis_early_addr;
   logic signed [          7:0][17:0] tables_proj_basis;
   logic                              coef_matrix_rd_en;
   logic                              coef_matrix_rd_bank;
@@ -426,7 +446,9 @@ module hrs_estimator
       .est_regs_basis_rdata(est_regs_basis_rdata),
       .proj_basis_rd_en    (proj_basis_rd_en),
       .proj_basis_rd_bank  (proj_basis_rd_bank),
-      .proj_basis_rd_addr  (proj_basis_rd_addr),
+      .proj_basis_early_en (proj_basis_early_en),
+      .proj_basis_early_bank(proj_basis_early_bank),
+      .proj_basis_early_addr(proj_basis_early_addr),
       .tables_proj_basis   (tables_proj_basis),
       .coef_matrix_rd_en   (coef_matrix_rd_en),
       .coef_matrix_rd_bank (coef_matrix_rd_bank),
@@ -453,14 +475,21 @@ module hrs_estimator
       .ref_est_index            (ref_est_index[LOG2_NMAX-1:0]),
       .ref_est_residual         (ref_est_residual),
       .ref_est_done             (ref_est_done),
+      .ref_est_early_valid      (ref_est_early_valid),
+      .ref_est_early_index      (ref_est_early_index[LOG2_NMAX-1:0]),
+      .ref_est_early_done       (ref_est_early_done),
       .queue_proj_bank          (bank_queue_q[0]),
       .queue_proj_bank_next     (bank_queue_q[1]),
       .queue_proj_projected     (projected_queue_q[0]),
       .queue_proj_projected_next(projected_queue_q[1]),
       .queue_proj_discard       (head_condemned),
+      .queue_proj_bank_early    (bank_queue_early),
+      .queue_proj_projected_early(projected_queue_early),
       .proj_basis_rd_en         (proj_basis_rd_en),
       .proj_basis_rd_bank       (proj_basis_rd_bank),
-      .proj_basis_rd_addr       (proj_basis_rd_addr),
+      .proj_basis_early_en      (proj_basis_early_en),
+      .proj_basis_early_bank    (proj_basis_early_bank),
+      .proj_basis_early_addr    (proj_basis_early_addr),
       .tables_proj_basis        (tables_proj_basis),
       .proj_dec_closed          (proj_dec_closed),
       .dec_proj_read_buffer     (dec_proj_read_buffer),

@@ -190,6 +190,9 @@ module hrs_top
   logic                                                       ref_est_implausible;
   logic                                                       ref_est_done;
   logic             [            15:0]                        ref_est_jumps;
+  logic                                                       ref_est_early_valid;
+  logic             [     INDEX_W-1:0]                        ref_est_early_index;
+  logic                                                       ref_est_early_done;
   logic                                                       est_cbuf_fit_valid;
   logic             [CBUF_ENTRY_W-1:0]                        est_cbuf_fit_entry;
   hrs_fit_status_t                                            est_cbuf_fit;
@@ -532,7 +535,10 @@ module hrs_top
       .ref_out_residual   (ref_est_residual),
       .ref_out_implausible(ref_est_implausible),
       .ref_out_done       (ref_est_done),
-      .ref_out_jumps      (ref_est_jumps)
+      .ref_out_jumps      (ref_est_jumps),
+      .ref_out_early_valid(ref_est_early_valid),
+      .ref_out_early_index(ref_est_early_index),
+      .ref_out_early_done (ref_est_early_done)
   );
 
   hrs_estimator #(
@@ -554,6 +560,9 @@ module hrs_top
       .ref_est_implausible    (ref_est_implausible),
       .ref_est_done           (ref_est_done),
       .ref_est_jumps          (ref_est_jumps),
+      .ref_est_early_valid    (ref_est_early_valid),
+      .ref_est_early_index    (ref_est_early_index),
+      .ref_est_early_done     (ref_est_early_done),
       .regs_est_profile_reset (regs_est_profile_reset),
       .regs_est_basis_loaded  (regs_est_basis_loaded),
       .regs_basis_en          (regs_basis_en),

@@ -14,6 +14,11 @@ module hrs_estimator_checker
     input logic            [CBUF_ENTRY_W-1:0]            timing_est_open_entry,
     input logic                                          timing_est_close,
     input logic                                          ref_est_done,
+    input logic                                          ref_est_valid,
+    input logic            [     INDEX_W-1:0]            ref_est_index,
+    input logic                                          ref_est_early_valid,
+    input logic            [     INDEX_W-1:0]            ref_est_early_index,
+    input logic                                          ref_est_early_done,
     input logic                                          dec_busy,
     input logic                                          dec_waiting,
     input logic                                          dec_queue_pop,
@@ -342,6 +347,33 @@ module hrs_estimator_checker
   // Tables and queues
   // ==========================================================================
 
+  // The basis read is registered from the extractor's values of the next
+  // cycle, which must be those that the next cycle brings
+  logic               early_armed_q;
+  logic               early_valid_q;
+  logic               early_done_q;
+  logic [INDEX_W-1:0] early_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_armed_q <= 1'b0;
+    end else begin
+      early_armed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    early_valid_q <= ref_est_early_valid;
+    early_done_q  <= ref_est_early_done;
+    early_index_q <= ref_est_early_index;
+  end
+
+  early_a :
+  assert property (@(posedge clk) disable iff (!rst_n) early_armed_q |->
+                   ref_est_valid == early_valid_q && ref_est_done == early_done_q
+                   && (!ref_est_valid || ref_est_index == early_index_q))
+  else $error("%m: the extractor's early valid, index or done differ from the next cycle");
+
   table_busy_a :
   assert property (@(posedge clk) disable iff (!rst_n) regs_basis_en && regs_basis_we |->
                    !est_regs_basis_busy[regs_basis_bank])
@@ -398,6 +430,11 @@ bind hrs_estimator hrs_estimator_checker #(
     .timing_est_open_entry  (timing_est_open_entry),
     .timing_est_close       (timing_est_close),
     .ref_est_done           (ref_est_done),
+    .ref_est_valid          (ref_est_valid),
+    .ref_est_index          (ref_est_index),
+    .ref_est_early_valid    (ref_est_early_valid),
+    .ref_est_early_index    (ref_est_early_index),
+    .ref_est_early_done     (ref_est_early_done),
     .dec_busy               (dec_busy),
     .dec_waiting            (u_decide.dec_waiting),
     .dec_queue_pop          (dec_queue_pop),

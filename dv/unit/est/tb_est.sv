@@ -24,6 +24,9 @@ module tb_est;
   logic signed      [            31:0] ref_est_residual;
   logic                                ref_est_done;
   logic             [            15:0] ref_est_jumps;
+  logic                                ref_est_early_valid;
+  logic             [     INDEX_W-1:0] ref_est_early_index;
+  logic                                ref_est_early_done;
   logic             [  N_PROFILES-1:0] regs_est_profile_reset;
   logic             [             1:0] regs_est_basis_loaded;
   logic                                regs_basis_en;
@@ -68,6 +71,9 @@ module tb_est;
       .ref_est_implausible    (1'b0),
       .ref_est_done           (ref_est_done),
       .ref_est_jumps          (ref_est_jumps),
+      .ref_est_early_valid    (ref_est_early_valid),
+      .ref_est_early_index    (ref_est_early_index),
+      .ref_est_early_done     (ref_est_early_done),
       .regs_est_profile_reset (regs_est_profile_reset),
       .regs_est_basis_loaded  (regs_est_basis_loaded),
       .regs_basis_en          (regs_basis_en),
@@ -383,6 +389,17 @@ module tb_est;
   // Stimulus
   // ==========================================================================
 
+  typedef longint stim_row_t[N_COLUMNS];
+
+  // The extractor gives the valid, index and done of the next cycle one cycle
+  // early, so the stimulus is read whole and each line also drives these
+  // ports from the line after it
+  task automatic early_inputs(input stim_row_t next);
+    ref_est_early_valid = next[20] != 0;
+    ref_est_early_index = next[20] != 0 ? INDEX_W'(next[21]) : '0;
+    ref_est_early_done  = next[23] != 0;
+  endtask
+
   task automatic idle_inputs();
     timing_est_open         = 1'b0;
     timing_est_open_dropped = 1'b0;
@@ -390,6 +407,9 @@ module tb_est;
     timing_est_close        = 1'b0;
     ref_est_valid           = 1'b0;
     ref_est_done            = 1'b0;
+    ref_est_early_valid     = 1'b0;
+    ref_est_early_done      = 1'b0;
+    ref_est_early_index     = '0;
     regs_est_profile_reset  = '0;
     regs_basis_en           = 1'b0;
     regs_basis_we           = 1'b0;
@@ -403,6 +423,8 @@ module tb_est;
     longint v         [N_COLUMNS];
     int     seed;
     int     fit_start;
+    stim_row_t rows[$];
+    stim_row_t row;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -436,7 +458,7 @@ module tb_est;
     started = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    @(negedge clk);
 
     // Fit identity preset, so that a case can reach the wrap
     fd = $fopen({folder, "/fit_start.txt"}, "r");
@@ -453,16 +475,27 @@ module tb_est;
 
     fd = $fopen({folder, "/stim.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open stimulus in %s", folder);
-    cycles = 0;
     while (!$feof(
         fd
     )) begin
       for (int c = 0; c < N_COLUMNS; c++) begin
-        got = $fscanf(fd, "%d", v[c]);
+        got = $fscanf(fd, "%d", row[c]);
         if (got != 1) break;
       end
       if (got != 1) break;
+      rows.push_back(row);
+    end
+    $fclose(fd);
+
+    // The cycle before the first line gives that line's early values
+    if (rows.size() > 0) early_inputs(rows[0]);
+    @(negedge clk);
+
+    cycles = 0;
+    for (int line = 0; line < rows.size(); line++) begin
+      v = rows[line];
       idle_inputs();
+      if (line + 1 < rows.size()) early_inputs(rows[line+1]);
       // Open
       if (v[0] != 0) begin
         timing_est_open                        = 1'b1;
@@ -538,7 +571,6 @@ module tb_est;
       @(negedge clk);
       cycles++;
     end
-    $fclose(fd);
     idle_inputs();
     record_hold = 1'b0;
     repeat (600) @(negedge clk);
