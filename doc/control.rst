@@ -102,7 +102,7 @@ access, the strobes, its address and the busy flag of the selected bank.
 At these addresses no other row of the table can refuse a write in a
 transfer with a setup phase, so both equal the full decode there. In the
 small build the full refusal on these enables missed the ideal clock by up
-to 367 ps from ``apb_paddr`` (``make synth-small``, Harar-RSP Synthesis and
+to 372 ps from ``apb_paddr`` (``make synth-small``, Harar-RSP Synthesis and
 Timing Sheet, section 9).
 
 A refused WIN_DATA or BASIS_DATA access leaves the index unchanged. The refusal of a
