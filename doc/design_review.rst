@@ -524,3 +524,77 @@ below before the RTL was written.
      - low
      - LOG2B is limited to 4 and the SLOTS cause is listed.
      - frame_job, frame_top_illegal.
+
+8 TDM and DDMA Design
+=====================
+
+The datasheet and unit design of the TDM and DDMA modes were reviewed before
+their RTL was written by one reviewer who had only the requirements and the
+changed design text. The reviewer worked concrete jobs through it by hand (a
+TDM job of T = 3 with a shuffled slot table, DDMA rows of B = 8 that follow
+each other without a gap, jobs of each mode back to back, and jobs with T
+outside 1 to 12). The design was changed as stated below before the RTL was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - Two DDMA rows follow each other with no gap. The second row starts
+       to sum its bin powers P[m] into the accumulator while the band choice
+       of the first row still reads its P[m], so the first row's cells take
+       bands chosen from a mix of both rows.
+     - high
+     - The powers P[m] and the BAND of every cell are kept with the row's
+       half of the cell buffer until that half is read. A half is complete
+       when its band choice and its power row are done.
+     - cell_modes_large and cell_modes_small (DDMA rows back to back against
+       the unit reference), cell_modes_stall_large and
+       cell_modes_stall_small, frame_top_ddma16 (two DDMA jobs pushed back
+       to back, band choice equal to the model on every cell).
+   * - T2
+     - A TDM row with a shuffled slot table has T x C / P blocks, and its
+       first block carries the virtual group SLOT_TX[0] x C / P, not 0. A
+       cell buffer that opens a row on vgroup 0 opens it in the middle and
+       splits the row across two halves.
+     - high
+     - Rows are framed by ``row_first`` (slot 0, group 0) and ``row_last``
+       (slot T - 1, last group) of the sideband, never by the channel group.
+     - turn_large_modes and turn_small_modes (row flags and block order in
+       the corner turn checker), cell_modes_large and cell_modes_small,
+       frame_top_tdm3 and frame_top_tdm12 (shuffled slot tables, bit for
+       bit with the model).
+   * - T3
+     - Where two runs of empty bands nearly tie, a float64 sum can choose
+       another band than the exact sum of the RTL, which moves whole words
+       and makes the float64 SQNR of a DDMA job measure the decision rather
+       than the data path.
+     - medium
+     - The float64 model of a DDMA job takes BAND from the exact sums and
+       computes the words in float64.
+     - frame_top_ddma_sqnr and frame_top_ddma_sqnr_small (SQNR against the
+       float64 model), test_frame_model (band choice on worked rows with
+       ties).
+   * - T4
+     - The rotation was drawn for every mode, so a plain or DDMA job with a
+       nonzero T field would rotate its words.
+     - medium
+     - The rotation reads the job's MODE and rotates only a TDM job's words.
+       Plain and DDMA words pass unchanged with the same latency.
+     - rotate_large and rotate_small (exact pass-through of plain and DDMA
+       words), frame_top_mode_change (plain, TDM, DDMA and plain jobs back
+       to back, bit for bit with the model).
+   * - T5
+     - A TDM job with T outside 1 to 12 had no stated CHIRPS result, since
+       M / T is undefined, and WORDS did not say which T forms V_FFT.
+     - low
+     - A TDM job with T outside 1 to 12 sets CHIRPS only when M = 0, and
+       WORDS takes V_FFT = T x C with T as written (0 to 15).
+     - frame_job and frame_job_small (against the unit reference of the
+       checks), frame_top_mode_reject and frame_top_mode_reject_small.
