@@ -39,10 +39,12 @@ response queue      address, copy and job-last flag of every burst offered
 2.1 Addresses
 -------------
 
-A row's header and cells form one region of 1 + V N_D / 4 beats from
-ROW_BASE + r x ROW_STRIDE, and its power row a region of N_D / 8 beats from
-POWER_BASE + r x POWER_STRIDE, the bases and strides taken with bits 4 to 0
-cleared. The first beat of a region is a header beat or a power beat, and
+A row's header and cells form one region of 1 + V N_c / 4 beats from
+ROW_BASE + r x ROW_STRIDE, and its power row a region of ceil(N_c / 8)
+beats from POWER_BASE + r x POWER_STRIDE, the bases and strides taken with
+bits 4 to 0 cleared. N_c, the number of cells in a row, is N_D in plain and
+TDM mode and N_D / B in DDMA mode (Harar-RSP Frame Processor Interface
+Datasheet, section 2.2). The first beat of a region is a header beat or a power beat, and
 ``region_last`` marks the last beat. The start of a region of row 0 is the
 base of its copy's job. The start of the region of row r + 1 is kept as a
 running sum, the start of row r plus the stride, one per copy and region
