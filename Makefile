@@ -313,9 +313,10 @@ GATE_BUILDS              := small large frame_small frame_large
 GATE_BUILD               ?= small
 GATE_TESTS_small         := top_basic_small top_input_wait top_small_sizes
 GATE_TESTS_large         := top_basic_large top_reset top_mem_errors
-GATE_TESTS_frame_small   := frame_top_m16_small frame_top_regs_small frame_top_reset_between_small
+GATE_TESTS_frame_small   := frame_top_m16_small frame_top_regs_small frame_top_reset_between_small \
+                            frame_top_tdm12_small
 GATE_TESTS_frame_large   := frame_top_m16 frame_top_regs frame_top_reset_between \
-                            frame_top_read_error frame_top_write_error
+                            frame_top_read_error frame_top_write_error frame_top_tdm12
 GATE_TESTS               ?= $(GATE_TESTS_$(GATE_BUILD))
 GATE_NETLIST_small       := $(BUILD)/synth/$(TOP)_small/netlist.v
 GATE_NETLIST_large       := $(BUILD)/synth/$(TOP)/netlist.v
