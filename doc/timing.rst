@@ -1064,49 +1064,67 @@ output or ``irq`` without a flip-flop between them (section 7.5).
 7.2 Results
 -----------
 
-The runs below were made on commit e5643e3 with ``make synth-frame`` and
-``make synth-frame FRAME_BUILD=small``, on three threads of a machine shared
-with other jobs. Both builds meet the clock by both reports, and the figures
-are listed below.
+The runs below were made on commit 8179fcc with ``make synth-frame`` and
+``make synth-frame FRAME_BUILD=small``, on two threads of a machine loaded
+well past its eight cores. The tree holds the TDM rotation and the cell
+buffer split into its power path, band choice and read side. Both builds
+meet the clock by both reports, and the figures are listed below. Each
+build was synthesized a second time on the same tree and gave the same
+figures but for the run time (55 s for the small build).
 
 =======================  =======================  =======================
 item                     large                    small
 =======================  =======================  =======================
-estimate slack           +40 ps                   +38 ps
-ideal-clock slack        +58.8 ps                 +106.6 ps
+estimate slack           +49 ps                   +27 ps
+ideal-clock slack        +51.9 ps                 +100.9 ps
 failing ends             0 of the 5,000 listed    0 of the 5,000 listed
 input paths to AXI4      0 of 407 ports           0 of 407 ports
 outputs and irq
-cells                    205,413                  148,897
-registers                44,174                   36,426
-area                     220,414 um2              76,452 um2
-run time                 37 s                     32 s
+cells                    254,703                  188,749
+registers                56,456                   46,378
+area                     230,426 um2              84,858 um2
+run time                 72 s                     52 s
 =======================  =======================  =======================
 
-The worst end of each part by the ideal clock is listed below. A part
-without an end among the 5,000 listed is left out. The latest path by the
-estimate runs from ``apb_penable`` to ``apb_prdata[28]`` in the large build
-and from ``apb_pwrite`` to ``apb_prdata[23]`` in the small build.
+Against commit e5643e3 the large build gained 49,290 cells, 12,282
+registers and 10,012 um2, and the small build 39,852 cells, 9,952
+registers and 8,406 um2. The latest path by the estimate runs from
+``apb_penable`` to ``apb_prdata[21]`` in the large build, and from the
+read pointer of the job queue in the error log to ``apb_pslverr`` in the
+small build.
 
-=================  =========  =========  ==================================================
-part               large      small      worst path (large, small where it differs)
-=================  =========  =========  ==================================================
-ports              +58.8 ps   +106.6 ps  ``apb_pwrite`` to ``apb_prdata``
-``u_cell``         +221.2 ps  +280.7 ps  ``low_sum_s2`` to ``lane_term_s3``
-``u_turn``         +345.1 ps  +278.6 ps  ``shifted_r5`` to ``product_hi_r6`` (small:
-                                         ``beat_valid_w3`` to a bank's ``read_row_q``)
-``u_doppler_fft``  +488.8 ps  +501.5 ps  stage 7 output to the stage 8 delay line
-``u_fetch``        +535.7 ps  +293.9 ps  chirp queue read pointer to ``gen_base_q``
-``u_regs``         +540.2 ps  +424.4 ps  ``apb_penable`` (small: ``apb_psel``) to a
-                                         completion queue entry
-``u_write``        +566.7 ps  +516.1 ps  ``m_axi_awready`` to the response queue
-                                         (small: the burst queue)
-``u_job``          --         +906.8 ps  job queue read pointer to ``write_errors_q``
-=================  =========  =========  ==================================================
+The worst end of each part by the ideal clock is listed below, from
+``ends.rpt`` of the same runs. A part is named by the instance of its end,
+and a part without an end among the 5,000 listed is left out.
 
-The path from ``apb_pwrite`` to ``apb_prdata`` runs from an input port to an
-output port through the qualifier of the read data. It has the 20% of the
-period that the port budget leaves, less the setup uncertainty.
+====================  =========  =========  ==================================================
+part                  large      small      worst path (large, small where it differs)
+====================  =========  =========  ==================================================
+``u_tdm_rotate``      +51.9 ps   +145.3 ps  trig value ``rotate_trig_s26`` to the sine
+                                            partial products ``qs_s1`` of lane 0
+ports                 +118.6 ps  +100.9 ps  ``apb_pwrite`` to ``apb_prdata``
+``u_cell``            +233.4 ps  +229.7 ps  ``low_sum_s2`` to ``lane_term_s3`` in the
+                                            power path
+``u_turn``            +313.9 ps  +144.0 ps  ``shifted_r5`` to ``product_lo_r6`` (small:
+                                            ``beat_valid_w3`` to a bank's ``read_row_q``)
+``u_fetch``           +465.4 ps  +612.6 ps  chirp queue read pointer to ``gen_base_q``
+``u_doppler_fft``     +488.3 ps  +525.0 ps  stage 7 output to the stage 8 delay line
+                                            (small: within the stage 8 delay line)
+``u_regs``            +509.4 ps  +315.6 ps  ``apb_psel`` (small: ``apb_penable``) to the
+                                            error log's entry count
+``u_write``           +517.5 ps  +536.5 ps  ``m_axi_awready`` to the burst queue
+``u_job``             +830.0 ps  +919.5 ps  the job queue read pointer to
+                                            ``leave_cpl_q`` (small: ``divide_chirps_s1``
+                                            to ``divide_quotient_s2``)
+====================  =========  =========  ==================================================
+
+The nearest end of the large build is now the TDM rotation's product of
+the Q sample and the sine, 581 of whose ends are among the 5,000 listed.
+The trig value register feeds the multipliers of both lanes, and the
+nearest ends of the two lanes differ by 12 ps. The path from
+``apb_pwrite`` to ``apb_prdata`` runs from an input port to an output port
+through the qualifier of the read data. It has the 20% of the period that
+the port budget leaves, less the setup uncertainty.
 
 7.3 Changes for timing
 ----------------------
@@ -1173,6 +1191,10 @@ run  change                                  estimate  ideal       fail-   faili
                                                                            (``apb_penable``)
 11   small build, parked head record         +38       +106.6      0
 12   large build, parked head record         +40       +58.8       0
+13   large build, TDM and DDMA units         +49       +51.9       0
+14   small build, TDM and DDMA units         +27       +100.9      0
+15   large build, run 13 repeated            +49       +51.9       0
+16   small build, run 14 repeated            +27       +100.9      0
 ===  ======================================  ========  ==========  ======  ===========================
 
 Runs 1 to 4 were made in a copy of the tree with the same RTL, and runs 2,
@@ -1196,6 +1218,15 @@ nearest end of run 9, at +41.4 ps. With the record parked, the pop reaches
 no entry's enable, and the error log has no end among the 5,000 listed in
 either build.
 
+Runs 13 to 16 were made on commit 8179fcc, which adds the TDM rotation,
+the split cell buffer and the TDM and DDMA changes of the frame package,
+the frame registers, the job sequencer and the corner turn. No RTL was
+changed for timing. Each repeated run gave the slacks, cells, registers,
+area and worst end of every part of its first run. The large build's nearest end moved from the error log and the
+APB answer to the TDM rotation (section 7.2), and the small build's
+estimate slack fell from +38 ps to +27 ps, with its latest path from the
+job queue's read pointer to ``apb_pslverr``.
+
 7.5 Outputs driven from flip-flops
 ----------------------------------
 
@@ -1214,12 +1245,12 @@ marks that open and close its list, or holds a line that is not read. The
 APB4 outputs are not checked, because the datasheet lets them follow the
 APB4 inputs of the same cycle.
 
-Both builds of commit e5643e3 list no path (section 7.2). The check was
-tried on a copy of the tree, never on the product, with three paths
-planted in ``hrs_frame_top``: ``m_axi_bready`` gated by ``m_axi_bvalid``,
-``m_axi_rready`` gated by ``rst_n``, and ``irq`` ored with
-``range_done_valid``. ``make synth-frame`` on that copy listed the three
-outputs, each from its planted input, and failed. The failure of the report
+Both builds of commit 8179fcc list no path (section 7.2), as did those of
+commit e5643e3. The check was tried on a copy of the tree, never on the
+product, with three paths planted in ``hrs_frame_top``: ``m_axi_bready``
+gated by ``m_axi_bvalid``, ``m_axi_rready`` gated by ``rst_n``, and
+``irq`` ored with ``range_done_valid``. ``make synth-frame`` on that copy
+listed the three outputs, each from its planted input, and failed. The failure of the report
 checks was tried by hand on copies of the large build's result folder with
 ``outputs.rpt`` removed, with a line added that the check does not read,
 with its closing mark removed, with no output port named and with its
@@ -1236,7 +1267,7 @@ Harar-RSP Verification Sheet, section 6.4.
 7.7 Layout
 ----------
 
-The frame processor has about 205,000 cells (section 7.2), which is past the
+The frame processor has about 255,000 cells (section 7.2), which is past the
 40,000 up to which a block is laid out whole, so it is laid out unit by
 unit. ``make pnr-frame UNIT=<unit> PARAMS=...`` lays out one unit, and
 ``make pnr-frame`` without a unit runs every entry of ``PNR_FRAME_UNITS`` in
@@ -1364,20 +1395,20 @@ The items below were not run or are not closed.
   checker flags it.
 - The per-unit figures of ``hrs_chirp_timing`` were taken while that unit
   was still changing and were not run again.
-- The frame processor meets the clock by +40 ps and +58.8 ps in its large
-  build and +38 ps and +106.6 ps in its small build, margins that are small
-  against the moves of up to 338 ps between its runs (section 7.4). Its
-  nearest ends are the read data from ``apb_pwrite``, a path from port to
-  port.
-- The figures of section 7 are those of commit e5643e3. The units that add
-  TDM and DDMA demodulation to the frame processor were not in that tree,
-  and ``make synth-frame`` in both builds must be run again on the tree
-  that holds them.
+- The frame processor meets the clock by +49 ps and +51.9 ps in its large
+  build and +27 ps and +100.9 ps in its small build (section 7.2), margins
+  that are small against the moves of up to 338 ps between its runs
+  (section 7.4). The large build's nearest end is the TDM rotation's sine
+  product, and the small build's latest path by the estimate runs from the
+  job queue's read pointer to ``apb_pslverr``.
+- The figures of sections 7.2 and 7.5 are those of commit 8179fcc. A later
+  change of the frame RTL needs ``make synth-frame`` in both builds and the
+  gate-level runs of section 7.6 again.
 - The frame processor (section 7) was laid out unit by unit in its large
   build (section 7.7), four of the units and the Doppler engine's sideband
   type on RTL that is still being changed. No layout of ``hrs_frame_top``
   as a whole was run, so the wires between its units and its reset tree
-  are not timed. Its small build was synthesized as a whole by no run and
-  laid out by none, and of the changed units only the cell buffer was
-  synthesized alone in both builds.
+  are not timed. Its small build was synthesized only as a whole (section
+  7.2) and laid out by no run, and of the changed units only the cell
+  buffer was synthesized alone in both builds.
 - ``hrs_tdm_rotate`` has not been laid out.
