@@ -1105,11 +1105,13 @@ its port checker bound to the shell. The targets are listed below.
    Target                Cases                                       Passes when
    ====================  ==========================================  ================================================
    ``make gate-test``    frame_large: frame_top_m16,                 the frame testbench passes as in ``make test``,
-                         frame_top_regs, frame_top_reset_between,    its port checker included, and the model's
+                         frame_top_regs, frame_top_reset_between,    its port checker included, the model's
                          frame_top_read_error,                       checker finds the rows, power rows, records,
-                         frame_top_write_error; frame_small:         error log and counters equal to the model's
-                         frame_top_m16_small, frame_top_regs_small,
-                         frame_top_reset_between_small
+                         frame_top_write_error, frame_top_tdm12;     error log and counters equal to the model's,
+                         frame_small: frame_top_m16_small,           and every figure of the case with a target
+                         frame_top_regs_small,                       meets it
+                         frame_top_reset_between_small,
+                         frame_top_tdm12_small
    ``make gate-reset``   the power-on run below                      every check below holds
    ====================  ==========================================  ================================================
 
@@ -1172,40 +1174,74 @@ the fault. The slot is now cut from an unsigned value, and both the
 gate-level run and the four-state run of the RTL pass. This was a testbench
 fault, and the design was not changed for it.
 
-The runs below were made on the netlists of commit e5643e3 (the RTL of
-e27f6ab is the same), with ``make synth-frame``, ``make synth-frame
-FRAME_BUILD=small``, then ``make gate-reset gate-test`` with each
-``GATE_BUILD``. Run times are wall-clock, with elaboration and the model's
-case and check included, on a machine shared with other jobs.
+frame_top_tdm12 is the TDM case of the list. It runs a job of 12 slots
+with a shuffled slot table, N_D = 32, three missing chirps and stalls of
+15% on every AXI4 channel, so the TDM rotation turns every bin by the
+phase of its slot. Its rows are compared with the model's word for word,
+and its figures are checked against the targets of ``make test``. Words of
+DDMA jobs pass the rotation unchanged, and no DDMA case is in the list.
+
+The runs below were made on the netlists of commit 8179fcc, from runs 15
+and 16 of ``make synth-frame`` and ``make synth-frame FRAME_BUILD=small``
+(Harar-RSP Synthesis and Timing Sheet, section 7.4), then with
+``make gate-reset gate-test`` and each ``GATE_BUILD``, the two builds at
+the same time on one thread each. Run times are wall-clock, with
+elaboration and the model's case and check included, on a machine loaded
+well past its eight cores.
 
 .. table:: Gate-level results of the frame processor
 
    ===============================  ===========  =========================  ========  ======
    Run                              Build        Netlist                    Run time  Result
    ===============================  ===========  =========================  ========  ======
-   power-on                         frame_large  205,413 cells, 44,174 FF   6 s       pass
-   frame_top_m16                    frame_large  same                       28 s      pass
-   frame_top_regs                   frame_large  same                       17 s      pass
-   frame_top_reset_between          frame_large  same                       37 s      pass
-   frame_top_read_error             frame_large  same                       33 s      pass
-   frame_top_write_error            frame_large  same                       30 s      pass
-   power-on                         frame_small  148,897 cells, 36,426 FF   6 s       pass
-   frame_top_m16_small              frame_small  same                       12 s      pass
-   frame_top_regs_small             frame_small  same                       10 s      pass
-   frame_top_reset_between_small    frame_small  same                       10 s      pass
+   power-on                         frame_large  254,703 cells, 56,456 FF   19 s      pass
+   frame_top_m16                    frame_large  same                       80 s      pass
+   frame_top_regs                   frame_large  same                       45 s      pass
+   frame_top_reset_between          frame_large  same                       50 s      pass
+   frame_top_read_error             frame_large  same                       47 s      pass
+   frame_top_write_error            frame_large  same                       39 s      pass
+   frame_top_tdm12                  frame_large  same                       76 s      pass
+   power-on                         frame_small  188,749 cells, 46,378 FF   13 s      pass
+   frame_top_m16_small              frame_small  same                       46 s      pass
+   frame_top_regs_small             frame_small  same                       24 s      pass
+   frame_top_reset_between_small    frame_small  same                       40 s      pass
+   frame_top_tdm12_small            frame_small  same                       66 s      pass
    ===============================  ===========  =========================  ========  ======
 
-In the power-on run of both builds every control output but
+Both targets took 6.0 minutes for the large build and 3.2 minutes for the
+small build. In the power-on run of both builds every control output but
 ``apb_pslverr`` read unknown before reset, and all were known and at their
 reset values from the assertion of ``rst_n``, before the first clock edge.
 The first access after each reset took two wait states. At the end of the
 run ``m_axi_wdata`` (256 bits) and 27 bits of ``m_axi_araddr`` were still
 unknown with their valids low, which AXI4 allows, and ``apb_prdata`` and
-``m_axi_awaddr`` were known. frame_top_m64 also passed on the large netlist
-in a run made before the list of cases was settled, and is not in the
+``m_axi_awaddr`` were known.
+
+Before the TDM case was added, both targets also passed with the earlier
+list on the netlists of synthesis runs 13 and 14, which gave the figures
+of runs 15 and 16. The TDM and DDMA cases below passed on those netlists in
+one run each of ``make gate-test`` with ``GATE_TESTS`` naming them, made
+while the case of the list was chosen. Only frame_top_tdm12 was put in the
 list.
 
-The frame processor's runs check function only, as in section 6.3. Its
-netlist is that of synthesis, and the units that add TDM and DDMA
-demodulation were not in the tree that was run, so both targets must be run
-again on the tree that holds them.
+.. table:: Further gate-level runs of the frame processor, commit 8179fcc
+
+   ===============================  ===========  ========  ======
+   Run                              Build        Run time  Result
+   ===============================  ===========  ========  ======
+   frame_top_ddma8                  frame_large  48 s      pass
+   frame_top_tdm12                  frame_large  86 s      pass
+   frame_top_tdm3                   frame_large  89 s      pass
+   frame_top_ddma8_small            frame_small  30 s      pass
+   frame_top_tdm12_small            frame_small  66 s      pass
+   frame_top_tdm3_small             frame_small  46 s      pass
+   ===============================  ===========  ========  ======
+
+The earlier list had also passed on the netlists of commit e5643e3, which
+did not hold the TDM and DDMA units, and frame_top_m64 passed on that large
+netlist in a run made before the list was settled.
+
+The frame processor's runs check function only, as in section 6.3, on the
+netlist of synthesis. No DDMA job and no job of the throughput cases runs
+in the list, and DDMA jobs were run at gate level only in the runs of the
+table above.
