@@ -948,13 +948,17 @@ verdict line or a run past ``GATE_TIMEOUT`` (3,600 s).
 The testbench ``dv/gate/tb_hrs_top_power_on.sv`` drives the netlist from its
 unknown start through reset and its first register accesses. The register
 program is written by ``dv/gate/gen_reset_program.py`` from the register map
-of the reference model, which gives every expected value. The valid inputs
-are held low and ``awready`` and ``wready`` high, while the inputs that no
-valid qualifies (``tdata``, ``tlast``, ``seq_profile``, the APB address,
-data, strobe and protection outside an access, ``bid`` and ``bresp``) are
-left unknown. The control outputs are ``s_axis_tready``, ``apb_pready``,
-``apb_pslverr``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and
-``irq``. The steps and their checks are listed below.
+of the reference model, which gives every expected value. The clock, the
+output checks, the register access and the program reader are held in
+``dv/gate/hrs_power_on_program.svh``, which both power-on testbenches
+include, and the program's line format in ``dv/gate/reset_program.py``, which
+both program generators import. The valid inputs are held low and ``awready``
+and ``wready`` high, while the inputs that no valid qualifies (``tdata``,
+``tlast``, ``seq_profile``, the APB address, data, strobe and protection
+outside an access, ``bid`` and ``bresp``) are left unknown. The control
+outputs are ``s_axis_tready``, ``apb_pready``, ``apb_pslverr``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq``. The steps
+and their checks are listed below.
 
 .. table:: Power-on steps
 
