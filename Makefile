@@ -349,8 +349,9 @@ GATE_TB_FILES     = $(if $(GATE_FRAME),$(filter-out -f $(FRAME_F) $(FRAME_CHECKE
                     $(filter-out -f $(DESIGN_F) $(CHECKERS_F),$(TOP_TB_FILES)))
 
 # The power-on testbench and its register program
-GATE_POWER_ON_TB  = tb_$(GATE_TOP)_power_on
-GATE_POWER_ON_GEN = dv/gate/gen_$(if $(GATE_FRAME),frame_)reset_program.py
+GATE_POWER_ON_TB    = tb_$(GATE_TOP)_power_on
+GATE_POWER_ON_FILES = +incdir+dv/gate dv/gate/$(GATE_POWER_ON_TB).sv
+GATE_POWER_ON_GEN   = dv/gate/gen_$(if $(GATE_FRAME),frame_)reset_program.py
 
 gate_result = result=$$(cat $(1)/result 2>/dev/null || echo "FAIL no result"); \
     printf '%-6s %s, %s build, %s s\n' "$${result%% *}" $(2) $(GATE_BUILD) $$(($$(date +%s) - start)) \
@@ -398,7 +399,7 @@ gate-reset: gate-netlist
 	  > $(GATE_DIR)/power_on/pre.log 2>&1 && touch $(GATE_DIR)/power_on/pre.done; \
 	tools/run_test.sh $(GATE_DIR)/power_on/sim $(GATE_TIMEOUT) $(GATE_DIR)/power_on/pre.done \
 	  '$(SIM_FAIL_PATTERN)' \
-	  "$(call gate_build_sim,$(GATE_FILES) dv/gate/$(GATE_POWER_ON_TB).sv,$(GATE_POWER_ON_TB))" \
-	  "$(call gate_run_sim,$(GATE_FILES) dv/gate/$(GATE_POWER_ON_TB).sv,$(GATE_POWER_ON_TB),1,+program=$(GATE_DIR)/power_on/program.txt)"; \
+	  "$(call gate_build_sim,$(GATE_FILES) $(GATE_POWER_ON_FILES),$(GATE_POWER_ON_TB))" \
+	  "$(call gate_run_sim,$(GATE_FILES) $(GATE_POWER_ON_FILES),$(GATE_POWER_ON_TB),1,+program=$(GATE_DIR)/power_on/program.txt)"; \
 	$(call gate_result,$(GATE_DIR)/power_on/sim,power_on) \
 	exit $$status
