@@ -23,6 +23,9 @@ module tb_ref_extract;
   logic                           ref_out_implausible;
   logic                           ref_out_done;
   logic             [       15:0] ref_out_jumps;
+  logic                           ref_out_early_valid;
+  logic             [INDEX_W-1:0] ref_out_early_index;
+  logic                           ref_out_early_done;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -42,7 +45,10 @@ module tb_ref_extract;
       .ref_out_residual   (ref_out_residual),
       .ref_out_implausible(ref_out_implausible),
       .ref_out_done       (ref_out_done),
-      .ref_out_jumps      (ref_out_jumps)
+      .ref_out_jumps      (ref_out_jumps),
+      .ref_out_early_valid(ref_out_early_valid),
+      .ref_out_early_index(ref_out_early_index),
+      .ref_out_early_done (ref_out_early_done)
   );
 
   // ==========================================================================
@@ -143,6 +149,37 @@ module tb_ref_extract;
     if (reset_done && rst_n) begin
       if (ref_out_valid) check_sample();
       if (ref_out_done) check_done();
+    end
+  end
+
+  // ==========================================================================
+  // Early outputs
+  // ==========================================================================
+
+  // The early valid, index and done must be the registered outputs of the
+  // next cycle. A reset between the two samples restarts the comparison.
+  bit                 early_held = 1'b0;
+  logic               early_valid_q;
+  logic [INDEX_W-1:0] early_index_q;
+  logic               early_done_q;
+
+  always @(negedge clk) begin
+    if (reset_done && rst_n) begin
+      if (early_held && (ref_out_valid !== early_valid_q || ref_out_done !== early_done_q ||
+                         (early_valid_q && ref_out_index !== early_index_q))) begin
+        if (errors < 20) begin
+          $error("early outputs valid %0b index %0d done %0b, next cycle %0b %0d %0b",
+                 early_valid_q, early_index_q, early_done_q, ref_out_valid, ref_out_index,
+                 ref_out_done);
+        end
+        errors++;
+      end
+      early_valid_q = ref_out_early_valid;
+      early_index_q = ref_out_early_index;
+      early_done_q  = ref_out_early_done;
+      early_held    = 1'b1;
+    end else begin
+      early_held = 1'b0;
     end
   end
 
