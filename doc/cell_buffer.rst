@@ -499,8 +499,9 @@ cell_stall_large           plain jobs, no bin gaps, ready high 20 % of clocks, s
 cell_stall_small           the same on the small build
 cell_modes_large           plain, TDM and DDMA jobs in random order: TDM at T = 3
                            and T = 12 at the largest legal N_D, DDMA T = 4, B = 8 at
-                           N_D = 512, T = 12, B = 16 down to W = 1, T = 1, B = 2,
-                           slot tables other than the identity, and DDMA rows of one
+                           N_D = 512, T = 12, B = 16 down to W = 1, T = 1, B = 2
+                           at N_D = 512 (W = 256, the most cells of a row) and
+                           below, slot tables other than the identity, and DDMA rows of one
                            target, two targets sharing cells, two targets apart,
                            targets with one code silent so that two runs tie,
                            equal power in every band, zero and random words;

@@ -42,8 +42,8 @@ $(eval $(call cell_test,cell_stall_large,large,$(CELL_LARGE) --max-gap 0 --extra
 $(eval $(call cell_test,cell_stall_small,small,$(CELL_SMALL) --max-gap 0 --extra-jobs 0,74,20,+min_stop=1000))
 
 # TDM and DDMA jobs among plain ones: T = 3 and 12 at the largest N_D,
-# DDMA T = 4, B = 8 at N_D = 512, T = 12, B = 16 down to W = 1, tables not
-# the identity, target, equal-power and zero rows
+# DDMA T = 4, B = 8 and T = 1, B = 2 (W = 256) at N_D = 512, T = 12, B = 16
+# down to W = 1, tables not the identity, target, equal-power and zero rows
 $(eval $(call cell_test,cell_modes_large,large,$(CELL_LARGE) --modes all,75,70))
 $(eval $(call cell_test,cell_modes_small,small,$(CELL_SMALL) --modes all,76,70))
 

@@ -241,8 +241,10 @@ def plain_sizes(args, rng):
 
 
 def mode_jobs(args, rng):
-    """TDM at T = 3 and 12 at the largest legal N_D, DDMA at T = 4, B = 8 and
-    T = 12, B = 16, W = 1, and mixes, in random order with plain jobs."""
+    """TDM at T = 3 and 12 at the largest legal N_D, DDMA at T = 4, B = 8,
+    at T = 1, B = 2 and N_D = 512, whose 256 cells are the most a row can
+    have, and at T = 12, B = 16, W = 1, and mixes, in random order with
+    plain jobs."""
     limit = words_limit(args)
 
     def largest(words_per_bin):
@@ -256,6 +258,7 @@ def mode_jobs(args, rng):
         {"mode": MODE_TDM, "slots": 12, "log2nd": largest(12 * args.channels)},
         {"mode": MODE_TDM, "slots": rng.randint(1, 12), "log2nd": 4},
         {"mode": MODE_DDMA, "slots": 4, "log2b": 3, "log2nd": 9},
+        {"mode": MODE_DDMA, "slots": 1, "log2b": 1, "log2nd": 9},
         {"mode": MODE_DDMA, "slots": 12, "log2b": 4, "log2nd": rng.randint(5, 7)},
         {"mode": MODE_DDMA, "slots": 12, "log2b": 4, "log2nd": 4},
         {"mode": MODE_DDMA, "slots": 1, "log2b": 1, "log2nd": rng.randint(4, 6)},
