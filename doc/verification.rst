@@ -391,9 +391,9 @@ turn among those that change the line.
    swap two mux inputs          ``s ? a : b`` becomes ``s ? b : a``
    ===========================  =============================================
 
-Rows are appended to ``dv/mutants.tsv`` and never rewritten. The table holds
-the columns id, unit, file, line, old text, new text and the test that should
-catch the fault.
+The script appends rows to ``dv/mutants.tsv`` and never rewrites them. The
+table holds the columns id, unit, file, line, old text, new text and the test
+that should catch the fault.
 
 ``make mutants UNITS="fft deskew"`` runs the rows of the named units through
 ``scripts/run_mutants.py``. Every row is applied to its own copy of the tree in
@@ -417,7 +417,7 @@ mutant) stays in the table with its verdict.
 
 The rows of the units named in ``MUTANT_UNITS`` of the Makefile run in CI
 (``make mutants``), ``top`` and the frame processor's units included. The
-table holds 86 rows, 56 over the range processor and 30 over the frame
+table holds 135 rows, 66 over the range processor and 69 over the frame
 processor. The first draw gave 30 rows across eleven units. Five of them left
 the table because their lines are gone (M0001 with the FFT tag delay, M0009 to
 M0012 with the two-bank chirp buffer, M0026 with the old DC offset of the
@@ -461,14 +461,91 @@ checker's rule that a block's sideband holds went silent. The FFT testbench
 now compares those bits, and their output twins, with the sideband ports at
 every clock, and it kills M0095 with that check.
 
-``make mutants`` over every unit of ``MUTANT_UNITS`` gave 84 rows killed and
-two survivors, M0034 and M0055, which are waived in
-``dv/mutants_waived.tsv`` with their reasons. M0055 is waived as proved
-equivalent by an equivalence proof of the unit against its mutated copy, and
-M0034 as equivalent by reasoning, with no proof run for it. No frame row is
-waived. The run took 1 min 49 s with two jobs
-on the simulator named sim, of which the 30 frame rows took 48 s of run time
-(1 s to 4 s each).
+Rows M0097 and M0098 were drawn with ``--since`` from the lines new in the
+register file and the reference delay line.
+
+The cell buffer was later split into its power path, band choice and read
+side (``hrs_cell_power``, ``hrs_cell_band`` and ``hrs_cell_read``, with their
+functions in ``hrs_cell_pkg``), and the TDM rotation was added before it.
+Every row was then checked against the tree again. Rows whose text moved
+within their file took the new line. M0085 and M0088 keep their fault on the
+current text of their statement, and M0087 and M0091 moved with their
+statements to ``hrs_cell_read.sv`` and to the unit ``cell_read``. M0090 and
+M0092 left the table, because the power path now carries its stage fields as
+one record and neither line exists, and M0099 and M0100 were drawn from
+``hrs_cell_power.sv`` in their place. Rows M0101 to M0149 were drawn with
+``--since`` on the last revision before these changes, over the units whose
+RTL changed, as the table below gives. M0147 and M0149 then left the table because they do not build: each
+moves a reject cause of the frame package onto the number of the next one.
+The frame top was not drawn, since its new lines are port connections and a
+constant that no operator takes.
+
+.. table:: Rows drawn on the TDM and DDMA changes
+
+   ===============  =============  =======================================================
+   Unit             Rows           Test
+   ===============  =============  =======================================================
+   ``tdm_rotate``   M0101 - M0106  rotate_large
+   ``corner_turn``  M0107 - M0110  turn_large_modes
+   ``frame_job``    M0111 - M0114  frame_job
+   ``frame_regs``   M0115 - M0118  frame_regs
+   ``cell_buffer``  M0119 - M0122  cell_modes_large
+   ``cell_power``   M0123 - M0126  cell_modes_large
+   ``cell_band``    M0127 - M0130  cell_modes_large
+   ``cell_read``    M0131 - M0134  cell_modes_large
+   ``cell_pkg``     M0135 - M0138  cell_modes_large, one control line and three datapath
+   ``est``          M0139, M0140   est_orders, est_no_basis
+   ``estimator``    M0141, M0142   est_no_basis, est_orders
+   ``ref_extract``  M0143, M0144   refmit_ref_random
+   ``regs``         M0145, M0146   ctrl_regs
+   ``frame_pkg``    M0148          frame_job
+   ===============  =============  =======================================================
+
+Six rows survived their first run and are now killed. M0086 (window bank
+stuck at 0) passed turn_large, whose one job on bank 1 now reads only the
+three entries that both banks share, and it names turn_large_modes instead.
+M0140 and M0141 fault the flag and bank that the estimator prepares a cycle
+ahead for the next chirp's first sample. est_orders sends one chirp at a
+time, so both name est_no_basis, which sends chirps in groups. M0143 and
+M0144 fault the reference extractor's early outputs, which its testbench did
+not read. It now checks them against the next cycle's outputs. M0133 faults
+the read side's guard against the wrap of its group counter, which no job
+reached until the mixed-mode cell tests took a DDMA job of T = 1, B = 2 at
+N_D = 512 (256 cells).
+
+Five survivors are equivalent mutants for the reasons in the table below.
+They are not waived, because the waiver file holds two rows at most, so
+``make mutants`` fails on them. No equivalence proof was run for them.
+
+.. table:: Equivalent survivors
+
+   =====  ===========  ==============================================================
+   Row    Unit         Reason
+   =====  ===========  ==============================================================
+   M0113  frame_job    The reciprocal of T = 9 (M0113) or T = 6 (M0114) is one higher.
+   M0114               M x RECIP[T] >> 14 still gives exactly M / T for every multiple
+                       of T below 2,048, and any other M fails the exact check with
+                       either quotient. An enumeration of every M up to 2,047, T from
+                       1 to 12 and N_D from 16 to 512 at the RTL's widths gave the same
+                       decision and slot count for both.
+   M0127  cell_band    Stage m's data registers load when the c2 bin is valid or is a
+                       cell's last, in place of both. Only f1 reads them, under
+                       valid_m, which follows a cycle with a valid last bin, when both
+                       designs load the same values.
+   M0138  cell_pkg     ``sum_less`` drops bit 71 of its first operand. Every compared
+                       sum covers at most 15 bands of a bin power below 16 x 2^63, so
+                       it stays below 2^71 and bit 71 is zero.
+   M0142  estimator    ``bank_queue_q[2:0]`` takes the place of ``[1:0]`` in a two-bit
+                       assignment, which keeps the same two low bits.
+   =====  ===========  ==============================================================
+
+``make mutants`` over every unit of ``MUTANT_UNITS`` gave 128 of the 135 rows
+killed and seven survivors: M0034 and M0055, which are waived in
+``dv/mutants_waived.tsv`` with their reasons, and the five equivalent rows
+above. M0055 is waived as proved equivalent by an equivalence proof of the
+unit against its mutated copy, and M0034 as equivalent by reasoning, with no
+proof run for it. The run took 10 min 18 s with two jobs on the simulator
+named sim, on a machine shared with other runs.
 
 4 Coverage
 ==========
