@@ -255,7 +255,9 @@ lie within 2^-14 turns of the true residual.
 The testbench ``dv/unit/refmit/tb_ref_extract.sv`` drives the unit from a
 cycle-by-cycle stimulus file and compares every residual, flag and count bit
 for bit with the model ``dv/unit/refmit/refmit_ref.py``, which was written
-from this document. The tests are listed below. Both simulators run each one
+from this document. At every clock it also checks that the early valid,
+index and done equal the registered outputs of the next cycle. The tests are
+listed below. Both simulators run each one
 with the checker ``hrs_ref_extract_checker`` bound.
 
 =========================  ====================================================
