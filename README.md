@@ -11,10 +11,10 @@ blocks on one 320 MHz clock for ASAP7.
   follow-ups listed in its features and results.
 - The frame processor, `hrs_frame_top`, reads each frame's range cube back
   over its own 256-bit AXI4 read port, turns it on chip, runs the Doppler
-  FFT and writes the range-Doppler cube and a power map over its own AXI4
-  write port. This tree holds its first feature, plain jobs (one
-  transmitter slot). TDM and DDMA demodulation, its layout and its release
-  sign-off are not built yet (known issues).
+  FFT with plain, TDM or DDMA MIMO demodulation, and writes the
+  range-Doppler cube and a power map over its own AXI4 write port. CFAR
+  detection, the angle FFT and compressed cube storage are not built yet
+  (known issues).
 
 ## Block diagrams
 
@@ -37,10 +37,12 @@ The frame processor:
  APB4 ──> registers (job queue, completion queue, error log, window banks, irq)
  hrs_top frame_done, active ──> job sequencer (checks, start rule, chirp tables)
  job sequencer ──> cube fetch (AXI4 AR/R: chirp headers, then tiles)
-   ──> corner turn (two tile halves: align, bin peak, block-order read,
-       zero fill, normalize, Doppler window)
+   ──> corner turn (two tile halves: align, bin peak, block-order read
+       by TDM slot, zero fill, normalize, Doppler window)
    ──> Doppler FFT (16 to 512 points, fixed scaling)
-   ──> cell buffer (two row halves: row peak, power sums, row header)
+   ──> TDM rotation (exp(-j 2 pi d t / (N_D T)) of slot t, TDM jobs only)
+   ──> cell buffer (two row halves: row peak, power sums, DDMA band
+       choice, row header)
    ──> cube writer (AXI4 AW/W/B: row headers, cells, power rows)
 ```
 
@@ -113,6 +115,19 @@ Frame processor:
   size).
 - The range FFT engine in fixed mode as the Doppler FFT, 32-bit cells on a
   row exponent, and a 32-bit power word per cell that cannot overflow.
+- Plain, TDM and DDMA jobs, chosen per job and mixed back to back. A TDM
+  job of T = 1 to 12 transmitter slots reads slot t as chirps n T + t,
+  zero-filled to N_D, and rotates bin d of slot t by
+  exp(-j 2 pi d t / (N_D T)) from a phase recurrence, with no divide. A
+  host slot table (JOB_SLOTS0, JOB_SLOTS1) maps slots to transmitters and
+  so numbers the virtual channels.
+- DDMA jobs of T transmitters in B = 4, 8 or 16 bands (T < B): the bin
+  powers summed over the receive channels pick, for each output cell, the
+  run of B - T empty bands with the least power, with ties going to the
+  smallest start, and the T transmitters' words are read from their bands.
+  Every cell carries its unambiguous Doppler bin and chosen band.
+- A power map of every cell in every mode: the sum of its words' squared
+  magnitudes over all virtual channels.
 - AXI4 reads with one ID, bursts of up to 16 beats that never cross 4 KB,
   up to 64 outstanding and RREADY always high; AXI4 writes with the range
   processor's rules. Error responses are counted, logged and reported in
@@ -380,9 +395,6 @@ has no release sign-off yet.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
   proof run for it. M0055 (reference extractor) is waived as proved
   equivalent by an equivalence proof of the unit against its mutated copy.
-- The frame processor's TDM and DDMA modes are not built. Jobs that ask
-  for them are rejected with cause MODE, and the DDMA band field of the
-  power word is always zero.
 - The frame processor has no release sign-off yet: no unit layout, no
   equivalence check, no gate-level run and no synthesis of its small
   build. Its synthesis meets 3.125 ns by +27 ps (estimate) and +41.4 ps
@@ -391,10 +403,11 @@ has no release sign-off yet.
   RAM wrapper maps the corner turn's tile halves to 384 macros of 256 by 32
   bits and the cell buffer's row halves to 128, its least-area tiling.
 - The frame exponent follows the largest kept bin of each chirp, not only
-  the job's bins, so a job far below a near reflector keeps fewer bits (22
-  bits of alignment leave about 15 for bins 40 dB down). No case places a
-  strong bin outside the job's bins, and no case adds thermal noise to a
-  full-scale tone.
+  the job's bins, so a job far below a near reflector keeps fewer bits.
+  `frame_top_near_reflector` measures 92.62 dB of SQNR for a reflector
+  40 dB above the job's bins and 72.63 dB for one 60 dB above (large
+  build; 92.66 dB and 72.68 dB small), so the 60 dB case meets the 70 dB
+  target by less than 3 dB, and a reflector much above 60 dB would miss it.
 - A range frame with write errors can leave stale bins under a header with
   the right frame number, which the frame processor cannot see. The host
   must check the range completion record before using the rows (Frame
@@ -407,12 +420,12 @@ has no release sign-off yet.
 - The corner turn's proof runs one channel group at N_D = 2, below the
   datasheet's smallest size, with M of 1 or 2 and four bins, and does not
   reach the FFT size gap, which its bound checker asserts in simulation.
-  That AXI4 outputs come from flip-flops was read in the RTL and is checked
-  by no run. The frame model's self-tests (`dv/model/test_frame_model.py`)
+  The frame model's self-tests (`dv/model/test_frame_model.py`)
   and the range model's are not run by CI.
 - The frame port checker expects `apb_pready`, `m_axi_rready` and
   `m_axi_bready` from the third edge after reset is released, one edge
   later than the datasheet's reading.
 - The frame testbenches repeat the port lists and some helper tasks of the
-  range testbench and of each other, as the duplicates tool lists. They
-  were not factored into shared modules.
+  range testbench and of each other, as the duplicates tool lists. The two
+  power-on testbenches share their program reader and checks in one
+  include file; the port lists and shells were not factored.
