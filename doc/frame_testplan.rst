@@ -80,6 +80,9 @@ frame_top_tdm3, _tdm12          TDM at T = 3 and T = 12 on the largest legal N_D
 frame_top_ddma8, _ddma16        DDMA at T = 4, B = 8 (W = 8) and T = 12, B = 16 (W = 4, 1),
                                 targets over the whole Doppler range, two targets in one
                                 range bin, noise-only and zero rows (band ties)
+frame_top_ddma_tie              the band tie rule on zero rows, on rows of equal nonzero
+                                power in every band and on a job whose chirps are all
+                                missing, at E = 4, 4, 1 and 2
 frame_top_tdm_sqnr, _ddma_sqnr  SQNR against the float64 model in TDM and DDMA mode
 frame_top_mode_reject           every TDM and DDMA rejection cause with no memory access,
                                 then slot entries past T - 1 and a plain job's ignored T,
@@ -116,6 +119,15 @@ SQNR against the float64 model, DDMA        frame_top_ddma_sqnr            70 dB
 SQNR, reflector 40 dB and 60 dB above       frame_top_near_reflector       70 dB
 SQNR, full-scale tone over thermal noise    frame_top_thermal              70 dB
 SQNR of the rows holding only noise         frame_top_thermal              reported
+words of the target cells against the       frame_top_tdm3, _tdm12,        70 dB
+float64 model, TDM slots and DDMA codes     _tdm_sqnr, _ddma8, _ddma16,
+                                            _ddma_sqnr, _ddma_tie
+phase step across the virtual array         frame_top_tdm3, _tdm12,        3.2e-4 rad
+against the target's angle                  _tdm_sqnr, _ddma16,
+                                            _ddma_sqnr, _ddma_tie
+DDMA cells at the model's BAND              frame_top_ddma8, _ddma16,      every cell
+                                            _ddma_sqnr, _ddma_tie
+cells of tie rows at BAND = E               frame_top_ddma_tie             every cell
 ==========================================  =============================  ==============
 
 4 Cover Points

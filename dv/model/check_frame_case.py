@@ -412,6 +412,44 @@ class Checker:
         for text in late:
             self.fail("figure", f"{name}: {text}")
 
+    def check_band_model(self, name, res, power):
+        """BAND of every cell of the job against the model's choice."""
+        if res.job.mode != F.MODE_DDMA:
+            self.fail("figure", f"{name}: job {res.job.id:04x} is not a DDMA job")
+            return
+        band = power & 0xF
+        wrong = np.argwhere(band != res.bands)
+        total = band.size
+        self.figure(name, f"{total - len(wrong)}/{total} cells", f"= {total}/{total}",
+                    not len(wrong), "")
+        for row, cell in wrong[:MAX_REPORT]:
+            self.fail("figure", f"{name}: row {row} cell {cell} band {band[row, cell]}, the "
+                      f"model chose {res.bands[row, cell]}")
+
+    def check_band_tie(self, name, res, power, rows):
+        """Rows whose bands all hold equal power take BAND = E = B - T in every cell
+        (datasheet section 3.6), judged from the power words alone."""
+        job = res.job
+        if job.mode != F.MODE_DDMA:
+            self.fail("figure", f"{name}: job {job.id:04x} is not a DDMA job")
+            return
+        bands = 1 << job.log2b
+        empty = bands - job.slots
+        width = res.shape.cells
+        for row in rows:
+            spread = res.bin_power[row].reshape(bands, width)
+            if any(len(set(int(p) for p in spread[:, d])) != 1 for d in range(width)):
+                self.fail("figure", f"{name}: row {row} of job {job.id:04x} has bands of "
+                          "unequal power in the model, so it shows no tie")
+        band = power[rows] & 0xF
+        wrong = np.argwhere(band != empty)
+        total = band.size
+        self.figure(name, f"{total - len(wrong)}/{total} cells",
+                    f"= {total}/{total} at BAND {empty}", not len(wrong), "")
+        for index, cell in wrong[:MAX_REPORT]:
+            self.fail("figure", f"{name}: row {rows[index]} cell {cell} band "
+                      f"{band[index, cell]}, a tie takes {empty}")
+
     def check_figures(self):
         for spec in self.meta["figures"]:
             kind, name = spec["kind"], spec["name"]
@@ -480,6 +518,10 @@ class Checker:
                 self.figure(name, f"{worst:.2e}",
                             "reported" if target is None else f"<= {target:.2e}",
                             target is None or worst <= target, " rad")
+            elif kind == "band_model":
+                self.check_band_model(name, res, power)
+            elif kind == "band_tie":
+                self.check_band_tie(name, res, power, spec["rows"])
             elif kind == "band_match":
                 band = power & 0xF
                 misses = [f"row {row} cell {cell} band {band[row, cell]} for {want}"

@@ -1011,12 +1011,14 @@ def coded_row_bytes(build, mode, slots, log2b, log2nd):
 
 
 def scene_cube(rng, *, mode, slots, log2b, slot_tx, chirps, channels, count, targets,
-               noise=2.0 ** 4, zero_bins=(), exp_range=(-6, 2), spurs=()):
+               noise=2.0 ** 4, zero_bins=(), exp_range=(-6, 2), spurs=(), impulses=()):
     """Targets on their range bins, on per-chirp exponents.
 
     A target is (bin, doppler, degrees, amplitude): doppler in bins of the job's own
     Doppler FFT (the slot FFT in TDM mode, code 0's bin in DDMA mode), may be fractional.
     A spur is (bin, channel, doppler, amplitude), a tone of one channel with no code.
+    An impulse is (bin, amplitudes): the bin holds chirp 0 alone, one complex amplitude a
+    channel, so that every Doppler bin of every channel carries the same power.
     """
     fft_size = {F.MODE_TDM: chirps // slots, F.MODE_DDMA: chirps}[mode]
     k = np.arange(chirps)[:, None]
@@ -1043,6 +1045,9 @@ def scene_cube(rng, *, mode, slots, log2b, slot_tx, chirps, channels, count, tar
                                                         * np.arange(chirps))
     signal += noise * (rng.standard_normal(signal.shape) + 1j * rng.standard_normal(signal.shape))
     signal[:, :, list(zero_bins)] = 0
+    for where, amplitudes in impulses:
+        signal[:, :, where] = 0
+        signal[0, :, where] = amplitudes
     e_out = rng.integers(exp_range[0], exp_range[1] + 1, chirps)
     scale = 2.0 ** -e_out[:, None, None]
     limit = 2.0 ** 31 - 1
@@ -1053,7 +1058,7 @@ def scene_cube(rng, *, mode, slots, log2b, slot_tx, chirps, channels, count, tar
 
 def coded_job(case, rng, *, mode, slots, log2b=0, slot_tx=None, log2nd, rows, targets,
               offset=4, bin_first=2, extra_bins=3, zero_rows=(), headers=None, noise=2.0 ** 4,
-              spurs=(), **job):
+              spurs=(), impulses=(), **job):
     """Scene, window and staging of one TDM or DDMA job, pushed."""
     nd = 1 << log2nd
     chirps = nd * slots if mode == F.MODE_TDM else nd
@@ -1065,7 +1070,8 @@ def coded_job(case, rng, *, mode, slots, log2b=0, slot_tx=None, log2nd, rows, ta
     data = scene_cube(rng, mode=mode, slots=slots, log2b=log2b, slot_tx=table, chirps=chirps,
                       channels=case.channels, count=count, targets=bins, noise=noise,
                       zero_bins=[offset + row for row in zero_rows],
-                      spurs=[(offset + row, *rest) for row, *rest in spurs])
+                      spurs=[(offset + row, *rest) for row, *rest in spurs],
+                      impulses=[(offset + row, amplitudes) for row, amplitudes in impulses])
     row_stride, power_stride = coded_row_bytes(case.build, mode, slots, log2b, log2nd)
     fields = dict(mode=mode, slots=slots, log2b=log2b, row_stride=row_stride,
                   power_stride=power_stride, win=hann_window(chirps // slots if mode == F.MODE_TDM
@@ -1110,6 +1116,7 @@ def ddma_figures(case, job, targets, nd, log2b, prefix, whole=True, step_target=
         cells = [int(round(d)) % nd % width for d in rows[row]]
         if cells.count(near % width) == 1:
             truth.append((row, near % width, near // width))
+    case.figure(kind="band_model", job=job, name=f"{prefix}_band_model")
     case.figure(kind="band_match", job=job, cells=truth, name=f"{prefix}_band_true")
     case.figure(kind="cell_sqnr", job=job, cells=[(row, cell) for row, cell, _ in truth],
                 target=SQNR_TARGET, name=f"{prefix}_code_words_sqnr_db")
@@ -1212,6 +1219,65 @@ def frame_ddma16(name, seed, build):
     case.sync(limit + 4 * case.job_time(80))
     ddma_figures(case, 0, DDMA16_TARGETS, 64, 4, "ddma_w4")
     ddma_figures(case, 1, DDMA_W1_TARGETS, 16, 4, "ddma_w1")
+    case.finish()
+    return case
+
+
+# Jobs of the tie case: (T, LOG2B, LOG2ND, targets, zero rows, impulse rows, rows). The
+# job of W = 1 takes a rectangular window, because the Hann window spreads every code
+# into the bins of its neighbours.
+TIE_JOBS = [
+    (4, 3, 6, [(0, 19, 30.0, 2.0 ** 19), (5, 44, -20.0, 2.0 ** 18)], (1, 3),
+     [(2, 2.0 ** 17 * (1 + 0.5j)), (4, [2.0 ** 16] + [0] * 15), (6, "ramp")], 8),
+    (12, 4, 4, [(0, 3, 10.0, 2.0 ** 18)], (1, 3), [(2, 2.0 ** 18 * (0.3 - 1j))], 4),
+    (3, 2, 6, [(1, 41, 45.0, 2.0 ** 19)], (2,), [(0, "ramp"), (3, -2.0 ** 17 * 1j)], 4),
+]
+
+
+def impulse_amplitudes(spec, channels):
+    """Amplitudes of an impulse row on the build's channels."""
+    if isinstance(spec, str):
+        return 2.0 ** 15 * (np.arange(channels) + 1) * np.exp(0.7j * np.arange(channels))
+    if np.ndim(spec):
+        return np.asarray(spec[:channels], dtype=np.complex128)
+    return np.full(channels, spec, dtype=np.complex128)
+
+
+def frame_ddma_tie(name, seed, build):
+    """Rows whose bands all hold equal power: zero rows, rows that hold chirp 0 alone
+    (a flat spectrum in every channel) and a job whose chirps are all missing.
+
+    The checker keeps one float window a bank, so the jobs of a bank share N_D.
+    """
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case, percent=15, latency=(2, 80))
+    places = [(CUBE_A, ROWS_A, POWER_A), (CUBE_B, ROWS_B, POWER_B),
+              (CUBE_C, ROWS_A + 0x04000000, POWER_A + 0x04000000),
+              (CUBE_C + 0x02000000, ROWS_B + 0x04000000, POWER_B + 0x04000000)]
+    for index, (slots, log2b, log2nd, targets, zero_rows, impulses, rows) in enumerate(TIE_JOBS):
+        cube, row_base, power_base = places[index]
+        table = tuple(int(x) for x in rng.permutation(slots))
+        coded_job(case, rng, mode=F.MODE_DDMA, slots=slots, log2b=log2b, slot_tx=table,
+                  log2nd=log2nd, rows=rows, targets=targets, zero_rows=zero_rows,
+                  impulses=[(row, impulse_amplitudes(spec, case.channels))
+                            for row, spec in impulses],
+                  win_bank=index & 1, win=rect_window(16) if log2nd - log2b == 0 else None,
+                  cube=cube, row_base=row_base, power_base=power_base, job_id=0x830 + index)
+        case.sync(4 * case.job_time(80))
+        ties = sorted(list(zero_rows) + [row for row, _ in impulses])
+        case.figure(kind="band_tie", job=index, rows=ties, name=f"job{index}_band_tie")
+        ddma_figures(case, index, targets, 1 << log2nd, log2b, f"job{index}", whole=False)
+
+    # every chirp missing: zero rows with exponent 0
+    cube, row_base, power_base = places[3]
+    coded_job(case, rng, mode=F.MODE_DDMA, slots=2, log2b=2, slot_tx=(1, 0), log2nd=4, rows=3,
+              targets=[], headers=missing_headers(range(16)), win_bank=1, win=rect_window(16),
+              cube=cube, row_base=row_base, power_base=power_base, job_id=0x83F)
+    case.sync(4 * case.job_time(80))
+    case.figure(kind="band_tie", job=3, rows=[0, 1, 2], name="job3_band_tie")
+    case.figure(kind="band_model", job=3, name="job3_band_model")
     case.finish()
     return case
 
@@ -1460,6 +1526,7 @@ CASES = {
                                  rows=6),
     "frame_top_ddma8": frame_ddma8,
     "frame_top_ddma16": frame_ddma16,
+    "frame_top_ddma_tie": frame_ddma_tie,
     "frame_top_tdm_sqnr": frame_tdm_sqnr,
     "frame_top_ddma_sqnr": frame_ddma_sqnr,
     "frame_top_mode_reject": frame_mode_reject,
