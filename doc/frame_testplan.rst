@@ -33,8 +33,8 @@ are listed in the units' design documents.
 
 The top-level cases are listed below. Each runs on the large build, and on
 the small build under the same name with ``_small`` added, from seed 1 in
-both simulators, except the five throughput cases, which run on the large
-build only.
+both simulators, except the three plain throughput cases, which run on the
+large build only.
 
 ==============================  =========================================================
 case                            what it judges
@@ -90,8 +90,8 @@ frame_top_mode_reject           every TDM and DDMA rejection cause with no memor
 frame_top_mode_change           plain, TDM, DDMA and plain jobs queued at once on other
                                 N_D, T, B, slot tables and banks, each starting while the
                                 one ahead drains, so that no row mixes two jobs' settings
-frame_top_tdm_throughput        the TDM budget job within 879,821 cycles (large)
-frame_top_ddma_throughput       the DDMA budget job within 439,910 cycles (large)
+frame_top_tdm_throughput        the TDM budget job within 879,821 cycles
+frame_top_ddma_throughput       the DDMA budget job within 439,910 cycles
 system_basic_small, _large      ``hrs_top`` and ``hrs_frame_top`` on one memory, WAIT jobs
                                 started by the completion strobe, against the chained
                                 model

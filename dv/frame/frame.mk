@@ -90,6 +90,6 @@ $(call frame_case_large,frame_top_short_bursts,2400)
 # Jobs of every mode back to back
 $(call frame_case,frame_top_mode_change,$(FRAME_TIMEOUT))
 
-# TDM and DDMA throughput, large build only
-$(call frame_case_large,frame_top_tdm_throughput,3600)
-$(call frame_case_large,frame_top_ddma_throughput,2400)
+# TDM and DDMA throughput, the small build on its own channels
+$(call frame_case,frame_top_tdm_throughput,3600)
+$(call frame_case,frame_top_ddma_throughput,2400)

@@ -1451,7 +1451,8 @@ TDM_BUDGET = 879821
 
 
 def coded_throughput(mode, budget):
-    """The budget job of a mode on the large build, under stalls and long read latency."""
+    """The budget job of a mode, under stalls and long read latency. The small build runs
+    it on its own four channels against the same frame budget."""
     def make(name, seed, build):
         rng = np.random.default_rng(seed)
         case = FrameCase(name, seed, build)
