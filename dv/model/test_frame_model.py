@@ -572,7 +572,8 @@ def test_loopback_passes_and_a_changed_byte_fails():
     with tempfile.TemporaryDirectory() as tmp:
         for name in ("frame_top_m16", "frame_top_missing", "frame_top_illegal",
                      "frame_top_wait", "frame_top_write_error", "frame_top_reset_read",
-                     "frame_top_tdm12", "frame_top_ddma16", "frame_top_mode_reject"):
+                     "frame_top_tdm12", "frame_top_ddma16", "frame_top_ddma_tie",
+                     "frame_top_mode_reject"):
             case_dir, run_dir = run_case(name, "small", tmp)
             code, out = check(case_dir, run_dir)
             assert code == 0, out
@@ -583,6 +584,22 @@ def test_loopback_passes_and_a_changed_byte_fails():
         open(path, "w").write("\n".join(lines) + "\n")
         code, out = check(case_dir, run_dir)
         assert code != 0 and "FAIL memory" in out, out
+
+
+def test_band_figures_catch_a_changed_band():
+    with tempfile.TemporaryDirectory() as tmp:
+        case_dir, run_dir = run_case("frame_top_ddma_tie", "small", tmp)
+        path = os.path.join(run_dir, "mem_final.hex")
+        lines = open(path).read().splitlines()
+        for index, line in enumerate(lines):
+            addr, data = line.split()
+            # power row 1 of the first job, a zero row, cell 0
+            if int(addr, 16) == 0x60000020:
+                lines[index] = f"{addr} {data[:-1]}{'5' if data[-1] != '5' else '6'}"
+        open(path, "w").write("\n".join(lines) + "\n")
+        code, out = check(case_dir, run_dir)
+        assert code != 0 and "FAIL figure: job0_band_tie" in out, out
+        assert "FAIL figure: job0_band_model" in out, out
 
 
 def main():
