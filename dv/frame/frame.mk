@@ -77,6 +77,7 @@ $(call frame_case,frame_top_tdm3,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_tdm12,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_ddma8,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_ddma16,$(FRAME_TIMEOUT))
+$(call frame_case,frame_top_ddma_tie,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_tdm_sqnr,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_ddma_sqnr,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_mode_reject,$(FRAME_TIMEOUT))
@@ -89,6 +90,6 @@ $(call frame_case_large,frame_top_short_bursts,2400)
 # Jobs of every mode back to back
 $(call frame_case,frame_top_mode_change,$(FRAME_TIMEOUT))
 
-# TDM and DDMA throughput, large build only
-$(call frame_case_large,frame_top_tdm_throughput,3600)
-$(call frame_case_large,frame_top_ddma_throughput,2400)
+# TDM and DDMA throughput, the small build on its own channels
+$(call frame_case,frame_top_tdm_throughput,3600)
+$(call frame_case,frame_top_ddma_throughput,2400)
