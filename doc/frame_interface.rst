@@ -450,7 +450,11 @@ output cell d that they reach. Their codes then fill up to 2T bands, the
 choice above still takes the run of least power, and the cell carries the
 words of the bands after that run, which belong to one target, to the
 other or to both. Targets whose bins differ by other than a multiple of W
-fall into different cells and are separated.
+have their peaks in different cells. A window widens each peak over the
+neighbouring bins, so a target one cell away still puts power into the
+bands of the other's cell, and where that leaves fewer than E empty bands
+the cell can take the other target's band (a Hann window over N_D = 64,
+B = 8, T = 4, targets in cells 4 and 5).
 
 3.7 Power
 ---------
