@@ -1,0 +1,30 @@
+# ----------------------------------------------------------------------------
+# hrs_cell_buffer.sby : cell buffer half ownership and reachability tasks
+# ----------------------------------------------------------------------------
+
+[tasks]
+prove
+reach
+
+[options]
+prove: mode prove
+reach: mode cover
+reach: depth 60
+timeout 3600
+
+[engines]
+prove: abc pdr
+reach: smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -f rtl/hrs_frame.f --blackboxed-module hrs_ram_sp --blackboxed-module hrs_ram_1r1w --top hrs_cell_buffer_formal hrs_cell_buffer_formal.sv
+# The cell, power row and accumulator RAMs are cut, so their read data is free
+cutpoint -blackbox
+prep -top hrs_cell_buffer_formal
+flatten
+opt_clean
+memory_map
+
+[files]
+rtl ../../rtl
+hrs_cell_buffer_formal.sv
