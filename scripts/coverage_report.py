@@ -76,6 +76,13 @@ COVER_POINTS = [
         "c_reset_reads_open", "c_reset_writes_open"], "hit", FRAME_SCOPE),
     ("a frame APB access in the first cycle", ["c_access_after_reset"], "hit", FRAME_SCOPE),
     ("the Doppler path held", ["both_busy_c", "held_beat_c"], "hit", FRAME_SCOPE),
+    ("a TDM row of one slot", ["tdm_one_slot_c"], "hit", FRAME_SCOPE),
+    ("a TDM row of twelve slots", ["tdm_twelve_slots_c"], "hit", FRAME_SCOPE),
+    ("a TDM slot padded", ["tdm_padded_c"], "hit", FRAME_SCOPE),
+    ("a DDMA run equal to", ["ddma_tie_c"], "hit", FRAME_SCOPE),
+    ("a DDMA row of one cell", ["ddma_one_cell_c"], "hit", FRAME_SCOPE),
+    ("a DDMA run wrapping", ["band_wrap_c"], "hit", FRAME_SCOPE),
+    ("a row of another mode", ["mode_change_c"], "hit", FRAME_SCOPE),
 ]
 
 

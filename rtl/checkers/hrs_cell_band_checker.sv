@@ -26,7 +26,20 @@ module hrs_cell_band_checker
     input logic [     BAND_W-1:0] band_f3,
     input logic                   band_cell_beat_valid,
     input logic                   band_cell_beat_row_end,
-    input logic                   band_cell_beat_half
+    input logic                   band_cell_beat_half,
+    input logic                   valid_c2,
+    input logic                   run_c2_run,
+    input logic                   run_c2_first,
+    input logic                   code_c2_code,
+    input logic                   code_c2_first,
+    input logic [W_POWER_SUM-1:0] run_c2,
+    input logic [W_POWER_SUM-1:0] run_best_q,
+    input logic [W_POWER_SUM-1:0] code_c2,
+    input logic [W_POWER_SUM-1:0] code_best_q,
+    input logic                   valid_f2,
+    input logic [W_POWER_SUM-1:0] power_f2,
+    input logic [W_POWER_SUM-1:0] code_f2,
+    input logic                   run_wins
 );
 
   // ==========================================================================
@@ -85,12 +98,25 @@ module hrs_cell_band_checker
       int'(cells_q) == int'(cell_last_q) + 1 && band_cell_beat_half == half_q)
   else $error("%m: row done after %0d of %0d cells", cells_q, int'(cell_last_q) + 1);
 
-  ddma_row_c :
+  // A row of one cell a band, W = 1
+  ddma_one_cell_c :
   cover property (@(posedge clk) disable iff (!rst_n)
       band_cell_beat_valid && band_cell_beat_row_end && cell_last_q == '0);
 
   waiting_row_c :
   cover property (@(posedge clk) disable iff (!rst_n) busy_q && pending_q != '0);
+
+  // A later run, wrapped run or the wrapped choice equal to the least kept,
+  // which the smallest start must win
+  ddma_tie_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (valid_c2 && run_c2_run && !run_c2_first && run_c2 == run_best_q) ||
+      (valid_c2 && code_c2_code && !code_c2_first && code_c2 == code_best_q) ||
+      (valid_f2 && runs_q != LOG2B_MAX'(1) && power_f2 == code_f2));
+
+  // The least run wraps past band B - 1
+  band_wrap_c :
+  cover property (@(posedge clk) disable iff (!rst_n) valid_f2 && !run_wins);
 
 endmodule
 
@@ -115,5 +141,18 @@ bind hrs_cell_band hrs_cell_band_checker band_checker (
     .band_f3               (band_f3),
     .band_cell_beat_valid  (band_cell_beat_valid),
     .band_cell_beat_row_end(band_cell_beat.row_end),
-    .band_cell_beat_half   (band_cell_beat.half)
+    .band_cell_beat_half   (band_cell_beat.half),
+    .valid_c2              (valid_c2),
+    .run_c2_run            (tag_c2.run),
+    .run_c2_first          (tag_c2.run_first),
+    .code_c2_code          (tag_c2.code),
+    .code_c2_first         (tag_c2.code_first),
+    .run_c2                (run_c2),
+    .run_best_q            (run_best_q),
+    .code_c2               (code_c2),
+    .code_best_q           (code_best_q),
+    .valid_f2              (valid_f2),
+    .power_f2              (power_f2),
+    .code_f2               (code_f2),
+    .run_wins              (run_wins)
 );

@@ -453,6 +453,28 @@ module hrs_cell_buffer_checker
   ddma_row_c :
   cover property (@(posedge clk) disable iff (!rst_n) take_row_end && sb_job.mode == MODE_DDMA);
 
+  tdm_one_slot_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_row_end && sb_job.mode == MODE_TDM && sb_job.slots == SLOT_COUNT_W'(1));
+
+  tdm_twelve_slots_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_row_end && sb_job.mode == MODE_TDM && sb_job.slots == SLOT_COUNT_W'(MAX_SLOTS));
+
+  // Mode of the row each half holds
+  logic [1:0][1:0] half_mode_q;
+
+  always_ff @(posedge clk) begin
+    if (take_row_first) begin
+      half_mode_q[wr_half_q] <= sb_job.mode;
+    end
+  end
+
+  // A row of another mode starts while the other half still holds its row
+  mode_change_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_row_first && busy_q[!wr_half_q] && half_mode_q[!wr_half_q] != 2'(sb_job.mode));
+
 endmodule
 
 bind hrs_cell_buffer hrs_cell_buffer_checker #(

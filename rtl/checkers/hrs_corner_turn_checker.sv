@@ -384,6 +384,11 @@ module hrs_corner_turn_checker
       cell_dop_en && valid_r2 && read_r2 |-> read_sample_q < read_limit)
   else $error("%m: sample %0d read, past M_s", $sampled(read_sample_q));
 
+  // A TDM slot padded with zeros past its M_s chirps
+  tdm_padded_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cell_dop_en && valid_r2 && read_run.mode == MODE_TDM && read_sample_q >= read_limit);
+
 endmodule
 
 bind hrs_corner_turn hrs_corner_turn_checker #(
