@@ -74,6 +74,8 @@ frame_top_random                random jobs, errors and stalls on seeds 1 to 3
 frame_top_throughput            the throughput job within 439,910 cycles (large)
 frame_top_throughput_queue      four throughput jobs back to back (large)
 frame_top_short_bursts          M = 512, R = 64 at a read latency of 100 cycles (large)
+frame_top_tdm1                  TDM at T = 1 with M_s = 40 on N_D = 64, so that every
+                                block ends in 24 padded samples
 frame_top_tdm3, _tdm12          TDM at T = 3 and T = 12 on the largest legal N_D, moving
                                 targets, a slot table not the identity, missing chirps in
                                 one slot, slot phases and the virtual array's phase step
@@ -141,3 +143,10 @@ of a start.
 * reset of the frame processor with reads and with writes outstanding
 * a frame APB access in the first cycle after reset
 * the Doppler path held by two full row halves, and an output beat held by the writer
+* a TDM row of one slot (T = 1)
+* a TDM row of twelve slots (T = 12)
+* a TDM slot padded with zero samples past its M_s chirps
+* a DDMA run equal to the least run kept, which the smaller start keeps
+* a DDMA row of one cell a band (W = 1)
+* a DDMA run wrapping past band B - 1 chosen as the least
+* a row of another mode taken while the other row half still holds its row

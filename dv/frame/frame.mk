@@ -73,6 +73,7 @@ $(call frame_case_seed,frame_top_random,$(FRAME_TIMEOUT),2)
 $(call frame_case_seed,frame_top_random,$(FRAME_TIMEOUT),3)
 
 # TDM and DDMA jobs
+$(call frame_case,frame_top_tdm1,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_tdm3,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_tdm12,$(FRAME_TIMEOUT))
 $(call frame_case,frame_top_ddma8,$(FRAME_TIMEOUT))

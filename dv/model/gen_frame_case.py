@@ -1158,6 +1158,26 @@ def frame_tdm(slots, log2nd, targets, missing, table_seed=None, rows=8):
     return make
 
 
+TDM1_TARGETS = [
+    (0, 4, 0.0, 2.0 ** 19), (2, -9, 0.0, 2.0 ** 18), (5, 13.5, 0.0, 2.0 ** 18),
+    (6, 0, 0.0, 2.0 ** 17),
+]
+
+
+def frame_tdm1(name, seed, build):
+    """TDM with one slot, M_s = 40 on N_D = 64, so that the last 24 samples of every block
+    are padding."""
+    rng = np.random.default_rng(seed)
+    case = FrameCase(name, seed, build)
+    basic_setup(case)
+    stalls(case, percent=15, latency=(2, 80))
+    coded_job(case, rng, mode=F.MODE_TDM, slots=1, slot_tx=(0,), log2nd=6, rows=8, chirps=40,
+              targets=TDM1_TARGETS, job_id=0x711)
+    case.sync(4 * case.job_time(80))
+    case.finish()
+    return case
+
+
 DDMA8_TARGETS = [
     (0, 3, 25.0, 2.0 ** 19), (1, 13, -30.0, 2.0 ** 19), (2, 22.3, 5.0, 2.0 ** 18),
     (3, 29, 40.0, 2.0 ** 19), (3, 44, -15.0, 2.0 ** 18), (5, 38, -60.0, 2.0 ** 19),
@@ -1455,6 +1475,7 @@ CASES = {
     "frame_top_throughput": frame_throughput,
     "frame_top_throughput_queue": frame_throughput_queue,
     "frame_top_short_bursts": frame_short_bursts,
+    "frame_top_tdm1": frame_tdm1,
     "frame_top_tdm3": frame_tdm(3, 7, TDM3_TARGETS, missing=(4, 7, 100)),
     "frame_top_tdm12": frame_tdm(12, 5, TDM12_TARGETS, missing=(13, 25, 373), table_seed=12,
                                  rows=6),
