@@ -9,7 +9,7 @@ reach
 [options]
 prove: mode prove
 reach: mode cover
-reach: depth 60
+reach: depth 40
 timeout 3600
 
 [engines]

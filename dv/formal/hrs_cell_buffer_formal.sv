@@ -100,12 +100,12 @@ module hrs_cell_buffer_formal
   assign rst_n = started_q;
 
   // ==========================================================================
-  // Doppler engine: a row opens with a first bin and keeps its job copy and
-  // N_D from it on
+  // Doppler engine: a row keeps its job copy and N_D from its first bin on
   // ==========================================================================
 
   // The block and row flags are otherwise free, so rows of any length and
-  // any order of blocks are taken
+  // any order of blocks are taken, and a row may even open without its
+  // first bin
   logic                 take;
   logic                 take_row_first;
   logic                 row_open_q;
@@ -157,9 +157,6 @@ module hrs_cell_buffer_formal
         tdm_words_m :
         assume (take_job.mode != MODE_TDM
                 || (32'(take_job.slots) << sb_log2n) <= 32'(ROW_WORDS_PER_CHANNEL));
-      end
-      if (take && !row_open_q) begin
-        row_start_m : assume (sb_first && sb_row_first);
       end
       if (take && row_open_q && !(sb_first && sb_row_first)) begin
         row_copy_m : assume (sb_copy == row_copy_q && sb_log2n == row_log2n_q);
