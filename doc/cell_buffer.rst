@@ -476,6 +476,13 @@ B, before its last power beat. ``hrs_cell_read_checker`` asserts the output
 queue's room, BAND fetches only ahead of the power row, and DDMA reads
 within the N_D C / 4 beats of the row.
 
+The half ownership, busy half and accumulator rules above are also proved
+without a bound by ``make formal`` (task ``cell_buffer_prove``) on the small
+build with the RAMs cut, free Doppler rows of legal jobs and a free output
+stall. The harness is ``dv/formal/hrs_cell_buffer_formal.sv``, and its
+properties are listed in the Harar-RSP Verification Sheet, section 5.4. The
+band choice's result is not part of the proof.
+
 5.2 Unit tests
 --------------
 

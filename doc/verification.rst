@@ -66,7 +66,7 @@ estimator           15     fits, host table reads, every rejection cause,
                            without a basis,
                            unfitted chirps at the highest rate
 primitives          3      FIFO, skid, every RAM tiling
-frame top-level     69     33 cases of the frame processor, both builds unless
+frame top-level     93     47 cases of the frame processor, both builds unless
                            named large, random jobs on three seeds, against
                            the frame model (Harar-RSP Frame Processor Test
                            Plan)
@@ -546,30 +546,114 @@ expression coverage were not collected, and the simulator used by
 only in code that a test elaborates, so a generate branch that no build
 selects is absent from the figure rather than counted as missed.
 
+4.1 Frame processor with TDM and DDMA
+-------------------------------------
+
+The frame processor's files were measured again once TDM and DDMA had
+been added, over the 131 declared tests whose names start with
+``frame_``, ``rotate_``, ``turn_``, ``cell_`` or ``system_``. These are every
+top-level case of the frame processor, the system cases and the unit tests
+of the registers, the job sequencer, the TDM rotation, the corner turn and
+the cell buffer. The cube fetch and writer tests (``axi_*``) were not part
+of the set. The runs and the report were made with the two commands below,
+the test list written out in ``TESTS``.
+
+.. code-block:: text
+
+   make test ONLY_SIMS=verilator COVERAGE=1 BUILD=<build> JOBS=2 TESTS="<tests>"
+   make coverage-report COVERAGE_BUILD=<build> TESTS="<tests>"
+
+All 131 runs passed and every run left its coverage file. The report of
+such a subset fails as a whole, because the range processor's files are
+reached only through the system cases and its cover points only under its
+own testbench, so the totals and the range processor's cover points of
+that report do not apply. The frame processor's files are listed in the
+table below.
+
+.. table:: Coverage of the frame processor's files
+
+   =========================  ===============  ========  ===============  ========
+   File                       Lines            Measured  Branch arms      Measured
+   =========================  ===============  ========  ===============  ========
+   ``hrs_frame_regs.sv``      211 / 211        100 %     99 / 99          100 %
+   ``hrs_frame_regs_log.sv``  59 / 59          100 %     18 / 18          100 %
+   ``hrs_frame_job.sv``       306 / 307        99.7 %    118 / 119        99.2 %
+   ``hrs_cube_fetch.sv``      232 / 234        99.1 %    101 / 102        99.0 %
+   ``hrs_corner_turn.sv``     329 / 329        100 %     112 / 112        100 %
+   ``hrs_tdm_rotate.sv``      72 / 78          92.3 %    32 / 35          91.4 %
+   ``hrs_cell_buffer.sv``     84 / 84          100 %     33 / 33          100 %
+   ``hrs_cell_power.sv``      135 / 135        100 %     52 / 52          100 %
+   ``hrs_cell_band.sv``       215 / 215        100 %     83 / 83          100 %
+   ``hrs_cell_read.sv``       125 / 125        100 %     91 / 91          100 %
+   ``hrs_cell_pkg.sv``        19 / 19          100 %     2 / 2            100 %
+   ``hrs_cube_write.sv``      114 / 114        100 %     52 / 52          100 %
+   =========================  ===============  ========  ===============  ========
+
+Every file meets the 90 % target, so no exclusion was added. The points
+missed in ``hrs_tdm_rotate.sv`` all lie in ``cell_word``, the function that
+saturates a rotated word. Its saturation arms are never reached, as the
+Frame Processor Interface Datasheet, section 3.5, shows. Verilator also
+counts its arm for plain and DDMA words as never hit, although every plain
+job passes through it, apparently because the function returns from inside
+an ``if``. The point missed in ``hrs_frame_job.sv`` is the
+``default`` arm of its pass state, and the one in ``hrs_cube_fetch.sv`` is
+an empty tile found at a job's last lookup with no read pending.
+
+All 19 cover points of the frame test plan were hit under the frame
+testbench, the seven points of TDM and DDMA among them. Their hits are
+given below.
+
+.. table:: TDM and DDMA cover points
+
+   ==============================================  ====================  ======
+   Cover point                                     Statement             Hits
+   ==============================================  ====================  ======
+   a TDM row of one slot (T = 1)                   tdm_one_slot_c        16
+   a TDM row of twelve slots (T = 12)              tdm_twelve_slots_c    12
+   a TDM slot padded past its M_s chirps           tdm_padded_c          10,944
+   a DDMA run equal to the least run kept          ddma_tie_c            210
+   a DDMA row of one cell a band (W = 1)           ddma_one_cell_c       8
+   a DDMA run wrapping past band B - 1 chosen      band_wrap_c           1,706
+   a row of another mode beside a held row         mode_change_c         1
+   ==============================================  ====================  ======
+
+No top-level case ran a TDM job of one slot, so frame_top_tdm1 was added
+for it, both builds. Its job has T = 1 and M_s = 40 on N_D = 64, so every
+block also ends in 24 padded samples. It matched the frame model on both
+simulators. mode_change_c is hit once only, by frame_top_mode_change_small,
+and the large build's run of that case does not reach it, so the point
+rests on the timing of one case.
+
 5 Formal
 ========
 
-The FIFO, the skid buffer, the chirp buffer's bank and slot control, the
-output DMA's burst rules and the register file's queues are proved with
-SymbiYosys. Each unit has a wrapper in ``dv/formal/``
-(``hrs_<unit>_formal.sv``) that instantiates it, drives its inputs from free
-signals or from a small model of its neighbours, and states every property as
-a clocked assertion of one expression. Reset is asserted in the first cycle
-only. The FIFO, skid buffer and chirp buffer wrappers hold no assumption; the
-DMA and register wrappers state the rules of their neighbours as assumptions
-(table Environment assumptions) and nothing else.
+The FIFO, the skid buffer, the chirp buffer's pool control, the output
+DMA's burst rules, the register file's queues, and the frame processor's
+corner turn and cell buffer ownership rules are proved with SymbiYosys.
+Each unit has a wrapper in ``dv/formal/`` (``hrs_<unit>_formal.sv``) that
+instantiates it, drives its inputs from free signals or from a small model
+of its neighbours, and states every property as a clocked assertion of one
+expression. Reset is asserted in the first cycle only. The FIFO, skid
+buffer, chirp buffer and corner turn wrappers hold no assumption; the DMA,
+register and cell buffer wrappers state the rules of their neighbours as
+assumptions (table Environment assumptions, and section 5.4) and nothing
+else.
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal/`` and
 prints one line per property with its result, its bound and the engine, then
 the number of property runs proved and of cover points reached. A failed,
-undecided or timed-out proof and a cover point not reached fail the target,
-and each task is stopped after 1,800 s. The target is not part of CI yet;
-``.ci/run`` holds its step, commented out. With two jobs (``make formal
-JOBS=2``) two runs of the whole target took 4 min 5 s and 4 min 26 s of
-wall time (8 min 10 s and 8 min 49 s of CPU) on a machine shared with other
-work, which leaves room under the 10 minutes that CI allows it. The DMA and
-queue tasks take about one minute of CPU of that, and the six FIFO data-bit
-tasks most of the rest.
+undecided or timed-out proof and a cover point not reached fail the target.
+Each task stops at the timeout of its ``.sby`` file (1,800 s, or 3,600 s for
+the chirp buffer, corner turn and cell buffer), and ``run_formal.py`` ends
+any task still running after 3,600 s. CI runs the target with one job a
+core. With two jobs (``make formal JOBS=2``) the whole target took
+15 min 56 s of wall time (28 min 23 s of CPU) on a machine shared with
+other work at a load of about 11 on eight cores. The chirp buffer's bounded
+task alone took 562 s of it, and the chirp buffer's induction, the corner
+turn, the cell buffer and the FIFO data-bit tasks most of the rest. The
+same target without the cell buffer tasks took 45 min 48 s at a load of 25
+to 30, 2,243 s of it in the chirp buffer's bounded task, so the time
+depends much on the load. The times of every task are in section 5.3.
 
 Two kinds of unbounded proof are used. ``abc pdr`` finds its own inductive
 invariant. ``smtbmc`` with yices proves by k-induction: the properties hold in
@@ -679,38 +763,53 @@ address arithmetic was cut) undecided after 10 minutes.
 5.3 Tasks, properties and assumptions
 -------------------------------------
 
-The tasks are listed in the table below. The last ``make formal`` passed all
-197 property runs and reached all 16 cover points.
+The tasks are listed in the table below, with the number of properties of
+each (cover points for a cover task) and its wall time in the last
+``make formal JOBS=2``, which passed all 372 property runs and reached
+all 25 cover points. The chirp buffer's properties and invariants are
+described in Harar-RSP Front End, section 5, and the corner turn's in
+Harar-RSP Corner Turn, section 7.
 
 .. table:: Formal tasks
 
-   =====================  ==================================  ==============  =========  ======
-   Task                   Unit and size                       Engine          Bound      Result
-   =====================  ==================================  ==============  =========  ======
-   fifo_flops_4           hrs_fifo, DEPTH 4, WIDTH 8          abc pdr         unbounded  pass
-   fifo_flops_5           hrs_fifo, DEPTH 5, WIDTH 8          abc pdr         unbounded  pass
-   fifo_ram_16            hrs_fifo on RAM, DEPTH 16,          abc pdr         unbounded  pass
+   =====================  ==================================  ==============  =========  =====  ========  ======
+   Task                   Unit and size                       Engine          Bound      Props  Time      Result
+   =====================  ==================================  ==============  =========  =====  ========  ======
+   fifo_flops_4           hrs_fifo, DEPTH 4, WIDTH 8          abc pdr         unbounded  10     2 s       pass
+   fifo_flops_5           hrs_fifo, DEPTH 5, WIDTH 8          abc pdr         unbounded  10     5 s       pass
+   fifo_ram_16            hrs_fifo on RAM, DEPTH 16,          abc pdr         unbounded  8      1 s       pass
                           WIDTH 257, control only
-   fifo_ram_16_bit<b>     as above, data bit b compared       abc pdr         unbounded  pass
-                          (b = 0, 46, 92, 138, 184, 230)
-   skid_width_8           hrs_skid, WIDTH 8                   abc pdr         unbounded  pass
-   chirp_buffer_small_8   hrs_chirp_buffer, 4 channels,       abc pdr         unbounded  pass
-                          1 stream, 1 lane, LOG2_NMAX 8
-   dma_lane_full          hrs_dma_lane, STAGE_DEPTH 64,       k-induction     unbounded  pass
+   fifo_ram_16_bit<b>     as above, data bit b compared       abc pdr         unbounded  10     86 to     pass
+                          (b = 0, 46, 92, 138, 184, 230),                                141 s
+                          10 properties each
+   skid_width_8           hrs_skid, WIDTH 8                   abc pdr         unbounded  7      0 s       pass
+   chirp_buffer_prove     hrs_chirp_buffer, 4 channels,       k-induction     unbounded  149    188 s     pass
+                          1 stream, 2 lanes, LOG2_NMAX 3,     k = 10, yices
+                          COND_DELAY 2, RAMs cut
+   chirp_buffer_bounded   as above, queue bound and write     abc bmc3        24 cycles  3      562 s     pass
+                          order
+   dma_lane_full          hrs_dma_lane, STAGE_DEPTH 64,       k-induction     unbounded  11     1 s       pass
                           BURST_DEPTH 16, staging RAM cut     k = 3, yices
-   dma_lane_cover         as above, cover points              bitwuzla        20 cycles  pass
-   dma_burst_lanes_2      hrs_dma_burst, 2 lanes,             k-induction     unbounded  pass
+   dma_lane_cover         as above, cover points              bitwuzla        20 cycles  3      1 s       pass
+   dma_burst_lanes_2      hrs_dma_burst, 2 lanes,             k-induction     unbounded  18     3 s       pass
                           LOG2_NMAX 11                        k = 4, yices
-   dma_burst_lanes_1      hrs_dma_burst, 1 lane,              k-induction     unbounded  pass
+   dma_burst_lanes_1      hrs_dma_burst, 1 lane,              k-induction     unbounded  18     3 s       pass
                           LOG2_NMAX 10                        k = 4, yices
-   dma_burst_cover_2      as lanes_2, cover points            bitwuzla        20 cycles  pass
-   regs_log_full          hrs_regs_log, full depths and       k-induction     unbounded  pass
+   dma_burst_cover_2      as lanes_2, cover points            bitwuzla        20 cycles  5      29 s      pass
+   regs_log_full          hrs_regs_log, full depths and       k-induction     unbounded  23     14 s      pass
                           widths                              k = 3, yices
-   regs_log_cover         as above, cover points              bitwuzla        20 cycles  pass
-   regs_small             hrs_regs, 4 channels, 1 stream,     abc pdr         unbounded  pass
+   regs_log_cover         as above, cover points              bitwuzla        20 cycles  6      3 s       pass
+   regs_small             hrs_regs, 4 channels, 1 stream,     abc pdr         unbounded  23     38 s      pass
                           1 lane, LOG2_NMAX 10
-   regs_cover             as above, cover points              bitwuzla        14 cycles  pass
-   =====================  ==================================  ==============  =========  ======
+   regs_cover             as above, cover points              bitwuzla        14 cycles  4      14 s      pass
+   corner_turn_prove      hrs_corner_turn, 2 channels,        abc pdr         unbounded  11     130 s     pass
+                          2 lanes, tile of 4 bins, 2 chirps,
+                          RAMs cut
+   corner_turn_reach      as above, cover points              yices           40 cycles  4      33 s      pass
+   cell_buffer_prove      hrs_cell_buffer, 4 channels,        abc pdr         unbounded  21     164 s     pass
+                          1 lane, RAMs cut
+   cell_buffer_reach      as above, cover points              yices           40 cycles  3      34 s      pass
+   =====================  ==================================  ==============  =========  =====  ========  ======
 
 The properties and their concurrent twins in the bound checkers are listed in
 the table below. The twins run in every simulation that elaborates the unit.
@@ -908,6 +1007,95 @@ The following was not proved:
   meet the time limit: the DMA proofs run at its full limits (16 beats,
   eight bursts, 64-beat staging, 16-burst queue) and the queues at their full
   depths and widths.
+
+5.4 Frame processor
+-------------------
+
+The corner turn's tile-half ownership and exactly-once reading are proved
+by ``corner_turn_prove`` for plain, TDM and DDMA jobs, as its datasheet
+describes (Harar-RSP Corner Turn, section 7). Its four-chirp size, which
+adds two reads in one slot, is not a task of ``make formal``.
+
+The cell buffer's proof, ``hrs_cell_buffer_formal.sv``, drives the whole
+``hrs_cell_buffer`` (write side, power path, band choice and read side) at
+the small build's four channels and one lane. Its cell, power row and
+accumulator RAMs are cut, so their read data is free and the proofs cover
+control only. The two job copies are chosen freely at the start and held.
+Each is a legal plain, TDM or DDMA job (T of 1 to 12 in TDM, B of 2 to 16
+and T below B in DDMA). The Doppler path offers bins at will, with free
+block and row flags, so that rows of any length and block order are taken,
+and a row may even open without its first bin. A row keeps its job copy and
+N_D (16 to 512, and at most 512 words a channel in TDM) from its first bin
+on, and the output is stalled at will. These rules are the assumptions
+listed below.
+
+.. table:: Cell buffer assumptions
+
+   ==========================  ================================================  ========================
+   Assumption                  Statement                                         Checked in simulation by
+   ==========================  ================================================  ========================
+   job_mode_m, job_tdm_m,      each job copy is a legal plain, TDM or DDMA job   none; the job sequencer
+   job_ddma_m                                                                    rejects other jobs
+   size_m, tdm_words_m         a bin's N_D is 16 to 512, and a TDM row holds at  row_size_a
+                               most 512 words a channel
+   row_copy_m                  a row keeps its copy and N_D from its first bin   row_block_a,
+                                                                                 block_sideband_a
+   ==========================  ================================================  ========================
+
+The properties are listed below, each with its twin in the bound checkers
+where there is one.
+
+.. table:: Cell buffer properties
+
+   ========================  ==================================================  ========================
+   Property                  Statement                                           Checker assertion
+   ========================  ==================================================  ========================
+   write_open_half_a         no cell or power write into a complete half         half_write_a
+   read_complete_half_a      no cell or power read of a half that is not         half_read_a
+                             complete
+   power_one_source_a        a half's power row is never written by the power    power_source_a
+                             path and the band choice in one cycle
+   release_complete_a        only a busy and complete half is released           release_busy_a
+   complete_busy_a           a half completes only while busy, and once          complete_busy_a
+   take_free_half_a          no bin is taken into a busy half                    busy_take_a
+   stop_both_busy_a          ``cell_dop_en`` is low only with both halves busy   dop_en_a
+   band_owned_idle_a         while the band choice holds a half, from its        band_half_a
+                             row's end to its last power beat, no stage of the
+                             power path holds a bin of that half
+   band_read_owned_a         the band choice reads only the accumulator of the   acc_read_a
+                             half it holds
+   band_read_busy_a,         the band choice reads and writes only a half that   none
+   band_write_busy_a         is busy and not yet complete
+   acc_one_reader_a          the band choice and the power path never read one   read_port_a
+                             accumulator in one cycle
+   ========================  ==================================================  ========================
+
+The properties of a half are stated for both halves, 21 in all. The
+reachability task reaches a band choice reading one half while the power
+path sums a row into the other, both halves busy, and a half refilled after
+its band choice. As a check of the harness, the flow control was changed
+once by hand on a copy of the tree (a deliberate test bug): with
+``cell_dop_en`` taken from the busy flags of the cycle rather than of the
+next one, a bounded run of the same harness failed take_free_half_a within
+20 s.
+
+The following is not proved for the frame processor:
+
+- The band choice's result. Neither the tie rule of the Frame Processor
+  Interface Datasheet, section 3.6 (the smallest start among equal runs),
+  nor BAND, nor which cells the band choice writes is a property. No proof
+  of the choice was attempted, because its reference over 72-bit sums of
+  up to 16 bands would be a large model. The choice is checked bit for
+  bit against the frame model in simulation, and ties are counted by the
+  cover point ``ddma_tie_c``. A band choice allowed to start a second row
+  while still busy was also tried by hand on a copy, and a bounded run of
+  40 cycles found no failed property. By reasoning, that fault leaves the
+  halves' ownership intact and spoils only the power row of a half, which
+  the proof does not judge.
+- The data of either unit, the read side's row order and the output
+  stream, and progress (that a complete half is read and released).
+- The job sequencer, the registers, the TDM rotation and the cube fetch and
+  writer have no proof.
 
 6 Gate-level Runs
 =================
