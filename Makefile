@@ -253,6 +253,7 @@ PNR_OUT       = $(PNR_ROOT)/$(UNIT)$(subst ::,_,$(subst $(synth_space),,$(addpre
 PNR_FRAME_UNITS ?= hrs_reset_sync hrs_frame_regs@N_CHANNELS=16,N_LANES=2 hrs_frame_job@N_CHANNELS=16 \
                    hrs_cube_fetch@N_CHANNELS=16 hrs_cube_write \
                    hrs_corner_turn@N_CHANNELS=16,N_LANES=2 hrs_cell_buffer@N_CHANNELS=16,N_LANES=2 \
+                   hrs_tdm_rotate@N_LANES=2,LATENCY=30 \
                    hrs_fft@N_LANES=2,LOG2_NMAX=9,LOG2_NMIN=4,W_IN=25,W_OUT=32,FIXED=1,SB_T=hrs_frame_pkg::hrs_dop_sb_t
 
 # Sub-modules kept whole in synthesis, each proved against
