@@ -1243,35 +1243,39 @@ unit. ``make pnr-frame UNIT=<unit> PARAMS=...`` lays out one unit, and
 the Makefile in turn. The target is ``make pnr`` with the frame processor's
 file list and a result folder of its own, with the settings, constraints
 and pass rule of sections 6.1 and 6.2. Every unit takes the parameters of
-the large build, and the Doppler engine those of its instance in
-``hrs_frame_top``, its sideband type included.
+its instance in the large build of ``hrs_frame_top``, and the Doppler
+engine its sideband type as well.
 
-The units are listed below. Every one of them is laid out whole, and none
-is split into its sub-modules.
+The units are listed below. Synthesis flattens each of them, no sub-module
+is kept as a module of its own, and each is laid out whole. The Doppler
+engine is past 40,000 cells in synthesis (116,952), and the corner turn,
+the cell buffer and the TDM rotation pass that count only after layout
+adds its buffers. All four are laid out whole, as the range processor's
+engines are (section 6).
 
-=====================  ==============================================  =================================
+=====================  ==============================================  ====================================
 unit                   parameters                                      laid out
-=====================  ==============================================  =================================
+=====================  ==============================================  ====================================
 ``hrs_frame_regs``     N_CHANNELS=16 N_LANES=2                         whole, with ``hrs_frame_regs_log``
 ``hrs_frame_job``      N_CHANNELS=16                                   whole
 ``hrs_cube_fetch``     N_CHANNELS=16                                   whole
 ``hrs_cube_write``     none                                            whole
 ``hrs_corner_turn``    N_CHANNELS=16 N_LANES=2                         whole, 384 macros
-``hrs_cell_buffer``    N_CHANNELS=16 N_LANES=2                         whole, 162 macros
+``hrs_cell_buffer``    N_CHANNELS=16 N_LANES=2                         whole, with ``hrs_cell_power``,
+                                                                       ``hrs_cell_band`` and
+                                                                       ``hrs_cell_read``, 170 macros
+``hrs_tdm_rotate``     N_LANES=2 LATENCY=30                            whole, with ``hrs_sincos`` and
+                                                                       ``hrs_rotate``
 ``hrs_fft``            N_LANES=2 LOG2_NMAX=9 LOG2_NMIN=4 W_IN=25       whole
                        W_OUT=32 FIXED=1
                        SB_T=hrs_frame_pkg::hrs_dop_sb_t
 ``hrs_reset_sync``     none                                            whole, the module of section 6.3
-=====================  ==============================================  =================================
-
-``hrs_frame_regs_log`` is instantiated only by ``hrs_frame_regs`` and is
-laid out within it, not as a unit of its own. ``hrs_tdm_rotate`` is not in
-the list yet.
+=====================  ==============================================  ====================================
 
 The settings differ from those of section 6.1 in the points below.
 
-- The corner turn holds 384 macros of 256 x 32, and the cell buffer 162
-  (128 of 256 x 32, 26 of 64 x 20 and 8 register files of 128 x 64). In
+- The corner turn holds 384 macros of 256 x 32, and the cell buffer 170
+  (128 of 256 x 32, 26 of 64 x 20 and 16 register files of 128 x 64). In
   these two units the hook ``pnr/macro_columns.tcl`` places the macros
   before the macro placer, which then leaves them in place. The macros are
   stacked in columns in the order of their instance names, so that the
@@ -1281,57 +1285,104 @@ The settings differ from those of section 6.1 in the points below.
   over is shared by the channels between pairs of columns, and a channel
   narrower than 8 um stops the run. The halo is 2 um instead of 10 um, so
   that cells may be placed in the channels beside the pins. The core is
-  that of section 6.1, 40% utilization and square, which gives the corner
-  turn 30 columns, a die of 593 um a side and channels of 17.7 um, and the
-  cell buffer 18 columns and channels of 17.7 um.
-- The first trial of the corner turn set the macros at computed positions
-  without regard to the M4 tracks, and global routing stopped with no
-  access point on 28,800 macro pins. The hook now places each macro with
-  the placer's own command, which moves it by less than one track so that
-  its M4 pins lie on M4 tracks.
+  that of section 6.1, 40% utilization and square.
+- The hook places each macro with the placer's own command, which moves it
+  by less than one track so that its M4 pins lie on M4 tracks. A first
+  trial of the corner turn set the macros at computed positions without
+  regard to the M4 tracks, and global routing stopped with no access point
+  on 28,800 macro pins.
 - The corner turn and the cell buffer are repaired for hold to 50 ps, as
-  ``hrs_chirp_buffer`` is. Their trials at 20 ps ended at 14.9 ps and
-  6.0 ps at BC, each from a flip-flop to the write data of a RAM macro, the
-  path on which ``hrs_chirp_buffer`` ended at -1.8 ps. At 50 ps the corner
-  turn gained 3,818 cells and 345 um2 and ended at 35.7 ps, and the cell
-  buffer gained 8,347 cells and 727 um2 and ended at 28.3 ps.
+  ``hrs_chirp_buffer`` is. On the RTL of commit 0cb3f02 their trials at
+  20 ps ended at 14.9 ps and 6.0 ps at BC, each from a flip-flop to the
+  write data of a RAM macro, the path on which ``hrs_chirp_buffer`` ended
+  at -1.8 ps.
 - The two-clock APB path of section 6.1 applies to ``hrs_regs`` alone. The
   frame top times its APB answer in one cycle (section 7.1), so
   ``hrs_frame_regs`` is timed without it.
 
+The columns that the hook built in the runs below are listed in the next
+table. The cell buffer's per-half accumulators doubled its register files
+from 8 to 16, which adds one column to the 18 of its earlier trial, and
+the packing still leaves channels twice as wide as the least.
+
+=====================  ======  =======  ========  ===========
+unit                   macros  columns  channel   die side
+=====================  ======  =======  ========  ===========
+``hrs_corner_turn``    384     30       17.68 um  593 um
+``hrs_cell_buffer``    170     19       16.44 um  381 um
+=====================  ======  =======  ========  ===========
+
 Every row below is one run of ``make pnr-frame UNIT=<unit> PARAMS="..."``,
 with the unit and parameters of the table above, ``NUM_CORES=3`` and
-``JOBS=3``, on the RTL of commit 0cb3f02. The other columns are those of
-section 6.3, and every run had no unrouted net. The rows of
-``hrs_frame_regs``, ``hrs_frame_job``, ``hrs_corner_turn`` and
-``hrs_cell_buffer`` are trial runs. The RTL of these four units and of the
-frame package is being changed, so their rows must be run again on the
-final RTL. The Doppler engine's RTL does not change, but its sideband type
-``hrs_dop_sb_t`` gains a field, so its row must be run again as well. The
-row of ``hrs_reset_sync`` is that of section 6.3.
+``JOBS=3``, on commit 746968d, whose RTL is that of merge 8179fcc. The
+other columns are those of section 6.3, and every run had no unrouted net.
+The runs were made one after another on a machine shared with other jobs,
+whose load average, read now and then, was between 14 and 35 on 8 cores,
+so the times are longer than those of section 6.3.
 
 =====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
 unit                   cells    area     setup  setup  hold  hold  DRC  equiv.  time (s)
                                 (um2)    WC     BC     WC    BC
 =====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
-``hrs_frame_regs``     17,976   3,455    825    1,120  37    19    0    proved  185 + 20
-``hrs_frame_job``      12,228   1,942    419    939    43    19    0    proved  174 + 9
-``hrs_cube_fetch``     25,942   3,330    414    1,310  37    18    0    proved  75 + 8
-``hrs_cube_write``     11,222   2,377    523    1,376  37    17    0    proved  61 + 3
-``hrs_corner_turn``    51,334   140,733  875    1,643  33    36    0    proved  191 + 8
-``hrs_cell_buffer``    42,788   53,877   689    1,583  78    28    0    proved  227 + 15
-``hrs_fft``            133,888  26,197   848    1,729  43    9     0    proved  253 + 45
+``hrs_frame_regs``     20,156   3,716    802    1,119  33    20    0    proved  189 + 21
+``hrs_frame_job``      13,787   2,144    217    835    40    18    0    proved  180 + 20
+``hrs_cube_fetch``     26,032   3,329    383    1,300  38    18    0    proved  179 + 17
+``hrs_cube_write``     11,251   2,382    540    1,382  36    19    0    proved  132 + 7
+``hrs_corner_turn``    51,919   140,803  864    1,601  65    42    0    proved  597 + 46
+``hrs_cell_buffer``    68,818   59,341   710    1,682  75    28    0    proved  561 + 42
+``hrs_tdm_rotate``     40,396   5,422    913    1,814  34    18    0    proved  234 + 52
+``hrs_fft``            134,812  26,384   866    1,742  37    11    0    proved  739 + 147
+``hrs_reset_sync``     12       1        2,054  2,131  91    26    0    proved  81 + 3
 =====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
 
-Every run passes every check of section 6.2, so no RTL was changed for
-timing. The smallest hold slack at BC is that of the Doppler engine
-(8.8 ps), from a flip-flop of the reorder buffer to the write data of a RAM
-macro. Its repair margin stays at 20 ps, which the three range engines
-share. The unit ``hrs_cube_write`` was run a second time, within
-``make pnr-frame PNR_FRAME_UNITS="hrs_reset_sync hrs_cube_write"``, with
-the same figures, and ``hrs_reset_sync`` then gave the figures of section
-6.3. The largest process of the corner turn's run peaked at 3.1 GB, and of
-the Doppler engine's at 2.5 GB.
+Every run passes every check of section 6.2, so no RTL or setting was
+changed for these rows. The smallest setup slack is that of
+``hrs_frame_job`` (217 ps at WC), on the path from the input
+``regs_job_head`` to the output ``job_regs_win_claim``. That path runs from
+port to port, so both port budgets of 781 ps are charged to it. In the top
+it continues into the frame registers, where only synthesis of the whole
+top times it. The smallest hold slack at BC is that of the Doppler engine
+(11.2 ps), from a flip-flop of the first butterfly stage's delay line to
+the write data of a RAM macro. Its repair margin stays at 20 ps, which the
+three range engines share. The cell buffer's smallest hold slack at BC
+(27.8 ps) is on the same kind of path, from its power path to a power-row
+RAM macro.
+
+The list form of the target was run once for the new entry, with
+``make pnr-frame PNR_FRAME_UNITS="hrs_reset_sync hrs_tdm_rotate@N_LANES=2,LATENCY=30"``
+on the same commit. It gave both units the figures of their rows above,
+times aside, and printed its summary of two lines.
+
+The table below names, for every module of the frame processor's file
+list that holds logic, the runs of the table above that hold it.
+
+==============================================================  ==========================================
+module                                                          laid out in
+==============================================================  ==========================================
+``hrs_frame_regs``, ``hrs_frame_regs_log``                      ``hrs_frame_regs``
+``hrs_frame_job``                                               ``hrs_frame_job``
+``hrs_cube_fetch``                                              ``hrs_cube_fetch``
+``hrs_cube_write``                                              ``hrs_cube_write``
+``hrs_corner_turn``                                             ``hrs_corner_turn``
+``hrs_cell_buffer``, ``hrs_cell_power``, ``hrs_cell_band``,     ``hrs_cell_buffer``
+``hrs_cell_read``
+``hrs_tdm_rotate``, ``hrs_sincos``, ``hrs_rotate``              ``hrs_tdm_rotate``
+``hrs_fft`` and the nine ``hrs_fft_*`` modules                  ``hrs_fft``
+``hrs_reset_sync``                                              ``hrs_reset_sync``
+``hrs_skid``                                                    ``hrs_cube_fetch``
+``hrs_fifo``                                                    ``hrs_frame_regs``, ``hrs_cube_fetch``,
+                                                                ``hrs_cube_write``, ``hrs_corner_turn``,
+                                                                ``hrs_cell_buffer``, ``hrs_fft``
+``hrs_ram_sp``                                                  ``hrs_frame_regs``, ``hrs_corner_turn``,
+                                                                ``hrs_cell_buffer``, ``hrs_fft``
+``hrs_macro_sp``                                                the runs of ``hrs_ram_sp`` and
+                                                                ``hrs_frame_job``
+``hrs_ram_1r1w``, ``hrs_macro_rf``                              ``hrs_cube_write``, ``hrs_cell_buffer``
+==============================================================  ==========================================
+
+``hrs_frame_top`` holds no logic of its own beyond its instances and
+wires, so every module of the file list that holds logic has been laid
+out. The wires between the units and the reset tree of the top have not.
 
 8 Not run and open items
 ========================
@@ -1374,10 +1425,19 @@ The items below were not run or are not closed.
   and ``make synth-frame`` in both builds must be run again on the tree
   that holds them.
 - The frame processor (section 7) was laid out unit by unit in its large
-  build (section 7.7), four of the units and the Doppler engine's sideband
-  type on RTL that is still being changed. No layout of ``hrs_frame_top``
-  as a whole was run, so the wires between its units and its reset tree
-  are not timed. Its small build was synthesized as a whole by no run and
-  laid out by none, and of the changed units only the cell buffer was
-  synthesized alone in both builds.
-- ``hrs_tdm_rotate`` has not been laid out.
+  build (section 7.7), on the RTL of merge 8179fcc. A unit whose RTL
+  changes after that must be laid out again with the command of its row.
+  No layout of ``hrs_frame_top`` as a whole was run, so the wires between
+  its units and its reset tree are not timed. Its small build was
+  synthesized as a whole by no run and laid out by none. Of the units that
+  the TDM and DDMA work changed or added, the corner turn, the cell buffer
+  and the TDM rotation were synthesized alone in both builds, as their
+  datasheets give.
+- The unit layout of ``hrs_frame_job`` times its path from
+  ``regs_job_head`` to ``job_regs_win_claim``, which runs from port to
+  port, with both port budgets charged (217 ps at WC, section 7.7). In the
+  top that path continues into the frame registers, and only synthesis of
+  the whole top times it.
+- The Doppler engine ends 11.2 ps above hold at BC (section 7.7), below its
+  repair margin of 20 ps, on the write data of a RAM macro whose one
+  Liberty corner is read at BC (section 6.5).
