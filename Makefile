@@ -163,7 +163,8 @@ elab:
 # Units whose own tests pass; their rows of the mutant table run in CI
 MUTANT_UNITS ?= fft chirp_timing chirp_records chirp_buffer dma fifo compensate deskew phase_rotate window bin_select \
                 condition ingest regs est estimator ref_extract cordic_vec top ref_delay \
-                frame_regs frame_job cube_fetch cube_write corner_turn cell_buffer
+                frame_regs frame_job cube_fetch cube_write corner_turn cell_buffer cell_power \
+                cell_band cell_read cell_pkg tdm_rotate frame_pkg
 MUTANT_SIMS  ?= sim
 
 mutants:
@@ -314,9 +315,10 @@ GATE_BUILDS              := small large frame_small frame_large
 GATE_BUILD               ?= small
 GATE_TESTS_small         := top_basic_small top_input_wait top_small_sizes
 GATE_TESTS_large         := top_basic_large top_reset top_mem_errors
-GATE_TESTS_frame_small   := frame_top_m16_small frame_top_regs_small frame_top_reset_between_small
+GATE_TESTS_frame_small   := frame_top_m16_small frame_top_regs_small frame_top_reset_between_small \
+                            frame_top_tdm12_small
 GATE_TESTS_frame_large   := frame_top_m16 frame_top_regs frame_top_reset_between \
-                            frame_top_read_error frame_top_write_error
+                            frame_top_read_error frame_top_write_error frame_top_tdm12
 GATE_TESTS               ?= $(GATE_TESTS_$(GATE_BUILD))
 GATE_NETLIST_small       := $(BUILD)/synth/$(TOP)_small/netlist.v
 GATE_NETLIST_large       := $(BUILD)/synth/$(TOP)/netlist.v
@@ -349,8 +351,9 @@ GATE_TB_FILES     = $(if $(GATE_FRAME),$(filter-out -f $(FRAME_F) $(FRAME_CHECKE
                     $(filter-out -f $(DESIGN_F) $(CHECKERS_F),$(TOP_TB_FILES)))
 
 # The power-on testbench and its register program
-GATE_POWER_ON_TB  = tb_$(GATE_TOP)_power_on
-GATE_POWER_ON_GEN = dv/gate/gen_$(if $(GATE_FRAME),frame_)reset_program.py
+GATE_POWER_ON_TB    = tb_$(GATE_TOP)_power_on
+GATE_POWER_ON_FILES = +incdir+dv/gate dv/gate/$(GATE_POWER_ON_TB).sv
+GATE_POWER_ON_GEN   = dv/gate/gen_$(if $(GATE_FRAME),frame_)reset_program.py
 
 gate_result = result=$$(cat $(1)/result 2>/dev/null || echo "FAIL no result"); \
     printf '%-6s %s, %s build, %s s\n' "$${result%% *}" $(2) $(GATE_BUILD) $$(($$(date +%s) - start)) \
@@ -398,7 +401,7 @@ gate-reset: gate-netlist
 	  > $(GATE_DIR)/power_on/pre.log 2>&1 && touch $(GATE_DIR)/power_on/pre.done; \
 	tools/run_test.sh $(GATE_DIR)/power_on/sim $(GATE_TIMEOUT) $(GATE_DIR)/power_on/pre.done \
 	  '$(SIM_FAIL_PATTERN)' \
-	  "$(call gate_build_sim,$(GATE_FILES) dv/gate/$(GATE_POWER_ON_TB).sv,$(GATE_POWER_ON_TB))" \
-	  "$(call gate_run_sim,$(GATE_FILES) dv/gate/$(GATE_POWER_ON_TB).sv,$(GATE_POWER_ON_TB),1,+program=$(GATE_DIR)/power_on/program.txt)"; \
+	  "$(call gate_build_sim,$(GATE_FILES) $(GATE_POWER_ON_FILES),$(GATE_POWER_ON_TB))" \
+	  "$(call gate_run_sim,$(GATE_FILES) $(GATE_POWER_ON_FILES),$(GATE_POWER_ON_TB),1,+program=$(GATE_DIR)/power_on/program.txt)"; \
 	$(call gate_result,$(GATE_DIR)/power_on/sim,power_on) \
 	exit $$status

@@ -391,9 +391,9 @@ turn among those that change the line.
    swap two mux inputs          ``s ? a : b`` becomes ``s ? b : a``
    ===========================  =============================================
 
-Rows are appended to ``dv/mutants.tsv`` and never rewritten. The table holds
-the columns id, unit, file, line, old text, new text and the test that should
-catch the fault.
+The script appends rows to ``dv/mutants.tsv`` and never rewrites them. The
+table holds the columns id, unit, file, line, old text, new text and the test
+that should catch the fault.
 
 ``make mutants UNITS="fft deskew"`` runs the rows of the named units through
 ``scripts/run_mutants.py``. Every row is applied to its own copy of the tree in
@@ -417,7 +417,7 @@ mutant) stays in the table with its verdict.
 
 The rows of the units named in ``MUTANT_UNITS`` of the Makefile run in CI
 (``make mutants``), ``top`` and the frame processor's units included. The
-table holds 86 rows, 56 over the range processor and 30 over the frame
+table holds 135 rows, 66 over the range processor and 69 over the frame
 processor. The first draw gave 30 rows across eleven units. Five of them left
 the table because their lines are gone (M0001 with the FFT tag delay, M0009 to
 M0012 with the two-bank chirp buffer, M0026 with the old DC offset of the
@@ -461,14 +461,91 @@ checker's rule that a block's sideband holds went silent. The FFT testbench
 now compares those bits, and their output twins, with the sideband ports at
 every clock, and it kills M0095 with that check.
 
-``make mutants`` over every unit of ``MUTANT_UNITS`` gave 84 rows killed and
-two survivors, M0034 and M0055, which are waived in
-``dv/mutants_waived.tsv`` with their reasons. M0055 is waived as proved
-equivalent by an equivalence proof of the unit against its mutated copy, and
-M0034 as equivalent by reasoning, with no proof run for it. No frame row is
-waived. The run took 1 min 49 s with two jobs
-on the simulator named sim, of which the 30 frame rows took 48 s of run time
-(1 s to 4 s each).
+Rows M0097 and M0098 were drawn with ``--since`` from the lines new in the
+register file and the reference delay line.
+
+The cell buffer was later split into its power path, band choice and read
+side (``hrs_cell_power``, ``hrs_cell_band`` and ``hrs_cell_read``, with their
+functions in ``hrs_cell_pkg``), and the TDM rotation was added before it.
+Every row was then checked against the tree again. Rows whose text moved
+within their file took the new line. M0085 and M0088 keep their fault on the
+current text of their statement, and M0087 and M0091 moved with their
+statements to ``hrs_cell_read.sv`` and to the unit ``cell_read``. M0090 and
+M0092 left the table, because the power path now carries its stage fields as
+one record and neither line exists, and M0099 and M0100 were drawn from
+``hrs_cell_power.sv`` in their place. Rows M0101 to M0149 were drawn with
+``--since`` on the last revision before these changes, over the units whose
+RTL changed, as the table below gives. M0147 and M0149 then left the table because they do not build: each
+moves a reject cause of the frame package onto the number of the next one.
+The frame top was not drawn, since its new lines are port connections and a
+constant that no operator takes.
+
+.. table:: Rows drawn on the TDM and DDMA changes
+
+   ===============  =============  =======================================================
+   Unit             Rows           Test
+   ===============  =============  =======================================================
+   ``tdm_rotate``   M0101 - M0106  rotate_large
+   ``corner_turn``  M0107 - M0110  turn_large_modes
+   ``frame_job``    M0111 - M0114  frame_job
+   ``frame_regs``   M0115 - M0118  frame_regs
+   ``cell_buffer``  M0119 - M0122  cell_modes_large
+   ``cell_power``   M0123 - M0126  cell_modes_large
+   ``cell_band``    M0127 - M0130  cell_modes_large
+   ``cell_read``    M0131 - M0134  cell_modes_large
+   ``cell_pkg``     M0135 - M0138  cell_modes_large, one control line and three datapath
+   ``est``          M0139, M0140   est_orders, est_no_basis
+   ``estimator``    M0141, M0142   est_no_basis, est_orders
+   ``ref_extract``  M0143, M0144   refmit_ref_random
+   ``regs``         M0145, M0146   ctrl_regs
+   ``frame_pkg``    M0148          frame_job
+   ===============  =============  =======================================================
+
+Six rows survived their first run and are now killed. M0086 (window bank
+stuck at 0) passed turn_large, whose one job on bank 1 now reads only the
+three entries that both banks share, and it names turn_large_modes instead.
+M0140 and M0141 fault the flag and bank that the estimator prepares a cycle
+ahead for the next chirp's first sample. est_orders sends one chirp at a
+time, so both name est_no_basis, which sends chirps in groups. M0143 and
+M0144 fault the reference extractor's early outputs, which its testbench did
+not read. It now checks them against the next cycle's outputs. M0133 faults
+the read side's guard against the wrap of its group counter, which no job
+reached until the mixed-mode cell tests took a DDMA job of T = 1, B = 2 at
+N_D = 512 (256 cells).
+
+Five survivors are equivalent mutants for the reasons in the table below.
+They are not waived, because the waiver file holds two rows at most, so
+``make mutants`` fails on them. No equivalence proof was run for them.
+
+.. table:: Equivalent survivors
+
+   =====  ===========  ==============================================================
+   Row    Unit         Reason
+   =====  ===========  ==============================================================
+   M0113  frame_job    The reciprocal of T = 9 (M0113) or T = 6 (M0114) is one higher.
+   M0114               M x RECIP[T] >> 14 still gives exactly M / T for every multiple
+                       of T below 2,048, and any other M fails the exact check with
+                       either quotient. An enumeration of every M up to 2,047, T from
+                       1 to 12 and N_D from 16 to 512 at the RTL's widths gave the same
+                       decision and slot count for both.
+   M0127  cell_band    Stage m's data registers load when the c2 bin is valid or is a
+                       cell's last, in place of both. Only f1 reads them, under
+                       valid_m, which follows a cycle with a valid last bin, when both
+                       designs load the same values.
+   M0138  cell_pkg     ``sum_less`` drops bit 71 of its first operand. Every compared
+                       sum covers at most 15 bands of a bin power below 16 x 2^63, so
+                       it stays below 2^71 and bit 71 is zero.
+   M0142  estimator    ``bank_queue_q[2:0]`` takes the place of ``[1:0]`` in a two-bit
+                       assignment, which keeps the same two low bits.
+   =====  ===========  ==============================================================
+
+``make mutants`` over every unit of ``MUTANT_UNITS`` gave 128 of the 135 rows
+killed and seven survivors: M0034 and M0055, which are waived in
+``dv/mutants_waived.tsv`` with their reasons, and the five equivalent rows
+above. M0055 is waived as proved equivalent by an equivalence proof of the
+unit against its mutated copy, and M0034 as equivalent by reasoning, with no
+proof run for it. The run took 10 min 18 s with two jobs on the simulator
+named sim, on a machine shared with other runs.
 
 4 Coverage
 ==========
@@ -948,13 +1025,17 @@ verdict line or a run past ``GATE_TIMEOUT`` (3,600 s).
 The testbench ``dv/gate/tb_hrs_top_power_on.sv`` drives the netlist from its
 unknown start through reset and its first register accesses. The register
 program is written by ``dv/gate/gen_reset_program.py`` from the register map
-of the reference model, which gives every expected value. The valid inputs
-are held low and ``awready`` and ``wready`` high, while the inputs that no
-valid qualifies (``tdata``, ``tlast``, ``seq_profile``, the APB address,
-data, strobe and protection outside an access, ``bid`` and ``bresp``) are
-left unknown. The control outputs are ``s_axis_tready``, ``apb_pready``,
-``apb_pslverr``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and
-``irq``. The steps and their checks are listed below.
+of the reference model, which gives every expected value. The clock, the
+output checks, the register access and the program reader are held in
+``dv/gate/hrs_power_on_program.svh``, which both power-on testbenches
+include, and the program's line format in ``dv/gate/reset_program.py``, which
+both program generators import. The valid inputs are held low and ``awready``
+and ``wready`` high, while the inputs that no valid qualifies (``tdata``,
+``tlast``, ``seq_profile``, the APB address, data, strobe and protection
+outside an access, ``bid`` and ``bresp``) are left unknown. The control
+outputs are ``s_axis_tready``, ``apb_pready``, ``apb_pslverr``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq``. The steps
+and their checks are listed below.
 
 .. table:: Power-on steps
 
@@ -1105,11 +1186,13 @@ its port checker bound to the shell. The targets are listed below.
    Target                Cases                                       Passes when
    ====================  ==========================================  ================================================
    ``make gate-test``    frame_large: frame_top_m16,                 the frame testbench passes as in ``make test``,
-                         frame_top_regs, frame_top_reset_between,    its port checker included, and the model's
+                         frame_top_regs, frame_top_reset_between,    its port checker included, the model's
                          frame_top_read_error,                       checker finds the rows, power rows, records,
-                         frame_top_write_error; frame_small:         error log and counters equal to the model's
-                         frame_top_m16_small, frame_top_regs_small,
-                         frame_top_reset_between_small
+                         frame_top_write_error, frame_top_tdm12;     error log and counters equal to the model's,
+                         frame_small: frame_top_m16_small,           and every figure of the case with a target
+                         frame_top_regs_small,                       meets it
+                         frame_top_reset_between_small,
+                         frame_top_tdm12_small
    ``make gate-reset``   the power-on run below                      every check below holds
    ====================  ==========================================  ================================================
 
@@ -1172,40 +1255,74 @@ the fault. The slot is now cut from an unsigned value, and both the
 gate-level run and the four-state run of the RTL pass. This was a testbench
 fault, and the design was not changed for it.
 
-The runs below were made on the netlists of commit e5643e3 (the RTL of
-e27f6ab is the same), with ``make synth-frame``, ``make synth-frame
-FRAME_BUILD=small``, then ``make gate-reset gate-test`` with each
-``GATE_BUILD``. Run times are wall-clock, with elaboration and the model's
-case and check included, on a machine shared with other jobs.
+frame_top_tdm12 is the TDM case of the list. It runs a job of 12 slots
+with a shuffled slot table, N_D = 32, three missing chirps and stalls of
+15% on every AXI4 channel, so the TDM rotation turns every bin by the
+phase of its slot. Its rows are compared with the model's word for word,
+and its figures are checked against the targets of ``make test``. Words of
+DDMA jobs pass the rotation unchanged, and no DDMA case is in the list.
+
+The runs below were made on the netlists of commit 8179fcc, from runs 15
+and 16 of ``make synth-frame`` and ``make synth-frame FRAME_BUILD=small``
+(Harar-RSP Synthesis and Timing Sheet, section 7.4), then with
+``make gate-reset gate-test`` and each ``GATE_BUILD``, the two builds at
+the same time on one thread each. Run times are wall-clock, with
+elaboration and the model's case and check included, on a machine loaded
+well past its eight cores.
 
 .. table:: Gate-level results of the frame processor
 
    ===============================  ===========  =========================  ========  ======
    Run                              Build        Netlist                    Run time  Result
    ===============================  ===========  =========================  ========  ======
-   power-on                         frame_large  205,413 cells, 44,174 FF   6 s       pass
-   frame_top_m16                    frame_large  same                       28 s      pass
-   frame_top_regs                   frame_large  same                       17 s      pass
-   frame_top_reset_between          frame_large  same                       37 s      pass
-   frame_top_read_error             frame_large  same                       33 s      pass
-   frame_top_write_error            frame_large  same                       30 s      pass
-   power-on                         frame_small  148,897 cells, 36,426 FF   6 s       pass
-   frame_top_m16_small              frame_small  same                       12 s      pass
-   frame_top_regs_small             frame_small  same                       10 s      pass
-   frame_top_reset_between_small    frame_small  same                       10 s      pass
+   power-on                         frame_large  254,703 cells, 56,456 FF   19 s      pass
+   frame_top_m16                    frame_large  same                       80 s      pass
+   frame_top_regs                   frame_large  same                       45 s      pass
+   frame_top_reset_between          frame_large  same                       50 s      pass
+   frame_top_read_error             frame_large  same                       47 s      pass
+   frame_top_write_error            frame_large  same                       39 s      pass
+   frame_top_tdm12                  frame_large  same                       76 s      pass
+   power-on                         frame_small  188,749 cells, 46,378 FF   13 s      pass
+   frame_top_m16_small              frame_small  same                       46 s      pass
+   frame_top_regs_small             frame_small  same                       24 s      pass
+   frame_top_reset_between_small    frame_small  same                       40 s      pass
+   frame_top_tdm12_small            frame_small  same                       66 s      pass
    ===============================  ===========  =========================  ========  ======
 
-In the power-on run of both builds every control output but
+Both targets took 6.0 minutes for the large build and 3.2 minutes for the
+small build. In the power-on run of both builds every control output but
 ``apb_pslverr`` read unknown before reset, and all were known and at their
 reset values from the assertion of ``rst_n``, before the first clock edge.
 The first access after each reset took two wait states. At the end of the
 run ``m_axi_wdata`` (256 bits) and 27 bits of ``m_axi_araddr`` were still
 unknown with their valids low, which AXI4 allows, and ``apb_prdata`` and
-``m_axi_awaddr`` were known. frame_top_m64 also passed on the large netlist
-in a run made before the list of cases was settled, and is not in the
+``m_axi_awaddr`` were known.
+
+Before the TDM case was added, both targets also passed with the earlier
+list on the netlists of synthesis runs 13 and 14, which gave the figures
+of runs 15 and 16. The TDM and DDMA cases below passed on those netlists in
+one run each of ``make gate-test`` with ``GATE_TESTS`` naming them, made
+while the case of the list was chosen. Only frame_top_tdm12 was put in the
 list.
 
-The frame processor's runs check function only, as in section 6.3. Its
-netlist is that of synthesis, and the units that add TDM and DDMA
-demodulation were not in the tree that was run, so both targets must be run
-again on the tree that holds them.
+.. table:: Further gate-level runs of the frame processor, commit 8179fcc
+
+   ===============================  ===========  ========  ======
+   Run                              Build        Run time  Result
+   ===============================  ===========  ========  ======
+   frame_top_ddma8                  frame_large  48 s      pass
+   frame_top_tdm12                  frame_large  86 s      pass
+   frame_top_tdm3                   frame_large  89 s      pass
+   frame_top_ddma8_small            frame_small  30 s      pass
+   frame_top_tdm12_small            frame_small  66 s      pass
+   frame_top_tdm3_small             frame_small  46 s      pass
+   ===============================  ===========  ========  ======
+
+The earlier list had also passed on the netlists of commit e5643e3, which
+did not hold the TDM and DDMA units, and frame_top_m64 passed on that large
+netlist in a run made before the list was settled.
+
+The frame processor's runs check function only, as in section 6.3, on the
+netlist of synthesis. No DDMA job and no job of the throughput cases runs
+in the list, and DDMA jobs were run at gate level only in the runs of the
+table above.
