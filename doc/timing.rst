@@ -1379,10 +1379,11 @@ three range engines share. The cell buffer's smallest hold slack at BC
 (27.8 ps) is on the same kind of path, from its power path to a power-row
 RAM macro.
 
-The list form of the target was run once for the new entry, with
-``make pnr-frame PNR_FRAME_UNITS="hrs_reset_sync hrs_tdm_rotate@N_LANES=2,LATENCY=30"``
-on the same commit. It gave both units the figures of their rows above,
-times aside, and printed its summary of two lines.
+The whole list was then run again with ``make pnr-frame``, ``NUM_CORES=3``
+and ``JOBS=3``, on commit f828cd9, whose RTL, constraints and layout
+settings are those of the rows. It passed, and gave every unit the figures
+of its row, times aside (flow and check together 79 s for
+``hrs_reset_sync`` to 424 s for the Doppler engine, on a lighter load).
 
 The table below names, for every module of the frame processor's file
 list that holds logic, the runs of the table above that hold it.
