@@ -1382,8 +1382,8 @@ RAM macro.
 The whole list was then run again with ``make pnr-frame``, ``NUM_CORES=3``
 and ``JOBS=3``, on commit f828cd9, whose RTL, constraints and layout
 settings are those of the rows. It passed, and gave every unit the figures
-of its row, times aside (flow and check together 79 s for
-``hrs_reset_sync`` to 424 s for the Doppler engine, on a lighter load).
+of its row, times aside (flow and check together from 79 s for
+``hrs_reset_sync`` to 485 s for the corner turn, on a lighter load).
 
 The table below names, for every module of the frame processor's file
 list that holds logic, the runs of the table above that hold it.
