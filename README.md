@@ -149,10 +149,12 @@ Frame processor:
 | `make formal` | the proofs in `dv/formal` |
 | `make synth` | synthesis of the large build at the slow corner |
 | `make synth-small` | synthesis of the small build at the slow corner, the netlist of the small gate-level runs |
-| `make synth-frame` | synthesis of the frame processor's large build at the slow corner |
-| `make pnr [UNIT=u PARAMS=...]` | release step: layout of each unit at the WC and BC corners, with an equivalence check of the routed netlist |
-| `make gate-test [GATE_BUILD=large]` | release step: top-level cases on the synthesized netlist, checked against the model |
-| `make gate-reset [GATE_BUILD=large]` | release step: the synthesized netlist from unknown state through reset and its first register accesses |
+| `make synth-frame [FRAME_BUILD=small]` | synthesis of the frame processor's large (or small) build at the slow corner, with the check that its AXI4 outputs and `irq` leave flip-flops |
+| `make pnr [UNIT=u PARAMS=...]` | release step: layout of each range processor unit at the WC and BC corners, with an equivalence check of the routed netlist |
+| `make pnr-small` | release step: the same for the range processor's units at their small-build parameters |
+| `make pnr-frame [UNIT=u PARAMS=...]` | release step: the same for each frame processor unit, large build |
+| `make gate-test [GATE_BUILD=b]` | release step: top-level cases on the synthesized netlist of build b (small, large, frame_small, frame_large), checked against the model |
+| `make gate-reset [GATE_BUILD=b]` | release step: the synthesized netlist from unknown state through reset and its first register accesses |
 
 The test command is `make test`; `.ci/run` installs what it needs and runs
 lint, elab, the mutants, the proofs, the tests with coverage counted, and the
@@ -202,8 +204,10 @@ come first.
 | same, interpolation repair (anchors of 8 samples) | <= 1 dB | 0.74 dB | `make test TESTS=top_robustness` |
 | target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
-| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +26 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +0.7 ps, 0 failing ends | `make synth` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +105 ps | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +27.4 ps, 0 failing ends | `make synth` |
+| worst slack at 3.125 ns, small build, synthesis estimate | >= 0 | +8 ps | `make synth-small` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +47.1 ps, 0 failing ends | `make synth-small` |
 | unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21 | `make pnr` |
 | mutants killed, of 88 in the table, both processors | all but at most two waived | 86 killed, 2 waived (one proved equivalent) | `make mutants` |
 | line coverage of the design RTL of both processors, all tests | >= 90% | 99.5% | `make coverage` |
@@ -225,19 +229,36 @@ cases and of its gate-level release steps, measured on this tree.
 | netlist of the large build, three top-level cases (memory stalls and errors, reset in traffic) | exact | exact | `make gate-test GATE_BUILD=large` |
 | control outputs known in reset and after it, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make gate-reset` |
 
-The frame processor's figures are listed below.
+The frame processor's figures are listed below. The TDM, DDMA and
+numerics cases run on both builds unless the row says otherwise.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cycles from the start of the throughput job (M = 32, C = 16, R = 1,024, N_D = 32) to its completion, stalls of 20% on every AXI channel, read latency 32 to 128 | <= 439,910 | 273,506 | `make test TESTS=frame_top_throughput` |
-| same job four times, pushed every 439,910 cycles: cycles each, and pushes that found the queue full | <= 439,910, none | 273,427 to 273,550, none | `make test TESTS=frame_top_throughput_queue` |
-| cycles of the short-burst job (M = 512, R = 64), read latency 100 | none stated | 279,632 | `make test TESTS=frame_top_short_bursts` |
-| SQNR of the range-Doppler cube against the float64 model | >= 70 dB | 103.05 dB | `make test TESTS=frame_top_sqnr` |
+| cycles from the start of the throughput job (M = 32, C = 16, R = 1,024, N_D = 32) to its completion, stalls of 20% on every AXI channel, read latency 32 to 128 | <= 439,910 | 273,536 | `make test TESTS=frame_top_throughput` |
+| same job four times, pushed every 439,910 cycles: cycles each, and pushes that found the queue full | <= 439,910, none | 273,460 to 273,584, none | `make test TESTS=frame_top_throughput_queue` |
+| cycles of the short-burst job (M = 512, R = 64), read latency 100 | none stated | 279,662 | `make test TESTS=frame_top_short_bursts` |
+| cycles of the TDM job M = 64, T = 4, C = 16, R = 1,024, random stalls (small build: C = 4) | <= 879,821 | 535,945 (small 265,887) | `make test TESTS="frame_top_tdm_throughput frame_top_tdm_throughput_small"` |
+| cycles of the DDMA job M = 32, T = 4, B = 8, random stalls (small build: C = 4) | <= 439,910 | 273,553 (small 134,744) | `make test TESTS="frame_top_ddma_throughput frame_top_ddma_throughput_small"` |
+| SQNR of the range-Doppler cube against the float64 model, plain job | >= 70 dB | 103.05 dB | `make test TESTS=frame_top_sqnr` |
 | Doppler bin of a tone placed in bin 11 of 64 | bin 11 | bin 11 in every row | `make test TESTS=frame_top_sqnr` |
-| rows, power rows, records and registers against the model, 33 cases, large and small | exact | exact | `make test` (frame_top_*) |
-| `hrs_top` and `hrs_frame_top` on one memory, WAIT jobs started by the completion strobe, against both models | exact | exact | `make test TESTS="system_basic_small system_basic_large"` |
-| worst slack at 3.125 ns, slow corner, `hrs_frame_top` large build, synthesis estimate | >= 0 | +27 ps | `make synth-frame` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +41.4 ps, 0 failing ends | `make synth-frame` |
+| SQNR of a TDM job (T = 4) against the float64 model, large and small | >= 70 dB | 97.15 dB, 97.15 dB | `make test TESTS="frame_top_tdm_sqnr frame_top_tdm_sqnr_small"` |
+| SQNR of a DDMA job (T = 4, B = 8) against the float64 model, large and small | >= 70 dB | 105.40 dB, 105.38 dB | `make test TESTS="frame_top_ddma_sqnr frame_top_ddma_sqnr_small"` |
+| SQNR of the compensated slot words, TDM T = 3 (N_D = 128) and T = 12 (N_D = 32), moving targets | >= 70 dB | 96.33 dB in both, both builds | `make test TESTS="frame_top_tdm3 frame_top_tdm12"` (and `_small`) |
+| error of the phase step across the virtual array of a target at a known angle, TDM T = 3 and T = 12 | <= 3.16e-4 rad | 6.4e-7 and 1.4e-7 rad (small 2.1e-6 and 5.1e-7 rad) | `make test TESTS="frame_top_tdm3 frame_top_tdm12"` (and `_small`) |
+| BAND of every cell equal to the model, DDMA T = 4, B = 8 and T = 12, B = 16, two targets in one range bin, noise-only rows | every cell | every cell (80 of 80; 32 of 32 and 4 of 4) | `make test TESTS="frame_top_ddma8 frame_top_ddma16"` (and `_small`) |
+| BAND = E on rows whose bands tie (zero rows, impulse rows, an all-missing job) | every cell | every cell | `make test TESTS="frame_top_ddma_tie frame_top_ddma_tie_small"` |
+| plain, TDM, DDMA and plain jobs back to back, each starting while the one before drains | exact, 3 of 3 overlapping | exact, 3 of 3 | `make test TESTS="frame_top_mode_change frame_top_mode_change_small"` |
+| SQNR with a reflector 40 dB and 60 dB above the job's bins | >= 70 dB | 92.62 dB and 72.63 dB (small 92.66 dB and 72.68 dB) | `make test TESTS="frame_top_near_reflector frame_top_near_reflector_small"` |
+| SQNR with thermal noise in every channel under a full-scale tone | >= 70 dB | 103.04 dB (small 103.03 dB) | `make test TESTS="frame_top_thermal frame_top_thermal_small"` |
+| rows, power rows, records and registers against the model, 45 cases on both builds (one on two more seeds) and 3 on the large build | exact | exact | `make test` (frame_top_*) |
+| `hrs_top` and `hrs_frame_top` on one memory, WAIT jobs started by the completion strobe, plain and TDM frames, against both models | exact | exact | `make test TESTS="system_basic_small system_basic_large system_tdm_small system_tdm_large"` |
+| worst slack at 3.125 ns, slow corner, `hrs_frame_top` large build, synthesis estimate | >= 0 | +49 ps | `make synth-frame` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +51.9 ps, 0 failing ends | `make synth-frame` |
+| worst slack, small build, synthesis estimate and ideal-clock report | >= 0 | +27 ps and +100.9 ps, 0 failing ends | `make synth-frame FRAME_BUILD=small` |
+| paths from any input to an AXI4 output or `irq`, both builds | 0 | 0 of 407 outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` |
+| unit layouts at WC and BC, every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to its RTL, every frame unit whole | all 9 | 9 of 9 | `make pnr-frame` |
+| netlist of each build, top-level cases against the model (large: five cases and a TDM job; small: three cases and a TDM job) | exact | exact | `make gate-test GATE_BUILD=frame_large`, `GATE_BUILD=frame_small` |
+| control outputs known in reset and after it, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make gate-reset GATE_BUILD=frame_large`, `GATE_BUILD=frame_small` |
 
 The synthesis estimate includes wires and the clock tree as the synthesis
 tool predicts them for layout. The ideal-clock report times the same netlist
