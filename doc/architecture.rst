@@ -6,7 +6,7 @@
 Harar-RSP Architecture
 ===========================
 
-:Release: 1.0
+:Release: 1.1
 
 1 Design
 ========

@@ -6,6 +6,8 @@
 Harar-RSP Cell Buffer
 =======================
 
+:Release: 1.1
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Corner Turn
 =======================
 
+:Release: 1.1
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Cube Fetch
 ======================
 
+:Release: 1.1
+
 1 Design
 ========
 

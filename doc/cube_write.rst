@@ -6,6 +6,8 @@
 Harar-RSP Cube Writer
 =======================
 
+:Release: 1.1
+
 1 Design
 ========
 

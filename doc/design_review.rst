@@ -6,7 +6,7 @@
 Harar-RSP Design Review
 =========================
 
-:Release: 1.0
+:Release: 1.1
 
 1 Method
 ========

@@ -6,6 +6,8 @@
 Harar-RSP Frame Processor Design
 ==================================
 
+:Release: 1.1
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Frame Processor Interface Datasheet
 ==============================================
 
+:Release: 1.1
+
 1 Overview
 ==========
 

@@ -6,6 +6,8 @@
 Harar-RSP Job Sequencer
 ==========================
 
+:Release: 1.1
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Frame Registers
 ==========================
 
+:Release: 1.1
+
 1 Design
 ========
 

@@ -6,6 +6,8 @@
 Harar-RSP Frame Processor Test Plan
 ====================================
 
+:Release: 1.1
+
 1 Method
 ========
 

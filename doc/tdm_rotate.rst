@@ -6,6 +6,8 @@
 Harar-RSP TDM Rotation
 ==========================
 
+:Release: 1.1
+
 1 Design
 ========
 

@@ -6,7 +6,7 @@
 Harar-RSP Synthesis and Timing Sheet
 =====================================
 
-:Release: 1.0
+:Release: 1.1
 
 1 Setup
 =======

@@ -338,10 +338,16 @@ has no release sign-off yet.
   phase. An equivalence check without the APB4 rules found a difference
   only for inputs that break APB4, and that case was not proved under an
   APB4 assumption.
-- The small build of the range processor misses 3.125 ns on the ideal-clock
-  report by 894 ps (`make synth-small`, 864 failing ends, worst at a basis
-  table macro's address pin). The small build has no timing target of its
-  own and was not looked into further.
+- The small build of the range processor meets 3.125 ns by +8 ps on the
+  synthesis estimate (`make synth-small`), a margin that a change elsewhere
+  can take away. Its basis RAM controls, reference extractor outputs and
+  window table write were registered or decoded apart to get there
+  (Harar-RSP Synthesis and Timing Sheet, section 9). The ideal-clock report
+  counts nets of many macro pins as buffered, and only the basis RAM nets
+  were timed as written. Of the small build only the units whose RTL changed
+  or whose macro tiling differs were laid out at small-build parameters
+  (`make pnr-small`); the other units were laid out only at the large
+  build's parameters.
 - The gate-level runs use the synthesis netlist with the cell models'
   timing off. No routed netlist of the whole top exists, and no delays were
   annotated. Only `hrs_fifo` has a routed-netlist reset run.
@@ -416,13 +422,25 @@ has no release sign-off yet.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
   proof run for it. M0055 (reference extractor) is waived as proved
   equivalent by an equivalence proof of the unit against its mutated copy.
-- The frame processor has no release sign-off yet: no unit layout, no
-  equivalence check, no gate-level run and no synthesis of its small
-  build. Its synthesis meets 3.125 ns by +27 ps (estimate) and +41.4 ps
-  (ideal clock), and paths untouched by a change moved by up to 338 ps from
-  one run to the next, so a later change can bring one below zero. The
-  RAM wrapper maps the corner turn's tile halves to 384 macros of 256 by 32
-  bits and the cell buffer's row halves to 128, its least-area tiling.
+- The frame processor is laid out unit by unit (Harar-RSP Synthesis and
+  Timing Sheet, section 7.7), and `hrs_frame_top` is not laid out as a
+  whole, so the wires between its units and its reset tree are not timed.
+  Its synthesis meets 3.125 ns by +49 ps (estimate) and +51.9 ps (ideal
+  clock) in the large build and +27 ps and +100.9 ps in the small build,
+  and paths untouched by a change moved by up to 338 ps from one run to the
+  next, so a later change can bring one below zero. The RAM wrapper maps
+  the corner turn's tile halves to 384 macros of 256 by 32 bits and the
+  cell buffer to 170 macros, its least-area tiling.
+- `hrs_frame_job`'s unit layout meets setup at WC by 217 ps on a path from
+  port to port charged with both port budgets, and the Doppler engine ends
+  11 ps above hold at BC, below the 20 ps repair margin though not
+  negative.
+- In DDMA mode a window widens each target's peak, so a target in the
+  neighbouring cell can leave a cell fewer than E empty bands and the cell
+  then takes the other target's band (`frame_top_ddma8`, 7 of 8 target
+  cells on their true band, the RTL equal to the model on every cell).
+- No formal proof covers the DDMA band choice's result or its tie rule;
+  simulation checks both against the model and counts the ties.
 - The frame exponent follows the largest kept bin of each chirp, not only
   the job's bins, so a job far below a near reflector keeps fewer bits.
   `frame_top_near_reflector` measures 92.62 dB of SQNR for a reflector
