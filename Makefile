@@ -106,7 +106,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-frame synth-unit pnr pnr-frame"
+	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-frame synth-unit pnr pnr-small pnr-frame"
 	@echo "make synth-frame FRAME_BUILD=small synthesizes the frame processor's small build"
 	@echo "release steps: gate-test gate-reset (GATE_BUILD=small, large, frame_small or frame_large)"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
@@ -289,6 +289,24 @@ else
 	printf '%s\n' "$${lines[@]}"; \
 	exit $$status
 endif
+
+# Layout of the small build: the units whose small-build parameters change
+# their macro tiling, and those whose RTL the small build's timing fix
+# changed, each with the parameters of its instance in hrs_top at the
+# small build's top parameters, in PNR_ROOT of its own
+PNR_SMALL_UNITS ?= hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
+                   hrs_estimator@LOG2_NMAX=10 \
+                   hrs_regs@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
+                   hrs_window@N_LANES=1,LOG2_NMAX=10 \
+                   hrs_dma@N_CHANNELS=4,N_LANES=1,LOG2_NMAX=10 \
+                   hrs_ref_extract hrs_ref_delay \
+                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22 \
+                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22,INVERSE=1 \
+                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=29,W_OUT=32,FIXED=1
+
+.PHONY: pnr-small
+pnr-small:
+	@$(MAKE) --no-print-directory pnr PNR_ROOT=$(BUILD)/pnr-small PNR_UNITS="$(PNR_SMALL_UNITS)"
 
 # The frame processor's units, one or all, as make pnr takes them
 .PHONY: pnr-frame
