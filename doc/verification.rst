@@ -1074,6 +1074,33 @@ The results are listed below.
 Every run passed. Synthesis of that tree took 84 s for the small build and
 115 s for the large build.
 
+The runs were made again on merge 8179fcc, whose small build meets the
+clock after the basis RAM, extractor and register-file changes of the
+Harar-RSP Synthesis and Timing Sheet, section 9. The netlists are those of
+``make synth-small`` and ``make synth`` on that merge. The results are
+listed below.
+
+.. table:: Gate-level results, merge 8179fcc
+
+   ===================  =====  =========================  ========  ======
+   Run                  Build  Netlist                    Run time  Result
+   ===================  =====  =========================  ========  ======
+   power-on             small  465,365 cells, 106,831 FF  74 s      pass
+   top_basic_small      small  same                       238 s     pass
+   top_input_wait       small  same                       197 s     pass
+   top_small_sizes      small  same                       538 s     pass
+   power-on             large  850,557 cells, 169,883 FF  45 s      pass
+   top_basic_large      large  same                       2,459 s   pass
+   top_reset            large  same                       440 s     pass
+   top_mem_errors       large  same                       448 s     pass
+   ===================  =====  =========================  ========  ======
+
+Every run passed. The runs were made with ``make gate-test gate-reset``
+and the same with ``GATE_BUILD=large``, one after the other on one thread,
+while layout and other jobs loaded the machine past its cores, so the run
+times are up to several times those above. Synthesis took 150 s for the
+small build and 261 s for the large build, on three threads.
+
 6.3 Not covered
 ---------------
 
