@@ -1338,9 +1338,9 @@ the Doppler engine's at 2.5 GB.
 
 The items below were not run or are not closed.
 
-- Layout was run on units only (section 6). No figure of the top includes
-  a real clock tree, routed wires or repair, and the two slacks of section 2
-  bracket what layout of the top may show.
+- Layout was run on units only (sections 6 and 9.4). No figure of the top
+  includes a real clock tree, routed wires or repair, and the two slacks of
+  section 2 bracket what layout of the top may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis. Layout times them for each unit (section 6).
 - The release tree meets the clock by both reports (+54 ps and +18.4 ps,
@@ -1381,3 +1381,236 @@ The items below were not run or are not closed.
   laid out by none, and of the changed units only the cell buffer was
   synthesized alone in both builds.
 - ``hrs_tdm_rotate`` has not been laid out.
+- The small build meets the clock by +8 ps and +47.1 ps (section 9), its
+  nearest end in the interference detector, which no change of section 9
+  touched. ``hrs_chirp_timing``, ``hrs_mitigate``, ``hrs_deskew``,
+  ``hrs_bin_select`` and the two ``hrs_compensate`` instances take small
+  parameters that change their logic but not their macros, and were not
+  laid out in the small build, only in the large build (section 6.3).
+- The ideal-clock report counts nets of many macro or register pins as
+  buffered, and the large build's basis RAM nets of 72 pins and more met it
+  only so (section 9.1). Other nets of that kind that a single small cell
+  drives were not searched for.
+
+9 Small Build
+=============
+
+The small build (N_CHANNELS=4, N_STREAMS=1, N_LANES=1, LOG2_NMAX=10) is a
+product on the same clock. It is synthesized with ``make synth-small``, with
+the settings of section 1 and the constraints in ``syn/hrs_top.sdc``, and
+its netlist is the one of the gate-level runs. The pass rule is that of
+``make synth``: both reports of section 2 meet the clock, with no failing
+end.
+
+9.1 Cause
+---------
+
+On the tree before this work (commit 0cb3f02) ``make synth-small`` met the
+estimate with 0 ps to spare and missed the ideal clock by 894 ps, on 864
+ends. The failing ends fall in the groups below, with the worst slack of
+each. ``make synth`` met both reports on the same tree (+26 ps and +0.7 ps,
+section 4).
+
+===================================================  =======  ====
+path                                                 slack    ends
+===================================================  =======  ====
+``u_ref_extract.ref_out_done`` to the address pins   -894 ps  612
+of the estimator's basis RAM macros
+the same start to their chip enables                 -43 ps   18
+``apb_paddr`` to the window table's read tracking    -372 ps  10
+(``read_row_q``, ``read_q``)
+``apb_paddr`` to the window table's write enables    -67 ps   32
+``apb_paddr`` to the descriptor queue of             -23 ps   192
+``u_regs.log``
+===================================================  =======  ====
+
+The estimator keeps a basis RAM of 2^LOG2_NMAX words of 144 bits for each
+bank, which ``hrs_ram_sp`` tiles from 512 x 8 macros in both builds, 4 rows
+of 18 in the large build and 2 rows of 18 in the small one. The projection
+formed the RAM's enable, write enable and address in the cycle of the read,
+from the extractor's registered outputs through the chirp queue's bank
+select. Synthesis used the write enable, a net to all 36 macros of a bank,
+also as the select of the address multiplexer, whose output drives the same
+36 macros, and drove each of the two nets with one cell of the smallest
+size. The ideal-clock report times such a net as it stands, 1,347 ps and
+1,268 ps here, one behind the other. It counts only very wide nets as
+buffered by layout, and the large build's nets of the same structure, of
+80 and 72 pins, were of that kind. Timed as written, with ``link_design
+-as_written`` of the synthesis tool in a script outside the make targets,
+the large netlist of the same tree gave -3,892 ps at the same pin, and the
+small one the -894 ps of its report. The large build therefore met the
+report on these paths only through the count of wide nets as buffered.
+
+The window table is 2^LOG2_NMAX words of 18 bits. The large build tiles it
+from 4 rows of 3 macros of 512 x 8, and the small build from 16 rows of one
+64 x 20 macro. A host write of WIN_DATA enabled the table from the register
+file's full refusal decode, which ``apb_paddr`` reached at 2,278 ps, and in
+the small build that enable passed the 16-pin write enable net to the read
+tracking of the row multiplexer. The descriptor queue's push took the same
+decode and missed by 23 ps, against +274 ps for the same ends in the large
+build, by the sizing of synthesis alone.
+
+9.2 Fix
+-------
+
+The changes below keep every cycle at the ports of ``hrs_top`` and the
+latency of every unit. The units' design documents give the new ports and
+decodes.
+
+==========================  ====================================================
+file                        change
+==========================  ====================================================
+``hrs_est_tables.sv``       each basis RAM's enable, write enable and address
+                            registered from the read and commit of the next
+                            cycle (``ctl_en_q``, ``ctl_we_q``, ``ctl_addr_q``);
+                            only the host read, whose address is a register of
+                            the register file, is added after them
+``hrs_est_project.sv``      the projection's read of the next cycle
+                            (``proj_basis_early_*``), from the extractor's next
+                            values and the chirp queue's next head entries
+``hrs_estimator.sv``        inputs ``ref_est_early_valid``, ``_index`` and
+                            ``_done``; the next head entries of the bank queue
+``hrs_ref_extract.sv``      outputs ``ref_out_early_valid``, ``_index`` and
+                            ``_done``, the stage-6 values that the output
+                            registers take
+``hrs_top.sv``              the three early signals wired from the extractor to
+                            the estimator
+``hrs_regs.sv``             the window table write and the descriptor push
+                            decoded apart from the refusals of other
+                            addresses, as the queue pops already were
+``hrs_estimator_checker``   asserts that the early signals equal the
+                            extractor's outputs of the next cycle
+==========================  ====================================================
+
+The estimator's RAMs see the same accesses in the same cycles as before,
+since each registered control is the value that the old logic formed in its
+own cycle. The decodes of the register file equal the full decode at their
+addresses in every transfer with a setup phase (Harar-RSP Control and
+Output, section 1.2). The window unit and the RAM wrapper were not changed.
+No clock, constraint or timing exception was changed.
+
+On merge 8179fcc, ``make test`` ran the unit tests of the estimator
+(``est_*``), the reference extractor (``refmit_ref_*``) and the register
+file (``ctrl_regs``, ``ctrl_regs_small``), 26 tests and 52 runs on both
+simulators, and 20 top-level cases of both builds that use the estimator,
+its basis tables and the registers, with their seed-2 runs, 80 runs on both simulators. Every run passed.
+
+9.3 Runs
+--------
+
+Every run of this work is listed below in order. Cells and area are those
+of the netlist, in um2. Runs 5 and 6 were made on merge 8179fcc, which holds
+the changes of section 9.2 and no other change to the range processor's RTL
+or constraints.
+
+===  =================  ======================  ========  ==========  ======  =======  =======
+run  tree               target                  estimate  ideal       fail-   cells    area
+                                                (ps)      clock (ps)  ing
+===  =================  ======================  ========  ==========  ======  =======  =======
+1    before (0cb3f02)   ``make synth-small``    0         -893.98     864     466,548  125,231
+2    before (0cb3f02)   ``make synth``          +26       +0.71       0       849,929  364,095
+3    after the changes  ``make synth-small``    +8        +47.06      0       465,365  125,207
+4    after the changes  ``make synth``          +105      +27.39      0       850,557  364,131
+5    merge 8179fcc      ``make synth-small``    +8        +47.06      0       465,365  125,207
+6    merge 8179fcc      ``make synth``          +105      +27.39      0       850,557  364,131
+===  =================  ======================  ========  ==========  ======  =======  =======
+
+Run 3 has 106,831 registers (106,807 before) and run 4 169,883 (169,857
+before). Run 3 took 167 s and run 4 317 s on four threads of a shared
+machine. Runs 5 and 6 gave the figures, registers, worst paths and latest
+paths of runs 3 and 4, and took 150 s and 261 s on three threads. In run 3
+the worst end by the ideal clock runs from a control record of the
+interference detector to its window sum (+47.1 ps), which no change
+touched, and the latest path by the estimate from the DMA's job queue
+pointer to ``m_axi_wdata``. The estimator's worst end is +131.9 ps, on the
+projection products, and the register file's +173.3 ps, from ``apb_paddr``
+to a seed shadow. No end of the basis RAM, the window table or the
+descriptor queue is among the 5,000 listed, whose last has +518 ps. In run
+4 the worst end runs from the block-exponent peak of FFT engine B to a
+reorder RAM address (+27.4 ps), and the latest path by the estimate from
+the register file's deferred-write flag to ``apb_prdata``. Timed as
+written, as in section 9.1, the basis RAM pins of run 4 have +17.6 ps on
+the address (from ``ctl_en_q``), +311 ps on the write enable and +371 ps on
+the chip enable, and those of run 3 +1,287 ps, +1,562 ps and +727 ps.
+
+9.4 Layout
+----------
+
+The units whose RTL the changes touch and the units whose small parameters
+give them another macro tiling were laid out in the small build, each with
+the parameters of its instance in ``hrs_top`` at the small build's top
+parameters, and with the settings of section 6.1. ``make pnr-small`` runs
+them one after the other, from the list ``PNR_SMALL_UNITS`` in the
+Makefile. The tilings are listed below, by macros of the netlists of runs
+3 and 4. For every unit laid out below, the small column agrees with the
+macros of the netlist of its layout.
+
+======================  ====================================  ====================================
+unit                    large build                           small build
+======================  ====================================  ====================================
+``hrs_chirp_buffer``    32 of 2048 x 39                       192 of 64 x 25
+``hrs_estimator``       144 of 512 x 8 (4 rows a bank)        72 of 512 x 8 (2 rows a bank)
+``hrs_window``          24 of 512 x 8 (4 rows a bank)         32 of 64 x 20 (16 rows a bank)
+FFT engines A and B     256 x 32, 256 x 34, 64 x 21,          256 x 32, 64 x 21, 64 x 25,
+                        64 x 25, 32 x 46, 64 x 22             64 x 22
+FFT engine C            256 x 32, 64 x 21, 64 x 28,           256 x 32, 64 x 28, 32 x 46,
+                        32 x 46, 64 x 22                      64 x 22
+``hrs_dma``             8 register files of 64 x 64           4 of the same (one lane)
+``hrs_mitigate``        2 register files of 128 x 64          the same
+======================  ====================================  ====================================
+
+The results are listed below. Every row is the run of ``make pnr`` that
+``make pnr-small`` made on commit 2b8eae9, whose RTL is that of merge
+8179fcc, with ``NUM_CORES=3`` and ``JOBS=3``. The columns are those of
+section 6.3, and the time is that of the flow plus that of the equivalence
+check. The machine was loaded past its cores by other jobs, so the times
+are up to several times those of section 6.3.
+
+===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
+command                                                                                      cells   area    setup  setup  hold  hold  DRC  equiv.  time (s)
+                                                                                                     (um2)   WC     BC     WC    BC
+===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
+``make pnr UNIT=hrs_chirp_buffer PARAMS="N_CHANNELS=4 N_STREAMS=1 N_LANES=1 LOG2_NMAX=10"``  62,201  22,309  516    961    91    42    0    proved  1,189 + 151
+``make pnr UNIT=hrs_estimator PARAMS="LOG2_NMAX=10"``                                        89,188  25,663  699    1,317  24    16    0    proved  1,113 + 247
+``make pnr UNIT=hrs_regs PARAMS="N_CHANNELS=4 N_STREAMS=1 N_LANES=1 LOG2_NMAX=10"``          55,072  7,414   303    826    51    18    0    proved  784 + 87
+``make pnr UNIT=hrs_window PARAMS="N_LANES=1 LOG2_NMAX=10"``                                 6,561   2,758   983    1,686  42    18    0    proved  265 + 13
+``make pnr UNIT=hrs_dma PARAMS="N_CHANNELS=4 N_LANES=1 LOG2_NMAX=10"``                       27,297  4,734   209    828    42    15    0    proved  280 + 52
+``make pnr UNIT=hrs_ref_extract``                                                            13,746  1,931   915    1,892  35    17    0    proved  152 + 17
+``make pnr UNIT=hrs_ref_delay``                                                              1,205   130     2,014  2,107  35    19    0    proved  86 + 2
+``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=22 W_OUT=22"``                   78,832  18,455  1,035  1,797  27    17    0    proved  335 + 75
+``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=22 W_OUT=22 INVERSE=1"``         77,882  18,390  1,050  1,789  31    17    0    proved  550 + 59
+``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=29 W_OUT=32 FIXED=1"``           77,885  19,221  639    1,664  23    14    0    proved  235 + 37
+===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
+
+All 10 runs pass every check of section 6.2, and the whole list took
+5,956 s. The reference extractor and the delay line take no parameters and
+are the same in both builds. The extractor was laid out again because its
+RTL changed. The delay line, whose RTL did not change, gave the figures of
+its row in section 6.3. The changes to ``hrs_top`` are wires between the
+extractor and the estimator and add no logic of its own.
+
+The smallest setup slack is that of ``hrs_dma`` (209 ps at WC), whose
+large build met 182 ps and 155 ps (section 6.3), and the next is that of
+``hrs_regs`` (303 ps). The estimator, whose basis RAM controls now leave
+flip-flops, meets setup at WC by 699 ps. The smallest hold slack at BC is
+14 ps on FFT engine C, below the repair margin of 20 ps as in section 6.3,
+and the chirp buffer ends at 42 ps against its margin of 50 ps. Its
+equivalence was proved in the three steps of section 6.1, each kept module
+at the unit's parameters of the same name.
+
+9.5 Gate-level runs
+-------------------
+
+The netlists of runs 5 and 6 were run through the gate-level release steps
+on merge 8179fcc, one run at a time. Each step is listed below with its
+result, and the Harar-RSP Verification Sheet, section 6, gives the cases,
+checks and run times.
+
+==============================================  =====  ======================  ======
+target                                          build  runs                    result
+==============================================  =====  ======================  ======
+``make gate-test``                              small  3 top-level cases       pass
+``make gate-reset``                             small  power-on run            pass
+``make gate-test GATE_BUILD=large``             large  3 top-level cases       pass
+``make gate-reset GATE_BUILD=large``            large  power-on run            pass
+==============================================  =====  ======================  ======
