@@ -290,10 +290,10 @@ else
 	exit $$status
 endif
 
-# Layout of the small build: the units whose small-build parameters change
-# their macro tiling, and those whose RTL the small build's timing fix
-# changed, each with the parameters of its instance in hrs_top at the
-# small build's top parameters, in PNR_ROOT of its own
+# Layout of the small build: every unit whose instance in hrs_top takes
+# other parameters in the small build, and the units whose RTL the small
+# build's timing fix changed, each with the parameters of its instance at
+# the small build's top parameters, in PNR_ROOT of its own
 PNR_SMALL_UNITS ?= hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
                    hrs_estimator@LOG2_NMAX=10 \
                    hrs_regs@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
@@ -302,7 +302,13 @@ PNR_SMALL_UNITS ?= hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX
                    hrs_ref_extract hrs_ref_delay \
                    hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22 \
                    hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22,INVERSE=1 \
-                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=29,W_OUT=32,FIXED=1
+                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=29,W_OUT=32,FIXED=1 \
+                   hrs_mitigate@N_CHANNELS=4,N_LANES=1 \
+                   hrs_bin_select@N_LANES=1,LOG2_NMAX=10 \
+                   hrs_chirp_timing@N_STREAMS=1,N_CHANNELS=4,LOG2_NMAX=10 \
+                   hrs_compensate@N_LANES=1,W_IN=22,STEP3=1 \
+                   hrs_compensate@N_LANES=1,W_IN=18,NORMALIZE=1 \
+                   hrs_deskew@N_LANES=1,LOG2_NMAX=10
 
 .PHONY: pnr-small
 pnr-small:
