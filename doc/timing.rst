@@ -1383,10 +1383,8 @@ The items below were not run or are not closed.
 - ``hrs_tdm_rotate`` has not been laid out.
 - The small build meets the clock by +8 ps and +47.1 ps (section 9), its
   nearest end in the interference detector, which no change of section 9
-  touched. ``hrs_chirp_timing``, ``hrs_mitigate``, ``hrs_deskew``,
-  ``hrs_bin_select`` and the two ``hrs_compensate`` instances take small
-  parameters that change their logic but not their macros, and were not
-  laid out in the small build, only in the large build (section 6.3).
+  touched. Every unit whose parameters differ in it was laid out at its
+  small parameters (section 9.4), but its top was not.
 - The ideal-clock report counts nets of many macro or register pins as
   buffered, and the large build's basis RAM nets of 72 pins and more met it
   only so (section 9.1). Other nets of that kind that a single small cell
@@ -1492,8 +1490,16 @@ No clock, constraint or timing exception was changed.
 On merge 8179fcc, ``make test`` ran the unit tests of the estimator
 (``est_*``), the reference extractor (``refmit_ref_*``) and the register
 file (``ctrl_regs``, ``ctrl_regs_small``), 26 tests and 52 runs on both
-simulators, and 20 top-level cases of both builds that use the estimator,
-its basis tables and the registers, with their seed-2 runs, 80 runs on both simulators. Every run passed.
+simulators. It also ran 20 top-level cases of both builds that use the
+estimator, its basis tables and the registers, and their seed-2 runs, 80
+runs on both simulators. These cases are top_basic_small,
+top_basic_large, top_est_basic_large, top_est_basic_small, top_lin_fitted,
+top_est_robust, top_est_wrap_burst, top_est_review, top_est_reset,
+top_est_no_basis, top_basis_unwritten, top_regs, top_seq_glitch,
+top_seq_glitch_small, top_seq_short_chirps, top_seq_short_small,
+top_basis_partial, top_basis_partial_large, top_basis_switch and
+top_basis_switch_small. Every run passed. The other top-level cases were
+not run on this merge.
 
 9.3 Runs
 --------
@@ -1536,13 +1542,14 @@ the chip enable, and those of run 3 +1,287 ps, +1,562 ps and +727 ps.
 9.4 Layout
 ----------
 
-The units whose RTL the changes touch and the units whose small parameters
-give them another macro tiling were laid out in the small build, each with
+Every unit whose instance in ``hrs_top`` takes other parameters in the
+small build, and every unit whose RTL the changes touch, was laid out in
+the small build, each with
 the parameters of its instance in ``hrs_top`` at the small build's top
 parameters, and with the settings of section 6.1. ``make pnr-small`` runs
 them one after the other, from the list ``PNR_SMALL_UNITS`` in the
-Makefile. The tilings are listed below, by macros of the netlists of runs
-3 and 4. For every unit laid out below, the small column agrees with the
+Makefile. The units whose small parameters give them another macro tiling
+are listed below, by macros of the netlists of runs 3 and 4. For every unit laid out below, the small column agrees with the
 macros of the netlist of its layout.
 
 ======================  ====================================  ====================================
@@ -1559,12 +1566,14 @@ FFT engine C            256 x 32, 64 x 21, 64 x 28,           256 x 32, 64 x 28,
 ``hrs_mitigate``        2 register files of 128 x 64          the same
 ======================  ====================================  ====================================
 
-The results are listed below. Every row is the run of ``make pnr`` that
-``make pnr-small`` made on commit 2b8eae9, whose RTL is that of merge
-8179fcc, with ``NUM_CORES=3`` and ``JOBS=3``. The columns are those of
-section 6.3, and the time is that of the flow plus that of the equivalence
-check. The machine was loaded past its cores by other jobs, so the times
-are up to several times those of section 6.3.
+The results are listed below. The first ten rows are the runs of ``make
+pnr`` that ``make pnr-small`` made on commit 2b8eae9, whose RTL is that of
+merge 8179fcc. The last six were then run by ``make pnr`` with the same RTL
+and settings, and added to the list. Every run had ``NUM_CORES=3`` and
+``JOBS=3``. The columns are those of section 6.3, and the time is that of
+the flow plus that of the equivalence check. The machine was loaded past
+its cores by other jobs, so the times are up to several times those of
+section 6.3.
 
 ===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
 command                                                                                      cells   area    setup  setup  hold  hold  DRC  equiv.  time (s)
@@ -1580,23 +1589,32 @@ command                                                                         
 ``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=22 W_OUT=22"``                   78,832  18,455  1,035  1,797  27    17    0    proved  335 + 75
 ``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=22 W_OUT=22 INVERSE=1"``         77,882  18,390  1,050  1,789  31    17    0    proved  550 + 59
 ``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=29 W_OUT=32 FIXED=1"``           77,885  19,221  639    1,664  23    14    0    proved  235 + 37
+``make pnr UNIT=hrs_mitigate PARAMS="N_CHANNELS=4 N_LANES=1"``                               29,772  4,615   594    1,575  34    18    0    proved  169 + 24
+``make pnr UNIT=hrs_bin_select PARAMS="N_LANES=1 LOG2_NMAX=10"``                             1,548   184     1,024  1,625  31    20    0    proved  69 + 1
+``make pnr UNIT=hrs_chirp_timing PARAMS="N_STREAMS=1 N_CHANNELS=4 LOG2_NMAX=10"``            13,436  1,507   467    944    24    16    0    proved  129 + 10
+``make pnr UNIT=hrs_compensate PARAMS="N_LANES=1 W_IN=22 STEP3=1"``                          24,760  3,241   1,217  1,826  35    18    0    proved  132 + 20
+``make pnr UNIT=hrs_compensate PARAMS="N_LANES=1 W_IN=18 NORMALIZE=1"``                      24,724  3,233   1,165  1,736  42    18    0    proved  120 + 18
+``make pnr UNIT=hrs_deskew PARAMS="N_LANES=1 LOG2_NMAX=10"``                                 20,167  2,717   275    1,249  35    18    0    proved  109 + 14
 ===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
 
-All 10 runs pass every check of section 6.2, and the whole list took
-5,956 s. The reference extractor and the delay line take no parameters and
-are the same in both builds. The extractor was laid out again because its
-RTL changed. The delay line, whose RTL did not change, gave the figures of
-its row in section 6.3. The changes to ``hrs_top`` are wires between the
-extractor and the estimator and add no logic of its own.
+All 16 runs pass every check of section 6.2. The first ten took 5,956 s in
+one run of ``make pnr-small``. The reference extractor and the delay line
+take no parameters and are the same in both builds. The extractor was laid
+out again because its RTL changed. The delay line, whose RTL did not
+change, gave the figures of its row in section 6.3. The changes to
+``hrs_top`` are wires between the extractor and the estimator and add no
+logic of its own.
 
-The smallest setup slack is that of ``hrs_dma`` (209 ps at WC), whose
-large build met 182 ps and 155 ps (section 6.3), and the next is that of
-``hrs_regs`` (303 ps). The estimator, whose basis RAM controls now leave
-flip-flops, meets setup at WC by 699 ps. The smallest hold slack at BC is
-14 ps on FFT engine C, below the repair margin of 20 ps as in section 6.3,
-and the chirp buffer ends at 42 ps against its margin of 50 ps. Its
-equivalence was proved in the three steps of section 6.1, each kept module
-at the unit's parameters of the same name.
+The smallest setup slack is that of ``hrs_dma`` (209 ps at WC), whose large
+build met 182 ps and 155 ps (section 6.3), and the next are those of
+``hrs_deskew`` (275 ps) and ``hrs_regs`` (303 ps). The estimator, whose
+basis RAM controls now leave flip-flops, meets setup at WC by 699 ps, and
+the interference mitigation, which holds the small build's worst end by the
+ideal clock, by 594 ps. The smallest hold slack at BC is 14 ps on FFT
+engine C, below the repair margin of 20 ps as in section 6.3, and the chirp
+buffer ends at 42 ps against its margin of 50 ps. Its equivalence was
+proved in the three steps of section 6.1, each kept module at the unit's
+parameters of the same name.
 
 9.5 Gate-level runs
 -------------------
