@@ -208,6 +208,7 @@ come first.
 | worst slack, same netlist, ideal-clock report | >= 0 | +27.4 ps, 0 failing ends | `make synth` |
 | worst slack at 3.125 ns, small build, synthesis estimate | >= 0 | +8 ps | `make synth-small` |
 | worst slack, same netlist, ideal-clock report | >= 0 | +47.1 ps, 0 failing ends | `make synth-small` |
+| small-build unit layouts, every unit whose parameters differ from the large build's, same checks as `make pnr` | all 16 | 16 of 16 | `make pnr-small` |
 | unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21 | `make pnr` |
 | mutants killed, of 88 in the table, both processors | all but at most two waived | 86 killed, 2 waived (one proved equivalent) | `make mutants` |
 | line coverage of the design RTL of both processors, all tests | >= 90% | 99.5% | `make coverage` |
@@ -344,10 +345,11 @@ has no release sign-off yet.
   window table write were registered or decoded apart to get there
   (Harar-RSP Synthesis and Timing Sheet, section 9). The ideal-clock report
   counts nets of many macro pins as buffered, and only the basis RAM nets
-  were timed as written. Of the small build only the units whose RTL changed
-  or whose macro tiling differs were laid out at small-build parameters
-  (`make pnr-small`); the other units were laid out only at the large
-  build's parameters.
+  were timed as written. Every unit whose parameters differ in the small
+  build was laid out at them (`make pnr-small`, 16 runs), and the small
+  top was not laid out as a whole. FFT engine C ends 14 ps above hold at
+  BC and the chirp buffer 42 ps, below their repair margins of 20 ps and
+  50 ps though not negative.
 - The gate-level runs use the synthesis netlist with the cell models'
   timing off. No routed netlist of the whole top exists, and no delays were
   annotated. Only `hrs_fifo` has a routed-netlist reset run.
