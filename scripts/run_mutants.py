@@ -155,7 +155,7 @@ def rewrite_both(config, copy):
     return True
 
 
-def prove_row(row, work):
+def prove_row(row, work, jobs=1):
     """Run the row's .eqy in a folder holding gold/ (the design) and gate/
     (the design with the row applied). Returns the verdict, reason and seconds."""
     config = os.path.join(PROOF_DIR, f"{row['id']}.eqy")
@@ -177,7 +177,7 @@ def prove_row(row, work):
     log_path = os.path.join(folder, "eqy.log")
     try:
         with open(log_path, "w") as log:
-            result = subprocess.run(["eqy", "-f", "-j", "1", "-d", "eqy", os.path.basename(config)],
+            result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "eqy", os.path.basename(config)],
                                     cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=PROOF_LIMIT_SECONDS)
         returncode = result.returncode
@@ -264,8 +264,7 @@ def main():
         rows = [row for row in rows if row["id"] in proved]
         if not rows:
             sys.exit("run_mutants: no proved row in the selected units")
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            results = list(pool.map(lambda row: (row, *prove_row(row, args.work)), rows))
+        results = [(row, *prove_row(row, args.work, args.jobs)) for row in rows]
         for row, verdict, reason, _ in results:
             print(f"{row['id']:6} {row['unit']:12} {verdict:18} {reason}")
         failed = [row["id"] for row, verdict, _, _ in results if verdict != "proved equivalent"]
@@ -276,12 +275,10 @@ def main():
         outcomes = list(pool.map(lambda row: run_row(row, args.work, args.sims, args.timeout),
                                  rows))
 
-    # Proofs of the survivors listed as proved
+    # Proofs of the survivors listed as proved, one at a time, each on every job
     survivors = [row for row, verdict, _ in outcomes
                  if verdict == "survived" and row["id"] in proved]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        proofs = {row["id"]: result for row, result in
-                  zip(survivors, pool.map(lambda row: prove_row(row, args.work), survivors))}
+    proofs = {row["id"]: prove_row(row, args.work, args.jobs) for row in survivors}
     outcomes = [(row, *proofs[row["id"]][:2]) if row["id"] in proofs else (row, verdict, reason)
                 for row, verdict, reason in outcomes]
 
