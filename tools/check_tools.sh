@@ -8,7 +8,7 @@ set -uo pipefail
 # SymbiYosys starts yosys-abc and yosys-smtbmc for its engines
 missing=0
 for tool in verilator slang poppy gatesyn \
-  sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
+  sby eqy yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "$tool" > /dev/null; then
     echo "ci: $tool is not on PATH" >&2
     missing=1
