@@ -513,39 +513,92 @@ the read side's guard against the wrap of its group counter, which no job
 reached until the mixed-mode cell tests took a DDMA job of T = 1, B = 2 at
 N_D = 512 (256 cells).
 
-Five survivors are equivalent mutants for the reasons in the table below.
-They are not waived, because the waiver file holds two rows at most, so
-``make mutants`` fails on them. No equivalence proof was run for them.
+3.1 Equivalent survivors
+------------------------
 
-.. table:: Equivalent survivors
+A survivor can be accepted as an equivalent mutant in two ways. It is listed
+in ``dv/mutants_proved.tsv`` when an equivalence proof of its module against a
+copy with the row applied passes, or in ``dv/mutants_waived.tsv`` with a
+reason alone, which holds two rows at most. ``scripts/run_mutants.py`` runs the
+proof of every listed survivor in the same run as the tests. A proof that
+fails, passes its 600 s limit or cannot run (no checker installed, a rewrite
+that no longer applies) fails the run, and a row in both files stops it.
 
-   =====  ===========  ==============================================================
-   Row    Unit         Reason
-   =====  ===========  ==============================================================
-   M0113  frame_job    The reciprocal of T = 9 (M0113) or T = 6 (M0114) is one higher.
-   M0114               M x RECIP[T] >> 14 still gives exactly M / T for every multiple
-                       of T below 2,048, and any other M fails the exact check with
-                       either quotient. An enumeration of every M up to 2,047, T from
-                       1 to 12 and N_D from 16 to 512 at the RTL's widths gave the same
-                       decision and slot count for both.
-   M0127  cell_band    Stage m's data registers load when the c2 bin is valid or is a
-                       cell's last, in place of both. Only f1 reads them, under
-                       valid_m, which follows a cycle with a valid last bin, when both
-                       designs load the same values.
-   M0138  cell_pkg     ``sum_less`` drops bit 71 of its first operand. Every compared
-                       sum covers at most 15 bands of a bin power below 16 x 2^63, so
-                       it stays below 2^71 and bit 71 is zero.
-   M0142  estimator    ``bank_queue_q[2:0]`` takes the place of ``[1:0]`` in a two-bit
-                       assignment, which keeps the same two low bits.
-   =====  ===========  ==============================================================
+Each proof is ``dv/formal/mutant_equiv/<row>.eqy``, run by eqy in a folder
+that holds two copies of ``rtl/``: the design (gold) and the design with the
+row applied (gate). The runner makes both copies and rewrites their file lists
+with absolute paths, so no mutated file is committed. Both sides are read with
+``read_slang --keep-hierarchy`` on the smallest module that holds the line, at
+the parameters that module has in the large build. Submodules are blackboxed
+on both sides, which is sound because they are the same unchanged code and
+their inputs are among the proved points. Every matched net splits the module
+into partitions, and each partition is proved by temporal induction with the
+``sat`` strategy, or with sby (smtbmc and yices) if that does not decide it.
+The proof passes only when eqy ends with every partition proved. Where the
+fault crosses registers, the registers that differ are left unmatched
+(``gold-nomatch`` and ``gate-nomatch``), so that their cone and its readers
+stay inside one partition.
 
-``make mutants`` over every unit of ``MUTANT_UNITS`` gave 128 of the 135 rows
-killed and seven survivors: M0034 and M0055, which are waived in
-``dv/mutants_waived.tsv`` with their reasons, and the five equivalent rows
-above. M0055 is waived as proved equivalent by an equivalence proof of the
-unit against its mutated copy, and M0034 as equivalent by reasoning, with no
-proof run for it. The run took 10 min 18 s with two jobs on the simulator
-named sim, on a machine shared with other runs.
+``hrs_frame_job`` uses ``$onehot``, which the SystemVerilog reader lacks. The
+runner replaces ``$onehot(busy_q)`` by ``(busy_q != '0 && (busy_q & (busy_q -
+1'b1)) == '0)`` in both copies before those two proofs, as a ``#rewrite``
+line in the config states. That proof is therefore of the rewritten text.
+
+The proofs are listed in the table below. The command that runs only the
+proofs is ``python3 scripts/run_mutants.py --units estimator ref_extract
+frame_job cell_band --proofs-only``.
+
+.. table:: Equivalence proofs
+
+   =====  ===============  ==============  ==============================  ==========  ======
+   Row    Module           Parameters      Unmatched signals               Partitions  Time
+   =====  ===============  ==============  ==============================  ==========  ======
+   M0055  hrs_ref_extract  defaults        none                            143         7 s
+   M0113  hrs_frame_job    N_CHANNELS 16   divide pipeline, mode and slot  111         147 s
+                                           checks, chirp check, causes,
+                                           pass and start
+   M0114  hrs_frame_job    N_CHANNELS 16   divide pipeline                 198         45 s
+   M0127  hrs_cell_band    none            stage m and valid_m             212         34 s
+   M0142  hrs_estimator    LOG2_NMAX 11    none                            46          8 s
+   =====  ===============  ==============  ==============================  ==========  ======
+
+Every proof passed in the run of ``make mutants JOBS=3`` given below, and the
+times are from that run, with eqy on three jobs. M0113 takes the longest,
+because every partition that reads the start holds the divide pipeline and
+its two multipliers. Its run records share one partition (``merge r*_q``), so
+that cone is solved once for them. M0113 is above the one minute that a proof
+should take in CI.
+
+The reasons behind the proofs are these. M0055 widens the first operand of
+the upper magnitude bound, but the sum is cut to W_MAG + 1 bits. The earlier
+proof of M0055 ran at MAG_WINDOW 2, and this one runs at the present window of
+3. M0113 and M0114 raise the reciprocal of T = 9 or T = 6 by one. For T = 6 the
+quotient of M x RECIP[T] >> 14 is unchanged for every M below 2,048. For T = 9
+it is one higher where M is 8 modulo 9 and above 1,170, where the check of the
+quotient fails with either reciprocal, so the job is rejected and the quotient
+is never taken. M0127 loads the stage m registers in more cycles, but f1 reads
+them only after a valid last bin, when both designs loaded the same values.
+M0142 puts a 3-bit slice into a 2-bit signal, which keeps the same bits.
+
+Two rows are waived by reason alone. M0034 (chirp buffer) can move a read
+start by one cycle at most and cannot change a sample read. M0138 drops bit 71
+of one operand in ``sum_less``, and every compared sum covers at most 15 bands
+of a bin power below 16 x 2^63, so it stays below 2^71. No proof was run for
+either. The bound of M0138 comes from the power path ahead of
+``hrs_cell_band``, whose accumulator input is free at the module boundary, so
+a proof on that module alone cannot show it.
+
+The proofs ran only at the large build's parameters. ``hrs_ref_extract`` and
+``hrs_cell_band`` take the same parameters in both builds, but M0113 and M0114
+at the small build's N_CHANNELS 4 and M0142 at its LOG2_NMAX 10 were not
+proved. Their equivalence arguments do not depend on those parameters, but no
+proof checked that.
+
+``make mutants JOBS=3`` over every unit of ``MUTANT_UNITS`` passed, with 128
+of the 135 rows killed, five survivors proved equivalent (M0055, M0113, M0114,
+M0127 and M0142) and two waived by reason (M0034 and M0138). No row failed to
+build, timed out or was stale. The run took 7 min 9 s with three jobs on the
+simulator named sim, proofs included, on a machine shared with other runs.
 
 4 Coverage
 ==========
