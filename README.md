@@ -7,8 +7,8 @@ blocks on one 320 MHz clock for ASAP7.
   16-bit complex samples, corrects every chirp for the synthesizer's phase
   error in three steps (time-domain rotation, frequency-domain deskew,
   second rotation), and writes windowed range spectra to memory over a
-  256-bit AXI4 write port. It was released as 1.0, and this tree adds the
-  follow-ups listed in its features and results.
+  256-bit AXI4 write port. It was first released as 1.0, and release 1.1
+  adds the follow-ups listed in its features and results.
 - The frame processor, `hrs_frame_top`, reads each frame's range cube back
   over its own 256-bit AXI4 read port, turns it on chip, runs the Doppler
   FFT with plain, TDM or DDMA MIMO demodulation, and writes the
@@ -210,11 +210,11 @@ come first.
 | worst slack, same netlist, ideal-clock report | >= 0 | +47.1 ps, 0 failing ends | `make synth-small` |
 | small-build unit layouts, every unit whose parameters differ from the large build's, same checks as `make pnr` | all 16 | 16 of 16 | `make pnr-small` |
 | unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21 | `make pnr` |
-| mutants killed, of 88 in the table, both processors | all but at most two waived | 86 killed, 2 waived (one proved equivalent) | `make mutants` |
+| mutants of 135 in the table, both processors, killed or proved equivalent | all but at most two waived | 128 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | line coverage of the design RTL of both processors, all tests | >= 90% | 99.5% | `make coverage` |
 | branch coverage, same | >= 90% | 99.1% | `make coverage` |
 | cover points of both test plans hit | all | all 31 (19 and 12) | `make coverage` |
-| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts, register queues, and the corner turn's tile-half ownership and exactly-once reading | all | 351 of 351 (348 unbounded, 3 to depth 24); 21 of 21 cover points reached | `make formal` |
+| properties proved, FIFO, skid, chirp-buffer control, output DMA bursts, register queues, the corner turn's tile-half ownership and exactly-once reading, and the cell buffer's row-half and accumulator ownership | all | 372 of 372 (369 unbounded, 3 to depth 24); 25 of 25 cover points reached | `make formal` |
 
 The table below adds the figures of the range processor's later top-level
 cases and of its gate-level release steps, measured on this tree.
@@ -269,29 +269,35 @@ sheet, section 6), and the frame processor's synthesis is in section 7.
 
 ## Release sign-off
 
-The range processor's release 1.0 was signed off again on this tree by the
-steps below.
+Release 1.1 holds both blocks: the range processor of release 1.0 with the
+follow-ups listed above, and the first release of the frame processor with
+plain, TDM and DDMA jobs. It was signed off on this tree by the steps
+below, each of whose figures is in the tables above.
 
 | step | ran | result |
 |---|---|---|
-| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | passed, figures above |
-| synthesis of the whole large build at the slow corner | `make synth` | met 3.125 ns on both reports |
-| layout of every unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check |
-| top-level cases on the synthesized netlist | `make gate-test` and `make gate-test GATE_BUILD=large` | 6 of 6 passed |
-| reset from unknown values, control outputs, first access after reset | `make gate-reset`, both builds | passed |
+| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | CI_RESULT |
+| synthesis of the range processor's large and small builds at the slow corner | `make synth`, `make synth-small` | both met 3.125 ns on both reports, no failing end |
+| synthesis of the frame processor's large and small builds, with the check of its registered outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` | both met 3.125 ns on both reports, no failing end, no input path to an AXI4 output or `irq` |
+| layout of every range processor unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check |
+| the same at the small build's parameters, for every unit whose parameters differ | `make pnr-small`, 16 unit runs | 16 passed every check |
+| the same for every frame processor unit, large build | `make pnr-frame`, 9 unit runs | 9 passed every check |
+| top-level cases on the synthesized netlists | `make gate-test` with GATE_BUILD small, large, frame_small and frame_large | 3, 3, 4 and 6 cases passed |
+| reset from unknown values, control outputs, first access after reset | `make gate-reset`, the same four builds | passed |
 
-The unit layouts of the estimator, the output DMA, the chirp buffer, the
-register file, the reference extractor, the reset synchronizer and the
-reference delay line were run on the RTL of this tree or on RTL that is the
-same in those units. The other units' RTL did not change since their rows
-were run, and the FFT engines' netlists were checked to be the same after
-their new size parameter (Harar-RSP Synthesis and Timing Sheet, section
-6.3, gives the tree of each row). The sign-off did not run these: layout of the
-whole top, a routed netlist of the whole top, gate-level runs with delays,
-reset from unknown values of any routed netlist but `hrs_fifo`, a formal
-proof of the estimator's queue bounds, and DRC or LVS beyond the router's
-own checks (the PDK has no other sign-off deck here). The frame processor
-has no release sign-off yet.
+The range processor's unit layouts were run on the RTL of this tree or on
+RTL that is the same in those units (Harar-RSP Synthesis and Timing Sheet,
+section 6.3, gives the tree of each row). The small build's and the frame
+processor's unit layouts, both processors' synthesis and the gate-level
+runs were run on merge 8179fcc, whose design RTL is that of this tree; only
+bound checkers, which synthesis does not read, changed after it. The
+sign-off did not run these: layout of either top as a whole, a routed
+netlist of either top, gate-level runs with delays, reset from unknown
+values of any routed netlist but `hrs_fifo`, a formal proof of the
+estimator's queue bounds or of the DDMA band choice, and DRC or LVS beyond
+the router's own checks (the PDK has no other sign-off deck here). CFAR
+detection, the angle FFT and compressed cube storage are not part of this
+release.
 
 ## Known issues
 
@@ -424,6 +430,9 @@ has no release sign-off yet.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
   proof run for it. M0055 (reference extractor) is waived as proved
   equivalent by an equivalence proof of the unit against its mutated copy.
+- The frame processor's CFAR detection (CA and OS), its angle FFT and
+  compressed cube storage are not built. The power map of every mode is
+  written in the format the CFAR will read.
 - The frame processor is laid out unit by unit (Harar-RSP Synthesis and
   Timing Sheet, section 7.7), and `hrs_frame_top` is not laid out as a
   whole, so the wires between its units and its reset tree are not timed.
