@@ -931,6 +931,33 @@ command                                cells   area     setup  setup  hold  hold
 ``make pnr UNIT=hrs_dma``              40,401  7,236    155    803    33    15    0    proved   173 + 23
 =====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
 
+The small-build timing work of section 9 changed the RTL of
+``hrs_estimator``, ``hrs_ref_extract``, ``hrs_regs`` and the wiring of
+``hrs_top``. At the large build's parameters these units were laid out
+again on merge 4891206, whose design RTL is that of the release tree, with
+the results below. ``hrs_ref_extract`` and ``hrs_ref_delay`` have the same
+parameters in both builds, and their rows are those of section 9.4.
+
+=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
+command                                cells   area     setup  setup  hold  hold  DRC  equiv.   time (s)
+                                               (um2)    WC     BC     WC    BC
+=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
+``make pnr UNIT=hrs_regs``             75,391  10,347   338    923    38    18    0    proved   777 + 49
+``make pnr UNIT=hrs_estimator``        not finished, see below
+=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
+
+The run of ``hrs_estimator`` did not finish. Timing-driven global
+placement reported a repair that added 94 % of the unit's cell area at its
+first step and 25 % at its second, and after more than an hour it had not
+converged (overflow about 0.82 after 800 iterations). The small build's
+estimator, with half the basis RAM macros, added 3 % there and passed
+(section 9.4). The registered basis RAM controls of section 9.2 each drive
+every macro of a bank, 72 pins spread over the core in the large build,
+and are the likely cause. Replicating those registers for each row of
+macros was not tried. The estimator's row above is that of its RTL before
+the change, so the large build's estimator is not laid out on the RTL of
+the release.
+
 The smallest setup slacks are those of ``hrs_dma`` (182 ps at WC, and
 155 ps on the merged RTL above) and ``hrs_deskew`` (227 ps at WC). The smallest hold slack at BC is 9 ps on FFT
 engine C, below the

@@ -66,14 +66,16 @@ estimator           15     fits, host table reads, every rejection cause,
                            without a basis,
                            unfitted chirps at the highest rate
 primitives          3      FIFO, skid, every RAM tiling
-frame top-level     93     47 cases of the frame processor, both builds unless
+frame top-level     97     48 cases of the frame processor, both builds unless
                            named large, random jobs on three seeds, against
                            the frame model (Harar-RSP Frame Processor Test
                            Plan)
-system              2      ``hrs_top`` and ``hrs_frame_top`` on one memory,
-                           small and large, against both models
-frame units         21     registers, job sequencer, both together, cube
-                           fetch and writer, corner turn, cell buffer
+system              4      ``hrs_top`` and ``hrs_frame_top`` on one memory,
+                           plain and TDM frames, small and large, against
+                           both models
+frame units         39     registers, job sequencer, both together, cube
+                           fetch and writer, corner turn, TDM rotation, cell
+                           buffer
 frame memory model  1      the frame testbench's AXI4 memory against a byte
                            reference
 ==================  =====  ====================================================

@@ -209,7 +209,7 @@ come first.
 | worst slack at 3.125 ns, small build, synthesis estimate | >= 0 | +8 ps | `make synth-small` |
 | worst slack, same netlist, ideal-clock report | >= 0 | +47.1 ps, 0 failing ends | `make synth-small` |
 | small-build unit layouts, every unit whose parameters differ from the large build's, same checks as `make pnr` | all 16 | 16 of 16 | `make pnr-small` |
-| unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21 | `make pnr` |
+| unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21, the estimator on its RTL before the small-build change (known issues) | `make pnr` |
 | mutants of 135 in the table, both processors, killed or proved equivalent | all but at most two waived | 128 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | line coverage of the design RTL of both processors, all tests | >= 90% | 99.5% | `make coverage` |
 | branch coverage, same | >= 90% | 99.1% | `make coverage` |
@@ -279,15 +279,15 @@ below, each of whose figures is in the tables above.
 | lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | CI_RESULT |
 | synthesis of the range processor's large and small builds at the slow corner | `make synth`, `make synth-small` | both met 3.125 ns on both reports, no failing end |
 | synthesis of the frame processor's large and small builds, with the check of its registered outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` | both met 3.125 ns on both reports, no failing end, no input path to an AXI4 output or `irq` |
-| layout of every range processor unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check |
+| layout of every range processor unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check, 20 of them on the RTL of this release; the estimator's run on its changed RTL did not finish (known issues) |
 | the same at the small build's parameters, for every unit whose parameters differ | `make pnr-small`, 16 unit runs | 16 passed every check |
 | the same for every frame processor unit, large build | `make pnr-frame`, 9 unit runs | 9 passed every check |
 | top-level cases on the synthesized netlists | `make gate-test` with GATE_BUILD small, large, frame_small and frame_large | 3, 3, 4 and 6 cases passed |
 | reset from unknown values, control outputs, first access after reset | `make gate-reset`, the same four builds | passed |
 
 The range processor's unit layouts were run on the RTL of this tree or on
-RTL that is the same in those units (Harar-RSP Synthesis and Timing Sheet,
-section 6.3, gives the tree of each row). The small build's and the frame
+RTL that is the same in those units, but for the estimator (Harar-RSP
+Synthesis and Timing Sheet, section 6.3, gives the tree of each row). The small build's and the frame
 processor's unit layouts, both processors' synthesis and the gate-level
 runs were run on merge 8179fcc, whose design RTL is that of this tree; only
 bound checkers, which synthesis does not read, changed after it. The
@@ -430,6 +430,14 @@ release.
 - Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
   proof run for it. M0055 (reference extractor) is waived as proved
   equivalent by an equivalence proof of the unit against its mutated copy.
+- The large build's estimator was not laid out on the RTL of this release.
+  Its basis RAM controls became registers for the small build's timing, and
+  each now drives every macro of a bank. `make pnr UNIT=hrs_estimator` on
+  this tree had not finished global placement after more than an hour,
+  whose timing-driven repair added 94 % of the cell area at its first step.
+  The small build's estimator passes (`make pnr-small`), and the large
+  row of the timing sheet is that of the RTL before the change. Replicating
+  the control registers for each row of macros was not tried.
 - The frame processor's CFAR detection (CA and OS), its angle FFT and
   compressed cube storage are not built. The power map of every mode is
   written in the format the CFAR will read.
