@@ -84,7 +84,7 @@ Six tests are listed as known failing in ``dv/known_failing.txt``,
 each with its reason. They run, and their failure does not fail
 ``make test``. top_linearization_wide and top_interference miss a figure of
 merit on seed 1. The other four are their runs on seeds 2 and 3
-(section 2.2). Every other run, 540 on the two simulators, passed in the
+(section 2.2). Every other run, 643 on the two simulators, passed in the
 clean-clone ``.ci/run`` of this tree.
 
 2.1 Seeds
@@ -635,7 +635,7 @@ and ``hrs_frame_tb_top`` for the frame processor's, while lines and
 branches count every test.
 
 The figures below were measured by ``make coverage-report`` on the runs of
-``make test COVERAGE=1`` in a clean-clone ``.ci/run``, over the 278
+``make test COVERAGE=1`` in a clean-clone ``.ci/run``, over the 329
 declared tests of both processors. Six of the runs are known failing. They
 miss a figure of merit, finish their simulation and are merged. The
 coverage builds compile at -O1, because the instrumented large testbench
@@ -646,9 +646,9 @@ took over 45 minutes at the default level.
    ======================  ===============  ==========  ========
    Measure                 Hit / total      Measured    Target
    ======================  ===============  ==========  ========
-   lines                   5591 / 5617      99.5 %      90 %
-   branch arms             2313 / 2334      99.1 %      90 %
-   test plan cover points  31 / 31          100 %       31 / 31
+   lines                   6035 / 6067      99.5 %      90 %
+   branch arms             2525 / 2549      99.1 %      90 %
+   test plan cover points  38 / 38          100 %       38 / 38
    ======================  ===============  ==========  ========
 
 The least-covered files are listed in the table below, lines and branch arms
@@ -659,6 +659,7 @@ taken together.
    ============================  ==========
    File                          Together
    ============================  ==========
+   ``hrs_tdm_rotate.sv``         92.0 %
    ``hrs_condition.sv``          92.5 %
    ``hrs_cordic_vec.sv``         93.1 %
    ``hrs_mit_repair.sv``         95.3 %

@@ -213,7 +213,7 @@ come first.
 | mutants of 135 in the table, both processors, killed or proved equivalent | all but at most two waived | 128 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | line coverage of the design RTL of both processors, all tests | >= 90% | 99.5% | `make coverage` |
 | branch coverage, same | >= 90% | 99.1% | `make coverage` |
-| cover points of both test plans hit | all | all 31 (19 and 12) | `make coverage` |
+| cover points of both test plans hit | all | all 38 (19 and 19) | `make coverage` |
 | properties proved, FIFO, skid, chirp-buffer control, output DMA bursts, register queues, the corner turn's tile-half ownership and exactly-once reading, and the cell buffer's row-half and accumulator ownership | all | 372 of 372 (369 unbounded, 3 to depth 24); 25 of 25 cover points reached | `make formal` |
 
 The table below adds the figures of the range processor's later top-level
@@ -276,7 +276,7 @@ below, each of whose figures is in the tables above.
 
 | step | ran | result |
 |---|---|---|
-| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | CI_RESULT |
+| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | passed: 643 test runs passed, 12 known failing, figures above |
 | synthesis of the range processor's large and small builds at the slow corner | `make synth`, `make synth-small` | both met 3.125 ns on both reports, no failing end |
 | synthesis of the frame processor's large and small builds, with the check of its registered outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` | both met 3.125 ns on both reports, no failing end, no input path to an AXI4 output or `irq` |
 | layout of every range processor unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check, 20 of them on the RTL of this release; the estimator's run on its changed RTL did not finish (known issues) |
@@ -423,13 +423,25 @@ release.
   for it, and the simulator named sim randomizes the start state of the
   named modules only.
 - CI runs lint, elab, the mutants, the proofs, the tests with coverage and
-  the coverage report in one pass. A clean-clone `.ci/run` took 26.4
-  minutes on eight cores (540 test runs passed, 12 known failing). The release steps
-  (`make pnr`, `make gate-test`, `make gate-reset`, `make synth`,
+  the coverage report in one pass. A clean-clone `.ci/run` of this
+  release took 52.6 minutes on eight cores shared with two unit layouts
+  (643 test runs passed, 12 known failing; mutants 4.6 minutes, proofs
+  10 minutes, tests 37 minutes), against its aim of about half an hour.
+  It used 280 minutes of processor time, so it needs about 35 minutes on
+  eight free cores. The TDM and DDMA cases, the new proofs and the mutant
+  proofs added the time, and no case was split or trimmed for it. The
+  release steps (`make pnr`, `make pnr-small`, `make pnr-frame`,
+  `make gate-test`, `make gate-reset`, `make synth`, `make synth-small`,
   `make synth-frame`) are not part of it.
-- Mutant M0034 (chirp buffer) is waived as equivalent by reasoning, with no
-  proof run for it. M0055 (reference extractor) is waived as proved
-  equivalent by an equivalence proof of the unit against its mutated copy.
+- Mutants M0034 (chirp buffer) and M0138 (cell buffer package) are waived
+  as equivalent by reasoning, with no proof. M0138 drops the top bit of a
+  72-bit band sum in a compare, and the bound that keeps that bit zero
+  comes from the power path ahead of the band choice, which the proof's
+  module boundary leaves free. M0055, M0113, M0114, M0127 and M0142 are
+  proved equivalent by equivalence proofs that `make mutants` runs, each on
+  the smallest module that holds the line and at the large build's
+  parameters only; the M0113 and M0114 proofs read `$onehot` rewritten as
+  an equal expression in both copies.
 - The large build's estimator was not laid out on the RTL of this release.
   Its basis RAM controls became registers for the small build's timing, and
   each now drives every macro of a bank. `make pnr UNIT=hrs_estimator` on
