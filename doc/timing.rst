@@ -943,7 +943,7 @@ command                                cells   area     setup  setup  hold  hold
                                                (um2)    WC     BC     WC    BC
 =====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
 ``make pnr UNIT=hrs_regs``             75,391  10,347   338    923    38    18    0    proved   777 + 49
-``make pnr UNIT=hrs_estimator``        not finished, see below
+``make pnr UNIT=hrs_estimator``        \-      \-       \-     \-     \-    \-    \-   not run  > 3,600
 =====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
 
 The run of ``hrs_estimator`` did not finish. Timing-driven global
