@@ -197,10 +197,12 @@ def prove_row(row, work, jobs=1):
     return "proof failed", f"rc {returncode}: {last[0]}, see {log_path}", seconds
 
 
-def read_proved(path):
-    proved = {}
+def read_reasons(path, kind):
+    """Rows of id and reason, tab separated, past comments, blank lines and a
+    column header. A missing table holds no row."""
+    reasons = {}
     if not os.path.exists(path):
-        return proved
+        return reasons
     with open(path) as table:
         for text in table:
             if text.startswith("#") or not text.strip():
@@ -209,25 +211,21 @@ def read_proved(path):
             if fields[0] == "id":
                 continue
             if len(fields) != 2 or not fields[1].strip():
-                sys.exit(f"run_mutants: a proved row needs an id and its argument: {text.rstrip()}")
-            if not os.path.isfile(os.path.join(PROOF_DIR, f"{fields[0]}.eqy")):
-                sys.exit(f"run_mutants: {fields[0]} is listed as proved but has no {fields[0]}.eqy")
-            proved[fields[0]] = fields[1]
+                sys.exit(f"run_mutants: {kind}: {text.rstrip()}")
+            reasons[fields[0]] = fields[1]
+    return reasons
+
+
+def read_proved(path):
+    proved = read_reasons(path, "a proved row needs an id and its argument")
+    for row_id in proved:
+        if not os.path.isfile(os.path.join(PROOF_DIR, f"{row_id}.eqy")):
+            sys.exit(f"run_mutants: {row_id} is listed as proved but has no {row_id}.eqy")
     return proved
 
 
 def read_waivers(path):
-    waived = {}
-    if not os.path.exists(path):
-        return waived
-    with open(path) as table:
-        for text in table:
-            if text.startswith("#") or not text.strip():
-                continue
-            fields = text.rstrip("\n").split("\t")
-            if len(fields) != 2 or not fields[1].strip():
-                sys.exit(f"run_mutants: a waiver needs an id and a reason: {text.rstrip()}")
-            waived[fields[0]] = fields[1]
+    waived = read_reasons(path, "a waiver needs an id and a reason")
     if len(waived) > 2:
         sys.exit("run_mutants: at most two mutants may be waived")
     return waived
