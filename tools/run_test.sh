@@ -31,13 +31,26 @@ mkdir -p "$run_dir"
 result=$run_dir/result
 start=$(date +%s)
 
-# A run's own compiled model is removed once judged, because a full set of
-# them does not fit the disk of a CI machine. KEEP_OBJ=1 keeps it.
+# A run's own compiled model is removed once judged, and a passing run keeps
+# only its result, commands, logs and coverage, because a full set of models
+# and memory images does not fit the disk of a CI machine. KEEP_OBJ=1 keeps
+# the model and every file of a passing run.
 finish() {
   echo "$1" > "$result"
-  [[ -n ${KEEP_OBJ:-} ]] || rm -rf "$run_dir/obj"
+  if [[ -z ${KEEP_OBJ:-} ]]; then
+    rm -rf "$run_dir/obj"
+    if [[ $1 == PASS ]]; then
+      find "$run_dir" -type f -size +1M ! -name '*.log' ! -name coverage.dat -delete
+    fi
+  fi
   exit 0
 }
+
+# No file that a run writes may pass LOG_LIMIT_MB (256 MB by default): a
+# design fault that prints a message every clock would otherwise fill the
+# disk. The simulator is then stopped by the file size signal, and the run
+# fails on the messages already written or on its exit code.
+log_limit_kb=$(( ${LOG_LIMIT_MB:-256} * 1024 ))
 
 remaining() {
   local left=$((timeout_s - ($(date +%s) - start)))
@@ -60,7 +73,7 @@ elif [[ $status -ne 0 ]]; then
 fi
 
 # Run
-timeout --kill-after=10 "$(remaining)" bash -c "$run_cmd" > "$run_dir/sim.log" 2>&1
+timeout --kill-after=10 "$(remaining)" bash -c "ulimit -f $log_limit_kb; $run_cmd" > "$run_dir/sim.log" 2>&1
 status=$?
 log=$run_dir/sim.log
 

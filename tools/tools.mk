@@ -55,6 +55,11 @@ sim_build_verilator = $(VERILATOR) --binary --assert --timing \
     $(if $(COVERAGE),$(verilator_coverage_flags)) \
     rtl/lint_waivers.vlt $(1)
 
+# A shared build keeps only its model once linked: the run needs nothing
+# else of the build folder, and every object file of every shared build
+# does not fit the disk of a CI machine. $(1) build folder.
+sim_trim_verilator = find $(1)/obj -type f ! -name sim -delete
+
 sim_run_verilator = $(6)/obj/sim +verilator+rand+reset+2 +verilator+seed+$(3) \
     $(if $(COVERAGE),+verilator+coverage+file+@RUN@/coverage.dat) $(4)
 
