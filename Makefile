@@ -76,7 +76,8 @@ define shared_rule
 $(BUILD)/shared/$(1)/built: FORCE
 	@rm -rf $(BUILD)/shared/$(1) && mkdir -p $(BUILD)/shared/$(1)
 	@echo "build $(1)/verilator"
-	@( $(call sim_build_verilator,$($(1)_SHARED_FILES),$($(1)_SHARED_TOP),$(DEFAULT_SEED),,,$(BUILD)/shared/$(1)) ) \
+	@( $(call sim_build_verilator,$($(1)_SHARED_FILES),$($(1)_SHARED_TOP),$(DEFAULT_SEED),,,$(BUILD)/shared/$(1)) \
+	  && $(call sim_trim_verilator,$(BUILD)/shared/$(1)) ) \
 	  > $(BUILD)/shared/$(1)/build.log 2>&1 && touch $$@ \
 	  || echo "shared build $(1) failed, see $(BUILD)/shared/$(1)/build.log"
 endef

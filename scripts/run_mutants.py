@@ -111,7 +111,24 @@ def run_row(row, work, sims, timeout):
                 with open(result) as text:
                     results[sim] = text.read().strip()
     verdict, reason = classify(results)
+    trim_build(build)
     return row, verdict, reason
+
+
+def trim_build(build):
+    """Keep a judged row's results and the first megabyte of each log, and
+    nothing else of its build: one row's runs can write gigabytes, and the
+    whole table's do not fit the disk of a CI machine."""
+    for folder, _, names in os.walk(build):
+        for name in names:
+            path = os.path.join(folder, name)
+            if os.path.islink(path) or os.path.getsize(path) <= 1 << 20:
+                continue
+            if name.endswith(".log"):
+                with open(path, "r+b") as log:
+                    log.truncate(1 << 20)
+            else:
+                os.remove(path)
 
 
 # ============================================================================
