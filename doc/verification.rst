@@ -617,7 +617,13 @@ there fails here too. CI runs ``make test COVERAGE=1`` once and then
 ``make coverage-report``, which reads the coverage files of those runs, so no
 test is run twice. A run's compiled model is deleted once the run is judged,
 because a full set does not fit the disk of a CI machine, and its coverage
-file is kept.
+file is kept. A passing run also loses every file over a megabyte but its
+logs and coverage file (memory images and dumps), a shared build keeps only
+its linked model, no file a run writes may pass 256 MB (a fault that prints
+every clock then stops the run, which fails), and a judged mutant row keeps
+its results and the first megabyte of each log. A clean-clone CI run once
+stopped on a full disk before these rules; ``KEEP_OBJ=1`` keeps every file
+of a passing run.
 
 The requirement is 90 % of the lines and 90 % of the branch arms, each
 counted on its own, with every test plan cover point hit. A branch arm is
