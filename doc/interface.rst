@@ -609,7 +609,8 @@ offset   name             type  reset       fields
 0x06C    ERR_STATUS       RW    0x0         4:0 records held (RO), 8
                                             overflow (W1C)
 0x070    WIN_ADDR         RW    0x0         10:0 index, 12 bank
-0x074    WIN_DATA         RW    0x0         17:0 window value, 1.0 = 2^17
+0x074    WIN_DATA         RW    undefined   17:0 window value, 1.0 = 2^17
+                                (RAM)
 0x078    BASIS_ADDR       RW    0x0         L+2:0 index, 16 bank, 20 MATRIX
 0x07C    BASIS_DATA       RW    0x0         17:0 table value, signed
 0x080    CNT_CHIRPS       RO    0x0         chirps opened, dropped
@@ -784,7 +785,8 @@ Coefficients change at the frame pulse and apply to beats accepted after it.
 The window table has two banks of 2^LOG2_NMAX entries. Sample n of a block
 of N samples is multiplied by entry n of its bank, so a chirp of N samples
 uses the first N entries. WIN_ADDR selects the bank and the first index. Each access of WIN_DATA reads or writes that entry
-and then increments the index. A bank is in use while a chirp that names it
+and then increments the index. A window entry not written since reset reads
+an undefined value. A bank is in use while a chirp that names it
 is open, waits in the chirp buffer or is in the back end (STATUS bits 7:6).
 A read or write of WIN_DATA to a bank in use is refused, and the index does
 not advance, because the bank's one port belongs to the window unit while a
@@ -808,10 +810,10 @@ row 7 is written, with the rows 0 to 6 written before it, so the host writes
 all eight rows of every sample in order. An access of BASIS_DATA to a bank
 in use (STATUS bits 5:4) is refused, as is a matrix access at index 72 or
 above, and the index does not advance. Reads that are carried out take one
-wait state. A read of either table of a bank that has not been written since
-reset returns zero, although the RAM keeps its contents through a reset. A
-basis bank is in use while a chirp that names it is open, waits for its fit
-or in the chirp buffer, or is in the back end.
+wait state. A read of the basis or the matrix table of a bank that has not
+been written since reset returns zero, although the RAM keeps its contents
+through a reset. A basis bank is in use while a chirp that names it is open,
+waits for its fit or in the chirp buffer, or is in the back end.
 
 Each basis bank has a LOADED bit in BASIS_LOADED, which STATUS bits 3:2
 also show. Only the chirps of a loaded bank are fitted (section 4.2). The
