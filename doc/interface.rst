@@ -180,9 +180,11 @@ SHORT[x]        stream x delivered fewer than S beats. The missing samples
 LONG[x]         stream x delivered a beat numbered S or more before close,
                 including the guard. Such beats are discarded and counted
                 in CNT_LONG.
-MISALIGNED      the first beats of two streams arrived more than SKEW_WINDOW
-                cycles apart, or some stream's ``tlast`` was not on exactly
-                beat S-1.
+MISALIGNED      some stream gave ``tlast`` on a beat other than S-1 or
+                delivered beat S-1 without it (a stream that delivers fewer
+                than S beats and no ``tlast`` is only SHORT), or the first
+                beats of two streams arrived more than SKEW_WINDOW cycles
+                apart (a stream without beats takes no part).
 LATE            some stream delivered no beat within LATE_WINDOW cycles
                 after the open. Its beats are stored when they come.
 TIMEOUT         the chirp closed on CLOSE_TIMEOUT.
