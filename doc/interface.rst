@@ -186,7 +186,9 @@ MISALIGNED      some stream gave ``tlast`` on a beat other than S-1 or
                 beats of two streams arrived more than SKEW_WINDOW cycles
                 apart (a stream without beats takes no part).
 LATE            some stream delivered no beat within LATE_WINDOW cycles
-                after the open. Its beats are stored when they come.
+                after the open. Its beats are stored when they come. A
+                stream is judged once LATE_WINDOW cycles have passed, so a
+                chirp that closes earlier is not LATE.
 TIMEOUT         the chirp closed on CLOSE_TIMEOUT.
 CLIP[c]         a sample of channel c at beats 0 to S-1 was clipped
                 (Harar-RSP Numeric Format, clip flag), whether the chirp is
