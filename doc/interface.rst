@@ -896,7 +896,8 @@ code  name          source      detail
 3     MISALIGNED    stream      0 for skew, else 1 for ``tlast``; one record
                                 per stream
 4     LATE          stream      0
-5     STRAY         stream      0; one record per run of stray beats
+5     STRAY         stream      0; one record per stream for the stray beats
+                                between two chirps
 6     CLIP          0           bit 16 REF_CLIP, 15:0 CLIP per channel
 7     DROPPED       0           0 no free chirp-buffer entry at open,
                                 1 overrun of the chirp buffer
