@@ -254,6 +254,8 @@ read, and the read takes C/P x N cycles of ``be_en``. A slot is held until
 the chirp's header has been accepted by the memory. Every cycle with
 ``be_en`` low, which memory backpressure causes (section 8), moves each later
 free one cycle later.
+How far a read advances before a stall stops it depends on the output
+buffer and is not specified.
 
 The input alone therefore never loses a chirp, and none of the sequences
 above loses one while ``be_en`` stays high. For S = N = 1,024 throughout, no
