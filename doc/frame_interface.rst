@@ -736,7 +736,7 @@ entry is removed, even when it is full.
 A write of WIN_DATA stores the value at entry WIN_ADDR[8:0] of bank
 WIN_ADDR[12] and then advances the index by one (from 511 to 0). It is
 refused when the bank is in use. A bank is in use from the cycle in which a
-job that names it starts until the cycle in which its completion record is
+job that names it starts through the cycle in which its completion record is
 pushed, whether or not the completion queue keeps the record, so a window
 write in a job's start cycle to its bank is refused.
 The window banks are RAM and are not reset, so a job must only use a bank
