@@ -659,65 +659,65 @@ processor's datasheet.
 
 The registers are listed below with their reset values.
 
-=======  ================  ====  ==========  ====================================
-offset   name              type  reset       fields
-=======  ================  ====  ==========  ====================================
-0x000    ID                RO    0x48524650  block identifier
-0x004    BUILD             RO    build       4:0 N_CHANNELS, 13:12 N_LANES,
-                                             19:16 LOG2 of the largest N_D (9)
-0x008    CTRL              WO    0x0         0 FLUSH
-0x00C    STATUS            RO    0x0         0 job in flight, 1 job running
-                                             its header pass, 2 LAST_FRAME
-                                             valid, 3 ``range_active``,
-                                             6:4 jobs queued, 10:8 completions
-                                             queued, 13:12 window banks in use
-0x010    LAST_FRAME        RO    0x0         last range completion seen
-0x014    IRQ_STATUS        W1C   0x0         one bit per interrupt (6.4)
-0x018    IRQ_ENABLE        RW    0x0         one bit per interrupt
-0x040    JOB_CUBE_BASE     RW    0x0         CUBE_BASE
-0x044    JOB_CHIRP_STRIDE  RW    0x0         CHIRP_STRIDE
-0x048    JOB_CHAN_STRIDE   RW    0x0         CHANNEL_STRIDE
-0x04C    JOB_FRAME         RW    0x0         FRAME
-0x050    JOB_EXPECT        RW    0x0         1:0 PROFILE, 7:4 LOG2N, 19:8 S,
-                                             30:20 BIN_FIRST
-0x054    JOB_SIZE          RW    0x0         10:0 M, 19:16 LOG2ND
-0x058    JOB_BINS          RW    0x0         10:0 OFFSET, 27:16 R
-0x05C    JOB_MODE          RW    0x0         1:0 MODE, 7:4 T, 10:8 LOG2B,
-                                             12 WIN_BANK, 13 WAIT, 14 IRQ
-0x060    JOB_ROW_BASE      RW    0x0         ROW_BASE
-0x064    JOB_ROW_STRIDE    RW    0x0         ROW_STRIDE
-0x068    JOB_POWER_BASE    RW    0x0         POWER_BASE
-0x06C    JOB_POWER_STRIDE  RW    0x0         POWER_STRIDE
-0x070    JOB_PUSH          WO    --          15:0 ID; pushes the staged job
-0x074    JOB_SLOTS0        RW    0x76543210  SLOT_TX[t] in bits 4t + 3:4t,
-                                             t = 0 to 7
-0x078    JOB_SLOTS1        RW    0x0000BA98  SLOT_TX[8 + i] in bits
-                                             4i + 3:4i, i = 0 to 3
-0x080    CPL_JOB           RO    0x0         15:0 ID, 17:16 STATUS,
-                                             31:24 CAUSE
-0x084    CPL_FRAME         RO    0x0         FRAME
-0x088    CPL_ROWS          RO    0x0         11:0 ROWS, 31:16 MISSING
-0x08C    CPL_ERRORS        RO    0x0         15:0 READ_ERRORS,
-                                             31:16 WRITE_ERRORS
-0x090    CPL_POP           WO    --          removes the oldest record
-0x0A0    ERR_HEAD          RO    0x0         3:0 code, 31:16 job ID
-0x0A4    ERR_DETAIL        RO    0x0         detail
-0x0A8    ERR_POP           WO    --          removes the oldest record
-0x0AC    ERR_STATUS        RO    0x0         4:0 records held, 8 a record was
-                                             lost (cleared with LOG_OVF)
-0x0C0    CNT_JOBS          RO    0x0         jobs done
-0x0C4    CNT_JOB_REFUSED   RO    0x0         JOB_PUSH writes refused
-0x0C8    CNT_REJECTED      RO    0x0         jobs rejected
-0x0CC    CNT_FLUSHED       RO    0x0         jobs flushed
-0x0D0    CNT_MISSING       RO    0x0         chirps missing
-0x0D4    CNT_RRESP         RO    0x0         read bursts with an error
-0x0D8    CNT_BRESP         RO    0x0         write bursts with an error
-0x0DC    CNT_CPL_LOST      RO    0x0         completion records lost
-0x0E0    CNT_LOG_LOST      RO    0x0         error records lost
-0x100    WIN_ADDR          RW    0x0         8:0 index, 12 bank
-0x104    WIN_DATA          WO    --          17:0 value; written at WIN_ADDR,
-                                             which then advances by one
-=======  ================  ====  ==========  ====================================
+=======  ================  ====  ================  ====================================
+offset   name              type  reset             fields
+=======  ================  ====  ================  ====================================
+0x000    ID                RO    0x48524650        block identifier
+0x004    BUILD             RO    build             4:0 N_CHANNELS, 13:12 N_LANES,
+                                                   19:16 LOG2 of the largest N_D (9)
+0x008    CTRL              WO    0x0               0 FLUSH
+0x00C    STATUS            RO    0x0, bit 3        0 job in flight, 1 job running
+                                 ``range_active``  its header pass, 2 LAST_FRAME
+                                                   valid, 3 ``range_active``,
+                                                   6:4 jobs queued, 10:8 completions
+                                                   queued, 13:12 window banks in use
+0x010    LAST_FRAME        RO    0x0               last range completion seen
+0x014    IRQ_STATUS        W1C   0x0               one bit per interrupt (6.4)
+0x018    IRQ_ENABLE        RW    0x0               one bit per interrupt
+0x040    JOB_CUBE_BASE     RW    0x0               CUBE_BASE
+0x044    JOB_CHIRP_STRIDE  RW    0x0               CHIRP_STRIDE
+0x048    JOB_CHAN_STRIDE   RW    0x0               CHANNEL_STRIDE
+0x04C    JOB_FRAME         RW    0x0               FRAME
+0x050    JOB_EXPECT        RW    0x0               1:0 PROFILE, 7:4 LOG2N, 19:8 S,
+                                                   30:20 BIN_FIRST
+0x054    JOB_SIZE          RW    0x0               10:0 M, 19:16 LOG2ND
+0x058    JOB_BINS          RW    0x0               10:0 OFFSET, 27:16 R
+0x05C    JOB_MODE          RW    0x0               1:0 MODE, 7:4 T, 10:8 LOG2B,
+                                                   12 WIN_BANK, 13 WAIT, 14 IRQ
+0x060    JOB_ROW_BASE      RW    0x0               ROW_BASE
+0x064    JOB_ROW_STRIDE    RW    0x0               ROW_STRIDE
+0x068    JOB_POWER_BASE    RW    0x0               POWER_BASE
+0x06C    JOB_POWER_STRIDE  RW    0x0               POWER_STRIDE
+0x070    JOB_PUSH          WO    --                15:0 ID; pushes the staged job
+0x074    JOB_SLOTS0        RW    0x76543210        SLOT_TX[t] in bits 4t + 3:4t,
+                                                   t = 0 to 7
+0x078    JOB_SLOTS1        RW    0x0000BA98        SLOT_TX[8 + i] in bits
+                                                   4i + 3:4i, i = 0 to 3
+0x080    CPL_JOB           RO    0x0               15:0 ID, 17:16 STATUS,
+                                                   31:24 CAUSE
+0x084    CPL_FRAME         RO    0x0               FRAME
+0x088    CPL_ROWS          RO    0x0               11:0 ROWS, 31:16 MISSING
+0x08C    CPL_ERRORS        RO    0x0               15:0 READ_ERRORS,
+                                                   31:16 WRITE_ERRORS
+0x090    CPL_POP           WO    --                removes the oldest record
+0x0A0    ERR_HEAD          RO    0x0               3:0 code, 31:16 job ID
+0x0A4    ERR_DETAIL        RO    0x0               detail
+0x0A8    ERR_POP           WO    --                removes the oldest record
+0x0AC    ERR_STATUS        RO    0x0               4:0 records held, 8 a record was
+                                                   lost (cleared with LOG_OVF)
+0x0C0    CNT_JOBS          RO    0x0               jobs done
+0x0C4    CNT_JOB_REFUSED   RO    0x0               JOB_PUSH writes refused
+0x0C8    CNT_REJECTED      RO    0x0               jobs rejected
+0x0CC    CNT_FLUSHED       RO    0x0               jobs flushed
+0x0D0    CNT_MISSING       RO    0x0               chirps missing
+0x0D4    CNT_RRESP         RO    0x0               read bursts with an error
+0x0D8    CNT_BRESP         RO    0x0               write bursts with an error
+0x0DC    CNT_CPL_LOST      RO    0x0               completion records lost
+0x0E0    CNT_LOG_LOST      RO    0x0               error records lost
+0x100    WIN_ADDR          RW    0x0               8:0 index, 12 bank
+0x104    WIN_DATA          WO    --                17:0 value; written at WIN_ADDR,
+                                                   which then advances by one
+=======  ================  ====  ================  ====================================
 
 Counters are 32 bits and wrap. ERR_HEAD and ERR_DETAIL and the CPL
 registers read zero when their queue is empty.
