@@ -23,8 +23,11 @@ set_clock_uncertainty -hold 30 [get_clocks clk]
 # Port budget
 # ============================================================================
 
-# A quarter of the period on each side of a unit port (max), and at least
-# the clock-to-output of one flip-flop (min)
+# A quarter of the period outside each unit port (max), and at least the
+# clock-to-output of one flip-flop (min), as in synthesis. This leaves a unit
+# 2,194 ps on its side of a port, so a path through two units joined at a
+# port may take 4,388 ps and pass both layouts. The layout of a unit
+# therefore signs off no path across its ports.
 set port_max [expr {0.25 * $clock_period}]
 set port_min 40
 

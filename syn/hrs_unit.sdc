@@ -21,10 +21,14 @@ set_clock_uncertainty -hold 30 [get_clocks clk]
 # Port budget
 # ============================================================================
 
-# Inside the top a unit port meets a neighbouring unit, which may add logic
-# of its own to the path. Each side gets a quarter of the period (max), so
-# that a path through two units still fits one cycle, and at least the
-# clock-to-output of one flip-flop (min).
+# A quarter of the period outside each unit port (max), and at least the
+# clock-to-output of one flip-flop (min). This times a unit alone. A unit may
+# then use 2,194 ps on its side of a port, at an input and an output alike,
+# so a path through the output logic of one unit and the input logic of the
+# next may take 4,388 ps and still meet both budgets. Budgets compose only
+# when the delays on the two sides of a port add up to at least the period
+# less the setup uncertainty (1,488 ps each). Paths across unit ports are
+# timed in one cycle only by the constraints of the whole top.
 set port_max [expr {0.25 * $clock_period}]
 set port_min 40
 
