@@ -44,13 +44,21 @@ input delay, max   1250 (40%)  781 (25%)
 input delay, min   40          40
 output delay, max  1250 (40%)  781 (25%)
 output delay, min  40          40
+logic inside, max  1725        2194
 =================  ==========  =========
 
 The setup uncertainty holds room for jitter and for the skew of the clock
-tree, which synthesis does not build. At the top every port is taken to meet
-a register of the neighbouring block, whose logic takes up to 40% of the
-period. Inside the top a unit port meets another unit, so each side of a
-unit gets a quarter of the period. ``rst_n`` is not timed from its port. At
+tree, which synthesis does not build. At the top every port is taken to
+meet a register of the neighbouring block, whose logic takes up to 40% of
+the period. The last row is the time that the maximum port delay leaves to
+the logic between a port and a flip-flop inside. The unit budget times a
+unit alone and does not add up across a unit port. A path from a flip-flop
+of one unit through its output logic and the next unit's input logic to a
+flip-flop meets both unit budgets with up to 4,388 ps, against a period of
+3,125 ps. Unit budgets would compose only if the delays on the two sides of
+a port added up to at least the period less the setup uncertainty
+(1,488 ps each). The paths that this leaves without a layout sign-off are
+given in section 6.5. ``rst_n`` is not timed from its port. At
 the top it only clears the reset synchronizer, and inside the top it reaches
 asynchronous clear pins only, whose recovery is timed after layout builds
 the reset tree. The APB inputs that the protocol holds from the setup phase
@@ -698,9 +706,8 @@ checker guidance     the inner stages of synthesis, each given the port
 checker time limit   7,200 s of wall-clock time (``EQ_BUDGET_S``)
 ===================  ==========================================================
 
-The constraints keep the unit figures of section 1 (period 3125 ps, setup
-uncertainty 150 ps, hold uncertainty 30 ps, port delays of 781 ps max and
-40 ps min on every input and output). Layout builds the clock tree, so the
+The constraints keep the unit figures of section 1, whose port budget times
+a unit alone (section 6.5). Layout builds the clock tree, so the
 constraints differ from those of synthesis in three places.
 
 - The port delays are taken from the clock pin of one flip-flop of the unit
@@ -1043,8 +1050,19 @@ to 1, so no register is reset          and after it
 
 The points below bound what the figures of this section show.
 
-- Only units were laid out. The top (section 4) was not, and no figure here
-  times a path between two units.
+- Release 1.1 signs off layout unit by unit, and neither top was laid out.
+  Paths across unit ports are therefore not signed off after layout. They
+  include ``be_en`` into every back-end unit, the handshakes between units
+  and the register file's APB read path from the other units (STATUS from
+  ``timing_regs_basis_claim`` to ``apb_prdata``). Each unit layout times its
+  side of such a path against the unit budget of section 1, under which the
+  two sides may take 4,388 ps of a 3,125 ps period between them. Only
+  synthesis of the whole top times these paths in one cycle, before layout.
+  Its runs of sections 7.2 and 9.3 meet the clock with no failing end:
+  ``make synth`` by +105 ps (estimate) and +27.4 ps (ideal clock),
+  ``make synth-small`` by +8 ps and +47.1 ps, ``make synth-frame`` by
+  +49 ps and +51.9 ps, and ``make synth-frame FRAME_BUILD=small`` by
+  +27 ps and +100.9 ps. Section 4 gives the earlier ``make synth`` runs.
 - A unit port is timed from the clock pin of one of the unit's flip-flops.
   In the top the registers on the far side see their own leaf of the tree,
   which may differ from that pin by the skew between the two units.
@@ -1057,12 +1075,15 @@ The points below bound what the figures of this section show.
   conditional arcs.
 - The router's own check is the only design-rule check. No sign-off DRC or
   LVS deck exists for this platform in the flow, beyond the flow's own.
-- The APB outputs of ``hrs_regs`` are ports of the top, whose constraints
-  give them an output delay of 1,250 ps, but the unit constraints give them
-  781 ps. The unit layout therefore times their one-cycle paths, such as
-  STATUS from ``timing_regs_basis_claim`` to ``apb_prdata``, with 469 ps
-  more than the top allows, and only whole-top synthesis times them at the
-  top's budget.
+- The APB ports of ``hrs_regs`` are ports of the top, whose constraints give
+  them input and output delays of 1,250 ps, where the unit constraints give
+  781 ps. A smaller port delay is a looser budget, so the unit layout times
+  the paths to and from these ports 469 ps looser than the top at each APB
+  port. A one-cycle path from a register of the unit to ``apb_prdata``,
+  such as the deferred-write flag of section 4, may take 2,194 ps in the
+  unit layout where the top allows 1,725 ps. Only whole-top synthesis
+  (``make synth``, ``make synth-small``) times these paths at the top's
+  budget.
 - The core of a unit is sized from its synthesis area, and a unit with many
   macros (``hrs_chirp_buffer``) gets a die of some 540 um side whose ports
   lie far from the logic. The layout of a unit is not a floorplan of the top.
