@@ -59,10 +59,16 @@ module hrs_bin_select
   // Span bounds
   // ==========================================================================
 
+  // The slot table is read on the first beat of a block only, and its span
+  // is held for the rest of the block. The slot can be freed and loaded by
+  // the next chirp while the discarded tail of a chirp's last block passes.
+  logic                      take_span;
   logic signed [W_BOUND-1:0] span_first;
   logic signed [W_BOUND-1:0] span_end;
   logic signed [W_BOUND-1:0] block_end;
   logic signed [W_BOUND-1:0] span_stop;
+
+  assign take_span = accept && bs_in_sb.first;
 
   assign span_first = W_BOUND'(slot_bin_first[bs_in_sb.slot]);
   assign span_end   = span_first + W_BOUND'(slot_bin_count[bs_in_sb.slot]) - W_BOUND'(1);
@@ -87,10 +93,15 @@ module hrs_bin_select
   always_ff @(posedge clk) begin
     if (be_en) begin
       bin_s1 <= W_BOUND'(bin_index);
-      span_first_s1 <= span_first;
-      span_stop_s1 <= span_stop;
       sb_s1 <= bs_in_sb;
       data_s1 <= bs_in_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_span) begin
+      span_first_s1 <= span_first;
+      span_stop_s1 <= span_stop;
     end
   end
 
