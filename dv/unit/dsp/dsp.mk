@@ -96,3 +96,17 @@ dsp_bin_select_small_FILES := $(DSP_TB_FILES) dv/unit/dsp/tb_dsp_bin_select.sv
 dsp_bin_select_small_PRE   := $(DSP_GEN) bin_select @TEST@ --lanes 1 --log2-nmax 10 --seed 30 --count 16
 dsp_bin_select_small_ARGS  := +seed=30 +stall=50 +vectors=@TEST@
 dsp_bin_select_small_DUT   := hrs_bin_select
+
+TESTS += dsp_bin_select_rewrite_large
+dsp_bin_select_rewrite_large_TOP   := tb_dsp_bin_select_large
+dsp_bin_select_rewrite_large_FILES := $(DSP_TB_FILES) dv/unit/dsp/tb_dsp_bin_select.sv
+dsp_bin_select_rewrite_large_PRE   := $(DSP_GEN) bin_select @TEST@ --rewrite --seed 31 --count 16
+dsp_bin_select_rewrite_large_ARGS  := +seed=31 +vectors=@TEST@
+dsp_bin_select_rewrite_large_DUT   := hrs_bin_select
+
+TESTS += dsp_bin_select_rewrite_small
+dsp_bin_select_rewrite_small_TOP   := tb_dsp_bin_select_small
+dsp_bin_select_rewrite_small_FILES := $(DSP_TB_FILES) dv/unit/dsp/tb_dsp_bin_select.sv
+dsp_bin_select_rewrite_small_PRE   := $(DSP_GEN) bin_select @TEST@ --rewrite --lanes 1 --log2-nmax 10 --seed 32 --count 16
+dsp_bin_select_rewrite_small_ARGS  := +seed=32 +stall=50 +vectors=@TEST@
+dsp_bin_select_rewrite_small_DUT   := hrs_bin_select

@@ -310,7 +310,8 @@ def gen_window(args, rng, out):
 # ============================================================================
 
 def gen_bin_select(args, rng, out):
-    spans = []
+    table = {}
+    rewrites = 0
     for index, (slot, log2n, groups) in enumerate(chirp_plan(rng, args, args.count)):
         n_points = 1 << log2n
         choices = [
@@ -318,26 +319,49 @@ def gen_bin_select(args, rng, out):
             (n_points - 1, 4), (5, 0), (0, n_points + 64), (17, 4092),
             (min(n_points + 3, 2047), 4),
         ]
-        if index < len(choices):
+        # An early span that gives way to a late one in mid-block
+        early = (0, 36)
+        late = (270 * n_points // 512, 376 * n_points // 512)
+        if args.rewrite and index < len(choices):
+            first, count = early
+        elif index < len(choices):
             first, count = choices[index]
         else:
             first = rng.randrange(n_points)
             count = 4 * rng.randint(0, n_points // 4)
-        spans.append((first, count))
         out.slot(slot, 0, first, 11)
         out.slot(slot, 1, count, 12)
+        table[slot] = (first, count)
         exponent = rng.randint(-20, 20)
-        kept = ref.bin_select(log2n, first, count)
         for group in range(groups):
+            first, count = table[slot]
+            kept = ref.bin_select(log2n, first, count)
             block = [random_lanes(rng, args.lanes, 2 ** 31 - 1) for _ in range(n_points)]
+
+            # The block keeps the span it had at its first beat
+            rewrite_at = None
+            if args.rewrite:
+                if index < len(choices):
+                    rewrite_at = 0
+                    replacement = late if (first, count) == early else early
+                else:
+                    rewrite_at = rng.randrange(n_points - 1)
+                    replacement = (rng.randrange(n_points), 4 * rng.randint(0, n_points // 4))
             for n, sample in enumerate(block):
                 sb = pack_sb(n == 0, n == n_points - 1, group == groups - 1,
                              slot, group, log2n, exponent, chirp_fit_id(index))
                 out.sample(sb, pack_lanes(sample, 32))
+                if n == rewrite_at:
+                    out.slot(slot, 0, replacement[0], 11)
+                    out.slot(slot, 1, replacement[1], 12)
+                    table[slot] = replacement
+                    rewrites += 1
             for n in kept:
                 sb = pack_sb(n == kept[0], n == kept[-1], group == groups - 1,
                              slot, group, log2n, exponent, chirp_fit_id(index))
                 out.result(sb, n, pack_lanes(block[n], 32))
+    if args.rewrite:
+        print(f'bin_select: {rewrites} slot entries rewritten in mid-block')
     return True
 
 
@@ -356,6 +380,8 @@ def main():
     parser.add_argument('--log2-nmax', type=int, default=11)
     parser.add_argument('--step3', action='store_true')
     parser.add_argument('--normalize', action='store_true')
+    parser.add_argument('--rewrite', action='store_true',
+                        help='bin selection: rewrite the slot entry after a beat inside each block')
     args = parser.parse_args()
 
     rng = random.Random(args.seed)

@@ -63,6 +63,26 @@ module tb_dsp_bin_select
   );
 
   // ==========================================================================
+  // Stalls at block edges
+  // ==========================================================================
+
+  // A first beat held by a stall, once with the previous block's last beat
+  // still in stage 1, and a stall between blocks must each occur.
+  int stalled_first = 0;
+  int stalled_edge = 0;
+  int stalled_gap = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !be_en) begin
+      if (in_valid && in_sb.first) begin
+        stalled_first++;
+        if (dut.valid_s1) stalled_edge++;
+      end
+      if (!in_valid && harness.sent > 0) stalled_gap++;
+    end
+  end
+
+  // ==========================================================================
   // Stimulus
   // ==========================================================================
 
@@ -72,23 +92,31 @@ module tb_dsp_bin_select
     int field;
     logic [W_FD-1:0] value;
 
-    slot_bin_first = '0;
-    slot_bin_count = '0;
+    slot_bin_first <= '0;
+    slot_bin_count <= '0;
     harness.start();
 
+    // A slot entry is written after the edge that took the beat before it,
+    // so that the unit sees the old entry at that edge. An entry may change
+    // inside a block.
     for (command = harness.next_command(); command >= 0; command = harness.next_command()) begin
       if (command == 0) begin
         harness.send_sample();
       end else if (command == 1) begin
         harness.read_setting("slot", slot, field, value);
         if (field == 0) begin
-          slot_bin_first[slot] = INDEX_W'(value);
+          slot_bin_first[slot] <= INDEX_W'(value);
         end else begin
-          slot_bin_count[slot] = SAMPLE_W'(value);
+          slot_bin_count[slot] <= SAMPLE_W'(value);
         end
       end else begin
         $fatal(1, "unknown command %0d", command);
       end
+    end
+    $display("stalls: %0d on a first beat, %0d of them behind a last beat, %0d between blocks",
+             stalled_first, stalled_edge, stalled_gap);
+    if (stalled_first == 0 || stalled_edge == 0 || stalled_gap == 0) begin
+      harness.fail("a stall at a block edge never occurred");
     end
     harness.conclude();
   end
