@@ -275,12 +275,23 @@ sideband carries ``exp_chirp`` as its exponent.
 
 Bin selection counts the bins of each block and keeps those from
 ``bin_first`` to ``min(bin_first + bin_count, N) - 1``. The first stage
-registers the sample, its bin index and the bounds of the span, and the second
-compares and drives ``bs_out_valid`` only on kept bins. The output sideband
-marks the first and the last kept bin, and ``bs_out_bin`` gives the bin
-index. A block with a span of zero bins, such as a count of zero or a first
-bin at or beyond N, gives no output at all, so its sideband does not reach the
-output DMA.
+registers the sample and its bin index on every enabled cycle, and the second
+compares and drives ``bs_out_valid`` only on kept bins. The first and last
+kept bin are taken from the slot table and the block's size only when the
+first beat of a block is accepted, and the stage-1 bound registers, which
+load on that beat alone, hold them for the rest of the block. The first beat
+is therefore judged with the table value read on it, and every later beat
+with the same value. A chirp's slot can be freed and loaded by the next chirp
+while the discarded tail of the chirp's last block still passes (Harar-RSP
+Interface Datasheet, section 4.1), and that tail keeps the span of its own
+block.
+
+The output sideband marks the first and the last kept bin, and
+``bs_out_bin`` gives the bin index. A block with a span of zero bins, such as
+a count of zero or a first bin at or beyond N, gives no output at all, so its
+sideband does not reach the output DMA. The register file refuses such a
+span (Harar-RSP Interface Datasheet, section 6.3), and the bounds are signed
+so that the unit still keeps no bin of it.
 
 8 Checkers
 ==========
@@ -307,6 +318,10 @@ chirp read only from a busy bank     window
 no host access on the chirp bank     window
 bin count a multiple of four         bin selection
 kept bins consecutive and below N    bin selection
+kept bins those of the span read at  bin selection
+the block's first beat
+span bounds changed only by an       bin selection
+accepted first beat
 ===================================  =============================================
 
 9 Verification
@@ -316,26 +331,32 @@ The unit testbenches in ``dv/unit/dsp/`` drive vectors written by
 ``gen_dsp.py`` from the bit-exact model ``dsp_ref.py``. They insert random
 ``be_en`` stalls (25 % by default, 50 % in the small builds) and 0 to 3 idle
 cycles between blocks, and they rotate chirps over all four slots. Every
-output is compared bit for bit. The tests are declared in ``dsp.mk`` and
-listed below.
+output is compared bit for bit. The bin selection testbench also fails a run
+in which no stall holds a first beat, none holds one behind the last beat of
+the block before, or none falls between blocks. The tests are declared in
+``dsp.mk`` and listed below.
 
-=========================  =====================================================
-Test                       Stimulus
-=========================  =====================================================
-``dsp_sincos``             200,019 phases, the quadrant edges included
-``dsp_compensate_step1``   24 chirps, N = 256 to 2,048, polynomial orders 1 to
-                           8 up to 2 rad peak, 1 % clipped samples
-``dsp_compensate_step3``   24 chirps, rot_pos on 22-bit input
-``dsp_compensate_small``   N_LANES = 1, N = 256 to 1,024
-``dsp_deskew_large``       20 chirps, curvatures 0, +-1, the 32-bit extremes
-                           and random signed values
-``dsp_deskew_small``       N_LANES = 1, LOG2_NMAX = 10
-``dsp_window_large``       t from -43 to 47, saturation, both banks, host
-                           writes beside the chirp and read-back
-``dsp_window_small``       N_LANES = 1, LOG2_NMAX = 10
-``dsp_bin_select_large``   spans at bin 0, at N - 1, truncated at N, empty
-``dsp_bin_select_small``   N_LANES = 1, LOG2_NMAX = 10
-=========================  =====================================================
+================================  =====================================================
+Test                              Stimulus
+================================  =====================================================
+``dsp_sincos``                    200,019 phases, the quadrant edges included
+``dsp_compensate_step1``          24 chirps, N = 256 to 2,048, polynomial orders 1 to
+                                  8 up to 2 rad peak, 1 % clipped samples
+``dsp_compensate_step3``          24 chirps, rot_pos on 22-bit input
+``dsp_compensate_small``          N_LANES = 1, N = 256 to 1,024
+``dsp_deskew_large``              20 chirps, curvatures 0, +-1, the 32-bit extremes
+                                  and random signed values
+``dsp_deskew_small``              N_LANES = 1, LOG2_NMAX = 10
+``dsp_window_large``              t from -43 to 47, saturation, both banks, host
+                                  writes beside the chirp and read-back
+``dsp_window_small``              N_LANES = 1, LOG2_NMAX = 10
+``dsp_bin_select_large``          spans at bin 0, at N - 1, truncated at N, empty
+``dsp_bin_select_small``          N_LANES = 1, LOG2_NMAX = 10
+``dsp_bin_select_rewrite_large``  slot entry rewritten inside every block, after the
+                                  first beat (bins 0 to 35 and a late span in turn)
+                                  or after a random beat
+``dsp_bin_select_rewrite_small``  the same with N_LANES = 1, LOG2_NMAX = 10
+================================  =====================================================
 
 The pre-steps also check the model against float64 and stop the test when a
 limit is missed. The limits and the worst values of the stimulus above are
