@@ -184,16 +184,65 @@ sequence (S = N)       pair period  back-end      most samples    most wait
 The plan kept two coefficient banks in the back end and the chirp record in
 the chirp-buffer bank. This design keeps one table of four back-end slots
 instead. A slot is taken when a chirp's read starts and holds its record,
-flags, fit status, chirp exponent and phase coefficients E, and it is
-released when the DMA has issued the chirp's header. Mitigation, steps 1 and 3, the
-deskew, the window, bin selection and the DMA all read the slot named in the
-block sideband. The reason is that the record must outlive the chirp-buffer
-entry (the entry is freed when the last group is read, while the chirp is
-still in the FFTs), so one ownership mechanism serves both the record and E,
-and every block of a chirp uses exactly one coefficient set.
+flags, fit status, chirp exponent and phase coefficients E. The reason is
+that the record must outlive the chirp-buffer entry (the entry is freed when
+the last group is read, while the chirp is still in the FFTs), so one
+ownership mechanism serves both the record and E, and every block of a chirp
+uses exactly one coefficient set.
+
+A slot is released when the memory accepts the last beat of the chirp's
+header. ``dma_cbuf_release`` is asserted in the cycle after that beat, a read
+can start on the freed slot in the cycle after the strobe, and the slot then
+holds the new chirp from the cycle after the read start. The header follows
+the chirp's last kept bin, which can lie early in the last block, so up to
+N - 1 discarded bins of that block can still be in bin selection when the
+slot is loaded again. The new chirp's blocks enter the stream after its read
+starts, so they reach every unit after that tail.
+
+Mitigation, steps 1 and 3, the deskew, the window, bin selection and the DMA
+read the slot named in the block sideband, and mitigation and the DMA also
+keep a table per slot of their own. No unit reads or writes a slot, or such
+a table, for a chirp after that chirp's header is accepted. FFT C gives bin
+0 of a block only after the last sample of that block has entered it, which
+bounds the reads of the units ahead of it. The following table gives the
+argument for each unit.
+
+====================  ===================================  ===============================================
+Unit                  Fields and beats read                Why the read comes before the release
+====================  ===================================  ===============================================
+hrs_mitigate          S and the mitigation settings, on    every sample of the last block has passed
+                      every input beat                     mitigation before FFT C gives the block's
+                                                           bin 0, and the header follows a kept bin
+hrs_compensate        E of step 1 or 3, on a block's       as for mitigation, the synthesizer holding E
+                      first input beat                     in its own registers for the block
+hrs_deskew            curvature, on a block's first input  as for mitigation, the curvature and step
+                      beat                                 being held for the block
+hrs_window            window bank and chirp exponent, on   as for mitigation
+                      every input beat
+hrs_bin_select        BIN_FIRST and the bin count, on a    the first beat of the last block comes before
+                      block's first beat only, held for    the block's first kept bin and so before the
+                      the block                            header. The discarded tail after the header
+                                                           reads nothing and is discarded whole
+hrs_dma input         frame, chirp and BIN_FIRST, on kept  every kept bin comes before the chirp's last
+                      bins only                            kept bin, whose beat pushes the header
+hrs_dma peak bits     its own PEAK_BITS entry of the       the running total takes kept bins only, and the
+                      slot, written when the header is     entry is written again only at the header of a
+                      pushed and read by the header beats  later chirp of the slot, which is read after
+                                                           the release
+hrs_dma_header        the whole slot, the slot's burst     the header beats are those whose acceptance
+                      counts and peak bits, while the      releases the slot, and the strobe follows the
+                      header beats are sent                last of them by a cycle
+====================  ===================================  ===============================================
+
 Mitigation keeps each channel's interference burst count per slot, written
 as each block leaves it, and the DMA reads that table on its own port when
-it builds a chirp's header.
+it builds a chirp's header. Every block of a chirp leaves mitigation before
+FFT C gives the block's bin 0, and the next chirp of the slot writes its
+counts only after its read has started, so after the release. The chirp
+buffer sets the window and basis busy flags from the slots that are held,
+so a freed slot sets none. Write responses, error records and frame
+completions take the frame index, chirp number and address that each burst
+carries in the queue of outstanding bursts, and never read a slot.
 
 5 Numeric Path
 ==============

@@ -215,10 +215,19 @@ appears exactly once, at its own sample index, in the FFT input order.
 
 A chirp is read once its fit decision is in (section 4.2) and a back-end
 slot is free (four slots, each holding a chirp's record, flags, fit and
-phase coefficients from read start until its header is written). A chirp
+phase coefficients from read start until the slot is freed). A chirp
 whose N2 is smaller than the previous chirp's N1 starts 3 (N1 - N2) cycles
 of ``be_en`` after the previous chirp's last group, and a chirp of equal or
 larger N follows with no gap.
+
+A slot is freed when the memory accepts the last beat of its chirp's header,
+and the next chirp's read may load it from the next cycle on. No unit reads
+or writes a slot, or a table kept per slot, for a chirp after that chirp's
+header is accepted. Bin selection takes the span of each block at the
+block's first beat, so the discarded tail of a chirp's last block, which can
+follow the header, is discarded whole and records nothing. Write responses
+find their frame and chirp from tags carried with each burst, never from a
+slot.
 
 The chirp buffer holds 2^LOG2_NMAX words of two samples per channel, shared
 by the chirps being captured, waiting and read, and up to four chirps. A
@@ -246,8 +255,8 @@ read. A chirp dropped by overrun holds no words but keeps its entry until it
 has closed and its fit is decided, and entries are handed out again only in
 open order. The back end reads a chirp once it is closed and decided
 (section 4.2), a back-end slot is free and the chirp before it has been
-read, and the read takes C/P x N cycles of ``be_en``. A slot is held until
-the chirp's header has been accepted by the memory. Every cycle with
+read, and the read takes C/P x N cycles of ``be_en``.
+Every cycle with
 ``be_en`` low, which memory backpressure causes (section 8), moves each later
 free one cycle later.
 
