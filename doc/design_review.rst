@@ -598,3 +598,64 @@ written.
        WORDS takes V_FFT = T x C with T as written (0 to 15).
      - frame_job and frame_job_small (against the unit reference of the
        checks), frame_top_mode_reject and frame_top_mode_reject_small.
+
+9 Back-End Slot Release
+=======================
+
+The change that makes bin selection take each block's span at the block's
+first beat, with the release rule of the back-end slots, was reviewed before
+its RTL was written by one reviewer who had the changed design text. The
+reviewer worked chirps whose span ends early in the last block, spans that
+start at bin 0, blocks of different N back to back under a stall, and empty
+spans through it. The design was changed as stated below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - B1
+     - A chirp with an empty span (BIN_COUNT 0, or BIN_FIRST left at or
+       above N by a smaller LOG2N) has no kept bin, so its header is never
+       issued and its slot never freed, or with unsigned bounds every bin
+       is kept.
+     - high
+     - No change. The register file refuses a PROF_SIZE write whose LOG2N
+       leaves the profile's BIN_FIRST at or above N and a PROF_BINS write
+       whose count is zero or whose BIN_FIRST is at or above the profile's
+       N, and the frame pulse copies a whole shadow profile, which always
+       holds a span of four bins at least (Harar-RSP Interface Datasheet,
+       section 6.3). The bounds of bin selection stay signed, so an empty
+       span keeps no bin in the unit.
+     - ctrl_regs (refused count 0, BIN_FIRST at N and LOG2N shrink);
+       dsp_bin_select_large (empty spans in the unit).
+   * - B2
+     - If the held span loaded at another stage than the compare, or
+       without ``be_en``, a span starting at bin 0 would judge bin 0 with
+       the previous block's span, and a stall with the next block's first
+       beat waiting would judge the previous block's last bin with the
+       next span.
+     - medium
+     - The stage-1 bound registers load only when a valid first beat is
+       accepted, and the second stage compares with them, so the first beat
+       is judged with the table value read on it and later beats with the
+       held value.
+     - dsp_bin_select_rewrite_large and dsp_bin_select_rewrite_small (span
+       from bin 0, stalls on a first beat and behind a last beat required);
+       bin selection checker assertions span_held_a and
+       span_of_first_beat_a.
+   * - B3
+     - A unit that writes a per-slot table on a discarded tail beat, or a
+       write response that looks up the slot, would reach the next chirp of
+       the slot.
+     - medium
+     - No unit reads or writes a slot or a per-slot table for a chirp after
+       its header is accepted (Harar-RSP Architecture, section 4.4, argues
+       it unit by unit), and write responses use the frame index, chirp and
+       address carried with each burst.
+     - The audit of the RTL readers and writers; top_basic_large,
+       top_sizes and the other top-level cases.
