@@ -1131,6 +1131,38 @@ def top_small_length_change(seed):
     return case
 
 
+def _slot_tail(name, seed, build, channels, offsets):
+    """A chirp whose span ends early, then chirps of a late span, timed so that
+    the second chirp takes the first one's slot while the discarded tail of the
+    first chirp's last block is still passing bin selection."""
+    rng = np.random.default_rng(seed)
+    case = Case(name, seed, build)
+    write_profile(case, 0, 512, 9, first=0, count=36)
+    write_profile(case, 1, 512, 9, first=270, count=376)
+    random_cond(case, rng, channels)
+    load_window(case, 0, hann_window(512))
+    cstride, hstride = layout(channels, 242)
+    push_desc(case, 0x01000000, cstride, hstride, 3)
+    enable(case)
+    t = case.t_hi + 200
+    case.wait(t - 100)
+    last = 0
+    for profile, offset in zip((0, 1, 1), offsets):
+        case.pulse(t + offset, int(offset == 0), 1, profile)
+        last = add_chirp(case, rng, t + offset, 512, period=1, start_delay=3)
+    case.wait(last + backend_cycles(case, 9))
+    finish_case(case, [FIRST_FRAME])
+    return case
+
+
+def top_slot_tail(seed):
+    return _slot_tail("top_slot_tail", seed, "large", 16, (0, 6117, 12072))
+
+
+def top_slot_tail_small(seed):
+    return _slot_tail("top_slot_tail_small", seed, "small", 4, (0, 3400, 6800))
+
+
 def top_overrun(seed):
     rng = np.random.default_rng(seed)
     case = Case("top_overrun", seed, "large")
@@ -1540,7 +1572,8 @@ CASES = {f.__name__: f for f in (top_basic_small, top_basic_large, top_sizes, to
                                   top_size_alternate, top_size_mix, top_small_length_change,
                                   top_overrun, top_flag_storm, top_irq_clear,
                                   top_single_sample, top_slow_response, top_data_first, top_reset_waits,
-                                  top_input_wait, top_addr_wrap)}
+                                  top_input_wait, top_addr_wrap, top_slot_tail,
+                                  top_slot_tail_small)}
 CASES[top_size_mix512.__name__] = top_size_mix512
 CASES.update(ctrl_cases.CASES)
 CASES.update(fit_cases.CASES)

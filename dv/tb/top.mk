@@ -94,6 +94,8 @@ $(eval $(call top_case,top_input_wait,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_basis_unwritten,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_addr_wrap,small,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_frame_full,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_slot_tail,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_slot_tail_small,small,$(TOP_TIMEOUT)))
 
 # Chirps at any spacing and basis banks used only when LOADED
 $(eval $(call top_case,top_seq_glitch,large,$(TOP_TIMEOUT)))
