@@ -166,6 +166,12 @@ top_frame_full           large  a memory hold keeps eight frames awaiting
                                 refused take of a queued descriptor, four
                                 completions lost, then a frame that takes
                                 the kept descriptor
+top_slot_tail            large  a chirp of S = N = 512 keeping bins 0 to 35,
+                                then two keeping bins 270 to 511 at one beat
+                                a cycle, the second read loading the first
+                                chirp's slot while the tail of its last
+                                block passes bin selection
+top_slot_tail_small      small  the same on the small build
 top_seq_glitch           large  a LOADED bank, two fits, then 200 chirp
                                 pulses one a cycle (four stored, two of them
                                 BUSY, the rest dropped at open), records
@@ -333,6 +339,9 @@ fixed mode of engine C, header e_out           top_basic_large          image   
 window banks, table load, bank in use          top_basic_small,         image, apb  case
 refused                                        top_regs
 bin selection, BIN_COUNT truncated at N-1      top_sizes                image       case
+slot loaded by the next chirp while the        top_slot_tail,           image       case
+discarded tail of a last block passes bin      top_slot_tail_small
+selection, tail discarded whole
 smaller N after a larger one, 3 (N1 - N2)      top_size_alternate,      image       case
 advances later, no drain                       top_size_mix,
                                                top_small_length_change

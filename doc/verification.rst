@@ -45,7 +45,7 @@ every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     51     both builds, end to end against the model, with the
+top-level cases     53     both builds, end to end against the model, with the
                            measured figures of the README
 top-level, further  55     the same cases on seed 2 (``<case>_seed2``), and
 seeds                      the cases that failed on seeds 3 and 5
@@ -56,7 +56,8 @@ front end           8      conditioner bit-exact, every chirp flag case, the
 FFT engine          24     every size, both directions, both modes, blocks of
                            mixed sizes back to back at the minimal gap, and
                            the Doppler sizes 16 to 512 against NumPy
-rotation units      10     sine and cosine, compensator, deskew, window, bins
+rotation units      12     sine and cosine, compensator, deskew, window, bins,
+                           bins with the slot entry rewritten inside a block
 control             4      registers, queues, output DMA with memory stalls
 mitigation and      15     review cases, wrap with a burst, saturation, SNR,
 reference                  weak bursts, anchor means, the extractor cases
