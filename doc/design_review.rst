@@ -646,8 +646,9 @@ spans through it. The design was changed as stated below.
        held value.
      - dsp_bin_select_rewrite_large and dsp_bin_select_rewrite_small (span
        from bin 0, stalls on a first beat and behind a last beat required);
-       bin selection checker assertions span_held_a and
-       span_of_first_beat_a.
+       top_slot_tail and top_slot_tail_small (the slot reloaded under the
+       tail of the last block); bin selection checker assertions
+       span_held_a and span_of_first_beat_a.
    * - B3
      - A unit that writes a per-slot table on a discarded tail beat, or a
        write response that looks up the slot, would reach the next chirp of
@@ -657,5 +658,6 @@ spans through it. The design was changed as stated below.
        its header is accepted (Harar-RSP Architecture, section 4.4, argues
        it unit by unit), and write responses use the frame index, chirp and
        address carried with each burst.
-     - The audit of the RTL readers and writers; top_basic_large,
-       top_sizes and the other top-level cases.
+     - The audit of the RTL readers and writers in Harar-RSP Architecture,
+       section 4.4; top_slot_tail and top_slot_tail_small (fit identity of
+       every header, memory image against the model).

@@ -420,7 +420,7 @@ mutant) stays in the table with its verdict.
 
 The rows of the units named in ``MUTANT_UNITS`` of the Makefile run in CI
 (``make mutants``), ``top`` and the frame processor's units included. The
-table holds 135 rows, 66 over the range processor and 69 over the frame
+table holds 137 rows, 68 over the range processor and 69 over the frame
 processor. The first draw gave 30 rows across eleven units. Five of them left
 the table because their lines are gone (M0001 with the FFT tag delay, M0009 to
 M0012 with the two-bank chirp buffer, M0026 with the old DC offset of the
@@ -435,7 +435,13 @@ and M0019, left the table earlier when their lines moved into
 ``hrs_phase_rotate``, and M0031 and M0032 were drawn in their place. Rows
 M0062 to M0066 were drawn with ``--since`` from the lines new in the
 estimator's record queue, the output DMA's peak bits and the outputs of
-``hrs_top``.
+``hrs_top``. Rows M0149 and M0150 were drawn with ``--since`` from the lines
+of bin selection that are new with its per-block span (the load condition of
+the stage-1 bounds and their register enable, the only new lines), and they
+name dsp_bin_select_rewrite_large, which kills both (``make mutants
+UNITS=bin_select``). The script numbers a row
+after the highest id in the table, so this M0149 is not the frame package row
+of that id that left the table, as told below.
 
 Rows M0067 to M0096 were drawn over the frame processor as the table below
 gives, each half from control lines, and each row names a unit test of its
