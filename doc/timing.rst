@@ -82,7 +82,8 @@ with ``PARAMS`` where the table names parameters. The rows of
 ``hrs_condition``, ``hrs_compensate``, ``hrs_deskew``, ``hrs_window``,
 ``hrs_dma`` and ``hrs_regs`` were run after the changes of section 5.2, and
 the rows of ``hrs_mitigate`` and ``hrs_estimator`` after those of sections
-5.5 and 5.6. The other rows are
+5.5 and 5.6. The row of ``hrs_bin_select`` was run after bin selection came
+to take its span once a block. The other rows are
 from the runs after the changes of section 5.1 and were not run again. The
 figures are listed below.
 
@@ -101,7 +102,7 @@ hrs_fft, engine A (W_IN=22 W_OUT=22)          421       87          126998  4974
 hrs_fft, engine C (W_IN=29 W_OUT=32 FIXED=1)  84        74          138174  53077
 hrs_deskew                                    13        -228        23950   3497
 hrs_window                                    252       481         8770    5358
-hrs_bin_select                                884       755         1285    186
+hrs_bin_select                                924       763         1368    199
 hrs_dma                                       98        128         29243   6301
 hrs_regs                                      58        79          49296   8279
 hrs_ref_extract                               3         -67         9266    1552
