@@ -1,13 +1,21 @@
 // ----------------------------------------------------------------------------
-// hrs_top_checker.sv : fit identity and reference alignment assertions
+// hrs_top_checker.sv : fit identity, slot read and reference alignment assertions
 // ----------------------------------------------------------------------------
 
 module hrs_top_checker
   import hrs_pkg::*;
-(
+#(
+    parameter int READERS = 7
+) (
     input logic                clk,
     input logic                rst_n,
     input logic                be_en,
+    // Slot table and the beats that read it
+    input logic [ N_SLOTS-1:0]                slot_valid,
+    input logic [ N_SLOTS-1:0][FIT_ID_W-1:0] slot_fit_id,
+    input logic [READERS-1:0]                read_valid,
+    input logic [READERS-1:0][  SLOT_W-1:0] read_slot,
+    input logic [READERS-1:0][FIT_ID_W-1:0] read_fit_id,
     // Blocks entering the DMA
     input logic                bs_dma_valid,
     input logic                bs_dma_first,
@@ -65,6 +73,30 @@ module hrs_top_checker
     );
 
   // ==========================================================================
+  // Slot reads
+  // ==========================================================================
+
+  // Every beat on which a unit reads the slot table must find its own chirp
+  // there: the slot held and of the beat's fit. Bin selection reads on first
+  // beats only, because the discarded tail of a chirp's last block can pass
+  // it after the slot has been freed and loaded again.
+  for (genvar r = 0; r < READERS; r++) begin : g_reader
+    slot_read_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        be_en && read_valid[r] |-> slot_valid[read_slot[r]]
+        && slot_fit_id[read_slot[r]] == read_fit_id[r])
+    else
+      $error(
+          "%m: reader %0d reads slot %0d for fit %0d, the slot is %s with fit %0d",
+          r,
+          read_slot[r],
+          read_fit_id[r],
+          slot_valid[read_slot[r]] ? "held" : "free",
+          slot_fit_id[read_slot[r]]
+      );
+  end
+
+  // ==========================================================================
   // Reference alignment
   // ==========================================================================
 
@@ -104,10 +136,40 @@ module hrs_top_checker
 
 endmodule
 
+// Readers: mitigation, step 1, deskew, step 3, window, bin selection, DMA
 bind hrs_top hrs_top_checker top_checker (
     .clk(clk),
     .rst_n(core_rst_n),
     .be_en(be_en),
+    .slot_valid(cbuf_be_slot_valid),
+    .slot_fit_id(slot_fit_id),
+    .read_valid({
+      bs_dma_valid,
+      fftc_bs_valid && fftc_bs_sb.first,
+      comp3_win_valid,
+      fftb_comp3_valid,
+      ffta_dsk_valid,
+      mit_comp1_valid,
+      cbuf_be_valid
+    }),
+    .read_slot({
+      bs_dma_sb.slot,
+      fftc_bs_sb.slot,
+      comp3_win_sb.slot,
+      fftb_comp3_sb.slot,
+      ffta_dsk_sb.slot,
+      mit_comp1_sb.slot,
+      cbuf_be_sb.slot
+    }),
+    .read_fit_id({
+      bs_dma_sb.fit_id,
+      fftc_bs_sb.fit_id,
+      comp3_win_sb.fit_id,
+      fftb_comp3_sb.fit_id,
+      ffta_dsk_sb.fit_id,
+      mit_comp1_sb.fit_id,
+      cbuf_be_sb.fit_id
+    }),
     .bs_dma_valid(bs_dma_valid),
     .bs_dma_first(bs_dma_sb.first),
     .bs_dma_slot(bs_dma_sb.slot),
