@@ -659,5 +659,7 @@ spans through it. The design was changed as stated below.
        it unit by unit), and write responses use the frame index, chirp and
        address carried with each burst.
      - The audit of the RTL readers and writers in Harar-RSP Architecture,
-       section 4.4; top_slot_tail and top_slot_tail_small (fit identity of
-       every header, memory image against the model).
+       section 4.4; top checker assertion slot_read_held_a (every reading
+       beat finds its slot held and of its fit) on every top-level case;
+       top_slot_tail and top_slot_tail_small (fit identity of every header,
+       memory image against the model).

@@ -28,7 +28,10 @@ concurrent assertions and ends a hung run on a cycle watchdog. Every test
 runs on the team simulator and on Verilator, from random initial state, with
 the bound checkers of every unit on. The checker bound to ``hrs_top`` holds
 the fit identity of each chirp's header to that of its blocks, and the
-reference samples at the extractor to the order of their own chirp.
+reference samples at the extractor to the order of their own chirp. It also
+requires that every beat on which a unit reads the slot table (a block's
+first beat at bin selection) names a slot that is held and holds the beat's
+fit identity.
 
 The hardest units also have testbenches of their own, in ``dv/unit``, whose
 expected values come from Python implementations of the specification or
