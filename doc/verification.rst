@@ -28,7 +28,10 @@ concurrent assertions and ends a hung run on a cycle watchdog. Every test
 runs on the team simulator and on Verilator, from random initial state, with
 the bound checkers of every unit on. The checker bound to ``hrs_top`` holds
 the fit identity of each chirp's header to that of its blocks, and the
-reference samples at the extractor to the order of their own chirp.
+reference samples at the extractor to the order of their own chirp. It also
+requires that every beat on which a unit reads the slot table (a block's
+first beat at bin selection) names a slot that is held and holds the beat's
+fit identity.
 
 The hardest units also have testbenches of their own, in ``dv/unit``, whose
 expected values come from Python implementations of the specification or
@@ -45,7 +48,7 @@ every feature and corner case to its test.
 ==================  =====  ====================================================
 group               tests  scope
 ==================  =====  ====================================================
-top-level cases     51     both builds, end to end against the model, with the
+top-level cases     53     both builds, end to end against the model, with the
                            measured figures of the README
 top-level, further  55     the same cases on seed 2 (``<case>_seed2``), and
 seeds                      the cases that failed on seeds 3 and 5
@@ -56,7 +59,8 @@ front end           8      conditioner bit-exact, every chirp flag case, the
 FFT engine          24     every size, both directions, both modes, blocks of
                            mixed sizes back to back at the minimal gap, and
                            the Doppler sizes 16 to 512 against NumPy
-rotation units      10     sine and cosine, compensator, deskew, window, bins
+rotation units      12     sine and cosine, compensator, deskew, window, bins,
+                           bins with the slot entry rewritten inside a block
 control             4      registers, queues, output DMA with memory stalls
 mitigation and      15     review cases, wrap with a burst, saturation, SNR,
 reference                  weak bursts, anchor means, the extractor cases
@@ -419,7 +423,7 @@ mutant) stays in the table with its verdict.
 
 The rows of the units named in ``MUTANT_UNITS`` of the Makefile run in CI
 (``make mutants``), ``top`` and the frame processor's units included. The
-table holds 135 rows, 66 over the range processor and 69 over the frame
+table holds 137 rows, 68 over the range processor and 69 over the frame
 processor. The first draw gave 30 rows across eleven units. Five of them left
 the table because their lines are gone (M0001 with the FFT tag delay, M0009 to
 M0012 with the two-bank chirp buffer, M0026 with the old DC offset of the
@@ -434,7 +438,13 @@ and M0019, left the table earlier when their lines moved into
 ``hrs_phase_rotate``, and M0031 and M0032 were drawn in their place. Rows
 M0062 to M0066 were drawn with ``--since`` from the lines new in the
 estimator's record queue, the output DMA's peak bits and the outputs of
-``hrs_top``.
+``hrs_top``. Rows M0149 and M0150 were drawn with ``--since`` from the lines
+of bin selection that are new with its per-block span (the load condition of
+the stage-1 bounds and their register enable, the only new lines), and they
+name dsp_bin_select_rewrite_large, which kills both (``make mutants
+UNITS=bin_select``). The script numbers a row
+after the highest id in the table, so this M0149 is not the frame package row
+of that id that left the table, as told below.
 
 Rows M0067 to M0096 were drawn over the frame processor as the table below
 gives, each half from control lines, and each row names a unit test of its
