@@ -28,6 +28,7 @@ import ctrl_cases                                                # noqa: E402
 import expected as X                                             # noqa: E402
 import fit_cases                                                 # noqa: E402
 import seq_cases                                                 # noqa: E402
+import slot_cases                                                # noqa: E402
 
 # ============================================================================
 # Cases
@@ -1546,6 +1547,7 @@ CASES.update(ctrl_cases.CASES)
 CASES.update(fit_cases.CASES)
 CASES["top_frame_full"] = top_frame_full
 CASES.update(seq_cases.CASES)
+CASES.update(slot_cases.CASES)
 
 
 # ============================================================================

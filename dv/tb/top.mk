@@ -105,6 +105,13 @@ $(eval $(call top_case,top_basis_partial_large,large,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_basis_switch,large,$(TOP_TIMEOUT)))
 $(eval $(call top_case,top_basis_switch_small,small,$(TOP_TIMEOUT)))
 
+# Back-end slots released while the tail of a chirp's last block is in bin
+# selection
+$(eval $(call top_case,top_slot_release_large,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_slot_release_small,small,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_slot_release_sweep,large,$(TOP_TIMEOUT)))
+$(eval $(call top_case,top_slot_release_sweep_small,small,$(TOP_TIMEOUT)))
+
 # ============================================================================
 # Further seeds
 # ============================================================================
@@ -158,6 +165,10 @@ $(eval $(call top_case_seed,top_basis_partial,small,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_basis_partial_large,large,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_basis_switch,large,$(TOP_TIMEOUT),2))
 $(eval $(call top_case_seed,top_basis_switch_small,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_slot_release_large,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_slot_release_small,small,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_slot_release_sweep,large,$(TOP_TIMEOUT),2))
+$(eval $(call top_case_seed,top_slot_release_sweep_small,small,$(TOP_TIMEOUT),2))
 
 # Seeds on which a case failed, kept as they were found, and seeds 4 and 5 of
 # the reference burst case
