@@ -238,6 +238,33 @@ top_pool_late    large  S = N = 1024 on 16 channels at 25 Msps with 2 us
                         in which chirps are lost, and recovery
 ===============  =====  ======================================================
 
+The cases below hold a back-end slot against the tail of a chirp's last
+block. A chirp whose kept bins end early in its block can have its header
+written while its discarded bins are still in bin selection, and a read that
+starts then must not take its slot before that tail has left (Harar-RSP
+Interface Datasheet, sections 4.1 and 5.1). The sweep spacings are derived
+from the read timing of that section and the FFT latencies of the FFT
+engine document.
+
+============================  =====  ==============================================
+case                          build  contents
+============================  =====  ==============================================
+top_slot_release_large        large  S = N = 512 at one beat a clock, bins 0 to 35
+                                     of the first chirp, two chirps of bins 270
+                                     to 511 opening 6,117 and 12,072 cycles
+                                     after it
+top_slot_release_small        small  both basis banks LOADED with a zero matrix, a
+                                     LATE chirp of S = 51 and a MISALIGNED chirp
+                                     of S = 273 on its seed coefficients (fit 0),
+                                     then S = 51 and S = 482 of bins 402 to 511
+                                     (fits 2 and 3), N of 256 and 512
+top_slot_release_sweep        large  21 pairs of S = N = 256 chirps, bins 0 to 15
+                                     then bins 128 to 255, the pulse spacing in a
+                                     pair swept in steps of N / 8 across the
+                                     first chirp's header and its tail
+top_slot_release_sweep_small  small  the same with random AW, W and B stalls
+============================  =====  ==============================================
+
 3 Features
 ==========
 
@@ -379,6 +406,10 @@ bursts from the noise to full scale, 8 to                               figure
 128 samples
 fit identity of the header equal to that of    every case               bound       case
 every block of its chirp
+slot held until its header, a read that        top_slot_release_large,  image,      case
+starts while the previous chirp's discarded    top_slot_release_small,  bound
+bins are in bin selection, only the kept       top_slot_release_sweep
+bins of each chirp written                     (both builds)
 =============================================  =======================  ==========  ======
 
 3.4 Output memory
