@@ -3,6 +3,11 @@
 // ----------------------------------------------------------------------------
 
 // ============================================================================
+// Synchronizer of the range processor's completion
+// ============================================================================
+rtl/hrs_sync.sv
+
+// ============================================================================
 // Units
 // ============================================================================
 rtl/hrs_frame_regs_log.sv
