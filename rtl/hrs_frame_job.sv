@@ -28,6 +28,7 @@ module hrs_frame_job
     output logic                 [           1:0]       job_regs_status,
     output logic                 [          31:0]       job_regs_last_frame,
     output logic                                        job_regs_last_valid,
+    output logic                                        job_regs_range_active_s2,
     output logic                 [           1:0]       job_regs_win_claim,
     // Cube fetch
     output hrs_job_run_t         [JOB_COPIES-1:0]       job_run,
@@ -108,15 +109,60 @@ module hrs_frame_job
   // Last range completion
   // ==========================================================================
 
+  // A range reset changes range_active and the completion at any time. Both
+  // are read only through synchronizers, and a completion leaving the third
+  // stage is taken only while the synchronized range_active is high, which
+  // drops every sample taken at the edge of a range reset.
+  logic        range_active_s2;
+  logic        range_done_valid_s2;
+  logic [31:0] range_done_number_s2;
+  logic        range_done_valid_s3;
+  logic [31:0] range_done_number_s3;
+  logic        last_take;
   logic [31:0] last_frame_q;
   logic        last_valid_q;
+
+  hrs_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_active_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .data_async(range_active),
+      .data_sync (range_active_s2)
+  );
+
+  // The bus is read only under range_active_s2, after a cycle to resolve
+  hrs_sync #(
+      .WIDTH (33),
+      .STAGES(2)
+  ) u_done_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .data_async({range_done_valid, range_done_number}),
+      .data_sync ({range_done_valid_s2, range_done_number_s2})
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_done_valid_s3 <= 1'b0;
+    end else begin
+      range_done_valid_s3 <= range_done_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    range_done_number_s3 <= range_done_number_s2;
+  end
+
+  assign last_take = range_done_valid_s3 && range_active_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
-    end else if (!range_active) begin
+    end else if (!range_active_s2) begin
       last_valid_q <= 1'b0;
-    end else if (range_done_valid) begin
+    end else if (last_take) begin
       last_valid_q <= 1'b1;
     end
   end
@@ -124,13 +170,14 @@ module hrs_frame_job
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_frame_q <= '0;
-    end else if (range_done_valid && range_active) begin
-      last_frame_q <= range_done_number;
+    end else if (last_take) begin
+      last_frame_q <= range_done_number_s3;
     end
   end
 
-  assign job_regs_last_frame = last_frame_q;
-  assign job_regs_last_valid = last_valid_q;
+  assign job_regs_last_frame      = last_frame_q;
+  assign job_regs_last_valid      = last_valid_q;
+  assign job_regs_range_active_s2 = range_active_s2;
 
   // ==========================================================================
   // Head job

@@ -22,7 +22,6 @@ module hrs_frame_regs
     output logic                                     apb_pready,
     output logic                                     apb_pslverr,
     output logic                                     irq,
-    input  logic                                     range_active,
     // Job sequencer
     output logic                                     regs_job_valid,
     output hrs_job_t                                 regs_job_head,
@@ -37,6 +36,7 @@ module hrs_frame_regs
     input  logic                 [              1:0] job_regs_status,
     input  logic                 [             31:0] job_regs_last_frame,
     input  logic                                     job_regs_last_valid,
+    input  logic                                     job_regs_range_active_s2,
     input  logic                 [              1:0] job_regs_win_claim,
     // Cube fetch and cube writer
     input  logic                                     fetch_regs_err_valid,
@@ -460,7 +460,7 @@ module hrs_frame_regs
     status[0]     = job_regs_status[0];
     status[1]     = job_regs_status[1];
     status[2]     = job_regs_last_valid;
-    status[3]     = range_active;
+    status[3]     = job_regs_range_active_s2;
     status[6:4]   = job_count;
     status[10:8]  = cpl_count;
     status[13:12] = job_regs_win_claim;

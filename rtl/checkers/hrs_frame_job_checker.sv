@@ -10,6 +10,12 @@ module hrs_frame_job_checker
     input logic                          range_done_valid,
     input logic         [          31:0] range_done_number,
     input logic                          range_active,
+    input logic                          range_active_s2,
+    input logic                          range_done_valid_s3,
+    input logic         [          31:0] range_done_number_s3,
+    input logic         [          31:0] job_regs_last_frame,
+    input logic                          job_regs_last_valid,
+    input logic                          job_regs_range_active_s2,
     input logic                          regs_job_valid,
     // Only a few fields of the head, the record and the status are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -51,17 +57,21 @@ module hrs_frame_job_checker
   // Models
   // ==========================================================================
 
-  logic [          31:0] model_last_frame;
-  logic                  model_last_valid;
-  int                    model_in_flight;
-  logic                  model_reads_done;
-  logic                  model_started;
-  logic                  model_last_copy;
-  logic [JOB_COPIES-1:0] model_fixed;
-  logic [          15:0] model_done_id;
-  logic                  model_done_q;
-  logic                  model_leave_q;
-  int                    model_head_age;
+  logic                        model_active_s1;
+  logic                        model_active_s2;
+  logic [           2:0]       model_strobe_s;
+  logic [           2:0][31:0] model_number_s;
+  logic [          31:0]       model_last_frame;
+  logic                        model_last_valid;
+  int                          model_in_flight;
+  logic                        model_reads_done;
+  logic                        model_started;
+  logic                        model_last_copy;
+  logic [JOB_COPIES-1:0]       model_fixed;
+  logic [          15:0]       model_done_id;
+  logic                        model_done_q;
+  logic                        model_leave_q;
+  int                          model_head_age;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,11 +87,11 @@ module hrs_frame_job_checker
       model_head_age   <= 0;
     end else begin
       model_head_age <= !regs_job_valid || job_regs_pop ? 0 : model_head_age + 1;
-      if (!range_active) begin
+      if (!model_active_s2) begin
         model_last_valid <= 1'b0;
-      end else if (range_done_valid) begin
+      end else if (model_strobe_s[2]) begin
         model_last_valid <= 1'b1;
-        model_last_frame <= range_done_number;
+        model_last_frame <= model_number_s[2];
       end
       model_in_flight <= model_in_flight + int'(head_start) -
           int'(job_regs_cpl_valid && job_regs_cpl.status == JOB_DONE);
@@ -99,6 +109,22 @@ module hrs_frame_job_checker
       end
     end
   end
+
+  // Two synchronizer stages of range_active and three stages of the
+  // completion, every valid bit cleared by the reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_active_s1 <= 1'b0;
+      model_active_s2 <= 1'b0;
+      model_strobe_s  <= '0;
+    end else begin
+      model_active_s1 <= range_active;
+      model_active_s2 <= model_active_s1;
+      model_strobe_s  <= {model_strobe_s[1:0], range_done_valid};
+    end
+  end
+
+  always @(posedge clk) model_number_s <= {model_number_s[1:0], range_done_number};
 
   // Descriptor fields, without the header results
   function automatic hrs_job_run_t descriptor(input hrs_job_run_t run);
@@ -168,6 +194,55 @@ module hrs_frame_job_checker
     ))
     else $error("%m: header results of copy %0d changed after the pass", copy);
   end
+
+  // ==========================================================================
+  // Range processor completion
+  // ==========================================================================
+
+  // With range_active driven on clock edges the synchronizer is a delay of
+  // two cycles, cleared by the reset
+  active_delay_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      range_active_s2 == model_active_s2 && job_regs_range_active_s2 == range_active_s2)
+  else $error("%m: synchronized range_active %0d, expected %0d", range_active_s2, model_active_s2);
+
+  strobe_stages_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      range_done_valid_s3 == model_strobe_s[2] &&
+      (!model_strobe_s[2] || range_done_number_s3 == model_number_s[2]))
+  else $error("%m: completion stage 3 does not hold the strobe of three cycles before");
+
+  last_frame_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) job_regs_last_frame != $past(
+      job_regs_last_frame
+  ) |-> $past(
+      range_done_valid_s3 && range_active_s2
+  ))
+  else $error("%m: LAST_FRAME changed to %h without a completion taken", job_regs_last_frame);
+
+  last_valid_set_a :
+  assert property (@(posedge clk) disable iff (!rst_n) job_regs_last_valid && !$past(
+      job_regs_last_valid
+  ) |-> $past(
+      range_done_valid_s3 && range_active_s2
+  ))
+  else $error("%m: LAST_FRAME valid set without a completion taken");
+
+  last_valid_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !range_active_s2 |=> !job_regs_last_valid)
+  else $error("%m: LAST_FRAME valid after a cycle of range_active_s2 low");
+
+  last_model_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_regs_last_valid == model_last_valid && job_regs_last_frame == model_last_frame)
+  else
+    $error(
+        "%m: LAST_FRAME %h valid %0d, expected %h valid %0d",
+        job_regs_last_frame,
+        job_regs_last_valid,
+        model_last_frame,
+        model_last_valid
+    );
 
   // ==========================================================================
   // Start rule and queue
@@ -311,35 +386,41 @@ module hrs_frame_job_checker
 endmodule
 
 bind hrs_frame_job hrs_frame_job_checker job_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .range_done_valid      (range_done_valid),
-    .range_done_number     (range_done_number),
-    .range_active          (range_active),
-    .regs_job_valid        (regs_job_valid),
-    .regs_job_head         (regs_job_head),
-    .job_regs_pop          (job_regs_pop),
-    .regs_job_flush        (regs_job_flush),
-    .job_regs_cpl_valid    (job_regs_cpl_valid),
-    .job_regs_cpl          (job_regs_cpl),
-    .job_run               (job_run),
-    .job_fetch_hdr_valid   (job_fetch_hdr_valid),
-    .job_fetch_hdr_copy    (job_fetch_hdr_copy),
-    .fetch_job_hdr_ready   (fetch_job_hdr_ready),
-    .job_fetch_tile_valid  (job_fetch_tile_valid),
-    .job_fetch_tile        (job_fetch_tile),
-    .fetch_job_tile_ready  (fetch_job_tile_ready),
-    .fetch_job_lookup_valid(fetch_job_lookup_valid),
-    .fetch_job_lookup_copy (fetch_job_lookup_copy),
-    .fetch_job_reads_done  (fetch_job_reads_done),
-    .write_job_done        (write_job_done),
-    .write_job_done_copy   (write_job_done_copy),
-    .busy_q                (busy_q),
-    .next_copy_q           (next_copy_q),
-    .pass_copy_q           (pass_copy_q),
-    .pass_finish           (pass_state_q == PASS_FINISH),
-    .job_regs_status       (job_regs_status),
-    .head_start            (head_start),
-    .head_reject           (head_reject),
-    .head_flush            (head_flush)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .range_done_valid        (range_done_valid),
+    .range_done_number       (range_done_number),
+    .range_active            (range_active),
+    .range_active_s2         (range_active_s2),
+    .range_done_valid_s3     (range_done_valid_s3),
+    .range_done_number_s3    (range_done_number_s3),
+    .job_regs_last_frame     (job_regs_last_frame),
+    .job_regs_last_valid     (job_regs_last_valid),
+    .job_regs_range_active_s2(job_regs_range_active_s2),
+    .regs_job_valid          (regs_job_valid),
+    .regs_job_head           (regs_job_head),
+    .job_regs_pop            (job_regs_pop),
+    .regs_job_flush          (regs_job_flush),
+    .job_regs_cpl_valid      (job_regs_cpl_valid),
+    .job_regs_cpl            (job_regs_cpl),
+    .job_run                 (job_run),
+    .job_fetch_hdr_valid     (job_fetch_hdr_valid),
+    .job_fetch_hdr_copy      (job_fetch_hdr_copy),
+    .fetch_job_hdr_ready     (fetch_job_hdr_ready),
+    .job_fetch_tile_valid    (job_fetch_tile_valid),
+    .job_fetch_tile          (job_fetch_tile),
+    .fetch_job_tile_ready    (fetch_job_tile_ready),
+    .fetch_job_lookup_valid  (fetch_job_lookup_valid),
+    .fetch_job_lookup_copy   (fetch_job_lookup_copy),
+    .fetch_job_reads_done    (fetch_job_reads_done),
+    .write_job_done          (write_job_done),
+    .write_job_done_copy     (write_job_done_copy),
+    .busy_q                  (busy_q),
+    .next_copy_q             (next_copy_q),
+    .pass_copy_q             (pass_copy_q),
+    .pass_finish             (pass_state_q == PASS_FINISH),
+    .job_regs_status         (job_regs_status),
+    .head_start              (head_start),
+    .head_reject             (head_reject),
+    .head_flush              (head_flush)
 );
