@@ -29,6 +29,7 @@ module tb_frame_ctrl
   logic                                        irq;
   logic                                        range_done_valid;
   logic                 [          31:0]       range_done_number;
+  logic                                        range_active;
   logic                                        regs_job_valid;
   hrs_job_t                                    regs_job_head;
   logic                                        job_regs_pop;
@@ -42,6 +43,7 @@ module tb_frame_ctrl
   logic                 [           1:0]       job_regs_status;
   logic                 [          31:0]       job_regs_last_frame;
   logic                                        job_regs_last_valid;
+  logic                                        job_regs_range_active_s2;
   logic                 [           1:0]       job_regs_win_claim;
   hrs_job_run_t         [JOB_COPIES-1:0]       job_run;
   logic                                        job_fetch_hdr_valid;
@@ -65,42 +67,42 @@ module tb_frame_ctrl
       .N_CHANNELS(N_CHANNELS),
       .N_LANES   (N_LANES)
   ) regs (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .apb_psel            (apb_psel),
-      .apb_penable         (apb_penable),
-      .apb_pwrite          (apb_pwrite),
-      .apb_paddr           (apb_paddr),
-      .apb_pwdata          (apb_pwdata),
-      .apb_pstrb           (4'hF),
-      .apb_pprot           (3'b000),
-      .apb_prdata          (apb_prdata),
-      .apb_pready          (apb_pready),
-      .apb_pslverr         (apb_pslverr),
-      .irq                 (irq),
-      .range_active        (1'b1),
-      .regs_job_valid      (regs_job_valid),
-      .regs_job_head       (regs_job_head),
-      .job_regs_pop        (job_regs_pop),
-      .regs_job_flush      (regs_job_flush),
-      .job_regs_cpl_valid  (job_regs_cpl_valid),
-      .job_regs_cpl        (job_regs_cpl),
-      .job_regs_irq_done   (job_regs_irq_done),
-      .job_regs_err_valid  (job_regs_err_valid),
-      .job_regs_err        (job_regs_err),
-      .job_regs_count      (job_regs_count),
-      .job_regs_status     (job_regs_status),
-      .job_regs_last_frame (job_regs_last_frame),
-      .job_regs_last_valid (job_regs_last_valid),
-      .job_regs_win_claim  (job_regs_win_claim),
-      .fetch_regs_err_valid(1'b0),
-      .fetch_regs_err      ('0),
-      .fetch_regs_rresp    (1'b0),
-      .write_regs_err_valid(1'b0),
-      .write_regs_err      ('0),
-      .write_regs_bresp    (1'b0),
-      .turn_regs_win_addr  (10'd0),
-      .regs_turn_win_coef  (regs_turn_win_coef)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (4'hF),
+      .apb_pprot               (3'b000),
+      .apb_prdata              (apb_prdata),
+      .apb_pready              (apb_pready),
+      .apb_pslverr             (apb_pslverr),
+      .irq                     (irq),
+      .regs_job_valid          (regs_job_valid),
+      .regs_job_head           (regs_job_head),
+      .job_regs_pop            (job_regs_pop),
+      .regs_job_flush          (regs_job_flush),
+      .job_regs_cpl_valid      (job_regs_cpl_valid),
+      .job_regs_cpl            (job_regs_cpl),
+      .job_regs_irq_done       (job_regs_irq_done),
+      .job_regs_err_valid      (job_regs_err_valid),
+      .job_regs_err            (job_regs_err),
+      .job_regs_count          (job_regs_count),
+      .job_regs_status         (job_regs_status),
+      .job_regs_last_frame     (job_regs_last_frame),
+      .job_regs_last_valid     (job_regs_last_valid),
+      .job_regs_range_active_s2(job_regs_range_active_s2),
+      .job_regs_win_claim      (job_regs_win_claim),
+      .fetch_regs_err_valid    (1'b0),
+      .fetch_regs_err          ('0),
+      .fetch_regs_rresp        (1'b0),
+      .write_regs_err_valid    (1'b0),
+      .write_regs_err          ('0),
+      .write_regs_bresp        (1'b0),
+      .turn_regs_win_addr      (10'd0),
+      .regs_turn_win_coef      (regs_turn_win_coef)
   );
 
   hrs_frame_job #(
@@ -110,7 +112,7 @@ module tb_frame_ctrl
       .rst_n                    (rst_n),
       .range_done_valid         (range_done_valid),
       .range_done_number        (range_done_number),
-      .range_active             (1'b1),
+      .range_active             (range_active),
       .regs_job_valid           (regs_job_valid),
       .regs_job_head            (regs_job_head),
       .job_regs_pop             (job_regs_pop),
@@ -124,6 +126,7 @@ module tb_frame_ctrl
       .job_regs_status          (job_regs_status),
       .job_regs_last_frame      (job_regs_last_frame),
       .job_regs_last_valid      (job_regs_last_valid),
+      .job_regs_range_active_s2 (job_regs_range_active_s2),
       .job_regs_win_claim       (job_regs_win_claim),
       .job_run                  (job_run),
       .job_fetch_hdr_valid      (job_fetch_hdr_valid),
@@ -334,15 +337,14 @@ module tb_frame_ctrl
     push(16'hB003, 32'd79, 1'b0);
     repeat (5) @(negedge clk);
     expect_read(STATUS, 32'h0000_0038, "three jobs waiting");
-    fork
-      write(CTRL, 32'h1);
-      begin
-        range_done_valid  = 1'b1;
-        range_done_number = 32'd77;
-        @(negedge clk);
-        range_done_valid = 1'b0;
-      end
-    join
+    // A strobe in cycle t starts the head in cycle t + 4, the access phase
+    // of the FLUSH write
+    range_done_valid  = 1'b1;
+    range_done_number = 32'd77;
+    @(negedge clk);
+    range_done_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    write(CTRL, 32'h1);
     wait_idle();
     expect_cpl(16'hB002, JOB_FLUSHED, 0, 32'd78, 12'd0, "first flushed");
     expect_cpl(16'hB003, JOB_FLUSHED, 0, 32'd79, 12'd0, "second flushed");
@@ -377,6 +379,19 @@ module tb_frame_ctrl
     expect_cpl(16'hD001, JOB_DONE, 0, 32'd1, 12'd10, "job on bank 1");
   endtask
 
+  // STATUS bit 3 is range_active two cycles late, and 0 in the first two
+  // cycles out of reset. A read started in cycle t returns the bit of t + 1.
+  task automatic test_status_active();
+    expect_read(STATUS, 32'h0000_0000, "STATUS in the first cycle out of reset");
+    expect_read(STATUS, 32'h0000_0008, "STATUS after reset");
+    range_active = 1'b0;
+    expect_read(STATUS, 32'h0000_0008, "STATUS one cycle after range_active fell");
+    expect_read(STATUS, 32'h0000_0000, "STATUS three cycles after range_active fell");
+    range_active = 1'b1;
+    expect_read(STATUS, 32'h0000_0000, "STATUS one cycle after range_active rose");
+    expect_read(STATUS, 32'h0000_0008, "STATUS three cycles after range_active rose");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -389,10 +404,11 @@ module tb_frame_ctrl
     apb_pwdata        = '0;
     range_done_valid  = 1'b0;
     range_done_number = '0;
+    range_active      = 1'b1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
 
+    test_status_active();
     test_jobs();
     test_flush();
     test_reject();

@@ -33,6 +33,7 @@ module tb_frame_job
   logic                 [        1:0]       job_regs_status;
   logic                 [       31:0]       job_regs_last_frame;
   logic                                     job_regs_last_valid;
+  logic                                     job_regs_range_active_s2;
   logic                 [        1:0]       job_regs_win_claim;
   hrs_job_run_t         [        1:0]       job_run;
   logic                                     job_fetch_hdr_valid;
@@ -83,6 +84,7 @@ module tb_frame_job
       .job_regs_status          (job_regs_status),
       .job_regs_last_frame      (job_regs_last_frame),
       .job_regs_last_valid      (job_regs_last_valid),
+      .job_regs_range_active_s2 (job_regs_range_active_s2),
       .job_regs_win_claim       (job_regs_win_claim),
       .job_run                  (job_run),
       .job_fetch_hdr_valid      (job_fetch_hdr_valid),
@@ -663,13 +665,25 @@ module tb_frame_job
   // Range processor strobe
   // ==========================================================================
 
-  task automatic strobe(input logic [31:0] number, input bit active = 1'b1);
+  // A strobe in cycle t sets LAST_FRAME at the end of cycle t + 3, so a
+  // waiting job starts in cycle t + 4 at the earliest
+  localparam int START_LATENCY = 4;
+
+  // range_active low in cycle t clears the valid bit at the end of cycle t + 2
+  localparam int CLEAR_LATENCY = 3;
+
+  task automatic strobe(input logic [31:0] number);
     range_done_valid  = 1'b1;
     range_done_number = number;
-    range_active      = active;
     @(negedge clk);
     range_done_valid = 1'b0;
-    range_active     = 1'b1;
+  endtask
+
+  // Range reset of the given cycles, from the negedge of the current cycle
+  task automatic range_reset(input int cycles);
+    range_active = 1'b0;
+    repeat (cycles) @(negedge clk);
+    range_active = 1'b1;
   endtask
 
   task automatic expect_no_start(input int cycles, input string what);
@@ -724,9 +738,13 @@ module tb_frame_job
     pops = pop_cycle.size();
     strobe_cycle = cycle;
     strobe(32'd1000);
-    @(negedge clk);
-    if (pop_cycle.size() != pops + 1 || pop_cycle[pops] != strobe_cycle + 1)
-      fail("WAIT job did not start in the cycle after the strobe");
+    repeat (START_LATENCY) @(negedge clk);
+    if (pop_cycle.size() != pops + 1 || pop_cycle[pops] != strobe_cycle + START_LATENCY)
+      fail($sformatf(
+           "WAIT job started %0d cycles after the strobe, expected %0d",
+           pop_cycle.size() > pops ? pop_cycle[pops] - strobe_cycle : -1,
+           START_LATENCY
+           ));
     wait_idle();
 
     // Completion before the push, and a job on an older frame
@@ -755,26 +773,119 @@ module tb_frame_job
     push_job(simple_plan(16'h305, 32'd6, 1'b1));
     wait_idle();
 
-    // range_active low clears the valid bit, and wins over a strobe
+    // range_active low clears the valid bit a fixed time after its fall
     strobe(32'd3000);
+    repeat (START_LATENCY) @(negedge clk);
+    if (!job_regs_last_valid || job_regs_last_frame != 32'd3000) fail("LAST_FRAME not 3000");
     range_active = 1'b0;
+    repeat (CLEAR_LATENCY - 1) @(negedge clk);
+    if (!job_regs_last_valid) fail("LAST_FRAME valid cleared early");
     @(negedge clk);
-    range_active = 1'b1;
     if (job_regs_last_valid) fail("range_active low left LAST_FRAME valid");
+    repeat (3) @(negedge clk);
+    range_active = 1'b1;
     push_job(simple_plan(16'h306, 32'd3000, 1'b1));
     expect_no_start(20, "WAIT job after range_active low");
-    strobe(32'd3000, 1'b0);
+
+    // A strobe during a range reset is dropped
+    fork
+      strobe(32'd3000);
+      range_reset(5);
+    join
     expect_no_start(10, "WAIT job after a strobe with range_active low");
     if (job_regs_last_valid) fail("strobe with range_active low set LAST_FRAME valid");
     strobe(32'd3000);
     wait_idle();
 
     // A job without WAIT ignores the valid bit
-    range_active = 1'b0;
-    @(negedge clk);
-    range_active = 1'b1;
+    range_reset(4);
     push_job(simple_plan(16'h307, 32'd9999, 1'b0));
     wait_idle();
+  endtask
+
+  // Strobes in cycles t - 2, t - 1 and t of a fall of range_active in cycle
+  // t: the first is taken at the end of t + 1 and can start a waiting job in
+  // t + 2, the cycle whose end clears the valid bit; the others are dropped.
+  task automatic test_range_fall();
+    int pops;
+    longint fall_cycle;
+    logic [31:0] number;
+
+    for (int offset = 2; offset >= 0; offset--) begin
+      number = 32'd4100 - 32'(10 * offset);
+      push_job(simple_plan(16'h320 + offset, number, 1'b1));
+      expect_no_start(10, "WAIT job before its completion");
+      pops = pop_cycle.size();
+      if (offset == 0) begin
+        // strobe and fall in one cycle
+        range_done_valid  = 1'b1;
+        range_done_number = number;
+      end else begin
+        strobe(number);
+        repeat (offset - 1) @(negedge clk);
+      end
+      fall_cycle   = cycle;
+      range_active = 1'b0;
+      for (int k = 0; k < 4; k++) begin
+        @(negedge clk);
+        range_done_valid = 1'b0;
+        if (job_regs_range_active_s2 != (k < 1))
+          fail($sformatf(
+               "synchronized range_active %0d in cycle t + %0d of its fall",
+               job_regs_range_active_s2,
+               k + 1
+               ));
+        if (offset == 2 && k == 1 && (!job_regs_last_valid || job_regs_last_frame != number))
+          fail("strobe two cycles before the fall not taken");
+        if (offset != 2 && job_regs_last_frame == number)
+          fail($sformatf("strobe %0d cycles before the fall taken", offset));
+        if (k >= 2 && job_regs_last_valid) fail("LAST_FRAME valid three cycles after the fall");
+      end
+      range_active = 1'b1;
+      if (offset == 2) begin
+        if (pop_cycle.size() != pops + 1 || pop_cycle[pops] != fall_cycle + 2)
+          fail("WAIT job did not start in the cycle its valid bit cleared");
+        wait_idle();
+      end else begin
+        expect_no_start(20, "WAIT job on a strobe dropped at a fall of range_active");
+        if (job_regs_last_valid) fail("LAST_FRAME valid after a fall of range_active");
+        strobe(number);
+        wait_idle();
+      end
+    end
+  endtask
+
+  // A range reset asserted inside the setup and hold window of an edge can
+  // leave a mixed sample there: the strobe with bits of two numbers (15 and
+  // 16 give 31) while range_active still reads high. That sample must be
+  // dropped, and no job may start on it.
+  task automatic test_range_reset_edge();
+    int pops;
+
+    strobe(32'd15);
+    repeat (START_LATENCY) @(negedge clk);
+    if (!job_regs_last_valid || job_regs_last_frame != 32'd15) fail("LAST_FRAME not 15");
+    push_job(simple_plan(16'h308, 32'd20, 1'b1));
+    expect_no_start(10, "WAIT job for 20 on LAST_FRAME 15");
+    pops              = pop_cycle.size();
+
+    range_done_valid  = 1'b1;
+    range_done_number = 32'd31;
+    range_active      = 1'b1;
+    @(negedge clk);
+    range_done_valid  = 1'b0;
+    range_done_number = '0;
+    range_reset(6);
+
+    repeat (20) @(negedge clk);
+    if (pop_cycle.size() != pops)
+      fail("WAIT job for 20 started on a sample taken at a range reset");
+    if (job_regs_last_valid) fail("LAST_FRAME valid after a range reset");
+    if (job_regs_last_frame == 32'd31) fail("LAST_FRAME took the sample of the range reset edge");
+
+    strobe(32'd20);
+    wait_idle();
+    if (pop_cycle.size() != pops + 1) fail("WAIT job for 20 did not start on its completion");
   endtask
 
   // A TDM job is decided three cycles after it reaches the head, plain and
@@ -898,8 +1009,9 @@ module tb_frame_job
     repeat (5) @(negedge clk);
     if (queue_model.size() != 3) fail("jobs behind a waiting job did not stay queued");
     pops = pop_cycle.size();
-    // The strobe starts the head one cycle later, in the cycle of the flush
+    // The strobe starts the head in the cycle of the flush
     strobe(32'd5000);
+    repeat (START_LATENCY - 1) @(negedge clk);
     flush_now();
     if (pop_cycle.size() < pops + 1 || pop_id[pops] != 16'h500) fail("head did not start");
     plans[3] = simple_plan(16'h503, 32'd0, 1'b0);
@@ -1040,9 +1152,17 @@ module tb_frame_job
     range_active      = 1'b1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
+
+    // The synchronized range_active is low for the first two cycles
+    repeat (2) begin
+      if (job_regs_range_active_s2) fail("synchronized range_active high just after reset");
+      @(negedge clk);
+    end
+    if (!job_regs_range_active_s2) fail("synchronized range_active low two cycles after reset");
 
     test_start_rule();
+    test_range_fall();
+    test_range_reset_edge();
     test_tdm_timing();
     test_in_flight();
     test_flush();

@@ -28,7 +28,6 @@ module tb_frame_regs
   logic                                     apb_pready;
   logic                                     apb_pslverr;
   logic                                     irq;
-  logic                                     range_active;
   logic                                     regs_job_valid;
   hrs_job_t                                 regs_job_head;
   logic                                     job_regs_pop;
@@ -42,6 +41,7 @@ module tb_frame_regs
   logic                 [              1:0] job_regs_status;
   logic                 [             31:0] job_regs_last_frame;
   logic                                     job_regs_last_valid;
+  logic                                     job_regs_range_active_s2;
   logic                 [              1:0] job_regs_win_claim;
   logic                                     fetch_regs_err_valid;
   hrs_frame_err_rec_t                       fetch_regs_err;
@@ -56,42 +56,42 @@ module tb_frame_regs
       .N_CHANNELS(N_CHANNELS),
       .N_LANES   (N_LANES)
   ) dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .apb_psel            (apb_psel),
-      .apb_penable         (apb_penable),
-      .apb_pwrite          (apb_pwrite),
-      .apb_paddr           (apb_paddr),
-      .apb_pwdata          (apb_pwdata),
-      .apb_pstrb           (apb_pstrb),
-      .apb_pprot           (3'b000),
-      .apb_prdata          (apb_prdata),
-      .apb_pready          (apb_pready),
-      .apb_pslverr         (apb_pslverr),
-      .irq                 (irq),
-      .range_active        (range_active),
-      .regs_job_valid      (regs_job_valid),
-      .regs_job_head       (regs_job_head),
-      .job_regs_pop        (job_regs_pop),
-      .regs_job_flush      (regs_job_flush),
-      .job_regs_cpl_valid  (job_regs_cpl_valid),
-      .job_regs_cpl        (job_regs_cpl),
-      .job_regs_irq_done   (job_regs_irq_done),
-      .job_regs_err_valid  (job_regs_err_valid),
-      .job_regs_err        (job_regs_err),
-      .job_regs_count      (job_regs_count),
-      .job_regs_status     (job_regs_status),
-      .job_regs_last_frame (job_regs_last_frame),
-      .job_regs_last_valid (job_regs_last_valid),
-      .job_regs_win_claim  (job_regs_win_claim),
-      .fetch_regs_err_valid(fetch_regs_err_valid),
-      .fetch_regs_err      (fetch_regs_err),
-      .fetch_regs_rresp    (fetch_regs_rresp),
-      .write_regs_err_valid(write_regs_err_valid),
-      .write_regs_err      (write_regs_err),
-      .write_regs_bresp    (write_regs_bresp),
-      .turn_regs_win_addr  (turn_regs_win_addr),
-      .regs_turn_win_coef  (regs_turn_win_coef)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (3'b000),
+      .apb_prdata              (apb_prdata),
+      .apb_pready              (apb_pready),
+      .apb_pslverr             (apb_pslverr),
+      .irq                     (irq),
+      .regs_job_valid          (regs_job_valid),
+      .regs_job_head           (regs_job_head),
+      .job_regs_pop            (job_regs_pop),
+      .regs_job_flush          (regs_job_flush),
+      .job_regs_cpl_valid      (job_regs_cpl_valid),
+      .job_regs_cpl            (job_regs_cpl),
+      .job_regs_irq_done       (job_regs_irq_done),
+      .job_regs_err_valid      (job_regs_err_valid),
+      .job_regs_err            (job_regs_err),
+      .job_regs_count          (job_regs_count),
+      .job_regs_status         (job_regs_status),
+      .job_regs_last_frame     (job_regs_last_frame),
+      .job_regs_last_valid     (job_regs_last_valid),
+      .job_regs_range_active_s2(job_regs_range_active_s2),
+      .job_regs_win_claim      (job_regs_win_claim),
+      .fetch_regs_err_valid    (fetch_regs_err_valid),
+      .fetch_regs_err          (fetch_regs_err),
+      .fetch_regs_rresp        (fetch_regs_rresp),
+      .write_regs_err_valid    (write_regs_err_valid),
+      .write_regs_err          (write_regs_err),
+      .write_regs_bresp        (write_regs_bresp),
+      .turn_regs_win_addr      (turn_regs_win_addr),
+      .regs_turn_win_coef      (regs_turn_win_coef)
   );
 
   // ==========================================================================
@@ -846,18 +846,18 @@ module tb_frame_regs
   endtask
 
   task automatic test_status();
-    job_regs_status     = 2'b11;
-    job_regs_last_frame = 32'hCAFE_0123;
-    job_regs_last_valid = 1'b1;
-    job_regs_win_claim  = 2'b10;
-    range_active        = 1'b0;
+    job_regs_status          = 2'b11;
+    job_regs_last_frame      = 32'hCAFE_0123;
+    job_regs_last_valid      = 1'b1;
+    job_regs_win_claim       = 2'b10;
+    job_regs_range_active_s2 = 1'b0;
     @(negedge clk);
     expect_read(STATUS, 32'h0000_2007, "STATUS from the job sequencer");
     expect_read(LAST_FRAME, 32'hCAFE_0123, "LAST_FRAME");
-    job_regs_status     = 2'b00;
-    job_regs_last_valid = 1'b0;
-    job_regs_win_claim  = 2'b00;
-    range_active        = 1'b1;
+    job_regs_status          = 2'b00;
+    job_regs_last_valid      = 1'b0;
+    job_regs_win_claim       = 2'b00;
+    job_regs_range_active_s2 = 1'b1;
     @(negedge clk);
     expect_read(STATUS, 32'h0000_0008, "STATUS idle");
   endtask
@@ -958,18 +958,18 @@ module tb_frame_regs
     void'($urandom(seed));
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
-    apb_psel            = 1'b0;
-    apb_penable         = 1'b0;
-    apb_pwrite          = 1'b0;
-    apb_paddr           = '0;
-    apb_pwdata          = '0;
-    apb_pstrb           = '0;
-    range_active        = 1'b1;
-    job_regs_status     = '0;
-    job_regs_last_frame = '0;
-    job_regs_last_valid = 1'b0;
-    job_regs_win_claim  = '0;
-    turn_regs_win_addr  = '0;
+    apb_psel                 = 1'b0;
+    apb_penable              = 1'b0;
+    apb_pwrite               = 1'b0;
+    apb_paddr                = '0;
+    apb_pwdata               = '0;
+    apb_pstrb                = '0;
+    job_regs_range_active_s2 = 1'b1;
+    job_regs_status          = '0;
+    job_regs_last_frame      = '0;
+    job_regs_last_valid      = 1'b0;
+    job_regs_win_claim       = '0;
+    turn_regs_win_addr       = '0;
     idle_inputs();
     build_table();
     repeat (3) @(negedge clk);
