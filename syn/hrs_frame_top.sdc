@@ -49,6 +49,19 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # ready and error only through the gates that qualify them with the phase.
 
 # ============================================================================
+# Range processor
+# ============================================================================
+
+# range_active falls with the range processor's reset at any time, and only
+# the first flip-flop of its synchronizer reads it. Its rise leaves the range
+# processor's reset synchronizer on clk, so the port keeps the input delays
+# above and is not cut. range_done_valid and range_done_number leave flops of
+# the range processor on clk and reach only the first stage of their own
+# synchronizer, so they are ordinary inputs too. They change without a clock
+# only when a range reset clears them, and a completion sampled at that edge
+# is dropped because the synchronized range_active is low when it is used.
+
+# ============================================================================
 # Reset
 # ============================================================================
 
