@@ -608,7 +608,9 @@ def frame_range_active(name, seed, build):
     rng = np.random.default_rng(seed)
     case = FrameCase(name, seed, build)
     basic_setup(case)
+    # the strobe is taken only while range_active stays high in the next cycle
     case.range_done(FRAME + 1)
+    case.idle(4)
     case.range_active(0)
     case.idle(5)
     case.read("STATUS")
@@ -624,9 +626,10 @@ def frame_range_active(name, seed, build):
     case.range_done(FRAME)
     case.sync(4 * case.job_time())
 
-    # a strobe in a cycle with range_active low is lost, even the first such cycle
+    # a strobe in the first cycle of a range reset is lost
     case.range_active(0)
     case.range_done(FRAME + 5)
+    case.idle(3)
     case.range_active(1)
     case.idle(10)
     case.read("STATUS")
