@@ -112,6 +112,8 @@ job_regs_count             job    hrs_frame_count_evt_t   counter increments
 job_regs_status            job    logic [1:0]             STATUS bits 1:0
 job_regs_last_frame        job    logic [31:0]            LAST_FRAME
 job_regs_last_valid        job    logic                   its valid bit
+job_regs_range_active_s2   job    logic                   ``range_active`` after its synchronizer,
+                                                          STATUS bit 3
 job_regs_win_claim         job    logic [1:0]             window banks in use, set in the start cycle
 =========================  =====  ======================  =========================================
 
@@ -263,8 +265,10 @@ that meet in one cycle in the order job, fetch, write.
 ``hrs_frame_top`` holds the units and no logic of its own. ``rst_n`` passes
 through ``hrs_reset_sync``, whose output resets every unit, so the block
 leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
-``range_active`` goes to the registers (STATUS bit 3) and to the job
-sequencer (LAST_FRAME's valid bit), and ``irq`` comes from the registers.
+The three ``range_*`` ports go to the job sequencer alone, which
+synchronizes them (Harar-RSP Job Sequencer, section 2.4) and passes the
+synchronized ``range_active`` to the registers for STATUS bit 3. ``irq``
+comes from the registers.
 The Doppler FFT is an instance of ``hrs_fft`` with the parameters below.
 Its idle flag ``fft_empty`` is used by no unit.
 

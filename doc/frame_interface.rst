@@ -116,7 +116,12 @@ The three ``range_*`` inputs come from the ports ``frame_done_valid``,
 ``frame_done_number`` and ``active`` of ``hrs_top``. The strobe is high for
 one cycle in the cycle in which the range processor pushes a frame's
 completion record, and ``range_active`` is low while ``hrs_top`` is in
-reset.
+reset. ``range_active`` falls without waiting for a clock edge when the
+range processor's reset is asserted, and it rises on an edge of ``clk``.
+The strobe and its number are sampled on ``clk`` and change between edges
+only when that reset clears them. Each of the three inputs is read only by
+the first stage of a two-flop synchronizer, so a sample taken at the edge
+of a range reset reaches no other logic (section 2.3).
 
 2 Jobs
 ======
@@ -212,12 +217,45 @@ counts. The next job is checked in the following cycle.
 --------------
 
 The block keeps the frame number of the last range completion it has seen
-(LAST_FRAME) with a valid bit. A strobe on ``range_done_valid`` sets the
-valid bit and the number at the end of its cycle. The block's own reset and
-``range_active`` low clear the valid bit, and ``range_active`` low in the
-cycle of a strobe wins. A strobe is therefore never lost while the block is
-out of reset, and no job starts on a number from before either block's
-reset.
+(LAST_FRAME) with a valid bit. ``range_active`` passes a two-flop
+synchronizer, and the strobe and its number pass three register stages.
+A strobe leaving the third stage sets the valid bit and LAST_FRAME at the
+end of that cycle if the synchronized ``range_active`` is high in it. The
+valid bit is cleared by the block's own reset, which also clears the
+synchronizer and the stages, and at the end of every cycle in which the
+synchronized ``range_active`` is low. That clear wins over a strobe leaving
+the stages.
+
+For inputs that change on clock edges the timing is listed below. Cycle t
+is the cycle of the strobe or the first cycle with ``range_active`` low,
+and cycle u the first cycle with ``range_active`` high again.
+
+=======================================  ======================================
+event                                    result
+=======================================  ======================================
+strobe in cycle t, ``range_active``      LAST_FRAME and the valid bit set at
+high in cycle t + 1                      the end of cycle t + 3, a waiting job
+                                         can start in cycle t + 4
+strobe in cycle t, ``range_active`` low  strobe dropped
+in cycle t + 1
+``range_active`` falls in cycle t        valid bit cleared at the end of cycle
+                                         t + 2, strobes in t - 1 to u - 2
+                                         dropped, a strobe in t - 2 or earlier
+                                         taken
+``range_active`` falls inside the        valid bit cleared at the end of cycle
+setup and hold window of the edge that   t + 3 at the latest, a strobe in
+ends cycle t                             t - 1 taken or dropped whole
+STATUS bit 3                             ``range_active`` two cycles late, and
+                                         0 in the first two cycles after the
+                                         block leaves reset
+=======================================  ======================================
+
+A strobe in t - 2 of a fall is taken at the end of cycle t + 1 and can
+start a waiting job in cycle t + 2, the cycle at whose end the valid bit
+clears, while STATUS bit 3 already reads 0. Strobes in consecutive cycles
+are all taken. A strobe is therefore lost only in the cycles around a
+reset of either block, and once a reset has cleared the valid bit, only a
+strobe given after that reset sets it again.
 
 A job at the head of the queue that passes its checks starts when both of
 these hold:
@@ -227,8 +265,7 @@ these hold:
 - the previous job has issued every read of its tiles, and at most one job
   is in flight (a job is in flight from its start to its completion).
 
-The rule is evaluated on the registered LAST_FRAME, so a strobe in cycle t
-can start a waiting job in cycle t + 1 at the earliest. A completion that
+The rule is evaluated on the registered LAST_FRAME. A completion that
 arrives before the job is queued starts it as soon as it reaches the head.
 A job pushed into an empty queue in cycle t reaches the head in cycle t + 1.
 A TDM job is started or rejected no earlier than three cycles after it
@@ -668,9 +705,10 @@ offset   name              type  reset       fields
 0x008    CTRL              WO    0x0         0 FLUSH
 0x00C    STATUS            RO    0x0         0 job in flight, 1 job running
                                              its header pass, 2 LAST_FRAME
-                                             valid, 3 ``range_active``,
-                                             6:4 jobs queued, 10:8 completions
-                                             queued, 13:12 window banks in use
+                                             valid, 3 ``range_active`` through
+                                             its synchronizer (2.3), 6:4 jobs
+                                             queued, 10:8 completions queued,
+                                             13:12 window banks in use
 0x010    LAST_FRAME        RO    0x0         last range completion seen
 0x014    IRQ_STATUS        W1C   0x0         one bit per interrupt (6.4)
 0x018    IRQ_ENABLE        RW    0x0         one bit per interrupt
@@ -817,8 +855,22 @@ synchronizer, so the block leaves reset on the second rising edge of
 
 An APB access started in the first cycle after ``rst_n`` rises is held with
 wait states until the block leaves reset and then completes normally. The
-window banks are not reset. A reset of the range processor alone clears
-LAST_FRAME's valid bit through ``range_active`` and changes nothing else.
+window banks are not reset.
+
+A reset of the range processor alone, at any time, clears LAST_FRAME's
+valid bit, starts no job on a completion sampled at the reset and changes
+nothing else. The range processor's ``active`` falls no later than its
+completion outputs change (Harar-RSP Interface Datasheet, section 9) and
+stays low until the second edge after that block's ``rst_n`` rises, so the
+synchronizer takes a clean 0 at the edge after the one near the fall. A
+sample taken at an edge near the fall can mix two frame numbers, but it
+leaves the third stage in a cycle in which the synchronized
+``range_active`` is low, so it is dropped. A strobe sampled cleanly before
+the reset is taken or dropped whole, because only the synchronized
+``range_active`` and the third stage's valid bit decide it. With the range
+processor's ``rst_n`` asserted in cycle t, no strobe of cycle t or later is
+taken until the range processor has left reset, and the valid bit is clear
+from the end of cycle t + 3 until a strobe given after that is taken.
 
 10 Limits
 =========

@@ -25,7 +25,8 @@ processor. The sequencer is built from the parts below.
 ====================  =========================================================
 part                  contents
 ====================  =========================================================
-head                  checks, start rule, LAST_FRAME, removal by reject and
+head                  checks, start rule, LAST_FRAME and the crossing of the
+                      range processor's completion, removal by reject and
                       flush
 copies                ``job_run``, in-flight flags, error counts, window banks
                       in use
@@ -48,9 +49,12 @@ port                       dir    width   meaning
 clk                        in     1       clock
 rst_n                      in     1       asynchronous reset, active low, from
                                           the reset synchronizer
-range_done_valid           in     1       range processor completion strobe
-range_done_number          in     32      its frame number
-range_active               in     1       range processor out of reset
+range_done_valid           in     1       range processor completion strobe,
+                                          to its synchronizer
+range_done_number          in     32      its frame number, to the same
+                                          synchronizer
+range_active               in     1       range processor out of reset, to
+                                          its own synchronizer
 registers boundary         both           section 2.1 of the design
 cube fetch boundary        both           section 2.2 of the design
 turn_job_lookup_*          in             section 2.4 of the design
@@ -116,9 +120,8 @@ At the start ``job_run`` takes ``slot_tx`` from the head and
 2.3 Start rule
 --------------
 
-LAST_FRAME and its valid bit are flops. A strobe of ``range_done_valid``
-loads the number and sets the bit. ``range_active`` low clears the bit and
-wins over a strobe in the same cycle. The head job starts when every
+LAST_FRAME and its valid bit are flops, loaded from the range processor
+through the crossing of section 2.4. The head job starts when every
 condition below holds:
 
 - it passes its checks and is not being flushed, and for a TDM job its
@@ -128,13 +131,46 @@ condition below holds:
 - no job is in flight, or one is in flight and the fetch has reported every
   read of its last tile issued.
 
-The rule reads the registered LAST_FRAME, so a strobe in cycle t can start
-a job in cycle t + 1 at the earliest. At the start the job leaves the
+The rule reads the registered LAST_FRAME. At the start the job leaves the
 queue and its descriptor fields and tile size G are written into
 ``job_run`` of the next copy, which then stays fixed until the job's
 completion record is pushed.
 
-2.4 Flush
+2.4 Range processor completion
+------------------------------
+
+``range_active`` and the completion can change between clock edges when
+the range processor's reset is asserted, so each passes an instance of
+``hrs_sync``, a chain of flops that the sequencer's reset clears. The
+stages are listed below.
+
+=====  =========================================  ============================
+stage  completion (33 bits)                       ``range_active``
+=====  =========================================  ============================
+1      first flop of ``u_done_sync``              first flop of
+                                                  ``u_active_sync``
+2      ``range_done_valid_s2``,                   ``range_active_s2``
+       ``range_done_number_s2``
+3      ``range_done_valid_s3``,                   none
+       ``range_done_number_s3``
+=====  =========================================  ============================
+
+Stage 3 is taken into LAST_FRAME and sets the valid bit at the end of its
+cycle when ``range_active_s2`` is high in it. The valid bit is cleared at
+the end of every cycle with ``range_active_s2`` low, which wins over a
+take. No other logic reads the three ports, each stage drives only the
+next, and only the take reads stage 3, so a flop of stage 1 that goes
+metastable at the edge of a range reset has a whole cycle to resolve
+before stage 2 takes it, and that sample is then dropped. The timing at
+the ports is that of the interface datasheet, section 2.3, and the
+argument that a sample taken at a range reset is never taken into
+LAST_FRAME is that of its section 9. ``range_active_s2`` also leaves on
+``job_regs_range_active_s2`` for STATUS bit 3.
+
+The reset clears every flop of stages 1 and 2 and the valid bit of stage
+3. The number of stage 3 is read only with its valid bit and has no reset.
+
+2.5 Flush
 ---------
 
 The registers count the jobs queued at a FLUSH write, less a job that
@@ -292,7 +328,13 @@ most two jobs are in flight, that starts take the copies in turn, that a
 copy's descriptor fields hold from its start and its header results from
 the end of its header pass until its completion, that each completion
 leaves in the cycle after its job finished, that no job starts before its
-start rule holds, that a started job has a MODE below 3 and, in TDM and
+start rule holds, that the synchronized ``range_active`` equals
+``range_active`` of two cycles before and stage 3 the strobe and number of
+three cycles before, that LAST_FRAME and its valid bit equal a model of the
+crossing built from the ports, that LAST_FRAME changes and the valid bit
+rises only in the cycle after a take, that the valid bit is clear in the
+cycle after one with ``range_active_s2`` low, that a started job has a MODE
+below 3 and, in TDM and
 DDMA mode, a legal slot table, that a TDM job leaves the head no earlier
 than its third cycle there, that ``slot_chirps`` x T = M with M_s in 1 to
 N_D for a TDM copy in flight and ``slot_chirps`` = M otherwise, that the

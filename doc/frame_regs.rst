@@ -42,7 +42,6 @@ rst_n                     in     1       asynchronous reset, active low, from th
                                          reset synchronizer
 apb_*                     both           APB4 port of the interface datasheet
 irq                       out    1       level interrupt, from a flop
-range_active              in     1       STATUS bit 3
 job sequencer boundary    both           section 2.1 of the design
 turn_regs_win_addr        in     10      section 2.4 of the design
 regs_turn_win_coef        out    18      section 2.4 of the design

@@ -955,6 +955,14 @@ of the whole block. While in reset:
 - writes in flight are abandoned, so the AXI subordinate must share this
   reset.
 
+When ``rst_n`` is asserted, ``active``, ``frame_done_valid`` and
+``frame_done_number`` change without waiting for a clock edge. ``active``
+is the output of the reset synchronizer, which is the root of the reset
+tree that clears the other two, so it falls no later than they change. An
+integrator must keep that order and put no other reset on these outputs. A
+receiver must synchronize ``active`` and drop a completion sampled at an
+edge near its fall.
+
 RAM contents are not reset, and both LOADED bits are cleared, so a fit reads
 a basis table only after the host has set its bank loaded again. An
 APB access started in the first cycle after ``rst_n`` rises is held with

@@ -1078,7 +1078,9 @@ The frame processor ``hrs_frame_top`` is synthesized in its large build
 (N_CHANNELS=4, N_LANES=1) with ``make synth-frame FRAME_BUILD=small``, with
 the settings of section 1 and the constraints in ``syn/hrs_frame_top.sdc``.
 The clock, the uncertainties and the port budget are those of the range
-processor's top.
+processor's top. The three ``range_*`` ports keep that budget and are not
+cut, because ``range_active`` rises on the clock and its asynchronous fall
+reaches only the first flip-flop of its synchronizer.
 No path has two cycles. The frame registers decode copies of the address,
 direction and strobes registered before the access phase (Harar-RSP Frame
 Registers, section 2), so an APB input reaches ``apb_prdata``,
