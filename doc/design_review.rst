@@ -598,3 +598,84 @@ written.
        WORDS takes V_FFT = T x C with T as written (0 to 15).
      - frame_job and frame_job_small (against the unit reference of the
        checks), frame_top_mode_reject and frame_top_mode_reject_small.
+
+9 Range Completion Crossing
+===========================
+
+A range processor reset asserted inside the setup and hold window of a
+clock edge could leave LAST_FRAME holding a mix of two frame numbers with
+its valid bit set, so a WAIT job could start on a cube that was never
+written. The crossing of the range processor's completion into the job
+sequencer was redesigned, and the changed design was reviewed before its
+RTL was written by a reviewer who had only the requirements and the
+changed design text, and who worked cases through it edge by edge. The
+findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - X1
+     - The design cut every path from ``range_active``, so neither the skew
+       between its fall and the clear of the completion outputs nor the
+       hold at its rise was timed. A range ``rst_n`` pulse about as long as
+       the reset tree's delay lets the synchronizer's first flop take 1 at
+       the edge after a corrupted sample, which then leaves the third stage
+       with the synchronized ``range_active`` high and is taken.
+     - high
+     - ``range_active`` is not cut. Its rise leaves the range processor's
+       reset synchronizer on the clock, so it keeps the ordinary input
+       delays, and its asynchronous fall reaches only the synchronizer.
+       ``active`` is the root of the range processor's reset tree, so it
+       falls no later than the completion outputs change and stays low
+       until the second edge after that block's ``rst_n`` rises. The
+       Interface Datasheet, section 9, states this order as a property of
+       ``hrs_top``. The suggested second cycle of qualification was not
+       taken, because the order makes it unnecessary.
+     - frame_job and frame_job_small (a completion of 31 at an edge with
+       ``range_active`` high and low from the next cycle: no start, valid
+       bit clear, LAST_FRAME not 31), the job sequencer checker's model of
+       the crossing. The skew at the ports is not simulated, because the
+       testbenches drive the ports on clock edges.
+   * - X2
+     - The frame processor's datasheet still gave the old rules (LAST_FRAME
+       set at the end of the strobe's cycle, ``range_active`` low in that
+       cycle winning, STATUS bit 3 reading the port), from which the tests
+       and the model are written.
+     - medium
+     - The Frame Processor Interface Datasheet gives the cycles exactly in
+       sections 2.3, 6.2 and 9: LAST_FRAME set at the end of t + 3 and a
+       job started in t + 4, the valid bit cleared at the end of t + 2
+       after a fall in t (t + 3 for a fall in the window), a strobe in t - 1
+       dropped and one in t - 2 taken, and STATUS bit 3 two cycles late and
+       0 in the first two cycles after reset.
+     - frame_job and frame_job_small (start in t + 4, clear at the end of
+       t + 2, strobes two, one and no cycles before a fall, STATUS bit 3
+       after reset and after a fall), frame_ctrl (STATUS reads after reset
+       and around ``range_active`` edges), frame_top_range_active and
+       frame_top_range_active_small. A fall inside the window is not
+       simulated, and the top-level model keeps its strobes clear of the
+       crossing.
+   * - X3
+     - The first completion stage was a plain register that could go
+       metastable, and no rule kept other logic from reading the strobe or
+       the number before it.
+     - medium
+     - The strobe and the number pass the same two-stage synchronizer
+       wrapper as ``range_active``, with every flop cleared by the frame
+       processor's reset. The third stage and the take sit in the job
+       sequencer, and nothing else reads the three ports.
+     - frame_job and frame_job_small, the checker's rule that the third
+       stage holds the strobe and number of three cycles before.
+   * - X4
+     - The valid bits of the second and third stages had no reset.
+     - low
+     - Every stage's valid bit is cleared by the frame processor's reset.
+     - frame_job and frame_job_small, with the checker's stage rule from
+       the first cycle after reset. The gate-level reset run of the frame
+       processor is a release step and was not run for this change.
