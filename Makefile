@@ -165,7 +165,7 @@ elab:
 MUTANT_UNITS ?= fft chirp_timing chirp_records chirp_buffer dma fifo compensate deskew phase_rotate window bin_select \
                 condition ingest regs est estimator ref_extract cordic_vec top ref_delay \
                 frame_regs frame_job cube_fetch cube_write corner_turn cell_buffer cell_power \
-                cell_band cell_read cell_pkg tdm_rotate frame_pkg
+                cell_band cell_read cell_pkg tdm_rotate frame_pkg sync
 MUTANT_SIMS  ?= sim
 
 mutants:
