@@ -515,6 +515,18 @@ the read side's guard against the wrap of its group counter, which no job
 reached until the mixed-mode cell tests took a DDMA job of T = 1, B = 2 at
 N_D = 512 (256 cells).
 
+Rows M0149 to M0155 were drawn with ``--since`` on the last revision before
+the completion crossing of the job sequencer: four over ``frame_job``, the
+two datapath lines of the synchronizer wrapper ``hrs_sync`` (unit ``sync``,
+which has no control line and names frame_job), and the one new line of
+``frame_regs``. The script numbers a draw from the highest id in the table,
+so M0149 is a new row and not the one that left it. In ``make mutants
+UNITS="frame_job sync frame_regs" JOBS=2`` six of them were killed, and
+M0152, which builds the synchronizer of ``range_active`` two bits wide, is
+proved equivalent. The crossing moved the statement of M0071 down 47 lines,
+and its text occurs twice in the file, so the row was re-pointed at its
+statement.
+
 3.1 Equivalent survivors
 ------------------------
 
@@ -562,6 +574,8 @@ frame_job cell_band --proofs-only``.
    M0114  hrs_frame_job    N_CHANNELS 16   divide pipeline                 198         45 s
    M0127  hrs_cell_band    none            stage m and valid_m             212         34 s
    M0142  hrs_estimator    LOG2_NMAX 11    none                            46          8 s
+   M0152  hrs_frame_job    N_CHANNELS 16   the synchronizer of             214         28 s
+                                           ``range_active``
    =====  ===============  ==============  ==============================  ==========  ======
 
 Every proof passed in the run of ``make mutants JOBS=3`` given below, and the
@@ -569,7 +583,8 @@ times are from that run, with eqy on three jobs. M0113 takes the longest,
 because every partition that reads the start holds the divide pipeline and
 its two multipliers. Its run records share one partition (``merge r*_q``), so
 that cone is solved once for them. M0113 is above the one minute that a proof
-should take in CI.
+should take in CI. The figures of M0152 come from the later run of ``make
+mutants UNITS="frame_job sync frame_regs" JOBS=2``, with eqy on two jobs.
 
 The reasons behind the proofs are these. M0055 widens the first operand of
 the upper magnitude bound, but the sum is cut to W_MAG + 1 bits. The earlier
@@ -581,6 +596,10 @@ quotient fails with either reciprocal, so the job is rejected and the quotient
 is never taken. M0127 loads the stage m registers in more cycles, but f1 reads
 them only after a valid last bin, when both designs loaded the same values.
 M0142 puts a 3-bit slice into a 2-bit signal, which keeps the same bits.
+M0152 builds the synchronizer of ``range_active`` two bits wide, with the
+input zero-extended and the output cut back to bit 0, so bit 0 is the same
+chain. Its proof flattens the synchronizers into the job sequencer instead
+of blackboxing them, because the row changes a parameter of one.
 
 Two rows are waived by reason alone. M0034 (chirp buffer) can move a read
 start by one cycle at most and cannot change a sample read. M0138 drops bit 71
