@@ -31,6 +31,8 @@ module hrs_frame_host
     output logic               range_active,
     input  logic               system_done_valid,
     input  logic        [31:0] system_done_number,
+    input  logic               system_rst_n,
+    input  logic               system_active,
     output mem_config_t        mem_config,
     input  logic        [ 4:0] handshakes,
     output longint             max_cycles,
@@ -88,7 +90,7 @@ module hrs_frame_host
     case (name)
       "write", "range_done", "read", "idle", "range_active", "reset", "wait_irq", "expect_irq",
           "mark", "end", "poll", "reset_at", "mem_stalls", "read_latency", "read_error",
-          "write_error":
+          "write_error", "range_wait":
       ;
       default: begin
         tb_error(NAME, $sformatf(
@@ -98,7 +100,8 @@ module hrs_frame_host
     endcase
     case (name)
       "end": arity = 0;
-      "read", "idle", "range_done", "range_active", "reset", "mark", "wait_irq", "expect_irq":
+      "read", "idle", "range_done", "range_active", "reset", "mark", "wait_irq", "expect_irq",
+          "range_wait":
       arity = 1;
       "poll": arity = 4;
       default: arity = 2;
@@ -109,7 +112,8 @@ module hrs_frame_host
       return 1'b0;
     end
     for (int i = 1; i <= arity; i++) begin
-      if (name == "mark" || (name == "reset_at" && i == 1) || (name == "mem_stalls" && i == 1))
+      if (name == "mark" || name == "range_wait" || (name == "reset_at" && i == 1) ||
+          (name == "mem_stalls" && i == 1))
         continue;
       if (!number_at(command, i, value)) return 1'b0;
     end
@@ -129,6 +133,21 @@ module hrs_frame_host
       "reset":
       if (!number_at(command, 1, value) || value < 1) begin
         tb_error(NAME, $sformatf("program.txt line %0d: reset of 0 cycles", command.line_number));
+        return 1'b0;
+      end
+      "range_wait":
+      if (!SYSTEM) begin
+        tb_error(NAME, $sformatf(
+                 "program.txt line %0d: range_wait needs the range processor", command.line_number
+                 ));
+        return 1'b0;
+      end else if (command.words[1] != "fall" && command.words[1] != "release" &&
+                   command.words[1] != "active") begin
+        tb_error(NAME, $sformatf(
+                 "program.txt line %0d: unknown range event %s",
+                 command.line_number,
+                 command.words[1]
+                 ));
         return 1'b0;
       end
       "reset_at": begin
@@ -303,6 +322,22 @@ module hrs_frame_host
     end
     return 1'b0;
   endfunction
+
+  // ==========================================================================
+  // Range processor reset of a system run
+  // ==========================================================================
+
+  // Falls and rises of the range processor's rst_n, counted so that a wait
+  // for a fall that came before the wait began returns at once. Simulators
+  // differ in whether the start value counts as an edge, so the counts are
+  // taken from their values when the program starts.
+  int range_falls = 0;
+  int range_rises = 0;
+  int range_falls_taken = 0;
+  int range_rises_start = 0;
+
+  always @(negedge system_rst_n) range_falls++;
+  always @(posedge system_rst_n) range_rises++;
 
   // ==========================================================================
   // Armed reset
@@ -496,6 +531,26 @@ module hrs_frame_host
 
       "range_active": range_active <= value[0][0];
 
+      "range_wait": begin
+        case (command.words[1])
+          "fall": begin
+            while (range_falls <= range_falls_taken) @(posedge clk);
+            range_falls_taken++;
+          end
+
+          // Returns in the time step of the rise, so the next access has its
+          // setup phase in the first cycle with the range rst_n high
+          "release": begin
+            if (range_rises - range_rises_start >= range_falls_taken)
+              tb_error(NAME, $sformatf(
+                       "program.txt line %0d: no range reset is in progress", command.line_number));
+            else @(posedge system_rst_n);
+          end
+
+          default: while (system_active !== 1'b1) @(posedge clk);
+        endcase
+      end
+
       "reset": begin
         random_phase();
         command_reset = 1'b1;
@@ -596,6 +651,10 @@ module hrs_frame_host
     random_phase();
     start_reset = 1'b0;
 
+    // The initial reset of the range processor is not one the program waits for
+    range_falls_taken = 0;
+    range_falls       = 0;
+    range_rises_start = range_rises;
     foreach (program_lines[i]) begin
       if (error_count != 0) break;
       if (program_lines[i].words[0] == "end") break;

@@ -194,6 +194,8 @@ module hrs_frame_tb_top
       .range_active      (range_active),
       .system_done_valid (1'b0),
       .system_done_number('0),
+      .system_rst_n      (1'b1),
+      .system_active     (1'b1),
       .mem_config        (mem_config),
       .handshakes        (handshakes),
       .max_cycles        (max_cycles),

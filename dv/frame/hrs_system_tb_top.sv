@@ -56,25 +56,41 @@ module hrs_system_tb_top
   // Range processor resets
   // ==========================================================================
 
-  // resets.txt of the range case: START LENGTH [bvalid]. A reset marked
-  // bvalid waits from START for the first cycle after one with the range
-  // processor's bvalid high.
+  // resets.txt of the range case: START LENGTH [bvalid | done FRAME OFFSET].
+  // A reset marked bvalid waits from START for the first cycle after one with
+  // the range processor's bvalid high. A reset marked done waits from START
+  // for the completion strobe of FRAME and falls OFFSET cycles after the
+  // strobe's cycle, a quarter period before the edge that ends its cycle.
   localparam int BVALID_WAIT_LIMIT = 20000;
+  localparam int DONE_WAIT_LIMIT = 200000;
 
-  longint range_max_cycles;
-  int     reset_start      [$];
-  int     reset_length     [$];
-  bit     reset_placed     [$];
+  typedef enum {
+    TRIGGER_NONE,
+    TRIGGER_BVALID,
+    TRIGGER_DONE
+  } reset_trigger_t;
+
+  longint         range_max_cycles;
+  int             reset_start       [$];
+  int             reset_length      [$];
+  bit             reset_placed      [$];
+  reset_trigger_t reset_trigger     [$];
+  int unsigned    reset_frame       [$];
+  int             reset_offset      [$];
+  int             reset_strobe_cycle[$];
 
   initial begin
-    int    fd;
-    int    line_number;
-    int    start_value;
-    int    length_value;
-    int    fields;
-    string line;
-    string build;
-    string trigger;
+    int          fd;
+    int          line_number;
+    int          start_value;
+    int          length_value;
+    int          offset_value;
+    int unsigned frame_value;
+    int          fields;
+    bit          parsed;
+    string       line;
+    string       build;
+    string       trigger;
 
     range_max_cycles = param_value("max_cycles", 0, 1'b1, NAME);
     build            = param_word("build", NAME);
@@ -93,20 +109,33 @@ module hrs_system_tb_top
       ) > 0) begin
         line_number++;
         if (skip_line(line)) continue;
-        trigger = "";
-        fields  = count_words(line);
-        if (fields == 3) fields = $sscanf(line, "%d %d %s", start_value, length_value, trigger);
-        else if (fields == 2) fields = $sscanf(line, "%d %d", start_value, length_value) + 1;
-        else fields = 0;
-        if (fields != 3 || start_value < 1 || length_value < 1 ||
-            (trigger != "" && trigger != "bvalid")) begin
+        trigger      = "";
+        frame_value  = 0;
+        offset_value = 0;
+        fields       = count_words(line);
+        case (fields)
+          2: parsed = $sscanf(line, "%d %d", start_value, length_value) == 2;
+          3: parsed = $sscanf(line, "%d %d %s", start_value, length_value, trigger) == 3 &&
+              trigger == "bvalid";
+          5:
+          parsed = $sscanf(
+              line, "%d %d %s %d %d", start_value, length_value, trigger, frame_value, offset_value
+          ) == 5 && trigger == "done" && offset_value >= 0;
+          default: parsed = 1'b0;
+        endcase
+        if (!parsed || start_value < 1 || length_value < 1) begin
           tb_error(NAME, $sformatf(
                    "resets.txt line %0d cannot be parsed: %s", line_number, trim(line)));
           continue;
         end
         reset_start.push_back(start_value);
         reset_length.push_back(length_value);
-        reset_placed.push_back(trigger != "bvalid");
+        reset_placed.push_back(trigger == "");
+        reset_trigger.push_back(trigger == "" ? TRIGGER_NONE :
+                                trigger == "bvalid" ? TRIGGER_BVALID : TRIGGER_DONE);
+        reset_frame.push_back(frame_value);
+        reset_offset.push_back(offset_value);
+        reset_strobe_cycle.push_back(-1);
       end
       $fclose(fd);
     end
@@ -119,8 +148,14 @@ module hrs_system_tb_top
             ));
   end
 
-  logic range_rst_n = 1'b1;
+  // A strobe-triggered reset pulls rst_n low between edges, and the
+  // schedule holds it low from the next edge on
+  logic scheduled_rst_n = 1'b1;
+  logic strobe_reset = 1'b0;
+  logic range_rst_n;
   logic range_bvalid;
+
+  assign range_rst_n = scheduled_rst_n && !strobe_reset;
 
   function automatic bit reset_due(int at_cycle);
     if (at_cycle < 0) return 1'b1;
@@ -133,7 +168,8 @@ module hrs_system_tb_top
 
   function automatic void place_triggered(int at_cycle);
     foreach (reset_start[i]) begin
-      if (reset_placed[i] || at_cycle < reset_start[i]) continue;
+      if (reset_placed[i] || reset_trigger[i] != TRIGGER_BVALID || at_cycle < reset_start[i])
+        continue;
       if (range_bvalid === 1'b1) begin
         reset_start[i]  = at_cycle;
         reset_placed[i] = 1'b1;
@@ -147,11 +183,62 @@ module hrs_system_tb_top
   endfunction
 
   initial begin
-    #(PERIOD / 4) range_rst_n = 1'b0;
+    #(PERIOD / 4) scheduled_rst_n = 1'b0;
     forever begin
       @(posedge clk);
       place_triggered(cycle + 1);
-      range_rst_n <= !reset_due(cycle + 1);
+      scheduled_rst_n <= !reset_due(cycle + 1);
+    end
+  end
+
+  // Strobe-triggered resets. The strobe is looked at a quarter period after
+  // its cycle starts, and the fall is placed a quarter period before the edge
+  // that ends the cycle of the fall. Zero-delay simulation cannot place a
+  // fall inside the setup and hold window of that edge, so this stands for
+  // it. The count moves on the falling edge, so it is one behind the cycle
+  // at the first point and equal to it at the second.
+  logic        frame_done_valid;
+  logic [31:0] frame_done_number;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #(PERIOD / 4);
+      strobe_reset = 1'b0;
+      foreach (reset_start[i]) begin
+        if (reset_placed[i] || reset_trigger[i] != TRIGGER_DONE || reset_strobe_cycle[i] >= 0 ||
+            cycle + 1 < reset_start[i])
+          continue;
+        if (frame_done_valid === 1'b1 && frame_done_number == reset_frame[i]) begin
+          reset_strobe_cycle[i] = cycle + 1;
+        end else if (cycle + 1 >= reset_start[i] + DONE_WAIT_LIMIT) begin
+          tb_error(NAME, $sformatf(
+                   "range reset %0d saw no strobe of frame %0d in %0d cycles",
+                   i,
+                   reset_frame[i],
+                   DONE_WAIT_LIMIT
+                   ));
+          reset_start[i]  = cycle + 1;
+          reset_placed[i] = 1'b1;
+        end
+      end
+
+      #(PERIOD / 2);
+      foreach (reset_start[i]) begin
+        if (reset_placed[i] || reset_strobe_cycle[i] < 0 ||
+            cycle != reset_strobe_cycle[i] + reset_offset[i])
+          continue;
+        tb_note(NAME, $sformatf(
+                "range reset %0d falls in cycle %0d, %0d after the strobe of frame %0d",
+                i,
+                cycle,
+                reset_offset[i],
+                reset_frame[i]
+                ));
+        strobe_reset    = 1'b1;
+        reset_start[i]  = cycle;
+        reset_placed[i] = 1'b1;
+      end
     end
   end
 
@@ -194,8 +281,6 @@ module hrs_system_tb_top
   logic [           1:0]                  range_bresp;
   logic                                   range_bready;
   logic                                   range_irq;
-  logic                                   frame_done_valid;
-  logic [          31:0]                  frame_done_number;
   logic                                   range_active;
 
   hrs_top #(
@@ -491,6 +576,8 @@ module hrs_system_tb_top
       .range_active      (host_range_active),
       .system_done_valid (frame_done_valid),
       .system_done_number(frame_done_number),
+      .system_rst_n      (range_rst_n),
+      .system_active     (range_active),
       .mem_config        (mem_config),
       .handshakes        (frame_handshakes),
       .max_cycles        (frame_max_cycles),
@@ -556,6 +643,7 @@ module hrs_system_tb_top
   // before it, in the range testbench's frame_done.txt
   int unsigned frame_done_numbers    [$];
   int          frame_done_generations[$];
+  int          frame_done_cycles     [$];
   int          range_generation = -1;
 
   always @(negedge range_rst_n) range_generation++;
@@ -564,6 +652,7 @@ module hrs_system_tb_top
     if (frame_done_valid === 1'b1) begin
       frame_done_numbers.push_back(frame_done_number);
       frame_done_generations.push_back(range_generation);
+      frame_done_cycles.push_back(cycle);
     end else if (range_active === 1'b1 && frame_done_valid !== 1'b0) begin
       tb_error(NAME, $sformatf("frame_done_valid is %b in cycle %0d", frame_done_valid, cycle));
     end
@@ -588,6 +677,10 @@ module hrs_system_tb_top
       $fdisplay(fd, "beats_sent_%0d %0d", stream, beats_sent[stream]);
     end
     foreach (reset_start[i]) $fdisplay(fd, "reset_%0d %0d", i, reset_start[i]);
+    foreach (reset_strobe_cycle[i])
+    if (reset_trigger[i] == TRIGGER_DONE)
+      $fdisplay(fd, "reset_%0d_strobe %0d", i, reset_strobe_cycle[i]);
+    foreach (frame_done_cycles[i]) $fdisplay(fd, "strobe_%0d %0d", i, frame_done_cycles[i]);
     $fdisplay(fd, "axi_protocol_errors %0d", protocol_errors);
     $fdisplay(fd, "irq_cycles %0d", range_irq_cycles);
     $fclose(fd);
