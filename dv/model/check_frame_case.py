@@ -534,6 +534,58 @@ class Checker:
                 self.fail("figure", f"unknown figure kind {kind}")
 
     # ========================================================================
+    # Range processor timing of a system run
+    # ========================================================================
+
+    def check_range_timing(self):
+        """Range resets and strobes at the cycles the case names (case.json range_timing)."""
+        specs = self.meta.get("range_timing", [])
+        if not specs:
+            return
+        stats = {}
+        for _, words in lines_of(os.path.join(self.run_dir, "stats.txt")):
+            if len(words) != 2:
+                raise RunError(f"stats.txt line: {' '.join(words)}")
+            stats[words[0]] = int(words[1])
+        strobes = []
+        for index, (_, words) in enumerate(lines_of(os.path.join(self.run_dir, "frame_done.txt"))):
+            if len(words) != 2 or f"strobe_{index}" not in stats:
+                raise RunError(f"frame_done.txt line {index + 1} has no strobe cycle")
+            strobes.append((int(words[0]), int(words[1]), stats[f"strobe_{index}"]))
+        for spec in specs:
+            if spec["kind"] == "reset":
+                key = f"reset_{spec['reset']}"
+                fall, strobe = stats.get(key), stats.get(f"{key}_strobe")
+                if fall is None or strobe is None or strobe < 0:
+                    self.fail("timing", f"range reset {spec['reset']} met no strobe")
+                elif fall - strobe != spec["offset"]:
+                    self.fail("timing", f"range reset {spec['reset']} fell {fall - strobe} cycles "
+                              f"after its strobe, the case asks for {spec['offset']}")
+            elif spec["kind"] == "gap":
+                cycles = []
+                for frame, generation in spec["strobes"]:
+                    found = [c for f, g, c in strobes if (f, g) == (frame, generation)]
+                    if len(found) != 1:
+                        self.fail("timing", f"{len(found)} strobes of frame {frame} after "
+                                  f"{generation} range resets")
+                        return
+                    cycles.append(found[0])
+                gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+                if any(gap != spec["gap"] for gap in gaps):
+                    self.fail("timing", f"strobes of {spec['strobes']} are {gaps} cycles apart, "
+                              f"the case asks for {spec['gap']}")
+            elif spec["kind"] == "release":
+                fall, mark = stats.get(f"reset_{spec['reset']}"), self.marks.get(spec["mark"])
+                if fall is None or mark is None:
+                    self.fail("timing", f"no start of range reset {spec['reset']} or no mark "
+                              f"{spec['mark']}")
+                elif mark != fall + spec["length"] - 1:
+                    self.fail("timing", f"mark {spec['mark']} in cycle {mark}, the last cycle of "
+                              f"range reset {spec['reset']} is {fall + spec['length'] - 1}")
+            else:
+                raise RunError(f"unknown range_timing kind {spec['kind']}")
+
+    # ========================================================================
     # Report
     # ========================================================================
 
@@ -546,6 +598,7 @@ class Checker:
             self.check_reads()
             self.check_resets()
             self.check_figures()
+            self.check_range_timing()
         except (RunError, ValueError, KeyError, OSError) as error:
             self.fail("input", str(error))
         for name, value, target, unit in self.figures:

@@ -27,6 +27,7 @@ class Case:
         self.pulses = []
         self.resets = []
         self.reset_slack = {}
+        self.reset_strobes = {}
         self.input_waits = []
         self.streams = [dict(cycle=[], tlast=[], i=[], q=[])
                         for _ in range(self.build["streams"])]
@@ -158,12 +159,20 @@ class Case:
     def pulse(self, cycle, frame, chirp, profile=0):
         self.pulses.append((int(cycle), int(frame), int(chirp), int(profile)))
 
-    def reset(self, cycle, length, on_bvalid_within=None):
-        """A reset from cycle, or from the first cycle after a bvalid within the given slack."""
+    def reset(self, cycle, length, on_bvalid_within=None, on_strobe=None):
+        """A reset from cycle, or from the first cycle after a bvalid within the given slack.
+
+        on_strobe (frame, offset, slack) places the reset offset cycles after the
+        completion strobe of frame, which comes within slack cycles of cycle.
+        """
         self.resets.append((int(cycle), int(length)))
         self.basis_loaded = 0
         if on_bvalid_within is not None:
             self.reset_slack[int(cycle)] = int(on_bvalid_within)
+        if on_strobe is not None:
+            frame, offset, slack = on_strobe
+            self.reset_slack[int(cycle)] = int(slack) + int(offset)
+            self.reset_strobes[int(cycle)] = (int(frame), int(offset))
 
     def model_resets(self):
         """Resets as the model sees them, a triggered one covering its whole slack."""
@@ -237,6 +246,8 @@ class Case:
                 f.write(gen)
                 for cycle, length in self.resets:
                     trigger = " bvalid" if cycle in self.reset_slack else ""
+                    if cycle in self.reset_strobes:
+                        trigger = " done {} {}".format(*self.reset_strobes[cycle])
                     f.write(f"{cycle} {length}{trigger}\n")
         with open(os.path.join(out, "mem.txt"), "w") as f:
             f.write(gen)

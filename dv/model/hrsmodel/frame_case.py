@@ -57,6 +57,7 @@ class FrameCase:
         self.notes = []
         self.staged = {}
         self.resets = 0
+        self.range_timing = []
 
     # ========================================================================
     # Program
@@ -97,6 +98,12 @@ class FrameCase:
 
     def range_active(self, level):
         self.emit(f"range_active {int(level)}")
+
+    def range_wait(self, event):
+        self.emit(f"range_wait {event}")
+
+    def range_fall_after(self, cycles):
+        self.emit(f"#@ range_fall_after {int(cycles)}")
 
     def reset(self, cycles):
         self.resets += 1
@@ -322,6 +329,8 @@ class FrameCase:
         meta = dict(name=self.name, seed=self.seed, build=self.build, figures=self.figures,
                     float_windows={str(k): v for k, v in self.float_windows.items()},
                     notes=self.notes)
+        if self.range_timing:
+            meta["range_timing"] = self.range_timing
         with open(os.path.join(out, "expected", "case.json"), "w") as f:
             json.dump(meta, f, indent=1)
         F.write_hex(os.path.join(out, "expected", "mem_final.hex"),

@@ -79,6 +79,12 @@ ERR_RRESP = 3
 ERR_BRESP = 4
 ERR_CPL_OVF = 5
 
+# A strobe in cycle t is taken at the end of cycle t + 3 if the synchronized
+# range_active is high then, and a fall of range_active in cycle t makes the
+# synchronized copy low from cycle t + 2, so a fall fewer than this many
+# cycles after a strobe loses it
+TAKE_FALL_CYCLES = 2
+
 JOB_QUEUE_DEPTH = 4
 CPL_QUEUE_DEPTH = 4
 LOG_DEPTH = 16
@@ -132,6 +138,7 @@ class FrameTop:
         self.irq_status = 0
         self.last_frame = 0
         self.last_valid = 0
+        self.last_take = None            # (jobs out of the queue, LAST_FRAME before) at a strobe
         self.in_flight = []              # started jobs awaiting completion
         self.banks_in_use = [0, 0]
 
@@ -254,15 +261,30 @@ class FrameTop:
 
     def range_done(self, number):
         if self.range_active:
+            started = self.job_seq - len(self.job_queue)
+            self.last_take = (started, self.last_frame)
             self.last_frame = number & F.MASK32
             self.last_valid = 1
+        else:
+            self.last_take = None
         self.advance()
 
     def set_range_active(self, level):
         self.range_active = level
         if not level:
             self.last_valid = 0
+        self.last_take = None
         self.advance()
+
+    def range_fall_after(self, cycles):
+        """range_active falls cycles after the last strobe, which is lost if that is too soon."""
+        if cycles >= TAKE_FALL_CYCLES or self.last_take is None:
+            return
+        started, previous = self.last_take
+        if self.job_seq - len(self.job_queue) != started:
+            raise ValueError("a strobe lost to a range reset has started or rejected a job "
+                             "in the model")
+        self.last_frame = previous
 
     def irq(self):
         return int(bool(self.irq_status & self.regs["IRQ_ENABLE"]))
@@ -407,7 +429,7 @@ class Replay:
     def step(self, number, words):
         top = self.top
         op = words[0]
-        named = op in ("mark", "reset_at", "@reset_done", "mem_stalls")
+        named = op in ("mark", "reset_at", "@reset_done", "mem_stalls", "range_wait")
         arg = words[1:] if named else [parse_number(w) for w in words[1:]]
         if op == "write":
             addr, data = arg
@@ -437,6 +459,15 @@ class Replay:
             top.range_done(arg[0])
         elif op == "range_active":
             top.set_range_active(arg[0])
+        elif op == "@range_fall_after":
+            top.range_fall_after(arg[0])
+        elif op == "range_wait":
+            if words[1] == "fall":
+                top.set_range_active(0)
+            elif words[1] == "active":
+                top.set_range_active(1)
+            elif words[1] != "release":
+                raise ValueError(f"program line {number}: unknown range event '{words[1]}'")
         elif op == "reset":
             top.abort_in_flight()
         elif op == "reset_at":
