@@ -62,3 +62,7 @@ $(eval $(call system_case,system_basic_small,small,$(SYSTEM_TIMEOUT),$(SYSTEM_SE
 $(eval $(call system_case,system_basic_large,large,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
 $(eval $(call system_case,system_tdm_small,small,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
 $(eval $(call system_case,system_tdm_large,large,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
+$(eval $(call system_case,system_range_reset_done_small,small,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
+$(eval $(call system_case,system_range_reset_done_large,large,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
+$(eval $(call system_case,system_range_reset_near_small,small,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
+$(eval $(call system_case,system_range_reset_near_large,large,$(SYSTEM_TIMEOUT),$(SYSTEM_SEED)))
