@@ -424,7 +424,8 @@ The interface datasheet and unit boundaries of the frame processor were
 reviewed before their RTL was written by one reviewer who had only the
 requirements, the plan and its findings, and the new design text. The
 reviewer worked each case by hand. The datasheet was changed as stated
-below before the RTL was written.
+below before the RTL was written. Finding D14 was found after the RTL was
+written, and its mend changes the RTL and the datasheet.
 
 .. list-table::
    :header-rows: 1
@@ -524,6 +525,28 @@ below before the RTL was written.
      - low
      - LOG2B is limited to 4 and the SLOTS cause is listed.
      - frame_job, frame_top_illegal.
+   * - D14
+     - ``hrs_top``'s ``rst_n`` is asserted asynchronously, so ``active``,
+       ``frame_done_valid`` and ``frame_done_number`` change without a
+       clock edge, and the frame processor sampled them with no
+       synchronizer. A range reset inside the setup and hold window of the
+       edge that presents frame 16's completion, with LAST_FRAME = 15 valid,
+       can leave each bit of LAST_FRAME at 15, 16 or 0 (31, for example)
+       with the valid bit set, and a WAIT job for frame 20 then starts on a
+       cube never written.
+     - high
+     - ``range_active`` passes a two-flop synchronizer cleared by the frame
+       processor's reset, and only the synchronized copy is read (STATUS
+       bit 3 too). The strobe and number pass three register stages and are
+       taken three cycles after the strobe only while the synchronized copy
+       is high. Its low clears the valid bit and wins over a completion.
+     - Cannot fail in zero-delay simulation before the mend, because the
+       simulator samples the reset on one side of the edge. Shown by the
+       structure (the synchronizer and the delayed, synchronously enabled
+       take of the completion) and by a unit test that drives the corrupted
+       sample. system_range_reset_done_small and _large (reset in the
+       strobe's cycle) and system_range_reset_near_small and _large (one
+       and two cycles after a strobe) check the rule at the ports.
 
 8 TDM and DDMA Design
 =====================

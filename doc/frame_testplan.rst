@@ -101,6 +101,16 @@ system_basic_small, _large      ``hrs_top`` and ``hrs_frame_top`` on one memory,
                                 model
 system_tdm_small, _large        the same with TDM frames from the range processor and TDM
                                 jobs on them
+system_range_reset_done_small,  the range processor reset alone in the cycle of a
+_large                          completion strobe: the strobe is lost, LAST_FRAME keeps
+                                its number with the valid bit clear, STATUS bit 3 follows
+                                the reset, every other register holds, a WAIT job for a
+                                frame not yet reached never starts and is flushed, and
+                                the range processor numbers its frames from 0 again
+system_range_reset_near_small,  range resets one cycle after a strobe and one before the
+_large                          next record is pushed (the strobe is lost under the
+                                three-cycle take), and two cycles after a strobe (taken),
+                                on strobes one and two cycles apart
 ==============================  =========================================================
 
 3 Targets
