@@ -543,8 +543,10 @@ written, and its mend changes the RTL and the datasheet.
      - Cannot fail in zero-delay simulation before the mend, because the
        simulator samples the reset on one side of the edge. Shown by the
        structure (the synchronizer and the delayed, synchronously enabled
-       take of the completion) and by a unit test that drives the corrupted
-       sample. system_range_reset_done_small and _large (reset in the
+       take of the completion) and by frame_job and frame_job_small, which
+       drive the corrupted sample (a completion of 31 at the edge of a range
+       reset) and fail on the RTL before the mend. Section 10 gives the
+       review of the mend. system_range_reset_done_small and _large (reset in the
        strobe's cycle) and system_range_reset_near_small and _large (one
        and two cycles after a strobe) check the rule at the ports.
 
