@@ -29,15 +29,26 @@ set_clock_uncertainty -hold 30 [get_clocks clk]
 # when the delays on the two sides of a port add up to at least the period
 # less the setup uncertainty (1,488 ps each). Paths across unit ports are
 # timed in one cycle only by the constraints of the whole top.
-set port_max [expr {0.25 * $clock_period}]
-set port_min 40
+set input_max  [expr {0.25 * $clock_period}]
+set output_max [expr {0.25 * $clock_period}]
+set port_min   40
+
+# Trial budgets from the environment (UNIT_INPUT_MAX, UNIT_OUTPUT_MAX), so
+# that a split of the period between the two sides of a port can be tried
+# on a unit without editing this file
+if {[info exists ::env(UNIT_INPUT_MAX)]} {
+  set input_max $::env(UNIT_INPUT_MAX)
+}
+if {[info exists ::env(UNIT_OUTPUT_MAX)]} {
+  set output_max $::env(UNIT_OUTPUT_MAX)
+}
 
 set reset_inputs [get_ports -quiet {rst_n rst_async_n}]
 set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_inputs]
 
-set_input_delay -max $port_max -clock clk $data_inputs
+set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $port_min -clock clk $data_inputs
-set_output_delay -max $port_max -clock clk [all_outputs]
+set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $port_min -clock clk [all_outputs]
 
 # ============================================================================
@@ -49,7 +60,7 @@ set_output_delay -min $port_min -clock clk [all_outputs]
 # tree is built in layout, so no data path from it is timed here. The
 # synchronizer's own input rst_async_n has no relation to the clock.
 if {[llength [get_ports -quiet rst_n]] > 0} {
-  set_input_delay -max $port_max -clock clk [get_ports rst_n]
+  set_input_delay -max $input_max -clock clk [get_ports rst_n]
   set_input_delay -min $port_min -clock clk [get_ports rst_n]
   set_false_path -from [get_ports rst_n]
 }
