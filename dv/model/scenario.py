@@ -276,9 +276,15 @@ def table_written(case, bank):
     case.basis_loaded &= ~(1 << bank)
 
 
-def load_basis(case, bank, samples, log2n, loaded=True):
-    """Basis and matrix of one bank for S samples and N = 2^log2n, then LOADED."""
+def load_basis(case, bank, samples, log2n, loaded=True, zero_matrix=False):
+    """Basis and matrix of one bank for S samples and N = 2^log2n, then LOADED.
+
+    With zero_matrix the shifts and matrix entries are written as zeros, so
+    every fit on the bank gives E = 0."""
     values, matrix, shifts = basis_tables(samples, log2n)
+    if zero_matrix:
+        shifts = [0] * 9
+        matrix = [[0] * 8 for _ in range(9)]
     table_written(case, bank)
     case.write(R.BASIS_ADDR, bank << R.BASIS_BANK_BIT, label=f"BASIS_ADDR bank {bank}")
     for n in range(samples):

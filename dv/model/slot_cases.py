@@ -5,14 +5,13 @@
 import numpy as np
 
 from hrsmodel import regs as R
-from hrsmodel.basis import basis_tables
 from hrsmodel.case import Case
 from hrsmodel.estimator import ACCEPTED, CAUSE_BITS, SEED
 from hrsmodel.frontend import LANES, REF_LANE
 from hrsmodel.phase import coef_from_poly
 from fit_cases import expect, finish, fits, quiet_reference_conditioner
-from scenario import (FIRST_FRAME, add_chirp, enable, layout, load_window, prof_bins,
-                      push_desc, rect_window, set_loaded, table_written, tone_samples,
+from scenario import (FIRST_FRAME, add_chirp, enable, layout, load_basis, load_window,
+                      prof_bins, push_desc, rect_window, set_loaded, tone_samples,
                       write_fit, write_profile, write_seed, write_size)
 
 START_DELAY = 3
@@ -51,20 +50,6 @@ def chirp_at(case, rng, cycle, profile, samples, frame=False, beats=None, start_
                      data=tone_data(rng, streams, count, ref_step), beats=[count] * streams,
                      tlast_at=None if tlast_at is None else [tlast_at] * streams,
                      reference=ref_step is not None)
-
-
-def load_zero_matrix(case, bank, samples, log2n):
-    """Basis samples of S and N, and a matrix of zeros, so every fit gives E = 0."""
-    values, _, _ = basis_tables(samples, log2n)
-    table_written(case, bank)
-    case.write(R.BASIS_ADDR, bank << R.BASIS_BANK_BIT, label=f"BASIS_ADDR bank {bank}")
-    for n in range(samples):
-        for k in range(8):
-            case.write(R.BASIS_DATA, int(values[n, k]) & 0x3FFFF)
-    case.write(R.BASIS_ADDR, (1 << R.BASIS_MATRIX_BIT) | (bank << R.BASIS_BANK_BIT),
-               label=f"BASIS_ADDR matrix bank {bank}")
-    for _ in range(72):
-        case.write(R.BASIS_DATA, 0)
 
 
 # ============================================================================
@@ -133,8 +118,8 @@ def top_slot_release_small(seed):
     write_seed(case, 1, seed_coef)
     case.write(R.TIMING0, 0x00100000 | 200, label="TIMING0 LATE_WINDOW 200")
     quiet_reference_conditioner(case)
-    load_zero_matrix(case, 0, 482, 9)
-    load_zero_matrix(case, 1, 273, 9)
+    load_basis(case, 0, 482, 9, loaded=False, zero_matrix=True)
+    load_basis(case, 1, 273, 9, loaded=False, zero_matrix=True)
     set_loaded(case, 0)
     set_loaded(case, 1)
     load_window(case, 0, rect_window(512))
