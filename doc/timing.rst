@@ -48,24 +48,26 @@ logic inside, max  1725        2194
 =================  ==========  =========
 
 The setup uncertainty holds room for jitter and for the skew of the clock
-tree, which synthesis does not build. At the top every port is taken to
-meet a register of the neighbouring block, whose logic takes up to 40% of
-the period. The last row is the time that the maximum port delay leaves to
-the logic between a port and a flip-flop inside. The unit budget times a
-unit alone and does not add up across a unit port. A path from a flip-flop
-of one unit through its output logic and the next unit's input logic to a
-flip-flop meets both unit budgets with up to 4,388 ps, against a period of
-3,125 ps. Unit budgets would compose only if the delays on the two sides of
-a port added up to at least the period less the setup uncertainty
-(1,488 ps each). The paths that this leaves without a layout sign-off are
-given in section 6.5. ``rst_n`` is not timed from its port. At
-the top it only clears the reset synchronizer, and inside the top it reaches
-asynchronous clear pins only, whose recovery is timed after layout builds
-the reset tree. The APB inputs that the protocol holds from the setup phase
-(``apb_psel``, ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata``, ``apb_pstrb``,
-``apb_pprot``) have two clocks to ``apb_prdata``, ``apb_pready`` and
-``apb_pslverr``, because the read data is sampled at the end of the access
-phase. This is the only multicycle path.
+tree, which synthesis does not build. At the top every port is taken to meet
+a register of the neighbouring block, whose logic takes up to 40% of the
+period. The last row is the time that the maximum port delay leaves to the
+logic between a port and a flip-flop inside. The unit budget times a unit
+alone and does not add up across a unit port. A path from a flip-flop of one
+unit through its output logic and the next unit's input logic to a flip-flop
+meets both unit budgets with up to 4,388 ps, against a period of 3,125 ps.
+Unit budgets would compose only if the delays on the two sides of a port
+added up to at least the period less the setup uncertainty (1,488 ps each).
+The paths that this leaves without a layout sign-off are given in section
+6.5. For trials, ``make synth-unit`` takes other maximum input and output
+delays from ``UNIT_INPUT_MAX`` and ``UNIT_OUTPUT_MAX`` (ps), and without
+them it applies the quarter period of the table. ``rst_n`` is not timed from
+its port. At the top it only clears the reset synchronizer, and inside the
+top it reaches asynchronous clear pins only, whose recovery is timed after
+layout builds the reset tree. The APB inputs that the protocol holds from
+the setup phase (``apb_psel``, ``apb_pwrite``, ``apb_paddr``,
+``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``) have two clocks to
+``apb_prdata``, ``apb_pready`` and ``apb_pslverr``, because the read data is
+sampled at the end of the access phase. This is the only multicycle path.
 
 2 Reading the figures
 =====================
@@ -151,6 +153,9 @@ fan-out (the delay-line ``phase_q``, the table outputs ``rom_cos`` and
 
 4 Top
 =====
+
+The current tree's ``make synth`` run is run 8 of section 9.3. The runs
+below came before it, each on the tree that it names.
 
 The whole top was synthesized with ``make synth`` in the large build after
 the mitigation and estimator changes of sections 5.5 and 5.6, with every
@@ -837,15 +842,18 @@ nothing of the value read there. Of the units of section 6.3 these are
 
 Every row below is one run of the command in its first column, with
 ``NUM_CORES=3`` and ``JOBS=3``, and the settings of section 6.1. The rows
-of ``hrs_skid``, ``hrs_ingest``, ``hrs_bin_select``, ``hrs_window``,
-``hrs_deskew``, ``hrs_compensate`` and ``hrs_condition`` were run on the RTL
-of commit 20cd118, those of ``hrs_estimator``, ``hrs_mitigate`` and FFT
+of ``hrs_skid``, ``hrs_ingest``, ``hrs_window``, ``hrs_deskew``,
+``hrs_compensate`` and ``hrs_condition`` were run on the RTL of commit
+20cd118, those of ``hrs_estimator``, ``hrs_mitigate`` and FFT
 engines A and B on commit 10d02da, and the rows of ``hrs_fifo``,
 ``hrs_chirp_timing``, ``hrs_dma`` and FFT engine C on commit 35d5f1c. The rows of ``hrs_regs``, ``hrs_ref_extract``,
 ``hrs_chirp_buffer`` and ``hrs_reset_sync`` were run on the RTL and
 settings of commit 309f3d8, the second and third before that commit on the
 same RTL and settings. The row of ``hrs_ref_delay`` was run on the tree in
-which the delay line left ``hrs_top`` for that module, unchanged. For every other unit, synthesis of
+which the delay line left ``hrs_top`` for that module, unchanged. The row
+of ``hrs_bin_select`` was run with ``NUM_CORES=2`` on merge 617c6e2, in
+which bin selection takes each block's span from the slot table on the
+block's first beat. For every other unit, synthesis of
 the release tree gave a netlist identical, byte for byte, to that of the
 run. That was not checked again on commit 309f3d8, whose changes to the
 unit constraints of synthesis apply only to a unit without ``rst_n``. The
@@ -854,9 +862,9 @@ FFT engines gain a smallest-size parameter in merge 82b7347, and
 byte for byte, to that of the release tree, so they were not laid out
 again.
 The rows of ``hrs_skid``, ``hrs_ingest``,
-``hrs_bin_select``, ``hrs_deskew``, ``hrs_compensate`` and
-``hrs_condition`` were run before the macro shift of section 6.1 was added.
-They hold no macro, so the shift moves nothing in them.
+``hrs_deskew``, ``hrs_compensate`` and ``hrs_condition`` were run before the
+macro shift of section 6.1 was added. They hold no macro, so the shift moves
+nothing in them.
 
 Cells and area count the routed netlist without tap, filler and decap
 cells, memory macros included, and so exceed the figures of section 3 by the
@@ -875,7 +883,7 @@ command                                                        cells    area    
 ``make pnr UNIT=hrs_reset_sync``                               12       1        2,054  2,131  91    26    0    proved     121 + 3
 ``make pnr UNIT=hrs_ref_delay``                                1,205    130      2,014  2,107  35    19    0    proved     46 + 1
 ``make pnr UNIT=hrs_ingest``                                   1,304    148      1,251  1,741  32    20    0    proved     44 + 1
-``make pnr UNIT=hrs_bin_select``                               2,208    263      1,009  1,617  29    20    0    proved     88 + 3
+``make pnr UNIT=hrs_bin_select``                               2,203    262      1,052  1,638  32    20    0    proved     43 + 2
 ``make pnr UNIT=hrs_chirp_timing``                             16,519   1,936    341    895    36    19    0    proved     114 + 11
 ``make pnr UNIT=hrs_window``                                   10,404   5,584    1,048  1,747  34    19    0    proved     100 + 7
 ``make pnr UNIT=hrs_ref_extract``                              13,771   1,931    908    1,872  36    18    0    proved     86 + 13
@@ -967,9 +975,10 @@ the change, so the large build's estimator is not laid out on the RTL of
 the release.
 
 The smallest setup slacks are those of ``hrs_dma`` (182 ps at WC, and
-155 ps on the merged RTL above) and ``hrs_deskew`` (227 ps at WC). The smallest hold slack at BC is 9 ps on FFT
-engine C, below the
-repair margin of 20 ps, and 13 to 26 ps on the other units.
+155 ps on the merged RTL above) and ``hrs_deskew`` (227 ps at WC). The
+smallest hold slack at BC is 9 ps on FFT engine C and 13 to 26 ps on the
+other units, 19.9 ps on ``hrs_bin_select``. Where it is below 20 ps it is
+below the repair margin, but no hold slack is negative.
 
 FFT engines A and B differ only in ``INVERSE``, which swaps the butterfly
 outputs, and both were run.
@@ -1060,10 +1069,10 @@ The points below bound what the figures of this section show.
   two sides may take 4,388 ps of a 3,125 ps period between them. Only
   synthesis of the whole top times these paths in one cycle, before layout.
   Its runs of sections 7.2 and 9.3 meet the clock with no failing end:
-  ``make synth`` by +105 ps (estimate) and +27.4 ps (ideal clock),
-  ``make synth-small`` by +8 ps and +47.1 ps, ``make synth-frame`` by
-  +49 ps and +51.9 ps, and ``make synth-frame FRAME_BUILD=small`` by
-  +27 ps and +100.9 ps. Section 4 gives the earlier ``make synth`` runs.
+  ``make synth`` by +76 ps (estimate) and +11.9 ps (ideal clock),
+  ``make synth-small`` by +39 ps and +28.0 ps, ``make synth-frame`` by
+  +35 ps and +94.0 ps, and ``make synth-frame FRAME_BUILD=small`` by
+  +34 ps and +56.8 ps. Section 4 gives the earlier ``make synth`` runs.
 - A unit port is timed from the clock pin of one of the unit's flip-flops.
   In the top the registers on the far side see their own leaf of the tree,
   which may differ from that pin by the skew between the two units.
@@ -1088,6 +1097,48 @@ The points below bound what the figures of this section show.
 - The core of a unit is sized from its synthesis area, and a unit with many
   macros (``hrs_chirp_buffer``) gets a die of some 540 um side whose ports
   lie far from the logic. The layout of a unit is not a floorplan of the top.
+
+Budgets that compose were tried in synthesis alone, with two splits of the
+2,975 ps that the period leaves after the setup uncertainty. The equal
+split was run with ``make synth-unit UNIT=<unit> UNIT_INPUT_MAX=1488
+UNIT_OUTPUT_MAX=1487``, and the output-heavy split with
+``UNIT_INPUT_MAX=975 UNIT_OUTPUT_MAX=2000``, each with the ``PARAMS`` of the
+unit's layout and the frame units with ``DESIGN_F=rtl/hrs_frame.f``. Every
+unit of ``PNR_UNITS`` and ``PNR_FRAME_UNITS`` but ``hrs_reset_sync`` was
+run, 28 runs per split. The split was applied to every port, the ports of
+the top included, so ``hrs_regs`` and ``hrs_frame_regs`` are measured
+against a budget that their top does not impose (1,250 ps at an APB port,
+and two cycles from the held APB inputs of ``hrs_regs``). The other 20 runs
+meet the clock by the estimate in both splits, the nearest being
+``hrs_window`` at +3 ps in the equal split and ``hrs_deskew`` at 0 ps in
+the output-heavy one. The eight units that miss are listed below, with
+their estimate slack in each split and the latest path of the equal split.
+
+=====================  =========  ============  =========================================
+unit                   equal      output-heavy  latest path, estimate
+                       (ps)       (ps)
+=====================  =========  ============  =========================================
+``hrs_regs``           -642       -640          ``apb_paddr`` to ``apb_prdata``
+``hrs_dma``            -529       -519          ``cbuf_be_slots`` to ``m_axi_wdata``
+``hrs_frame_job``      -442       -462          ``regs_job_head`` to
+                                                ``job_regs_win_claim``
+``hrs_frame_regs``     -316       -313          ``apb_psel`` to ``apb_prdata``
+``hrs_chirp_timing``   -276       -327          ``regs_timing_cfg`` to
+                                                ``timing_cond_tag``
+``hrs_chirp_buffer``   -177       -180          ``timing_cbuf_open`` to
+                                                ``cbuf_timing_free``
+``hrs_cube_fetch``     -72        -70           ``turn_fetch_half_free`` to
+                                                ``fetch_job_tile_ready``
+``hrs_estimator``      -63        -51           ``regs_est_err_ready`` to
+                                                ``est_regs_err_lost``
+=====================  =========  ============  =========================================
+
+Each miss is a path from a unit input to a unit output, and such a path
+gets no time at all under a split whose two sides add up to the period less
+the uncertainty. No split of the period therefore signs off these eight
+units alone. They need registered ports, a budget for each pair of ports,
+or a layout of the whole top. No layout was run with such budgets, and the
+layout constraints keep the quarter period of section 1.
 
 7 Frame Processor
 =================
@@ -1115,34 +1166,34 @@ output or ``irq`` without a flip-flop between them (section 7.5).
 7.2 Results
 -----------
 
-The runs below were made on commit 8179fcc with ``make synth-frame`` and
-``make synth-frame FRAME_BUILD=small``, on two threads of a machine loaded
-well past its eight cores. The tree holds the TDM rotation and the cell
-buffer split into its power path, band choice and read side. Both builds
-meet the clock by both reports, and the figures are listed below. Each
-build was synthesized a second time on the same tree and gave the same
-figures but for the run time (55 s for the small build).
+The runs below were made on commit 74e090a with ``make synth-frame`` and
+``make synth-frame FRAME_BUILD=small`` (runs 17 and 18 of section 7.4), on
+a machine of eight cores shared with other jobs. The tree holds the TDM
+rotation, the cell buffer split into its power path, band choice and read
+side, and the synchronizers through which the job sequencer takes the
+range processor's completion and ``range_active``. Both builds meet the
+clock by both reports, and the figures are listed below.
 
 =======================  =======================  =======================
 item                     large                    small
 =======================  =======================  =======================
-estimate slack           +49 ps                   +27 ps
-ideal-clock slack        +51.9 ps                 +100.9 ps
+estimate slack           +35 ps                   +34 ps
+ideal-clock slack        +94.0 ps                 +56.8 ps
 failing ends             0 of the 5,000 listed    0 of the 5,000 listed
 input paths to AXI4      0 of 407 ports           0 of 407 ports
 outputs and irq
-cells                    254,703                  188,749
-registers                56,456                   46,378
-area                     230,426 um2              84,858 um2
-run time                 72 s                     52 s
+cells                    254,944                  189,153
+registers                56,557                   46,479
+area                     230,472 um2              84,910 um2
+run time                 21 s                     18 s
 =======================  =======================  =======================
 
-Against commit e5643e3 the large build gained 49,290 cells, 12,282
-registers and 10,012 um2, and the small build 39,852 cells, 9,952
-registers and 8,406 um2. The latest path by the estimate runs from
-``apb_penable`` to ``apb_prdata[21]`` in the large build, and from the
-read pointer of the job queue in the error log to ``apb_pslverr`` in the
-small build.
+Against commit 8179fcc (runs 15 and 16) the large build gained 241 cells,
+101 registers and 46 um2, and the small build 404 cells, 101 registers and
+52 um2. The latest path by the estimate runs from the corner turn's
+coefficient register ``coef_r`` to its product ``product_lo_r6`` in the
+large build, and from ``apb_pwrite`` to ``apb_prdata[21]`` in the small
+build.
 
 The worst end of each part by the ideal clock is listed below, from
 ``ends.rpt`` of the same runs. A part is named by the instance of its end,
@@ -1151,28 +1202,28 @@ and a part without an end among the 5,000 listed is left out.
 ====================  =========  =========  ==================================================
 part                  large      small      worst path (large, small where it differs)
 ====================  =========  =========  ==================================================
-``u_tdm_rotate``      +51.9 ps   +145.3 ps  trig value ``rotate_trig_s26`` to the sine
-                                            partial products ``qs_s1`` of lane 0
-ports                 +118.6 ps  +100.9 ps  ``apb_pwrite`` to ``apb_prdata``
-``u_cell``            +233.4 ps  +229.7 ps  ``low_sum_s2`` to ``lane_term_s3`` in the
+``u_tdm_rotate``      +94.0 ps   +56.8 ps   trig value ``rotate_trig_s26`` to the partial
+                                            products of lane 0, I sample and sine
+                                            (``is_s1``), small: Q sample and cosine
+                                            (``qc_s1``)
+ports                 +101.2 ps  +97.8 ps   ``apb_pwrite`` to ``apb_prdata``
+``u_fetch``           +148.7 ps  +480.2 ps  chirp queue read pointer to ``gen_base_q``
+``u_cell``            +191.7 ps  +233.8 ps  ``low_sum_s2`` to ``lane_term_s3`` in the
                                             power path
-``u_turn``            +313.9 ps  +144.0 ps  ``shifted_r5`` to ``product_lo_r6`` (small:
+``u_write``           +309.8 ps  +552.1 ps  ``m_axi_awready`` to the burst queue
+``u_turn``            +323.3 ps  +207.5 ps  ``shifted_r5`` to ``product_lo_r6`` (small:
                                             ``beat_valid_w3`` to a bank's ``read_row_q``)
-``u_fetch``           +465.4 ps  +612.6 ps  chirp queue read pointer to ``gen_base_q``
-``u_doppler_fft``     +488.3 ps  +525.0 ps  stage 7 output to the stage 8 delay line
+``u_doppler_fft``     +478.6 ps  +525.0 ps  stage 6 twiddle table copy to its product
                                             (small: within the stage 8 delay line)
-``u_regs``            +509.4 ps  +315.6 ps  ``apb_psel`` (small: ``apb_penable``) to the
-                                            error log's entry count
-``u_write``           +517.5 ps  +536.5 ps  ``m_axi_awready`` to the burst queue
-``u_job``             +830.0 ps  +919.5 ps  the job queue read pointer to
+``u_regs``            +503.9 ps  +570.7 ps  ``apb_psel`` to the log's completion queue
+                                            (small: to the log's entry count)
+``u_job``             +866.3 ps  +944.4 ps  the job queue read pointer to
                                             ``leave_cpl_q`` (small: ``divide_chirps_s1``
                                             to ``divide_quotient_s2``)
 ====================  =========  =========  ==================================================
 
-The nearest end of the large build is now the TDM rotation's product of
-the Q sample and the sine, 581 of whose ends are among the 5,000 listed.
-The trig value register feeds the multipliers of both lanes, and the
-nearest ends of the two lanes differ by 12 ps. The path from
+The nearest end of both builds is a product of the TDM rotation, whose
+trig value register feeds the multipliers of both lanes. The path from
 ``apb_pwrite`` to ``apb_prdata`` runs from an input port to an output port
 through the qualifier of the read data. It has the 20% of the period that
 the port budget leaves, less the setup uncertainty.
@@ -1246,6 +1297,8 @@ run  change                                  estimate  ideal       fail-   faili
 14   small build, TDM and DDMA units         +27       +100.9      0
 15   large build, run 13 repeated            +49       +51.9       0
 16   small build, run 14 repeated            +27       +100.9      0
+17   large build, completion synchronizers   +35       +94.0       0
+18   small build, completion synchronizers   +34       +56.8       0
 ===  ======================================  ========  ==========  ======  ===========================
 
 Runs 1 to 4 were made in a copy of the tree with the same RTL, and runs 2,
@@ -1278,6 +1331,14 @@ APB answer to the TDM rotation (section 7.2), and the small build's
 estimate slack fell from +38 ps to +27 ps, with its latest path from the
 job queue's read pointer to ``apb_pslverr``.
 
+Runs 17 and 18 were made on commit 74e090a, in which the job sequencer
+takes the range processor's completion and ``range_active`` through
+synchronizers (``hrs_sync``) and drives STATUS bit 3 of the frame
+registers. No RTL was changed for timing. The large build's nearest end
+stayed in the TDM rotation, with 42.1 ps more slack than in run 15, and the
+small build's moved from the APB answer (``apb_pwrite`` to ``apb_prdata``)
+to the TDM rotation (section 7.2).
+
 7.5 Outputs driven from flip-flops
 ----------------------------------
 
@@ -1296,24 +1357,35 @@ marks that open and close its list, or holds a line that is not read. The
 APB4 outputs are not checked, because the datasheet lets them follow the
 APB4 inputs of the same cycle.
 
-Both builds of commit 8179fcc list no path (section 7.2), as did those of
-commit e5643e3. The check was tried on a copy of the tree, never on the
-product, with three paths planted in ``hrs_frame_top``: ``m_axi_bready``
-gated by ``m_axi_bvalid``, ``m_axi_rready`` gated by ``rst_n``, and
-``irq`` ored with ``range_done_valid``. ``make synth-frame`` on that copy
-listed the three outputs, each from its planted input, and failed. The failure of the report
-checks was tried by hand on copies of the large build's result folder with
-``outputs.rpt`` removed, with a line added that the check does not read,
-with its closing mark removed, with no output port named and with its
-timer line removed. Each failed. Neither trial is a make target.
+Both builds of commit 74e090a list no path (section 7.2), as did those of
+commits 8179fcc and e5643e3. The check was tried on a copy of the tree,
+never on the product, with three paths planted in ``hrs_frame_top``:
+``m_axi_bready`` gated by ``m_axi_bvalid``, ``m_axi_rready`` gated by
+``rst_n``, and ``irq`` ored with ``range_done_valid``. ``make synth-frame``
+on that copy listed the three outputs, each from its planted input, and
+failed. The failure of the report checks was tried by hand on copies of the
+large build's result folder with ``outputs.rpt`` removed, with a line added
+that the check does not read, with its closing mark removed, with no output
+port named and with its timer line removed. Each failed. Neither trial is a
+make target.
 
 7.6 Gate-level runs
 -------------------
 
 The netlists of both builds are also simulated from unknown values, with
 ``make gate-reset gate-test GATE_BUILD=frame_large`` and
-``GATE_BUILD=frame_small``. The runs and their results are given in the
-Harar-RSP Verification Sheet, section 6.4.
+``GATE_BUILD=frame_small``. The netlists of runs 17 and 18 were run through
+these steps on commit 74e090a, with the results below. The Harar-RSP
+Verification Sheet, section 6.4, gives the cases, checks and run times.
+
+==========================================  ===========  ======================  ======
+target                                      build        runs                    result
+==========================================  ===========  ======================  ======
+``make gate-test GATE_BUILD=frame_large``   frame_large  6 frame cases           pass
+``make gate-reset GATE_BUILD=frame_large``  frame_large  power-on run            pass
+``make gate-test GATE_BUILD=frame_small``   frame_small  4 frame cases           pass
+``make gate-reset GATE_BUILD=frame_small``  frame_small  power-on run            pass
+==========================================  ===========  ======================  ======
 
 7.7 Layout
 ----------
@@ -1339,7 +1411,7 @@ engines are (section 6).
 unit                   parameters                                      laid out
 =====================  ==============================================  ====================================
 ``hrs_frame_regs``     N_CHANNELS=16 N_LANES=2                         whole, with ``hrs_frame_regs_log``
-``hrs_frame_job``      N_CHANNELS=16                                   whole
+``hrs_frame_job``      N_CHANNELS=16                                   whole, with ``hrs_sync``
 ``hrs_cube_fetch``     N_CHANNELS=16                                   whole
 ``hrs_cube_write``     none                                            whole
 ``hrs_corner_turn``    N_CHANNELS=16 N_LANES=2                         whole, 384 macros
@@ -1396,18 +1468,23 @@ unit                   macros  columns  channel   die side
 
 Every row below is one run of ``make pnr-frame UNIT=<unit> PARAMS="..."``,
 with the unit and parameters of the table above, ``NUM_CORES=3`` and
-``JOBS=3``, on commit 746968d, whose RTL is that of merge 8179fcc. The
-other columns are those of section 6.3, and every run had no unrouted net.
-The runs were made one after another on a machine shared with other jobs,
-whose load average, read now and then, was between 14 and 35 on 8 cores,
-so the times are longer than those of section 6.3.
+``JOBS=3``, on commit 746968d, whose RTL is that of merge 8179fcc. The rows
+of ``hrs_frame_regs`` and ``hrs_frame_job`` were run with ``NUM_CORES=2`` on
+commit 74e090a, in which the job sequencer takes the range processor's
+completion and ``range_active`` through synchronizers and drives STATUS bit
+3 of the frame registers. The RTL of the other units is the same in that
+commit. The other columns are those of section 6.3, and every run had no
+unrouted net. The runs on commit 746968d were made one after another on a
+machine shared with other jobs, whose load average, read now and then, was
+between 14 and 35 on 8 cores, so the times are longer than those of section
+6.3.
 
 =====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
 unit                   cells    area     setup  setup  hold  hold  DRC  equiv.  time (s)
                                 (um2)    WC     BC     WC    BC
 =====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
-``hrs_frame_regs``     20,156   3,716    802    1,119  33    20    0    proved  189 + 21
-``hrs_frame_job``      13,787   2,144    217    835    40    18    0    proved  180 + 20
+``hrs_frame_regs``     20,204   3,721    808    1,108  34    18    0    proved  65 + 7
+``hrs_frame_job``      13,968   2,180    468    951    33    18    0    proved  70 + 7
 ``hrs_cube_fetch``     26,032   3,329    383    1,300  38    18    0    proved  179 + 17
 ``hrs_cube_write``     11,251   2,382    540    1,382  36    19    0    proved  132 + 7
 ``hrs_corner_turn``    51,919   140,803  864    1,601  65    42    0    proved  597 + 46
@@ -1419,22 +1496,25 @@ unit                   cells    area     setup  setup  hold  hold  DRC  equiv.  
 
 Every run passes every check of section 6.2, so no RTL or setting was
 changed for these rows. The smallest setup slack is that of
-``hrs_frame_job`` (217 ps at WC), on the path from the input
-``regs_job_head`` to the output ``job_regs_win_claim``. That path runs from
-port to port, so both port budgets of 781 ps are charged to it. In the top
-it continues into the frame registers, where only synthesis of the whole
-top times it. The smallest hold slack at BC is that of the Doppler engine
-(11.2 ps), from a flip-flop of the first butterfly stage's delay line to
-the write data of a RAM macro. Its repair margin stays at 20 ps, which the
-three range engines share. The cell buffer's smallest hold slack at BC
-(27.8 ps) is on the same kind of path, from its power path to a power-row
-RAM macro.
+``hrs_cube_fetch`` (383 ps at WC). ``hrs_frame_job`` meets setup at WC by
+468 ps on the path from the input ``regs_job_head`` to the output
+``job_regs_win_claim``. That path runs from port to port, so both port
+budgets of 781 ps are charged to it. In the top it continues into the frame
+registers, where only synthesis of the whole top times it. The smallest hold
+slack at BC is that of the Doppler engine (11.2 ps), from a flip-flop of the
+first butterfly stage's delay line to the write data of a RAM macro. Its
+repair margin stays at 20 ps, which the three range engines share.
+``hrs_frame_job`` ends at 18.4 ps and ``hrs_frame_regs`` at 17.8 ps at BC,
+below the repair margin but not negative. The cell buffer's smallest hold
+slack at BC (27.8 ps) is on the same kind of path, from its power path to a
+power-row RAM macro.
 
 The whole list was then run again with ``make pnr-frame``, ``NUM_CORES=3``
 and ``JOBS=3``, on commit f828cd9, whose RTL, constraints and layout
-settings are those of the rows. It passed, and gave every unit the figures
-of its row, times aside (flow and check together from 79 s for
-``hrs_reset_sync`` to 485 s for the corner turn, on a lighter load).
+settings are those of commit 746968d. It passed, and gave every unit the
+figures of its run on that commit, times aside (flow and check together from
+79 s for ``hrs_reset_sync`` to 485 s for the corner turn, on a lighter
+load).
 
 The table below names, for every module of the frame processor's file
 list that holds logic, the runs of the table above that hold it.
@@ -1443,7 +1523,7 @@ list that holds logic, the runs of the table above that hold it.
 module                                                          laid out in
 ==============================================================  ==========================================
 ``hrs_frame_regs``, ``hrs_frame_regs_log``                      ``hrs_frame_regs``
-``hrs_frame_job``                                               ``hrs_frame_job``
+``hrs_frame_job``, ``hrs_sync``                                 ``hrs_frame_job``
 ``hrs_cube_fetch``                                              ``hrs_cube_fetch``
 ``hrs_cube_write``                                              ``hrs_cube_write``
 ``hrs_corner_turn``                                             ``hrs_corner_turn``
@@ -1477,10 +1557,10 @@ The items below were not run or are not closed.
   section 2 bracket what layout of the top may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis. Layout times them for each unit (section 6).
-- The release tree meets the clock by both reports (+54 ps and +18.4 ps,
-  section 4), with margins that are small against the moves of up to about
-  200 ps that one unit's figures show when another unit changes, as the
-  item below shows.
+- The current tree meets the clock by both reports (``make synth``, +76 ps
+  and +11.9 ps, run 8 of section 9.3), with margins that are small against
+  the moves of up to about 200 ps that one unit's figures show when another
+  unit changes, as the item below shows.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.
@@ -1498,18 +1578,19 @@ The items below were not run or are not closed.
   checker flags it.
 - The per-unit figures of ``hrs_chirp_timing`` were taken while that unit
   was still changing and were not run again.
-- The frame processor meets the clock by +49 ps and +51.9 ps in its large
-  build and +27 ps and +100.9 ps in its small build (section 7.2), margins
+- The frame processor meets the clock by +35 ps and +94.0 ps in its large
+  build and +34 ps and +56.8 ps in its small build (section 7.2), margins
   that are small against the moves of up to 338 ps between its runs
-  (section 7.4). The large build's nearest end is the TDM rotation's sine
-  product, and the small build's latest path by the estimate runs from the
-  job queue's read pointer to ``apb_pslverr``.
-- The figures of sections 7.2 and 7.5 are those of commit 8179fcc. A later
+  (section 7.4). The nearest end of both builds is a product of the TDM
+  rotation, and the small build's latest path by the estimate runs from
+  ``apb_pwrite`` to ``apb_prdata``.
+- The figures of sections 7.2 and 7.5 are those of commit 74e090a. A later
   change of the frame RTL needs ``make synth-frame`` in both builds and the
   gate-level runs of section 7.6 again.
 - The frame processor (section 7) was laid out unit by unit in its large
-  build (section 7.7), on the RTL of merge 8179fcc. A unit whose RTL
-  changes after that must be laid out again with the command of its row.
+  build (section 7.7), on the RTL of merge 8179fcc, and ``hrs_frame_regs``
+  and ``hrs_frame_job`` again on commit 74e090a. A unit whose RTL changes
+  after that must be laid out again with the command of its row.
   No layout of ``hrs_frame_top`` as a whole was run, so the wires between
   its units and its reset tree are not timed. Its small build was
   synthesized only as a whole (section 7.2) and laid out by no run. Of the
@@ -1518,16 +1599,20 @@ The items below were not run or are not closed.
   as their datasheets give.
 - The unit layout of ``hrs_frame_job`` times its path from
   ``regs_job_head`` to ``job_regs_win_claim``, which runs from port to
-  port, with both port budgets charged (217 ps at WC, section 7.7). In the
+  port, with both port budgets charged (468 ps at WC, section 7.7). In the
   top that path continues into the frame registers, and only synthesis of
   the whole top times it.
 - The Doppler engine ends 11.2 ps above hold at BC (section 7.7), below its
   repair margin of 20 ps, on the write data of a RAM macro whose one
   Liberty corner is read at BC (section 6.5).
-- The small build meets the clock by +8 ps and +47.1 ps (section 9), its
-  nearest end in the interference detector, which no change of section 9
-  touched. Every unit whose parameters differ in it was laid out at its
-  small parameters (section 9.4), but its top was not.
+- Eight units hold a path from a unit input to a unit output that misses
+  the clock in synthesis under both composing splits of the port budget
+  that were tried (section 6.5). No split of the period signs them off
+  alone, and no layout was run with composing budgets.
+- The small build meets the clock by +39 ps and +28.0 ps (run 7 of section
+  9.3), its nearest end by the ideal clock on the DMA's job queue read
+  pointer to ``m_axi_wdata``. Every unit whose parameters differ in it was
+  laid out at its small parameters (section 9.4), but its top was not.
 - The ideal-clock report counts nets of many macro or register pins as
   buffered, and the large build's basis RAM nets of 72 pins and more met it
   only so (section 9.1). Other nets of that kind that a single small cell
@@ -1650,7 +1735,9 @@ not run on this merge.
 Every run of this work is listed below in order. Cells and area are those
 of the netlist, in um2. Runs 5 and 6 were made on merge 8179fcc, which holds
 the changes of section 9.2 and no other change to the range processor's RTL
-or constraints.
+or constraints. Runs 7 and 8 were made on merge 617c6e2, the current
+tree's range processor, in which bin selection takes each block's span from
+the slot table on the block's first beat.
 
 ===  =================  ======================  ========  ==========  ======  =======  =======
 run  tree               target                  estimate  ideal       fail-   cells    area
@@ -1662,6 +1749,8 @@ run  tree               target                  estimate  ideal       fail-   ce
 4    after the changes  ``make synth``          +105      +27.39      0       850,557  364,131
 5    merge 8179fcc      ``make synth-small``    +8        +47.06      0       465,365  125,207
 6    merge 8179fcc      ``make synth``          +105      +27.39      0       850,557  364,131
+7    merge 617c6e2      ``make synth-small``    +39       +28.03      0       465,193  125,188
+8    merge 617c6e2      ``make synth``          +76       +11.89      0       850,952  364,119
 ===  =================  ======================  ========  ==========  ======  =======  =======
 
 Run 3 has 106,831 registers (106,807 before) and run 4 169,883 (169,857
@@ -1681,6 +1770,15 @@ the register file's deferred-write flag to ``apb_prdata``. Timed as
 written, as in section 9.1, the basis RAM pins of run 4 have +17.6 ps on
 the address (from ``ctl_en_q``), +311 ps on the write enable and +371 ps on
 the chip enable, and those of run 3 +1,287 ps, +1,562 ps and +727 ps.
+
+Run 7 has 106,831 registers and took 59 s, and run 8 169,883 registers and
+86 s, on a machine of eight cores shared with other jobs. In run 7 the
+latest path by the estimate runs from the register file's deferred-write
+flag to ``apb_prdata``, and the worst end by the ideal clock from the read
+pointer of the DMA's job queue to ``m_axi_wdata``. In run 8 the latest path
+by the estimate is the same as in run 4, and the worst end by the ideal
+clock runs from the block-exponent peak of FFT engine A to a reorder RAM
+address (+11.9 ps).
 
 9.4 Layout
 ----------
@@ -1713,10 +1811,13 @@ The results are listed below. The first ten rows are the runs of ``make
 pnr`` that ``make pnr-small`` made on commit 2b8eae9, whose RTL is that of
 merge 8179fcc. The last six were then run by ``make pnr`` with the same RTL
 and settings, and added to the list. Every run had ``NUM_CORES=3`` and
-``JOBS=3``. The columns are those of section 6.3, and the time is that of
-the flow plus that of the equivalence check. The machine was loaded past
-its cores by other jobs, so the times are up to several times those of
-section 6.3.
+``JOBS=3``, but that of ``hrs_bin_select``, whose row is a run with
+``NUM_CORES=2`` and ``PNR_ROOT=build/pnr-small`` on merge 617c6e2, in which
+bin selection takes each block's span from the slot table on the block's
+first beat. The columns are those of section 6.3, and the time is that of
+the flow plus that of the equivalence check. The machine was loaded past its
+cores by other jobs, so the times are up to several times those of section
+6.3.
 
 ===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
 command                                                                                      cells   area    setup  setup  hold  hold  DRC  equiv.  time (s)
@@ -1733,7 +1834,7 @@ command                                                                         
 ``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=22 W_OUT=22 INVERSE=1"``         77,882  18,390  1,050  1,789  31    17    0    proved  550 + 59
 ``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=29 W_OUT=32 FIXED=1"``           77,885  19,221  639    1,664  23    14    0    proved  235 + 37
 ``make pnr UNIT=hrs_mitigate PARAMS="N_CHANNELS=4 N_LANES=1"``                               29,772  4,615   594    1,575  34    18    0    proved  169 + 24
-``make pnr UNIT=hrs_bin_select PARAMS="N_LANES=1 LOG2_NMAX=10"``                             1,548   184     1,024  1,625  31    20    0    proved  69 + 1
+``make pnr UNIT=hrs_bin_select PARAMS="N_LANES=1 LOG2_NMAX=10"``                             1,541   184     1,051  1,636  32    20    0    proved  40 + 1
 ``make pnr UNIT=hrs_chirp_timing PARAMS="N_STREAMS=1 N_CHANNELS=4 LOG2_NMAX=10"``            13,436  1,507   467    944    24    16    0    proved  129 + 10
 ``make pnr UNIT=hrs_compensate PARAMS="N_LANES=1 W_IN=22 STEP3=1"``                          24,760  3,241   1,217  1,826  35    18    0    proved  132 + 20
 ``make pnr UNIT=hrs_compensate PARAMS="N_LANES=1 W_IN=18 NORMALIZE=1"``                      24,724  3,233   1,165  1,736  42    18    0    proved  120 + 18
@@ -1755,17 +1856,18 @@ basis RAM controls now leave flip-flops, meets setup at WC by 699 ps, and
 the interference mitigation, which holds the small build's worst end by the
 ideal clock, by 594 ps. The smallest hold slack at BC is 14 ps on FFT
 engine C, below the repair margin of 20 ps as in section 6.3, and the chirp
-buffer ends at 42 ps against its margin of 50 ps. Its equivalence was
-proved in the three steps of section 6.1, each kept module at the unit's
-parameters of the same name.
+buffer ends at 42 ps against its margin of 50 ps. The chirp buffer's
+equivalence was proved in the three steps of section 6.1, each kept module
+at the unit's parameters of the same name. ``hrs_bin_select`` ends at
+19.9 ps at BC, below its margin of 20 ps but not negative.
 
 9.5 Gate-level runs
 -------------------
 
-The netlists of runs 5 and 6 were run through the gate-level release steps
-on merge 8179fcc, one run at a time. Each step is listed below with its
-result, and the Harar-RSP Verification Sheet, section 6, gives the cases,
-checks and run times.
+The netlists of runs 7 and 8 were run through the gate-level release steps
+on merge 617c6e2. Each step is listed below with its result, and the
+Harar-RSP Verification Sheet, section 6, gives the cases, checks and run
+times. The same steps had passed on the netlists of runs 5 and 6.
 
 ==============================================  =====  ======================  ======
 target                                          build  runs                    result
