@@ -1355,7 +1355,7 @@ failed it. Neither trial is a make target.
 6.2 Results
 -----------
 
-The runs below were made on the final RTL tree (main at 35d5f1c), each
+The runs below were made on main at 35d5f1c, each
 build on its own netlist, with ``make synth-small``, ``make synth``,
 ``make gate-reset gate-test`` and the same with ``GATE_BUILD=large``. Run
 times are wall-clock, with the netlist's elaboration and the model's case
@@ -1459,6 +1459,32 @@ and the same with ``GATE_BUILD=large``, one after the other on one thread,
 while layout and other jobs loaded the machine past its cores, so the run
 times are up to several times those above. Synthesis took 150 s for the
 small build and 261 s for the large build, on three threads.
+
+The runs were made again on merge 617c6e2, in which bin selection takes
+each block's span from the slot table on the block's first beat. The
+netlists are those of ``make synth-small`` and ``make synth`` on that merge
+(Harar-RSP Synthesis and Timing Sheet, section 9.3, runs 7 and 8), and the
+runs were made with ``make gate-test`` and ``make gate-reset`` and the same
+with ``GATE_BUILD=large``, on a machine of eight cores shared with other
+jobs. The results are listed below.
+
+.. table:: Gate-level results, merge 617c6e2
+
+   ===================  =====  =========================  ========  ======
+   Run                  Build  Netlist                    Run time  Result
+   ===================  =====  =========================  ========  ======
+   power-on             small  465,193 cells, 106,831 FF  6 s       pass
+   top_basic_small      small  same                       39 s      pass
+   top_input_wait       small  same                       44 s      pass
+   top_small_sizes      small  same                       106 s     pass
+   power-on             large  850,952 cells, 169,883 FF  18 s      pass
+   top_basic_large      large  same                       450 s     pass
+   top_reset            large  same                       209 s     pass
+   top_mem_errors       large  same                       174 s     pass
+   ===================  =====  =========================  ========  ======
+
+Every run passed. Synthesis took 59 s for the small build and 86 s for the
+large build.
 
 6.3 Not covered
 ---------------
@@ -1602,6 +1628,35 @@ The first access after each reset took two wait states. At the end of the
 run ``m_axi_wdata`` (256 bits) and 27 bits of ``m_axi_araddr`` were still
 unknown with their valids low, which AXI4 allows, and ``apb_prdata`` and
 ``m_axi_awaddr`` were known.
+
+The same targets were run again on the netlists of commit 74e090a, from
+runs 17 and 18 of ``make synth-frame`` and ``make synth-frame
+FRAME_BUILD=small`` (Harar-RSP Synthesis and Timing Sheet, section 7.4).
+In that commit the job sequencer takes the range processor's completion
+and ``range_active`` through synchronizers and drives STATUS bit 3 of the
+frame registers. Run times are wall-clock, as above, on a machine of eight
+cores shared with other jobs. The results are listed below.
+
+.. table:: Gate-level results of the frame processor, commit 74e090a
+
+   ===============================  ===========  =========================  ========  ======
+   Run                              Build        Netlist                    Run time  Result
+   ===============================  ===========  =========================  ========  ======
+   power-on                         frame_large  254,944 cells, 56,557 FF   3 s       pass
+   frame_top_m16                    frame_large  same                       15 s      pass
+   frame_top_regs                   frame_large  same                       8 s       pass
+   frame_top_reset_between          frame_large  same                       16 s      pass
+   frame_top_read_error             frame_large  same                       15 s      pass
+   frame_top_write_error            frame_large  same                       11 s      pass
+   frame_top_tdm12                  frame_large  same                       28 s      pass
+   power-on                         frame_small  189,153 cells, 46,479 FF   2 s       pass
+   frame_top_m16_small              frame_small  same                       8 s       pass
+   frame_top_regs_small             frame_small  same                       5 s       pass
+   frame_top_reset_between_small    frame_small  same                       8 s       pass
+   frame_top_tdm12_small            frame_small  same                       17 s      pass
+   ===============================  ===========  =========================  ========  ======
+
+Every run passed.
 
 Before the TDM case was added, both targets also passed with the earlier
 list on the netlists of synthesis runs 13 and 14, which gave the figures
