@@ -6,7 +6,7 @@
 Harar-RSP Architecture
 ===========================
 
-:Release: 1.1
+:Release: 1.2
 
 1 Design
 ========

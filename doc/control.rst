@@ -6,7 +6,7 @@
 Harar-RSP Control and Output
 ==============================
 
-:Release: 1.1
+:Release: 1.2
 
 1 Registers
 ===========

@@ -6,7 +6,7 @@
 Harar-RSP Corner Turn
 =======================
 
-:Release: 1.1
+:Release: 1.2
 
 1 Design
 ========

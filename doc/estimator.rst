@@ -6,7 +6,7 @@
 Harar-RSP Polynomial Estimator
 ================================
 
-:Release: 1.1
+:Release: 1.2
 
 1 Design
 ========

@@ -6,7 +6,7 @@
 Harar-RSP Frame Registers
 ==========================
 
-:Release: 1.1
+:Release: 1.2
 
 1 Design
 ========

@@ -6,7 +6,7 @@
 Harar-RSP Test Plan
 ========================
 
-:Release: 1.1
+:Release: 1.2
 
 1 Method
 ========

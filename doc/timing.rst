@@ -6,7 +6,7 @@
 Harar-RSP Synthesis and Timing Sheet
 =====================================
 
-:Release: 1.1
+:Release: 1.2
 
 1 Setup
 =======
@@ -1060,7 +1060,7 @@ to 1, so no register is reset          and after it
 
 The points below bound what the figures of this section show.
 
-- Release 1.1 signs off layout unit by unit, and neither top was laid out.
+- The release signs off layout unit by unit, and neither top was laid out.
   Paths across unit ports are therefore not signed off after layout. They
   include ``be_en`` into every back-end unit, the handshakes between units
   and the register file's APB read path from the other units (STATUS from

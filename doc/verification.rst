@@ -6,7 +6,7 @@
 Harar-RSP Verification Sheet
 =================================
 
-:Release: 1.1
+:Release: 1.2
 
 1 Method
 ========
