@@ -7,8 +7,10 @@ blocks on one 320 MHz clock for ASAP7.
   16-bit complex samples, corrects every chirp for the synthesizer's phase
   error in three steps (time-domain rotation, frequency-domain deskew,
   second rotation), and writes windowed range spectra to memory over a
-  256-bit AXI4 write port. It was first released as 1.0, and release 1.1
-  adds the follow-ups listed in its features and results.
+  256-bit AXI4 write port. It was first released as 1.0, release 1.1
+  added the follow-ups listed in its features and results, and release 1.2
+  holds a back-end slot that no unit reads or writes after its chirp's
+  header.
 - The frame processor, `hrs_frame_top`, reads each frame's range cube back
   over its own 256-bit AXI4 read port, turns it on chip, runs the Doppler
   FFT with plain, TDM or DDMA MIMO demodulation, and writes the
@@ -103,7 +105,9 @@ Frame processor:
   make no memory access.
 - WAIT jobs started by the range processor's completion strobe, compared as
   serial numbers across the wrap, with the last number cleared by either
-  block's reset, and a flush with FLUSHED completions.
+  block's reset, and a flush with FLUSHED completions. The completion and
+  `range_active` pass through synchronizers, so a reset of the range
+  processor alone, at any time, starts no job.
 - A header pass that uses only chirps whose header equals the job's, so a
   chirp-length change or a dropped chirp reads as missing, never mixed in,
   with a chirp table for each of two jobs in flight.
@@ -204,10 +208,10 @@ come first.
 | same, interpolation repair (anchors of 8 samples) | <= 1 dB | 0.74 dB | `make test TESTS=top_robustness` |
 | target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
-| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +105 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +27.4 ps, 0 failing ends | `make synth` |
-| worst slack at 3.125 ns, small build, synthesis estimate | >= 0 | +8 ps | `make synth-small` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +47.1 ps, 0 failing ends | `make synth-small` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +76 ps | `make synth` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +11.9 ps, 0 failing ends | `make synth` |
+| worst slack at 3.125 ns, small build, synthesis estimate | >= 0 | +39 ps | `make synth-small` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +28.0 ps, 0 failing ends | `make synth-small` |
 | small-build unit layouts, every unit whose parameters differ from the large build's, same checks as `make pnr` | all 16 | 16 of 16 | `make pnr-small` |
 | unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21, the estimator on its RTL before the small-build change (known issues) | `make pnr` |
 | mutants of 135 in the table, both processors, killed or proved equivalent | all but at most two waived | 128 killed, 5 proved equivalent, 2 waived | `make mutants` |
@@ -226,6 +230,7 @@ cases and of its gate-level release steps, measured on this tree.
 | partly loaded bank never fitted, bank 1 loaded while chirps use bank 0, profiles switched at a frame pulse | exact | exact | `make test TESTS="top_basis_partial top_basis_switch"` |
 | a frame start while eight frames await completion takes no descriptor | exact | exact | `make test TESTS=top_frame_full` |
 | chirps lost with the memory held under 5,000 cycles between closes, S = N = 1,024, 16 channels | 0 | 0 | `make test TESTS=top_pool_late` |
+| a slot freed at its header and loaded by the next chirp while the discarded tail of the old chirp's last block is in bin selection: kept bins at their own addresses only, the fit of each header, large and small, pulse spacings swept over 21 offsets, seeds 1 and 2 | exact | exact | `make test TESTS="top_slot_release_large top_slot_release_small top_slot_release_sweep top_slot_release_sweep_small top_slot_tail top_slot_tail_small"` |
 | netlist of the small build, three top-level cases, memory image against the model | exact | exact | `make gate-test` |
 | netlist of the large build, three top-level cases (memory stalls and errors, reset in traffic) | exact | exact | `make gate-test GATE_BUILD=large` |
 | control outputs known in reset and after it, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make gate-reset` |
@@ -253,9 +258,10 @@ numerics cases run on both builds unless the row says otherwise.
 | SQNR with thermal noise in every channel under a full-scale tone | >= 70 dB | 103.04 dB (small 103.03 dB) | `make test TESTS="frame_top_thermal frame_top_thermal_small"` |
 | rows, power rows, records and registers against the model, 45 cases on both builds (one on two more seeds) and 3 on the large build | exact | exact | `make test` (frame_top_*) |
 | `hrs_top` and `hrs_frame_top` on one memory, WAIT jobs started by the completion strobe, plain and TDM frames, against both models | exact | exact | `make test TESTS="system_basic_small system_basic_large system_tdm_small system_tdm_large"` |
-| worst slack at 3.125 ns, slow corner, `hrs_frame_top` large build, synthesis estimate | >= 0 | +49 ps | `make synth-frame` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +51.9 ps, 0 failing ends | `make synth-frame` |
-| worst slack, small build, synthesis estimate and ideal-clock report | >= 0 | +27 ps and +100.9 ps, 0 failing ends | `make synth-frame FRAME_BUILD=small` |
+| a reset of the range processor alone in the cycle of a completion push, one cycle after one and two cycles after one, WAIT jobs for later frames queued: jobs started, LAST_FRAME and its valid bit, other registers changed, access in the first cycle after the reset | none, exact, none, completes | none, exact, none, completes | `make test TESTS="system_range_reset_done_small system_range_reset_done_large system_range_reset_near_small system_range_reset_near_large"` |
+| worst slack at 3.125 ns, slow corner, `hrs_frame_top` large build, synthesis estimate | >= 0 | +35 ps | `make synth-frame` |
+| worst slack, same netlist, ideal-clock report | >= 0 | +94.0 ps, 0 failing ends | `make synth-frame` |
+| worst slack, small build, synthesis estimate and ideal-clock report | >= 0 | +34 ps and +56.8 ps, 0 failing ends | `make synth-frame FRAME_BUILD=small` |
 | paths from any input to an AXI4 output or `irq`, both builds | 0 | 0 of 407 outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` |
 | unit layouts at WC and BC, every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to its RTL, every frame unit whole | all 9 | 9 of 9 | `make pnr-frame` |
 | netlist of each build, top-level cases against the model (large: five cases and a TDM job; small: three cases and a TDM job) | exact | exact | `make gate-test GATE_BUILD=frame_large`, `GATE_BUILD=frame_small` |
@@ -269,14 +275,15 @@ sheet, section 6), and the frame processor's synthesis is in section 7.
 
 ## Release sign-off
 
-Release 1.1 holds both blocks: the range processor of release 1.0 with the
-follow-ups listed above, and the first release of the frame processor with
-plain, TDM and DDMA jobs. It was signed off on this tree by the steps
-below, each of whose figures is in the tables above.
+Release 1.2 holds both blocks: the range processor of release 1.1 with a
+back-end slot that no unit reads or writes after its chirp's header, and
+the frame processor of release 1.1 with the range processor's completion
+and `range_active` taken through synchronizers. It was signed off on this
+tree by the steps below, each of whose figures is in the tables above.
 
 | step | ran | result |
 |---|---|---|
-| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | passed: 643 test runs passed, 12 known failing, figures above |
+| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | CI_RESULT |
 | synthesis of the range processor's large and small builds at the slow corner | `make synth`, `make synth-small` | both met 3.125 ns on both reports, no failing end |
 | synthesis of the frame processor's large and small builds, with the check of its registered outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` | both met 3.125 ns on both reports, no failing end, no input path to an AXI4 output or `irq` |
 | layout of every range processor unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check, 20 of them on the RTL of this release; the estimator's run on its changed RTL did not finish (known issues) |
@@ -285,19 +292,23 @@ below, each of whose figures is in the tables above.
 | top-level cases on the synthesized netlists | `make gate-test` with GATE_BUILD small, large, frame_small and frame_large | 3, 3, 4 and 6 cases passed |
 | reset from unknown values, control outputs, first access after reset | `make gate-reset`, the same four builds | passed |
 
-The range processor's unit layouts were run on the RTL of this tree or on
-RTL that is the same in those units, but for the estimator (Harar-RSP
-Synthesis and Timing Sheet, section 6.3, gives the tree of each row). The small build's and the frame
-processor's unit layouts, both processors' synthesis and the gate-level
-runs were run on merge 8179fcc, whose design RTL is that of this tree; only
-bound checkers, which synthesis does not read, changed after it. The
-sign-off did not run these: layout of either top as a whole, a routed
-netlist of either top, gate-level runs with delays, reset from unknown
-values of any routed netlist but `hrs_fifo`, a formal proof of the
-estimator's queue bounds or of the DDMA band choice, and DRC or LVS beyond
-the router's own checks (the PDK has no other sign-off deck here). CFAR
-detection, the angle FFT and compressed cube storage are not part of this
-release.
+The units whose RTL changed in this release were laid out again on it:
+`hrs_bin_select` at both builds' parameters, and the frame processor's
+`hrs_frame_job` (with the new synchronizer `hrs_sync`) and
+`hrs_frame_regs`. Every other unit's RTL is unchanged, and its row is the
+run that Harar-RSP Synthesis and Timing Sheet, sections 6.3, 7.7 and 9.4,
+names, the large build's estimator being on its RTL before the small-build
+change. Both processors' synthesis and the gate-level runs were run on
+trees whose design RTL and top constraints are those of this tree (the
+same sheet, sections 7.4 and 9.3). Each unit layout is signed off against
+the unit constraints alone, so the paths across unit ports are timed in
+one cycle only by the whole-top synthesis (known issues). The sign-off did
+not run these: layout of either top as a whole, a routed netlist of either
+top, gate-level runs with delays, reset from unknown values of any routed
+netlist but `hrs_fifo`, a formal proof of the estimator's queue bounds or
+of the DDMA band choice, and DRC or LVS beyond the router's own checks (the
+PDK has no other sign-off deck here). CFAR detection, the angle FFT and
+compressed cube storage are not part of this release.
 
 ## Known issues
 
@@ -336,16 +347,42 @@ release.
   to a margin of 50 ps, which inserts about 39,000 hold buffers against
   about 18,000 with the 20 ps margin of the other units.
 - Hold slack at BC is 9 ps on FFT engine C, 15 ps on the estimator and the
-  output DMA and 19 ps on the reference delay line, below the 20 ps repair
-  margin though not negative.
-- The unit constraints give the register file's APB outputs a budget of
-  781 ps where the top allows 1,250 ps, so its unit layout times them
-  tighter than the top does. The CPL_POP and ERR_POP pops have a decode of
-  their own that equals the old one for every APB4 transfer with a setup
-  phase. An equivalence check without the APB4 rules found a difference
+  output DMA and 19 ps on the reference delay line and on bin selection
+  (19.9 ps in both builds), below the 20 ps repair margin though not
+  negative.
+- Paths across unit ports are not signed off after layout. Each processor
+  is laid out unit by unit and neither top as a whole. A unit is
+  constrained with a quarter of the period (781 ps at 3,125 ps) outside
+  each port, which leaves it 3,125 - 781 - 150 = 2,194 ps on its side of
+  a port, at an output and at an input alike, so a path from a flip-flop
+  of one unit through its output logic and the next unit's input logic to
+  a flip-flop can pass both unit layouts with up to 4,388 ps against one
+  period. Budgets compose only where the delays on the two sides of a port
+  add up to at least the period less the setup uncertainty (1,488 ps each).
+  These paths, among them `be_en` into every back-end unit, the handshakes
+  between units and the register file's APB read path, are timed in one
+  cycle only by whole-top synthesis, before layout (`make synth`,
+  `make synth-small`, `make synth-frame`, figures above). A trial of unit
+  synthesis with composing budgets (`make synth-unit UNIT=u
+  UNIT_INPUT_MAX=1488 UNIT_OUTPUT_MAX=1487`, and 975 and 2,000) met the
+  clock in 20 of 28 unit runs in both splits. The other eight (chirp timing,
+  chirp buffer, output DMA, range and frame register files, estimator, job
+  sequencer, cube fetch) miss by 51 to 642 ps on paths from a unit input
+  to a unit output, which no split of the period can sign off alone, so
+  they need registered ports, a budget per port pair or a layout of the
+  whole top (Harar-RSP Synthesis and Timing Sheet, section 6.5). No unit
+  was laid out with such budgets.
+- The unit constraints give the register file's APB ports an input and an
+  output delay of 781 ps where the top gives 1,250 ps. A smaller port
+  delay is a looser budget, so its unit layout times the paths to and from
+  these ports 469 ps looser than the top at each APB port (from a register
+  to `apb_prdata`, 2,194 ps against the top's 1,725 ps), and only whole-top
+  synthesis times them at the top's budget. The CPL_POP and ERR_POP pops
+  have a decode of their own that equals the old one for every APB4
+  transfer with a setup phase. An equivalence check without the APB4 rules found a difference
   only for inputs that break APB4, and that case was not proved under an
   APB4 assumption.
-- The small build of the range processor meets 3.125 ns by +8 ps on the
+- The small build of the range processor meets 3.125 ns by +39 ps on the
   synthesis estimate (`make synth-small`), a margin that a change elsewhere
   can take away. Its basis RAM controls, reference extractor outputs and
   window table write were registered or decoded apart to get there
@@ -456,16 +493,30 @@ release.
 - The frame processor is laid out unit by unit (Harar-RSP Synthesis and
   Timing Sheet, section 7.7), and `hrs_frame_top` is not laid out as a
   whole, so the wires between its units and its reset tree are not timed.
-  Its synthesis meets 3.125 ns by +49 ps (estimate) and +51.9 ps (ideal
-  clock) in the large build and +27 ps and +100.9 ps in the small build,
+  Its synthesis meets 3.125 ns by +35 ps (estimate) and +94.0 ps (ideal
+  clock) in the large build and +34 ps and +56.8 ps in the small build,
   and paths untouched by a change moved by up to 338 ps from one run to the
   next, so a later change can bring one below zero. The RAM wrapper maps
   the corner turn's tile halves to 384 macros of 256 by 32 bits and the
   cell buffer to 170 macros, its least-area tiling.
-- `hrs_frame_job`'s unit layout meets setup at WC by 217 ps on a path from
-  port to port charged with both port budgets, and the Doppler engine ends
-  11 ps above hold at BC, below the 20 ps repair margin though not
+- The Doppler engine ends 11 ps above hold at BC, `hrs_frame_job` 18.4 ps
+  and `hrs_frame_regs` 17.8 ps, below the 20 ps repair margin though not
   negative.
+- The frame processor's synchronizers of the range processor's completion
+  and `range_active` rest on an order that `hrs_top` gives: `active`, the
+  root of its reset tree, falls no later than `frame_done_valid` and
+  `frame_done_number` change, and rises on a clock edge (Interface
+  Datasheet, section 9). No run shows a range reset inside the setup and
+  hold window of an edge, because the simulators change the reset away
+  from the edge. The unit tests `frame_job` and `frame_job_small` drive the
+  sample that such a reset can leave, and the system cases check the rule
+  at the ports. A completion strobe in the last two cycles before a range
+  reset is dropped (Frame Processor Interface Datasheet, section 2.3).
+- The top checker's assertion that every beat reading the slot table finds
+  its slot held and of its own fit cannot tell apart two chirps that share
+  a fit identity (seed coefficients, for example). Bin selection's own
+  checker and the slot cases' memory images catch a tail judged against
+  another chirp's span.
 - In DDMA mode a window widens each target's peak, so a target in the
   neighbouring cell can leave a cell fewer than E empty bands and the cell
   then takes the other target's band (`frame_top_ddma8`, 7 of 8 target
