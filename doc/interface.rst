@@ -259,12 +259,10 @@ read. A chirp dropped by overrun holds no words but keeps its entry until it
 has closed and its fit is decided, and entries are handed out again only in
 open order. The back end reads a chirp once it is closed and decided
 (section 4.2), a back-end slot is free and the chirp before it has been
-read, and the read takes C/P x N cycles of ``be_en``.
-Every cycle with
+read, and the read takes C/P x N cycles of ``be_en``. Every cycle with
 ``be_en`` low, which memory backpressure causes (section 8), moves each later
-free one cycle later.
-How far a read advances before a stall stops it depends on the output
-buffer and is not specified.
+free one cycle later. How far a read advances before a stall stops it
+depends on the output buffer and is not specified.
 
 The input alone therefore never loses a chirp, and none of the sequences
 above loses one while ``be_en`` stays high. For S = N = 1,024 throughout, no
