@@ -88,7 +88,7 @@ Six tests are listed as known failing in ``dv/known_failing.txt``,
 each with its reason. They run, and their failure does not fail
 ``make test``. top_linearization_wide and top_interference miss a figure of
 merit on seed 1. The other four are their runs on seeds 2 and 3
-(section 2.2). Every other run, 643 on the two simulators, passed in the
+(section 2.2). Every other run, 670 on the two simulators, passed in the
 clean-clone ``.ci/run`` of this tree.
 
 2.1 Seeds
@@ -624,11 +624,11 @@ at the small build's N_CHANNELS 4 and M0142 at its LOG2_NMAX 10 were not
 proved. Their equivalence arguments do not depend on those parameters, but no
 proof checked that.
 
-``make mutants JOBS=3`` over every unit of ``MUTANT_UNITS`` passed, with 128
-of the 135 rows killed, five survivors proved equivalent (M0055, M0113, M0114,
-M0127 and M0142) and two waived by reason (M0034 and M0138). No row failed to
-build, timed out or was stale. The run took 7 min 9 s with three jobs on the
-simulator named sim, proofs included, on a machine shared with other runs.
+The mutant step of the clean-clone ``.ci/run`` of this tree, ``make mutants``
+over every unit of ``MUTANT_UNITS`` on eight jobs, passed, with 136 of the 144
+rows killed, six survivors proved equivalent (M0055, M0113, M0114, M0127,
+M0142 and M0155) and two waived by reason (M0034 and M0138). No row failed to
+build, timed out or was stale. The step took 2.6 minutes, proofs included.
 
 4 Coverage
 ==========

@@ -214,7 +214,7 @@ come first.
 | worst slack, same netlist, ideal-clock report | >= 0 | +28.0 ps, 0 failing ends | `make synth-small` |
 | small-build unit layouts, every unit whose parameters differ from the large build's, same checks as `make pnr` | all 16 | 16 of 16 | `make pnr-small` |
 | unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21, the estimator on its RTL before the small-build change (known issues) | `make pnr` |
-| mutants of 135 in the table, both processors, killed or proved equivalent | all but at most two waived | 128 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| mutants of 144 in the table, both processors, killed or proved equivalent | all but at most two waived | 136 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | line coverage of the design RTL of both processors, all tests | >= 90% | 99.5% | `make coverage` |
 | branch coverage, same | >= 90% | 99.1% | `make coverage` |
 | cover points of both test plans hit | all | all 38 (19 and 19) | `make coverage` |
@@ -283,7 +283,7 @@ tree by the steps below, each of whose figures is in the tables above.
 
 | step | ran | result |
 |---|---|---|
-| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | CI_RESULT |
+| lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | passed: 670 test runs passed, 12 known failing, figures above |
 | synthesis of the range processor's large and small builds at the slow corner | `make synth`, `make synth-small` | both met 3.125 ns on both reports, no failing end |
 | synthesis of the frame processor's large and small builds, with the check of its registered outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` | both met 3.125 ns on both reports, no failing end, no input path to an AXI4 output or `irq` |
 | layout of every range processor unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check, 20 of them on the RTL of this release; the estimator's run on its changed RTL did not finish (known issues) |
@@ -461,21 +461,18 @@ compressed cube storage are not part of this release.
   named modules only.
 - CI runs lint, elab, the mutants, the proofs, the tests with coverage and
   the coverage report in one pass. A clean-clone `.ci/run` of this
-  release took 52.6 minutes on eight cores shared with two unit layouts
-  (643 test runs passed, 12 known failing; mutants 4.6 minutes, proofs
-  10 minutes, tests 37 minutes), against its aim of about half an hour.
-  It used 280 minutes of processor time, so it needs about 35 minutes on
-  eight free cores. The TDM and DDMA cases, the new proofs and the mutant
-  proofs added the time, and no case was split or trimmed for it. The
-  release steps (`make pnr`, `make pnr-small`, `make pnr-frame`,
-  `make gate-test`, `make gate-reset`, `make synth`, `make synth-small`,
-  `make synth-frame`) are not part of it.
+  release took 32.9 minutes on eight cores with no other job (670 test
+  runs passed, 12 known failing; mutants 2.6 minutes, proofs 12.6 minutes,
+  tests 16.8 minutes), a little over its aim of about half an hour. No case
+  was split or trimmed for it. The release steps (`make pnr`,
+  `make pnr-small`, `make pnr-frame`, `make gate-test`, `make gate-reset`,
+  `make synth`, `make synth-small`, `make synth-frame`) are not part of it.
 - Mutants M0034 (chirp buffer) and M0138 (cell buffer package) are waived
   as equivalent by reasoning, with no proof. M0138 drops the top bit of a
   72-bit band sum in a compare, and the bound that keeps that bit zero
   comes from the power path ahead of the band choice, which the proof's
-  module boundary leaves free. M0055, M0113, M0114, M0127 and M0142 are
-  proved equivalent by equivalence proofs that `make mutants` runs, each on
+  module boundary leaves free. M0055, M0113, M0114, M0127, M0142 and M0155
+  are proved equivalent by equivalence proofs that `make mutants` runs, each on
   the smallest module that holds the line and at the large build's
   parameters only; the M0113 and M0114 proofs read `$onehot` rewritten as
   an equal expression in both copies.
