@@ -703,8 +703,8 @@ offset   name              type  reset             fields
 0x004    BUILD             RO    build             4:0 N_CHANNELS, 13:12 N_LANES,
                                                    19:16 LOG2 of the largest N_D (9)
 0x008    CTRL              WO    0x0               0 FLUSH
-0x00C    STATUS            RO    0x0, bit 3        0 job in flight, 1 job running
-                                 ``range_active``  its header pass, 2 LAST_FRAME
+0x00C    STATUS            RO    0x0               0 job in flight, 1 job running
+                                                   its header pass, 2 LAST_FRAME
                                                    valid, 3 ``range_active`` through
                                                    its synchronizer (2.3), 6:4 jobs
                                                    queued, 10:8 completions queued,
