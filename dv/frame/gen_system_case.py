@@ -329,17 +329,24 @@ def tdm_fields(build, spec, index, count):
                 row_stride=row_stride, power_stride=power_stride)
 
 
-def frame_program(name, seed, build, frames, image, spec):
+def open_case(name, seed, build, spec, image=None):
+    """A frame case holding the range case's memory image, if given, with the
+    basic setup and the case's memory settings."""
     case = FrameCase(name, seed, build)
-    for addr, data in zip(image["addr"], image["data"]):
-        case.mem.write(int(addr), data)
+    if image is not None:
+        for addr, data in zip(image["addr"], image["data"]):
+            case.mem.write(int(addr), data)
     G.basic_setup(case)
 
     # The memory settings hold for both processors' ports
     for channel in ("ar", "r", "aw", "w", "b"):
         case.mem_stalls(channel, spec["stalls"])
     case.read_latency(*spec["latency"])
+    return case
 
+
+def frame_program(name, seed, build, frames, image, spec):
+    case = open_case(name, seed, build, spec, image)
     for index, (frame, chirps) in enumerate(sorted(frames.items())):
         desc = chirps[0]["desc"]
         head = header_fields(chirps[0])
@@ -432,13 +439,7 @@ def range_reset(case, index):
 
 
 def frame_program_reset_done(name, seed, build, image, spec):
-    case = FrameCase(name, seed, build)
-    for addr, data in zip(image["addr"], image["data"]):
-        case.mem.write(int(addr), data)
-    G.basic_setup(case)
-    for channel in ("ar", "r", "aw", "w", "b"):
-        case.mem_stalls(channel, spec["stalls"])
-    case.read_latency(*spec["latency"])
+    case = open_case(name, seed, build, spec, image)
     waiting_jobs(case, build)
 
     for frame in range(EMPTY_FRAMES + 1):
@@ -459,12 +460,8 @@ def frame_program_reset_done(name, seed, build, image, spec):
     return case
 
 
-def frame_program_reset_near(name, seed, build, image, spec):
-    case = FrameCase(name, seed, build)
-    G.basic_setup(case)
-    for channel in ("ar", "r", "aw", "w", "b"):
-        case.mem_stalls(channel, spec["stalls"])
-    case.read_latency(*spec["latency"])
+def frame_program_reset_near(name, seed, build, spec):
+    case = open_case(name, seed, build, spec)
     waiting_jobs(case, build)
 
     for generation, (frames, spacing, reset) in enumerate(NEAR_RUNS):
@@ -499,7 +496,7 @@ def main():
     if spec.get("program") == "reset_done":
         case = frame_program_reset_done(args.case, args.seed, spec["build"], image, spec)
     elif spec.get("program") == "reset_near":
-        case = frame_program_reset_near(args.case, args.seed, spec["build"], image, spec)
+        case = frame_program_reset_near(args.case, args.seed, spec["build"], spec)
     elif not frames:
         raise SystemExit(f"{spec['range_case']} writes no whole frame")
     else:
