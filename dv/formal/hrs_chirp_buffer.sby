@@ -11,7 +11,7 @@ prove: mode prove
 prove: depth 10
 bounded: mode bmc
 bounded: depth 24
-timeout 3600
+timeout 1800
 
 [engines]
 prove: smtbmc yices

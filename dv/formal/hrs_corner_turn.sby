@@ -10,10 +10,14 @@ reach
 prove: mode prove
 reach: mode cover
 reach: depth 40
-timeout 3600
+timeout 1800
 
+# sby starts pdr with its anytime schedule (-l), which gives each output a
+# wall-clock slice in turn, so the search and its run time depend on the
+# machine's speed and load. The second -l turns the schedule off: pdr then
+# proves all outputs together, the same way on every machine.
 [engines]
-prove: abc pdr
+prove: abc pdr -l
 reach: smtbmc yices
 
 [script]

@@ -17,8 +17,12 @@ ram_16_bit230 prove
 timeout 1800
 mode prove
 
+# sby starts pdr with its anytime schedule (-l), which gives each output a
+# wall-clock slice in turn, so the search and its run time depend on the
+# machine's speed and load. The second -l turns the schedule off: pdr then
+# proves all outputs together, the same way on every machine.
 [engines]
-abc pdr
+abc pdr -l
 
 # The register-file models sit behind `ifndef SYNTHESIS, which read_slang
 # defines unless told not to. Without them the RAM reads back free data.

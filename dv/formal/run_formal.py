@@ -5,19 +5,37 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
+import signal
 import sqlite3
 import subprocess
 import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
 
-# Wall-clock limit of one task, on top of the timeout option in each .sby
-TASK_LIMIT_SECONDS = 3600
+# Wall-clock limit of one task, past the timeout option of every .sby, so
+# that a task's own limit ends it first and this one only catches a hang
+TASK_LIMIT_SECONDS = 2100
 
 
 def sby(args, **kwargs):
     return subprocess.run(["sby", *args], cwd=HERE, capture_output=True, text=True, **kwargs)
+
+
+def sby_task(args, limit):
+    """Runs one task in a process group of its own, and ends the whole group,
+    solvers too, when it passes the limit. Returns its output and its exit
+    code, or None when the limit ended it."""
+    process = subprocess.Popen(["sby", *args], cwd=HERE, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=limit)
+        return output, process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return output + "\nwall-clock limit reached\n", None
 
 
 def task_list(sby_file):
@@ -69,14 +87,9 @@ def run_task(sby_file, task, build):
     else:
         bound = f"mode {mode}"
     log = build / f"{name}.log"
-    try:
-        result = sby(["-f", "-d", str(folder), sby_file.name, *([task] if task else [])],
-                     timeout=TASK_LIMIT_SECONDS)
-        log.write_text(result.stdout + result.stderr)
-        returncode = result.returncode
-    except subprocess.TimeoutExpired:
-        log.write_text("wall-clock limit reached\n")
-        returncode = None
+    output, returncode = sby_task(["-f", "-d", str(folder), sby_file.name,
+                                   *([task] if task else [])], TASK_LIMIT_SECONDS)
+    log.write_text(output)
 
     rows = []
     database = folder / "status.sqlite"
