@@ -810,20 +810,28 @@ else.
 prints one line per property with its result, its bound and the engine, then
 the number of property runs proved and of cover points reached. A failed,
 undecided or timed-out proof and a cover point not reached fail the target.
-Each task stops at the timeout of its ``.sby`` file (1,800 s, or 3,600 s for
-the chirp buffer, corner turn and cell buffer), and ``run_formal.py`` ends
-any task still running after 3,600 s. CI runs the target with one job a
-core. With two jobs (``make formal JOBS=2``) the whole target took
-15 min 56 s of wall time (28 min 23 s of CPU) on a machine shared with
-other work at a load of about 11 on eight cores. The chirp buffer's bounded
-task alone took 562 s of it, and the chirp buffer's induction, the corner
-turn, the cell buffer and the FIFO data-bit tasks most of the rest. The
-same target without the cell buffer tasks took 45 min 48 s at a load of 25
-to 30, 2,243 s of it in the chirp buffer's bounded task, so the time
-depends much on the load. The times of every task are in section 5.3.
+Each task stops at the timeout of its ``.sby`` file (1,800 s), and
+``run_formal.py`` ends any task still running after 2,100 s. Each task runs
+in a process group of its own, and the limit ends the whole group, solvers
+included, so a task past it leaves nothing running. CI runs the target with
+one job a core. With two jobs (``make formal JOBS=2``) the whole target took
+10 min 36 s of wall time (21 min of CPU) on eight cores with no other job.
+The chirp buffer's bounded task alone took 366 s of it, and the chirp
+buffer's induction, the corner turn and the FIFO data-bit tasks most of the
+rest. The times of every task are in section 5.3.
 
 Two kinds of unbounded proof are used. ``abc pdr`` finds its own inductive
-invariant. ``smtbmc`` with yices proves by k-induction: the properties hold in
+invariant. sby starts pdr with its anytime schedule, which gives each
+property a slice of wall-clock time in turn, so that the search, and how
+long it takes, depend on the machine's speed and load: the corner turn's
+task took 161 s, 413 s and 1,043 s in three runs of one model on one
+machine with the schedule on. Every pdr task therefore turns the schedule
+off with a second ``-l`` in its engine line (engine ``abc pdr -l`` in the
+``.sby`` files). pdr then proves a task's properties together and takes the
+same steps on every machine; a property that fails still ends the run with
+its counterexample and its assertion named (a false bound planted in a copy
+of the skid wrapper failed so), and the properties not yet proved are then
+undecided, which fails the task. ``smtbmc`` with yices proves by k-induction: the properties hold in
 the first k cycles from reset, and any k cycles in which they all hold are
 followed by a cycle in which they hold. The engine column gives k. For
 k-induction the wrappers add lemmas (properties named ``*_lemma_*``) that
@@ -943,39 +951,39 @@ Harar-RSP Corner Turn, section 7.
    Task                   Unit and size                       Engine          Bound      Props  Time      Result
    =====================  ==================================  ==============  =========  =====  ========  ======
    fifo_flops_4           hrs_fifo, DEPTH 4, WIDTH 8          abc pdr         unbounded  10     2 s       pass
-   fifo_flops_5           hrs_fifo, DEPTH 5, WIDTH 8          abc pdr         unbounded  10     5 s       pass
+   fifo_flops_5           hrs_fifo, DEPTH 5, WIDTH 8          abc pdr         unbounded  10     6 s       pass
    fifo_ram_16            hrs_fifo on RAM, DEPTH 16,          abc pdr         unbounded  8      1 s       pass
                           WIDTH 257, control only
-   fifo_ram_16_bit<b>     as above, data bit b compared       abc pdr         unbounded  10     86 to     pass
-                          (b = 0, 46, 92, 138, 184, 230),                                141 s
+   fifo_ram_16_bit<b>     as above, data bit b compared       abc pdr         unbounded  10     68 to     pass
+                          (b = 0, 46, 92, 138, 184, 230),                                105 s
                           10 properties each
    skid_width_8           hrs_skid, WIDTH 8                   abc pdr         unbounded  7      0 s       pass
-   chirp_buffer_prove     hrs_chirp_buffer, 4 channels,       k-induction     unbounded  149    188 s     pass
+   chirp_buffer_prove     hrs_chirp_buffer, 4 channels,       k-induction     unbounded  149    98 s      pass
                           1 stream, 2 lanes, LOG2_NMAX 3,     k = 10, yices
                           COND_DELAY 2, RAMs cut
-   chirp_buffer_bounded   as above, queue bound and write     abc bmc3        24 cycles  3      562 s     pass
+   chirp_buffer_bounded   as above, queue bound and write     abc bmc3        24 cycles  3      366 s     pass
                           order
    dma_lane_full          hrs_dma_lane, STAGE_DEPTH 64,       k-induction     unbounded  11     1 s       pass
                           BURST_DEPTH 16, staging RAM cut     k = 3, yices
    dma_lane_cover         as above, cover points              bitwuzla        20 cycles  3      1 s       pass
-   dma_burst_lanes_2      hrs_dma_burst, 2 lanes,             k-induction     unbounded  18     3 s       pass
+   dma_burst_lanes_2      hrs_dma_burst, 2 lanes,             k-induction     unbounded  18     2 s       pass
                           LOG2_NMAX 11                        k = 4, yices
-   dma_burst_lanes_1      hrs_dma_burst, 1 lane,              k-induction     unbounded  18     3 s       pass
+   dma_burst_lanes_1      hrs_dma_burst, 1 lane,              k-induction     unbounded  18     2 s       pass
                           LOG2_NMAX 10                        k = 4, yices
-   dma_burst_cover_2      as lanes_2, cover points            bitwuzla        20 cycles  5      29 s      pass
-   regs_log_full          hrs_regs_log, full depths and       k-induction     unbounded  23     14 s      pass
+   dma_burst_cover_2      as lanes_2, cover points            bitwuzla        20 cycles  5      23 s      pass
+   regs_log_full          hrs_regs_log, full depths and       k-induction     unbounded  23     13 s      pass
                           widths                              k = 3, yices
-   regs_log_cover         as above, cover points              bitwuzla        20 cycles  6      3 s       pass
-   regs_small             hrs_regs, 4 channels, 1 stream,     abc pdr         unbounded  23     38 s      pass
+   regs_log_cover         as above, cover points              bitwuzla        20 cycles  6      2 s       pass
+   regs_small             hrs_regs, 4 channels, 1 stream,     abc pdr         unbounded  23     19 s      pass
                           1 lane, LOG2_NMAX 10
-   regs_cover             as above, cover points              bitwuzla        14 cycles  4      14 s      pass
-   corner_turn_prove      hrs_corner_turn, 2 channels,        abc pdr         unbounded  11     130 s     pass
+   regs_cover             as above, cover points              bitwuzla        14 cycles  4      11 s      pass
+   corner_turn_prove      hrs_corner_turn, 2 channels,        abc pdr         unbounded  11     71 s      pass
                           2 lanes, tile of 4 bins, 2 chirps,
                           RAMs cut
-   corner_turn_reach      as above, cover points              yices           40 cycles  4      33 s      pass
-   cell_buffer_prove      hrs_cell_buffer, 4 channels,        abc pdr         unbounded  21     164 s     pass
+   corner_turn_reach      as above, cover points              yices           40 cycles  4      23 s      pass
+   cell_buffer_prove      hrs_cell_buffer, 4 channels,        abc pdr         unbounded  21     25 s      pass
                           1 lane, RAMs cut
-   cell_buffer_reach      as above, cover points              yices           40 cycles  3      34 s      pass
+   cell_buffer_reach      as above, cover points              yices           40 cycles  3      24 s      pass
    =====================  ==================================  ==============  =========  =====  ========  ======
 
 The properties and their concurrent twins in the bound checkers are listed in
