@@ -628,7 +628,7 @@ The mutant step of the clean-clone ``.ci/run`` of this tree, ``make mutants``
 over every unit of ``MUTANT_UNITS`` on eight jobs, passed, with 136 of the 144
 rows killed, six survivors proved equivalent (M0055, M0113, M0114, M0127,
 M0142 and M0155) and two waived by reason (M0034 and M0138). No row failed to
-build, timed out or was stale. The step took 2.6 minutes, proofs included.
+build, timed out or was stale. The step took 3.2 minutes, proofs included.
 
 4 Coverage
 ==========

@@ -461,9 +461,9 @@ compressed cube storage are not part of this release.
   named modules only.
 - CI runs lint, elab, the mutants, the proofs, the tests with coverage and
   the coverage report in one pass. A clean-clone `.ci/run` of this
-  release took 32.9 minutes on eight cores with no other job (670 test
-  runs passed, 12 known failing; mutants 2.6 minutes, proofs 12.6 minutes,
-  tests 16.8 minutes), a little over its aim of about half an hour. No case
+  release took 33.6 minutes on eight cores with no other job (670 test
+  runs passed, 12 known failing; mutants 3.2 minutes, proofs 6.3 minutes,
+  tests 23.3 minutes), a little over its aim of about half an hour. No case
   was split or trimmed for it. The release steps (`make pnr`,
   `make pnr-small`, `make pnr-frame`, `make gate-test`, `make gate-reset`,
   `make synth`, `make synth-small`, `make synth-frame`) are not part of it.
