@@ -12,10 +12,8 @@ reach: mode cover
 reach: depth 40
 timeout 1800
 
-# sby starts pdr with its anytime schedule (-l), which gives each output a
-# wall-clock slice in turn, so the search and its run time depend on the
-# machine's speed and load. The second -l turns the schedule off: pdr then
-# proves all outputs together, the same way on every machine.
+# The second -l turns off pdr's anytime schedule, whose wall-clock slices make
+# the run depend on the machine's load (Harar-RSP Verification Sheet, 5)
 [engines]
 prove: abc pdr -l
 reach: smtbmc yices

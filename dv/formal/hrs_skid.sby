@@ -9,10 +9,8 @@ width_8
 timeout 1800
 mode prove
 
-# sby starts pdr with its anytime schedule (-l), which gives each output a
-# wall-clock slice in turn, so the search and its run time depend on the
-# machine's speed and load. The second -l turns the schedule off: pdr then
-# proves all outputs together, the same way on every machine.
+# The second -l turns off pdr's anytime schedule, whose wall-clock slices make
+# the run depend on the machine's load (Harar-RSP Verification Sheet, 5)
 [engines]
 abc pdr -l
 
