@@ -107,7 +107,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 .PHONY: help lint test test-runs elab mutants coverage formal synth pnr
 
 help:
-	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-small synth-frame synth-unit pnr pnr-small pnr-frame"
+	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-range synth-small synth-frame synth-unit pnr pnr-range pnr-small pnr-frame pnr-frame-small"
 	@echo "make synth-frame FRAME_BUILD=small synthesizes the frame processor's small build"
 	@echo "release steps: gate-test gate-reset (GATE_BUILD=small, large, frame_small or frame_large)"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
@@ -172,8 +172,21 @@ mutants:
 	python3 scripts/run_mutants.py --units $(or $(UNITS),$(MUTANT_UNITS)) --sims $(MUTANT_SIMS) \
 	  --work $(BUILD)/mutants --jobs $(JOBS)
 
-# Synthesis of the large build at the slow corner
+# Synthesis of both processors in both builds at the slow corner, each a
+# whole top: the range processor's large build (synth-range) and small build
+# (synth-small), then the frame processor's large and small builds
+# (synth-frame). Any run that fails fails the target, after the others ran.
 synth:
+	@status=0; \
+	for target in synth-range synth-small "synth-frame FRAME_BUILD=large" "synth-frame FRAME_BUILD=small"; do \
+	  echo "== make $$target"; \
+	  $(MAKE) --no-print-directory $$target || { status=1; echo "== make $$target FAILED"; }; \
+	done; \
+	exit $$status
+
+# Synthesis of the range processor's large build
+.PHONY: synth-range
+synth-range:
 	@$(call synth_cmd,$(TOP),$(large_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP))
 
 # Synthesis of the frame processor at the slow corner, in the build that
@@ -232,12 +245,22 @@ formal:
 	@python3 dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(JOBS)
 
 # Layout of units, each synthesized anew, routed at both corners and proved
-# equal to its RTL. UNIT and PARAMS name one unit; without UNIT every entry
-# of PNR_UNITS runs in turn, its parameters after an @, parted by commas.
-# Every unit writes one summary line, and any miss fails the target. A unit
-# with a testbench dv/gate/tb_UNIT_reset.sv also runs its routed netlist
-# through reset from unknown values in the simulator.
+# equal to its RTL. Plain make pnr lays out every unit of both processors in
+# both builds: the range processor's units at its large build's parameters
+# (PNR_UNITS), and, in result folders of their own, every unit whose
+# parameters differ in its small build (PNR_SMALL_UNITS), the frame
+# processor's units in its large build (PNR_FRAME_UNITS) and every frame unit
+# whose parameters differ in its small build (PNR_FRAME_SMALL_UNITS). Each
+# entry is a unit with its parameters after an @, parted by commas. The runs
+# go PNR_JOBS at once (auto: what the cores at NUM_CORES a run and the free
+# memory allow), largest units first, each with its make output in make.log
+# of its folder. Every unit writes one summary line, and any miss fails the
+# target. make pnr-range, pnr-small, pnr-frame and pnr-frame-small lay out
+# one group. With UNIT (and PARAMS) each lays out that one unit in its
+# group's folder. A unit with a testbench dv/gate/tb_UNIT_reset.sv also runs
+# its routed netlist through reset from unknown values in the simulator.
 PNR_CONFIG := pnr/config.mk
+PNR_JOBS   ?= auto
 PNR_UNITS  ?= hrs_skid hrs_fifo hrs_reset_sync hrs_ref_delay hrs_ingest hrs_bin_select \
               hrs_chirp_timing hrs_window hrs_ref_extract hrs_chirp_buffer hrs_deskew \
               hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
@@ -248,15 +271,65 @@ PNR_DESIGN_F ?= $(DESIGN_F)
 PNR_ROOT     ?= $(BUILD)/pnr
 PNR_OUT       = $(PNR_ROOT)/$(UNIT)$(subst ::,_,$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS)))))
 
-# Layout of the frame processor's units, in its large build and from its own
-# file list, in PNR_ROOT of its own. The Doppler engine takes the sideband
-# type of the frame package as a type parameter, whose package prefix is
-# written as an underscore in the folder name.
+# The small build of the range processor: every unit whose instance in
+# hrs_top takes other parameters in the small build, with the parameters of
+# its instance at the small build's top parameters
+PNR_SMALL_UNITS ?= hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
+                   hrs_estimator@LOG2_NMAX=10 \
+                   hrs_regs@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
+                   hrs_window@N_LANES=1,LOG2_NMAX=10 \
+                   hrs_dma@N_CHANNELS=4,N_LANES=1,LOG2_NMAX=10 \
+                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22 \
+                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22,INVERSE=1 \
+                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=29,W_OUT=32,FIXED=1 \
+                   hrs_mitigate@N_CHANNELS=4,N_LANES=1 \
+                   hrs_bin_select@N_LANES=1,LOG2_NMAX=10 \
+                   hrs_chirp_timing@N_STREAMS=1,N_CHANNELS=4,LOG2_NMAX=10 \
+                   hrs_compensate@N_LANES=1,W_IN=22,STEP3=1 \
+                   hrs_compensate@N_LANES=1,W_IN=18,NORMALIZE=1 \
+                   hrs_deskew@N_LANES=1,LOG2_NMAX=10
+
+# The frame processor's units, in its large build and from its own file
+# list. The Doppler engine takes the sideband type of the frame package as a
+# type parameter, whose package prefix is written as an underscore in the
+# folder name.
 PNR_FRAME_UNITS ?= hrs_reset_sync hrs_frame_regs@N_CHANNELS=16,N_LANES=2 hrs_frame_job@N_CHANNELS=16 \
                    hrs_cube_fetch@N_CHANNELS=16 hrs_cube_write \
                    hrs_corner_turn@N_CHANNELS=16,N_LANES=2 hrs_cell_buffer@N_CHANNELS=16,N_LANES=2 \
                    hrs_tdm_rotate@N_LANES=2,LATENCY=30 \
                    hrs_fft@N_LANES=2,LOG2_NMAX=9,LOG2_NMIN=4,W_IN=25,W_OUT=32,FIXED=1,SB_T=hrs_frame_pkg::hrs_dop_sb_t
+
+# The frame processor's small build: every unit whose instance in
+# hrs_frame_top takes other parameters there
+PNR_FRAME_SMALL_UNITS ?= hrs_frame_regs@N_CHANNELS=4,N_LANES=1 hrs_frame_job@N_CHANNELS=4 \
+                   hrs_cube_fetch@N_CHANNELS=4 \
+                   hrs_corner_turn@N_CHANNELS=4,N_LANES=1 hrs_cell_buffer@N_CHANNELS=4,N_LANES=1 \
+                   hrs_tdm_rotate@N_LANES=1,LATENCY=30 \
+                   hrs_fft@N_LANES=1,LOG2_NMAX=9,LOG2_NMIN=4,W_IN=25,W_OUT=32,FIXED=1,SB_T=hrs_frame_pkg::hrs_dop_sb_t
+
+# Folder, file list and units of each group
+PNR_GROUPS          := range small frame frame_small
+pnr_root_range       = $(BUILD)/pnr
+pnr_root_small       = $(BUILD)/pnr-small
+pnr_root_frame       = $(BUILD)/pnr-frame
+pnr_root_frame_small = $(BUILD)/pnr-frame-small
+pnr_f_range          = $(DESIGN_F)
+pnr_f_small          = $(DESIGN_F)
+pnr_f_frame          = $(FRAME_F)
+pnr_f_frame_small    = $(FRAME_F)
+pnr_units_range      = $(PNR_UNITS)
+pnr_units_small      = $(PNR_SMALL_UNITS)
+pnr_units_frame      = $(PNR_FRAME_UNITS)
+pnr_units_frame_small = $(PNR_FRAME_SMALL_UNITS)
+
+# The units that take longest start first, so that the last runs are short
+PNR_FIRST := hrs_fft hrs_chirp_buffer hrs_cell_buffer hrs_corner_turn hrs_regs hrs_estimator \
+             hrs_mitigate hrs_deskew hrs_compensate hrs_condition hrs_frame_regs hrs_dma
+
+# $(1) the groups to lay out
+pnr_groups = python3 scripts/pnr_units.py --jobs $(PNR_JOBS) --cores $(NUM_CORES) \
+    --first "$(PNR_FIRST)" \
+    $(foreach g,$(1),--group $(g) $(pnr_root_$(g)) $(pnr_f_$(g)) "$(strip $(pnr_units_$(g)))")
 
 # Sub-modules kept whole in synthesis, each proved against
 # its own RTL, the unit with them as boxes, and the routed netlist against
@@ -271,6 +344,7 @@ PNR_WORDS   = stages=$(PNR_OUT)/synth/stages \
               $(if $(PNR_KEEP_$(UNIT)),keep=$(subst $(synth_space),$(synth_comma),$(strip $(PNR_KEEP_$(UNIT))))) \
               $(if $(PNR_RESET_$(UNIT)),reset=$(PNR_RESET_$(UNIT)))
 
+.PHONY: pnr-range pnr-small pnr-frame pnr-frame-small
 pnr:
 ifneq ($(strip $(UNIT)),)
 	@mkdir -p $(PNR_OUT)
@@ -278,50 +352,23 @@ ifneq ($(strip $(UNIT)),)
 	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(PNR_FILES),$(PNR_OUT)/synth,$(PNR_WORDS))
 	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(PNR_FILES),$(PNR_CONFIG),$(wildcard dv/gate/tb_$(UNIT)_reset.sv),$(PNR_KEEP_$(UNIT)))
 else
-	@status=0; lines=(); \
-	for entry in $(PNR_UNITS); do \
-	  unit=$${entry%%@*}; params=; tag=$$unit; \
-	  [[ $$entry == *@* ]] && params=$${entry#*@} && params=$${params//,/ }; \
-	  for param in $$params; do tag+=_$${param//=/}; done; \
-	  tag=$${tag//::/_}; \
-	  rm -f $(PNR_ROOT)/$$tag/summary.txt; \
-	  $(MAKE) --no-print-directory pnr UNIT=$$unit PARAMS="$$params" || status=1; \
-	  lines+=("$$(cat $(PNR_ROOT)/$$tag/summary.txt 2>/dev/null || echo "$$tag FAILED before its summary line")"); \
-	done; \
-	echo "layout summary:"; \
-	printf '%s\n' "$${lines[@]}"; \
-	exit $$status
+	@$(call pnr_groups,$(PNR_GROUPS))
 endif
 
-# Layout of the small build: every unit whose instance in hrs_top takes
-# other parameters in the small build, and the units whose RTL the small
-# build's timing fix changed, each with the parameters of its instance at
-# the small build's top parameters, in PNR_ROOT of its own
-PNR_SMALL_UNITS ?= hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
-                   hrs_estimator@LOG2_NMAX=10 \
-                   hrs_regs@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
-                   hrs_window@N_LANES=1,LOG2_NMAX=10 \
-                   hrs_dma@N_CHANNELS=4,N_LANES=1,LOG2_NMAX=10 \
-                   hrs_ref_extract hrs_ref_delay \
-                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22 \
-                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22,INVERSE=1 \
-                   hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=29,W_OUT=32,FIXED=1 \
-                   hrs_mitigate@N_CHANNELS=4,N_LANES=1 \
-                   hrs_bin_select@N_LANES=1,LOG2_NMAX=10 \
-                   hrs_chirp_timing@N_STREAMS=1,N_CHANNELS=4,LOG2_NMAX=10 \
-                   hrs_compensate@N_LANES=1,W_IN=22,STEP3=1 \
-                   hrs_compensate@N_LANES=1,W_IN=18,NORMALIZE=1 \
-                   hrs_deskew@N_LANES=1,LOG2_NMAX=10
+pnr_group_target = $(if $(strip $(UNIT)),$(MAKE) --no-print-directory pnr \
+    PNR_ROOT=$(pnr_root_$(1)) PNR_DESIGN_F=$(pnr_f_$(1)),$(call pnr_groups,$(1)))
 
-.PHONY: pnr-small
+pnr-range:
+	@$(call pnr_group_target,range)
+
 pnr-small:
-	@$(MAKE) --no-print-directory pnr PNR_ROOT=$(BUILD)/pnr-small PNR_UNITS="$(PNR_SMALL_UNITS)"
+	@$(call pnr_group_target,small)
 
-# The frame processor's units, one or all, as make pnr takes them
-.PHONY: pnr-frame
 pnr-frame:
-	@$(MAKE) --no-print-directory pnr PNR_DESIGN_F=$(FRAME_F) PNR_ROOT=$(BUILD)/pnr-frame \
-	  PNR_UNITS="$(PNR_FRAME_UNITS)"
+	@$(call pnr_group_target,frame)
+
+pnr-frame-small:
+	@$(call pnr_group_target,frame_small)
 
 # ============================================================================
 # Gate-level runs
@@ -332,7 +379,7 @@ pnr-frame:
 # gate-reset starts the same netlist with every flip-flop unknown and checks
 # its outputs through reset and its first register accesses. GATE_BUILD
 # selects the netlist: small and large are hrs_top's, from make synth-small
-# and make synth, and frame_small and frame_large are hrs_frame_top's, from
+# and make synth-range, and frame_small and frame_large are hrs_frame_top's, from
 # make synth-frame FRAME_BUILD=small and make synth-frame. Neither target
 # synthesizes: a missing netlist, or one older than a file of rtl/ or syn/,
 # fails them.
@@ -351,7 +398,7 @@ GATE_NETLIST_frame_small := $(BUILD)/synth/$(FRAME_TOP)_small/netlist.v
 GATE_NETLIST_frame_large := $(BUILD)/synth/$(FRAME_TOP)/netlist.v
 GATE_NETLIST             ?= $(GATE_NETLIST_$(GATE_BUILD))
 GATE_SYNTH_small         := synth-small
-GATE_SYNTH_large         := synth
+GATE_SYNTH_large         := synth-range
 GATE_SYNTH_frame_small   := synth-frame FRAME_BUILD=small
 GATE_SYNTH_frame_large   := synth-frame
 GATE_SYNTH_TARGET         = $(GATE_SYNTH_$(GATE_BUILD))

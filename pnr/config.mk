@@ -98,11 +98,14 @@ endif
 # that the column lies between two tracks (macro_grid.tcl).
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
-# Units of several hundred macros have them packed in columns by
+# Units of many small macros have them packed in columns by
 # macro_columns.tcl, and the macro placer leaves them there. The halo is
 # narrowed so that cells may enter the channels between the columns, where
-# the pins are.
-MACRO_COLUMN_UNITS = hrs_corner_turn hrs_cell_buffer
+# the pins are. The estimator's 144 basis RAM macros of 4 by 42 um, placed
+# by the macro placer with halos of 10 um, left 12,947 um2 of rows for
+# 11,885 um2 of cells (93 % utilization), and its global placement did not
+# converge; in columns its cells fill 28 % of the rows.
+MACRO_COLUMN_UNITS = hrs_corner_turn hrs_cell_buffer hrs_estimator
 
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_COLUMN_UNITS)),)
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_columns.tcl

@@ -69,8 +69,11 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
 }
 
 # rst_async_n, the input of the reset synchronizer itself, changes at any
-# time, and its two flip-flops retime only its release, so it is cut.
+# time, and its two flip-flops retime only its release, so it is cut. It
+# takes the port delays all the same, as every port does.
 if {[llength [get_ports -quiet rst_async_n]] > 0} {
+  set_input_delay -max $port_max -clock clk -reference_pin $clock_reference [get_ports rst_async_n]
+  set_input_delay -min $port_min -clock clk -reference_pin $clock_reference [get_ports rst_async_n]
   set_false_path -from [get_ports rst_async_n]
 }
 

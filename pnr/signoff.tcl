@@ -38,6 +38,29 @@ foreach inst [$block getInsts] {
 }
 
 # ============================================================================
+# Constraint gaps
+# ============================================================================
+
+# Every input but the clock needs a minimum and a maximum delay, every output
+# the same, and every register data pin and output a timed path. The check
+# names each gap under a line "Warning: There are N ...", whose counts are
+# added up here. Any other line stops the hook, so that a changed format is
+# not read as no gap.
+set gaps_report $::env(REPORTS_DIR)/signoff_constraints.rpt
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints > $gaps_report
+set gaps 0
+set channel [open $gaps_report r]
+foreach text [split [read $channel] "\n"] {
+  if {[regexp {^Warning: There (are|is) ([0-9]+) } $text -> verb count]} {
+    incr gaps $count
+  } elseif {$text ne "" && ![regexp {^\s+\S} $text]} {
+    close $channel
+    error "signoff.tcl: unread line in $gaps_report: $text"
+  }
+}
+close $channel
+
+# ============================================================================
 # Summary
 # ============================================================================
 
@@ -46,6 +69,7 @@ foreach corner $::env(CORNERS) {
   puts $channel [format "setup_slack_%s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $channel [format "hold_slack_%s %.1f" $corner [worst_slack -min -corner $corner]]
 }
+puts $channel "constraint_gaps $gaps"
 puts $channel "unrouted_nets $unrouted"
 puts $channel "routed [design_is_routed]"
 puts $channel "cells $cells"
