@@ -22,8 +22,9 @@
 # Runs the OpenROAD flow to its final report with laypnr as the engine, then
 # eqcheck on the routed netlist against the RTL. Fails on a flow error, an
 # unrouted net, a router DRC violation, negative setup or hold slack at
-# either corner, a missing report or figure, and any equivalence result but
-# a proof. With a reset testbench, poppy then runs the routed netlist from
+# either corner, a port without both a minimum and a maximum delay or an
+# untimed end (the gaps that the sign-off hook counts), a missing report or
+# figure, and any equivalence result but a proof. With a reset testbench, poppy then runs the routed netlist from
 # unknown values with the platform's cell models, and any error fails.
 # Prints one summary line and writes it to summary.txt.
 
@@ -130,10 +131,12 @@ setup_wc=$(figure setup_slack_WC)
 setup_bc=$(figure setup_slack_BC)
 hold_wc=$(figure hold_slack_WC)
 hold_bc=$(figure hold_slack_BC)
+gaps=$(figure constraint_gaps)
 unrouted=$(figure unrouted_nets)
 routed=$(figure routed)
 cells=$(figure cells)
 area=$(figure area)
+[[ $gaps =~ ^[0-9]+$ ]] || fail "constraint gaps '$gaps' is not a count"
 for value in "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$area"; do
   [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "slack or area '$value' is not a number"
 done
@@ -375,8 +378,8 @@ fi
 # ============================================================================
 
 name=$(basename "$out")
-line=$(printf '%s cells %s area %s setup WC %s BC %s hold WC %s BC %s unrouted %s drc %s equiv %s reset %s flow %ss equiv %ss' \
-  "$name" "$cells" "$area" "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$unrouted" "$drc" \
+line=$(printf '%s cells %s area %s setup WC %s BC %s hold WC %s BC %s gaps %s unrouted %s drc %s equiv %s reset %s flow %ss equiv %ss' \
+  "$name" "$cells" "$area" "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$gaps" "$unrouted" "$drc" \
   "$equiv" "$reset" "$flow_seconds" "$equiv_seconds")
 
 negative() {
@@ -384,6 +387,7 @@ negative() {
 }
 
 problems=()
+[[ $gaps -eq 0 ]] || problems+=("constraint gaps, list in $reports/signoff_constraints.rpt")
 [[ $unrouted -eq 0 && $routed -eq 1 ]] || problems+=("unrouted nets")
 [[ $drc -eq 0 ]] || problems+=("router DRC violations")
 if negative "$setup_wc" || negative "$setup_bc"; then
