@@ -246,25 +246,31 @@ formal:
 
 # Layout of units, each synthesized anew, routed at both corners and proved
 # equal to its RTL. Plain make pnr lays out every unit of both processors in
-# both builds: the range processor's units at its large build's parameters
-# (PNR_UNITS), and, in result folders of their own, every unit whose
-# parameters differ in its small build (PNR_SMALL_UNITS), the frame
-# processor's units in its large build (PNR_FRAME_UNITS) and every frame unit
-# whose parameters differ in its small build (PNR_FRAME_SMALL_UNITS). Each
-# entry is a unit with its parameters after an @, parted by commas. The runs
-# go PNR_JOBS at once (auto: what the cores at NUM_CORES a run and the free
-# memory allow), largest units first, each with its make output in make.log
-# of its folder. Every unit writes one summary line, and any miss fails the
-# target. make pnr-range, pnr-small, pnr-frame and pnr-frame-small lay out
-# one group. With UNIT (and PARAMS) each lays out that one unit in its
-# group's folder. A unit with a testbench dv/gate/tb_UNIT_reset.sv also runs
-# its routed netlist through reset from unknown values in the simulator.
+# both builds, in four groups, each in its own result folder: the range
+# processor's units at its large build's parameters (PNR_UNITS), its units
+# whose parameters differ in the small build (PNR_SMALL_UNITS), and the same
+# two for the frame processor (PNR_FRAME_UNITS, PNR_FRAME_SMALL_UNITS). An
+# entry is a unit with its parameters after an @, parted by commas. PNR_JOBS
+# runs go at once (auto: what the cores at NUM_CORES a run and the available
+# memory allow), largest first, each with its make output in make.log of its
+# folder, and any miss fails the target. make pnr-range, pnr-small,
+# pnr-frame and pnr-frame-small lay out one group; with UNIT, only that
+# unit's entries of the group, and with UNIT and PARAMS that one run. A unit
+# with a testbench dv/gate/tb_UNIT_reset.sv also runs its routed netlist
+# through reset from unknown values in the simulator.
 PNR_CONFIG := pnr/config.mk
+
+# A UNIT of the environment would make plain make pnr a single run
+ifneq ($(filter environment%,$(origin UNIT)),)
+$(error UNIT is set in the environment: give it on the command line)
+endif
+
 PNR_JOBS   ?= auto
-PNR_UNITS  ?= hrs_skid hrs_fifo hrs_reset_sync hrs_ref_delay hrs_ingest hrs_bin_select \
+PNR_UNITS  ?= hrs_skid hrs_fifo hrs_reset_sync hrs_ref_delay hrs_ingest hrs_ingest@HAS_REF=1 \
+              hrs_bin_select \
               hrs_chirp_timing hrs_window hrs_ref_extract hrs_chirp_buffer hrs_deskew \
               hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
-              hrs_dma hrs_condition hrs_regs hrs_estimator hrs_mitigate \
+              hrs_dma hrs_condition hrs_condition@HAS_REF=1 hrs_regs hrs_estimator hrs_mitigate \
               hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=22,W_OUT=22,INVERSE=1 \
               hrs_fft@W_IN=29,W_OUT=32,FIXED=1
 PNR_DESIGN_F ?= $(DESIGN_F)
@@ -273,7 +279,9 @@ PNR_OUT       = $(PNR_ROOT)/$(UNIT)$(subst ::,_,$(subst $(synth_space),,$(addpre
 
 # The small build of the range processor: every unit whose instance in
 # hrs_top takes other parameters in the small build, with the parameters of
-# its instance at the small build's top parameters
+# its instance at the small build's top parameters. The stream-0 ingest and
+# conditioning, the reference extraction and the reference delay line take
+# the same parameters in both builds and are laid out once, in PNR_UNITS.
 PNR_SMALL_UNITS ?= hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
                    hrs_estimator@LOG2_NMAX=10 \
                    hrs_regs@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
@@ -302,33 +310,34 @@ PNR_FRAME_UNITS ?= hrs_reset_sync hrs_frame_regs@N_CHANNELS=16,N_LANES=2 hrs_fra
 # The frame processor's small build: every unit whose instance in
 # hrs_frame_top takes other parameters there
 PNR_FRAME_SMALL_UNITS ?= hrs_frame_regs@N_CHANNELS=4,N_LANES=1 hrs_frame_job@N_CHANNELS=4 \
-                   hrs_cube_fetch@N_CHANNELS=4 \
-                   hrs_corner_turn@N_CHANNELS=4,N_LANES=1 hrs_cell_buffer@N_CHANNELS=4,N_LANES=1 \
-                   hrs_tdm_rotate@N_LANES=1,LATENCY=30 \
-                   hrs_fft@N_LANES=1,LOG2_NMAX=9,LOG2_NMIN=4,W_IN=25,W_OUT=32,FIXED=1,SB_T=hrs_frame_pkg::hrs_dop_sb_t
+                         hrs_cube_fetch@N_CHANNELS=4 \
+                         hrs_corner_turn@N_CHANNELS=4,N_LANES=1 hrs_cell_buffer@N_CHANNELS=4,N_LANES=1 \
+                         hrs_tdm_rotate@N_LANES=1,LATENCY=30 \
+                         hrs_fft@N_LANES=1,LOG2_NMAX=9,LOG2_NMIN=4,W_IN=25,W_OUT=32,FIXED=1,SB_T=hrs_frame_pkg::hrs_dop_sb_t
 
 # Folder, file list and units of each group
-PNR_GROUPS          := range small frame frame_small
-pnr_root_range       = $(BUILD)/pnr
-pnr_root_small       = $(BUILD)/pnr-small
-pnr_root_frame       = $(BUILD)/pnr-frame
-pnr_root_frame_small = $(BUILD)/pnr-frame-small
-pnr_f_range          = $(DESIGN_F)
-pnr_f_small          = $(DESIGN_F)
-pnr_f_frame          = $(FRAME_F)
-pnr_f_frame_small    = $(FRAME_F)
-pnr_units_range      = $(PNR_UNITS)
-pnr_units_small      = $(PNR_SMALL_UNITS)
-pnr_units_frame      = $(PNR_FRAME_UNITS)
-pnr_units_frame_small = $(PNR_FRAME_SMALL_UNITS)
+PNR_GROUPS            := range small frame frame_small
+pnr_root_range         = $(BUILD)/pnr
+pnr_root_small         = $(BUILD)/pnr-small
+pnr_root_frame         = $(BUILD)/pnr-frame
+pnr_root_frame_small   = $(BUILD)/pnr-frame-small
+pnr_f_range            = $(DESIGN_F)
+pnr_f_small            = $(DESIGN_F)
+pnr_f_frame            = $(FRAME_F)
+pnr_f_frame_small      = $(FRAME_F)
+pnr_units_range        = $(PNR_UNITS)
+pnr_units_small        = $(PNR_SMALL_UNITS)
+pnr_units_frame        = $(PNR_FRAME_UNITS)
+pnr_units_frame_small  = $(PNR_FRAME_SMALL_UNITS)
 
 # The units that take longest start first, so that the last runs are short
 PNR_FIRST := hrs_fft hrs_chirp_buffer hrs_cell_buffer hrs_corner_turn hrs_regs hrs_estimator \
              hrs_mitigate hrs_deskew hrs_compensate hrs_condition hrs_frame_regs hrs_dma
 
-# $(1) the groups to lay out
+# $(1) the groups to lay out, $(2) the unit whose entries alone are laid out
+# (every unit when empty)
 pnr_groups = python3 scripts/pnr_units.py --jobs $(PNR_JOBS) --cores $(NUM_CORES) \
-    --first "$(PNR_FIRST)" \
+    --make "$(MAKE)" --first "$(PNR_FIRST)" $(if $(strip $(2)),--only $(strip $(2))) \
     $(foreach g,$(1),--group $(g) $(pnr_root_$(g)) $(pnr_f_$(g)) "$(strip $(pnr_units_$(g)))")
 
 # Sub-modules kept whole in synthesis, each proved against
@@ -355,8 +364,11 @@ else
 	@$(call pnr_groups,$(PNR_GROUPS))
 endif
 
-pnr_group_target = $(if $(strip $(UNIT)),$(MAKE) --no-print-directory pnr \
-    PNR_ROOT=$(pnr_root_$(1)) PNR_DESIGN_F=$(pnr_f_$(1)),$(call pnr_groups,$(1)))
+# $(1) the group: with UNIT and PARAMS one run in the group's folder, with
+# UNIT alone that unit's entries of the group, and else the whole group
+pnr_group_target = $(if $(strip $(PARAMS)),$(if $(strip $(UNIT)),$(MAKE) --no-print-directory pnr \
+    PNR_ROOT=$(pnr_root_$(1)) PNR_DESIGN_F=$(pnr_f_$(1)),$(error PARAMS needs a UNIT)),$(call \
+    pnr_groups,$(1),$(UNIT)))
 
 pnr-range:
 	@$(call pnr_group_target,range)

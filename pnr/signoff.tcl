@@ -3,7 +3,9 @@
 # ----------------------------------------------------------------------------
 
 # Runs after the final report of the flow, on the extracted parasitics, and
-# writes one "name value" line for each figure to signoff.txt.
+# writes one "name value" line for each figure to signoff.txt: the slacks at
+# each corner, the constraint gaps, the unrouted nets, the routing state and
+# the cells and their area.
 
 # ============================================================================
 # Figures
@@ -41,13 +43,22 @@ foreach inst [$block getInsts] {
 # Constraint gaps
 # ============================================================================
 
-# Every input but the clock needs a minimum and a maximum delay, every output
-# the same, and every register data pin and output a timed path. The check
-# names each gap under a line "Warning: There are N ...", whose counts are
-# added up here. Any other line stops the hook, so that a changed format is
-# not read as no gap.
+# Every input but the clock needs a rise and a fall delay at both minimum
+# and maximum, every output the same, and every register data pin and
+# output a timed path. The check names a port that lacks any of the four
+# delays (tried on a routed unit whose constraints had lost one port's
+# minimum, another's maximum and a third's fall delay) and each untimed end,
+# under a line "Warning: There are N ...", whose counts are added up here.
+# It returns 1 only when it found nothing, which must agree with the count,
+# and any other line of its report stops the hook, so that a changed format
+# or a lost report is not read as no gap.
 set gaps_report $::env(REPORTS_DIR)/signoff_constraints.rpt
-check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints > $gaps_report
+file delete -force $gaps_report
+set clean [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
+  > $gaps_report]
+if {![file exists $gaps_report]} {
+  error "signoff.tcl: the constraint check wrote no $gaps_report"
+}
 set gaps 0
 set channel [open $gaps_report r]
 foreach text [split [read $channel] "\n"] {
@@ -59,6 +70,9 @@ foreach text [split [read $channel] "\n"] {
   }
 }
 close $channel
+if {$clean ne [expr {$gaps == 0}]} {
+  error "signoff.tcl: the constraint check returned '$clean' with $gaps gaps in $gaps_report"
+}
 
 # ============================================================================
 # Summary

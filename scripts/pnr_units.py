@@ -2,12 +2,8 @@
 # ----------------------------------------------------------------------------
 # pnr_units.py : lay out groups of units, several at once
 # ----------------------------------------------------------------------------
-"""Runs `make pnr UNIT=u PARAMS=...` for every unit of the groups given, up to
---jobs runs at once, each with its make output in its own log. Prints each
-unit's summary line as it ends, then every line in the order of the groups,
-and exits with 1 when any run fails or leaves no summary line. A group is
-its result folder, its design file list and its units, each written as in
-the Makefile: UNIT or UNIT@NAME=VALUE,NAME=VALUE."""
+"""Lays out the units of the layout groups, several at once, and fails when
+any unit layout misses."""
 
 import argparse
 import os
@@ -19,14 +15,14 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-# Memory that one layout run may take at its peak, in GiB. The largest unit
-# runs (the FFT engines, the chirp buffer and the cell buffer) are the
-# reason; the figure bounds how many runs --jobs auto starts on a machine.
+# Memory that one layout run may take at its peak, in GiB; it bounds how many
+# runs --jobs auto starts. Each run's peak is printed with its line, and the
+# largest at the end, so that the figure can be checked against a run.
 GIB_PER_RUN = 5
 
 
 class Run:
-    """One unit layout of one group."""
+    """One unit layout of one group, written as UNIT or UNIT@NAME=VALUE,..."""
 
     def __init__(self, group, root, design_f, entry):
         self.group = group
@@ -42,18 +38,30 @@ class Run:
         self.process = None
         self.log = None
         self.line = None
+        self.peak_kib = 0
 
-    def start(self):
+    def start(self, make, cores):
         os.makedirs(self.out, exist_ok=True)
         summary = os.path.join(self.out, "summary.txt")
         if os.path.exists(summary):
             os.remove(summary)
-        command = ["make", "--no-print-directory", "pnr", "UNIT=" + self.unit,
-                   "PARAMS=" + " ".join(self.params), "PNR_ROOT=" + self.root,
-                   "PNR_DESIGN_F=" + self.design_f]
+        command = make.split() + [
+            "--no-print-directory", "pnr", "UNIT=" + self.unit,
+            "PARAMS=" + " ".join(self.params), "PNR_ROOT=" + self.root,
+            "PNR_DESIGN_F=" + self.design_f, "NUM_CORES=%d" % cores,
+            "SYNTH_THREADS=%d" % cores]
         self.log = open(os.path.join(self.out, "make.log"), "w")
         self.process = subprocess.Popen(command, cwd=ROOT, stdout=self.log,
                                         stderr=subprocess.STDOUT, start_new_session=True)
+
+    def ended(self):
+        """Reaps the run if it has ended, with the peak memory of its processes."""
+        pid, status, usage = os.wait4(self.process.pid, os.WNOHANG)
+        if pid == 0:
+            return False
+        self.process.returncode = os.waitstatus_to_exitcode(status)
+        self.peak_kib = usage.ru_maxrss
+        return True
 
     def finish(self):
         self.log.close()
@@ -70,10 +78,18 @@ class Run:
     def passed(self):
         return self.process.returncode == 0 and self.line.endswith(" PASS")
 
+    def stop(self):
+        if self.process is not None and self.process.returncode is None:
+            try:
+                os.killpg(self.process.pid, signal.SIGTERM)
+            except ProcessLookupError:
+                pass
+
 
 def auto_jobs(cores):
     """Runs that the machine's cores and available memory both allow."""
-    by_cores = max(1, (os.cpu_count() or 1) // max(1, cores))
+    cpus = len(os.sched_getaffinity(0))
+    by_cores = max(1, cpus // max(1, cores))
     available = None
     with open("/proc/meminfo") as handle:
         for text in handle:
@@ -81,8 +97,18 @@ def auto_jobs(cores):
             if match:
                 available = int(match.group(1)) / (1024 * 1024)
     if available is None:
-        sys.exit("pnr: /proc/meminfo gives no MemAvailable, give --jobs")
-    return max(1, min(by_cores, int(available // GIB_PER_RUN)))
+        sys.exit("pnr: /proc/meminfo gives no MemAvailable, give PNR_JOBS")
+    by_memory = max(1, int(available // GIB_PER_RUN))
+    if by_memory < by_cores:
+        print("pnr: %.1f GiB available at %d GiB a run: %d runs at once, not the %d that "
+              "the cores allow" % (available, GIB_PER_RUN, by_memory, by_cores), flush=True)
+    return min(by_cores, by_memory)
+
+
+def stop_all(runs, signum):
+    for run in runs:
+        run.stop()
+    sys.exit(128 + signum)
 
 
 def main():
@@ -90,21 +116,26 @@ def main():
     parser.add_argument("--jobs", default="auto",
                         help="runs at once, or auto for what cores and memory allow")
     parser.add_argument("--cores", type=int, default=2, help="cores of one run")
+    parser.add_argument("--make", default="make", help="the make command of the runs")
     parser.add_argument("--first", default="",
                         help="units to start before the others, largest first")
+    parser.add_argument("--only", default="",
+                        help="lay out only the entries of this unit")
     parser.add_argument("--group", nargs=4, action="append", required=True,
                         metavar=("NAME", "ROOT", "DESIGN_F", "ENTRIES"))
     args = parser.parse_args()
 
     jobs = auto_jobs(args.cores) if args.jobs == "auto" else int(args.jobs)
     if jobs < 1:
-        sys.exit("pnr: --jobs must be at least 1")
+        sys.exit("pnr: PNR_JOBS must be at least 1")
 
     runs = []
     for name, root, design_f, entries in args.group:
         group_runs = [Run(name, root, design_f, entry) for entry in entries.split()]
+        if args.only:
+            group_runs = [run for run in group_runs if run.unit == args.only]
         if not group_runs:
-            sys.exit("pnr: group %s has no unit" % name)
+            sys.exit("pnr: group %s has no entry of %s" % (name, args.only or "any unit"))
         runs += group_runs
     tags = [(run.root, run.tag) for run in runs]
     if len(set(tags)) != len(tags):
@@ -114,14 +145,8 @@ def main():
     order = sorted(runs, key=lambda run: first.index(run.unit) if run.unit in first
                    else len(first))
 
-    def stop(signum, _frame):
-        for run in runs:
-            if run.process is not None and run.process.poll() is None:
-                os.killpg(run.process.pid, signal.SIGTERM)
-        sys.exit(128 + signum)
-
-    signal.signal(signal.SIGTERM, stop)
-    signal.signal(signal.SIGINT, stop)
+    for signum in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(signum, lambda number, _frame: stop_all(runs, number))
 
     print("pnr: %d unit layouts, %d at once, %d cores each" % (len(runs), jobs, args.cores),
           flush=True)
@@ -129,19 +154,24 @@ def main():
     waiting = list(order)
     running = []
     done = 0
-    while waiting or running:
-        while waiting and len(running) < jobs:
-            run = waiting.pop(0)
-            run.start()
-            running.append(run)
-            print("pnr: %s %s started" % (run.group, run.tag), flush=True)
-        time.sleep(5)
-        for run in [run for run in running if run.process.poll() is not None]:
-            running.remove(run)
-            run.finish()
-            done += 1
-            print("pnr: [%d/%d, %d min] %s %s" % (done, len(runs), (time.time() - start) // 60,
-                                                   run.group, run.line), flush=True)
+    try:
+        while waiting or running:
+            while waiting and len(running) < jobs:
+                run = waiting.pop(0)
+                run.start(args.make, args.cores)
+                running.append(run)
+                print("pnr: %s %s started" % (run.group, run.tag), flush=True)
+            time.sleep(5)
+            for run in [run for run in running if run.ended()]:
+                running.remove(run)
+                run.finish()
+                done += 1
+                print("pnr: [%d/%d, %d min, peak %.1f GiB] %s %s" % (
+                    done, len(runs), (time.time() - start) // 60, run.peak_kib / 2**20,
+                    run.group, run.line), flush=True)
+    finally:
+        for run in runs:
+            run.stop()
 
     print("layout summary:")
     failed = 0
@@ -151,6 +181,9 @@ def main():
             if run.group == name:
                 print("  " + run.line)
                 failed += not run.passed()
+    largest = max(runs, key=lambda run: run.peak_kib)
+    print("largest peak memory of one run: %.1f GiB (%s %s)" % (
+        largest.peak_kib / 2**20, largest.group, largest.tag))
     print("%d of %d unit layouts passed in %d min" % (len(runs) - failed, len(runs),
                                                       (time.time() - start) // 60))
     return 1 if failed else 0
