@@ -22,10 +22,10 @@
 # Runs the OpenROAD flow to its final report with laypnr as the engine, then
 # eqcheck on the routed netlist against the RTL. Fails on a flow error, an
 # unrouted net, a router DRC violation, negative setup or hold slack at
-# either corner, a port without both a minimum and a maximum delay or an
-# untimed end (the gaps that the sign-off hook counts), a missing report or
-# figure, and any equivalence result but a proof. With a reset testbench, poppy then runs the routed netlist from
-# unknown values with the platform's cell models, and any error fails.
+# either corner, a constraint gap that the sign-off hook counts, a missing
+# report or figure, and any equivalence result but a proof. With a reset
+# testbench, poppy then runs the routed netlist from unknown values with the
+# platform's cell models, and any error fails.
 # Prints one summary line and writes it to summary.txt.
 
 set -uo pipefail
@@ -121,25 +121,29 @@ fi
 signoff=$reports/signoff.txt
 [[ -s $signoff ]] || fail "no signoff.txt from the final report"
 
-figure() {
-  local value
-  value=$(awk -v key="$1" '$1 == key { print $2 }' "$signoff")
-  [[ -n $value ]] || fail "signoff.txt has no figure $1"
-  echo "$value"
-}
-setup_wc=$(figure setup_slack_WC)
-setup_bc=$(figure setup_slack_BC)
-hold_wc=$(figure hold_slack_WC)
-hold_bc=$(figure hold_slack_BC)
-gaps=$(figure constraint_gaps)
-unrouted=$(figure unrouted_nets)
-routed=$(figure routed)
-cells=$(figure cells)
-area=$(figure area)
-[[ $gaps =~ ^[0-9]+$ ]] || fail "constraint gaps '$gaps' is not a count"
-for value in "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$area"; do
-  [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "slack or area '$value' is not a number"
+# Each figure must be there and read as its kind: a count, a flag or a number
+declare -A fig
+for key in setup_slack_WC setup_slack_BC hold_slack_WC hold_slack_BC constraint_gaps \
+  unrouted_nets routed cells area; do
+  fig[$key]=$(awk -v key="$key" '$1 == key { print $2 }' "$signoff")
+  [[ -n ${fig[$key]} ]] || fail "signoff.txt has no figure $key"
 done
+for key in constraint_gaps unrouted_nets cells; do
+  [[ ${fig[$key]} =~ ^[0-9]+$ ]] || fail "$key '${fig[$key]}' is not a count"
+done
+[[ ${fig[routed]} =~ ^[01]$ ]] || fail "routed '${fig[routed]}' is not 0 or 1"
+for key in setup_slack_WC setup_slack_BC hold_slack_WC hold_slack_BC area; do
+  [[ ${fig[$key]} =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "$key '${fig[$key]}' is not a number"
+done
+setup_wc=${fig[setup_slack_WC]}
+setup_bc=${fig[setup_slack_BC]}
+hold_wc=${fig[hold_slack_WC]}
+hold_bc=${fig[hold_slack_BC]}
+gaps=${fig[constraint_gaps]}
+unrouted=${fig[unrouted_nets]}
+routed=${fig[routed]}
+cells=${fig[cells]}
+area=${fig[area]}
 
 # The router's last count of violations, and its report, must agree
 route_log=$logs/5_2_route.log
