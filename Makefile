@@ -109,7 +109,7 @@ $(foreach t,$(TESTS),$(foreach s,$(call test_sims,$(t)),$(eval $(call run_rule,$
 help:
 	@echo "targets: lint test elab mutants coverage coverage-report formal synth synth-range synth-small synth-frame synth-unit pnr pnr-range pnr-small pnr-frame pnr-frame-small"
 	@echo "make synth-frame FRAME_BUILD=small synthesizes the frame processor's small build"
-	@echo "release steps: gate-test gate-reset (GATE_BUILD=small, large, frame_small or frame_large)"
+	@echo "release steps: gate-test gate-reset (GATE_BUILD=small, large, frame_small or frame_large), gate (all four builds)"
 	@echo "make test TESTS=name runs one test; ONLY_SIMS=sim restricts the simulators"
 
 # Lint of both builds with the checkers
@@ -175,7 +175,9 @@ mutants:
 # Synthesis of both processors in both builds at the slow corner, each a
 # whole top: the range processor's large build (synth-range) and small build
 # (synth-small), then the frame processor's large and small builds
-# (synth-frame). Any run that fails fails the target, after the others ran.
+# (synth-frame). Each must meet the clock in the layout estimate and in the
+# ideal-clock report, and any run that fails fails the target, after the
+# others ran.
 synth:
 	@status=0; \
 	for target in synth-range synth-small "synth-frame FRAME_BUILD=large" "synth-frame FRAME_BUILD=small"; do \
@@ -187,7 +189,7 @@ synth:
 # Synthesis of the range processor's large build
 .PHONY: synth-range
 synth-range:
-	@$(call synth_cmd,$(TOP),$(large_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP))
+	@$(call synth_cmd,$(TOP),$(large_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP),ideal=met)
 
 # Synthesis of the frame processor at the slow corner, in the build that
 # FRAME_BUILD names. Its AXI4 outputs and irq must leave flip-flops, and any
@@ -199,12 +201,12 @@ FRAME_SYNTH_OUT   = $(BUILD)/synth/$(FRAME_TOP)$(if $(filter small,$(FRAME_BUILD
 .PHONY: synth-frame
 synth-frame:
 	@test -n "$(filter large small,$(FRAME_BUILD))" || { echo "synth-frame: FRAME_BUILD is large or small"; exit 1; }
-	@$(call synth_cmd,$(FRAME_TOP),$(frame_$(FRAME_BUILD)_PARAMS),syn/hrs_frame_top.sdc,$(FRAME_F),$(FRAME_SYNTH_OUT),registered=$(FRAME_REGISTERED))
+	@$(call synth_cmd,$(FRAME_TOP),$(frame_$(FRAME_BUILD)_PARAMS),syn/hrs_frame_top.sdc,$(FRAME_F),$(FRAME_SYNTH_OUT),registered=$(FRAME_REGISTERED) ideal=met)
 
 # Synthesis of the small build, the netlist of the gate-level runs
 .PHONY: synth-small
 synth-small:
-	@$(call synth_cmd,$(TOP),$(small_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP)_small)
+	@$(call synth_cmd,$(TOP),$(small_PARAMS),syn/hrs_top.sdc,$(DESIGN_F),$(BUILD)/synth/$(TOP)_small,ideal=met)
 
 # Synthesis of one unit, with its default parameters unless PARAMS names some
 .PHONY: synth-unit
@@ -244,45 +246,44 @@ FORMAL_BUILD ?= $(BUILD)/formal
 formal:
 	@python3 dv/formal/run_formal.py --build $(FORMAL_BUILD) --jobs $(JOBS)
 
-# Layout of units, each synthesized anew, routed at both corners and proved
-# equal to its RTL. Plain make pnr lays out every unit of both processors in
-# both builds, in four groups, each in its own result folder: the range
-# processor's units at its large build's parameters (PNR_UNITS), its units
-# whose parameters differ in the small build (PNR_SMALL_UNITS), and the same
-# two for the frame processor (PNR_FRAME_UNITS, PNR_FRAME_SMALL_UNITS). An
-# entry is a unit with its parameters after an @, parted by commas. PNR_JOBS
-# runs go at once (auto: what the cores at NUM_CORES a run and the available
-# memory allow), largest first, each with its make output in make.log of its
-# folder, and any miss fails the target. make pnr-range, pnr-small,
-# pnr-frame and pnr-frame-small lay out one group; with UNIT, only that
-# unit's entries of the group, and with UNIT and PARAMS that one run. A unit
+# ============================================================================
+# Layout
+# ============================================================================
+
+# Each unit is synthesized anew, routed at both corners and proved equal to
+# its RTL. Plain make pnr lays out every entry of the four groups below, then
+# runs make gate, and any miss fails it. A group target lays out one group,
+# with UNIT only that unit's entries, and with UNIT and PARAMS one run. An
+# entry is a unit with its parameters after an @, parted by commas. A unit
 # with a testbench dv/gate/tb_UNIT_reset.sv also runs its routed netlist
 # through reset from unknown values in the simulator.
-PNR_CONFIG := pnr/config.mk
-
-# A UNIT of the environment would make plain make pnr a single run
-ifneq ($(filter environment%,$(origin UNIT)),)
-$(error UNIT is set in the environment: give it on the command line)
-endif
-
-PNR_JOBS   ?= auto
-PNR_UNITS  ?= hrs_skid hrs_fifo hrs_reset_sync hrs_ref_delay hrs_ingest hrs_ingest@HAS_REF=1 \
-              hrs_bin_select \
-              hrs_chirp_timing hrs_window hrs_ref_extract hrs_chirp_buffer hrs_deskew \
-              hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
-              hrs_dma hrs_condition hrs_condition@HAS_REF=1 hrs_regs hrs_estimator hrs_mitigate \
-              hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=22,W_OUT=22,INVERSE=1 \
-              hrs_fft@W_IN=29,W_OUT=32,FIXED=1
+PNR_CONFIG   := pnr/config.mk
+PNR_JOBS     ?= auto
 PNR_DESIGN_F ?= $(DESIGN_F)
 PNR_ROOT     ?= $(BUILD)/pnr
 PNR_OUT       = $(PNR_ROOT)/$(UNIT)$(subst ::,_,$(subst $(synth_space),,$(addprefix _,$(subst =,,$(PARAMS)))))
+
+# A UNIT or PARAMS of the environment would make a layout target a single run
+ifneq ($(filter pnr pnr-%,$(MAKECMDGOALS)),)
+ifneq ($(filter environment%,$(origin UNIT))$(filter environment%,$(origin PARAMS)),)
+$(error UNIT or PARAMS is set in the environment: give them on the command line)
+endif
+endif
+
+# The range processor's units at its large build's parameters
+PNR_UNITS := hrs_skid hrs_fifo hrs_reset_sync hrs_ref_delay hrs_ingest hrs_ingest@HAS_REF=1 \
+             hrs_bin_select hrs_chirp_timing hrs_window hrs_ref_extract hrs_chirp_buffer \
+             hrs_deskew hrs_compensate@W_IN=22,STEP3=1 hrs_compensate@W_IN=18,NORMALIZE=1 \
+             hrs_dma hrs_condition hrs_condition@HAS_REF=1 hrs_regs hrs_estimator hrs_mitigate \
+             hrs_fft@W_IN=22,W_OUT=22 hrs_fft@W_IN=22,W_OUT=22,INVERSE=1 \
+             hrs_fft@W_IN=29,W_OUT=32,FIXED=1
 
 # The small build of the range processor: every unit whose instance in
 # hrs_top takes other parameters in the small build, with the parameters of
 # its instance at the small build's top parameters. The stream-0 ingest and
 # conditioning, the reference extraction and the reference delay line take
-# the same parameters in both builds and are laid out once, in PNR_UNITS.
-PNR_SMALL_UNITS ?= hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
+# the same parameters in both builds and are laid out once, above.
+PNR_SMALL_UNITS := hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
                    hrs_estimator@LOG2_NMAX=10 \
                    hrs_regs@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10 \
                    hrs_window@N_LANES=1,LOG2_NMAX=10 \
@@ -301,7 +302,7 @@ PNR_SMALL_UNITS ?= hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX
 # list. The Doppler engine takes the sideband type of the frame package as a
 # type parameter, whose package prefix is written as an underscore in the
 # folder name.
-PNR_FRAME_UNITS ?= hrs_reset_sync hrs_frame_regs@N_CHANNELS=16,N_LANES=2 hrs_frame_job@N_CHANNELS=16 \
+PNR_FRAME_UNITS := hrs_reset_sync hrs_frame_regs@N_CHANNELS=16,N_LANES=2 hrs_frame_job@N_CHANNELS=16 \
                    hrs_cube_fetch@N_CHANNELS=16 hrs_cube_write \
                    hrs_corner_turn@N_CHANNELS=16,N_LANES=2 hrs_cell_buffer@N_CHANNELS=16,N_LANES=2 \
                    hrs_tdm_rotate@N_LANES=2,LATENCY=30 \
@@ -309,7 +310,7 @@ PNR_FRAME_UNITS ?= hrs_reset_sync hrs_frame_regs@N_CHANNELS=16,N_LANES=2 hrs_fra
 
 # The frame processor's small build: every unit whose instance in
 # hrs_frame_top takes other parameters there
-PNR_FRAME_SMALL_UNITS ?= hrs_frame_regs@N_CHANNELS=4,N_LANES=1 hrs_frame_job@N_CHANNELS=4 \
+PNR_FRAME_SMALL_UNITS := hrs_frame_regs@N_CHANNELS=4,N_LANES=1 hrs_frame_job@N_CHANNELS=4 \
                          hrs_cube_fetch@N_CHANNELS=4 \
                          hrs_corner_turn@N_CHANNELS=4,N_LANES=1 hrs_cell_buffer@N_CHANNELS=4,N_LANES=1 \
                          hrs_tdm_rotate@N_LANES=1,LATENCY=30 \
@@ -356,19 +357,23 @@ PNR_WORDS   = stages=$(PNR_OUT)/synth/stages \
 .PHONY: pnr-range pnr-small pnr-frame pnr-frame-small
 pnr:
 ifneq ($(strip $(UNIT)),)
-	@mkdir -p $(PNR_OUT)
+	@mkdir -p $(PNR_OUT) && rm -f $(PNR_OUT)/summary.txt
 	@$(if $(PNR_SOURCES_$(UNIT)),{ cat $(PNR_DESIGN_F) && printf '%s\n' $(PNR_SOURCES_$(UNIT)); } > $(PNR_FILES))
 	@$(call synth_cmd,$(UNIT),$(PARAMS),syn/hrs_unit.sdc,$(PNR_FILES),$(PNR_OUT)/synth,$(PNR_WORDS))
 	@$(call pnr_cmd,$(UNIT),$(PARAMS),$(PNR_OUT),$(PNR_FILES),$(PNR_CONFIG),$(wildcard dv/gate/tb_$(UNIT)_reset.sv),$(PNR_KEEP_$(UNIT)))
 else
-	@$(call pnr_groups,$(PNR_GROUPS))
+	$(if $(strip $(PARAMS)),$(error PARAMS needs a UNIT))
+	@status=0; \
+	$(call pnr_groups,$(PNR_GROUPS)) || status=1; \
+	$(MAKE) --no-print-directory gate || status=1; \
+	exit $$status
 endif
 
 # $(1) the group: with UNIT and PARAMS one run in the group's folder, with
 # UNIT alone that unit's entries of the group, and else the whole group
-pnr_group_target = $(if $(strip $(PARAMS)),$(if $(strip $(UNIT)),$(MAKE) --no-print-directory pnr \
-    PNR_ROOT=$(pnr_root_$(1)) PNR_DESIGN_F=$(pnr_f_$(1)),$(error PARAMS needs a UNIT)),$(call \
-    pnr_groups,$(1),$(UNIT)))
+pnr_group_run    = $(MAKE) --no-print-directory pnr PNR_ROOT=$(pnr_root_$(1)) PNR_DESIGN_F=$(pnr_f_$(1))
+pnr_group_target = $(if $(strip $(PARAMS)),$(if $(strip $(UNIT)),$(call pnr_group_run,$(1)),$(error \
+    PARAMS needs a UNIT)),$(call pnr_groups,$(1),$(UNIT)))
 
 pnr-range:
 	@$(call pnr_group_target,range)
@@ -394,7 +399,8 @@ pnr-frame-small:
 # and make synth-range, and frame_small and frame_large are hrs_frame_top's, from
 # make synth-frame FRAME_BUILD=small and make synth-frame. Neither target
 # synthesizes: a missing netlist, or one older than a file of rtl/ or syn/,
-# fails them.
+# the synthesis script or this Makefile, fails them. make gate runs both on
+# every build, the builds at once, each build's output in its gate folder.
 GATE_BUILDS              := small large frame_small frame_large
 GATE_BUILD               ?= small
 GATE_TESTS_small         := top_basic_small top_input_wait top_small_sizes
@@ -444,13 +450,13 @@ gate_result = result=$$(cat $(1)/result 2>/dev/null || echo "FAIL no result"); \
       | tee -a $(GATE_DIR)/summary.txt; \
     [[ $$result == PASS ]] || { echo "       $${result\#FAIL }, log in $(1)"; status=1; };
 
-.PHONY: gate-netlist gate-test gate-reset
+.PHONY: gate gate-netlist gate-test gate-reset
 
 gate-netlist:
 	@test -n "$(filter $(GATE_BUILDS),$(GATE_BUILD))" || { echo "gate: GATE_BUILD is one of $(GATE_BUILDS)"; exit 1; }
 	@test -s $(GATE_NETLIST) \
 	  || { echo "gate: no netlist $(GATE_NETLIST), run make $(GATE_SYNTH_TARGET) first"; exit 1; }
-	@newer=$$(find rtl syn -type f -newer $(GATE_NETLIST) | head -1); \
+	@newer=$$(find rtl syn $(TOOLS_DIR)/synth.tcl $(TOOLS_DIR)/synth.sh Makefile -type f -newer $(GATE_NETLIST) | head -1); \
 	  test -z "$$newer" || { echo "gate: $$newer is newer than $(GATE_NETLIST), synthesize again"; exit 1; }
 	@test $(words $(GATE_CELL_MODELS)) -gt 1 || { echo "gate: no cell models in $(GATE_CELL_DIR)"; exit 1; }
 	@for model in $(GATE_CELL_MODELS); do \
@@ -488,4 +494,21 @@ gate-reset: gate-netlist
 	  "$(call gate_build_sim,$(GATE_FILES) $(GATE_POWER_ON_FILES),$(GATE_POWER_ON_TB))" \
 	  "$(call gate_run_sim,$(GATE_FILES) $(GATE_POWER_ON_FILES),$(GATE_POWER_ON_TB),1,+program=$(GATE_DIR)/power_on/program.txt)"; \
 	$(call gate_result,$(GATE_DIR)/power_on/sim,power_on) \
+	exit $$status
+
+# Both steps on every build, the builds at once. A build that stops before
+# its summary fails as well.
+gate:
+	@status=0; pids=; trap 'kill $$pids 2> /dev/null' INT TERM HUP; \
+	for build in $(GATE_BUILDS); do \
+	  mkdir -p $(BUILD)/gate/$$build; \
+	  $(MAKE) --no-print-directory -k gate-reset gate-test GATE_BUILD=$$build \
+	    > $(BUILD)/gate/$$build/make.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	echo "gate-level summary:"; \
+	for build in $(GATE_BUILDS); do \
+	  cat $(BUILD)/gate/$$build/summary.txt 2> /dev/null \
+	    || { echo "FAIL   $$build build stopped, log in $(BUILD)/gate/$$build/make.log"; status=1; }; \
+	done; \
 	exit $$status

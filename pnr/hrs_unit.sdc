@@ -71,7 +71,7 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
 # rst_async_n, the input of the reset synchronizer itself, changes at any
 # time, and its two flip-flops retime only its release, so it is cut. It
 # still takes both port delays, since the sign-off's constraint check asks
-# them of every input but the clock; the false path leaves it untimed.
+# them of every input but the clock, and the false path leaves it untimed.
 if {[llength [get_ports -quiet rst_async_n]] > 0} {
   set_input_delay -max $port_max -clock clk -reference_pin $clock_reference [get_ports rst_async_n]
   set_input_delay -min $port_min -clock clk -reference_pin $clock_reference [get_ports rst_async_n]

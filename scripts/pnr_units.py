@@ -2,12 +2,13 @@
 # ----------------------------------------------------------------------------
 # pnr_units.py : lay out groups of units, several at once
 # ----------------------------------------------------------------------------
-"""Lays out the units of the layout groups, several at once, and fails when
-any unit layout misses."""
+"""Runs the unit layouts of the groups given and exits with 1 when any of
+them misses or ends without its summary line."""
 
 import argparse
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -16,9 +17,12 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 # Memory that one layout run may take at its peak, in GiB; it bounds how many
-# runs --jobs auto starts. Each run's peak is printed with its line, and the
-# largest at the end, so that the figure can be checked against a run.
+# runs --jobs auto starts. The largest process of each run is printed with
+# its line, and a run whose largest process comes near the figure is named.
 GIB_PER_RUN = 5
+
+# Seconds that a stopped run is given to end before it is killed
+STOP_SECONDS = 10
 
 
 class Run:
@@ -40,16 +44,19 @@ class Run:
         self.line = None
         self.peak_kib = 0
 
+    def command(self, make, cores):
+        return make.split() + [
+            "--no-print-directory", "pnr", "UNIT=" + self.unit,
+            "PARAMS=" + " ".join(self.params), "PNR_ROOT=" + self.root,
+            "PNR_DESIGN_F=" + self.design_f, "NUM_CORES=%d" % cores,
+            "SYNTH_THREADS=%d" % cores]
+
     def start(self, make, cores):
         os.makedirs(self.out, exist_ok=True)
         summary = os.path.join(self.out, "summary.txt")
         if os.path.exists(summary):
             os.remove(summary)
-        command = make.split() + [
-            "--no-print-directory", "pnr", "UNIT=" + self.unit,
-            "PARAMS=" + " ".join(self.params), "PNR_ROOT=" + self.root,
-            "PNR_DESIGN_F=" + self.design_f, "NUM_CORES=%d" % cores,
-            "SYNTH_THREADS=%d" % cores]
+        command = self.command(make, cores)
         self.log = open(os.path.join(self.out, "make.log"), "w")
         self.process = subprocess.Popen(command, cwd=ROOT, stdout=self.log,
                                         stderr=subprocess.STDOUT, start_new_session=True)
@@ -65,6 +72,8 @@ class Run:
 
     def finish(self):
         self.log.close()
+        # What the run's make left behind in its group
+        self.signal(signal.SIGKILL)
         summary = os.path.join(self.out, "summary.txt")
         line = ""
         if os.path.exists(summary):
@@ -73,17 +82,26 @@ class Run:
         if not line:
             line = "%s FAILED before its summary line (exit %d), log in %s" % (
                 self.tag, self.process.returncode, os.path.join(self.out, "make.log"))
+        elif self.process.returncode != 0:
+            line += " (make exit %d, log in %s)" % (self.process.returncode,
+                                                    os.path.join(self.out, "make.log"))
         self.line = line
 
     def passed(self):
         return self.process.returncode == 0 and self.line.endswith(" PASS")
 
-    def stop(self):
-        if self.process is not None and self.process.returncode is None:
+    def signal(self, number):
+        if self.process is not None:
             try:
-                os.killpg(self.process.pid, signal.SIGTERM)
+                os.killpg(self.process.pid, number)
             except ProcessLookupError:
                 pass
+
+
+def dry_run():
+    """make -n runs this script all the same, since its line names the make."""
+    flags = os.environ.get("MAKEFLAGS", "").split()
+    return bool(flags) and not flags[0].startswith("-") and "n" in flags[0]
 
 
 def auto_jobs(cores):
@@ -98,6 +116,9 @@ def auto_jobs(cores):
                 available = int(match.group(1)) / (1024 * 1024)
     if available is None:
         sys.exit("pnr: /proc/meminfo gives no MemAvailable, give PNR_JOBS")
+    if available < GIB_PER_RUN:
+        print("pnr: only %.1f GiB available, below the %d GiB of one run" % (
+            available, GIB_PER_RUN), flush=True)
     by_memory = max(1, int(available // GIB_PER_RUN))
     if by_memory < by_cores:
         print("pnr: %.1f GiB available at %d GiB a run: %d runs at once, not the %d that "
@@ -105,10 +126,20 @@ def auto_jobs(cores):
     return min(by_cores, by_memory)
 
 
-def stop_all(runs, signum):
-    for run in runs:
-        run.stop()
-    sys.exit(128 + signum)
+def stop_all(runs):
+    """Ends every run still going: first asked, then killed."""
+    for signum in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(signum, signal.SIG_IGN)
+    stopped = [run for run in runs if run.process is not None and run.process.returncode is None]
+    for run in stopped:
+        run.signal(signal.SIGTERM)
+    live = list(stopped)
+    deadline = time.time() + STOP_SECONDS
+    while live and time.time() < deadline:
+        time.sleep(0.5)
+        live = [run for run in live if not run.ended()]
+    for run in stopped:
+        run.signal(signal.SIGKILL)
 
 
 def main():
@@ -141,15 +172,22 @@ def main():
     if len(set(tags)) != len(tags):
         sys.exit("pnr: a unit is named twice in one group")
 
+    if dry_run():
+        for run in runs:
+            print(" ".join(run.command(args.make, args.cores)))
+        return 0
+
     first = args.first.split()
     order = sorted(runs, key=lambda run: first.index(run.unit) if run.unit in first
                    else len(first))
 
     for signum in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
-        signal.signal(signum, lambda number, _frame: stop_all(runs, number))
+        signal.signal(signum, lambda number, _frame: sys.exit(128 + number))
 
-    print("pnr: %d unit layouts, %d at once, %d cores each" % (len(runs), jobs, args.cores),
-          flush=True)
+    build = os.path.dirname(os.path.abspath(runs[0].root))
+    os.makedirs(build, exist_ok=True)
+    print("pnr: %d unit layouts, %d at once, %d cores each, %.0f GiB free in %s" % (
+        len(runs), jobs, args.cores, shutil.disk_usage(build).free / 2**30, build), flush=True)
     start = time.time()
     waiting = list(order)
     running = []
@@ -166,12 +204,11 @@ def main():
                 running.remove(run)
                 run.finish()
                 done += 1
-                print("pnr: [%d/%d, %d min, peak %.1f GiB] %s %s" % (
+                print("pnr: [%d/%d, %d min, largest process %.1f GiB] %s %s" % (
                     done, len(runs), (time.time() - start) // 60, run.peak_kib / 2**20,
                     run.group, run.line), flush=True)
     finally:
-        for run in runs:
-            run.stop()
+        stop_all(runs)
 
     print("layout summary:")
     failed = 0
@@ -182,8 +219,12 @@ def main():
                 print("  " + run.line)
                 failed += not run.passed()
     largest = max(runs, key=lambda run: run.peak_kib)
-    print("largest peak memory of one run: %.1f GiB (%s %s)" % (
+    print("largest process of any run: %.1f GiB (%s %s)" % (
         largest.peak_kib / 2**20, largest.group, largest.tag))
+    for run in runs:
+        if run.peak_kib / 2**20 > GIB_PER_RUN / 2:
+            print("pnr: %s %s took %.1f GiB in one process, near the %d GiB allowed a run" % (
+                run.group, run.tag, run.peak_kib / 2**20, GIB_PER_RUN))
     print("%d of %d unit layouts passed in %d min" % (len(runs) - failed, len(runs),
                                                       (time.time() - start) // 60))
     return 1 if failed else 0

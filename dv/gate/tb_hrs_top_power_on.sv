@@ -23,7 +23,7 @@ module tb_hrs_top_power_on
   localparam int N_LANES = SMALL ? 1 : 2;
   localparam int LOG2_NMAX = SMALL ? 10 : 11;
 
-  localparam int CONTROLS_W = N_STREAMS + 6;
+  localparam int CONTROLS_W = N_STREAMS + 8;
   localparam logic [APB_ADDR_W-1:0] BASIS_DATA = 12'h07C;
 
   localparam int REG_ADDR_W = APB_ADDR_W;
@@ -73,6 +73,9 @@ module tb_hrs_top_power_on
   logic                                   m_axi_bvalid;
   logic                                   m_axi_bready;
   logic                                   irq;
+  logic                                   frame_done_valid;
+  logic [          31:0]                  frame_done_number;
+  logic                                   active;
 
   hrs_top #(
       .N_CHANNELS(N_CHANNELS),
@@ -80,44 +83,47 @@ module tb_hrs_top_power_on
       .N_LANES   (N_LANES),
       .LOG2_NMAX (LOG2_NMAX)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axis_tvalid  (s_axis_tvalid),
-      .s_axis_tready  (s_axis_tready),
-      .s_axis_tdata   (s_axis_tdata),
-      .s_axis_tlast   (s_axis_tlast),
-      .seq_frame_pulse(seq_frame_pulse),
-      .seq_chirp_pulse(seq_chirp_pulse),
-      .seq_profile    (seq_profile),
-      .apb_psel       (apb_psel),
-      .apb_penable    (apb_penable),
-      .apb_pwrite     (apb_pwrite),
-      .apb_paddr      (apb_paddr),
-      .apb_pwdata     (apb_pwdata),
-      .apb_pstrb      (apb_pstrb),
-      .apb_pprot      (apb_pprot),
-      .apb_prdata     (apb_prdata),
-      .apb_pready     (apb_pready),
-      .apb_pslverr    (apb_pslverr),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .irq            (irq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tlast     (s_axis_tlast),
+      .seq_frame_pulse  (seq_frame_pulse),
+      .seq_chirp_pulse  (seq_chirp_pulse),
+      .seq_profile      (seq_profile),
+      .apb_psel         (apb_psel),
+      .apb_penable      (apb_penable),
+      .apb_pwrite       (apb_pwrite),
+      .apb_paddr        (apb_paddr),
+      .apb_pwdata       (apb_pwdata),
+      .apb_pstrb        (apb_pstrb),
+      .apb_pprot        (apb_pprot),
+      .apb_prdata       (apb_prdata),
+      .apb_pready       (apb_pready),
+      .apb_pslverr      (apb_pslverr),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .irq              (irq),
+      .frame_done_valid (frame_done_valid),
+      .frame_done_number(frame_done_number),
+      .active           (active)
   );
 
   // Clock, checks, register access and program
@@ -128,25 +134,29 @@ module tb_hrs_top_power_on
   // ==========================================================================
 
   function automatic logic [CONTROLS_W-1:0] controls();
-    return {s_axis_tready, apb_pready, apb_pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq};
+    return {s_axis_tready, apb_pready, apb_pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq,
+            frame_done_valid, active};
   endfunction
 
   function automatic string control_text();
     return $sformatf(
-        "tready %b pready %b pslverr %b awvalid %b wvalid %b bready %b irq %b",
+        "tready %b pready %b pslverr %b awvalid %b wvalid %b bready %b irq %b done %b active %b",
         s_axis_tready,
         apb_pready,
         apb_pslverr,
         m_axi_awvalid,
         m_axi_wvalid,
         m_axi_bready,
-        irq
+        irq,
+        frame_done_valid,
+        active
     );
   endfunction
 
   function automatic bit at_reset_values();
     return s_axis_tready === '0 && apb_pready === 1'b0 && m_axi_awvalid === 1'b0 &&
-           m_axi_wvalid === 1'b0 && m_axi_bready === 1'b0 && irq === 1'b0;
+           m_axi_wvalid === 1'b0 && m_axi_bready === 1'b0 && irq === 1'b0 &&
+           frame_done_valid === 1'b0 && active === 1'b0;
   endfunction
 
   // A read of BASIS_DATA may take one wait state
@@ -161,6 +171,7 @@ module tb_hrs_top_power_on
                                                                     m_axi_awcache, m_axi_awprot}));
     $display("NOTE: unknown bits at the end: wdata %0d wstrb %0d wlast %0d", unknown_bits(
              m_axi_wdata), unknown_bits(m_axi_wstrb), unknown_bits(m_axi_wlast));
+    $display("NOTE: unknown bits at the end: frame number %0d", unknown_bits(frame_done_number));
   endtask
 
   // ==========================================================================
