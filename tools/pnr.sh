@@ -121,10 +121,21 @@ fi
 signoff=$reports/signoff.txt
 [[ -s $signoff ]] || fail "no signoff.txt from the final report"
 
-# Each figure must be there and read as its kind: a count, a flag or a number
+# Without extraction the final report times estimated wires
+[[ -s $results/6_final.spef ]] || fail "no extracted parasitics 6_final.spef"
+grep -q 'OpenRCX is not enabled' "$logs/6_report.log" 2> /dev/null &&
+  fail "the final report ran without extraction"
+
+# Each figure must be there once and read as its kind: a count, a flag or a
+# number, and the file holds nothing else
+keys=(setup_slack_WC setup_slack_BC hold_slack_WC hold_slack_BC constraint_gaps
+  unrouted_nets routed cells area)
+odd=$(awk 'NF != 2 { print; exit }' "$signoff")
+[[ -z $odd ]] || fail "signoff.txt line is not NAME VALUE: $odd"
+[[ $(awk '{ print $1 }' "$signoff" | sort | tr '\n' ' ') == "$(printf '%s\n' "${keys[@]}" | sort | tr '\n' ' ')" ]] ||
+  fail "signoff.txt does not hold exactly the figures ${keys[*]}"
 declare -A fig
-for key in setup_slack_WC setup_slack_BC hold_slack_WC hold_slack_BC constraint_gaps \
-  unrouted_nets routed cells area; do
+for key in "${keys[@]}"; do
   fig[$key]=$(awk -v key="$key" '$1 == key { print $2 }' "$signoff")
   [[ -n ${fig[$key]} ]] || fail "signoff.txt has no figure $key"
 done
@@ -386,12 +397,13 @@ line=$(printf '%s cells %s area %s setup WC %s BC %s hold WC %s BC %s gaps %s un
   "$name" "$cells" "$area" "$setup_wc" "$setup_bc" "$hold_wc" "$hold_bc" "$gaps" "$unrouted" "$drc" \
   "$equiv" "$reset" "$flow_seconds" "$equiv_seconds")
 
+# A sign is negative even where the value rounds to zero
 negative() {
-  awk -v value="$1" 'BEGIN { exit !(value < 0) }'
+  [[ $1 == -* ]]
 }
 
 problems=()
-[[ $gaps -eq 0 ]] || problems+=("constraint gaps, list in $reports/signoff_constraints.rpt")
+[[ $gaps -eq 0 ]] || problems+=("constraint gaps, lists in $reports/signoff_constraints.rpt and signoff_port_delays.rpt")
 [[ $unrouted -eq 0 && $routed -eq 1 ]] || problems+=("unrouted nets")
 [[ $drc -eq 0 ]] || problems+=("router DRC violations")
 if negative "$setup_wc" || negative "$setup_bc"; then
@@ -403,7 +415,11 @@ fi
 [[ $equiv == proved ]] || problems+=("equivalence $equiv")
 [[ $reset != unknown ]] || problems+=("unknown controls after reset, log in $out/reset/sim.log")
 
+# A passed unit keeps its final results only. The stage databases of every
+# unit of make pnr together take more than 70 GB.
 if [[ ${#problems[@]} -eq 0 ]]; then
+  find "$results" -maxdepth 1 -type f \( -name '[1-5]_*.odb' -o -name '6_1_*' -o -name '6_final.def' \) \
+    -delete || fail "the stage results could not be removed"
   echo "$line PASS" | tee "$summary"
 else
   echo "$line FAIL ($(IFS=,; echo "${problems[*]}"))" | tee "$summary"

@@ -7,8 +7,9 @@
 # The command is gatesyn with tools/synth.tcl, which writes its reports into
 # OUT_DIR. Fails on a tool error, a failed SDC line, registers without a
 # clock, a missing report or report line, a clock that the estimate of the
-# layout misses, and, when the word registered= is given, any path from an
-# input to the output ports that it names.
+# layout misses, when the word ideal=met is given a path that misses the
+# clock in the ideal-clock report too, and, when the word registered= is
+# given, any path from an input to the output ports that it names.
 
 set -uo pipefail
 
@@ -28,8 +29,10 @@ fail() {
 command -v "$1" > /dev/null || fail "$1 is not on PATH"
 
 registered=
+ideal=
 for word in "$@"; do
   [[ $word == registered=?* ]] && registered=${word#registered=}
+  [[ $word == ideal=met ]] && ideal=met
   if [[ $word == libs=* ]]; then
     for lib in ${word#libs=}; do
       [[ -f $lib ]] || fail "library not found: $lib"
@@ -166,5 +169,8 @@ if [[ -n $registered_line && $paths -gt 0 ]]; then
 fi
 if grep -q 'FLOW-042' "$log" || [[ $estimate_slack -lt 0 ]]; then
   fail "the clock is missed by ${estimate_slack#-} ps"
+fi
+if [[ -n $ideal ]] && { [[ $worst == -* ]] || [[ $failing -ne 0 ]]; }; then
+  fail "the ideal-clock report misses the clock: worst slack $worst ps, $failing failing ends"
 fi
 echo "synth: passed, results in $out_dir"
