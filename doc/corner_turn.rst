@@ -444,8 +444,9 @@ The unit was synthesized on its own at the slow corner against the unit
 constraints (3.125 ns, a quarter of the period charged at each port). The
 results are listed below. They come from ``make synth-unit
 UNIT=hrs_corner_turn`` with ``PARAMS="N_CHANNELS=4 N_LANES=1"`` for the
-small build and ``DESIGN_F`` naming a flat copy of the frame file list
-(section 10).
+small build and ``DESIGN_F`` naming a flat copy of the frame file list.
+The synthesis script now reads the nested list of ``rtl/hrs_frame.f`` as
+it stands, so the copy is no longer needed.
 
 =======  ==================  =====================  ==========  =============
 build    slack, estimate     slack, ideal clock     registers   macros
@@ -459,7 +460,30 @@ products of the window multiply in the large build and the enable of the
 tile RAMs in the small one. The read side's counters at r0 end at +772 ps
 or more in both builds. The slot counter, the slot's row register and the
 tile's slot table take 159 registers of the large build over the unit
-that read plain jobs only. The unit has not been laid out.
+that read plain jobs only.
+
+The unit is laid out in both frame builds, with its tile RAM macros placed
+in columns and hold repaired to a 50 ps margin, from the layout settings and
+unit constraints that every unit shares. The large build is the entry
+``hrs_corner_turn@N_CHANNELS=16,N_LANES=2`` of ``make pnr-frame`` and the
+small build the entry ``hrs_corner_turn@N_CHANNELS=4,N_LANES=1`` of ``make
+pnr-frame-small``, and plain ``make pnr`` runs both.
+
+Both layouts below come from one plain ``make pnr`` on a clean clone of
+f6e7fd7 (groups frame and frame_small), made while the CI run went on the
+same machine. Slacks are the worst at each corner after extraction of the
+routed wires, in ps.
+
+=======  ======  ==========  ========  ========  =======  =======  ====  ========  ===  ======  ======
+build    cells   area (um2)  setup WC  setup BC  hold WC  hold BC  gaps  unrouted  DRC  equiv.  result
+=======  ======  ==========  ========  ========  =======  =======  ====  ========  ===  ======  ======
+large    51,919  140,802.7   +863.6    +1,601.2  +64.9    +42.0    0     0         0    proved  pass
+small    29,757  37,282.0    +1,027.6  +1,742.1  +50.0    +43.9    0     0         0    proved  pass
+=======  ======  ==========  ========  ========  =======  =======  ====  ========  ===  ======  ======
+
+Both builds end below the 50 ps hold margin at BC, though not negative.
+The flow took 385 s for the large build and 183 s for the small one, and
+the equivalence proof 27 s and 18 s.
 
 10 Known Issues
 ===============
@@ -468,9 +492,6 @@ that read plain jobs only. The unit has not been laid out.
   half in the large build. A tiling of fakeram7_2048x39 macros, three wide,
   would take 24 a half (6 in the small build) for about 22 % more macro
   area, but the wrapper has no way to request a shape.
-- The synthesis script does not follow a nested ``-f`` in a file list, so
-  ``rtl/hrs_frame.f`` cannot be given to it as it stands. The figures of
-  section 9 were taken with the units list written into a flat copy.
 - ``turn_fetch_half_free`` cannot fall before the fetch's first request into
   a half, because the unit does not see the requests. The fetch must keep
   its own claim from its first request through the cycle in which it gives

@@ -80,9 +80,18 @@ met clock shows a few ps of spare time, and the figure says whether the
 clock is met, not by how much. The ideal-clock slack is the static timing of
 the same netlist with an ideal clock and wires by fan-out alone. It reads
 lower on the paths that were sized down, and lowest on paths through nets
-of high fan-out, which layout buffers. A unit is taken to meet the clock
-when its estimate slack is zero or more. ``make synth`` and
-``make synth-unit`` fail otherwise.
+of high fan-out, which layout buffers.
+
+A unit is taken to meet the clock when its estimate slack is zero or more,
+and ``make synth-unit`` fails otherwise. Each of the four tops of
+``make synth`` must also meet the clock in the ideal-clock report, with a
+worst slack of zero or more and no failing end, and ``make synth`` fails
+otherwise. The unit syntheses inside ``make pnr`` are held to the estimate
+alone, because the routed slack of section 6 signs them off. In the final
+``make pnr`` on commit f6e7fd7 (section 6.3) the synthesis of the small
+build's chirp buffer read -122.4 ps on 60 failing ends in the ideal-clock
+report of its ``make.log``, while its routed unit meets setup at WC by
+515.6 ps (section 9.4).
 
 3 Units
 =======
@@ -154,8 +163,46 @@ fan-out (the delay-line ``phase_q``, the table outputs ``rom_cos`` and
 4 Top
 =====
 
-The current tree's ``make synth`` run is run 8 of section 9.3. The runs
-below came before it, each on the tree that it names.
+``make synth`` synthesizes and times all four tops in turn. Its steps are
+``make synth-range``, the large build of ``hrs_top`` of this section,
+``make synth-small`` (section 9), and ``make synth-frame`` with
+``FRAME_BUILD=large`` and ``FRAME_BUILD=small`` (section 7). A step that
+fails fails the target once the other steps have run. Before commit
+7eeb287 plain ``make synth`` was the large build alone, the target now
+named ``make synth-range``, and every earlier run of this sheet that names
+``make synth`` was made with that target.
+
+Since commit f6e7fd7 each step must meet the clock in both reports of
+section 2, with no failing end.
+
+The final run of ``make synth`` was made on a clean clone of commit f6e7fd7
+with an empty ``HOME``, on a machine of 8 cpus and 23 GiB, while
+``.ci/run`` ran on another clone on the same machine. The times are
+therefore those of a loaded machine. The whole target took 218 s of
+wall-clock time (3:38) and at most 3.1 GiB of resident memory in one
+process. All four steps passed, and their figures are listed below.
+
+======================================  ========  ==========  =====  =======  =======  =======  ====
+step                                    estimate  ideal       fail-  cells    regis-   area     time
+                                        (ps)      clock (ps)  ing             ters     (um2)    (s)
+======================================  ========  ==========  =====  =======  =======  =======  ====
+``make synth-range``                    +76       +11.89      0      850,952  169,883  364,119  114
+``make synth-small``                    +39       +28.03      0      465,193  106,831  125,188  55
+``make synth-frame FRAME_BUILD=large``  +35       +93.98      0      254,944  56,557   230,472  25
+``make synth-frame FRAME_BUILD=small``  +34       +56.78      0      189,153  46,479   84,910   24
+======================================  ========  ==========  =====  =======  =======  =======  ====
+
+The failing column counts the failing ends among the 5,000 worst by the
+ideal clock. Both frame builds also list no input path to any of the 407
+bits of AXI4 outputs and ``irq`` (section 7.5). The range processor's RTL
+and top constraints are those of merge 617c6e2 and the frame processor's
+those of commit 74e090a. Each step gave the slacks, cells, registers, area,
+latest path and worst end of the last run of its tree again, those of runs
+8 and 7 of section 9.3 and runs 17 and 18 of section 7.4. The margins of
++11.89 ps and +28.03 ps by the ideal clock are small against the moves of
+the earlier runs below.
+
+Each earlier run below was made on the tree that it names.
 
 The whole top was synthesized with ``make synth`` in the large build after
 the mitigation and estimator changes of sections 5.5 and 5.6, with every
@@ -655,12 +702,74 @@ top showed it (section 4).
 6 Layout
 ========
 
-Every unit is placed and routed on its own with ``make pnr UNIT=<unit>``,
-with ``PARAMS`` where the table names parameters. ``make pnr`` without a
-unit runs the units of ``PNR_UNITS`` in the Makefile one after the other.
-Each run synthesizes the unit as ``make synth-unit`` does, to the same
-netlist, and hands that netlist to the stock OpenROAD flow scripts on the
-ASAP7 platform with the router, up to the flow's final report. The routed
+Every unit is placed and routed on its own. Plain ``make pnr`` lays out
+every unit of both processors in both builds, 53 unit layouts in the four
+groups below, each group in a result folder of its own. Each list is a
+variable of the Makefile, whose entries name a unit and its parameters.
+
+===============  =========================  ===========================  =======  =======
+group            list                       folder                       entries  results
+===============  =========================  ===========================  =======  =======
+``range``        ``PNR_UNITS``              ``build/pnr``                23       6.3
+``small``        ``PNR_SMALL_UNITS``        ``build/pnr-small``          14       9.4
+``frame``        ``PNR_FRAME_UNITS``        ``build/pnr-frame``          9        7.7
+``frame_small``  ``PNR_FRAME_SMALL_UNITS``  ``build/pnr-frame-small``    7        7.8
+===============  =========================  ===========================  =======  =======
+
+After the 53 unit layouts plain ``make pnr`` runs ``make gate``, the
+gate-level release steps (``make gate-reset`` and ``make gate-test``) on the
+four netlists of ``make synth``, the builds ``small``, ``large``,
+``frame_small`` and ``frame_large`` at once. Each build writes its output
+to ``make.log`` and its results to ``summary.txt`` in
+``build/gate/<build>``. A missing netlist, or one older than a file of
+``rtl/`` or ``syn/``, the synthesis script or the Makefile, fails the gate
+steps, which never synthesize. A miss of any unit layout or gate step fails
+``make pnr`` once the other runs have ended. The requirements' release
+paragraph (Verification and sign-off) puts the gate-level test and the
+reset from unknown values inside ``make pnr``.
+
+``make pnr-range``, ``make pnr-small``, ``make pnr-frame`` and
+``make pnr-frame-small`` lay out one group and run no gate step. With
+``UNIT=<unit>`` they lay out only that unit's entries of the group, and
+with ``UNIT`` and ``PARAMS`` one run in the group's folder.
+``make pnr UNIT=<unit>``, with ``PARAMS`` where the unit takes parameters,
+is one run in ``build/pnr`` (or ``PNR_ROOT``), which removes the unit's old
+summary first. ``PARAMS`` without ``UNIT`` is refused. A ``UNIT`` or
+``PARAMS`` taken from the environment stops the layout targets, so that a
+stray variable cannot turn plain ``make pnr`` into one run, and the four
+lists are fixed in the Makefile, so that the environment does not change
+them either.
+
+``PNR_JOBS`` runs go at once. Its default, ``auto``, takes the smaller of
+the cpus divided by ``NUM_CORES`` and the available memory divided by
+5 GiB, and warns when memory is what limits the runs or when less than one
+run's 5 GiB is available. Each run gives ``NUM_CORES`` cores (2 by
+default) to its synthesis, its flow and its equivalence check. The units of
+``PNR_FIRST``, which take longest, start first. The runner prints the free
+disk of the build folder at its start, and each run writes its make output
+to ``make.log`` in its folder. The summary line of each run is printed as
+it ends, with the resident memory of the run's largest single process (not
+the sum over its processes), and the largest of these is printed at the
+end.
+
+A run whose summary reads ``PASS`` while its make failed is marked
+``(make exit N)`` and counts as a miss, and a run that ends without its
+summary line is listed as failed. When a run ends, the runner kills
+whatever the run left behind, and a stopped runner gives its runs 10 s to
+end before it kills them. Under ``make -n`` the runner still starts,
+because its command line names the make, and then only prints the commands
+of its runs.
+
+A unit that passes keeps only its final results. The layout script removes
+the databases of the flow's stages, the ``6_1_*`` files and
+``6_final.def``, because the stage databases of all 53 units outgrew the
+free disk in an earlier run, which held 73 GB of them when the disk filled.
+A unit that fails keeps every file for its diagnosis.
+
+Each run synthesizes the unit as ``make synth-unit`` does, with the unit
+constraints of synthesis, and hands that netlist to the stock OpenROAD
+flow scripts on the ASAP7 platform with the router, up to the flow's final
+report. The routed
 wires are then extracted, the unit is timed at two corners, and the routed
 netlist is checked for equivalence with the RTL. The tools behind each step
 are listed in ``tools/``.
@@ -693,9 +802,13 @@ core                 40% utilization, square, 2 um from the die edge,
 pins                 on M4 and M5, at least 4 tracks apart
 pin-bound core       side widened to 4 port bits per um of die edge, and the
                      utilization lowered to match
-macro placement      automatic, then a macro whose pin column an M5 track
-                     crosses moved by less than one M5 pitch, so that the
-                     column lies between two tracks
+macro placement      automatic with 10 um halos, then a macro whose pin
+                     column an M5 track crosses moved by less than one M5
+                     pitch, so that the column lies between two tracks
+macro columns        ``hrs_estimator``, ``hrs_corner_turn`` and
+                     ``hrs_cell_buffer`` (``MACRO_COLUMN_UNITS``), macros
+                     placed in columns by ``pnr/macro_columns.tcl`` before
+                     the macro placer, with 2 um halos
 placement density    0.60
 hold repair margin   20 ps, 50 ps for ``hrs_chirp_buffer`` and the
                      frame processor's ``hrs_corner_turn`` and
@@ -703,7 +816,9 @@ hold repair margin   20 ps, 50 ps for ``hrs_chirp_buffer`` and the
 routing layers       M2 to M7, clock from M4 (platform)
 parasitics           extraction of the routed wires with the platform's rules
 constraints          ``pnr/hrs_unit.sdc``
-sign-off figures     ``pnr/signoff.tcl``, run after the final report
+sign-off figures     slacks at WC and BC, constraint gaps, unrouted nets,
+                     routed state, cells and area, from ``pnr/signoff.tcl``
+                     after the final report, on the extracted parasitics
 equivalence          the routed netlist against the RTL, with every memory
                      macro a black box with ports on both sides, in three
                      steps for ``hrs_chirp_buffer``
@@ -714,7 +829,7 @@ checker time limit   7,200 s of wall-clock time (``EQ_BUDGET_S``)
 
 The constraints keep the unit figures of section 1, whose port budget times
 a unit alone (section 6.5). Layout builds the clock tree, so the
-constraints differ from those of synthesis in three places.
+constraints differ from those of synthesis in the four points below.
 
 - The port delays are taken from the clock pin of one flip-flop of the unit
   rather than from the clock root. In the top the registers on the far side
@@ -725,15 +840,16 @@ constraints differ from those of synthesis in three places.
   them with hold buffers, and then missed setup by 78 ps at WC.
 - ``rst_n`` is not cut. Recovery and removal at the asynchronous clear pins
   are timed from the port delays, through the reset tree that layout builds.
-
 - The APB ports of ``hrs_regs`` are ports of the top. The paths from the
   held APB inputs to ``apb_prdata``, ``apb_pready`` and ``apb_pslverr`` get
   two clocks, the exception of the constraints of the top (section 1),
   because the host holds its address from the setup phase and samples the
   answer at the end of the access phase. Other units have no such ports.
-
 - ``rst_async_n``, the input of ``hrs_reset_sync``, is cut. It changes at
-  any time, and the two flip-flops of the unit retime only its release.
+  any time, and the two flip-flops of the unit retime only its release. It
+  takes the minimum and maximum port delays before its false path, because
+  the constraint check of section 6.2 asks both of every input but the
+  clock. Synthesis cuts it without delays.
 
 These are the only timing exceptions in the layout constraints.
 
@@ -749,7 +865,8 @@ flip-flops) was 1 um a side without that bound, and the power grid stopped
 with no room for its straps.
 
 Hold is repaired to 20 ps above the hold uncertainty, and to 50 ps on
-``hrs_chirp_buffer``. With 20 ps the chirp buffer ended at -1.8 ps at BC,
+``hrs_chirp_buffer`` and the frame processor's corner turn and cell buffer
+(section 7.7). With 20 ps the chirp buffer ended at -1.8 ps at BC,
 from a flip-flop of the write queue to the write data of a RAM macro, whose
 one Liberty corner asks 50 ps of hold. Repair then inserted 39,202 hold
 buffers instead of 18,180, which added 21,023 cells and 1,865 um2 to that
@@ -768,6 +885,15 @@ macro moves to the side with more room, and is left in place if it would
 come within 2 um of another macro. A first form of the hook moved every
 macro, and left two M4 spacing violations on ``hrs_window``, where it
 brought macros that placement had set 72 and 73 nm apart to 64 nm.
+
+In the units of ``MACRO_COLUMN_UNITS`` in ``pnr/config.mk`` the hook
+``pnr/macro_columns.tcl`` places the macros in columns before the macro
+placer, which then leaves them in place, and the halo is narrowed to 2 um
+so that cells may be placed in the channels beside the pins. Section 7.7
+describes the columns. The corner turn and the cell buffer of the frame
+processor were the first such units, and ``hrs_estimator`` joined them
+because its global placement diverged with the macros where the macro
+placer put them (section 6.3).
 
 The equivalence check compares the routed netlist with the RTL, with every
 memory macro a black box on both sides. The inner stages of synthesis guide
@@ -805,10 +931,12 @@ different in steps 3 and 1. The whole routed unit against the RTL, in one
 step, had ended undecided in four attempts (section 6.3).
 
 ``hrs_reset_sync`` is laid out as its own unit, with its input
-``rst_async_n`` as the reset of synthesis. The own logic of ``hrs_top``,
-the five-stage delay line that carries the chirp open and close and the
-reference settings to the extractor, is the module ``hrs_ref_delay``,
-which ``hrs_top`` instantiates and which is laid out as its own unit.
+``rst_async_n`` as the reset of synthesis. The five-stage delay line that
+carries the chirp open and close and the reference settings to the
+extractor is the module ``hrs_ref_delay``, which ``hrs_top`` instantiates
+and which is laid out as its own unit. The adder of the lost-record counts
+of chirp timing and the estimator (``regs_err_lost``) stands in
+``hrs_top`` itself and is in no unit layout (section 6.5).
 
 6.2 Pass rule
 -------------
@@ -819,6 +947,12 @@ run, a missing report and a figure that cannot be read fail the unit.
 =====================  ==================================================
 check                  passes when
 =====================  ==================================================
+constraints            no gap (``gaps 0``): every input but the clock and
+                       every output has a minimum and a maximum delay,
+                       each at rise and fall, every end is timed, every
+                       register has a clock and no loop is left unbroken
+parasitics             the routed wires were extracted and the final
+                       report timed them
 routing                every signal net of two or more pins has wires,
                        and the router finds the design routed
 router DRC             no violation in the router's last count and report
@@ -831,8 +965,73 @@ reset                  only for a unit with a reset testbench, every
                        control output known in reset and after it
 =====================  ==================================================
 
+The gaps are counted by ``pnr/signoff.tcl`` in two ways, and their sum is
+the figure ``constraint_gaps``. First the timing tool's own setup check
+looks for ports without delays, unconstrained ends, registers without a
+clock and combinational loops, and writes ``signoff_constraints.rpt`` of
+the unit's reports. Each kind of gap is a count line followed by the names
+of the gaps, one a line. The hook adds up the counts and stops on any other
+line, on a count with fewer names than it states, and on a return value of
+the check that disagrees with the count, so that a changed report format or
+a lost report fails the unit and is never read as no gap. Then the hook
+writes the constraints as the timer holds them to
+``signoff_constraints.sdc`` and reads them back. Every input but the clock
+and every output must hold a minimum and a maximum delay, each at rise and
+at fall, and each delay that is missing counts as one gap and is listed in
+``signoff_port_delays.rpt``. The read-back does not rely on the timer's
+check counting a port that holds only some of its four delays.
+
+The hook also writes the worst slacks, rounded down to 0.1 ps so that a
+slack just below zero never reads as 0.0, and it stops when a corner has no
+timed path. The layout script then requires the extracted parasitics
+(``6_final.spef``) and a ``signoff.txt`` of exactly the nine figures, one
+``NAME VALUE`` line each. Every figure must read as a count, a 0 or 1 flag
+or a number, and a slack is negative when it is written with a minus sign.
+A unit with any gap fails with both reports named in its summary line.
+
+The check was tried by hand on a routed unit whose constraints had lost one
+port's minimum delay, another port's maximum delay and a third port's fall
+delay, and it named all three ports. The three ports were inputs, and no
+output delay was removed in that trial. The rules of this section were also
+tried with the deliberate test bugs below, each planted in a copy of the
+tree and never committed. The run of ``hrs_reset_sync`` was made with the
+read-back of port delays, and the others on copies of commit 8e0b959.
+Tests of the build scripts are outside the scope of the requirements, so
+none of these runs is a make target or part of CI.
+
+=======================================  ================================  ============================================
+deliberate test bug (copy of the tree)   target                            result
+=======================================  ================================  ============================================
+clock period of the layout constraints   ``make pnr UNIT=hrs_skid``        FAIL, negative setup slack (-140.0 ps at WC)
+300 ps
+``port_min`` of the layout constraints   ``make pnr UNIT=hrs_skid``        FAIL, negative hold slack
+-1,500 ps
+no ``cells`` figure in ``signoff.txt``   ``make pnr UNIT=hrs_skid``        FAIL
+``unrouted_nets x`` in ``signoff.txt``   ``make pnr UNIT=hrs_skid``        FAIL
+a data input with a maximum delay only   ``make pnr UNIT=hrs_skid``        FAIL, ``gaps 1``
+minimum delay of ``rst_n`` removed       ``make pnr UNIT=hrs_skid``        FAIL, ``gaps 1``
+an unread line in the constraint report  ``make pnr UNIT=hrs_skid``        hook stopped, FAIL
+an indented unread line in the same      ``make pnr UNIT=hrs_skid``        PASS, a weakness of commit 8e0b959
+report
+RTL changed after synthesis              ``make pnr UNIT=hrs_skid``        FAIL, equivalence ``differ``
+a group that names a unit that does not  a layout group target             exit 1 with a ``FAILED`` line
+exist
+minimum delay of ``rst_async_n``         ``make pnr UNIT=hrs_reset_sync``  FAIL, ``gaps 3``
+removed
+=======================================  ================================  ============================================
+
+The indented line passed because the hook of commit 8e0b959 passed over
+every indented line. It now reads an indented line only as one of the
+names under a count line and stops on any other. The same indented line,
+added to the report of a routed ``hrs_skid`` with the hook's constraint
+section run on its own, now stops the hook with "unread line". That trial
+did not run a whole layout. Of the three gaps of ``hrs_reset_sync``, one
+came from the timer's check and two from the read-back (the minimum delay
+at rise and at fall).
+
 Where the RTL reads past the end of an array, simulation gives x and the
-netlist may hold any value. For a unit with such a read the check lets
+netlist may hold any value. For a unit with such a read the equivalence
+check lets
 the netlist take any value where the RTL gives x, so the proof says
 nothing of the value read there. Of the units of section 6.3 these are
 ``hrs_mitigate`` and ``hrs_estimator``.
@@ -840,69 +1039,144 @@ nothing of the value read there. Of the units of section 6.3 these are
 6.3 Results
 -----------
 
-Every row below is one run of the command in its first column, with
-``NUM_CORES=3`` and ``JOBS=3``, and the settings of section 6.1. The rows
-of ``hrs_skid``, ``hrs_ingest``, ``hrs_window``, ``hrs_deskew``,
-``hrs_compensate`` and ``hrs_condition`` were run on the RTL of commit
-20cd118, those of ``hrs_estimator``, ``hrs_mitigate`` and FFT
-engines A and B on commit 10d02da, and the rows of ``hrs_fifo``,
-``hrs_chirp_timing``, ``hrs_dma`` and FFT engine C on commit 35d5f1c. The rows of ``hrs_regs``, ``hrs_ref_extract``,
-``hrs_chirp_buffer`` and ``hrs_reset_sync`` were run on the RTL and
-settings of commit 309f3d8, the second and third before that commit on the
-same RTL and settings. The row of ``hrs_ref_delay`` was run on the tree in
-which the delay line left ``hrs_top`` for that module, unchanged. The row
-of ``hrs_bin_select`` was run with ``NUM_CORES=2`` on merge 617c6e2, in
-which bin selection takes each block's span from the slot table on the
-block's first beat. For every other unit, synthesis of
-the release tree gave a netlist identical, byte for byte, to that of the
-run. That was not checked again on commit 309f3d8, whose changes to the
-unit constraints of synthesis apply only to a unit without ``rst_n``. The
-FFT engines gain a smallest-size parameter in merge 82b7347, and
-``make synth-unit`` gives each of the three engines a netlist identical,
-byte for byte, to that of the release tree, so they were not laid out
-again.
-The rows of ``hrs_skid``, ``hrs_ingest``,
-``hrs_deskew``, ``hrs_compensate`` and ``hrs_condition`` were run before the
-macro shift of section 6.1 was added. They hold no macro, so the shift moves
-nothing in them.
+The final run of ``make pnr`` was made on the clean clone of commit f6e7fd7
+of section 4, right after its ``make synth``, with an empty ``HOME``, on
+the same machine (8 cpus, 23 GiB) and with ``.ci/run`` running on another
+clone at the same time. ``PNR_JOBS`` was ``auto`` and chose 4 runs at once,
+each with ``NUM_CORES=2``, and the runner found 72 GiB free on the disk of
+the build folder at its start. The settings are those of section 6.1. The
+whole target took 1:14:58 of wall-clock time and at most 3.1 GiB of
+resident memory in one process, and ended with exit status 0. All 53 unit
+layouts passed every check of section 6.2, the last of them 55 minutes
+after the start, and every gate-level step after them passed. The unit
+layouts by group are listed below.
 
-Cells and area count the routed netlist without tap, filler and decap
-cells, memory macros included, and so exceed the figures of section 3 by the
-buffers, clock tree and hold cells that layout adds. Slacks are worst slacks
-in ps at the corner named. DRC is the router's count of violations, and
-every run had no unrouted net. The time is that of the flow plus that of the
-equivalence check, in s. The machine was shared with other jobs, so the
-times of units of one size differ by up to several times.
+===============  ========================  =======  ======  ======  ===============
+group            target of the group       entries  passed  failed  largest process
+                                                                    (GiB)
+===============  ========================  =======  ======  ======  ===============
+``range``        ``make pnr-range``        23       23      0       3.1
+``small``        ``make pnr-small``        14       14      0       3.1
+``frame``        ``make pnr-frame``        9        9       0       2.9
+``frame_small``  ``make pnr-frame-small``  7        7       0       1.7
+===============  ========================  =======  ======  ======  ===============
 
-=============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
-command                                                        cells    area     setup  setup  hold  hold  DRC  equiv.     time (s)
-                                                                        (um2)    WC     BC     WC    BC
-=============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
-``make pnr UNIT=hrs_skid``                                     353      43       1,853  2,026  38    22    0    proved     37 + 0
-``make pnr UNIT=hrs_fifo``                                     1,358    174      1,658  1,935  32    22    0    proved     47 + 2
-``make pnr UNIT=hrs_reset_sync``                               12       1        2,054  2,131  91    26    0    proved     121 + 3
-``make pnr UNIT=hrs_ref_delay``                                1,205    130      2,014  2,107  35    19    0    proved     46 + 1
-``make pnr UNIT=hrs_ingest``                                   1,304    148      1,251  1,741  32    20    0    proved     44 + 1
-``make pnr UNIT=hrs_bin_select``                               2,203    262      1,052  1,638  32    20    0    proved     43 + 2
-``make pnr UNIT=hrs_chirp_timing``                             16,519   1,936    341    895    36    19    0    proved     114 + 11
-``make pnr UNIT=hrs_window``                                   10,404   5,584    1,048  1,747  34    19    0    proved     100 + 7
-``make pnr UNIT=hrs_ref_extract``                              13,771   1,931    908    1,872  36    18    0    proved     86 + 13
-``make pnr UNIT=hrs_chirp_buffer``                             97,146   119,520  364    892    79    24    0    proved     388 + 30
-``make pnr UNIT=hrs_deskew``                                   29,268   3,921    227    1,223  38    18    0    proved     731 + 70
-``make pnr UNIT=hrs_compensate PARAMS="W_IN=22 STEP3=1"``      33,492   4,416    1,220  1,831  26    15    0    proved     438 + 85
-``make pnr UNIT=hrs_compensate PARAMS="W_IN=18 NORMALIZE=1"``  33,482   4,405    1,192  1,721  36    18    0    proved     325 + 46
-``make pnr UNIT=hrs_dma``                                      39,880   7,181    182    811    37    17    0    proved     92 + 15
-``make pnr UNIT=hrs_condition``                                38,540   5,102    715    1,463  30    17    0    proved     276 + 24
-``make pnr UNIT=hrs_regs``                                     72,160   10,113   349    909    48    18    0    proved     481 + 91
-``make pnr UNIT=hrs_estimator``                                96,168   38,862   348    1,335  17    15    0    proved     393 + 63
-``make pnr UNIT=hrs_mitigate``                                 59,231   8,402    534    1,507  22    15    0    proved     193 + 44
-``make pnr UNIT=hrs_fft PARAMS="W_IN=22 W_OUT=22"``            145,818  52,664   982    1,714  37    14    0    proved     348 + 99
-``make pnr UNIT=hrs_fft PARAMS="W_IN=22 W_OUT=22 INVERSE=1"``  144,388  52,500   952    1,649  28    16    0    proved     424 + 49
-``make pnr UNIT=hrs_fft PARAMS="W_IN=29 W_OUT=32 FIXED=1"``    158,806  56,073   510    1,593  20    9     0    proved     293 + 61
-=============================================================  =======  =======  =====  =====  ====  ====  ===  =========  =========
+The runner named the six runs whose largest process took more than half of
+the 5 GiB that ``auto`` allows a run: the chirp buffer in both builds
+(3.0 GiB and 3.1 GiB), the three FFT engines of the group ``range``
+(2.7 GiB to 3.1 GiB) and the large corner turn (2.9 GiB). No run reached
+5 GiB.
 
-All 21 runs pass every check of section 6.2. The two misses of release
-1.0 were closed as follows.
+The gate-level steps that ``make pnr`` ran after the layouts, through
+``make gate``, are listed below from ``summary.txt`` of each build. The
+Harar-RSP Verification Sheet, section 6, gives the cases and checks. The
+time is that of each run, with the four builds sharing the machine.
+
+===========  ===================  =================================  ======  ========
+build        step                 run                                result  time (s)
+===========  ===================  =================================  ======  ========
+small        ``make gate-reset``  power-on run                       pass    28
+small        ``make gate-test``   ``top_basic_small``                pass    114
+small        ``make gate-test``   ``top_input_wait``                 pass    87
+small        ``make gate-test``   ``top_small_sizes``                pass    165
+large        ``make gate-reset``  power-on run                       pass    61
+large        ``make gate-test``   ``top_basic_large``                pass    724
+large        ``make gate-test``   ``top_reset``                      pass    181
+large        ``make gate-test``   ``top_mem_errors``                 pass    205
+frame_small  ``make gate-reset``  power-on run                       pass    6
+frame_small  ``make gate-test``   ``frame_top_m16_small``            pass    27
+frame_small  ``make gate-test``   ``frame_top_regs_small``           pass    15
+frame_small  ``make gate-test``   ``frame_top_reset_between_small``  pass    23
+frame_small  ``make gate-test``   ``frame_top_tdm12_small``          pass    48
+frame_large  ``make gate-reset``  power-on run                       pass    10
+frame_large  ``make gate-test``   ``frame_top_m16``                  pass    48
+frame_large  ``make gate-test``   ``frame_top_regs``                 pass    20
+frame_large  ``make gate-test``   ``frame_top_reset_between``        pass    40
+frame_large  ``make gate-test``   ``frame_top_read_error``           pass    38
+frame_large  ``make gate-test``   ``frame_top_write_error``          pass    33
+frame_large  ``make gate-test``   ``frame_top_tdm12``                pass    93
+===========  ===================  =================================  ======  ========
+
+All 20 runs passed, so the netlists of the final ``make synth`` pass the
+gate-level release steps in all four builds.
+
+The results of the group ``range`` are listed below, one row for each entry
+of ``PNR_UNITS``. ``make pnr-range UNIT=<unit>``, with the entry's
+parameters as ``PARAMS``, repeats one row. Cells and area count the routed
+netlist without tap, filler and decap cells, memory macros included, and
+so exceed the figures of section 3 by the buffers, clock tree and hold cells
+that layout adds. Slacks are worst slacks in ps at the corner named, as the
+summary line gives them, after the hold uncertainty of 30 ps and rounded
+down to 0.1 ps. Gaps is the count of the constraint check, DRC the
+router's count of violations, and the peak the resident memory of the
+run's largest process. The time is that of the flow plus that of the
+equivalence check, in s, with 4 runs sharing the machine with ``.ci/run``.
+Every run had no unrouted net.
+
+======================================  =======  =========  =======  =======  ====  ====  ====  ===  ======  =========  =====
+entry of ``PNR_UNITS``                  cells    area       setup    setup    hold  hold  gaps  DRC  equiv.  time (s)   peak
+                                                 (um2)      WC       BC       WC    BC                                  (GiB)
+======================================  =======  =========  =======  =======  ====  ====  ====  ===  ======  =========  =====
+``hrs_skid``                            353      43.2       1,853.4  2,025.5  37.7  22.0  0     0    proved  63 + 2     0.4
+``hrs_fifo``                            1,358    173.6      1,657.7  1,935.2  32.0  21.9  0     0    proved  62 + 2     0.4
+``hrs_reset_sync``                      12       1.3        2,054.1  2,131.0  90.9  25.8  0     0    proved  56 + 2     0.4
+``hrs_ref_delay``                       1,205    130.4      2,013.9  2,106.5  35.3  19.0  0     0    proved  64 + 3     0.4
+``hrs_ingest``                          1,304    147.5      1,250.8  1,740.8  31.8  20.4  0     0    proved  68 + 3     0.4
+``hrs_ingest@HAS_REF=1``                1,563    181.1      1,182.7  1,707.8  35.6  20.4  0     0    proved  73 + 3     0.4
+``hrs_bin_select``                      2,203    262.1      1,052.0  1,638.0  32.3  19.8  0     0    proved  72 + 2     0.4
+``hrs_chirp_timing``                    16,519   1,935.6    341.3    895.2    36.4  19.4  0     0    proved  158 + 14   1.2
+``hrs_window``                          10,404   5,584.0    1,047.8  1,746.7  33.8  18.6  0     0    proved  150 + 9    0.4
+``hrs_ref_extract``                     13,746   1,930.6    915.1    1,891.8  35.2  16.8  0     0    proved  85 + 9     0.4
+``hrs_chirp_buffer``                    96,692   119,442.3  409.6    920.8    48.9  24.7  0     0    proved  373 + 47   3.0
+``hrs_deskew``                          29,268   3,921.3    226.5    1,223.1  38.3  17.8  0     0    proved  130 + 27   0.6
+``hrs_compensate@W_IN=22,STEP3=1``      33,492   4,416.1    1,220.2  1,831.0  26.5  15.1  0     0    proved  163 + 36   0.7
+``hrs_compensate@W_IN=18,NORMALIZE=1``  33,482   4,404.7    1,192.2  1,720.8  35.8  17.8  0     0    proved  174 + 34   0.7
+``hrs_dma``                             40,401   7,235.6    155.3    802.8    32.7  15.3  0     0    proved  204 + 35   1.0
+``hrs_condition``                       38,540   5,102.3    715.4    1,462.7  29.8  17.0  0     0    proved  206 + 30   0.7
+``hrs_condition@HAS_REF=1``             43,594   5,841.3    622.1    1,428.6  37.5  18.5  0     0    proved  204 + 36   0.8
+``hrs_regs``                            75,391   10,347.2   337.4    922.7    38.3  17.5  0     0    proved  367 + 39   2.1
+``hrs_estimator``                       94,844   38,857.6   686.7    1,279.4  30.3  14.7  0     0    proved  359 + 106  2.0
+``hrs_mitigate``                        59,231   8,401.5    534.5    1,507.2  21.4  14.9  0     0    proved  268 + 43   1.4
+``hrs_fft@W_IN=22,W_OUT=22``            145,818  52,663.9   982.4    1,714.4  37.3  13.5  0     0    proved  540 + 89   2.7
+``hrs_fft@W_IN=22,W_OUT=22,INVERSE=1``  144,388  52,500.3   951.4    1,649.3  28.2  15.8  0     0    proved  538 + 91   2.8
+``hrs_fft@W_IN=29,W_OUT=32,FIXED=1``    158,806  56,073.4   509.8    1,593.3  20.0  8.9   0     0    proved  596 + 100  3.1
+======================================  =======  =========  =======  =======  ====  ====  ====  ===  ======  =========  =====
+
+All 23 runs pass every check of section 6.2. The smallest setup slacks at
+WC are those of ``hrs_dma`` (155.3 ps), ``hrs_deskew`` (226.5 ps),
+``hrs_regs`` (337.4 ps) and ``hrs_chirp_timing`` (341.3 ps). At BC the
+hold slack is below the unit's repair margin in 18 of the 23 runs, though
+negative in none. The lowest are FFT engine C (8.9 ps), FFT engine A
+(13.5 ps), the estimator (14.7 ps) and the interference mitigation
+(14.9 ps), all against a margin of 20 ps. The chirp buffer, whose margin
+is 50 ps, ends at 24.7 ps at BC and 48.9 ps at WC, below its margin at both
+corners. Only ``hrs_skid``, ``hrs_fifo``, ``hrs_reset_sync`` and both
+``hrs_ingest`` runs end above 20 ps at BC. Repair works to the margin
+before routing, so these ends either lost hold slack in the routed wires or
+could not be repaired to the margin. Which of the two applies was not read
+from the logs. The reset run of ``hrs_fifo`` passed (``reset known``,
+section 6.4).
+
+The large build's estimator had no finished layout on the RTL of the
+release before its macros were placed in columns. Its run on merge 4891206,
+with its 144 basis RAM macros (512 x 8, 4.18 um by 42 um) placed by the
+macro placer with halos of 10 um, did not finish. Timing-driven global
+placement reported a repair that added 94 % of the unit's cell area at its
+first step and 25 % at its second, and after more than an hour it had not
+converged (overflow about 0.82 after 800 iterations). This sheet took the
+registered basis RAM controls of section 9.2 for the likely cause, but the
+cause lay in the floorplan. The macros and their halos left 12,947 um2 of
+rows for 11,885 um2 of cells, a utilization of 93 % against the placement
+density of 0.60, and global placement diverged. The estimator now has its
+macros placed in columns with halos of 2 um, as the corner turn and the
+cell buffer of the frame processor already had (section 6.1), with the RTL
+of section 9.2 unchanged. In the final run the unit passed every check. It
+meets setup at WC by 686.7 ps and hold at BC by 14.7 ps, below its repair
+margin of 20 ps. The small build's estimator, with 72 macros, had passed
+with the macro placer's placement and is now placed in columns as well
+(section 9.4), because the setting applies to the unit in both builds.
+
+The two misses of release 1.0 were closed as follows.
 
 - ``hrs_regs`` missed setup at WC by 86.3 ps on the path from the input
   ``timing_regs_basis_claim`` through the bank-busy refusal and the gate of
@@ -914,81 +1188,33 @@ All 21 runs pass every check of section 6.2. The two misses of release
   file's netlist with this gate was proved equivalent to the RTL of the
   release (e46f67f) by the checker, so the read behaviour at the ports is
   unchanged. With the gate alone the unit met setup at WC by 282.6 ps, and
-  with the pops of section 4 added by 348.7 ps (the row). A check of the
-  netlist with the pops against the release RTL found the two apart after
-  538 cycles of inputs that break APB4 (the address changed in the access
-  phase, the enable high without the select). Only transfers without a
-  setup phase can tell them apart (Harar-RSP Control and Output, section
-  1.2), and no check with the protocol as an assumption was run. Earlier runs without the APB exception of section 6.1 missed by
-  94.5 ps, and by 274 ps with the placement density raised from 0.60 to
-  0.75.
+  with the pops of section 4 added by 348.7 ps, on commit 309f3d8. A check
+  of the netlist with the pops against the release RTL found the two apart
+  after 538 cycles of inputs that break APB4 (the address changed in the
+  access phase, the enable high without the select). Only transfers without
+  a setup phase can tell them apart (Harar-RSP Control and Output, section
+  1.2), and no check with the protocol as an assumption was run. Earlier
+  runs without the APB exception of section 6.1 missed by 94.5 ps, and by
+  274 ps with the placement density raised from 0.60 to 0.75.
 - The equivalence check of ``hrs_chirp_buffer`` in one step ended with no
   answer (exit 2) after 974 s, 1,390 s and about 700 s in three runs, and a
   fourth by hand found the designs apart only from a state that no run
   reached. The checker related none of the registers of the RTL to the
   netlist, whose synthesis had merged and removed register bits inside
-  ``u_entries``. The unit is now proved in the three steps of section 6.1,
-  in 30 s with the references written. The hold miss of -1.8 ps at BC that
-  the new netlist showed with a repair margin of 20 ps was closed by the
-  margin of 50 ps of section 6.1.
-
-The units whose RTL changes in commit 2c08e6b (the estimator's record
-queue, the wires between the chirp buffer's modules renamed, and the
-completion outputs of the DMA) were laid out again on that commit merged
-with 309f3d8. The RTL of these three units is the same in merge 82b7347 of
-this tree. Every run passed every check, with the figures below.
-
-=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
-command                                cells   area     setup  setup  hold  hold  DRC  equiv.   time (s)
-                                               (um2)    WC     BC     WC    BC
-=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
-``make pnr UNIT=hrs_chirp_buffer``     96,692  119,442  410    921    49    25    0    proved   748 + 41
-``make pnr UNIT=hrs_estimator``        94,537  38,775   658    1,309  34    15    0    proved   329 + 95
-``make pnr UNIT=hrs_dma``              40,401  7,236    155    803    33    15    0    proved   173 + 23
-=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
-
-The small-build timing work of section 9 changed the RTL of
-``hrs_estimator``, ``hrs_ref_extract``, ``hrs_regs`` and the wiring of
-``hrs_top``. At the large build's parameters these units were laid out
-again on merge 4891206, whose design RTL is that of the release tree, with
-the results below. ``hrs_ref_extract`` and ``hrs_ref_delay`` have the same
-parameters in both builds, and their rows are those of section 9.4.
-
-=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
-command                                cells   area     setup  setup  hold  hold  DRC  equiv.   time (s)
-                                               (um2)    WC     BC     WC    BC
-=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
-``make pnr UNIT=hrs_regs``             75,391  10,347   338    923    38    18    0    proved   777 + 49
-``make pnr UNIT=hrs_estimator``        \-      \-       \-     \-     \-    \-    \-   not run  > 3,600
-=====================================  ======  =======  =====  =====  ====  ====  ===  =======  =========
-
-The run of ``hrs_estimator`` did not finish. Timing-driven global
-placement reported a repair that added 94 % of the unit's cell area at its
-first step and 25 % at its second, and after more than an hour it had not
-converged (overflow about 0.82 after 800 iterations). The small build's
-estimator, with half the basis RAM macros, added 3 % there and passed
-(section 9.4). The registered basis RAM controls of section 9.2 each drive
-every macro of a bank, 72 pins spread over the core in the large build,
-and are the likely cause. Replicating those registers for each row of
-macros was not tried. The estimator's row above is that of its RTL before
-the change, so the large build's estimator is not laid out on the RTL of
-the release.
-
-The smallest setup slacks are those of ``hrs_dma`` (182 ps at WC, and
-155 ps on the merged RTL above) and ``hrs_deskew`` (227 ps at WC). The
-smallest hold slack at BC is 9 ps on FFT engine C and 13 to 26 ps on the
-other units, 19.9 ps on ``hrs_bin_select``. Where it is below 20 ps it is
-below the repair margin, but no hold slack is negative.
+  ``u_entries``. The unit is now proved in the three steps of section 6.1.
+  The hold miss of -1.8 ps at BC that the new netlist showed with a repair
+  margin of 20 ps was closed by the margin of 50 ps of section 6.1.
 
 FFT engines A and B differ only in ``INVERSE``, which swaps the butterfly
 outputs, and both were run.
 
-The antenna check after detailed route found no net or pin violation on any
-unit of the table. That count was read from the router logs and is not part
-of the pass rule.
+The antenna check after detailed route found no net or pin violation on
+any unit in the layouts before the final run. That count was read from the
+router logs of those runs, not from those of the final run, and it is not
+part of the pass rule.
 
 The table below names, for every module of the design file list, the runs
-of the table above that hold it.
+of the group ``range`` that hold it.
 
 ========================================================  ============================================
 module                                                    laid out in
@@ -1000,8 +1226,8 @@ module                                                    laid out in
 ``hrs_ram_sp``, ``hrs_macro_sp``                          ``hrs_window``, ``hrs_chirp_buffer``,
                                                           ``hrs_estimator``, the FFT engines
 ``hrs_ram_1r1w``, ``hrs_macro_rf``                        ``hrs_mitigate``, ``hrs_estimator``
-``hrs_ingest``                                            ``hrs_ingest``
-``hrs_condition``                                         ``hrs_condition``
+``hrs_ingest``                                            both ``hrs_ingest`` runs
+``hrs_condition``                                         both ``hrs_condition`` runs
 ``hrs_chirp_timing``, ``hrs_chirp_records``               ``hrs_chirp_timing``
 ``hrs_chirp_buffer`` and its three sub-modules            ``hrs_chirp_buffer``
 ``hrs_mitigate``, ``hrs_mit_detect``, ``hrs_mit_repair``  ``hrs_mitigate``
@@ -1016,19 +1242,21 @@ module                                                    laid out in
 ``hrs_dma`` and the four ``hrs_dma_*`` modules            ``hrs_dma``
 ``hrs_regs``, ``hrs_regs_cfg``, ``hrs_regs_log``          ``hrs_regs``
 ``hrs_reset_sync``                                        ``hrs_reset_sync``
-``hrs_ref_delay``, the own logic of ``hrs_top``           ``hrs_ref_delay``
+``hrs_ref_delay``                                         ``hrs_ref_delay``
 ========================================================  ============================================
 
-``hrs_top`` is assembled from the units and its own logic, the reset
-synchronizer ``hrs_reset_sync`` (two flip-flops) and a delay line of five
-stages that carries the chirp open and close and the reference settings to
-the extractor (210 flip-flops). The synchronizer is laid out as its own
-unit, and the delay line as ``hrs_ref_delay`` (section 6.1), so every
-module of the design file list has been laid out. The wires between the units and the reset tree of the top are
-not. The macro files (``fakeram*``,
-``fakeregfile*``) and their simulation models (``hrs_macro_sp_model``,
-``hrs_macro_rf_model``) hold no logic in synthesis, and the macros are
-placed from the abstracts of the platform.
+``hrs_top`` is assembled from the units, the reset synchronizer
+``hrs_reset_sync`` (two flip-flops), a delay line of five stages that
+carries the chirp open and close and the reference settings to the
+extractor (``hrs_ref_delay``, 210 flip-flops) and the adder of the
+lost-record counts. The synchronizer and the delay line are laid out as
+units of their own (section 6.1), so every module of the design file list
+is laid out in the group ``range``, and every run of that group passed in
+the final run. The adder, which stands in ``hrs_top`` itself, the wires
+between the units and the reset tree of the top are not laid out. The macro
+files (``fakeram*``, ``fakeregfile*``) and their simulation models
+(``hrs_macro_sp_model``, ``hrs_macro_rf_model``) hold no logic in
+synthesis, and the macros are placed from the abstracts of the platform.
 
 6.4 Reset from unknown values
 -----------------------------
@@ -1042,7 +1270,9 @@ control outputs (``fifo_full``, ``fifo_almost_full``, ``fifo_empty``,
 ``fifo_count``) must be known after four cycles in reset and on each of the
 four cycles after it, and must read empty with a count of 0, then a count of
 1 after one push and empty again after one pop. The data output is not
-checked, because it shows the storage, which has no reset.
+checked, because it shows the storage, which has no reset. In the final run
+of ``make pnr`` on commit f6e7fd7 the check passed (``reset known`` in the
+summary line of ``hrs_fifo``, section 6.3).
 
 The testbench was also run once by hand on a copy of the routed netlist
 with a planted fault, listed below. The fault is a deliberate test bug and
@@ -1066,13 +1296,17 @@ The points below bound what the figures of this section show.
   and the register file's APB read path from the other units (STATUS from
   ``timing_regs_basis_claim`` to ``apb_prdata``). Each unit layout times its
   side of such a path against the unit budget of section 1, under which the
-  two sides may take 4,388 ps of a 3,125 ps period between them. Only
-  synthesis of the whole top times these paths in one cycle, before layout.
-  Its runs of sections 7.2 and 9.3 meet the clock with no failing end:
-  ``make synth`` by +76 ps (estimate) and +11.9 ps (ideal clock),
-  ``make synth-small`` by +39 ps and +28.0 ps, ``make synth-frame`` by
-  +35 ps and +94.0 ps, and ``make synth-frame FRAME_BUILD=small`` by
-  +34 ps and +56.8 ps. Section 4 gives the earlier ``make synth`` runs.
+  two sides may take 4,388 ps of a 3,125 ps period between them. The logic
+  that ``hrs_top`` holds itself, the adder of the lost-record counts of
+  chirp timing and the estimator into the register file, lies outside every
+  unit and is in no layout. Only synthesis of the whole top times these
+  paths in one cycle, before layout. The final run of ``make synth`` on
+  commit f6e7fd7 (section 4) met the clock in all four tops by both
+  reports with no failing end: ``make synth-range`` by +76 ps (estimate)
+  and +11.89 ps (ideal clock), ``make synth-small`` by +39 ps and
+  +28.03 ps, ``make synth-frame FRAME_BUILD=large`` by +35 ps and
+  +93.98 ps, and ``make synth-frame FRAME_BUILD=small`` by +34 ps and
+  +56.78 ps.
 - A unit port is timed from the clock pin of one of the unit's flip-flops.
   In the top the registers on the far side see their own leaf of the tree,
   which may differ from that pin by the skew between the two units.
@@ -1092,11 +1326,12 @@ The points below bound what the figures of this section show.
   port. A one-cycle path from a register of the unit to ``apb_prdata``,
   such as the deferred-write flag of section 4, may take 2,194 ps in the
   unit layout where the top allows 1,725 ps. Only whole-top synthesis
-  (``make synth``, ``make synth-small``) times these paths at the top's
-  budget.
-- The core of a unit is sized from its synthesis area, and a unit with many
-  macros (``hrs_chirp_buffer``) gets a die of some 540 um side whose ports
-  lie far from the logic. The layout of a unit is not a floorplan of the top.
+  (``make synth-range`` and ``make synth-small``, both steps of
+  ``make synth``) times these paths at the top's budget.
+- The core of a unit is sized from its synthesis area and its ports. A
+  unit of many macros or port bits, such as the chirp buffer, gets a large
+  die whose ports lie far from the logic. The layout of a unit is not a
+  floorplan of the top.
 
 Budgets that compose were tried in synthesis alone, with two splits of the
 2,975 ps that the period leaves after the setup uncertainty. The equal
@@ -1104,8 +1339,10 @@ split was run with ``make synth-unit UNIT=<unit> UNIT_INPUT_MAX=1488
 UNIT_OUTPUT_MAX=1487``, and the output-heavy split with
 ``UNIT_INPUT_MAX=975 UNIT_OUTPUT_MAX=2000``, each with the ``PARAMS`` of the
 unit's layout and the frame units with ``DESIGN_F=rtl/hrs_frame.f``. Every
-unit of ``PNR_UNITS`` and ``PNR_FRAME_UNITS`` but ``hrs_reset_sync`` was
-run, 28 runs per split. The split was applied to every port, the ports of
+entry of ``PNR_UNITS`` and ``PNR_FRAME_UNITS`` but ``hrs_reset_sync`` was
+run, 28 runs per split, as the lists stood before the stream-0 ingest and
+conditioning (``HAS_REF=1``) joined ``PNR_UNITS``. Those two were not run
+with these splits. The split was applied to every port, the ports of
 the top included, so ``hrs_regs`` and ``hrs_frame_regs`` are measured
 against a budget that their top does not impose (1,250 ps at an APB port,
 and two cycles from the held APB inputs of ``hrs_regs``). The other 20 runs
@@ -1374,9 +1611,13 @@ make target.
 
 The netlists of both builds are also simulated from unknown values, with
 ``make gate-reset gate-test GATE_BUILD=frame_large`` and
-``GATE_BUILD=frame_small``. The netlists of runs 17 and 18 were run through
-these steps on commit 74e090a, with the results below. The Harar-RSP
-Verification Sheet, section 6.4, gives the cases, checks and run times.
+``GATE_BUILD=frame_small``. The final ``make pnr`` on commit f6e7fd7 ran
+both steps on both frame builds through ``make gate``, on the netlists of
+the final ``make synth`` (section 6.3). Both builds passed every run, the
+power-on run and their 4 and 6 frame cases. The netlists of runs 17 and 18
+had been run through the same steps on commit 74e090a, with the results
+below. The Harar-RSP Verification Sheet, section 6.4, gives the cases,
+checks and run times.
 
 ==========================================  ===========  ======================  ======
 target                                      build        runs                    result
@@ -1392,13 +1633,14 @@ target                                      build        runs                   
 
 The frame processor has about 255,000 cells (section 7.2), which is past the
 40,000 up to which a block is laid out whole, so it is laid out unit by
-unit. ``make pnr-frame UNIT=<unit> PARAMS=...`` lays out one unit, and
-``make pnr-frame`` without a unit runs every entry of ``PNR_FRAME_UNITS`` in
-the Makefile in turn. The target is ``make pnr`` with the frame processor's
-file list and a result folder of its own, with the settings, constraints
-and pass rule of sections 6.1 and 6.2. Every unit takes the parameters of
-its instance in the large build of ``hrs_frame_top``, and the Doppler
-engine its sideband type as well.
+unit. ``make pnr-frame`` lays out every entry of ``PNR_FRAME_UNITS``, the
+group ``frame`` of plain ``make pnr`` (section 6), from the frame
+processor's file list into ``build/pnr-frame``, with the settings,
+constraints and pass rule of sections 6.1 and 6.2. With ``UNIT=<unit>`` it
+lays out that unit's entries alone, and with ``UNIT`` and ``PARAMS`` one
+run. Every unit takes the parameters of its instance in the large build of
+``hrs_frame_top``, and the Doppler engine its sideband type as well. The
+small build's units are the group ``frame_small`` (section 7.8).
 
 The units are listed below. Synthesis flattens each of them, no sub-module
 is kept as a module of its own, and each is laid out whole. The Doppler
@@ -1430,10 +1672,11 @@ The settings differ from those of section 6.1 in the points below.
 
 - The corner turn holds 384 macros of 256 x 32, and the cell buffer 170
   (128 of 256 x 32, 26 of 64 x 20 and 16 register files of 128 x 64). In
-  these two units the hook ``pnr/macro_columns.tcl`` places the macros
-  before the macro placer, which then leaves them in place. The macros are
-  stacked in columns in the order of their instance names, so that the
-  tiles of one RAM stay together, and each column is centred in height.
+  these two units, as in the range processor's estimator (section 6.1), the
+  hook ``pnr/macro_columns.tcl`` places the macros before the macro placer,
+  which then leaves them in place. The macros are stacked in columns in the
+  order of their instance names, so that the tiles of one RAM stay
+  together, and each column is centred in height.
   Two columns stand back to back with their pins facing outward, 3 um
   apart so that ``pnr/macro_grid.tcl`` can still move them. The width left
   over is shared by the channels between pairs of columns, and a channel
@@ -1454,70 +1697,65 @@ The settings differ from those of section 6.1 in the points below.
   frame top times its APB answer in one cycle (section 7.1), so
   ``hrs_frame_regs`` is timed without it.
 
-The columns that the hook built in the runs below are listed in the next
-table. The cell buffer's per-half accumulators doubled its register files
-from 8 to 16, which adds one column to the 18 of its earlier trial, and
-the packing still leaves channels twice as wide as the least.
+The units of both processors whose macros are placed in columns are listed
+in the next table. The hook stops a run whose channels would be narrower
+than 8 um, so every passed run of these units has channels of at least
+that width. The column counts, channel widths and die sides of the final
+run were not read from its logs.
 
-=====================  ======  =======  ========  ===========
-unit                   macros  columns  channel   die side
-=====================  ======  =======  ========  ===========
-``hrs_corner_turn``    384     30       17.68 um  593 um
-``hrs_cell_buffer``    170     19       16.44 um  381 um
-=====================  ======  =======  ========  ===========
+===================  =====  ======  =======
+unit                 build  macros  results
+===================  =====  ======  =======
+``hrs_estimator``    large  144     6.3
+``hrs_estimator``    small  72      9.4
+``hrs_corner_turn``  large  384     7.7
+``hrs_corner_turn``  small  96      7.8
+``hrs_cell_buffer``  large  170     7.7
+``hrs_cell_buffer``  small  74      7.8
+===================  =====  ======  =======
 
-Every row below is one run of ``make pnr-frame UNIT=<unit> PARAMS="..."``,
-with the unit and parameters of the table above, ``NUM_CORES=3`` and
-``JOBS=3``, on commit 746968d, whose RTL is that of merge 8179fcc. The rows
-of ``hrs_frame_regs`` and ``hrs_frame_job`` were run with ``NUM_CORES=2`` on
-commit 74e090a, in which the job sequencer takes the range processor's
-completion and ``range_active`` through synchronizers and drives STATUS bit
-3 of the frame registers. The RTL of the other units is the same in that
-commit. The other columns are those of section 6.3, and every run had no
-unrouted net. The runs on commit 746968d were made one after another on a
-machine shared with other jobs, whose load average, read now and then, was
-between 14 and 35 on 8 cores, so the times are longer than those of section
-6.3.
+The results of the group ``frame`` of the final run of ``make pnr`` on
+commit f6e7fd7 (section 6.3) are listed below, one row for each entry of
+``PNR_FRAME_UNITS``, with the parameters of the first table of this
+section. ``make pnr-frame UNIT=<unit>`` repeats one row. The columns are
+those of section 6.3. Every run had no unrouted net.
 
-=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
-unit                   cells    area     setup  setup  hold  hold  DRC  equiv.  time (s)
-                                (um2)    WC     BC     WC    BC
-=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
-``hrs_frame_regs``     20,204   3,721    808    1,108  34    18    0    proved  65 + 7
-``hrs_frame_job``      13,968   2,180    468    951    33    18    0    proved  70 + 7
-``hrs_cube_fetch``     26,032   3,329    383    1,300  38    18    0    proved  179 + 17
-``hrs_cube_write``     11,251   2,382    540    1,382  36    19    0    proved  132 + 7
-``hrs_corner_turn``    51,919   140,803  864    1,601  65    42    0    proved  597 + 46
-``hrs_cell_buffer``    68,818   59,341   710    1,682  75    28    0    proved  561 + 42
-``hrs_tdm_rotate``     40,396   5,422    913    1,814  34    18    0    proved  234 + 52
-``hrs_fft``            134,812  26,384   866    1,742  37    11    0    proved  739 + 147
-``hrs_reset_sync``     12       1        2,054  2,131  91    26    0    proved  81 + 3
-=====================  =======  =======  =====  =====  ====  ====  ===  ======  =========
+===================  =======  =========  =======  =======  ====  ====  ====  ===  ======  ========  =====
+unit                 cells    area       setup    setup    hold  hold  gaps  DRC  equiv.  time (s)  peak
+                              (um2)      WC       BC       WC    BC                                 (GiB)
+===================  =======  =========  =======  =======  ====  ====  ====  ===  ======  ========  =====
+``hrs_reset_sync``   12       1.3        2,054.1  2,131.0  90.9  25.8  0     0    proved  60 + 2    0.4
+``hrs_frame_regs``   20,204   3,720.6    808.2    1,108.0  34.1  17.7  0     0    proved  130 + 13  0.5
+``hrs_frame_job``    13,968   2,180.4    467.9    950.8    33.2  18.4  0     0    proved  124 + 13  0.5
+``hrs_cube_fetch``   26,032   3,328.5    382.5    1,300.1  38.3  17.6  0     0    proved  129 + 16  0.6
+``hrs_cube_write``   11,251   2,382.1    539.6    1,382.3  36.0  18.6  0     0    proved  100 + 6   0.4
+``hrs_corner_turn``  51,919   140,802.7  863.6    1,601.2  64.9  42.0  0     0    proved  385 + 27  2.9
+``hrs_cell_buffer``  68,818   59,340.5   709.9    1,681.6  74.9  27.7  0     0    proved  352 + 30  2.4
+``hrs_tdm_rotate``   40,396   5,421.5    912.4    1,813.7  33.8  18.1  0     0    proved  167 + 30  0.9
+``hrs_fft``          134,812  26,383.9   865.4    1,741.6  36.4  11.1  0     0    proved  381 + 78  2.2
+===================  =======  =========  =======  =======  ====  ====  ====  ===  ======  ========  =====
 
-Every run passes every check of section 6.2, so no RTL or setting was
-changed for these rows. The smallest setup slack is that of
-``hrs_cube_fetch`` (383 ps at WC). ``hrs_frame_job`` meets setup at WC by
-468 ps on the path from the input ``regs_job_head`` to the output
-``job_regs_win_claim``. That path runs from port to port, so both port
-budgets of 781 ps are charged to it. In the top it continues into the frame
-registers, where only synthesis of the whole top times it. The smallest hold
-slack at BC is that of the Doppler engine (11.2 ps), from a flip-flop of the
-first butterfly stage's delay line to the write data of a RAM macro. Its
-repair margin stays at 20 ps, which the three range engines share.
-``hrs_frame_job`` ends at 18.4 ps and ``hrs_frame_regs`` at 17.8 ps at BC,
-below the repair margin but not negative. The cell buffer's smallest hold
-slack at BC (27.8 ps) is on the same kind of path, from its power path to a
-power-row RAM macro.
-
-The whole list was then run again with ``make pnr-frame``, ``NUM_CORES=3``
-and ``JOBS=3``, on commit f828cd9, whose RTL, constraints and layout
-settings are those of commit 746968d. It passed, and gave every unit the
-figures of its run on that commit, times aside (flow and check together from
-79 s for ``hrs_reset_sync`` to 485 s for the corner turn, on a lighter
-load).
+All 9 runs pass every check of section 6.2. The smallest setup slack is
+that of ``hrs_cube_fetch`` (382.5 ps at WC). ``hrs_frame_job`` meets setup
+at WC by 467.9 ps. Its earlier runs found the worst path from the input
+``regs_job_head`` to the output ``job_regs_win_claim``, which runs from
+port to port, so both port budgets of 781 ps are charged to it. In the top
+it continues into the frame registers, where only synthesis of the whole
+top times it. At BC every hold slack but that of ``hrs_reset_sync`` is
+below the unit's repair margin, though none is negative. The Doppler engine
+ends at 11.1 ps against 20 ps, and its margin stays at the 20 ps that the
+three range engines share. The frame registers, the job sequencer, the cube
+fetch, the cube writer and the TDM rotation end between 17.6 ps and
+18.6 ps against 20 ps. The corner turn ends at 42.0 ps and the cell buffer
+at 27.7 ps against their margin of 50 ps. The earlier runs on commit
+746968d, with the same slacks to the rounding of their table, found the
+Doppler engine's end on a path from a flip-flop of the first butterfly
+stage's delay line to the write data of a RAM macro, and the cell buffer's
+on a path from its power path to a power-row RAM macro. The paths of the
+final run were not read.
 
 The table below names, for every module of the frame processor's file
-list that holds logic, the runs of the table above that hold it.
+list that holds logic, the runs of the group ``frame`` that hold it.
 
 ==============================================================  ==========================================
 module                                                          laid out in
@@ -1544,23 +1782,84 @@ module                                                          laid out in
 ==============================================================  ==========================================
 
 ``hrs_frame_top`` holds no logic of its own beyond its instances and
-wires, so every module of the file list that holds logic has been laid
-out. The wires between the units and the reset tree of the top have not.
+wires. Every module of the file list that holds logic is laid out
+in the group ``frame``, and every run of that group passed in the final
+run. The wires between the units and the reset tree of
+the top have not been laid out.
+
+7.8 Small build layout
+----------------------
+
+Every unit whose instance in ``hrs_frame_top`` takes other parameters in
+the frame processor's small build (N_CHANNELS=4, N_LANES=1) is laid out at
+those parameters by ``make pnr-frame-small``, the group ``frame_small`` of
+plain ``make pnr``, in ``build/pnr-frame-small``. The settings,
+constraints and pass rule are those of sections 6.1 and 6.2. The units and
+their parameters are those of ``PNR_FRAME_SMALL_UNITS``, listed below.
+``hrs_cube_write`` and ``hrs_reset_sync`` take the same parameters in both
+builds and are laid out once, in the group ``frame`` (section 7.7).
+
+=====================  =============================================
+unit                   parameters
+=====================  =============================================
+``hrs_frame_regs``     N_CHANNELS=4 N_LANES=1
+``hrs_frame_job``      N_CHANNELS=4
+``hrs_cube_fetch``     N_CHANNELS=4
+``hrs_corner_turn``    N_CHANNELS=4 N_LANES=1, 96 macros
+``hrs_cell_buffer``    N_CHANNELS=4 N_LANES=1, 74 macros
+``hrs_tdm_rotate``     N_LANES=1 LATENCY=30
+``hrs_fft``            N_LANES=1 LOG2_NMAX=9 LOG2_NMIN=4 W_IN=25
+                       W_OUT=32 FIXED=1 SB_T=hrs_frame_pkg::hrs_dop_sb_t
+=====================  =============================================
+
+The results of the group in the final run of ``make pnr`` on commit
+f6e7fd7 (section 6.3) are listed below, one row for each entry.
+``make pnr-frame-small UNIT=<unit>`` repeats one row. The columns are
+those of section 6.3. Every run had no unrouted net.
+
+===================  ======  ========  =======  =======  ====  ====  ====  ===  ======  ========  =====
+unit                 cells   area      setup    setup    hold  hold  gaps  DRC  equiv.  time (s)  peak
+                             (um2)     WC       BC       WC    BC                                 (GiB)
+===================  ======  ========  =======  =======  ====  ====  ====  ===  ======  ========  =====
+``hrs_frame_regs``   20,342  3,727.2   773.7    1,095.8  37.6  19.3  0     0    proved  130 + 13  0.5
+``hrs_frame_job``    13,968  2,180.4   467.9    950.8    33.2  18.4  0     0    proved  122 + 12  0.5
+``hrs_cube_fetch``   25,498  3,261.7   389.9    1,306.8  53.2  17.9  0     0    proved  128 + 12  0.5
+``hrs_corner_turn``  29,757  37,282.0  1,027.6  1,742.1  50.0  43.9  0     0    proved  183 + 18  1.2
+``hrs_cell_buffer``  59,882  24,529.2  806.8    1,693.8  82.7  20.8  0     0    proved  321 + 25  1.4
+``hrs_tdm_rotate``   26,663  3,590.8   909.2    1,766.7  34.4  18.3  0     0    proved  124 + 19  0.7
+``hrs_fft``          91,143  16,198.3  908.6    1,746.4  27.7  15.3  0     0    proved  253 + 50  1.7
+===================  ======  ========  =======  =======  ====  ====  ====  ===  ======  ========  =====
+
+All 7 runs pass every check of section 6.2. The smallest setup slack is
+that of ``hrs_cube_fetch`` (389.9 ps at WC), and ``hrs_frame_job`` meets
+setup at WC by 467.9 ps, as in the large build. At BC every hold slack is
+below the unit's repair margin, though none is negative. The Doppler engine
+ends at 15.3 ps, and the frame registers, the job sequencer, the cube fetch
+and the TDM rotation between 17.9 ps and 19.3 ps, all against 20 ps. The
+corner turn ends at 43.9 ps and the cell buffer at 20.8 ps against 50 ps.
+The cell buffer's end is 29.2 ps short of its margin, the widest gap of
+any unit of the final run.
+
+The entry ``hrs_frame_job@N_CHANNELS=4`` gives the job sequencer the same
+netlist as its entry in the group ``frame``, so it adds no coverage. In the
+final run the two synthesis netlists are identical, byte for byte, and the
+two rows agree in every figure but the times.
 
 8 Not run and open items
 ========================
 
 The items below were not run or are not closed.
 
-- Layout was run on units only (sections 6 and 9.4). No figure of the top
-  includes a real clock tree, routed wires or repair, and the two slacks of
-  section 2 bracket what layout of the top may show.
+- Layout was run on units only (sections 6, 7.7, 7.8 and 9.4). No figure
+  of the top includes a real clock tree, routed wires or repair, and the two
+  slacks of section 2 bracket what layout of the top may show.
 - Hold, the fast corner and the recovery of the asynchronous resets are not
   timed by synthesis. Layout times them for each unit (section 6).
-- The current tree meets the clock by both reports (``make synth``, +76 ps
-  and +11.9 ps, run 8 of section 9.3), with margins that are small against
-  the moves of up to about 200 ps that one unit's figures show when another
-  unit changes, as the item below shows.
+- The current tree meets the clock by both reports in all four tops (the
+  final ``make synth`` on commit f6e7fd7, section 4), the range processor's
+  large build by +76 ps and +11.89 ps (``make synth-range``). These margins
+  are small against the moves of up to about 200 ps that one unit's figures
+  show when another unit changes, as the item below shows.
 - The ideal-clock misses of section 3 that start at unit ports (``be_en``
   to the deskew phase accumulator, ``cond_cbuf_clip`` in the chirp buffer)
   were not chased further, because those ports leave registers in the top.
@@ -1578,41 +1877,83 @@ The items below were not run or are not closed.
   checker flags it.
 - The per-unit figures of ``hrs_chirp_timing`` were taken while that unit
   was still changing and were not run again.
-- The frame processor meets the clock by +35 ps and +94.0 ps in its large
-  build and +34 ps and +56.8 ps in its small build (section 7.2), margins
-  that are small against the moves of up to 338 ps between its runs
-  (section 7.4). The nearest end of both builds is a product of the TDM
+- The frame processor meets the clock by +35 ps and +93.98 ps in its large
+  build and +34 ps and +56.78 ps in its small build (the final
+  ``make synth`` on commit f6e7fd7, section 4, with the figures of section
+  7.2), margins that are small against the moves of up to 338 ps between
+  its runs (section 7.4). The nearest end of both builds is a product of the TDM
   rotation, and the small build's latest path by the estimate runs from
   ``apb_pwrite`` to ``apb_prdata``.
-- The figures of sections 7.2 and 7.5 are those of commit 74e090a. A later
-  change of the frame RTL needs ``make synth-frame`` in both builds and the
-  gate-level runs of section 7.6 again.
-- The frame processor (section 7) was laid out unit by unit in its large
-  build (section 7.7), on the RTL of merge 8179fcc, and ``hrs_frame_regs``
-  and ``hrs_frame_job`` again on commit 74e090a. A unit whose RTL changes
-  after that must be laid out again with the command of its row.
-  No layout of ``hrs_frame_top`` as a whole was run, so the wires between
-  its units and its reset tree are not timed. Its small build was
-  synthesized only as a whole (section 7.2) and laid out by no run. Of the
-  units that the TDM and DDMA work changed or added, the corner turn, the
-  cell buffer and the TDM rotation were synthesized alone in both builds,
-  as their datasheets give.
-- The unit layout of ``hrs_frame_job`` times its path from
+- The figures of sections 7.2 and 7.5 are those of commit 74e090a, and the
+  final ``make synth`` on commit f6e7fd7, whose frame RTL is that of
+  74e090a, gave them again (section 4). A later change of the frame RTL
+  needs ``make synth-frame`` in both builds and the gate-level runs of
+  section 7.6 again.
+- The final ``make pnr`` on commit f6e7fd7 passed (section 6.3). All 53
+  unit layouts passed every check of section 6.2 and all 20 gate-level runs
+  passed, in 1:14:58 of wall-clock time on a machine that ran ``.ci/run``
+  at the same time. An earlier run on commit 8e0b959 is void, because the
+  stage databases of its units filled the disk, and since then a passed
+  unit keeps only its final results (section 6).
+- The frame processor was laid out unit by unit in both builds (sections
+  7.7 and 7.8). A unit whose RTL changes after commit f6e7fd7 must be laid
+  out again with the target of its group. No layout of ``hrs_frame_top`` as
+  a whole was run, so the wires between its units and its reset tree are
+  not timed. Of the units that the TDM and DDMA work changed or added, the
+  corner turn, the cell buffer and the TDM rotation were synthesized alone
+  in both builds, as their datasheets give.
+- Paths across unit ports, and the logic that ``hrs_top`` holds itself (the
+  adder of the lost-record counts of chirp timing and the estimator), are
+  timed only by synthesis of the whole top, before layout (section 6.5).
+  The unit layout of ``hrs_frame_job`` times its path from
   ``regs_job_head`` to ``job_regs_win_claim``, which runs from port to
-  port, with both port budgets charged (468 ps at WC, section 7.7). In the
-  top that path continues into the frame registers, and only synthesis of
-  the whole top times it.
-- The Doppler engine ends 11.2 ps above hold at BC (section 7.7), below its
-  repair margin of 20 ps, on the write data of a RAM macro whose one
-  Liberty corner is read at BC (section 6.5).
+  port, with both port budgets charged (467.9 ps at WC in both builds of
+  the final run, sections 7.7 and 7.8). In the top that path continues into
+  the frame registers.
+- The four layout lists are kept by hand against the two tops. A trace of
+  the requirements found every instance of both tops covered in both
+  builds, and no check of the build compares the lists with the tops.
+- Unit synthesis, in ``make synth-unit`` and inside ``make pnr``, takes
+  the constraints ``syn/hrs_unit.sdc``, while layout takes
+  ``pnr/hrs_unit.sdc``. The layout constraints take their port delays from
+  the clock pin of a flip-flop of the mapped netlist, which does not exist
+  before synthesis, so one file cannot serve both steps. The two must be
+  kept in step by hand.
+- The entries ``hrs_skid`` and ``hrs_fifo`` of the group ``range``, at their
+  default parameters, match no instance of ``hrs_top``. The skid buffer is
+  laid out inside ``hrs_cube_fetch`` of the frame processor, and the FIFO
+  entry carries the reset run of a routed netlist (section 6.4). The entry
+  ``hrs_frame_job@N_CHANNELS=4`` of the group ``frame_small`` gives the
+  same netlist as the large build's entry (section 7.8).
+- Unit syntheses are not held to the ideal-clock report, only the four tops
+  of ``make synth`` are (section 2). A unit is signed off by its routed
+  slacks.
+- ``make -n pnr`` still starts the layout runner, because its command line
+  names the make. The runner then prints the commands of its runs and
+  starts none.
+- An indented line that the sign-off hook did not read passed on commit
+  8e0b959 (section 6.2). The hook now reads an indented line only as a
+  name under its count line, and this sheet records no run of that probe
+  since.
+- In the final ``make pnr``, 47 of the 53 unit layouts end below their hold
+  repair margin at BC, though none is negative, and the range processor's
+  chirp buffer also at WC (48.9 ps against 50 ps). The lowest slack is that
+  of the range processor's FFT engine C (8.9 ps against 20 ps), then the
+  frame processor's Doppler engine (11.1 ps in the large build, 15.3 ps in
+  the small one), whose end an earlier run found on the write data of a RAM
+  macro, whose one Liberty corner is read at BC (section 6.5). The widest
+  gap is that of the frame processor's small cell buffer (20.8 ps against
+  50 ps). The margin is not part of the pass rule, and why the ends fell
+  below it after repair was not read from the logs.
 - Eight units hold a path from a unit input to a unit output that misses
   the clock in synthesis under both composing splits of the port budget
   that were tried (section 6.5). No split of the period signs them off
   alone, and no layout was run with composing budgets.
-- The small build meets the clock by +39 ps and +28.0 ps (run 7 of section
-  9.3), its nearest end by the ideal clock on the DMA's job queue read
-  pointer to ``m_axi_wdata``. Every unit whose parameters differ in it was
-  laid out at its small parameters (section 9.4), but its top was not.
+- The small build meets the clock by +39 ps and +28.03 ps (the final
+  ``make synth`` on commit f6e7fd7, section 4, as run 7 of section 9.3),
+  its nearest end by the ideal clock on the DMA's job queue read pointer to
+  ``m_axi_wdata``. Every unit whose parameters differ in it was laid out at
+  its small parameters (section 9.4), but its top was not.
 - The ideal-clock report counts nets of many macro or register pins as
   buffered, and the large build's basis RAM nets of 72 pins and more met it
   only so (section 9.1). Other nets of that kind that a single small cell
@@ -1661,10 +2002,10 @@ also as the select of the address multiplexer, whose output drives the same
 size. The ideal-clock report times such a net as it stands, 1,347 ps and
 1,268 ps here, one behind the other. It counts only very wide nets as
 buffered by layout, and the large build's nets of the same structure, of
-80 and 72 pins, were of that kind. Timed as written, with ``link_design
--as_written`` of the synthesis tool in a script outside the make targets,
-the large netlist of the same tree gave -3,892 ps at the same pin, and the
-small one the -894 ps of its report. The large build therefore met the
+80 and 72 pins, were of that kind. Timed with every net as written, by
+the synthesis tool in a script outside the make targets, the large netlist
+of the same tree gave -3,892 ps at the same pin, and the small one the
+-894 ps of its report. The large build therefore met the
 report on these paths only through the count of wide nets as buffered.
 
 The window table is 2^LOG2_NMAX words of 18 bits. The large build tiles it
@@ -1784,14 +2125,16 @@ address (+11.9 ps).
 ----------
 
 Every unit whose instance in ``hrs_top`` takes other parameters in the
-small build, and every unit whose RTL the changes touch, was laid out in
-the small build, each with
-the parameters of its instance in ``hrs_top`` at the small build's top
-parameters, and with the settings of section 6.1. ``make pnr-small`` runs
-them one after the other, from the list ``PNR_SMALL_UNITS`` in the
-Makefile. The units whose small parameters give them another macro tiling
-are listed below, by macros of the netlists of runs 3 and 4. For every unit laid out below, the small column agrees with the
-macros of the netlist of its layout.
+small build is laid out at the parameters of its instance at the small
+build's top parameters, with the settings of section 6.1.
+``make pnr-small`` lays them out from the list ``PNR_SMALL_UNITS`` in the
+Makefile into ``build/pnr-small``, as the group ``small`` of plain
+``make pnr``. The
+stream-0 ingest and conditioning (``HAS_REF=1``), the reference extractor
+and the reference delay line take the same parameters in both builds and
+are laid out once, in the group ``range`` (section 6.3). The units whose
+small parameters give them another macro tiling are listed below, by macros
+of the netlists of runs 3 and 4.
 
 ======================  ====================================  ====================================
 unit                    large build                           small build
@@ -1807,67 +2150,63 @@ FFT engine C            256 x 32, 64 x 21, 64 x 28,           256 x 32, 64 x 28,
 ``hrs_mitigate``        2 register files of 128 x 64          the same
 ======================  ====================================  ====================================
 
-The results are listed below. The first ten rows are the runs of ``make
-pnr`` that ``make pnr-small`` made on commit 2b8eae9, whose RTL is that of
-merge 8179fcc. The last six were then run by ``make pnr`` with the same RTL
-and settings, and added to the list. Every run had ``NUM_CORES=3`` and
-``JOBS=3``, but that of ``hrs_bin_select``, whose row is a run with
-``NUM_CORES=2`` and ``PNR_ROOT=build/pnr-small`` on merge 617c6e2, in which
-bin selection takes each block's span from the slot table on the block's
-first beat. The columns are those of section 6.3, and the time is that of
-the flow plus that of the equivalence check. The machine was loaded past its
-cores by other jobs, so the times are up to several times those of section
-6.3.
+The results of the group in the final run of ``make pnr`` on commit
+f6e7fd7 (section 6.3) are listed below, one row for each entry of
+``PNR_SMALL_UNITS``. ``make pnr-small UNIT=<unit>``, with the entry's
+parameters as ``PARAMS``, repeats one row. The columns are those of section
+6.3. Every run had no unrouted net.
 
-===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
-command                                                                                      cells   area    setup  setup  hold  hold  DRC  equiv.  time (s)
-                                                                                                     (um2)   WC     BC     WC    BC
-===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
-``make pnr UNIT=hrs_chirp_buffer PARAMS="N_CHANNELS=4 N_STREAMS=1 N_LANES=1 LOG2_NMAX=10"``  62,201  22,309  516    961    91    42    0    proved  1,189 + 151
-``make pnr UNIT=hrs_estimator PARAMS="LOG2_NMAX=10"``                                        89,188  25,663  699    1,317  24    16    0    proved  1,113 + 247
-``make pnr UNIT=hrs_regs PARAMS="N_CHANNELS=4 N_STREAMS=1 N_LANES=1 LOG2_NMAX=10"``          55,072  7,414   303    826    51    18    0    proved  784 + 87
-``make pnr UNIT=hrs_window PARAMS="N_LANES=1 LOG2_NMAX=10"``                                 6,561   2,758   983    1,686  42    18    0    proved  265 + 13
-``make pnr UNIT=hrs_dma PARAMS="N_CHANNELS=4 N_LANES=1 LOG2_NMAX=10"``                       27,297  4,734   209    828    42    15    0    proved  280 + 52
-``make pnr UNIT=hrs_ref_extract``                                                            13,746  1,931   915    1,892  35    17    0    proved  152 + 17
-``make pnr UNIT=hrs_ref_delay``                                                              1,205   130     2,014  2,107  35    19    0    proved  86 + 2
-``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=22 W_OUT=22"``                   78,832  18,455  1,035  1,797  27    17    0    proved  335 + 75
-``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=22 W_OUT=22 INVERSE=1"``         77,882  18,390  1,050  1,789  31    17    0    proved  550 + 59
-``make pnr UNIT=hrs_fft PARAMS="N_LANES=1 LOG2_NMAX=10 W_IN=29 W_OUT=32 FIXED=1"``           77,885  19,221  639    1,664  23    14    0    proved  235 + 37
-``make pnr UNIT=hrs_mitigate PARAMS="N_CHANNELS=4 N_LANES=1"``                               29,772  4,615   594    1,575  34    18    0    proved  169 + 24
-``make pnr UNIT=hrs_bin_select PARAMS="N_LANES=1 LOG2_NMAX=10"``                             1,541   184     1,051  1,636  32    20    0    proved  40 + 1
-``make pnr UNIT=hrs_chirp_timing PARAMS="N_STREAMS=1 N_CHANNELS=4 LOG2_NMAX=10"``            13,436  1,507   467    944    24    16    0    proved  129 + 10
-``make pnr UNIT=hrs_compensate PARAMS="N_LANES=1 W_IN=22 STEP3=1"``                          24,760  3,241   1,217  1,826  35    18    0    proved  132 + 20
-``make pnr UNIT=hrs_compensate PARAMS="N_LANES=1 W_IN=18 NORMALIZE=1"``                      24,724  3,233   1,165  1,736  42    18    0    proved  120 + 18
-``make pnr UNIT=hrs_deskew PARAMS="N_LANES=1 LOG2_NMAX=10"``                                 20,167  2,717   275    1,249  35    18    0    proved  109 + 14
-===========================================================================================  ======  ======  =====  =====  ====  ====  ===  ======  ===========
+====================================================================  ======  ========  =======  =======  ====  ====  ====  ===  ======  =========  =====
+entry of ``PNR_SMALL_UNITS``                                          cells   area      setup    setup    hold  hold  gaps  DRC  equiv.  time (s)   peak
+                                                                              (um2)     WC       BC       WC    BC                                  (GiB)
+====================================================================  ======  ========  =======  =======  ====  ====  ====  ===  ======  =========  =====
+``hrs_chirp_buffer@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10``  62,201  22,308.8  515.6    961.3    91.1  42.0  0     0    proved  354 + 35   3.1
+``hrs_estimator@LOG2_NMAX=10``                                        92,063  25,855.9  720.7    1,306.4  29.2  13.5  0     0    proved  346 + 103  1.9
+``hrs_regs@N_CHANNELS=4,N_STREAMS=1,N_LANES=1,LOG2_NMAX=10``          55,072  7,414.0   302.7    826.1    50.7  18.1  0     0    proved  301 + 24   2.0
+``hrs_window@N_LANES=1,LOG2_NMAX=10``                                 6,561   2,758.4   983.2    1,686.2  42.3  17.5  0     0    proved  94 + 9     0.4
+``hrs_dma@N_CHANNELS=4,N_LANES=1,LOG2_NMAX=10``                       27,297  4,734.3   208.8    828.2    42.4  15.1  0     0    proved  178 + 37   0.9
+``hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22``                   78,832  18,455.1  1,034.9  1,797.2  27.0  16.5  0     0    proved  331 + 38   1.4
+``hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=22,W_OUT=22,INVERSE=1``         77,882  18,390.4  1,050.3  1,788.8  30.9  16.8  0     0    proved  238 + 41   1.4
+``hrs_fft@N_LANES=1,LOG2_NMAX=10,W_IN=29,W_OUT=32,FIXED=1``           77,885  19,220.9  638.7    1,664.3  23.3  14.3  0     0    proved  242 + 47   1.4
+``hrs_mitigate@N_CHANNELS=4,N_LANES=1``                               29,772  4,615.2   594.2    1,574.7  33.4  17.6  0     0    proved  195 + 29   1.0
+``hrs_bin_select@N_LANES=1,LOG2_NMAX=10``                             1,541   183.5     1,050.9  1,635.7  32.3  19.9  0     0    proved  65 + 2     0.4
+``hrs_chirp_timing@N_STREAMS=1,N_CHANNELS=4,LOG2_NMAX=10``            13,436  1,506.7   467.1    943.7    23.8  16.4  0     0    proved  143 + 10   1.1
+``hrs_compensate@N_LANES=1,W_IN=22,STEP3=1``                          24,760  3,241.2   1,216.8  1,825.6  34.9  18.0  0     0    proved  151 + 26   0.6
+``hrs_compensate@N_LANES=1,W_IN=18,NORMALIZE=1``                      24,724  3,232.6   1,164.8  1,735.5  42.0  18.0  0     0    proved  149 + 24   0.6
+``hrs_deskew@N_LANES=1,LOG2_NMAX=10``                                 20,167  2,717.2   274.9    1,249.4  35.3  18.4  0     0    proved  109 + 19   0.5
+====================================================================  ======  ========  =======  =======  ====  ====  ====  ===  ======  =========  =====
 
-All 16 runs pass every check of section 6.2. The first ten took 5,956 s in
-one run of ``make pnr-small``. The reference extractor and the delay line
-take no parameters and are the same in both builds. The extractor was laid
-out again because its RTL changed. The delay line, whose RTL did not
-change, gave the figures of its row in section 6.3. The changes to
-``hrs_top`` are wires between the extractor and the estimator and add no
-logic of its own.
+All 14 runs pass every check of section 6.2. The estimator has its macros
+placed in columns (section 6.1), since the setting applies to the unit in
+both builds. The smallest setup slack is that of ``hrs_dma`` (208.8 ps at
+WC), whose large build meets 155.3 ps (section 6.3), and the next are
+those of ``hrs_deskew`` (274.9 ps) and ``hrs_regs`` (302.7 ps). At BC every
+hold slack is below the unit's repair margin, though none is negative. The
+lowest are those of the estimator (13.5 ps) and FFT engine C (14.3 ps)
+against 20 ps, and the chirp buffer ends at 42.0 ps against its margin of
+50 ps. ``hrs_bin_select`` ends at 19.9 ps. The chirp buffer's equivalence
+was proved in the three steps of section 6.1, each kept module at the
+unit's parameters of the same name. Its synthesis in this run missed the
+ideal-clock report, which units are not held to (section 2), and the
+routed unit meets setup at WC by 515.6 ps.
 
-The smallest setup slack is that of ``hrs_dma`` (209 ps at WC), whose large
-build met 182 ps and 155 ps (section 6.3), and the next are those of
-``hrs_deskew`` (275 ps) and ``hrs_regs`` (303 ps). The estimator, whose
-basis RAM controls now leave flip-flops, meets setup at WC by 699 ps, and
-the interference mitigation, which holds the small build's worst end by the
-ideal clock, by 594 ps. The smallest hold slack at BC is 14 ps on FFT
-engine C, below the repair margin of 20 ps as in section 6.3, and the chirp
-buffer ends at 42 ps against its margin of 50 ps. The chirp buffer's
-equivalence was proved in the three steps of section 6.1, each kept module
-at the unit's parameters of the same name. ``hrs_bin_select`` ends at
-19.9 ps at BC, below its margin of 20 ps but not negative.
+The changes of section 9.2 to ``hrs_top`` are wires between the extractor
+and the estimator and add no logic of its own.
 
 9.5 Gate-level runs
 -------------------
 
-The netlists of runs 7 and 8 were run through the gate-level release steps
-on merge 617c6e2. Each step is listed below with its result, and the
-Harar-RSP Verification Sheet, section 6, gives the cases, checks and run
-times. The same steps had passed on the netlists of runs 5 and 6.
+The final ``make pnr`` on commit f6e7fd7 ran the gate-level release steps
+on both builds through ``make gate``, on the netlists of the final
+``make synth`` (section 6.3). Its power-on run of ``hrs_top`` also watches
+``frame_done_valid`` and ``active``, which the testbench left unconnected
+before commit 70d86d2. Both builds passed every run, the power-on run and
+the 3 top-level cases of each.
+
+The netlists of runs 7 and 8 had been run through the same steps on merge
+617c6e2, before that change. Each step is listed below with its result,
+and the Harar-RSP Verification Sheet, section 6, gives the cases, checks
+and run times. The same steps had passed on the netlists of runs 5 and 6.
 
 ==============================================  =====  ======================  ======
 target                                          build  runs                    result

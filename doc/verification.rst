@@ -1276,21 +1276,26 @@ The following is not proved for the frame processor:
 =================
 
 The netlist of synthesis is simulated as a whole top in two release steps,
-which are not part of CI. This section describes the runs of the range
-processor, and section 6.4 those of the frame processor. ``make synth-small`` writes the netlist of the
-small build and ``make synth`` that of the large build, both at the slow
-corner. The netlist runs on the platform's functional cell models with
-timing off, and its memories on the macro models of ``rtl/macros``. Every
-flip-flop and every RAM word starts unknown, and no run gives a random start
-state. The shell ``dv/gate/hrs_top_shell.sv`` gives the netlist the name and
+which are not part of CI. ``make gate`` runs both on the four netlists, and
+plain ``make pnr`` runs ``make gate`` after its unit layouts. This section
+describes the runs of the range processor, section 6.4 those of the frame
+processor and section 6.5 the release run. ``make synth-small`` writes the
+netlist of the small build and ``make synth-range`` that of the large
+build, both at the slow corner. Plain ``make synth`` runs both and the
+frame processor's two builds. The netlist runs on the platform's functional
+cell models with timing off, and its memories on the macro models of
+``rtl/macros``. Every flip-flop and every RAM word starts unknown, and no
+run gives a random start state. The shell ``dv/gate/hrs_top_shell.sv`` gives the netlist the name and
 parameters of ``hrs_top``, so the testbenches instantiate it as they do the
 RTL. The checkers bound into the units are left out, since the netlist has
 no unit hierarchy.
 
 The targets are listed below. ``GATE_BUILD=large`` selects the large build.
 Both fail when the netlist or a cell model is missing, when a file of
-``rtl/`` or ``syn/`` is newer than the netlist, and on a crash, a missing
-verdict line or a run past ``GATE_TIMEOUT`` (3,600 s).
+``rtl/`` or ``syn/``, the synthesis script or the Makefile is newer than the
+netlist, and on a crash, a missing verdict line or a run past
+``GATE_TIMEOUT`` (3,600 s). Neither synthesizes, so a stale netlist must be
+written again by its synthesis target.
 
 .. table:: Gate-level targets
 
@@ -1303,6 +1308,10 @@ verdict line or a run past ``GATE_TIMEOUT`` (3,600 s).
                          top_reset, top_mem_errors           records, error log and counters equal to the
                                                              model's
    ``make gate-reset``   the power-on run of section 6.1     every check of section 6.1 holds
+   ``make gate``         both targets on the small and       every run of both targets passes on all four
+                         large builds and on the frame       builds, and each build writes its summary
+                         processor's two (section 6.4),
+                         the four builds at once
    ====================  ==================================  ================================================
 
 6.1 Power-on run
@@ -1320,8 +1329,12 @@ and ``wready`` high, while the inputs that no valid qualifies (``tdata``,
 ``tlast``, ``seq_profile``, the APB address, data, strobe and protection
 outside an access, ``bid`` and ``bresp``) are left unknown. The control
 outputs are ``s_axis_tready``, ``apb_pready``, ``apb_pslverr``,
-``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq``. The steps
-and their checks are listed below.
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``irq``,
+``frame_done_valid`` and ``active``. The last two must be low in reset.
+They were added at commit 70d86d2, so the runs of section 6.2 did not
+watch them. ``frame_done_number`` is a data output, whose unknown bits are
+reported at the end of the run. The steps and their checks are listed
+below.
 
 .. table:: Power-on steps
 
@@ -1362,6 +1375,10 @@ failed it. Neither trial is a make target.
 
 6.2 Results
 -----------
+
+Plain ``make synth`` synthesized the range processor's large build alone
+before it came to run all four tops, so the runs of this section that name
+it took the netlist that ``make synth-range`` writes now.
 
 The runs below were made on main at 35d5f1c, each
 build on its own netlist, with ``make synth-small``, ``make synth``,
@@ -1499,10 +1516,11 @@ large build.
 
 The runs check function only. No delays are annotated, so setup, hold and
 reset recovery are left to static timing. The netlist is that of synthesis,
-not of layout, because the whole top is not laid out. Memory stalls and
-error responses are run by top_mem_errors and resets during traffic by
-top_reset, both on the large build only, and a reset around an input beat
-by top_input_wait on the small build. The other cases run without stalls.
+not of layout, because every unit is laid out on its own (``make pnr``)
+and neither top as a whole. Memory stalls and error responses are run by
+top_mem_errors and resets during traffic by top_reset, both on the large
+build only, and a reset around an input beat by top_input_wait on the small
+build. The other cases run without stalls.
 
 The power-on program reads the registers of the model's register map.
 BASIS_LOADED, CNT_LOG_LOST and CNT_FRAME_FULL are in the interface
@@ -1694,3 +1712,50 @@ The frame processor's runs check function only, as in section 6.3, on the
 netlist of synthesis. No DDMA job and no job of the throughput cases runs
 in the list, and DDMA jobs were run at gate level only in the runs of the
 table above.
+
+6.5 Release run
+---------------
+
+The runs below are the ``make gate`` step of one plain ``make pnr`` on a
+clean clone of f6e7fd7, which ran both targets on the four builds at once
+after the unit layouts. The netlists are those of ``make synth`` on the same
+clone just before. The CI run went on the same machine of eight cpus at the
+same time, so the run times are wall-clock on a loaded machine, with
+elaboration and the model's case and check included. The results are
+listed below.
+
+.. table:: Gate-level results of make pnr (make gate), f6e7fd7
+
+   ===============================  ===========  =========================  ========  ======
+   Run                              Build        Netlist                    Run time  Result
+   ===============================  ===========  =========================  ========  ======
+   power-on                         small        465,193 cells, 106,831 FF  28 s      pass
+   top_basic_small                  small        same                       114 s     pass
+   top_input_wait                   small        same                       87 s      pass
+   top_small_sizes                  small        same                       165 s     pass
+   power-on                         large        850,952 cells, 169,883 FF  61 s      pass
+   top_basic_large                  large        same                       724 s     pass
+   top_reset                        large        same                       181 s     pass
+   top_mem_errors                   large        same                       205 s     pass
+   power-on                         frame_small  189,153 cells, 46,479 FF   6 s       pass
+   frame_top_m16_small              frame_small  same                       27 s      pass
+   frame_top_regs_small             frame_small  same                       15 s      pass
+   frame_top_reset_between_small    frame_small  same                       23 s      pass
+   frame_top_tdm12_small            frame_small  same                       48 s      pass
+   power-on                         frame_large  254,944 cells, 56,557 FF   10 s      pass
+   frame_top_m16                    frame_large  same                       48 s      pass
+   frame_top_regs                   frame_large  same                       20 s      pass
+   frame_top_reset_between          frame_large  same                       40 s      pass
+   frame_top_read_error             frame_large  same                       38 s      pass
+   frame_top_write_error            frame_large  same                       33 s      pass
+   frame_top_tdm12                  frame_large  same                       93 s      pass
+   ===============================  ===========  =========================  ========  ======
+
+Every run passed, and ``make pnr`` exited with 0. In the power-on run of
+both range builds every control output but ``apb_pslverr`` read unknown
+before reset, ``frame_done_valid`` and ``active`` included, and all were
+known and low from the assertion of ``rst_n``, before the first clock
+edge. The first access after each reset took two wait states. At the end
+of the run ``m_axi_wdata`` (256 bits) and ``m_axi_wlast`` were still
+unknown with ``m_axi_wvalid`` low, which AXI4 allows, and
+``frame_done_number`` was known.

@@ -151,14 +151,21 @@ Frame processor:
 | `make coverage` | line, branch and test-plan cover points over every test |
 | `make coverage-report` | the same report, read from the runs of `make test COVERAGE=1` |
 | `make formal` | the proofs in `dv/formal` |
-| `make synth` | synthesis of the large build at the slow corner |
+| `make synth` | synthesis and timing of all four tops at the slow corner, one after the other: `synth-range`, `synth-small`, and `synth-frame` with FRAME_BUILD large and small. Each top must meet the clock in the layout estimate and in the ideal-clock report, and a run that fails fails the target after the others ran |
+| `make synth-range` | synthesis of the range processor's large build at the slow corner, the netlist of the large gate-level runs |
 | `make synth-small` | synthesis of the small build at the slow corner, the netlist of the small gate-level runs |
 | `make synth-frame [FRAME_BUILD=small]` | synthesis of the frame processor's large (or small) build at the slow corner, with the check that its AXI4 outputs and `irq` leave flip-flops |
-| `make pnr [UNIT=u PARAMS=...]` | release step: layout of each range processor unit at the WC and BC corners, with an equivalence check of the routed netlist |
-| `make pnr-small` | release step: the same for the range processor's units at their small-build parameters |
-| `make pnr-frame [UNIT=u PARAMS=...]` | release step: the same for each frame processor unit, large build |
-| `make gate-test [GATE_BUILD=b]` | release step: top-level cases on the synthesized netlist of build b (small, large, frame_small, frame_large), checked against the model |
-| `make gate-reset [GATE_BUILD=b]` | release step: the synthesized netlist from unknown state through reset and its first register accesses |
+| `make pnr` | release step: layout of every unit of both processors in both builds, the four groups of the layout table below (53 unit layouts), then `make gate`. PARAMS without UNIT is refused |
+| `make pnr UNIT=u [PARAMS=...]` | release step: one layout of unit u, at its default parameters unless PARAMS names others, in `build/pnr` (or `PNR_ROOT`) |
+| `make pnr-range [UNIT=u [PARAMS=...]]` | the range group alone, in `build/pnr`. With UNIT only that unit's entries of the group, with UNIT and PARAMS that one run in the group's folder |
+| `make pnr-small [UNIT=u [PARAMS=...]]` | the same for the small group, in `build/pnr-small` |
+| `make pnr-frame [UNIT=u [PARAMS=...]]` | the same for the frame group, in `build/pnr-frame` |
+| `make pnr-frame-small [UNIT=u [PARAMS=...]]` | the same for the frame_small group, in `build/pnr-frame-small` |
+| `PNR_JOBS=n` | with `make pnr` and the group targets, the unit layouts run at once (default `auto`, the smaller of the cpus divided by NUM_CORES and the available memory divided by 5 GiB) |
+| `NUM_CORES=n` | cores of one unit layout and its equivalence check, and in a group run of its synthesis too (default 2) |
+| `make gate` | release step: `gate-reset` and `gate-test` on all four builds at once, each build's output in `build/gate/<build>/` |
+| `make gate-test [GATE_BUILD=b]` | release step: top-level cases on the synthesized netlist of build b (small, large, frame_small, frame_large), checked against the model. A netlist older than a file of `rtl/` or `syn/`, the synthesis script or the Makefile fails it |
+| `make gate-reset [GATE_BUILD=b]` | release step: the synthesized netlist from unknown state through reset and its first register accesses, with the same netlist rule |
 
 The test command is `make test`; `.ci/run` installs what it needs and runs
 lint, elab, the mutants, the proofs, the tests with coverage counted, and the
@@ -170,6 +177,67 @@ processor its interface datasheet, its design with the unit boundaries, the
 unit designs and its test plan; and the design review and the synthesis
 and timing sheet of both. The register headers are `sw/hrs_regs.h` and
 `sw/hrs_frame_regs.h`.
+
+### Layout
+
+Each processor is past 40,000 cells in synthesis (`make synth`: the range
+processor 850,952 cells in its large build and 465,193 in its small build,
+the frame processor 254,944 and 189,153), so neither is laid out whole. Past
+that size the release rule allows a block to be laid out at reduced sizes or
+unit by unit (Harar-RSP requirements, Verification and sign-off), and both
+processors are laid out unit by unit, at their full sizes. Every unit is
+placed, routed and signed off whole from one configuration
+(`pnr/config.mk`) and one constraint file (`pnr/hrs_unit.sdc`), and its
+routed netlist is proved equal to its RTL. No unit is reduced in size or
+split, and the units that are themselves past 40,000 cells in synthesis,
+the FFT engines and the estimator among them, are laid out whole as well.
+The configuration holds the few settings that depend on the unit: memory
+macros placed in columns for the estimator, the corner turn and the cell
+buffer, and a hold repair margin of 50 ps rather than 20 ps for the chirp
+buffer, the corner turn and the cell buffer. The constraint file gives only
+the range processor's register file an exception, the two-cycle APB path
+of its top.
+
+Each unit is first synthesized anew with the unit constraints of synthesis
+(`syn/hrs_unit.sdc`), which hold the same clock, uncertainty and port
+budgets. Layout needs a file of its own because it takes the port delays
+from the clock pin of a flip-flop of the mapped netlist, which does not
+exist before synthesis. The unit syntheses are not held to the ideal-clock
+report, and their sign-off is the routed slack.
+
+Plain `make pnr` lays out the four groups below, each in a result folder of
+its own, and then runs `make gate`. An entry is a unit at the parameters of
+its instance in that build, and the four lists are fixed in the Makefile.
+
+| group | target | list in the Makefile | entries | result folder | what it holds |
+|---|---|---|---|---|---|
+| range | `make pnr-range` | `PNR_UNITS` | 23 | `build/pnr` | every range processor unit at the large build's parameters, the stream-0 ingest and conditioning (`HAS_REF=1`) beside those of the other streams, and the three FFT engines |
+| small | `make pnr-small` | `PNR_SMALL_UNITS` | 14 | `build/pnr-small` | every range processor unit whose parameters differ in the small build |
+| frame | `make pnr-frame` | `PNR_FRAME_UNITS` | 9 | `build/pnr-frame` | every frame processor unit at its large build's parameters |
+| frame_small | `make pnr-frame-small` | `PNR_FRAME_SMALL_UNITS` | 7 | `build/pnr-frame-small` | every frame processor unit whose parameters differ in its small build |
+
+A unit that takes the same parameters in both builds is laid out once, in
+the group of the large build. For the range processor these are the
+reference extractor, the reference delay line, the stream-0 ingest and
+conditioning (the small build's only instances of the two) and the reset
+synchronizer, and for the frame processor the reset synchronizer and the
+cube writer. The skid buffer and the FIFO are laid out alone as well, at
+their default parameters, which match no instance of `hrs_top`. Their
+instances are laid out inside the units that hold them, and the FIFO's own
+entry carries the routed-netlist reset run.
+
+The runs go PNR_JOBS at once, largest units first. Each run writes its
+make output to `make.log` and its summary line to `summary.txt` in its
+folder, and a unit that passes keeps only its final results, since the
+stage databases of all 53 outgrew the free disk in an earlier run (it held
+73 GB of them when it filled). The runner prints the free
+disk at its start and the largest process of each run with its line.
+`make gate` then runs the gate-level release steps on the four netlists of
+`make synth`, because the release rule puts the gate-level test and the
+reset from unknown values inside `make pnr`. A miss in either part fails
+`make pnr` after the rest has run. A UNIT or PARAMS taken from the
+environment stops the layout targets, since it would turn a group into a
+single run.
 
 ## Measured results
 
@@ -208,12 +276,12 @@ come first.
 | same, interpolation repair (anchors of 8 samples) | <= 1 dB | 0.74 dB | `make test TESTS=top_robustness` |
 | target SNR loss of a 53 dB target, bursts on 5% of each chirp, taper repair | <= 1 dB | 15.55 dB (missed) | `make test TESTS=top_interference` |
 | same, interpolation repair | <= 1 dB | 14.77 dB (missed) | `make test TESTS=top_interference` |
-| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +76 ps | `make synth` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +11.9 ps, 0 failing ends | `make synth` |
-| worst slack at 3.125 ns, small build, synthesis estimate | >= 0 | +39 ps | `make synth-small` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +28.0 ps, 0 failing ends | `make synth-small` |
-| small-build unit layouts, every unit whose parameters differ from the large build's, same checks as `make pnr` | all 16 | 16 of 16 | `make pnr-small` |
-| unit layouts routed at 3.125 ns with every net routed, no DRC violation, no negative setup or hold slack at WC and BC, and equivalence proved, every unit whole, FFT engines, reset synchronizer and reference delay line included | all 21 | 21 of 21, the estimator on its RTL before the small-build change (known issues) | `make pnr` |
+| worst slack at 3.125 ns, slow corner, whole top, synthesis estimate | >= 0 | +76 ps | `make synth` (`synth-range`) |
+| worst slack, same netlist, ideal-clock report | >= 0 | +11.9 ps, 0 failing ends | `make synth` (`synth-range`) |
+| worst slack at 3.125 ns, small build, synthesis estimate | >= 0 | +39 ps | `make synth` (`synth-small`) |
+| worst slack, same netlist, ideal-clock report | >= 0 | +28.0 ps, 0 failing ends | `make synth` (`synth-small`) |
+| range processor unit layouts at the large build's parameters (group range), routed at 3.125 ns: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, no constraint gap, routed netlist proved equal to its RTL, every unit whole, the FFT engines, the estimator with its basis RAM macros in columns, the reset synchronizer, the reference delay line and the stream-0 ingest and conditioning included | all 23 | 23 of 23 | `make pnr` |
+| the same at the small build's parameters, every unit whose parameters differ (group small); the reference extractor, the reference delay line and the stream-0 ingest and conditioning take the same parameters in both builds and are counted in the row above | all 14 | 14 of 14 | `make pnr` |
 | mutants of 144 in the table, both processors, killed or proved equivalent | all but at most two waived | 136 killed, 6 proved equivalent, 2 waived | `make mutants` |
 | line coverage of the design RTL of both processors, all tests | >= 90% | 99.5% | `make coverage` |
 | branch coverage, same | >= 90% | 99.1% | `make coverage` |
@@ -231,9 +299,9 @@ cases and of its gate-level release steps, measured on this tree.
 | a frame start while eight frames await completion takes no descriptor | exact | exact | `make test TESTS=top_frame_full` |
 | chirps lost with the memory held under 5,000 cycles between closes, S = N = 1,024, 16 channels | 0 | 0 | `make test TESTS=top_pool_late` |
 | a slot freed at its header and loaded by the next chirp while the discarded tail of the old chirp's last block is in bin selection: kept bins at their own addresses only, the fit of each header, large and small, pulse spacings swept over 21 offsets, seeds 1 and 2 | exact | exact | `make test TESTS="top_slot_release_large top_slot_release_small top_slot_release_sweep top_slot_release_sweep_small top_slot_tail top_slot_tail_small"` |
-| netlist of the small build, three top-level cases, memory image against the model | exact | exact | `make gate-test` |
-| netlist of the large build, three top-level cases (memory stalls and errors, reset in traffic) | exact | exact | `make gate-test GATE_BUILD=large` |
-| control outputs known in reset and after it, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make gate-reset` |
+| netlist of the small build, three top-level cases, memory image against the model | exact | exact | `make pnr` (`make gate`, GATE_BUILD=small) |
+| netlist of the large build, three top-level cases (memory stalls and errors, reset in traffic) | exact | exact | `make pnr` (`make gate`, GATE_BUILD=large) |
+| control outputs known in reset and after it, `frame_done_valid` and `active` among them, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make pnr` (`make gate`, GATE_BUILD small and large) |
 
 The frame processor's figures are listed below. The TDM, DDMA and
 numerics cases run on both builds unless the row says otherwise.
@@ -259,13 +327,14 @@ numerics cases run on both builds unless the row says otherwise.
 | rows, power rows, records and registers against the model, 45 cases on both builds (one on two more seeds) and 3 on the large build | exact | exact | `make test` (frame_top_*) |
 | `hrs_top` and `hrs_frame_top` on one memory, WAIT jobs started by the completion strobe, plain and TDM frames, against both models | exact | exact | `make test TESTS="system_basic_small system_basic_large system_tdm_small system_tdm_large"` |
 | a reset of the range processor alone in the cycle of a completion push, one cycle after one and two cycles after one, WAIT jobs for later frames queued: jobs started, LAST_FRAME and its valid bit, other registers changed, access in the first cycle after the reset | none, exact, none, completes | none, exact, none, completes | `make test TESTS="system_range_reset_done_small system_range_reset_done_large system_range_reset_near_small system_range_reset_near_large"` |
-| worst slack at 3.125 ns, slow corner, `hrs_frame_top` large build, synthesis estimate | >= 0 | +35 ps | `make synth-frame` |
-| worst slack, same netlist, ideal-clock report | >= 0 | +94.0 ps, 0 failing ends | `make synth-frame` |
-| worst slack, small build, synthesis estimate and ideal-clock report | >= 0 | +34 ps and +56.8 ps, 0 failing ends | `make synth-frame FRAME_BUILD=small` |
-| paths from any input to an AXI4 output or `irq`, both builds | 0 | 0 of 407 outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` |
-| unit layouts at WC and BC, every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to its RTL, every frame unit whole | all 9 | 9 of 9 | `make pnr-frame` |
-| netlist of each build, top-level cases against the model (large: five cases and a TDM job; small: three cases and a TDM job) | exact | exact | `make gate-test GATE_BUILD=frame_large`, `GATE_BUILD=frame_small` |
-| control outputs known in reset and after it, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make gate-reset GATE_BUILD=frame_large`, `GATE_BUILD=frame_small` |
+| worst slack at 3.125 ns, slow corner, `hrs_frame_top` large build, synthesis estimate | >= 0 | +35 ps | `make synth` (`synth-frame`) |
+| worst slack, same netlist, ideal-clock report | >= 0 | +94.0 ps, 0 failing ends | `make synth` (`synth-frame`) |
+| worst slack, small build, synthesis estimate and ideal-clock report | >= 0 | +34 ps and +56.8 ps, 0 failing ends | `make synth` (`synth-frame FRAME_BUILD=small`) |
+| paths from any input to an AXI4 output or `irq`, both builds | 0 | 0 of 407 outputs | `make synth` (both `synth-frame` runs) |
+| frame processor unit layouts at its large build's parameters (group frame), the checks of the range processor's layouts, every unit whole | all 9 | 9 of 9 | `make pnr` |
+| the same at the small build's parameters, every frame unit whose parameters differ (group frame_small) | all 7 | 7 of 7 | `make pnr` |
+| netlist of each build, top-level cases against the model (large: five cases and a TDM job; small: three cases and a TDM job) | exact | exact | `make pnr` (`make gate`, GATE_BUILD frame_large and frame_small) |
+| control outputs known in reset and after it, every flip-flop started unknown, register access in the first cycle after reset, both builds | all | all | `make pnr` (`make gate`, GATE_BUILD frame_large and frame_small) |
 
 The synthesis estimate includes wires and the clock tree as the synthesis
 tool predicts them for layout. The ideal-clock report times the same netlist
@@ -273,42 +342,88 @@ with wires by fan-out only (Harar-RSP Synthesis and Timing Sheet, section
 4). The layout figures are those of routed units at both corners (the same
 sheet, section 6), and the frame processor's synthesis is in section 7.
 
+The synthesis, layout and gate-level rows of the tables above come from
+one `make synth` and then one `make pnr` on a clean clone of commit f6e7fd7
+with an empty HOME, on a machine of 8 cpus and 23 GiB. `.ci/run` ran on
+another clone at the same time, so the times are those of a loaded machine.
+`make synth` took 3 min 38 s of wall-clock time. `make pnr` started with
+72 GiB free on the disk and ran with PNR_JOBS=auto, which chose 4 runs at
+once, and NUM_CORES=2. Its 53 unit layouts took 55 minutes, and the whole
+target, `make gate` included, took 1 h 14 min 58 s of wall-clock time and
+ended with exit status 0. The largest single process of any run took
+3.1 GiB (the small build's chirp buffer).
+
 ## Release sign-off
 
 Release 1.2 holds both blocks: the range processor of release 1.1 with a
 back-end slot that no unit reads or writes after its chirp's header, and
 the frame processor of release 1.1 with the range processor's completion
-and `range_active` taken through synchronizers. It was signed off on this
-tree by the steps below, each of whose figures is in the tables above.
+and `range_active` taken through synchronizers. It was signed off by the
+steps below, each of whose figures is in the tables above.
 
 | step | ran | result |
 |---|---|---|
 | lint, elab, mutants, formal, tests with coverage, both processors | `.ci/run` on a clean clone | passed: 670 test runs passed, 12 known failing, figures above |
-| synthesis of the range processor's large and small builds at the slow corner | `make synth`, `make synth-small` | both met 3.125 ns on both reports, no failing end |
-| synthesis of the frame processor's large and small builds, with the check of its registered outputs | `make synth-frame`, `make synth-frame FRAME_BUILD=small` | both met 3.125 ns on both reports, no failing end, no input path to an AXI4 output or `irq` |
-| layout of every range processor unit at WC and BC with equivalence of the routed netlist | `make pnr`, 21 unit runs | 21 passed every check, 20 of them on the RTL of this release; the estimator's run on its changed RTL did not finish (known issues) |
-| the same at the small build's parameters, for every unit whose parameters differ | `make pnr-small`, 16 unit runs | 16 passed every check |
-| the same for every frame processor unit, large build | `make pnr-frame`, 9 unit runs | 9 passed every check |
-| top-level cases on the synthesized netlists | `make gate-test` with GATE_BUILD small, large, frame_small and frame_large | 3, 3, 4 and 6 cases passed |
-| reset from unknown values, control outputs, first access after reset | `make gate-reset`, the same four builds | passed |
+| synthesis and timing of all four tops at the slow corner, each held to the clock in both reports, with the check of the frame processor's registered outputs | `make synth` on a clean clone of commit f6e7fd7 (`synth-range`, `synth-small`, `synth-frame` of both builds), 3 min 38 s of wall-clock time | all four met 3.125 ns on both reports, no failing end, no input path to an AXI4 output or `irq` |
+| layout of every range processor unit at the large build's parameters | `make pnr` on the same clone (PNR_JOBS=auto, 4 at once, NUM_CORES=2, 55 min for the layouts), group range, 23 unit runs | 23 passed every check |
+| the same at the small build's parameters, for every unit whose parameters differ | the same `make pnr`, group small, 14 unit runs | 14 passed every check |
+| the same for every frame processor unit, large build | the same `make pnr`, group frame, 9 unit runs | 9 passed every check |
+| the same at the frame processor's small-build parameters, for every unit whose parameters differ | the same `make pnr`, group frame_small, 7 unit runs | 7 passed every check |
+| top-level cases on the synthesized netlists | the same `make pnr`, its `make gate` (`gate-test` with GATE_BUILD small, large, frame_small and frame_large) | 3, 3, 4 and 6 cases passed |
+| reset from unknown values, control outputs, first access after reset | the same `make gate` (`gate-reset`, the same four builds) | passed on all four |
 
-The units whose RTL changed in this release were laid out again on it:
-`hrs_bin_select` at both builds' parameters, and the frame processor's
-`hrs_frame_job` (with the new synchronizer `hrs_sync`) and
-`hrs_frame_regs`. Every other unit's RTL is unchanged, and its row is the
-run that Harar-RSP Synthesis and Timing Sheet, sections 6.3, 7.7 and 9.4,
-names, the large build's estimator being on its RTL before the small-build
-change. Both processors' synthesis and the gate-level runs were run on
-trees whose design RTL and top constraints are those of this tree (the
-same sheet, sections 7.4 and 9.3). Each unit layout is signed off against
-the unit constraints alone, so the paths across unit ports are timed in
-one cycle only by the whole-top synthesis (known issues). The sign-off did
-not run these: layout of either top as a whole, a routed netlist of either
-top, gate-level runs with delays, reset from unknown values of any routed
-netlist but `hrs_fifo`, a formal proof of the estimator's queue bounds or
-of the DDMA band choice, and DRC or LVS beyond the router's own checks (the
-PDK has no other sign-off deck here). CFAR detection, the angle FFT and
-compressed cube storage are not part of this release.
+A unit layout passes only when every check below holds at 3.125 ns. The
+layout script in `tools/` fails the unit on any other outcome.
+
+| check | pass rule |
+|---|---|
+| flow | the flow runs to its end, GDS merge included, without an error, and its final report times the extracted parasitics |
+| sign-off figures | exactly nine, one `NAME VALUE` a line, each read as a count, a flag or a number |
+| routing | every net routed, and the design marked as routed |
+| DRC | no violation in the router's last count or in its report |
+| setup | worst slack, rounded down to 0.1 ps, not negative at WC and at BC |
+| hold | the same for hold |
+| constraint gaps | none: every input but the clock and every output has a minimum and a maximum delay, each for rise and for fall, every register input and unit output ends a timed path, and no loop or unclocked register is found |
+| equivalence | the routed netlist proved equal to its RTL |
+| reset | for a unit with a reset testbench (`hrs_fifo`), every control output known after reset from unknown values |
+
+The constraint gaps are counted in two ways. The timing tool's own check
+lists the ports without delays, the unconstrained endpoints, the loops and
+the unclocked registers, each name on its own line under its count, and
+any other line stops the run. Its own result must agree with the count.
+The constraints that the tool holds are then written out and read back,
+and every delay that a port lacks is one more gap
+(`signoff_port_delays.rpt`), so a port with some of its four delays cannot
+pass as constrained. A corner with no timed path also stops the run. On a
+copy of `pnr/hrs_unit.sdc` without the minimum delay of `rst_async_n` (a
+deliberate test bug, never in the product), `make pnr UNIT=hrs_reset_sync`
+failed with three gaps, one from the check and two from the read-back
+(minimum rise and minimum fall). The constraint file therefore gives
+`rst_async_n` both delays ahead of its false path.
+
+The layout checks were also tried with `make pnr UNIT=hrs_skid` on copies
+of commit 8e0b959, each with one deliberate fault: a clock of 300 ps, a
+minimum port delay of -1,500 ps, a missing cells figure, an unrouted count
+that is not a number, a data input with a maximum delay only, `rst_n`
+without its minimum delay, an unread line in the check's report, and RTL
+changed after synthesis. Each failed the unit. An indented unread line
+passed on that commit, and the hook has since required every name to
+follow its count line. These trials are not make targets.
+
+Every figure of the synthesis, layout and gate-level steps above was
+measured on commit f6e7fd7, the last change to the design, its constraints
+and the release flow, and none is carried over from an earlier tree. The
+commits after it change documents and one comment of the layout script, so
+no synthesis, layout or gate-level run was repeated after them. Each
+unit layout is signed off against the unit constraints alone, so the paths
+across unit ports are timed in one cycle only by the whole-top synthesis
+(known issues). The sign-off did not run these: layout of either top as a
+whole, a routed netlist of either top, gate-level runs with delays, reset
+from unknown values of any routed netlist but `hrs_fifo`, a formal proof
+of the estimator's queue bounds or of the DDMA band choice, and DRC or LVS
+beyond the router's own checks (the PDK has no other sign-off deck here).
+CFAR detection, the angle FFT and compressed cube storage are not part of
+this release.
 
 ## Known issues
 
@@ -346,10 +461,18 @@ compressed cube storage are not part of this release.
   one-step check of the routed unit ended undecided. Its hold is repaired
   to a margin of 50 ps, which inserts about 39,000 hold buffers against
   about 18,000 with the 20 ps margin of the other units.
-- Hold slack at BC is 9 ps on FFT engine C, 15 ps on the estimator and the
-  output DMA and 19 ps on the reference delay line and on bin selection
-  (19.9 ps in both builds), below the 20 ps repair margin though not
-  negative.
+- Hold slack at BC ends below the unit's repair margin, though not
+  negative, in 47 of the 53 unit layouts of the final `make pnr`. The
+  margin is 20 ps, and 50 ps for the chirp buffer, the corner turn and the
+  cell buffer. The lowest are FFT engine C at 8.9 ps (14.3 ps in the small
+  build), the Doppler engine at 11.1 ps (15.3 ps small), FFT engine A at
+  13.5 ps (16.5 ps small), the estimator at 14.7 ps (13.5 ps small), the
+  interference mitigation at 14.9 ps and the output DMA at 15.3 ps
+  (15.1 ps small). Of the units repaired to 50 ps, the chirp buffer ends at
+  24.7 ps (42.0 ps small), the corner turn at 42.0 ps (43.9 ps small) and
+  the cell buffer at 27.7 ps (20.8 ps small). Only the skid buffer, the
+  FIFO, both ingest layouts and the reset synchronizer end at 20 ps or
+  more.
 - Paths across unit ports are not signed off after layout. Each processor
   is laid out unit by unit and neither top as a whole. A unit is
   constrained with a quarter of the period (781 ps at 3,125 ps) outside
@@ -360,9 +483,10 @@ compressed cube storage are not part of this release.
   period. Budgets compose only where the delays on the two sides of a port
   add up to at least the period less the setup uncertainty (1,488 ps each).
   These paths, among them `be_en` into every back-end unit, the handshakes
-  between units and the register file's APB read path, are timed in one
-  cycle only by whole-top synthesis, before layout (`make synth`,
-  `make synth-small`, `make synth-frame`, figures above). A trial of unit
+  between units and the register file's APB read path, and the top's own
+  logic outside every unit (such as `hrs_top`'s adder of the lost-error
+  counts), are timed in one cycle only by whole-top synthesis of the four
+  tops, before layout (`make synth`, figures above). A trial of unit
   synthesis with composing budgets (`make synth-unit UNIT=u
   UNIT_INPUT_MAX=1488 UNIT_OUTPUT_MAX=1487`, and 975 and 2,000) met the
   clock in 20 of 28 unit runs in both splits. The other eight (chirp timing,
@@ -383,16 +507,17 @@ compressed cube storage are not part of this release.
   only for inputs that break APB4, and that case was not proved under an
   APB4 assumption.
 - The small build of the range processor meets 3.125 ns by +39 ps on the
-  synthesis estimate (`make synth-small`), a margin that a change elsewhere
-  can take away. Its basis RAM controls, reference extractor outputs and
-  window table write were registered or decoded apart to get there
-  (Harar-RSP Synthesis and Timing Sheet, section 9). The ideal-clock report
-  counts nets of many macro pins as buffered, and only the basis RAM nets
-  were timed as written. Every unit whose parameters differ in the small
-  build was laid out at them (`make pnr-small`, 16 runs), and the small
-  top was not laid out as a whole. FFT engine C ends 14 ps above hold at
-  BC and the chirp buffer 42 ps, below their repair margins of 20 ps and
-  50 ps though not negative.
+  synthesis estimate (`make synth`, its `synth-small` run), a margin that
+  a change elsewhere can take away. Its basis RAM controls, reference
+  extractor outputs and window table write were registered or decoded
+  apart to get there (Harar-RSP Synthesis and Timing Sheet, section 9).
+  The ideal-clock report counts nets of many macro pins as buffered, and
+  only the basis RAM nets were timed as written. Every unit of the small
+  build was laid out at its parameters in the final `make pnr`, the 14
+  whose parameters differ in the group small and the others, the stream-0
+  ingest and conditioning among them, in the group range. The small top
+  was not laid out as a whole, and the hold item above gives its lowest
+  hold figures.
 - The gate-level runs use the synthesis netlist with the cell models'
   timing off. No routed netlist of the whole top exists, and no delays were
   annotated. Only `hrs_fifo` has a routed-netlist reset run.
@@ -460,13 +585,25 @@ compressed cube storage are not part of this release.
   for it, and the simulator named sim randomizes the start state of the
   named modules only.
 - CI runs lint, elab, the mutants, the proofs, the tests with coverage and
-  the coverage report in one pass. A clean-clone `.ci/run` of this
-  release took 33.6 minutes on eight cores with no other job (670 test
+  the coverage report in one pass. A clean-clone `.ci/run` of commit
+  7d95666 took 33.6 minutes on eight cores with no other job (670 test
   runs passed, 12 known failing; mutants 3.2 minutes, proofs 6.3 minutes,
-  tests 23.3 minutes), a little over its aim of about half an hour. No case
-  was split or trimmed for it. The release steps (`make pnr`,
-  `make pnr-small`, `make pnr-frame`, `make gate-test`, `make gate-reset`,
-  `make synth`, `make synth-small`, `make synth-frame`) are not part of it.
+  tests 23.3 minutes), a little over its aim of about half an hour. On
+  f6e7fd7 it passed with the same counts in 68.6 minutes, with `make synth`
+  and `make pnr` running on the same machine, so that time is not
+  comparable. No case was split or trimmed for it. The release steps are not part of it:
+  `make synth` (with its four runs `synth-range`, `synth-small` and
+  `synth-frame` of both builds) and `make pnr` (with its four groups
+  `pnr-range`, `pnr-small`, `pnr-frame` and `pnr-frame-small`, and
+  `make gate`, which runs `gate-test` and `gate-reset`).
+- The four layout lists are kept by hand against the two tops. A trace of
+  every instance of both tops in both builds found each one covered, and
+  nothing checks the lists when a top changes. The frame processor's small
+  group lays out `hrs_frame_job` at N_CHANNELS=4, which gives the same
+  netlist as its large entry (the same figures in both groups).
+- `make -n pnr` still starts the layout runner, because its command line
+  names the make. The runner then prints the commands of its runs and
+  starts none.
 - Mutants M0034 (chirp buffer) and M0138 (cell buffer package) are waived
   as equivalent by reasoning, with no proof. M0138 drops the top bit of a
   72-bit band sum in a compare, and the bound that keeps that bit zero
@@ -476,29 +613,19 @@ compressed cube storage are not part of this release.
   the smallest module that holds the line and at the large build's
   parameters only; the M0113 and M0114 proofs read `$onehot` rewritten as
   an equal expression in both copies.
-- The large build's estimator was not laid out on the RTL of this release.
-  Its basis RAM controls became registers for the small build's timing, and
-  each now drives every macro of a bank. `make pnr UNIT=hrs_estimator` on
-  this tree had not finished global placement after more than an hour,
-  whose timing-driven repair added 94 % of the cell area at its first step.
-  The small build's estimator passes (`make pnr-small`), and the large
-  row of the timing sheet is that of the RTL before the change. Replicating
-  the control registers for each row of macros was not tried.
 - The frame processor's CFAR detection (CA and OS), its angle FFT and
   compressed cube storage are not built. The power map of every mode is
   written in the format the CFAR will read.
-- The frame processor is laid out unit by unit (Harar-RSP Synthesis and
-  Timing Sheet, section 7.7), and `hrs_frame_top` is not laid out as a
-  whole, so the wires between its units and its reset tree are not timed.
+- The frame processor is laid out unit by unit in both builds (`make pnr`,
+  groups frame and frame_small, Harar-RSP Synthesis and Timing Sheet,
+  section 7.7), and `hrs_frame_top` is not laid out as a whole in either
+  build, so the wires between its units and its reset tree are not timed.
   Its synthesis meets 3.125 ns by +35 ps (estimate) and +94.0 ps (ideal
   clock) in the large build and +34 ps and +56.8 ps in the small build,
-  and paths untouched by a change moved by up to 338 ps from one run to the
-  next, so a later change can bring one below zero. The RAM wrapper maps
-  the corner turn's tile halves to 384 macros of 256 by 32 bits and the
-  cell buffer to 170 macros, its least-area tiling.
-- The Doppler engine ends 11 ps above hold at BC, `hrs_frame_job` 18.4 ps
-  and `hrs_frame_regs` 17.8 ps, below the 20 ps repair margin though not
-  negative.
+  and paths untouched by a change moved by up to 338 ps from one run to
+  the next, so a later change can bring one below zero. The RAM wrapper
+  maps the corner turn's tile halves to 384 macros of 256 by 32 bits and
+  the cell buffer to 170 macros, its least-area tiling.
 - The frame processor's synchronizers of the range processor's completion
   and `range_active` rest on an order that `hrs_top` gives: `active`, the
   root of its reset tree, falls no later than `frame_done_valid` and
