@@ -415,8 +415,8 @@ fi
 [[ $equiv == proved ]] || problems+=("equivalence $equiv")
 [[ $reset != unknown ]] || problems+=("unknown controls after reset, log in $out/reset/sim.log")
 
-# A passed unit keeps its final results only. The stage databases of every
-# unit of make pnr together take more than 70 GB.
+# A passed unit keeps its final results only, since the stage databases of
+# every unit of make pnr together outgrew the disk
 if [[ ${#problems[@]} -eq 0 ]]; then
   find "$results" -maxdepth 1 -type f \( -name '[1-5]_*.odb' -o -name '6_1_*' -o -name '6_final.def' \) \
     -delete || fail "the stage results could not be removed"
