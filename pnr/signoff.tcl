@@ -44,8 +44,8 @@ foreach inst [$block getInsts] {
 # and maximum, every output the same, and every register data pin and
 # output a timed path. The check's report names each gap under a line
 # "Warning: There are N ...", one name a line, and any other line stops
-# the hook, so that a changed format is not read as no gap. The check returns 1 only when it
-# found nothing, which must agree with the count.
+# the hook, so that a changed format is not read as no gap. The check
+# returns 1 only when it found nothing, which must agree with the count.
 set gaps_report $::env(REPORTS_DIR)/signoff_constraints.rpt
 file delete -force $gaps_report
 set clean [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
