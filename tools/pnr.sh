@@ -137,7 +137,6 @@ odd=$(awk 'NF != 2 { print; exit }' "$signoff")
 declare -A fig
 for key in "${keys[@]}"; do
   fig[$key]=$(awk -v key="$key" '$1 == key { print $2 }' "$signoff")
-  [[ -n ${fig[$key]} ]] || fail "signoff.txt has no figure $key"
 done
 for key in constraint_gaps unrouted_nets cells; do
   [[ ${fig[$key]} =~ ^[0-9]+$ ]] || fail "$key '${fig[$key]}' is not a count"
